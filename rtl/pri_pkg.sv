@@ -1,0 +1,765 @@
+// =============================================================================
+// pri_pkg.sv : shared widths, codes and unit interfaces
+// =============================================================================
+
+package pri_pkg;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int unsigned WordW = 64;
+  localparam int unsigned NumRings = 8;
+  localparam int unsigned RingIdW = 3;
+  localparam int unsigned NumSlots = 16;
+  localparam int unsigned SlotIdW = 4;
+  localparam int unsigned SlotWords = 225;
+  localparam int unsigned SlotAddrW = 8;
+
+  localparam int unsigned MaxWords = 64;  // 4,096-bit operands
+  localparam int unsigned WordCountW = 7;  // 0..64
+  localparam int unsigned SizeBitsW = 13;  // 0..4,096 (and 8,191)
+  localparam int unsigned MinWords = 3;
+
+  localparam int unsigned NumBanks = 4;
+  localparam int unsigned BankWords = 512;
+  localparam int unsigned BankAddrW = 9;
+  localparam int unsigned OpmemWords = 2048;
+  localparam int unsigned OpmemAddrW = 11;
+  localparam int unsigned WindowWords = 1024;
+  localparam int unsigned WindowAddrW = 10;
+  localparam int unsigned OpmemReadLat = 2;  // grant to read data, in cycles
+
+  localparam int unsigned RingIndexW = 12;  // up to 4,096 entries
+  localparam int unsigned RingSizeMin = 2;  // log2 entries
+  localparam int unsigned RingSizeMax = 12;
+
+  localparam int unsigned DescBytes = 64;
+  localparam int unsigned RecordBytes = 16;
+  localparam int unsigned MaxOperandBytes = 512;  // one 4,096-bit field
+  localparam int unsigned LenW = 32;  // descriptor length fields
+
+  localparam int unsigned PoolWords = 32;
+  localparam int unsigned PoolLevelW = 6;
+
+  localparam int unsigned WidthMin = 2;
+  localparam int unsigned WidthMax = 6;
+
+  localparam int unsigned CycleCountW = 32;
+  localparam int unsigned StateChkW = 32;
+
+  // AXI4 manager
+  localparam int unsigned AxiAddrW = 64;
+  localparam int unsigned AxiDataW = 128;
+  localparam int unsigned AxiStrbW = AxiDataW / 8;
+  localparam int unsigned AxiIdW = 4;
+  localparam int unsigned AxiMaxBeats = 16;
+  localparam int unsigned AxiReadsOut = 8;
+  localparam int unsigned AxiWritesOut = 4;
+
+  // AXI4-Lite subordinate
+  localparam int unsigned AxilAddrW = 12;
+  localparam int unsigned AxilDataW = 32;
+
+  typedef logic [WordW-1:0] word_t;
+  typedef logic [OpmemAddrW-1:0] opmem_addr_t;
+  typedef logic [WordCountW-1:0] word_count_t;
+  typedef logic [SizeBitsW-1:0] size_bits_t;
+  typedef logic [RingIdW-1:0] ring_id_t;
+  typedef logic [SlotIdW-1:0] slot_id_t;
+  typedef logic [RingIndexW-1:0] ring_index_t;
+
+  // ===========================================================================
+  // Opcodes, curves, key types
+  // ===========================================================================
+
+  typedef enum logic [7:0] {
+    OP_RSA_PUB      = 8'h01,
+    OP_RSA_CRT      = 8'h02,
+    OP_DH           = 8'h03,
+    OP_ECDSA_SIGN   = 8'h10,
+    OP_ECDSA_VERIFY = 8'h11,
+    OP_ECDH         = 8'h12,
+    OP_X25519       = 8'h13,
+    OP_MOD_MUL      = 8'h20,
+    OP_MOD_EXP      = 8'h21,
+    OP_MOD_INV      = 8'h22,
+    OP_MOD_RED      = 8'h23
+  } opcode_e;
+
+  typedef enum logic [3:0] {
+    CURVE_P256   = 4'd0,
+    CURVE_P384   = 4'd1,
+    CURVE_P521   = 4'd2,
+    CURVE_X25519 = 4'd3
+  } curve_e;
+
+  typedef enum logic [7:0] {
+    KEY_NONE    = 8'd0,
+    KEY_RSA_CRT = 8'd1,
+    KEY_DH      = 8'd2,
+    KEY_ECC     = 8'd3,
+    KEY_X25519  = 8'd4
+  } key_type_e;
+
+  // ===========================================================================
+  // Status codes
+  // ===========================================================================
+
+  // 0x10..0x3f are input errors, 0x40..0x7f are faults. Faults raise the
+  // error interrupt, input errors do not.
+  typedef enum logic [7:0] {
+    ST_OK          = 8'h00,
+    ST_SIG_INVALID = 8'h01,
+
+    ST_ZERO_MODULUS    = 8'h10,
+    ST_EVEN_MODULUS    = 8'h11,
+    ST_SIZE_RANGE      = 8'h12,
+    ST_OPERAND_RANGE   = 8'h13,
+    ST_ZERO_EXPONENT   = 8'h14,
+    ST_SCALAR_RANGE    = 8'h15,
+    ST_SIG_RANGE       = 8'h16,
+    ST_POINT_OFF_CURVE = 8'h17,
+    ST_POINT_INFINITY  = 8'h18,
+    ST_X25519_ZERO     = 8'h19,
+    ST_SLOT_EMPTY      = 8'h1a,
+    ST_SLOT_UNGRANTED  = 8'h1b,
+    ST_SLOT_TYPE       = 8'h1c,
+    ST_RESERVED_BITS   = 8'h1d,
+    ST_BAD_OPCODE      = 8'h1e,
+    ST_MISALIGNED      = 8'h1f,
+    ST_OPERAND_LONG    = 8'h20,
+    ST_RESULT_LENGTH   = 8'h21,
+    ST_MODULUS_LENGTH  = 8'h22,
+    ST_NOT_INVERTIBLE  = 8'h23,
+    ST_BAD_CURVE       = 8'h24,
+
+    ST_AXI_READ       = 8'h40,
+    ST_AXI_WRITE      = 8'h41,
+    ST_OPMEM_PARITY   = 8'h42,
+    ST_KEY_PARITY     = 8'h43,
+    ST_ENTROPY        = 8'h44,
+    ST_ABORTED        = 8'h45,
+    ST_WATCHDOG       = 8'h46,
+    ST_VERIFY_FAIL    = 8'h47,
+    ST_RESULT_RANGE   = 8'h48,
+    ST_CURVE_RECHECK  = 8'h49,
+    ST_STATE_MISMATCH = 8'h4a,
+    ST_SLOT_OWNER     = 8'h4b,
+    ST_WINDOW_ADDR    = 8'h4c,
+    ST_SECRET_TAG     = 8'h4d
+  } status_e;
+
+  function automatic logic status_is_fault(status_e status);
+    logic [7:0] code;
+    code = status;
+    return code inside {[8'h40 : 8'h7f]};
+  endfunction
+
+  // ===========================================================================
+  // Descriptor and completion record
+  // ===========================================================================
+
+  // Descriptor word 0 (little-endian 64-bit words in host memory)
+  //   [7:0]   opcode
+  //   [11:8]  key slot
+  //   [15:12] curve
+  //   [28:16] size in bits
+  //   [31:29] reserved
+  //   [63:32] user tag
+  // Word 1 in0 address, word 2 in0 length [31:0] and in1 length [63:32],
+  // word 3 in1 address, word 4 in2 address, word 5 in2 length [31:0] and
+  // result length [63:32], word 6 result address, word 7 reserved.
+  typedef struct packed {
+    logic [63:0]     reserved7;
+    logic [63:0]     result_addr;
+    logic [LenW-1:0] result_len;
+    logic [LenW-1:0] in2_len;
+    logic [63:0]     in2_addr;
+    logic [63:0]     in1_addr;
+    logic [LenW-1:0] in1_len;
+    logic [LenW-1:0] in0_len;
+    logic [63:0]     in0_addr;
+    logic [31:0]     tag;
+    logic [2:0]      reserved0;
+    size_bits_t      size_bits;
+    logic [3:0]      curve;
+    slot_id_t        slot;
+    logic [7:0]      opcode;
+  } descriptor_t;
+
+  // Completion record, 16 bytes, little-endian
+  //   bytes 0..3   user tag
+  //   bytes 4..5   descriptor index
+  //   byte  6      status
+  //   byte  7      bit 0 phase, bits 7:1 zero
+  //   bytes 8..11  compute cycles
+  //   byte  12     ring
+  //   bytes 13..15 zero
+  typedef struct packed {
+    logic [23:0] reserved13;
+    logic [7:0]  ring;
+    logic [31:0] cycles;
+    logic [6:0]  reserved7;
+    logic        phase;
+    logic [7:0]  status;
+    logic [15:0] index;
+    logic [31:0] tag;
+  } record_t;
+
+  // ===========================================================================
+  // Operand window layout
+  // ===========================================================================
+
+  // Every region is a multiple of four words long and starts on a four-word
+  // boundary, so word i of every region sits in bank i mod 4.
+  typedef enum logic [4:0] {
+    RG_N     = 5'd0,  // modulus (in0)
+    RG_A     = 5'd1,  // base, first operand, low half of MOD_RED x (in1)
+    RG_B     = 5'd2,  // exponent, second operand, high half of x (in2)
+    RG_R2    = 5'd3,  // R^2 mod N
+    RG_ACC   = 5'd4,  // accumulator
+    RG_TMP   = 5'd5,  // scratch
+    RG_RES   = 5'd6,  // result, read by the store stage
+    RG_ONE   = 5'd7,  // Montgomery one and scratch
+    RG_TABLE = 5'd8   // first entry of the odd-power table
+  } region_e;
+
+  localparam int unsigned PublicFixedRegions = 8;
+
+  function automatic word_count_t words_of(size_bits_t bits);
+    word_count_t count;
+    count = bits[SizeBitsW-1:6] + word_count_t'(|bits[5:0]);
+    return (count < word_count_t'(MinWords)) ? word_count_t'(MinWords) : count;
+  endfunction
+
+  function automatic word_count_t pad4(word_count_t words);
+    return (words + 3) & ~word_count_t'(3);
+  endfunction
+
+  function automatic opmem_addr_t region_base(logic window, int unsigned region,
+                                              word_count_t words);
+    logic [WindowAddrW-1:0] offset;
+    offset = WindowAddrW'(region * pad4(words));
+    return {window, offset};
+  endfunction
+
+  // Largest width whose odd-power table fits beside the fixed regions
+  function automatic logic [2:0] max_width(word_count_t words);
+    logic [2:0] width;
+    width = 3'(WidthMin);
+    for (int unsigned candidate = WidthMin; candidate <= WidthMax; candidate++) begin
+      if ((PublicFixedRegions + (1 << (candidate - 1))) * pad4(words) <= WindowWords) begin
+        width = 3'(candidate);
+      end
+    end
+    return width;
+  endfunction
+
+  // ===========================================================================
+  // Operation table
+  // ===========================================================================
+
+  typedef struct packed {
+    logic       supported;      // built in this configuration
+    logic       uses_slot;
+    key_type_e  key_type;
+    logic [2:0] inputs;         // which of in0..in2 are read
+    logic       result;         // writes a result octet string
+    logic       uses_curve;
+    size_bits_t size_min;
+    size_bits_t size_max;
+    logic [5:0] entropy_words;  // random words copied into the window
+    logic       double_in1;     // in1 field is twice the size (MOD_RED x)
+  } op_info_t;
+
+  function automatic op_info_t op_info(logic [7:0] opcode);
+    op_info_t info;
+    info = '0;
+    unique case (opcode)
+      OP_RSA_PUB: begin
+        info.supported = 1'b1;
+        info.inputs    = 3'b111;
+        info.result    = 1'b1;
+        info.size_min  = 13'd1024;
+        info.size_max  = 13'd4096;
+      end
+      OP_MOD_MUL, OP_MOD_EXP: begin
+        info.supported = 1'b1;
+        info.inputs    = 3'b111;
+        info.result    = 1'b1;
+        info.size_min  = 13'd129;
+        info.size_max  = 13'd4096;
+      end
+      OP_MOD_INV, OP_MOD_RED: begin
+        info.supported  = 1'b1;
+        info.inputs     = 3'b011;
+        info.result     = 1'b1;
+        info.size_min   = 13'd129;
+        info.size_max   = 13'd4096;
+        info.double_in1 = (opcode == OP_MOD_RED);
+      end
+      OP_RSA_CRT: begin
+        info.uses_slot     = 1'b1;
+        info.key_type      = KEY_RSA_CRT;
+        info.inputs        = 3'b001;
+        info.result        = 1'b1;
+        info.size_min      = 13'd1024;
+        info.size_max      = 13'd4096;
+        info.entropy_words = 6'd2;
+      end
+      OP_DH: begin
+        info.uses_slot     = 1'b1;
+        info.key_type      = KEY_DH;
+        info.inputs        = 3'b001;
+        info.result        = 1'b1;
+        info.size_min      = 13'd1024;
+        info.size_max      = 13'd4096;
+        info.entropy_words = 6'd1;
+      end
+      default: info = '0;
+    endcase
+    return info;
+  endfunction
+
+  // ===========================================================================
+  // Interface: operand memory
+  // ===========================================================================
+
+  // Requesters, highest priority first. The first three are the compute
+  // side and may address only the computing window.
+  typedef enum logic [2:0] {
+    RQ_MONT   = 3'd0,
+    RQ_MALU   = 3'd1,
+    RQ_RECODE = 3'd2,
+    RQ_KEY    = 3'd3,
+    RQ_CURVE  = 3'd4,
+    RQ_FILL   = 3'd5,
+    RQ_DMA    = 3'd6
+  } requester_e;
+
+  localparam int unsigned NumRequesters = 7;
+  localparam int unsigned NumCompute = 3;
+
+  // One request per lane and cycle. Lane b must address bank b
+  // (addr[1:0] == b). Writes by RQ_KEY set the secret tag, every other
+  // write clears it.
+  typedef struct packed {
+    logic        valid;
+    logic        write;
+    opmem_addr_t addr;
+    word_t       wdata;
+  } opmem_req_t;
+
+  // Read data arrives OpmemReadLat cycles after the grant
+  typedef struct packed {
+    logic  rvalid;
+    word_t rdata;
+    logic  parity_error;
+    logic  secret;
+  } opmem_rsp_t;
+
+  typedef opmem_req_t [NumBanks-1:0] opmem_port_req_t;
+  typedef opmem_rsp_t [NumBanks-1:0] opmem_port_rsp_t;
+  typedef logic [NumBanks-1:0] opmem_port_gnt_t;
+
+  typedef struct packed {
+    logic parity;       // a read found bad parity
+    logic window_addr;  // a compute-side request left the computing window
+    logic window;       // window of the failing address
+  } opmem_fault_t;
+
+  // ===========================================================================
+  // Interface: jobs
+  // ===========================================================================
+
+  typedef struct packed {
+    ring_id_t    ring;
+    ring_index_t index;
+    logic [31:0] tag;
+    opcode_e     opcode;
+    curve_e      curve;
+    slot_id_t    slot;
+    size_bits_t  size_bits;
+    word_count_t words;      // s, at least MinWords
+    logic [2:0]  width;      // effective window width
+    logic        window;
+    size_bits_t  in0_bits;   // significant bits of each input after load
+    size_bits_t  in1_bits;
+    size_bits_t  in2_bits;
+  } job_t;
+
+  typedef struct packed {
+    logic    valid;
+    status_e status;
+    logic    range_checked;   // every result compared below its modulus
+    logic    range_ok;
+    logic    verify_checked;  // verify-after-sign or curve recheck ran
+    logic    verify_ok;
+  } compute_done_t;
+
+  typedef struct packed {
+    logic    valid;
+    status_e status;
+  } fault_t;
+
+  // Complement-encoded copy of a unit's control state
+  typedef struct packed {
+    logic [StateChkW-1:0] value;
+    logic [StateChkW-1:0] value_n;
+  } state_chk_t;
+
+  typedef enum logic [2:0] {
+    SC_RING   = 3'd0,
+    SC_MEXP   = 3'd1,
+    SC_MONT   = 3'd2,
+    SC_MALU   = 3'd3,
+    SC_RECODE = 3'd4,
+    SC_KEY    = 3'd5,
+    SC_DMA    = 3'd6
+  } state_source_e;
+
+  localparam int unsigned NumStateChk = 7;
+
+  // ===========================================================================
+  // Interface: pri_mont commands
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    MC_MOD_LOAD = 2'd0,
+    MC_MUL      = 2'd1,
+    MC_PAIR     = 2'd2,
+    MC_CLEAR    = 2'd3
+  } mont_op_e;
+
+  typedef enum logic [0:0] {
+    OWN_MEXP = 1'b0,
+    OWN_ECC  = 1'b1
+  } owner_e;
+
+  // A slot is {half, context}. s up to 16 runs on any slot, s from 17 to 32
+  // on context 0 of a half, and s above 32 on slot 0 with both halves.
+  typedef struct packed {
+    logic        forward;  // operand equals the last result of this half
+    logic        half;
+    opmem_addr_t addr;
+  } mont_src_t;
+
+  // MC_MOD_LOAD: modulus at src_a into the slot's context, both halves when
+  //              both_halves is set (needed before MC_PAIR).
+  // MC_MUL:      dest_a = src_a * src_b * R^-1 mod N on the slot.
+  // MC_PAIR:     on context slot[0], half 0 computes src_a * src_b into
+  //              dest_a and half 1 computes src_a * src_c into dest_b.
+  // MC_CLEAR:    zero every context and buffer.
+  // Precondition of a product: src_a * src_b < R * N.
+  typedef struct packed {
+    mont_op_e    op;
+    owner_e      owner;
+    logic [1:0]  slot;
+    logic [1:0]  mod_id;
+    logic        both_halves;
+    word_count_t words;
+    mont_src_t   src_a;
+    mont_src_t   src_b;
+    mont_src_t   src_c;
+    opmem_addr_t dest_a;
+    opmem_addr_t dest_b;
+  } mont_cmd_t;
+
+  // ===========================================================================
+  // Interface: pri_malu commands
+  // ===========================================================================
+
+  typedef enum logic [3:0] {
+    MA_LOAD_MOD = 4'd0,  // modulus at src_a into context
+    MA_ADD      = 4'd1,  // a + b mod N
+    MA_SUB      = 4'd2,  // a - b mod N
+    MA_ADD_SUB  = 4'd3,  // a + b - c mod N
+    MA_SUB_SUB  = 4'd4,  // a - b - c mod N
+    MA_CMP      = 4'd5,  // flags only, a against b, plain integers
+    MA_HALVE    = 4'd6,  // a / 2 mod N
+    MA_SELECT   = 4'd7,  // select ? b : a, constant time
+    MA_ZERO     = 4'd8,  // flags only, a == 0 and a odd
+    MA_IMM      = 4'd9,  // word imm_index = imm_value, other words zero
+    MA_COPY     = 4'd10  // dest = a
+  } malu_op_e;
+
+  // Modular forms take operands below N and return a result below N
+  typedef struct packed {
+    malu_op_e    op;
+    logic        mod_context;
+    word_count_t words;
+    opmem_addr_t src_a;
+    opmem_addr_t src_b;
+    opmem_addr_t src_c;
+    opmem_addr_t dest;
+    logic        select;
+    logic [5:0]  imm_index;
+    word_t       imm_value;
+  } malu_cmd_t;
+
+  typedef struct packed {
+    logic valid;
+    logic zero;   // a == 0
+    logic odd;    // a[0]
+    logic less;   // a < b
+    logic equal;  // a == b
+  } malu_done_t;
+
+  // ===========================================================================
+  // Interface: pri_recode
+  // ===========================================================================
+
+  // Exponent scan: binary constant-length-nonzero windows, or canonical
+  // signed digits partitioned the same way. Tokens come most significant
+  // first. For each token the sequencer squares shift times, then
+  // multiplies by x^digit (x^-digit when negative) when digit is nonzero.
+  typedef struct packed {
+    opmem_addr_t addr;
+    size_bits_t  bits;
+    logic [2:0]  width;
+    logic        signed_digits;
+  } scan_req_t;
+
+  typedef struct packed {
+    size_bits_t shift;
+    logic [5:0] digit;     // odd, below 2^width
+    logic       negative;
+    logic       last;
+  } scan_token_t;
+
+  typedef struct packed {
+    opmem_addr_t dest;
+    logic [5:0]  count;
+  } fill_req_t;
+
+  // ===========================================================================
+  // Interface: pri_key
+  // ===========================================================================
+
+  typedef struct packed {
+    logic       loaded;
+    key_type_e  key_type;
+    size_bits_t size_bits;
+    curve_e     curve;
+  } slot_info_t;
+
+  // Key-load header beat
+  //   [7:0]   key type
+  //   [20:8]  size in bits (RSA modulus, DH prime, zero for curves)
+  //   [23:21] reserved
+  //   [27:24] curve
+  //   [31:28] reserved
+  //   [39:32] data words that follow
+  //   [63:40] reserved
+  typedef struct packed {
+    logic [23:0] reserved40;
+    logic [7:0]  words;
+    logic [3:0]  reserved28;
+    logic [3:0]  curve;
+    logic [2:0]  reserved21;
+    size_bits_t  size_bits;
+    logic [7:0]  key_type;
+  } key_header_t;
+
+  typedef struct packed {
+    slot_id_t    slot;
+    opmem_addr_t dest;
+  } key_xfer_req_t;
+
+  typedef struct packed {
+    logic    valid;
+    status_e status;
+  } unit_done_t;
+
+  // ===========================================================================
+  // Interface: pri_dma
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    DK_DESC    = 2'd0,  // 64-byte descriptor to the ring
+    DK_OPERAND = 2'd1,  // octet string into operand memory
+    DK_RESULT  = 2'd2,  // operand memory out as an octet string
+    DK_RECORD  = 2'd3   // 16-byte completion record
+  } dma_kind_e;
+
+  // DK_OPERAND: byte_len bytes at host_addr, leading zeros stripped, the
+  //   value checked below 2^field_bits, written little-endian to
+  //   field_words words from opmem_addr with zero fill.
+  // DK_RESULT:  field_words words at opmem_addr scanned for parity and
+  //   secret tags, then written as byte_len big-endian bytes.
+  typedef struct packed {
+    dma_kind_e       kind;
+    logic            window;
+    ring_id_t        ring;
+    logic [63:0]     host_addr;
+    logic [LenW-1:0] byte_len;
+    size_bits_t      field_bits;
+    logic [7:0]      field_words;
+    opmem_addr_t     opmem_addr;
+    logic [127:0]    record;
+  } dma_cmd_t;
+
+  typedef struct packed {
+    logic       valid;
+    dma_kind_e  kind;
+    logic       window;
+    ring_id_t   ring;
+    status_e    status;
+    size_bits_t bits;    // significant bits of an operand
+  } dma_rsp_t;
+
+  typedef struct packed {
+    logic         valid;
+    ring_id_t     ring;
+    logic [1:0]   beat;
+    logic [127:0] data;
+  } desc_beat_t;
+
+  // ===========================================================================
+  // Interface: registers and rings
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [63:0] sq_base;
+    logic [63:0] cq_base;
+    logic [3:0]  size_log2;
+    logic        enable;
+    logic [7:0]  weight;
+    ring_index_t sq_tail;
+    ring_index_t cq_head;
+  } ring_cfg_t;
+
+  typedef struct packed {
+    logic abort_ring;   // stop the ring and fail its jobs
+    logic start;        // CTRL written with ENABLE set
+    logic reset_index;  // zero both indices of a disabled, idle ring
+  } ring_ctrl_t;
+
+  typedef struct packed {
+    ring_index_t sq_head;
+    ring_index_t cq_tail;
+    logic        stopped;
+    logic        busy;
+    logic        phase;
+  } ring_status_t;
+
+  typedef struct packed {
+    logic [31:0]                       watchdog_limit;
+    logic [2:0]                        width;
+    logic [NumSlots-1:0][NumRings-1:0] grant;
+  } global_cfg_t;
+
+  typedef struct packed {
+    logic        valid;
+    ring_id_t    ring;
+    ring_index_t index;
+    status_e     status;
+    logic        record_failed;
+  } err_event_t;
+
+  // ===========================================================================
+  // Register map (byte offsets)
+  // ===========================================================================
+
+  localparam logic [AxilAddrW-1:0] RegId = 12'h000;
+  localparam logic [AxilAddrW-1:0] RegVersion = 12'h004;
+  localparam logic [AxilAddrW-1:0] RegStatus = 12'h008;
+  localparam logic [AxilAddrW-1:0] RegIrqStatus = 12'h010;
+  localparam logic [AxilAddrW-1:0] RegIrqEnable = 12'h014;
+  localparam logic [AxilAddrW-1:0] RegWatchdog = 12'h018;
+  localparam logic [AxilAddrW-1:0] RegWidth = 12'h01c;
+  localparam logic [AxilAddrW-1:0] RegSlotStatus = 12'h020;
+  localparam logic [AxilAddrW-1:0] RegSlotClear = 12'h024;
+  localparam logic [AxilAddrW-1:0] RegErrInfo = 12'h028;
+  localparam logic [AxilAddrW-1:0] RegErrCount = 12'h02c;
+  localparam logic [AxilAddrW-1:0] RegKeyStatus = 12'h030;
+  localparam logic [AxilAddrW-1:0] RegSlotGrant = 12'h040;  // 16 words
+  localparam logic [AxilAddrW-1:0] RegRingBase = 12'h100;  // 8 blocks
+  localparam int unsigned RingStride = 'h40;
+
+  localparam logic [5:0] RrSqBaseLo = 6'h00;
+  localparam logic [5:0] RrSqBaseHi = 6'h04;
+  localparam logic [5:0] RrCqBaseLo = 6'h08;
+  localparam logic [5:0] RrCqBaseHi = 6'h0c;
+  localparam logic [5:0] RrSize = 6'h10;
+  localparam logic [5:0] RrCtrl = 6'h14;
+  localparam logic [5:0] RrWeight = 6'h18;
+  localparam logic [5:0] RrSqTail = 6'h1c;
+  localparam logic [5:0] RrSqHead = 6'h20;
+  localparam logic [5:0] RrCqTail = 6'h24;
+  localparam logic [5:0] RrCqHead = 6'h28;
+  localparam logic [5:0] RrStatus = 6'h2c;
+
+  localparam logic [31:0] IdValue = 32'h5052_4b41;
+  localparam logic [31:0] VersionValue = 32'h0001_0000;
+
+  // ===========================================================================
+  // AXI4 and AXI4-Lite channels
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [AxiIdW-1:0]   id;
+    logic [AxiAddrW-1:0] addr;
+    logic [7:0]          len;
+    logic [2:0]          size;
+    logic [1:0]          burst;
+    logic [3:0]          cache;
+    logic [2:0]          prot;
+  } axi_ax_t;
+
+  typedef struct packed {
+    logic                aw_valid;
+    axi_ax_t             aw;
+    logic                w_valid;
+    logic [AxiDataW-1:0] w_data;
+    logic [AxiStrbW-1:0] w_strb;
+    logic                w_last;
+    logic                b_ready;
+    logic                ar_valid;
+    axi_ax_t             ar;
+    logic                r_ready;
+  } axi_req_t;
+
+  typedef struct packed {
+    logic                aw_ready;
+    logic                w_ready;
+    logic                b_valid;
+    logic [AxiIdW-1:0]   b_id;
+    logic [1:0]          b_resp;
+    logic                ar_ready;
+    logic                r_valid;
+    logic [AxiIdW-1:0]   r_id;
+    logic [AxiDataW-1:0] r_data;
+    logic [1:0]          r_resp;
+    logic                r_last;
+  } axi_rsp_t;
+
+  localparam logic [1:0] AxiRespOkay = 2'b00;
+  localparam logic [1:0] AxiRespSlverr = 2'b10;
+  localparam logic [1:0] AxiRespDecerr = 2'b11;
+
+  typedef struct packed {
+    logic                 aw_valid;
+    logic [AxilAddrW-1:0] aw_addr;
+    logic                 w_valid;
+    logic [AxilDataW-1:0] w_data;
+    logic [3:0]           w_strb;
+    logic                 b_ready;
+    logic                 ar_valid;
+    logic [AxilAddrW-1:0] ar_addr;
+    logic                 r_ready;
+  } axil_req_t;
+
+  typedef struct packed {
+    logic                 aw_ready;
+    logic                 w_ready;
+    logic                 b_valid;
+    logic [1:0]           b_resp;
+    logic                 ar_ready;
+    logic                 r_valid;
+    logic [AxilDataW-1:0] r_data;
+    logic [1:0]           r_resp;
+  } axil_rsp_t;
+
+endpackage

@@ -1,0 +1,493 @@
+// =============================================================================
+// primrose_pka.sv : Primrose-PKA top level
+// =============================================================================
+
+module primrose_pka
+  import pri_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // AXI4-Lite register port
+    input  logic                 s_axil_awvalid,
+    output logic                 s_axil_awready,
+    input  logic [AxilAddrW-1:0] s_axil_awaddr,
+    input  logic [          2:0] s_axil_awprot,
+    input  logic                 s_axil_wvalid,
+    output logic                 s_axil_wready,
+    input  logic [AxilDataW-1:0] s_axil_wdata,
+    input  logic [          3:0] s_axil_wstrb,
+    output logic                 s_axil_bvalid,
+    input  logic                 s_axil_bready,
+    output logic [          1:0] s_axil_bresp,
+    input  logic                 s_axil_arvalid,
+    output logic                 s_axil_arready,
+    input  logic [AxilAddrW-1:0] s_axil_araddr,
+    input  logic [          2:0] s_axil_arprot,
+    output logic                 s_axil_rvalid,
+    input  logic                 s_axil_rready,
+    output logic [AxilDataW-1:0] s_axil_rdata,
+    output logic [          1:0] s_axil_rresp,
+
+    // AXI4 manager
+    output logic                m_axi_awvalid,
+    input  logic                m_axi_awready,
+    output logic [  AxiIdW-1:0] m_axi_awid,
+    output logic [AxiAddrW-1:0] m_axi_awaddr,
+    output logic [         7:0] m_axi_awlen,
+    output logic [         2:0] m_axi_awsize,
+    output logic [         1:0] m_axi_awburst,
+    output logic [         3:0] m_axi_awcache,
+    output logic [         2:0] m_axi_awprot,
+    output logic                m_axi_wvalid,
+    input  logic                m_axi_wready,
+    output logic [AxiDataW-1:0] m_axi_wdata,
+    output logic [AxiStrbW-1:0] m_axi_wstrb,
+    output logic                m_axi_wlast,
+    input  logic                m_axi_bvalid,
+    output logic                m_axi_bready,
+    input  logic [  AxiIdW-1:0] m_axi_bid,
+    input  logic [         1:0] m_axi_bresp,
+    output logic                m_axi_arvalid,
+    input  logic                m_axi_arready,
+    output logic [  AxiIdW-1:0] m_axi_arid,
+    output logic [AxiAddrW-1:0] m_axi_araddr,
+    output logic [         7:0] m_axi_arlen,
+    output logic [         2:0] m_axi_arsize,
+    output logic [         1:0] m_axi_arburst,
+    output logic [         3:0] m_axi_arcache,
+    output logic [         2:0] m_axi_arprot,
+    input  logic                m_axi_rvalid,
+    output logic                m_axi_rready,
+    input  logic [  AxiIdW-1:0] m_axi_rid,
+    input  logic [AxiDataW-1:0] m_axi_rdata,
+    input  logic [         1:0] m_axi_rresp,
+    input  logic                m_axi_rlast,
+
+    // Key-load port
+    input  logic               key_valid_i,
+    output logic               key_ready_o,
+    input  logic [  WordW-1:0] key_data_i,
+    input  logic [SlotIdW-1:0] key_slot_i,
+    input  logic               key_last_i,
+
+    // Entropy port
+    input  logic             ent_valid_i,
+    output logic             ent_ready_o,
+    input  logic [WordW-1:0] ent_data_i,
+    input  logic             ent_health_fail_i,
+
+    // Interrupts
+    output logic [NumRings-1:0] irq_ring_o,
+    output logic                irq_error_o
+);
+
+  // ===========================================================================
+  // Port structs
+  // ===========================================================================
+
+  axil_req_t axil_req;
+  axil_rsp_t axil_rsp;
+  axi_req_t  axi_req;
+  axi_rsp_t  axi_rsp;
+
+  assign axil_req.aw_valid = s_axil_awvalid;
+  assign axil_req.aw_addr  = s_axil_awaddr;
+  assign axil_req.w_valid  = s_axil_wvalid;
+  assign axil_req.w_data   = s_axil_wdata;
+  assign axil_req.w_strb   = s_axil_wstrb;
+  assign axil_req.b_ready  = s_axil_bready;
+  assign axil_req.ar_valid = s_axil_arvalid;
+  assign axil_req.ar_addr  = s_axil_araddr;
+  assign axil_req.r_ready  = s_axil_rready;
+
+  assign s_axil_awready    = axil_rsp.aw_ready;
+  assign s_axil_wready     = axil_rsp.w_ready;
+  assign s_axil_bvalid     = axil_rsp.b_valid;
+  assign s_axil_bresp      = axil_rsp.b_resp;
+  assign s_axil_arready    = axil_rsp.ar_ready;
+  assign s_axil_rvalid     = axil_rsp.r_valid;
+  assign s_axil_rdata      = axil_rsp.r_data;
+  assign s_axil_rresp      = axil_rsp.r_resp;
+
+  assign m_axi_awvalid     = axi_req.aw_valid;
+  assign m_axi_awid        = axi_req.aw.id;
+  assign m_axi_awaddr      = axi_req.aw.addr;
+  assign m_axi_awlen       = axi_req.aw.len;
+  assign m_axi_awsize      = axi_req.aw.size;
+  assign m_axi_awburst     = axi_req.aw.burst;
+  assign m_axi_awcache     = axi_req.aw.cache;
+  assign m_axi_awprot      = axi_req.aw.prot;
+  assign m_axi_wvalid      = axi_req.w_valid;
+  assign m_axi_wdata       = axi_req.w_data;
+  assign m_axi_wstrb       = axi_req.w_strb;
+  assign m_axi_wlast       = axi_req.w_last;
+  assign m_axi_bready      = axi_req.b_ready;
+  assign m_axi_arvalid     = axi_req.ar_valid;
+  assign m_axi_arid        = axi_req.ar.id;
+  assign m_axi_araddr      = axi_req.ar.addr;
+  assign m_axi_arlen       = axi_req.ar.len;
+  assign m_axi_arsize      = axi_req.ar.size;
+  assign m_axi_arburst     = axi_req.ar.burst;
+  assign m_axi_arcache     = axi_req.ar.cache;
+  assign m_axi_arprot      = axi_req.ar.prot;
+  assign m_axi_rready      = axi_req.r_ready;
+
+  assign axi_rsp.aw_ready  = m_axi_awready;
+  assign axi_rsp.w_ready   = m_axi_wready;
+  assign axi_rsp.b_valid   = m_axi_bvalid;
+  assign axi_rsp.b_id      = m_axi_bid;
+  assign axi_rsp.b_resp    = m_axi_bresp;
+  assign axi_rsp.ar_ready  = m_axi_arready;
+  assign axi_rsp.r_valid   = m_axi_rvalid;
+  assign axi_rsp.r_id      = m_axi_rid;
+  assign axi_rsp.r_data    = m_axi_rdata;
+  assign axi_rsp.r_resp    = m_axi_rresp;
+  assign axi_rsp.r_last    = m_axi_rlast;
+
+  // ===========================================================================
+  // Internal nets
+  // ===========================================================================
+
+  // Registers and rings
+  ring_cfg_t       [     NumRings-1:0] ring_cfg;
+  ring_ctrl_t      [     NumRings-1:0] ring_ctrl;
+  ring_status_t    [     NumRings-1:0] ring_status;
+  logic            [     NumRings-1:0] ring_event;
+  err_event_t                          err_event;
+  global_cfg_t                         global_cfg;
+  logic            [     NumSlots-1:0] slot_clear;
+  slot_info_t      [     NumSlots-1:0] slot_info;
+  logic                                key_load_error;
+  logic                                engine_ready;
+  logic                                opmem_sweep_done;
+  logic                                key_sweep_done;
+  logic                                guard_alarm;
+
+  // DMA
+  logic                                dma_cmd_valid;
+  logic                                dma_cmd_ready;
+  dma_cmd_t                            dma_cmd;
+  dma_rsp_t                            dma_rsp;
+  desc_beat_t                          desc_beat;
+  logic            [              1:0] dma_cancel;
+  logic            [              1:0] dma_busy;
+
+  // Key transfer
+  logic                                key_xfer_valid;
+  logic                                key_xfer_ready;
+  key_xfer_req_t                       key_xfer;
+  unit_done_t                          key_xfer_done;
+  logic                                key_xfer_cancel;
+
+  // Random-word fill
+  logic                                fill_valid;
+  logic                                fill_ready;
+  fill_req_t                           fill;
+  unit_done_t                          fill_done;
+  logic                                fill_cancel;
+  logic            [   PoolLevelW-1:0] pool_level;
+
+  // Compute control
+  logic                                compute_start;
+  job_t                                compute_job;
+  logic                                compute_active;
+  logic                                compute_window;
+  fault_t                              compute_abort;
+  compute_done_t                       seq_done;
+  compute_done_t                       compute_done;
+  logic                                halt;
+  logic                                mexp_idle;
+  logic                                mont_idle;
+  logic                                malu_idle;
+  logic                                recode_idle;
+  owner_e          [              3:0] owner_map;
+
+  // Window zeroize
+  logic                                zeroize_valid;
+  logic                                zeroize_window;
+  logic                                zeroize_done;
+
+  // Array and ALU commands
+  logic                                mont_cmd_valid;
+  logic                                mont_cmd_ready;
+  mont_cmd_t                           mont_cmd;
+  logic            [              3:0] mont_done;
+  fault_t                              mont_fault;
+  logic                                malu_cmd_valid;
+  logic                                malu_cmd_ready;
+  malu_cmd_t                           malu_cmd;
+  malu_done_t                          malu_done;
+
+  // Exponent scan
+  logic                                scan_valid;
+  logic                                scan_ready;
+  scan_req_t                           scan_req;
+  logic                                token_valid;
+  logic                                token_ready;
+  scan_token_t                         token;
+
+  // Operand memory ports
+  opmem_port_req_t [NumRequesters-1:0] opmem_req;
+  opmem_port_gnt_t [NumRequesters-1:0] opmem_gnt;
+  opmem_port_rsp_t [NumRequesters-1:0] opmem_rsp;
+  opmem_fault_t                        opmem_fault;
+
+  // Guard
+  state_chk_t      [  NumStateChk-1:0] state_chk;
+
+  assign engine_ready        = opmem_sweep_done && key_sweep_done;
+
+  // The curve-constant writer joins with the point sequencer
+  assign opmem_req[RQ_CURVE] = '0;
+
+  // Products slots belong to the exponentiation sequencer in this build
+  assign owner_map           = {4{OWN_MEXP}};
+
+  // ===========================================================================
+  // Host side
+  // ===========================================================================
+
+  pri_csr u_csr (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .axil_req_i      (axil_req),
+      .axil_rsp_o      (axil_rsp),
+      .ring_cfg_o      (ring_cfg),
+      .ring_ctrl_o     (ring_ctrl),
+      .ring_status_i   (ring_status),
+      .ring_event_i    (ring_event),
+      .err_event_i     (err_event),
+      .global_cfg_o    (global_cfg),
+      .slot_clear_o    (slot_clear),
+      .slot_info_i     (slot_info),
+      .key_load_error_i(key_load_error),
+      .guard_alarm_i   (guard_alarm),
+      .engine_ready_i  (engine_ready),
+      .irq_ring_o      (irq_ring_o),
+      .irq_error_o     (irq_error_o)
+  );
+
+  pri_ring u_ring (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ring_cfg_i       (ring_cfg),
+      .ring_ctrl_i      (ring_ctrl),
+      .ring_status_o    (ring_status),
+      .ring_event_o     (ring_event),
+      .err_event_o      (err_event),
+      .global_cfg_i     (global_cfg),
+      .engine_ready_i   (engine_ready),
+      .slot_info_i      (slot_info),
+      .dma_cmd_valid_o  (dma_cmd_valid),
+      .dma_cmd_ready_i  (dma_cmd_ready),
+      .dma_cmd_o        (dma_cmd),
+      .dma_rsp_i        (dma_rsp),
+      .desc_beat_i      (desc_beat),
+      .dma_cancel_o     (dma_cancel),
+      .dma_busy_i       (dma_busy),
+      .key_xfer_valid_o (key_xfer_valid),
+      .key_xfer_ready_i (key_xfer_ready),
+      .key_xfer_o       (key_xfer),
+      .key_xfer_done_i  (key_xfer_done),
+      .key_xfer_cancel_o(key_xfer_cancel),
+      .fill_valid_o     (fill_valid),
+      .fill_ready_i     (fill_ready),
+      .fill_o           (fill),
+      .fill_done_i      (fill_done),
+      .fill_cancel_o    (fill_cancel),
+      .pool_level_i     (pool_level),
+      .compute_start_o  (compute_start),
+      .compute_job_o    (compute_job),
+      .compute_active_o (compute_active),
+      .compute_window_o (compute_window),
+      .compute_abort_o  (compute_abort),
+      .compute_done_i   (compute_done),
+      .zeroize_valid_o  (zeroize_valid),
+      .zeroize_window_o (zeroize_window),
+      .zeroize_done_i   (zeroize_done),
+      .state_chk_o      (state_chk[SC_RING])
+  );
+
+  pri_dma u_dma (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cmd_valid_i(dma_cmd_valid),
+      .cmd_ready_o(dma_cmd_ready),
+      .cmd_i      (dma_cmd),
+      .rsp_o      (dma_rsp),
+      .desc_beat_o(desc_beat),
+      .cancel_i   (dma_cancel),
+      .busy_o     (dma_busy),
+      .opmem_req_o(opmem_req[RQ_DMA]),
+      .opmem_gnt_i(opmem_gnt[RQ_DMA]),
+      .opmem_rsp_i(opmem_rsp[RQ_DMA]),
+      .axi_req_o  (axi_req),
+      .axi_rsp_i  (axi_rsp),
+      .state_chk_o(state_chk[SC_DMA])
+  );
+
+  pri_key u_key (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .key_valid_i  (key_valid_i),
+      .key_ready_o  (key_ready_o),
+      .key_data_i   (key_data_i),
+      .key_slot_i   (key_slot_i),
+      .key_last_i   (key_last_i),
+      .slot_clear_i (slot_clear),
+      .slot_info_o  (slot_info),
+      .load_error_o (key_load_error),
+      .xfer_valid_i (key_xfer_valid),
+      .xfer_ready_o (key_xfer_ready),
+      .xfer_i       (key_xfer),
+      .xfer_done_o  (key_xfer_done),
+      .xfer_cancel_i(key_xfer_cancel),
+      .opmem_req_o  (opmem_req[RQ_KEY]),
+      .opmem_gnt_i  (opmem_gnt[RQ_KEY]),
+      .opmem_rsp_i  (opmem_rsp[RQ_KEY]),
+      .sweep_done_o (key_sweep_done),
+      .state_chk_o  (state_chk[SC_KEY])
+  );
+
+  pri_opmem u_opmem (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .req_i           (opmem_req),
+      .gnt_o           (opmem_gnt),
+      .rsp_o           (opmem_rsp),
+      .compute_active_i(compute_active),
+      .compute_window_i(compute_window),
+      .zeroize_valid_i (zeroize_valid),
+      .zeroize_window_i(zeroize_window),
+      .zeroize_done_o  (zeroize_done),
+      .sweep_done_o    (opmem_sweep_done),
+      .fault_o         (opmem_fault)
+  );
+
+  // ===========================================================================
+  // Arithmetic
+  // ===========================================================================
+
+  pri_recode u_recode (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .engine_ready_i   (engine_ready),
+      .ent_valid_i      (ent_valid_i),
+      .ent_ready_o      (ent_ready_o),
+      .ent_data_i       (ent_data_i),
+      .ent_health_fail_i(ent_health_fail_i),
+      .pool_level_o     (pool_level),
+      .fill_valid_i     (fill_valid),
+      .fill_ready_o     (fill_ready),
+      .fill_i           (fill),
+      .fill_done_o      (fill_done),
+      .fill_cancel_i    (fill_cancel),
+      .fill_opmem_req_o (opmem_req[RQ_FILL]),
+      .fill_opmem_gnt_i (opmem_gnt[RQ_FILL]),
+      .fill_opmem_rsp_i (opmem_rsp[RQ_FILL]),
+      .scan_valid_i     (scan_valid),
+      .scan_ready_o     (scan_ready),
+      .scan_req_i       (scan_req),
+      .token_valid_o    (token_valid),
+      .token_ready_i    (token_ready),
+      .token_o          (token),
+      .scan_opmem_req_o (opmem_req[RQ_RECODE]),
+      .scan_opmem_gnt_i (opmem_gnt[RQ_RECODE]),
+      .scan_opmem_rsp_i (opmem_rsp[RQ_RECODE]),
+      .halt_i           (halt),
+      .idle_o           (recode_idle),
+      .state_chk_o      (state_chk[SC_RECODE])
+  );
+
+  pri_mexp u_mexp (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (compute_start),
+      .job_i           (compute_job),
+      .done_o          (seq_done),
+      .halt_i          (halt),
+      .idle_o          (mexp_idle),
+      .mont_cmd_valid_o(mont_cmd_valid),
+      .mont_cmd_ready_i(mont_cmd_ready),
+      .mont_cmd_o      (mont_cmd),
+      .mont_done_i     (mont_done),
+      .malu_cmd_valid_o(malu_cmd_valid),
+      .malu_cmd_ready_i(malu_cmd_ready),
+      .malu_cmd_o      (malu_cmd),
+      .malu_done_i     (malu_done),
+      .scan_valid_o    (scan_valid),
+      .scan_ready_i    (scan_ready),
+      .scan_req_o      (scan_req),
+      .token_valid_i   (token_valid),
+      .token_ready_o   (token_ready),
+      .token_i         (token),
+      .state_chk_o     (state_chk[SC_MEXP])
+  );
+
+  pri_mont u_mont (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cmd_valid_i(mont_cmd_valid),
+      .cmd_ready_o(mont_cmd_ready),
+      .cmd_i      (mont_cmd),
+      .done_o     (mont_done),
+      .owner_map_i(owner_map),
+      .halt_i     (halt),
+      .idle_o     (mont_idle),
+      .opmem_req_o(opmem_req[RQ_MONT]),
+      .opmem_gnt_i(opmem_gnt[RQ_MONT]),
+      .opmem_rsp_i(opmem_rsp[RQ_MONT]),
+      .fault_o    (mont_fault),
+      .state_chk_o(state_chk[SC_MONT])
+  );
+
+  pri_malu u_malu (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cmd_valid_i(malu_cmd_valid),
+      .cmd_ready_o(malu_cmd_ready),
+      .cmd_i      (malu_cmd),
+      .done_o     (malu_done),
+      .halt_i     (halt),
+      .idle_o     (malu_idle),
+      .opmem_req_o(opmem_req[RQ_MALU]),
+      .opmem_gnt_i(opmem_gnt[RQ_MALU]),
+      .opmem_rsp_i(opmem_rsp[RQ_MALU]),
+      .state_chk_o(state_chk[SC_MALU])
+  );
+
+  // ===========================================================================
+  // Guard
+  // ===========================================================================
+
+  pri_guard u_guard (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .job_i           (compute_job),
+      .compute_active_i(compute_active),
+      .compute_abort_i (compute_abort),
+      .seq_done_i      (seq_done),
+      .mont_fault_i    (mont_fault),
+      .opmem_fault_i   (opmem_fault),
+      .state_chk_i     (state_chk),
+      .units_idle_i    ({recode_idle, malu_idle, mont_idle, mexp_idle}),
+      .halt_o          (halt),
+      .compute_done_o  (compute_done),
+      .alarm_o         (guard_alarm)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef PRI_NO_ASSERT
+  ready_low_in_reset_key :
+  assert property (@(posedge clk_i) !rst_ni |-> !key_ready_o)
+  else $error("key port ready during reset");
+  ready_low_in_reset_ent :
+  assert property (@(posedge clk_i) !rst_ni |-> !ent_ready_o)
+  else $error("entropy port ready during reset");
+`endif
+
+endmodule
