@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/pri_pkg.sv
+rtl/pri_guard.sv
