@@ -1,0 +1,915 @@
+=======================================
+Primrose-PKA interface specification
+=======================================
+
+1 Design
+========
+
+Primrose-PKA is a public-key offload engine with one clock (``clk_i``) and
+one active-low asynchronous reset (``rst_ni``). Software places 64-byte
+descriptors in submission rings in host memory and writes a doorbell
+register. The engine reads each descriptor and its operands through a
+128-bit AXI4 manager, runs the operation on an internal Montgomery array,
+writes the result as a big-endian octet string and then writes a 16-byte
+completion record to the ring's completion ring. Private keys enter only
+through the key-load port and are held in sixteen key slots. Random words
+enter through the entropy port.
+
+There are eight rings. Jobs from all rings share one pipeline of three
+stages (load, compute, store). One job computes while the next one loads,
+and completions of one ring are written in submission order.
+
+This configuration builds RSA_PUB, MOD_MUL, MOD_EXP, MOD_INV and MOD_RED.
+The remaining opcodes are defined but answer ST_BAD_OPCODE (section 9).
+
+All multi-byte fields in host memory are little-endian unless the text says
+otherwise. Operands and results are big-endian octet strings as in PKCS #1.
+
+2 Ports
+=======
+
+2.1 Clock, reset and interrupts
+-------------------------------
+
+The following table lists the clock, reset and interrupt pins.
+
+================  =====  =====  ====================================================
+Signal            Dir    Width  Meaning
+================  =====  =====  ====================================================
+``clk_i``         in     1      Clock, 480 MHz. All ports are synchronous to it.
+``rst_ni``        in     1      Reset, active low. Asserted asynchronously and
+                                released synchronously to ``clk_i``.
+``irq_ring_o``    out    8      Ring completion interrupts, level, active high.
+``irq_error_o``   out    1      Error interrupt, level, active high.
+================  =====  =====  ====================================================
+
+2.2 Register port
+-----------------
+
+The register port is an AXI4-Lite subordinate with 32-bit data and a 12-bit
+byte address. Its signals are listed below.
+
+====================  =====  =====  ===============================================
+Signal                Dir    Width  Meaning
+====================  =====  =====  ===============================================
+``s_axil_awvalid``    in     1      Write address valid
+``s_axil_awready``    out    1      Write address ready
+``s_axil_awaddr``     in     12     Write byte address
+``s_axil_awprot``     in     3      Ignored
+``s_axil_wvalid``     in     1      Write data valid
+``s_axil_wready``     out    1      Write data ready
+``s_axil_wdata``      in     32     Write data
+``s_axil_wstrb``      in     4      Byte strobes. Only 4'hF is accepted.
+``s_axil_bvalid``     out    1      Write response valid
+``s_axil_bready``     in     1      Write response ready
+``s_axil_bresp``      out    2      OKAY (2'b00) or SLVERR (2'b10)
+``s_axil_arvalid``    in     1      Read address valid
+``s_axil_arready``    out    1      Read address ready
+``s_axil_araddr``     in     12     Read byte address
+``s_axil_arprot``     in     3      Ignored
+``s_axil_rvalid``     out    1      Read data valid
+``s_axil_rready``     in     1      Read data ready
+``s_axil_rdata``      out    32     Read data
+``s_axil_rresp``      out    2      OKAY (2'b00) or SLVERR (2'b10)
+====================  =====  =====  ===============================================
+
+The write address and write data channels are independent, and either may
+arrive first. One write and one read are in progress at a time, and a read
+may proceed while a write is in progress. Every channel may be held off by
+backpressure. Address bits 1:0 are ignored.
+
+2.3 Memory port
+---------------
+
+The memory port is an AXI4 manager with 128-bit data and 64-bit addresses.
+Its signals are listed below.
+
+====================  =====  =====  ===============================================
+Signal                Dir    Width  Meaning
+====================  =====  =====  ===============================================
+``m_axi_awvalid``     out    1      Write address valid
+``m_axi_awready``     in     1      Write address ready
+``m_axi_awid``        out    4      Always 0
+``m_axi_awaddr``      out    64     Write address, 16-byte aligned
+``m_axi_awlen``       out    8      Beats minus one, 0 to 15
+``m_axi_awsize``      out    3      Always 3'b100 (16 bytes)
+``m_axi_awburst``     out    2      Always 2'b01 (INCR)
+``m_axi_awcache``     out    4      Always 4'b0011
+``m_axi_awprot``      out    3      Always 3'b000
+``m_axi_wvalid``      out    1      Write data valid
+``m_axi_wready``      in     1      Write data ready
+``m_axi_wdata``       out    128    Write data, byte i in bits 8i+7:8i
+``m_axi_wstrb``       out    16     Byte strobes
+``m_axi_wlast``       out    1      Last beat of a burst
+``m_axi_bvalid``      in     1      Write response valid
+``m_axi_bready``      out    1      Write response ready
+``m_axi_bid``         in     4      Write response ID, expected 0
+``m_axi_bresp``       in     2      OKAY, EXOKAY, SLVERR or DECERR
+``m_axi_arvalid``     out    1      Read address valid
+``m_axi_arready``     in     1      Read address ready
+``m_axi_arid``        out    4      Always 0
+``m_axi_araddr``      out    64     Read address, 16-byte aligned
+``m_axi_arlen``       out    8      Beats minus one, 0 to 15
+``m_axi_arsize``      out    3      Always 3'b100 (16 bytes)
+``m_axi_arburst``     out    2      Always 2'b01 (INCR)
+``m_axi_arcache``     out    4      Always 4'b0011
+``m_axi_arprot``      out    3      Always 3'b000
+``m_axi_rvalid``      in     1      Read data valid
+``m_axi_rready``      out    1      Read data ready
+``m_axi_rid``         in     4      Read data ID, expected 0
+``m_axi_rdata``       in     128    Read data, byte i in bits 8i+7:8i
+``m_axi_rresp``       in     2      OKAY, EXOKAY, SLVERR or DECERR
+``m_axi_rlast``       in     1      Last beat of a burst
+====================  =====  =====  ===============================================
+
+Every burst is INCR with 1 to 16 beats of 16 bytes and never crosses a
+4 KiB boundary. Up to eight read bursts and four write bursts are
+outstanding. All IDs are 0, so responses must return in issue order. A
+write whose first or last beat is partial uses byte strobes, and bytes
+outside the target range are never written. SLVERR and DECERR are both
+treated as an error. EXOKAY is treated as OKAY. The engine accepts one beat
+per cycle when the host allows.
+
+The engine reads descriptors, operands and nothing else. It writes results
+and completion records and nothing else.
+
+2.4 Key-load port
+-----------------
+
+The key-load port carries key material from the chip's root of trust. Its
+signals are listed below.
+
+================  =====  =====  ======================================================
+Signal            Dir    Width  Meaning
+================  =====  =====  ======================================================
+``key_valid_i``   in     1      Beat valid
+``key_ready_o``   out    1      Beat accepted when high with ``key_valid_i``
+``key_data_i``    in     64     Header or data word
+``key_slot_i``    in     4      Target slot, sampled on the header beat
+``key_last_i``    in     1      Marks the final beat of a load
+================  =====  =====  ======================================================
+
+The protocol is given in section 10.
+
+2.5 Entropy port
+----------------
+
+The entropy port carries random words from a conditioned source. Its signals
+are listed below.
+
+======================  =====  =====  ================================================
+Signal                  Dir    Width  Meaning
+======================  =====  =====  ================================================
+``ent_valid_i``         in     1      Word valid
+``ent_ready_o``         out    1      Word accepted when high with ``ent_valid_i``
+``ent_data_i``          in     64     Random word
+``ent_health_fail_i``   in     1      The source's health test failed for this word
+======================  =====  =====  ================================================
+
+Accepted words enter a pool of 32 words together with their health flag.
+``ent_ready_o`` is high when the engine is out of reset, STATUS.READY is set
+and the pool is not full. A job that uses random words takes them from the
+pool during its load stage and fails with ST_ENTROPY if any of them carried
+the health flag. No built operation takes random words, so in this
+configuration the pool fills to 32 words and ``ent_ready_o`` then stays low.
+
+2.6 Handshake rules
+-------------------
+
+On every valid/ready pair, valid does not depend on ready, and the payload is
+held stable while valid is high and ready is low. The same is required of
+the host on the inputs. Ready may fall in any cycle, and a beat transfers
+only in a cycle where both are high.
+
+3 Registers
+===========
+
+3.1 Access rules
+----------------
+
+Registers are 32 bits wide at 4-byte aligned offsets. The following rules
+apply to every access:
+
+* A read or write of an offset that the map does not list answers SLVERR.
+  Such a read returns 0.
+* A write with a strobe other than 4'hF answers SLVERR and changes nothing.
+* A write to a read-only register answers OKAY and changes nothing.
+* Bits not listed read as zero and ignore writes.
+* A read and a write of the same register that complete in the same cycle
+  return the value from before the write.
+
+3.2 Global registers
+--------------------
+
+The global registers are listed below. Access RW is read-write, RO read-only,
+WO write-only (reads return 0 with OKAY) and W1C write one to clear.
+
+=================  ===========  ======  ============  ===========================================
+Name               Offset       Access  Reset         Fields
+=================  ===========  ======  ============  ===========================================
+ID                 0x000        RO      0x50524B41    Block identifier
+VERSION            0x004        RO      0x00010000    Version 1.0
+STATUS             0x008        RO      0             0 READY, 1 ALARM
+IRQ_STATUS         0x010        W1C     0             7:0 RING, 8 JOB_FAULT, 9 KEY_LOAD_ERROR,
+                                                      10 ALARM
+IRQ_ENABLE         0x014        RW      0             Same bits as IRQ_STATUS
+WATCHDOG           0x018        RW      0             31:0 job cycle limit, 0 disables
+WIDTH              0x01C        RW      4             2:0 exponent window width
+SLOT_STATUS        0x020        RO      0             15:0 bit k set when slot k is loaded
+SLOT_CLEAR         0x024        WO      0             15:0 write 1 to clear slot k
+ERR_INFO           0x028        RO      0             7:0 STATUS, 10:8 RING, 11 RECORD_FAILED,
+                                                      27:16 INDEX, 31 VALID
+ERR_COUNT          0x02C        RW      0             31:0 error events, saturating
+KEY_STATUS         0x030        RW      0             7:0 key-load errors, saturating
+SLOT_GRANT[k]      0x040 + 4k   RW      0             7:0 rings that may use slot k
+=================  ===========  ======  ============  ===========================================
+
+Field behaviour is as follows.
+
+* STATUS.READY is set when the reset sweeps of operand memory and the key
+  slots have finished (section 13). STATUS.ALARM is set when a state
+  mismatch is detected and stays set until reset.
+* WIDTH holds the value written. Its use is described in section 8.4.
+* A write of any value to ERR_COUNT or KEY_STATUS clears it. ERR_COUNT
+  stops at 0xFFFFFFFF and KEY_STATUS at 0xFF.
+* ERR_INFO holds the most recent error event and keeps it until the next
+  one or a reset. VALID is set by the first event after reset.
+* SLOT_GRANT[k] bit r allows ring r to use slot k.
+
+3.3 Ring registers
+------------------
+
+Ring r has a block of registers at 0x100 + 0x40 * r. The offsets below are
+relative to that base. Offsets 0x30 to 0x3C of each block are not mapped.
+
+==============  =======  ======  =====  =================================================
+Name            Offset   Access  Reset  Fields
+==============  =======  ======  =====  =================================================
+SQ_BASE_LO      0x00     RW      0      31:6 submission ring base, bits 5:0 read 0
+SQ_BASE_HI      0x04     RW      0      31:0 submission ring base bits 63:32
+CQ_BASE_LO      0x08     RW      0      31:6 completion ring base, bits 5:0 read 0
+CQ_BASE_HI      0x0C     RW      0      31:0 completion ring base bits 63:32
+SIZE            0x10     RW      2      3:0 log2 of the entry count
+CTRL            0x14     RW      0      0 ENABLE, 1 ABORT, 2 RESET_INDEX
+WEIGHT          0x18     RW      1      7:0 consecutive jobs per turn
+SQ_TAIL         0x1C     RW      0      11:0 submission tail (doorbell)
+SQ_HEAD         0x20     RO      0      11:0 submission head
+CQ_TAIL         0x24     RO      0      11:0 completion tail
+CQ_HEAD         0x28     RW      0      11:0 completion head
+STATUS          0x2C     RO      0x8    0 ENABLED, 1 STOPPED, 2 BUSY, 3 PHASE
+==============  =======  ======  =====  =================================================
+
+Field behaviour is as follows.
+
+* SIZE takes values from 2 to 12. A write below 2 stores 2 and a write above
+  12 stores 12. A write while CTRL.ENABLE is set is ignored.
+* CTRL.ENABLE holds the value written. Writing CTRL with ENABLE set clears
+  STOPPED. ABORT and RESET_INDEX act when written as 1 and read as 0.
+* RESET_INDEX acts only while ENABLE is clear and BUSY is clear, and is
+  ignored otherwise. It zeroes SQ_TAIL, SQ_HEAD, CQ_TAIL and CQ_HEAD and
+  sets PHASE.
+* SQ_TAIL and CQ_HEAD store the value written ANDed with 2^SIZE - 1.
+* A WEIGHT of 0 counts as 1.
+* STATUS.ENABLED mirrors CTRL.ENABLE. STOPPED is set by an abort.
+  BUSY is set while a descriptor read, a job or a completion write of the
+  ring is in progress. PHASE is the value written into the next record. It
+  resets to 1, so the reset value of STATUS is 0x8.
+
+4 Rings
+=======
+
+4.1 Submission ring
+-------------------
+
+A ring of 2^SIZE entries starts at SQ_BASE, entry i at SQ_BASE + 64 * i.
+Software writes descriptors at SQ_TAIL and then writes the new tail to
+SQ_TAIL. The ring is empty when SQ_HEAD equals SQ_TAIL, so it holds at most
+2^SIZE - 1 pending descriptors. The engine reads an entry only after the
+doorbell covers it and may read it at any time from then until the job
+enters its load stage. SQ_HEAD advances by one when a job enters its load
+stage, and software may reuse the entry once SQ_HEAD has passed it.
+
+While a ring is enabled and not stopped, the engine reads up to two
+descriptors ahead of the job pipeline. Each descriptor is read as one burst
+of four beats.
+
+4.2 Completion ring
+-------------------
+
+A completion ring of 2^SIZE entries of 16 bytes starts at CQ_BASE, entry i at
+CQ_BASE + 16 * i. The engine writes the record of each job at CQ_TAIL and then
+advances CQ_TAIL. Software reads records at CQ_HEAD and writes the new head
+to CQ_HEAD. The engine keeps at most 2^SIZE - 1 records written and not
+consumed, counting jobs in flight, and a ring with no free entry starts no
+job.
+
+The record's phase bit is the ring's PHASE when the record is written. PHASE
+is 1 after reset and after RESET_INDEX and toggles each time CQ_TAIL wraps to
+0, so software that zeroes the completion ring sees new records by their
+phase bit.
+
+The record is written only after every write response of the job's result
+has returned. A record whose write answers SLVERR or DECERR is counted as
+written. CQ_TAIL advances and the ring interrupt is raised as usual, and the
+error is logged with RECORD_FAILED set (section 11).
+
+4.3 Scheduling
+--------------
+
+A ring is eligible to start a job when it is enabled, not stopped, has a
+descriptor read ahead, has a free completion entry and, for an operation that
+takes random words, the pool holds enough words. Eligible rings are served in
+weighted round-robin order. The ring under the pointer starts up to WEIGHT
+jobs in a row before the pointer moves to the next ring, and rings that are
+not eligible are skipped. When the pointer reaches a ring that lacks only
+random words, the pool is held for that ring until its job starts or the ring
+is disabled or aborted. Jobs of other rings that take no random words go on
+meanwhile.
+
+A failing or stopped ring does not delay the jobs of any other ring.
+
+4.4 Enable, disable and abort
+-----------------------------
+
+A ring starts fetching when CTRL is written with ENABLE set. Clearing ENABLE
+stops new jobs from starting. Jobs already in the pipeline finish normally,
+and descriptors read ahead are dropped and read again after the ring is
+enabled. BUSY falls when the last of them has written its record.
+
+Writing CTRL with ABORT set stops the ring at once and sets STOPPED. The
+effect on each of the ring's jobs depends on its stage:
+
+* Descriptors read ahead are dropped. SQ_HEAD is not moved, so they are read
+  again when the ring is restarted.
+* A job in the load or compute stage ends with ST_ABORTED and writes no
+  result. Its operand reads are drained and discarded.
+* A job in the store stage has passed its checks and completes normally.
+
+A job whose status was already decided before the abort (for example a job
+that failed validation and waits to write its record) keeps that status.
+Writing CTRL with ENABLE set (and ABORT clear) restarts the ring. A write
+with both ENABLE and ABORT set aborts the ring and leaves it stopped.
+
+Software must change SIZE only while the ring is disabled and must write
+RESET_INDEX after changing it.
+
+5 Descriptor
+============
+
+A descriptor is 64 bytes, eight little-endian 64-bit words. Its fields are
+listed below.
+
+======  =======  =================  ==================================================
+Word    Bits     Field              Meaning
+======  =======  =================  ==================================================
+0       7:0      opcode             Operation (section 7)
+0       11:8     slot               Key slot, 0 when the opcode uses none
+0       15:12    curve              Curve, 0 when the opcode uses none
+0       28:16    size_bits          Modulus or field size in bits
+0       31:29    reserved           Must be zero
+0       63:32    tag                Copied into the completion record
+1       63:0     in0_addr           Address of input 0
+2       31:0     in0_len            Length of input 0 in bytes
+2       63:32    in1_len            Length of input 1 in bytes
+3       63:0     in1_addr           Address of input 1
+4       63:0     in2_addr           Address of input 2
+5       31:0     in2_len            Length of input 2 in bytes
+5       63:32    result_len         Length of the result buffer in bytes
+6       63:0     result_addr        Address of the result buffer
+7       63:0     reserved           Must be zero
+======  =======  =================  ==================================================
+
+Every input and result address must be 16-byte aligned. The address and
+length of an input that the opcode does not read must be zero.
+
+6 Completion record
+===================
+
+A completion record is 16 bytes. Its fields are listed below.
+
+======  =====  ====================================================================
+Bytes   Bits   Field
+======  =====  ====================================================================
+0..3    31:0   tag from the descriptor, 0 after a descriptor read error
+4..5    15:0   descriptor index in the submission ring, bits 15:12 zero
+6       7:0    status (section 8)
+7       0      phase
+7       7:1    zero
+8..11   31:0   compute cycles, 0 when the job did not enter the compute stage
+12      7:0    ring number
+13..15         zero
+======  =====  ====================================================================
+
+Compute cycles count from the cycle the job enters the compute stage to the
+cycle the compute stage reports its status.
+
+7 Operations
+============
+
+7.1 Built operations
+--------------------
+
+The operations built in this configuration are listed below. All take a
+modulus N in input 0, use no key slot and no curve, and write one result of
+ceil(size_bits / 8) bytes.
+
+==========  ======  =============  ===========  ===============  ==================
+Opcode      Code    Sizes (bits)   Input 1      Input 2          Result
+==========  ======  =============  ===========  ===============  ==================
+RSA_PUB     0x01    1,024..4,096   m, below N   e, nonzero       m^e mod N
+MOD_MUL     0x20    129..4,096     a, below N   b, below N       a * b mod N
+MOD_EXP     0x21    129..4,096     a, below N   e, nonzero       a^e mod N
+MOD_INV     0x22    129..4,096     a, nonzero   unused           a^(N-2) mod N
+                                   and below N
+MOD_RED     0x23    129..4,096     x            unused           x mod N
+==========  ======  =============  ===========  ===============  ==================
+
+N must be odd and have exactly size_bits significant bits. The exponent e
+may be any nonzero value of up to size_bits bits, including values not below
+N. MOD_INV returns a^(N-2) mod N, which is the inverse of a when N is prime.
+The engine does not test N for primality. MOD_RED takes x of up to
+2 * size_bits bits. 0^e is 0 for any nonzero e.
+
+7.2 Input fields
+----------------
+
+Each input is read from its address as an octet string of its length, most
+significant byte first. Leading zero bytes are stripped, and an empty string
+is the value zero. The table below gives the limits of each input field.
+
+=======================  ==================  ===============================
+Input                    Length limit        Significant bits at most
+=======================  ==================  ===============================
+in0, in1, in2            512 bytes           size_bits
+in1 of MOD_RED           1,024 bytes         2 * size_bits
+=======================  ==================  ===============================
+
+A length above its limit fails validation with ST_OPERAND_LONG even when the
+extra bytes are zero. A value with more significant bits than its field
+fails the load with ST_OPERAND_LONG. Operand reads cover the 16-byte beats
+from the input address to the last byte of the input and no others.
+
+7.3 Result
+----------
+
+The result is written to result_addr as I2OSP(value, ceil(size_bits / 8)),
+most significant byte first. result_len must be at least that length. Bytes
+of the buffer beyond it are not written. The result is written only after every check of the
+job has passed, and only a job that completes with ST_OK leaves it in host
+memory (section 8.3).
+
+7.4 Exponent window width
+-------------------------
+
+RSA_PUB, MOD_EXP and MOD_INV use a sliding window over the exponent with a
+table of 2^(w-1) odd powers. Each job takes its width w when it enters the
+load stage as the WIDTH register clamped to the range 2 to 6 and then
+limited by the largest width whose table fits in the job's window of 1,024
+words beside the eight fixed regions. With s = max(3, ceil(size_bits / 64))
+words per operand and pad4(s) = s rounded up to a multiple of four, the
+largest width w satisfies (8 + 2^(w-1)) * pad4(s) <= 1,024. The resulting
+limits are listed below.
+
+==================  ===========  ===================
+size_bits           s            Largest width
+==================  ===========  ===================
+129..1,536          3..24        6
+1,537..2,560        25..40       5
+2,561..4,096        41..64       4
+==================  ===========  ===================
+
+The width changes the compute cycle count only. Results do not depend on
+it.
+
+7.5 Operand window regions
+--------------------------
+
+Each job runs in one of two operand-memory windows of 1,024 words. Region k
+of the window starts at word k * pad4(s) and is pad4(s) words long, except the
+table, which holds 2^(w-1) entries of pad4(s) words. The regions are listed
+below.
+
+======  ========  ===========================================================
+Index   Region    Contents
+======  ========  ===========================================================
+0       RG_N      N (input 0)
+1       RG_A      input 1: m, a, or the low words of x
+2       RG_B      input 2: e or b, the high words of x for MOD_RED
+3       RG_R2     R^2 mod N, with R = 2^(64s)
+4       RG_ACC    accumulator
+5       RG_TMP    scratch
+6       RG_RES    result, read by the store stage
+7       RG_ONE    Montgomery form of one, and scratch
+8       RG_TABLE  odd powers x, x^3, ... (RSA_PUB, MOD_EXP and MOD_INV)
+======  ========  ===========================================================
+
+The MOD_RED input x is 2s words long and is placed from the start of RG_A,
+so it occupies RG_A and the low words of RG_B, which MOD_RED does not
+otherwise use. MOD_MUL and MOD_RED do not use RG_TABLE. Words of a region
+beyond the operand length are zero after the load. A job's window is
+zeroized after its record is written, so no operand or result word is left
+behind for the next job.
+
+8 Status codes and checks
+=========================
+
+8.1 Status codes
+----------------
+
+The status codes are listed below. Codes 0x10 to 0x3F are input errors and
+codes 0x40 to 0x7F are faults. Only faults raise JOB_FAULT and the error
+interrupt.
+
+==================  =====  ======================================================
+Status              Code   Raised when
+==================  =====  ======================================================
+ST_OK               0x00   The job completed and its result was written.
+ST_SIG_INVALID      0x01   ECDSA_VERIFY found the signature wrong (not built).
+ST_ZERO_MODULUS     0x10   N is zero.
+ST_EVEN_MODULUS     0x11   N is even and nonzero.
+ST_SIZE_RANGE       0x12   size_bits is outside the opcode's range.
+ST_OPERAND_RANGE    0x13   An operand that must be below N is not.
+ST_ZERO_EXPONENT    0x14   The exponent of RSA_PUB or MOD_EXP is zero.
+ST_SCALAR_RANGE     0x15   An ECC scalar is 0 or not below n (not built).
+ST_SIG_RANGE        0x16   r or s is outside 1 to n-1 (not built).
+ST_POINT_OFF_CURVE  0x17   An input point is not on the curve (not built).
+ST_POINT_INFINITY   0x18   An input point is at infinity (not built).
+ST_X25519_ZERO      0x19   The X25519 output is all zero (not built).
+ST_SLOT_EMPTY       0x1A   The slot is not loaded, or was cleared or reloaded
+                           before its copy into the window finished.
+ST_SLOT_UNGRANTED   0x1B   SLOT_GRANT of the slot does not include the ring.
+ST_SLOT_TYPE        0x1C   The slot's key type, size or curve does not match.
+ST_RESERVED_BITS    0x1D   A reserved or unused descriptor field is nonzero.
+ST_BAD_OPCODE       0x1E   The opcode is not built in this configuration.
+ST_MISALIGNED       0x1F   An input or result address is not 16-byte aligned.
+ST_OPERAND_LONG     0x20   An input length or value exceeds its field.
+ST_RESULT_LENGTH    0x21   result_len is below ceil(size_bits / 8).
+ST_MODULUS_LENGTH   0x22   N does not have exactly size_bits significant bits.
+ST_NOT_INVERTIBLE   0x23   MOD_INV of zero.
+ST_BAD_CURVE        0x24   The curve field names a curve the opcode does not
+                           take (not built).
+ST_AXI_READ         0x40   A descriptor or operand read answered SLVERR or
+                           DECERR.
+ST_AXI_WRITE        0x41   A result write answered SLVERR or DECERR.
+ST_OPMEM_PARITY     0x42   A read of the job's operand-memory window found
+                           bad parity.
+ST_KEY_PARITY       0x43   A key-slot word read for the job had bad parity.
+ST_ENTROPY          0x44   A random word given to the job carried the health
+                           flag.
+ST_ABORTED          0x45   The ring was aborted while the job was in its load
+                           or compute stage.
+ST_WATCHDOG         0x46   The job reached the WATCHDOG limit (section 12).
+ST_VERIFY_FAIL      0x47   A private-key result failed its verify check.
+ST_RESULT_RANGE     0x48   A result was not below its modulus.
+ST_CURVE_RECHECK    0x49   An output point failed its on-curve recheck.
+ST_STATE_MISMATCH   0x4A   A control state and its complement copy differed.
+ST_SLOT_OWNER       0x4B   An array command named a slot or modulus its issuer
+                           does not own.
+ST_WINDOW_ADDR      0x4C   A compute-side access left the computing window.
+ST_SECRET_TAG       0x4D   The result region held a word written from a key
+                           slot.
+==================  =====  ======================================================
+
+ST_RESULT_RANGE, ST_STATE_MISMATCH, ST_SLOT_OWNER, ST_WINDOW_ADDR and
+ST_SECRET_TAG arise only from a hardware fault or an injected error.
+
+8.2 Check order
+---------------
+
+A job is checked in the order below, and the first check that fails gives
+the status. Validation looks only at the descriptor fields, the slot state
+and the registers, and reads no memory.
+
+Validation, at the start of the load stage:
+
+1. ST_RESERVED_BITS: word 0 bits 31:29 or word 7 nonzero. For a built
+   opcode also the slot field when the opcode uses no slot, the curve field
+   when the opcode takes no curve, the address or length of an input the
+   opcode does not read, and result_addr or result_len when the opcode
+   writes no result.
+2. ST_BAD_OPCODE: the opcode is not built.
+3. ST_BAD_CURVE: the opcode takes a curve and the curve field names another.
+4. ST_SIZE_RANGE: size_bits outside the range of section 7.1.
+5. ST_MISALIGNED: bits 3:0 of the address of any input the opcode reads, or
+   of result_addr, are nonzero. Zero-length inputs are included.
+6. ST_OPERAND_LONG: the length of an input the opcode reads is above its
+   limit in section 7.2.
+7. ST_RESULT_LENGTH: result_len is below ceil(size_bits / 8).
+8. ST_SLOT_EMPTY, then ST_SLOT_UNGRANTED, then ST_SLOT_TYPE, for opcodes that
+   use a slot.
+
+Load:
+
+9. Inputs in the order in0, in1, in2. For each input, ST_AXI_READ when any
+   beat of it answered SLVERR or DECERR, otherwise ST_OPERAND_LONG when its
+   value has more significant bits than its field. The first input that
+   fails gives the status, although the later inputs may still be read.
+10. Key copy: ST_SLOT_EMPTY or ST_KEY_PARITY.
+11. Random words: ST_ENTROPY.
+
+Compute, before any arithmetic result exists:
+
+12. ST_ZERO_MODULUS: N is zero.
+13. ST_EVEN_MODULUS: N is even.
+14. ST_MODULUS_LENGTH: N does not have exactly size_bits significant bits.
+15. ST_OPERAND_RANGE: m of RSA_PUB, a and b of MOD_MUL, a of MOD_EXP or a of
+    MOD_INV is not below N.
+16. ST_ZERO_EXPONENT: e of RSA_PUB or MOD_EXP is zero.
+17. ST_NOT_INVERTIBLE: a of MOD_INV is zero.
+
+Release, after the arithmetic:
+
+18. ST_RESULT_RANGE: the result is not below N.
+
+Store:
+
+19. ST_OPMEM_PARITY or ST_SECRET_TAG: the result region is read in full before
+    the first result write, and nothing is written if either is found.
+20. ST_AXI_WRITE: any write response of the result answered SLVERR or
+    DECERR.
+
+ST_ABORTED, ST_WATCHDOG, ST_OPMEM_PARITY, ST_STATE_MISMATCH, ST_SLOT_OWNER
+and ST_WINDOW_ADDR can end a job at any point of the stages listed in
+section 12.
+
+A descriptor whose read answered SLVERR or DECERR completes in its place in
+the ring with ST_AXI_READ, tag 0 and compute cycles 0. Its SQ entry is
+consumed.
+
+8.3 Failed jobs
+---------------
+
+A job that fails writes no result bytes. A job that fails before its store
+stage does not write the result buffer at all. When a job fails after its
+first result burst was issued (ST_AXI_WRITE, or an abort or watchdog
+expiry in the store stage), the engine waits for the responses of all
+issued bursts, writes zeros over every byte of every issued burst, waits for
+those responses and then writes the record. The zero rewrite covers the
+same bytes as the result write. Every failed job still writes its
+completion record, and its operand window is zeroized.
+
+9 Operations not built
+======================
+
+The following opcodes are defined for later configurations. In this
+configuration each answers ST_BAD_OPCODE. For these opcodes step 1 of the
+check order covers only word 0 bits 31:29 and word 7. The planned inputs are
+listed below.
+
+===============  ======  ===========  ==============  ===============================
+Opcode           Code    Key slot     Inputs          Result
+===============  ======  ===========  ==============  ===============================
+RSA_CRT          0x02    RSA_CRT      m               m^d mod N, after verify
+DH               0x03    DH           g               g^x mod p
+ECDSA_SIGN       0x10    ECC          digest          r and s
+ECDSA_VERIFY     0x11    none         Q, digest,      status only (ST_OK or
+                                      r and s         ST_SIG_INVALID)
+ECDH             0x12    ECC          peer point Q    x coordinate of dQ
+X25519           0x13    X25519       u               u coordinate of kU
+===============  ======  ===========  ==============  ===============================
+
+RSA_CRT and DH will take sizes of 1,024 to 4,096 bits and random words
+(two and one). The curve operations will take curve 0 (P-256), 1 (P-384),
+2 (P-521) or, for X25519 only, 3 (Curve25519), with size_bits zero.
+
+10 Key slots
+============
+
+10.1 Load protocol
+------------------
+
+A key load is a header beat followed by the data beats, with ``key_last_i``
+high on the final beat. ``key_slot_i`` is sampled on the header beat. The
+header is laid out as follows.
+
+=======  ==========  =========================================================
+Bits     Field       Meaning
+=======  ==========  =========================================================
+7:0      key_type    1 RSA_CRT, 2 DH, 3 ECC, 4 X25519
+20:8     size_bits   Modulus or prime size, 0 for curve keys
+23:21    reserved    Must be zero
+27:24    curve       0 for RSA_CRT and DH, 0..2 for ECC, 3 for X25519
+31:28    reserved    Must be zero
+39:32    words       Number of data beats that follow
+63:40    reserved    Must be zero
+=======  ==========  =========================================================
+
+On the header beat the slot becomes not loaded. On the final beat the slot
+becomes loaded when the header is valid and the number of data beats equals
+``words``. A header is valid when the key type is known, the size and curve
+are right for the type, the reserved bits are zero and ``words`` equals the
+count in section 10.2. Otherwise the slot is zeroized and stays empty, and
+the load counts as a key-load error, which increments KEY_STATUS and sets
+IRQ_STATUS.KEY_LOAD_ERROR. The data beats of a rejected load are
+accepted and discarded.
+
+10.2 Slot formats
+-----------------
+
+With sn = ceil(size_bits / 64) and sp = ceil(ceil(size_bits / 2) / 64), the
+key types hold the components below, in the order given. Each component is a
+run of 64-bit words, least significant word first.
+
+=======  ============  ==========  ====================================  ============
+Type     size_bits     curve       Components                            Data words
+=======  ============  ==========  ====================================  ============
+RSA_CRT  1,024..4,096  0           p, q, dp, dq, qinv (sp words each),   5sp + sn + 1
+                                   N (sn words), e (one word)
+DH       1,024..4,096  0           p, x (sn words each)                  2sn
+ECC      0             0, 1 or 2   d (4, 6 or 9 words)                   4, 6 or 9
+X25519   0             3           k (4 words)                           4
+=======  ============  ==========  ====================================  ============
+
+The largest format, a 4,096-bit RSA_CRT key, takes 225 words, the size of a
+slot.
+
+10.3 Clear, parity and use
+--------------------------
+
+Writing 1 to bit k of SLOT_CLEAR makes slot k not loaded from the next cycle
+and zeroizes it. A parity error on a read of a slot word zeroizes that slot
+and fails the job with ST_KEY_PARITY. Reset zeroizes every slot.
+
+A job that uses a slot copies its components into its operand window during
+the load stage, component i at an offset of i * pad4(component words). The
+copy is atomic against loads and clears. If the slot is cleared, or a header
+beat for it arrives, before the copy finishes, the job fails with
+ST_SLOT_EMPTY and the partial copy is zeroized with the window. Key words go
+only to operand memory and are never written to host memory.
+
+11 Interrupts and error log
+===========================
+
+IRQ_STATUS bits are set by hardware events and cleared by writing 1. The
+events are listed below.
+
+==================  =====  ==========================================================
+Bit                 Index  Set when
+==================  =====  ==========================================================
+RING[r]             r      ring r advances CQ_TAIL after writing a record
+JOB_FAULT           8      a job completes with a fault status (0x40 to 0x7F), or
+                           a record write answered SLVERR or DECERR
+KEY_LOAD_ERROR      9      a key load is rejected
+ALARM               10     STATUS.ALARM changes from 0 to 1
+==================  =====  ==========================================================
+
+The outputs are ``irq_ring_o[r] = IRQ_STATUS[r] & IRQ_ENABLE[r]`` and
+``irq_error_o = |(IRQ_STATUS[10:8] & IRQ_ENABLE[10:8])``. Input errors set only
+the ring bit. When a hardware set and a software clear of the same bit fall
+in the same cycle, the bit is set.
+
+An error event occurs for every record with a status of 0x10 or above, and
+for every record whose write failed. It stores status, ring, index and
+RECORD_FAILED in ERR_INFO and increments ERR_COUNT. An error event in the
+same cycle as a write to ERR_COUNT leaves ERR_COUNT at 1, and a key-load
+error in the same cycle as a write to KEY_STATUS leaves it at 1.
+
+12 Abort and watchdog
+=====================
+
+An abort ends the ring's jobs as described in section 4.4.
+
+The watchdog counts, for each job, the cycles in which that job is being
+validated, loaded, computed or stored, but not the cycles in which it waits
+for a stage to become free. The job takes the WATCHDOG value when it enters
+the load stage, and a value of 0 disables the watchdog for that job. When the
+count reaches the limit the job fails with ST_WATCHDOG by the same path as an
+abort in that stage. The outcome in each stage is listed below.
+
+===============================  ==========================================================
+Stage at expiry                  Outcome
+===============================  ==========================================================
+Validation or load               Operand reads are drained, nothing is written to the
+                                 result buffer, the record carries ST_WATCHDOG.
+Compute                          Compute stops, the record carries ST_WATCHDOG with the
+                                 compute cycles counted so far.
+Store, before the first result   Nothing is written to the result buffer, the record
+burst                            carries ST_WATCHDOG.
+Store, after a result burst      Issued bursts are completed and rewritten with zeros
+was issued                       (section 8.3), then the record carries ST_WATCHDOG.
+Store, record write issued       The watchdog no longer applies, and the record carries
+                                 the status already decided.
+===============================  ==========================================================
+
+The watchdog of a failing job does not stop its ring.
+
+13 Reset
+========
+
+While ``rst_ni`` is low every ready output (``s_axil_awready``,
+``s_axil_wready``, ``s_axil_arready``, ``key_ready_o``, ``ent_ready_o``) and
+every valid output (``s_axil_bvalid``, ``s_axil_rvalid``, ``m_axi_awvalid``,
+``m_axi_wvalid``, ``m_axi_arvalid``) is low, and the interrupt outputs are
+low. Reset returns every register to its reset value, empties the entropy
+pool, disables every ring and sets every PHASE to 1. AXI transactions in
+flight when reset is asserted are abandoned, so the host side of the memory
+port must be reset at the same time. A key load in progress is abandoned and
+its slot is zeroized by the sweep, and the words in the entropy pool are
+lost.
+
+After ``rst_ni`` rises the engine zeroizes both operand-memory windows and
+all sixteen key slots. STATUS.READY is set when both sweeps are done, at most
+4,096 cycles after reset. The ports accept transfers again as listed below.
+
+==================  ====================================================================
+Port                Accepts transfers
+==================  ====================================================================
+Register port       from the first cycle after ``rst_ni`` rises
+Key-load port       when the key-slot sweep is done (``key_ready_o`` rises)
+Entropy port        when STATUS.READY is set
+Memory port         no transaction starts before STATUS.READY is set
+==================  ====================================================================
+
+Registers may be written before READY is set. A ring enabled with descriptors
+pending before READY starts its first job after READY. The key-slot sweep
+finishes no later than READY.
+
+14 Constant time
+================
+
+For the private-key operations RSA_CRT, DH, ECDSA_SIGN, ECDH and X25519, the
+compute cycle count depends only on the opcode, size_bits and curve, and
+not on the key, the operands or the random words. The compute stage of such
+a job takes the same number of cycles whatever the other window is doing,
+because the compute side has priority on operand memory. The load and store
+stages depend on host memory timing in every operation.
+
+RSA_PUB, MOD_MUL, MOD_EXP, MOD_INV and MOD_RED handle no secret and are not
+constant time. Their compute cycles depend on the bit length and digit
+pattern of the exponent and on the window width. The input checks of a job
+end it in a number of cycles that depends on which check failed.
+
+15 Concurrent requests
+======================
+
+The outcome when two requests meet on one address or resource is listed
+below. Where the order is free, any of the stated outcomes is correct.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Requests
+     - Outcome
+   * - Doorbell write during a descriptor read of the same ring
+     - The read in flight is unaffected. Entries newly covered by SQ_TAIL are
+       read after it, in ring order.
+   * - Doorbell write that moves SQ_TAIL back over pending entries
+     - Not supported. Up to two withdrawn entries that were already read
+       ahead may still run.
+   * - Register write and register read of the same register in one cycle
+     - The read returns the value before the write.
+   * - Two register writes, such as a write to IRQ_STATUS and a write to
+       another register
+     - The register port takes one write at a time, so the writes apply in
+       the order their responses are given.
+   * - Hardware set and W1C clear of one IRQ_STATUS bit in one cycle
+     - The bit is set.
+   * - Error event and write of ERR_COUNT in one cycle, or key-load error and
+       write of KEY_STATUS
+     - The write clears the count and the event counts, leaving 1.
+   * - Key load to a slot whose copy into a window is in progress
+     - The job fails with ST_SLOT_EMPTY. The load completes normally.
+   * - SLOT_CLEAR of a slot whose copy is in progress
+     - The job fails with ST_SLOT_EMPTY. The slot is zeroized.
+   * - SLOT_CLEAR of a slot after a job has finished copying it
+     - The job completes normally with its window copy. Later jobs see the
+       slot empty.
+   * - SLOT_CLEAR of a slot during a key load to the same slot, up to and
+       including its final beat
+     - The slot ends empty and the load counts as a key-load error.
+   * - SLOT_GRANT or WIDTH write while a job runs
+     - The job keeps the values it took when it entered the load stage.
+   * - WATCHDOG write while a job runs
+     - The job keeps the limit it took when it entered the load stage.
+   * - Abort of a ring whose job is in the store stage
+     - The job completes with its own status and result. The ring stops
+       after it.
+   * - Abort of a ring whose job is in load or compute while another ring's
+       job is in the other stage
+     - The aborted ring's job completes with ST_ABORTED. The other job is
+       unaffected.
+   * - Watchdog expiry while the job is in any stage
+     - As listed in section 12.
+   * - Abort and watchdog expiry of one job in the same cycle
+     - The job completes with ST_ABORTED.
+   * - Abort after a job failed (status decided, record not yet written)
+     - The job keeps its status.
+   * - Write error in the middle of ring A's result write while ring B is
+       aborted
+     - Ring A's job completes with ST_AXI_WRITE and its result bytes are
+       rewritten with zeros. Ring B's job in load or compute completes with
+       ST_ABORTED. The two records may be written in either order.
+   * - Completions of two rings
+     - Each ring's records are written in its own submission order. The order
+       between rings is free, and both ring interrupt bits may be set in one
+       cycle.
+   * - RESET_INDEX while the ring is enabled or busy
+     - Ignored.
+   * - CTRL write with ENABLE and ABORT both set
+     - The ring is aborted and stays stopped.
+   * - SIZE write while ENABLE is set
+     - Ignored.
+   * - Descriptor read error on a ring that is then aborted before the
+       descriptor enters load
+     - The descriptor is dropped and read again after restart.
