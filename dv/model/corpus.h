@@ -1,0 +1,68 @@
+// =============================================================================
+// corpus.h : seeded corpus of malformed descriptors and operands
+// =============================================================================
+
+#ifndef PRI_CORPUS_H
+#define PRI_CORPUS_H
+
+#include <array>
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "pri_model.h"
+
+namespace pri {
+
+// Bytes the case places in host memory
+struct HostRegion {
+  uint64_t addr;
+  std::vector<uint8_t> bytes;
+};
+
+// Byte range whose 16-byte beats answer SLVERR
+struct HostErrorRange {
+  uint64_t addr;
+  uint64_t length;
+};
+
+struct CorpusCase {
+  std::string name;                   // seed name / class / number
+  std::string error_class;            // defect class, "combination" for several
+  uint8_t intended = ST_OK;           // code the class aims at, ST_OK for combinations
+  std::vector<uint8_t> defect_codes;  // code of each defect applied
+  std::array<uint8_t, 64> desc{};
+  std::vector<HostRegion> regions;
+  std::vector<HostErrorRange> read_errors;
+  std::vector<HostErrorRange> write_errors;
+  uint8_t status = ST_OK;  // model prediction, ring 0
+
+  // Host memory of this case alone, for the model or a simple testbench
+  void fill(MemoryHost& host) const;
+  Expected predict(const Model& model, unsigned ring, uint16_t index) const;
+};
+
+struct CorpusConfig {
+  std::string seed_name = "primrose-corpus";
+  unsigned count = 3000;
+  // Case i owns [host_base + i * kCorpusCaseSpan, + kCorpusCaseSpan)
+  uint64_t host_base = 0x100000000ull;
+  // Share of combination cases in percent
+  unsigned combination_percent = 20;
+  // Largest size_bits for the cases that run the arithmetic (result write errors)
+  unsigned compute_size_max = 512;
+};
+
+constexpr uint64_t kCorpusCaseSpan = 0x8000;
+
+// Every status the corpus aims at with a class of its own
+const std::vector<uint8_t>& corpus_codes();
+
+std::vector<CorpusCase> make_corpus(const CorpusConfig& config, const Model& model);
+
+// Stable 64-bit seed from a readable name
+uint64_t seed_from_name(const std::string& name);
+
+}  // namespace pri
+
+#endif  // PRI_CORPUS_H

@@ -1,0 +1,1070 @@
+// =============================================================================
+// test_model.cpp : reference model checked against OpenSSL
+// =============================================================================
+
+#include <openssl/bn.h>
+#include <openssl/core_names.h>
+#include <openssl/evp.h>
+#include <openssl/param_build.h>
+#include <openssl/rsa.h>
+
+#include <cinttypes>
+#include <cstdio>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "corpus.h"
+#include "pri_model.h"
+
+namespace {
+
+using Bytes = std::vector<uint8_t>;
+
+constexpr uint64_t kSeed = 0x5052494d524f5345ull;  // "PRIMROSE"
+
+constexpr uint64_t kIn0Addr = 0x10000;
+constexpr uint64_t kIn1Addr = 0x20000;
+constexpr uint64_t kIn2Addr = 0x30000;
+constexpr uint64_t kResultAddr = 0x40000;
+
+// =============================================================================
+// Bookkeeping
+// =============================================================================
+
+unsigned g_checks = 0;
+unsigned g_failures = 0;
+std::string g_first_failure;
+
+void expect(bool condition, const std::string& what) {
+  ++g_checks;
+  if (condition) return;
+  ++g_failures;
+  if (g_first_failure.empty()) g_first_failure = what;
+  std::printf("  mismatch: %s\n", what.c_str());
+}
+
+// =============================================================================
+// BIGNUM helpers
+// =============================================================================
+
+struct BnFree {
+  void operator()(BIGNUM* bn) const { BN_free(bn); }
+};
+using Bn = std::unique_ptr<BIGNUM, BnFree>;
+
+struct CtxFree {
+  void operator()(BN_CTX* ctx) const { BN_CTX_free(ctx); }
+};
+using Ctx = std::unique_ptr<BN_CTX, CtxFree>;
+
+Bn bn_new() {
+  return Bn(BN_new());
+}
+
+Bn bn_word(uint64_t value) {
+  Bn bn = bn_new();
+  BN_set_word(bn.get(), value);
+  return bn;
+}
+
+Bn bn_copy(const BIGNUM* source) {
+  return Bn(BN_dup(source));
+}
+
+std::mt19937_64 g_random(kSeed);
+
+// Uniform value of exactly `bits` bits (top bit set), odd when asked
+Bn random_bits(unsigned bits, bool odd) {
+  unsigned bytes = (bits + 7) / 8;
+  Bytes buffer(bytes);
+  for (auto& byte : buffer) byte = uint8_t(g_random());
+  unsigned spare = bytes * 8 - bits;
+  buffer[0] &= uint8_t(0xff >> spare);
+  buffer[0] |= uint8_t(0x80 >> spare);
+  if (odd) buffer[bytes - 1] |= 1;
+  Bn bn = bn_new();
+  BN_bin2bn(buffer.data(), int(bytes), bn.get());
+  return bn;
+}
+
+// Uniform value below limit
+Bn random_below(const BIGNUM* limit) {
+  unsigned bits = unsigned(BN_num_bits(limit));
+  Bn value = bn_new();
+  do {
+    unsigned bytes = (bits + 7) / 8;
+    Bytes buffer(bytes);
+    for (auto& byte : buffer) byte = uint8_t(g_random());
+    buffer[0] &= uint8_t(0xff >> (bytes * 8 - bits));
+    BN_bin2bn(buffer.data(), int(bytes), value.get());
+  } while (BN_cmp(value.get(), limit) >= 0);
+  return value;
+}
+
+// Deterministic prime: the first prime at or above a seeded odd start
+Bn seeded_prime(unsigned bits, BN_CTX* ctx) {
+  for (;;) {
+    Bn candidate = random_bits(bits, true);
+    BN_set_bit(candidate.get(), int(bits) - 2);
+    for (unsigned step = 0; step < 20 * bits; ++step) {
+      if (unsigned(BN_num_bits(candidate.get())) != bits) break;
+      if (BN_check_prime(candidate.get(), ctx, nullptr) == 1) return candidate;
+      BN_add_word(candidate.get(), 2);
+    }
+  }
+}
+
+Bytes to_bytes(const BIGNUM* value, size_t length) {
+  Bytes bytes(length);
+  if (BN_bn2binpad(value, bytes.data(), int(length)) < 0) bytes.clear();
+  return bytes;
+}
+
+Bytes minimal_bytes(const BIGNUM* value) {
+  return to_bytes(value, size_t(BN_num_bytes(value)));
+}
+
+std::string hex(const BIGNUM* value) {
+  char* text = BN_bn2hex(value);
+  std::string result(text ? text : "?");
+  OPENSSL_free(text);
+  return result;
+}
+
+// =============================================================================
+// Jobs
+// =============================================================================
+
+struct Job {
+  pri::Descriptor fields;
+  pri::MemoryHost host;
+};
+
+Job make_job(uint8_t opcode, unsigned size_bits, const Bytes& in0, const Bytes& in1,
+             const Bytes& in2) {
+  Job job;
+  job.fields.opcode = opcode;
+  job.fields.size_bits = uint16_t(size_bits);
+  job.fields.tag = uint32_t(g_random());
+  job.fields.in0_addr = kIn0Addr;
+  job.fields.in0_len = uint32_t(in0.size());
+  job.fields.in1_addr = kIn1Addr;
+  job.fields.in1_len = uint32_t(in1.size());
+  bool uses_in2 =
+      opcode == pri::OP_RSA_PUB || opcode == pri::OP_MOD_MUL || opcode == pri::OP_MOD_EXP;
+  if (uses_in2) {
+    job.fields.in2_addr = kIn2Addr;
+    job.fields.in2_len = uint32_t(in2.size());
+  }
+  job.fields.result_addr = kResultAddr;
+  job.fields.result_len = (size_bits + 7) / 8;
+  job.host.write(kIn0Addr, in0);
+  job.host.write(kIn1Addr, in1);
+  job.host.write(kIn2Addr, in2);
+  return job;
+}
+
+pri::Expected run(const pri::Model& model, const Job& job, unsigned ring = 0, uint16_t index = 0) {
+  auto desc = pri::Model::encode(job.fields);
+  return model.predict(ring, index, desc.data(), job.host);
+}
+
+bool same_value(const pri::Expected& got, const BIGNUM* want, unsigned size_bits) {
+  if (got.status != pri::ST_OK || !got.result_written) return false;
+  return got.result == to_bytes(want, (size_bits + 7) / 8);
+}
+
+// =============================================================================
+// RSA_PUB against OpenSSL RSA
+// =============================================================================
+
+struct PkeyFree {
+  void operator()(EVP_PKEY* key) const { EVP_PKEY_free(key); }
+};
+struct PkeyCtxFree {
+  void operator()(EVP_PKEY_CTX* ctx) const { EVP_PKEY_CTX_free(ctx); }
+};
+
+// Raw RSA with no padding through the EVP interface, public key only
+bool openssl_rsa_public(const BIGNUM* modulus, const BIGNUM* exponent, const Bytes& message,
+                        Bytes& output) {
+  OSSL_PARAM_BLD* builder = OSSL_PARAM_BLD_new();
+  OSSL_PARAM_BLD_push_BN(builder, OSSL_PKEY_PARAM_RSA_N, modulus);
+  OSSL_PARAM_BLD_push_BN(builder, OSSL_PKEY_PARAM_RSA_E, exponent);
+  OSSL_PARAM* params = OSSL_PARAM_BLD_to_param(builder);
+  OSSL_PARAM_BLD_free(builder);
+
+  std::unique_ptr<EVP_PKEY_CTX, PkeyCtxFree> from(
+      EVP_PKEY_CTX_new_from_name(nullptr, "RSA", nullptr));
+  EVP_PKEY* raw_key = nullptr;
+  bool ok = from && EVP_PKEY_fromdata_init(from.get()) == 1 &&
+            EVP_PKEY_fromdata(from.get(), &raw_key, EVP_PKEY_PUBLIC_KEY, params) == 1;
+  OSSL_PARAM_free(params);
+  std::unique_ptr<EVP_PKEY, PkeyFree> key(raw_key);
+  if (!ok) return false;
+
+  std::unique_ptr<EVP_PKEY_CTX, PkeyCtxFree> ctx(EVP_PKEY_CTX_new(key.get(), nullptr));
+  size_t length = 0;
+  if (!ctx || EVP_PKEY_encrypt_init(ctx.get()) != 1 ||
+      EVP_PKEY_CTX_set_rsa_padding(ctx.get(), RSA_NO_PADDING) != 1 ||
+      EVP_PKEY_encrypt(ctx.get(), nullptr, &length, message.data(), message.size()) != 1)
+    return false;
+  output.assign(length, 0);
+  if (EVP_PKEY_encrypt(ctx.get(), output.data(), &length, message.data(), message.size()) != 1)
+    return false;
+  output.resize(length);
+  return true;
+}
+
+void test_rsa_pub(BN_CTX* ctx) {
+  for (unsigned size : {1024u, 2048u, 3072u, 4096u}) {
+    Bn p, q, modulus;
+    do {
+      p = seeded_prime(size / 2, ctx);
+      q = seeded_prime(size - size / 2, ctx);
+      modulus = bn_new();
+      BN_mul(modulus.get(), p.get(), q.get(), ctx);
+    } while (unsigned(BN_num_bits(modulus.get())) != size);
+
+    // Private exponent for 65537 serves as the large exponent where OpenSSL allows one
+    Bn p1 = bn_copy(p.get()), q1 = bn_copy(q.get()), phi = bn_new(), gcd = bn_new();
+    BN_sub_word(p1.get(), 1);
+    BN_sub_word(q1.get(), 1);
+    BN_mul(phi.get(), p1.get(), q1.get(), ctx);
+    Bn e65537 = bn_word(65537);
+    Bn private_exponent(BN_mod_inverse(nullptr, e65537.get(), phi.get(), ctx));
+
+    std::vector<Bn> exponents;
+    exponents.push_back(bn_word(3));
+    exponents.push_back(bn_word(65537));
+    exponents.push_back(bn_word(0xf7a3c1d5e9b0246bull));
+    if (size <= OPENSSL_RSA_SMALL_MODULUS_BITS && private_exponent)
+      exponents.push_back(bn_copy(private_exponent.get()));
+
+    for (const Bn& exponent : exponents) {
+      for (unsigned trial = 0; trial < 3; ++trial) {
+        Bn message = trial == 0 ? bn_copy(modulus.get()) : random_below(modulus.get());
+        if (trial == 0) BN_sub_word(message.get(), 1);
+
+        Bytes message_bytes = to_bytes(message.get(), size / 8);
+        Bytes want;
+        bool reference_ok = openssl_rsa_public(modulus.get(), exponent.get(), message_bytes, want);
+        expect(reference_ok, "OpenSSL RSA public operation at " + std::to_string(size));
+        if (!reference_ok) continue;
+
+        pri::Model model;
+        Job job = make_job(pri::OP_RSA_PUB, size, minimal_bytes(modulus.get()), message_bytes,
+                           minimal_bytes(exponent.get()));
+        pri::Expected got = run(model, job);
+        expect(got.status == pri::ST_OK && got.result_written && got.result == want,
+               "RSA_PUB " + std::to_string(size) + " e=" + hex(exponent.get()).substr(0, 16) +
+                   " status " + pri::status_name(got.status));
+      }
+    }
+
+    // Sign with the private exponent and recover the message with e = 65537
+    if (private_exponent) {
+      pri::Model model;
+      Bn message = random_below(modulus.get());
+      Job sign = make_job(pri::OP_MOD_EXP, size, minimal_bytes(modulus.get()),
+                          minimal_bytes(message.get()), minimal_bytes(private_exponent.get()));
+      pri::Expected signature = run(model, sign);
+      Job verify = make_job(pri::OP_RSA_PUB, size, minimal_bytes(modulus.get()), signature.result,
+                            minimal_bytes(e65537.get()));
+      pri::Expected recovered = run(model, verify);
+      expect(same_value(recovered, message.get(), size),
+             "RSA round trip at " + std::to_string(size));
+    }
+  }
+}
+
+// =============================================================================
+// Raw operations against plain BIGNUM arithmetic
+// =============================================================================
+
+// Square and multiply over BN_mul and BN_div, no Montgomery form
+Bn schoolbook_exp(const BIGNUM* base, const BIGNUM* exponent, const BIGNUM* modulus, BN_CTX* ctx) {
+  Bn accumulator = bn_word(1);
+  Bn product = bn_new();
+  for (int bit = BN_num_bits(exponent) - 1; bit >= 0; --bit) {
+    BN_mul(product.get(), accumulator.get(), accumulator.get(), ctx);
+    BN_div(nullptr, accumulator.get(), product.get(), modulus, ctx);
+    if (BN_is_bit_set(exponent, bit)) {
+      BN_mul(product.get(), accumulator.get(), base, ctx);
+      BN_div(nullptr, accumulator.get(), product.get(), modulus, ctx);
+    }
+  }
+  BN_div(nullptr, accumulator.get(), accumulator.get(), modulus, ctx);
+  return accumulator;
+}
+
+Bn all_ones(unsigned bits) {
+  Bn value = bn_new();
+  BN_set_bit(value.get(), int(bits));
+  BN_sub_word(value.get(), 1);
+  return value;
+}
+
+void check_raw(const pri::Model& model, BN_CTX* ctx, unsigned size, const BIGNUM* modulus,
+               const BIGNUM* a, const BIGNUM* b, const std::string& label) {
+  Bytes n_bytes = minimal_bytes(modulus);
+  Bn want = bn_new(), product = bn_new();
+
+  // MOD_MUL
+  BN_mul(product.get(), a, b, ctx);
+  BN_div(nullptr, want.get(), product.get(), modulus, ctx);
+  expect(same_value(run(model, make_job(pri::OP_MOD_MUL, size, n_bytes, minimal_bytes(a),
+                                        minimal_bytes(b))),
+                    want.get(), size),
+         "MOD_MUL " + label);
+
+  // MOD_EXP, exponent nonzero
+  if (!BN_is_zero(b)) {
+    Bn exp_want = schoolbook_exp(a, b, modulus, ctx);
+    expect(same_value(run(model, make_job(pri::OP_MOD_EXP, size, n_bytes, minimal_bytes(a),
+                                          minimal_bytes(b))),
+                      exp_want.get(), size),
+           "MOD_EXP " + label);
+  }
+
+  // MOD_RED of a double-width value
+  Bn wide = bn_new();
+  BN_mul(wide.get(), a, b, ctx);
+  BN_add(wide.get(), wide.get(), a);
+  if (unsigned(BN_num_bits(wide.get())) <= 2 * size) {
+    Bn remainder = bn_new();
+    BN_div(nullptr, remainder.get(), wide.get(), modulus, ctx);
+    expect(same_value(
+               run(model, make_job(pri::OP_MOD_RED, size, n_bytes, minimal_bytes(wide.get()), {})),
+               remainder.get(), size),
+           "MOD_RED " + label);
+  }
+}
+
+void test_raw(BN_CTX* ctx) {
+  pri::Model model;
+  for (unsigned size : {129u, 130u, 192u, 193u, 255u, 256u, 257u, 384u, 521u, 1024u, 1536u, 1537u,
+                        2048u, 2560u, 2561u, 3072u, 4095u, 4096u}) {
+    std::string tag = std::to_string(size);
+
+    Bn modulus = random_bits(size, true);
+    for (unsigned trial = 0; trial < 3; ++trial) {
+      Bn a = random_below(modulus.get()), b = random_below(modulus.get());
+      check_raw(model, ctx, size, modulus.get(), a.get(), b.get(), tag + " random");
+    }
+
+    // Operands at N - 1, zero and one
+    Bn top = bn_copy(modulus.get());
+    BN_sub_word(top.get(), 1);
+    Bn zero = bn_word(0), one = bn_word(1);
+    check_raw(model, ctx, size, modulus.get(), top.get(), top.get(), tag + " N-1");
+    check_raw(model, ctx, size, modulus.get(), zero.get(), top.get(), tag + " zero base");
+    check_raw(model, ctx, size, modulus.get(), one.get(), one.get(), tag + " one");
+
+    // All-ones modulus
+    Bn ones = all_ones(size);
+    Bn a = random_below(ones.get());
+    Bn ones_top = bn_copy(ones.get());
+    BN_sub_word(ones_top.get(), 1);
+    check_raw(model, ctx, size, ones.get(), a.get(), ones_top.get(), tag + " all-ones N");
+
+    // Largest MOD_RED input
+    Bn widest = all_ones(2 * size), remainder = bn_new();
+    BN_div(nullptr, remainder.get(), widest.get(), modulus.get(), ctx);
+    expect(same_value(run(model, make_job(pri::OP_MOD_RED, size, minimal_bytes(modulus.get()),
+                                          minimal_bytes(widest.get()), {})),
+                      remainder.get(), size),
+           "MOD_RED widest " + tag);
+
+    // MOD_INV on a composite modulus is a^(N-2), not an inverse
+    Bn exponent = bn_copy(modulus.get());
+    BN_sub_word(exponent.get(), 2);
+    Bn fermat = schoolbook_exp(a.get(), exponent.get(), modulus.get(), ctx);
+    Bn a_small = random_below(modulus.get());
+    Bn fermat_small = schoolbook_exp(a_small.get(), exponent.get(), modulus.get(), ctx);
+    expect(same_value(run(model, make_job(pri::OP_MOD_INV, size, minimal_bytes(modulus.get()),
+                                          minimal_bytes(a_small.get()), {})),
+                      fermat_small.get(), size),
+           "MOD_INV composite " + tag);
+  }
+
+  // MOD_INV against BN_mod_inverse on primes
+  for (unsigned size : {129u, 192u, 256u, 384u, 521u, 1024u, 2048u}) {
+    Bn prime = seeded_prime(size, ctx);
+    for (unsigned trial = 0; trial < 4; ++trial) {
+      Bn a = trial == 0 ? bn_copy(prime.get()) : random_below(prime.get());
+      if (trial == 0) BN_sub_word(a.get(), 1);
+      if (BN_is_zero(a.get())) BN_one(a.get());
+      Bn inverse(BN_mod_inverse(nullptr, a.get(), prime.get(), ctx));
+      expect(inverse &&
+                 same_value(run(model, make_job(pri::OP_MOD_INV, size, minimal_bytes(prime.get()),
+                                                minimal_bytes(a.get()), {})),
+                            inverse.get(), size),
+             "MOD_INV prime " + std::to_string(size));
+    }
+  }
+}
+
+// =============================================================================
+// Operand encodings
+// =============================================================================
+
+void test_encodings(BN_CTX* ctx) {
+  pri::Model model;
+  unsigned size = 1024;
+  Bn modulus = random_bits(size, true);
+  Bn a = random_below(modulus.get()), b = random_below(modulus.get());
+  Bn want = bn_new();
+  BN_mod_mul(want.get(), a.get(), b.get(), modulus.get(), ctx);
+
+  // Leading zero bytes up to the 512-byte limit
+  Job padded = make_job(pri::OP_MOD_MUL, size, to_bytes(modulus.get(), 512), to_bytes(a.get(), 512),
+                        to_bytes(b.get(), 300));
+  expect(same_value(run(model, padded), want.get(), size), "leading zero bytes stripped");
+
+  // Zero-length operand is zero
+  Job empty =
+      make_job(pri::OP_MOD_MUL, size, minimal_bytes(modulus.get()), {}, minimal_bytes(b.get()));
+  Bn zero = bn_word(0);
+  expect(same_value(run(model, empty), zero.get(), size), "empty operand reads as zero");
+
+  // Result longer than needed: exactly ceil(size/8) bytes are written
+  Job longer = make_job(pri::OP_MOD_MUL, size, minimal_bytes(modulus.get()), minimal_bytes(a.get()),
+                        minimal_bytes(b.get()));
+  longer.fields.result_len = 4096;
+  pri::Expected got = run(model, longer);
+  expect(got.result.size() == 128 && got.result_bytes == 128, "result length is ceil(size/8)");
+
+  // Descriptor layout round trip
+  pri::Descriptor fields;
+  fields.opcode = 0x5a;
+  fields.slot = 0xc;
+  fields.curve = 0x9;
+  fields.size_bits = 0x1abc;
+  fields.reserved0 = 0x5;
+  fields.tag = 0xdeadbeef;
+  fields.in0_addr = 0x0102030405060708ull;
+  fields.in0_len = 0x11223344;
+  fields.in1_len = 0x55667788;
+  fields.in1_addr = 0x1112131415161718ull;
+  fields.in2_addr = 0x2122232425262728ull;
+  fields.in2_len = 0x99aabbcc;
+  fields.result_len = 0xddeeff00;
+  fields.result_addr = 0x3132333435363738ull;
+  fields.reserved7 = 0x4142434445464748ull;
+  auto desc = pri::Model::encode(fields);
+  pri::Descriptor back = pri::Model::decode(desc.data());
+  expect(desc[0] == 0x5a && desc[1] == 0x9c && desc[2] == 0xbc && desc[3] == 0xba &&
+             desc[4] == 0xef && desc[7] == 0xde && desc[8] == 0x08 && desc[16] == 0x44 &&
+             desc[20] == 0x88 && desc[44] == 0x00 && desc[47] == 0xdd && desc[63] == 0x41,
+         "descriptor byte layout");
+  expect(back.opcode == fields.opcode && back.slot == fields.slot && back.curve == fields.curve &&
+             back.size_bits == fields.size_bits && back.reserved0 == fields.reserved0 &&
+             back.tag == fields.tag && back.in0_addr == fields.in0_addr &&
+             back.in0_len == fields.in0_len && back.in1_len == fields.in1_len &&
+             back.in1_addr == fields.in1_addr && back.in2_addr == fields.in2_addr &&
+             back.in2_len == fields.in2_len && back.result_len == fields.result_len &&
+             back.result_addr == fields.result_addr && back.reserved7 == fields.reserved7,
+         "descriptor round trip");
+}
+
+// =============================================================================
+// Error codes on handcrafted descriptors
+// =============================================================================
+
+struct ErrorCase {
+  std::string name;
+  uint8_t status;
+  std::function<void(Job&)> mutate;
+};
+
+void test_errors() {
+  unsigned size = 1024;
+  Bn modulus = random_bits(size, true);
+  Bn a = random_below(modulus.get()), b = random_below(modulus.get());
+  Bytes n_bytes = minimal_bytes(modulus.get());
+  Bytes a_bytes = minimal_bytes(a.get());
+  Bytes b_bytes = minimal_bytes(b.get());
+  Bn big = bn_copy(modulus.get());
+  BN_set_bit(big.get(), int(size));
+  Bn even = bn_copy(modulus.get());
+  BN_sub_word(even.get(), 1);
+  Bn shorter = random_bits(size - 1, true);
+  Bn equal_n = bn_copy(modulus.get());
+
+  auto base = [&](uint8_t opcode) { return make_job(opcode, size, n_bytes, a_bytes, b_bytes); };
+
+  std::vector<std::pair<uint8_t, ErrorCase>> cases = {
+      {pri::OP_MOD_MUL,
+       {"reserved word 0", pri::ST_RESERVED_BITS, [](Job& job) { job.fields.reserved0 = 4; }}},
+      {pri::OP_MOD_MUL,
+       {"reserved word 7", pri::ST_RESERVED_BITS,
+        [](Job& job) { job.fields.reserved7 = 1ull << 63; }}},
+      {pri::OP_RSA_PUB,
+       {"slot on keyless op", pri::ST_RESERVED_BITS, [](Job& job) { job.fields.slot = 3; }}},
+      {pri::OP_MOD_INV,
+       {"in2 length on MOD_INV", pri::ST_RESERVED_BITS, [](Job& job) { job.fields.in2_len = 16; }}},
+      {pri::OP_MOD_RED,
+       {"in2 address on MOD_RED", pri::ST_RESERVED_BITS,
+        [](Job& job) { job.fields.in2_addr = 0x100; }}},
+      {pri::OP_MOD_MUL,
+       {"reserved before opcode", pri::ST_RESERVED_BITS,
+        [](Job& job) {
+          job.fields.reserved0 = 1;
+          job.fields.opcode = 0x77;
+        }}},
+      {pri::OP_MOD_MUL,
+       {"opcode zero", pri::ST_BAD_OPCODE, [](Job& job) { job.fields.opcode = 0; }}},
+      {pri::OP_MOD_MUL,
+       {"opcode RSA_CRT", pri::ST_BAD_OPCODE,
+        [](Job& job) { job.fields.opcode = pri::OP_RSA_CRT; }}},
+      {pri::OP_MOD_MUL,
+       {"opcode DH", pri::ST_BAD_OPCODE, [](Job& job) { job.fields.opcode = pri::OP_DH; }}},
+      {pri::OP_MOD_MUL,
+       {"opcode ECDSA_SIGN", pri::ST_BAD_OPCODE,
+        [](Job& job) { job.fields.opcode = pri::OP_ECDSA_SIGN; }}},
+      {pri::OP_MOD_MUL,
+       {"opcode ECDSA_VERIFY", pri::ST_BAD_OPCODE,
+        [](Job& job) { job.fields.opcode = pri::OP_ECDSA_VERIFY; }}},
+      {pri::OP_MOD_MUL,
+       {"opcode ECDH", pri::ST_BAD_OPCODE, [](Job& job) { job.fields.opcode = pri::OP_ECDH; }}},
+      {pri::OP_MOD_MUL,
+       {"opcode X25519", pri::ST_BAD_OPCODE, [](Job& job) { job.fields.opcode = pri::OP_X25519; }}},
+      {pri::OP_MOD_MUL,
+       {"opcode 0xff", pri::ST_BAD_OPCODE, [](Job& job) { job.fields.opcode = 0xff; }}},
+      {pri::OP_MOD_MUL,
+       {"unbuilt opcode ignores slot", pri::ST_BAD_OPCODE,
+        [](Job& job) {
+          job.fields.opcode = pri::OP_RSA_CRT;
+          job.fields.slot = 5;
+        }}},
+      {pri::OP_MOD_MUL,
+       {"opcode before curve", pri::ST_BAD_OPCODE,
+        [](Job& job) {
+          job.fields.opcode = 0x30;
+          job.fields.curve = 2;
+        }}},
+      {pri::OP_RSA_PUB,
+       {"curve on RSA_PUB", pri::ST_RESERVED_BITS, [](Job& job) { job.fields.curve = 1; }}},
+      {pri::OP_MOD_EXP,
+       {"curve before size", pri::ST_RESERVED_BITS,
+        [](Job& job) {
+          job.fields.curve = 15;
+          job.fields.size_bits = 5;
+        }}},
+      {pri::OP_RSA_PUB,
+       {"RSA_PUB 1023 bits", pri::ST_SIZE_RANGE, [](Job& job) { job.fields.size_bits = 1023; }}},
+      {pri::OP_RSA_PUB,
+       {"RSA_PUB 4097 bits", pri::ST_SIZE_RANGE, [](Job& job) { job.fields.size_bits = 4097; }}},
+      {pri::OP_MOD_MUL,
+       {"MOD_MUL 128 bits", pri::ST_SIZE_RANGE, [](Job& job) { job.fields.size_bits = 128; }}},
+      {pri::OP_MOD_RED,
+       {"MOD_RED 8191 bits", pri::ST_SIZE_RANGE, [](Job& job) { job.fields.size_bits = 8191; }}},
+      {pri::OP_MOD_MUL,
+       {"size before alignment", pri::ST_SIZE_RANGE,
+        [](Job& job) {
+          job.fields.size_bits = 0;
+          job.fields.in0_addr += 4;
+        }}},
+      {pri::OP_MOD_MUL,
+       {"in0 misaligned", pri::ST_MISALIGNED, [](Job& job) { job.fields.in0_addr += 8; }}},
+      {pri::OP_MOD_MUL,
+       {"in1 misaligned", pri::ST_MISALIGNED, [](Job& job) { job.fields.in1_addr += 1; }}},
+      {pri::OP_MOD_MUL,
+       {"in2 misaligned", pri::ST_MISALIGNED, [](Job& job) { job.fields.in2_addr += 15; }}},
+      {pri::OP_MOD_MUL,
+       {"result misaligned", pri::ST_MISALIGNED, [](Job& job) { job.fields.result_addr += 2; }}},
+      {pri::OP_MOD_MUL,
+       {"empty input misaligned", pri::ST_MISALIGNED,
+        [](Job& job) {
+          job.fields.in1_len = 0;
+          job.fields.in1_addr = 0x20004;
+        }}},
+      {pri::OP_MOD_MUL,
+       {"alignment before length", pri::ST_MISALIGNED,
+        [](Job& job) {
+          job.fields.in0_addr += 8;
+          job.fields.in2_len = 513;
+        }}},
+      {pri::OP_MOD_MUL,
+       {"in0 513 bytes", pri::ST_OPERAND_LONG,
+        [&](Job& job) {
+          job.host.write(kIn0Addr, to_bytes(modulus.get(), 513));
+          job.fields.in0_len = 513;
+        }}},
+      {pri::OP_MOD_MUL,
+       {"in0 512 bytes", pri::ST_OK,
+        [&](Job& job) {
+          job.host.write(kIn0Addr, to_bytes(modulus.get(), 512));
+          job.fields.in0_len = 512;
+        }}},
+      {pri::OP_MOD_RED,
+       {"MOD_RED in1 1024 bytes", pri::ST_OK,
+        [&](Job& job) {
+          job.host.write(kIn1Addr, to_bytes(a.get(), 1024));
+          job.fields.in1_len = 1024;
+        }}},
+      {pri::OP_MOD_EXP,
+       {"in2 length huge", pri::ST_OPERAND_LONG,
+        [](Job& job) { job.fields.in2_len = 0xffffffff; }}},
+      {pri::OP_MOD_RED,
+       {"MOD_RED in1 1025 bytes", pri::ST_OPERAND_LONG,
+        [&](Job& job) {
+          job.host.write(kIn1Addr, to_bytes(a.get(), 1025));
+          job.fields.in1_len = 1025;
+        }}},
+      {pri::OP_MOD_INV,
+       {"MOD_INV in1 513 bytes", pri::ST_OPERAND_LONG,
+        [&](Job& job) {
+          job.host.write(kIn1Addr, to_bytes(a.get(), 513));
+          job.fields.in1_len = 513;
+        }}},
+      {pri::OP_MOD_MUL,
+       {"length before result length", pri::ST_OPERAND_LONG,
+        [](Job& job) {
+          job.fields.in1_len = 600;
+          job.fields.result_len = 0;
+        }}},
+      {pri::OP_MOD_MUL,
+       {"result one byte short", pri::ST_RESULT_LENGTH,
+        [](Job& job) { job.fields.result_len = 127; }}},
+      {pri::OP_MOD_MUL,
+       {"result length zero", pri::ST_RESULT_LENGTH, [](Job& job) { job.fields.result_len = 0; }}},
+      {pri::OP_MOD_MUL,
+       {"result length before load", pri::ST_RESULT_LENGTH,
+        [](Job& job) {
+          job.fields.result_len = 1;
+          job.host.add_read_error(kIn0Addr, 16);
+        }}},
+      {pri::OP_MOD_MUL,
+       {"in0 read error", pri::ST_AXI_READ,
+        [](Job& job) { job.host.add_read_error(kIn0Addr + 64, 1); }}},
+      {pri::OP_MOD_MUL,
+       {"in2 read error last beat", pri::ST_AXI_READ,
+        [&](Job& job) { job.host.add_read_error(kIn2Addr + b_bytes.size() - 1, 1); }}},
+      {pri::OP_MOD_MUL,
+       {"read error outranks long value", pri::ST_AXI_READ,
+        [&](Job& job) {
+          job.host.write(kIn1Addr, minimal_bytes(big.get()));
+          job.fields.in1_len = uint32_t(BN_num_bytes(big.get()));
+          job.host.add_read_error(kIn1Addr, 1);
+        }}},
+      {pri::OP_MOD_MUL,
+       {"in0 long before in1 read error", pri::ST_OPERAND_LONG,
+        [&](Job& job) {
+          job.host.write(kIn0Addr, minimal_bytes(big.get()));
+          job.fields.in0_len = uint32_t(BN_num_bytes(big.get()));
+          job.host.add_read_error(kIn1Addr, 1);
+        }}},
+      {pri::OP_MOD_MUL,
+       {"in1 value too long", pri::ST_OPERAND_LONG,
+        [&](Job& job) {
+          job.host.write(kIn1Addr, minimal_bytes(big.get()));
+          job.fields.in1_len = uint32_t(BN_num_bytes(big.get()));
+        }}},
+      {pri::OP_MOD_MUL,
+       {"error beyond length ignored", pri::ST_OK,
+        [&](Job& job) {
+          job.host.add_read_error(kIn0Addr + ((n_bytes.size() + 15) & ~size_t(15)), 16);
+        }}},
+      {pri::OP_MOD_MUL,
+       {"zero modulus", pri::ST_ZERO_MODULUS, [](Job& job) { job.fields.in0_len = 0; }}},
+      {pri::OP_MOD_MUL,
+       {"zero modulus as zero bytes", pri::ST_ZERO_MODULUS,
+        [](Job& job) { job.host.write(kIn0Addr, Bytes(128, 0)); }}},
+      {pri::OP_MOD_MUL,
+       {"even modulus", pri::ST_EVEN_MODULUS,
+        [&](Job& job) { job.host.write(kIn0Addr, minimal_bytes(even.get())); }}},
+      {pri::OP_MOD_MUL,
+       {"even before length", pri::ST_EVEN_MODULUS,
+        [&](Job& job) {
+          Bn value = bn_word(2);
+          job.host.write(kIn0Addr, to_bytes(value.get(), 128));
+        }}},
+      {pri::OP_MOD_MUL,
+       {"short modulus", pri::ST_MODULUS_LENGTH,
+        [&](Job& job) { job.host.write(kIn0Addr, to_bytes(shorter.get(), 128)); }}},
+      {pri::OP_MOD_MUL,
+       {"length before range", pri::ST_MODULUS_LENGTH,
+        [&](Job& job) {
+          job.host.write(kIn0Addr, to_bytes(shorter.get(), 128));
+          job.host.write(kIn1Addr, to_bytes(modulus.get(), a_bytes.size()));
+        }}},
+      {pri::OP_MOD_MUL,
+       {"a equal to N", pri::ST_OPERAND_RANGE,
+        [&](Job& job) {
+          job.host.write(kIn1Addr, minimal_bytes(equal_n.get()));
+          job.fields.in1_len = uint32_t(BN_num_bytes(equal_n.get()));
+        }}},
+      {pri::OP_MOD_MUL,
+       {"b equal to N", pri::ST_OPERAND_RANGE,
+        [&](Job& job) {
+          job.host.write(kIn2Addr, minimal_bytes(equal_n.get()));
+          job.fields.in2_len = uint32_t(BN_num_bytes(equal_n.get()));
+        }}},
+      {pri::OP_RSA_PUB,
+       {"message equal to N", pri::ST_OPERAND_RANGE,
+        [&](Job& job) {
+          job.host.write(kIn1Addr, minimal_bytes(equal_n.get()));
+          job.fields.in1_len = uint32_t(BN_num_bytes(equal_n.get()));
+        }}},
+      {pri::OP_MOD_EXP,
+       {"base above N", pri::ST_OPERAND_RANGE,
+        [&](Job& job) {
+          Bn value = all_ones(1024);
+          job.host.write(kIn1Addr, minimal_bytes(value.get()));
+          job.fields.in1_len = 128;
+        }}},
+      {pri::OP_MOD_INV,
+       {"MOD_INV a equal to N", pri::ST_OPERAND_RANGE,
+        [&](Job& job) {
+          job.host.write(kIn1Addr, minimal_bytes(equal_n.get()));
+          job.fields.in1_len = uint32_t(BN_num_bytes(equal_n.get()));
+        }}},
+      {pri::OP_MOD_EXP,
+       {"range before zero exponent", pri::ST_OPERAND_RANGE,
+        [&](Job& job) {
+          job.host.write(kIn1Addr, minimal_bytes(equal_n.get()));
+          job.fields.in1_len = uint32_t(BN_num_bytes(equal_n.get()));
+          job.fields.in2_len = 0;
+        }}},
+      {pri::OP_MOD_EXP,
+       {"exponent above N accepted", pri::ST_OK,
+        [&](Job& job) {
+          Bn value = all_ones(1024);
+          job.host.write(kIn2Addr, minimal_bytes(value.get()));
+          job.fields.in2_len = 128;
+        }}},
+      {pri::OP_MOD_RED,
+       {"MOD_RED x above N accepted", pri::ST_OK,
+        [&](Job& job) {
+          Bn value = all_ones(2048);
+          job.host.write(kIn1Addr, minimal_bytes(value.get()));
+          job.fields.in1_len = 256;
+        }}},
+      {pri::OP_RSA_PUB,
+       {"RSA_PUB zero exponent", pri::ST_ZERO_EXPONENT, [](Job& job) { job.fields.in2_len = 0; }}},
+      {pri::OP_MOD_EXP,
+       {"MOD_EXP zero exponent bytes", pri::ST_ZERO_EXPONENT,
+        [](Job& job) {
+          job.host.write(kIn2Addr, Bytes(16, 0));
+          job.fields.in2_len = 16;
+        }}},
+      {pri::OP_MOD_INV,
+       {"MOD_INV of zero", pri::ST_NOT_INVERTIBLE, [](Job& job) { job.fields.in1_len = 0; }}},
+      {pri::OP_MOD_MUL,
+       {"result write error", pri::ST_AXI_WRITE,
+        [](Job& job) { job.host.add_write_error(kResultAddr + 100, 1); }}},
+      {pri::OP_MOD_RED,
+       {"write error after good checks", pri::ST_AXI_WRITE,
+        [](Job& job) { job.host.add_write_error(kResultAddr, 16); }}},
+      {pri::OP_MOD_MUL,
+       {"write error beyond result ignored", pri::ST_OK,
+        [](Job& job) { job.host.add_write_error(kResultAddr + 128, 16); }}},
+      {pri::OP_MOD_EXP,
+       {"input error before write error", pri::ST_ZERO_EXPONENT,
+        [](Job& job) {
+          job.fields.in2_len = 0;
+          job.host.add_write_error(kResultAddr, 16);
+        }}},
+  };
+
+  pri::Model model;
+  for (auto& entry : cases) {
+    Job job = base(entry.first);
+    entry.second.mutate(job);
+    pri::Expected got = run(model, job, 5, 77);
+    bool ok = got.status == entry.second.status && got.ring == 5 && got.index == 77 &&
+              got.tag == job.fields.tag &&
+              got.result_written == (entry.second.status == pri::ST_OK) &&
+              got.fault == (entry.second.status >= 0x40) &&
+              got.result_zeroed == (entry.second.status == pri::ST_AXI_WRITE);
+    expect(ok, entry.second.name + ": want " + pri::status_name(entry.second.status) + ", got " +
+                   pri::status_name(got.status) + " (" + got.note + ")");
+  }
+
+  // Aborted job keeps its tag and writes nothing
+  Job aborted = base(pri::OP_MOD_EXP);
+  auto aborted_desc = pri::Model::encode(aborted.fields);
+  pri::Expected cancelled =
+      pri::Model::predict_cancelled(2, 40, aborted_desc.data(), pri::ST_ABORTED);
+  expect(cancelled.status == pri::ST_ABORTED && cancelled.tag == aborted.fields.tag &&
+             cancelled.ring == 2 && cancelled.index == 40 && cancelled.fault &&
+             !cancelled.result_written,
+         "aborted job");
+
+  // Descriptor read error
+  pri::Expected desc_error = pri::Model::predict_desc_read_error(3, 9);
+  expect(desc_error.status == pri::ST_AXI_READ && desc_error.tag == 0 && desc_error.ring == 3 &&
+             desc_error.index == 9 && desc_error.fault && !desc_error.result_written,
+         "descriptor read error");
+}
+
+// =============================================================================
+// Key slots and registers
+// =============================================================================
+
+uint64_t key_header(uint8_t type, unsigned size_bits, unsigned curve, unsigned words) {
+  return uint64_t(type) | (uint64_t(size_bits) << 8) | (uint64_t(curve) << 24) |
+         (uint64_t(words) << 32);
+}
+
+std::vector<uint64_t> key_beats(uint64_t header, unsigned data_words) {
+  std::vector<uint64_t> beats{header};
+  for (unsigned i = 0; i < data_words; ++i) beats.push_back(g_random());
+  return beats;
+}
+
+void test_keys() {
+  pri::Model model;
+
+  // Valid loads of every type
+  struct KeyCase {
+    std::string name;
+    uint8_t type;
+    unsigned size;
+    unsigned curve;
+    unsigned words;
+  };
+  std::vector<KeyCase> valid = {
+      {"RSA_CRT 1024", pri::KEY_RSA_CRT, 1024, 0, 5 * 8 + 16 + 1},
+      {"RSA_CRT 1025", pri::KEY_RSA_CRT, 1025, 0, 5 * 9 + 17 + 1},
+      {"RSA_CRT 2048", pri::KEY_RSA_CRT, 2048, 0, 5 * 16 + 32 + 1},
+      {"RSA_CRT 4096", pri::KEY_RSA_CRT, 4096, 0, 225},
+      {"DH 1024", pri::KEY_DH, 1024, 0, 32},
+      {"DH 3000", pri::KEY_DH, 3000, 0, 94},
+      {"ECC P-256", pri::KEY_ECC, 0, 0, 4},
+      {"ECC P-384", pri::KEY_ECC, 0, 1, 6},
+      {"ECC P-521", pri::KEY_ECC, 0, 2, 9},
+      {"X25519", pri::KEY_X25519, 0, 3, 4},
+  };
+  unsigned slot = 0;
+  for (const KeyCase& key : valid) {
+    auto beats = key_beats(key_header(key.type, key.size, key.curve, key.words), key.words);
+    bool loaded = model.key_load(slot, beats);
+    expect(loaded && model.slot_loaded(slot) && model.slot(slot).key_type == key.type &&
+               model.slot(slot).data.size() == key.words,
+           "key load " + key.name);
+    ++slot;
+  }
+  expect(model.slot_status() == 0x03ff, "SLOT_STATUS after ten loads");
+
+  // Invalid loads leave the slot empty, even one that was loaded
+  std::vector<std::pair<std::string, std::vector<uint64_t>>> invalid = {
+      {"type 0", key_beats(key_header(0, 1024, 0, 32), 32)},
+      {"type 5", key_beats(key_header(5, 1024, 0, 32), 32)},
+      {"RSA size 1023", key_beats(key_header(pri::KEY_RSA_CRT, 1023, 0, 57), 57)},
+      {"DH size 4097", key_beats(key_header(pri::KEY_DH, 4097, 0, 130), 130)},
+      {"RSA with curve", key_beats(key_header(pri::KEY_RSA_CRT, 1024, 1, 57), 57)},
+      {"ECC curve 3", key_beats(key_header(pri::KEY_ECC, 0, 3, 4), 4)},
+      {"ECC with size", key_beats(key_header(pri::KEY_ECC, 256, 0, 4), 4)},
+      {"X25519 curve 0", key_beats(key_header(pri::KEY_X25519, 0, 0, 4), 4)},
+      {"words too few", key_beats(key_header(pri::KEY_DH, 1024, 0, 31), 31)},
+      {"words too many", key_beats(key_header(pri::KEY_DH, 1024, 0, 33), 33)},
+      {"beats short of header", key_beats(key_header(pri::KEY_DH, 1024, 0, 32), 31)},
+      {"beats beyond header", key_beats(key_header(pri::KEY_DH, 1024, 0, 32), 33)},
+      {"reserved 23:21", key_beats(key_header(pri::KEY_DH, 1024, 0, 32) | (1ull << 22), 32)},
+      {"reserved 31:28", key_beats(key_header(pri::KEY_DH, 1024, 0, 32) | (1ull << 30), 32)},
+      {"reserved 63:40", key_beats(key_header(pri::KEY_DH, 1024, 0, 32) | (1ull << 63), 32)},
+      {"header only", {key_header(pri::KEY_X25519, 0, 3, 4)}},
+  };
+  for (auto& entry : invalid) {
+    bool loaded = model.key_load(4, entry.second);
+    expect(!loaded && !model.slot_loaded(4), "key load rejects " + entry.first);
+  }
+  expect(model.slot_status() == 0x03ef, "failed load empties its slot");
+
+  // SLOT_CLEAR and grants through the register mirror
+  model.write_reg(0x024, 0x0011);
+  expect(model.slot_status() == 0x03ee, "SLOT_CLEAR bits 0 and 4");
+  model.write_reg(0x040 + 4 * 7, 0x1a5);
+  expect(model.slot_grant(7) == 0xa5, "SLOT_GRANT keeps bits 7:0");
+  model.write_reg(0x01c, 0xff);
+  expect(model.width_reg() == 7, "WIDTH keeps bits 2:0");
+  model.reset();
+  expect(model.slot_status() == 0 && model.slot_grant(7) == 0 && model.width_reg() == 4,
+         "reset state");
+}
+
+// Widths worked by hand from the window budget: (8 + 2^(w-1)) * pad4(s) <= 1024
+void test_widths() {
+  for (unsigned words = 3; words <= 64; ++words) {
+    unsigned want = words <= 24 ? 6 : words <= 40 ? 5 : 4;
+    expect(pri::Model::max_width(words) == want, "max_width s=" + std::to_string(words));
+  }
+  pri::Model model;
+  model.write_reg(0x01c, 0);
+  expect(model.effective_width(1024) == 2, "WIDTH 0 clamps to 2");
+  model.write_reg(0x01c, 7);
+  expect(model.effective_width(1024) == 6 && model.effective_width(2048) == 5 &&
+             model.effective_width(4096) == 4,
+         "WIDTH 7 clamps to 6 and to the size limit");
+  model.write_reg(0x01c, 3);
+  expect(model.effective_width(4096) == 3, "WIDTH 3 below every limit");
+}
+
+// =============================================================================
+// Check order, pair by pair
+// =============================================================================
+
+// Defects listed in the specification's check order. Each pair of defects on
+// one descriptor must report the earlier one, unless both touch one field.
+struct OrderedDefect {
+  const char* name;
+  uint8_t status;
+  const char* field;
+  std::function<void(Job&)> apply;
+};
+
+void test_check_order() {
+  unsigned size = 1024;
+  Bn modulus = random_bits(size, true);
+  Bn base = random_below(modulus.get());
+  Bn exponent = random_bits(size - 3, true);
+  Bn even = bn_copy(modulus.get());
+  BN_sub_word(even.get(), 1);
+  Bn shorter = random_bits(size - 5, true);
+  Bn long_exponent = random_bits(size + 1, true);
+  Bytes n_bytes = minimal_bytes(modulus.get());
+  Bytes e_bytes = minimal_bytes(exponent.get());
+
+  auto put = [](Job& job, unsigned input, uint64_t addr, const Bytes& bytes) {
+    job.host.write(addr, bytes);
+    if (input == 0) job.fields.in0_len = uint32_t(bytes.size());
+    if (input == 1) job.fields.in1_len = uint32_t(bytes.size());
+    if (input == 2) job.fields.in2_len = uint32_t(bytes.size());
+  };
+
+  std::vector<OrderedDefect> defects = {
+      {"reserved", pri::ST_RESERVED_BITS, "reserved", [](Job& job) { job.fields.reserved0 = 2; }},
+      {"opcode", pri::ST_BAD_OPCODE, "opcode", [](Job& job) { job.fields.opcode = pri::OP_DH; }},
+      {"curve", pri::ST_RESERVED_BITS, "curve", [](Job& job) { job.fields.curve = 2; }},
+      {"size", pri::ST_SIZE_RANGE, "size", [](Job& job) { job.fields.size_bits = 8000; }},
+      {"alignment", pri::ST_MISALIGNED, "in1 address", [](Job& job) { job.fields.in1_addr += 8; }},
+      {"length", pri::ST_OPERAND_LONG, "in2",
+       [&](Job& job) { put(job, 2, kIn2Addr, to_bytes(exponent.get(), 600)); }},
+      {"result length", pri::ST_RESULT_LENGTH, "result length",
+       [](Job& job) { job.fields.result_len = 10; }},
+      {"in0 read", pri::ST_AXI_READ, "in0 error",
+       [](Job& job) { job.host.add_read_error(kIn0Addr, 1); }},
+      {"in2 value", pri::ST_OPERAND_LONG, "in2",
+       [&](Job& job) { put(job, 2, kIn2Addr, minimal_bytes(long_exponent.get())); }},
+      {"zero modulus", pri::ST_ZERO_MODULUS, "in0",
+       [&](Job& job) { put(job, 0, kIn0Addr, Bytes(n_bytes.size(), 0)); }},
+      {"even modulus", pri::ST_EVEN_MODULUS, "in0",
+       [&](Job& job) { put(job, 0, kIn0Addr, minimal_bytes(even.get())); }},
+      {"modulus length", pri::ST_MODULUS_LENGTH, "in0",
+       [&](Job& job) { put(job, 0, kIn0Addr, to_bytes(shorter.get(), n_bytes.size())); }},
+      {"operand range", pri::ST_OPERAND_RANGE, "in1",
+       [&](Job& job) { put(job, 1, kIn1Addr, n_bytes); }},
+      {"zero exponent", pri::ST_ZERO_EXPONENT, "in2",
+       [&](Job& job) { put(job, 2, kIn2Addr, Bytes(8, 0)); }},
+      {"write", pri::ST_AXI_WRITE, "write error",
+       [](Job& job) { job.host.add_write_error(kResultAddr, 16); }},
+  };
+
+  pri::Model model;
+  unsigned pairs = 0;
+  for (size_t first = 0; first < defects.size(); ++first) {
+    Job alone = make_job(pri::OP_MOD_EXP, size, n_bytes, minimal_bytes(base.get()), e_bytes);
+    defects[first].apply(alone);
+    pri::Expected single = run(model, alone);
+    expect(single.status == defects[first].status,
+           std::string("order: ") + defects[first].name + " alone gives " +
+               pri::status_name(single.status));
+
+    for (size_t second = first + 1; second < defects.size(); ++second) {
+      if (std::string(defects[first].field) == defects[second].field) continue;
+      for (bool reversed : {false, true}) {
+        Job job = make_job(pri::OP_MOD_EXP, size, n_bytes, minimal_bytes(base.get()), e_bytes);
+        defects[reversed ? second : first].apply(job);
+        defects[reversed ? first : second].apply(job);
+        pri::Expected got = run(model, job);
+        expect(got.status == defects[first].status,
+               std::string("order: ") + defects[first].name + " with " + defects[second].name +
+                   " gives " + pri::status_name(got.status));
+        ++pairs;
+      }
+    }
+  }
+  std::printf("check order: %zu defects, %u ordered pairs\n", defects.size(), pairs);
+}
+
+// =============================================================================
+// Malformed-input corpus
+// =============================================================================
+
+void test_corpus() {
+  pri::Model model;
+  pri::CorpusConfig config;
+  std::vector<pri::CorpusCase> corpus = pri::make_corpus(config, model);
+  std::printf("corpus %s: %zu cases\n", config.seed_name.c_str(), corpus.size());
+  expect(corpus.size() >= 3000, "corpus holds at least 3,000 cases");
+
+  std::map<uint8_t, unsigned> seen;
+  std::map<uint8_t, unsigned> combination_seen;
+  for (const pri::CorpusCase& entry : corpus) {
+    ++seen[entry.status];
+    expect(entry.status != pri::ST_OK, entry.name + " is not malformed");
+    bool listed = false;
+    for (uint8_t code : entry.defect_codes) listed = listed || code == entry.status;
+    expect(listed, entry.name + " (" + entry.error_class + ") status " +
+                       pri::status_name(entry.status) + " is none of its defects");
+    if (entry.intended != pri::ST_OK) {
+      expect(entry.status == entry.intended, entry.name + ": want " +
+                                                 pri::status_name(entry.intended) + ", got " +
+                                                 pri::status_name(entry.status));
+    } else {
+      ++combination_seen[entry.status];
+    }
+    pri::Expected again = entry.predict(model, 6, 1234);
+    expect(again.status == entry.status && again.ring == 6 && again.index == 1234 &&
+               !again.result_written,
+           entry.name + " prediction repeats");
+  }
+  for (uint8_t code : pri::corpus_codes())
+    expect(seen[code] >= 50, std::string("corpus covers ") + pri::status_name(code));
+  expect(combination_seen.size() >= 8, "combinations end on at least eight different checks");
+
+  for (auto& [code, count] : seen)
+    std::printf("  %-16s %5u (combinations %u)\n", pri::status_name(code), count,
+                combination_seen[code]);
+
+  // Same seed name, same corpus
+  std::vector<pri::CorpusCase> repeat = pri::make_corpus(config, model);
+  bool same = repeat.size() == corpus.size();
+  for (size_t i = 0; same && i < corpus.size(); ++i)
+    same = repeat[i].desc == corpus[i].desc && repeat[i].status == corpus[i].status;
+  expect(same, "corpus is reproducible from its seed name");
+}
+
+}  // namespace
+
+int main() {
+  std::printf("test-model seed 0x%016" PRIx64 "\n", kSeed);
+  std::unique_ptr<BN_CTX, CtxFree> ctx(BN_CTX_new());
+  try {
+    test_encodings(ctx.get());
+    test_errors();
+    test_keys();
+    test_widths();
+    test_check_order();
+    test_corpus();
+    test_raw(ctx.get());
+    test_rsa_pub(ctx.get());
+  } catch (const std::exception& error) {
+    std::printf("FAIL test-model: exception %s\n", error.what());
+    return 1;
+  }
+  std::printf("test-model checks %u, failures %u\n", g_checks, g_failures);
+  if (g_failures) {
+    std::printf("FAIL test-model: %s\n", g_first_failure.c_str());
+    return 1;
+  }
+  std::printf("PASS test-model\n");
+  return 0;
+}
