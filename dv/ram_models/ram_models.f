@@ -1,0 +1,1 @@
+dv/ram_models/fakeram7_256x34.sv
