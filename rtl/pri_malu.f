@@ -1,0 +1,6 @@
++incdir+rtl
+rtl/pri_pkg.sv
+rtl/pri_malu_pkg.sv
+rtl/pri_malu_word.sv
+rtl/pri_malu_sum.sv
+rtl/pri_malu.sv

@@ -1,0 +1,144 @@
+// =============================================================================
+// pri_malu_sum.sv : candidate sums of one word group
+// =============================================================================
+
+module pri_malu_sum
+  import pri_pkg::*;
+  import pri_malu_pkg::*;
+(
+    input  decode_t                                 decode_i,
+    input  group_t                                  group_i,
+    input  logic                                    select_i,
+    input  logic    [            5:0]               imm_index_i,
+    input  word_t                                   imm_value_i,
+    input  logic                                    odd_i,
+    input  word_t   [NumOperands-1:0][NumBanks-1:0] operand_i,
+    input  word_t   [   NumBanks-1:0]               modulus_i,
+    input  logic                                    modulus_top_i,
+    input  logic    [   NumCands-1:0]               spill1_i,
+    input  logic    [   NumCands-1:0]               spill2_i,
+    output logic    [   NumCands-1:0]               neg_mod_o,
+    output word_t   [   NumCands-1:0][NumBanks-1:0] sum0_o,
+    output word_t   [   NumCands-1:0][NumBanks-1:0] sum1_o,
+    output logic    [   NumCands-1:0][NumBanks-1:0] carry0_o,
+    output logic    [   NumCands-1:0][NumBanks-1:0] carry1_o,
+    output count_t  [   NumCands-1:0][NumBanks-1:0] spill_count_o,
+    output logic    [   NumCands-1:0]               spill1_o,
+    output logic    [   NumCands-1:0]               spill2_o
+);
+
+  // Candidate c is a +/- b - c + kN with k = c - 1 or k = c. The smallest
+  // candidate that is not negative is the result, so every candidate is
+  // computed on every command and only the final select depends on data.
+  addend_e addend    [NumCands];
+  word_t   x1        [NumBanks];
+  word_t   x2        [NumBanks];
+  word_t   x3        [NumBanks];
+  word_t   x4        [NumCands] [NumBanks];
+  logic    spill1_in [NumCands] [NumBanks];
+  logic    spill2_in [NumCands] [NumBanks];
+  logic    spill1_out[NumCands] [NumBanks];
+  logic    spill2_out[NumCands] [NumBanks];
+
+  // Addends
+  always_comb begin
+    for (int unsigned cand = 0; cand < NumCands; cand++) begin
+      addend[cand] = AddNone;
+      if (decode_i.modular) begin
+        case ({
+          decode_i.k_low, cand_t'(cand)
+        })
+          {1'b1, 2'd0} : addend[cand] = AddNegMod;
+          {1'b1, 2'd1} : addend[cand] = AddNone;
+          {1'b1, 2'd2} : addend[cand] = AddMod;
+          {1'b0, 2'd0} : addend[cand] = AddNone;
+          {1'b0, 2'd1} : addend[cand] = AddMod;
+          default:       addend[cand] = AddTwoMod;
+        endcase
+      end else if (decode_i.halve && odd_i) begin
+        addend[cand] = AddMod;
+      end
+      neg_mod_o[cand] = (addend[cand] == AddNegMod);
+    end
+  end
+
+  // Adder inputs
+  always_comb begin
+    for (int unsigned lane = 0; lane < NumBanks; lane++) begin
+      if (decode_i.imm) begin
+        x1[lane] = (imm_index_i == {group_i, lane_t'(lane)}) ? imm_value_i : '0;
+      end else if (decode_i.select) begin
+        x1[lane] = select_i ? operand_i[1][lane] : operand_i[0][lane];
+      end else begin
+        x1[lane] = operand_i[0][lane];
+      end
+      x2[lane] = decode_i.use_b ? (operand_i[1][lane] ^ {WordW{decode_i.neg_b}}) : '0;
+      x3[lane] = decode_i.use_c ? ~operand_i[2][lane] : '0;
+      for (int unsigned cand = 0; cand < NumCands; cand++) begin
+        case (addend[cand])
+          AddMod:    x4[cand][lane] = modulus_i[lane];
+          AddNegMod: x4[cand][lane] = ~modulus_i[lane];
+          AddTwoMod: begin
+            x4[cand][lane] = {
+              modulus_i[lane][WordW-2:0],
+              (lane == 0) ? modulus_top_i : modulus_i[(lane+NumBanks-1)%NumBanks][WordW-1]
+            };
+          end
+          default:   x4[cand][lane] = '0;
+        endcase
+      end
+    end
+  end
+
+  // Each negated operand needs a +1 at bit 0 of word 0: b in the first spill,
+  // c in the second, N in the carry-in of the carry stage.
+  always_comb begin
+    for (int unsigned cand = 0; cand < NumCands; cand++) begin
+      for (int unsigned lane = 0; lane < NumBanks; lane++) begin
+        if (lane != 0) begin
+          spill1_in[cand][lane] = spill1_out[cand][lane-1];
+          spill2_in[cand][lane] = spill2_out[cand][lane-1];
+        end else if (group_i == '0) begin
+          spill1_in[cand][lane] = decode_i.use_b && decode_i.neg_b;
+          spill2_in[cand][lane] = decode_i.use_c;
+        end else begin
+          spill1_in[cand][lane] = spill1_i[cand];
+          spill2_in[cand][lane] = spill2_i[cand];
+        end
+      end
+    end
+  end
+
+  // Fields that only the read and write stages use
+  logic unused_decode;
+  assign unused_decode = ^{decode_i.operands, decode_i.writes, decode_i.load_mod};
+
+  // Word adders
+  for (genvar cand = 0; cand < NumCands; cand++) begin : g_cand
+    for (genvar lane = 0; lane < NumBanks; lane++) begin : g_lane
+      pri_malu_word u_word (
+          .x1_i    (x1[lane]),
+          .x2_i    (x2[lane]),
+          .x3_i    (x3[lane]),
+          .x4_i    (x4[cand][lane]),
+          .spill1_i(spill1_in[cand][lane]),
+          .spill2_i(spill2_in[cand][lane]),
+          .sum0_o  (sum0_o[cand][lane]),
+          .sum1_o  (sum1_o[cand][lane]),
+          .carry0_o(carry0_o[cand][lane]),
+          .carry1_o(carry1_o[cand][lane]),
+          .spill1_o(spill1_out[cand][lane]),
+          .spill2_o(spill2_out[cand][lane])
+      );
+
+      // Bits that leave the word, the dropped top bit of 2N included
+      assign spill_count_o[cand][lane] = count_t'(spill1_out[cand][lane]) +
+          count_t'(spill2_out[cand][lane]) +
+          count_t'((addend[cand] == AddTwoMod) && modulus_i[lane][WordW-1]);
+    end
+
+    assign spill1_o[cand] = spill1_out[cand][NumBanks-1];
+    assign spill2_o[cand] = spill2_out[cand][NumBanks-1];
+  end
+
+endmodule
