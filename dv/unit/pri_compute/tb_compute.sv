@@ -1,0 +1,239 @@
+// =============================================================================
+// tb_compute.sv : compute cluster around pri_mexp for the C++ testbench
+// =============================================================================
+
+module tb_compute
+  import pri_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Job
+    input  logic                  start_i,
+    input  logic [           7:0] job_opcode_i,
+    input  logic [ SizeBitsW-1:0] job_size_bits_i,
+    input  logic [WordCountW-1:0] job_words_i,
+    input  logic [           2:0] job_width_i,
+    input  logic                  job_window_i,
+    input  logic [ SizeBitsW-1:0] job_in0_bits_i,
+    input  logic [ SizeBitsW-1:0] job_in1_bits_i,
+    input  logic [ SizeBitsW-1:0] job_in2_bits_i,
+    input  logic                  compute_active_i,
+    input  logic                  halt_i,
+    output logic                  done_valid_o,
+    output logic [           7:0] done_status_o,
+    output logic                  done_range_checked_o,
+    output logic                  done_range_ok_o,
+    output logic [           3:0] idle_o,
+    output logic                  sweep_done_o,
+    output logic                  fault_o,
+    output logic                  state_ok_o,
+
+    // Load-side port of the testbench
+    input  logic [NumBanks-1:0]                 dma_valid_i,
+    input  logic [NumBanks-1:0]                 dma_write_i,
+    input  logic [NumBanks-1:0][OpmemAddrW-1:0] dma_addr_i,
+    input  logic [NumBanks-1:0][     WordW-1:0] dma_wdata_i,
+    output logic [NumBanks-1:0]                 dma_gnt_o,
+    output logic [NumBanks-1:0]                 dma_rvalid_o,
+    output logic [NumBanks-1:0][     WordW-1:0] dma_rdata_o
+);
+
+  // ===========================================================================
+  // Nets
+  // ===========================================================================
+
+  job_t                                job;
+  compute_done_t                       done;
+  logic                                mont_cmd_valid;
+  logic                                mont_cmd_ready;
+  mont_cmd_t                           mont_cmd;
+  logic            [              3:0] mont_done;
+  fault_t                              mont_fault;
+  logic                                malu_cmd_valid;
+  logic                                malu_cmd_ready;
+  malu_cmd_t                           malu_cmd;
+  malu_done_t                          malu_done;
+  logic                                scan_valid;
+  logic                                scan_ready;
+  scan_req_t                           scan_req;
+  logic                                token_valid;
+  logic                                token_ready;
+  scan_token_t                         token;
+  opmem_port_req_t [NumRequesters-1:0] opmem_req;
+  opmem_port_req_t [NumRequesters-1:0] opmem_req_all;
+  opmem_port_req_t                     mont_req;
+  opmem_port_req_t                     malu_req;
+  opmem_port_req_t                     scan_req_port;
+  opmem_port_req_t                     fill_req_port;
+  opmem_port_gnt_t [NumRequesters-1:0] opmem_gnt;
+  opmem_port_rsp_t [NumRequesters-1:0] opmem_rsp;
+  opmem_fault_t                        opmem_fault;
+  state_chk_t      [              3:0] state_chk;
+  logic                                fill_ready;
+  unit_done_t                          fill_done;
+  logic                                ent_ready;
+  logic            [   PoolLevelW-1:0] pool_level;
+  logic                                zeroize_done;
+
+  always_comb begin
+    job           = '0;
+    job.opcode    = opcode_e'(job_opcode_i);
+    job.size_bits = job_size_bits_i;
+    job.words     = job_words_i;
+    job.width     = job_width_i;
+    job.window    = job_window_i;
+    job.in0_bits  = job_in0_bits_i;
+    job.in1_bits  = job_in1_bits_i;
+    job.in2_bits  = job_in2_bits_i;
+  end
+
+  always_comb begin
+    opmem_req          = '0;
+    opmem_req[RQ_MONT] = '0;
+    for (int unsigned lane = 0; lane < NumBanks; lane++) begin
+      opmem_req[RQ_DMA][lane].valid = dma_valid_i[lane];
+      opmem_req[RQ_DMA][lane].write = dma_write_i[lane];
+      opmem_req[RQ_DMA][lane].addr  = dma_addr_i[lane];
+      opmem_req[RQ_DMA][lane].wdata = dma_wdata_i[lane];
+      dma_rvalid_o[lane]            = opmem_rsp[RQ_DMA][lane].rvalid;
+      dma_rdata_o[lane]             = opmem_rsp[RQ_DMA][lane].rdata;
+    end
+  end
+
+  assign dma_gnt_o            = opmem_gnt[RQ_DMA];
+  assign done_valid_o         = done.valid;
+  assign done_status_o        = done.status;
+  assign done_range_checked_o = done.range_checked;
+  assign done_range_ok_o      = done.range_ok;
+  assign fault_o              = mont_fault.valid || opmem_fault.parity || opmem_fault.window_addr;
+
+  always_comb begin
+    state_ok_o = 1'b1;
+    for (int unsigned unit = 0; unit < 4; unit++) begin
+      if (state_chk[unit].value != ~state_chk[unit].value_n) begin
+        state_ok_o = 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Units
+  // ===========================================================================
+
+  pri_opmem u_opmem (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .req_i           (opmem_req_all),
+      .gnt_o           (opmem_gnt),
+      .rsp_o           (opmem_rsp),
+      .compute_active_i(compute_active_i),
+      .compute_window_i(job_window_i),
+      .zeroize_valid_i (1'b0),
+      .zeroize_window_i(1'b0),
+      .zeroize_done_o  (zeroize_done),
+      .sweep_done_o    (sweep_done_o),
+      .fault_o         (opmem_fault)
+  );
+
+  always_comb begin
+    opmem_req_all            = opmem_req;
+    opmem_req_all[RQ_MONT]   = mont_req;
+    opmem_req_all[RQ_MALU]   = malu_req;
+    opmem_req_all[RQ_RECODE] = scan_req_port;
+    opmem_req_all[RQ_FILL]   = fill_req_port;
+  end
+
+  pri_mexp u_mexp (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (start_i),
+      .job_i           (job),
+      .done_o          (done),
+      .halt_i          (halt_i),
+      .idle_o          (idle_o[0]),
+      .mont_cmd_valid_o(mont_cmd_valid),
+      .mont_cmd_ready_i(mont_cmd_ready),
+      .mont_cmd_o      (mont_cmd),
+      .mont_done_i     (mont_done),
+      .malu_cmd_valid_o(malu_cmd_valid),
+      .malu_cmd_ready_i(malu_cmd_ready),
+      .malu_cmd_o      (malu_cmd),
+      .malu_done_i     (malu_done),
+      .scan_valid_o    (scan_valid),
+      .scan_ready_i    (scan_ready),
+      .scan_req_o      (scan_req),
+      .token_valid_i   (token_valid),
+      .token_ready_o   (token_ready),
+      .token_i         (token),
+      .state_chk_o     (state_chk[0])
+  );
+
+  pri_mont u_mont (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cmd_valid_i(mont_cmd_valid),
+      .cmd_ready_o(mont_cmd_ready),
+      .cmd_i      (mont_cmd),
+      .done_o     (mont_done),
+      .owner_map_i({4{OWN_MEXP}}),
+      .halt_i     (halt_i),
+      .idle_o     (idle_o[1]),
+      .opmem_req_o(mont_req),
+      .opmem_gnt_i(opmem_gnt[RQ_MONT]),
+      .opmem_rsp_i(opmem_rsp[RQ_MONT]),
+      .fault_o    (mont_fault),
+      .state_chk_o(state_chk[1])
+  );
+
+  pri_malu u_malu (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cmd_valid_i(malu_cmd_valid),
+      .cmd_ready_o(malu_cmd_ready),
+      .cmd_i      (malu_cmd),
+      .done_o     (malu_done),
+      .halt_i     (halt_i),
+      .idle_o     (idle_o[2]),
+      .opmem_req_o(malu_req),
+      .opmem_gnt_i(opmem_gnt[RQ_MALU]),
+      .opmem_rsp_i(opmem_rsp[RQ_MALU]),
+      .state_chk_o(state_chk[2])
+  );
+
+  pri_recode u_recode (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .engine_ready_i   (sweep_done_o),
+      .ent_valid_i      (1'b0),
+      .ent_ready_o      (ent_ready),
+      .ent_data_i       ('0),
+      .ent_health_fail_i(1'b0),
+      .pool_level_o     (pool_level),
+      .fill_valid_i     (1'b0),
+      .fill_ready_o     (fill_ready),
+      .fill_i           ('0),
+      .fill_done_o      (fill_done),
+      .fill_cancel_i    (1'b0),
+      .fill_opmem_req_o (fill_req_port),
+      .fill_opmem_gnt_i (opmem_gnt[RQ_FILL]),
+      .fill_opmem_rsp_i (opmem_rsp[RQ_FILL]),
+      .scan_valid_i     (scan_valid),
+      .scan_ready_o     (scan_ready),
+      .scan_req_i       (scan_req),
+      .token_valid_o    (token_valid),
+      .token_ready_i    (token_ready),
+      .token_o          (token),
+      .scan_opmem_req_o (scan_req_port),
+      .scan_opmem_gnt_i (opmem_gnt[RQ_RECODE]),
+      .scan_opmem_rsp_i (opmem_rsp[RQ_RECODE]),
+      .halt_i           (halt_i),
+      .idle_o           (idle_o[3]),
+      .state_chk_o      (state_chk[3])
+  );
+
+  // Unused outputs of the load side
+  logic unused_outputs;
+  assign unused_outputs = ^{fill_ready, fill_done, ent_ready, pool_level, zeroize_done};
+
+endmodule

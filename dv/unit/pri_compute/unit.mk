@@ -1,0 +1,27 @@
+# =============================================================================
+# unit.mk : compute-cluster test of pri_mexp with its units
+# =============================================================================
+
+COMPUTE_DIR   := $(ROOT)/dv/unit/pri_compute
+COMPUTE_BUILD := $(BUILD)/pri_compute
+COMPUTE_SEED  ?= 11
+COMPUTE_LISTS := $(addprefix $(ROOT)/rtl/,pri_opmem.f pri_mont.f pri_malu.f pri_recode.f pri_mexp.f)
+
+.PHONY: test-pri_compute
+UNIT_TESTS += test-pri_compute
+
+# One file list from the units' lists, each file once
+$(COMPUTE_BUILD)/compute.f: $(COMPUTE_LISTS)
+	mkdir -p $(COMPUTE_BUILD)
+	awk '!seen[$$0]++' $(COMPUTE_LISTS) > $@
+
+$(COMPUTE_BUILD)/obj/Vtb_compute: $(COMPUTE_BUILD)/compute.f $(wildcard $(ROOT)/rtl/*.sv) \
+	$(COMPUTE_DIR)/tb_compute.sv $(COMPUTE_DIR)/tb_compute.cpp
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 -Wno-fatal \
+	  -f $(COMPUTE_BUILD)/compute.f dv/unit/pri_compute/tb_compute.sv \
+	  $(COMPUTE_DIR)/tb_compute.cpp --top-module tb_compute -Mdir $(COMPUTE_BUILD)/obj \
+	  -CFLAGS -std=c++17 -CFLAGS -O1 -LDFLAGS -lcrypto
+
+test-pri_compute: $(COMPUTE_BUILD)/obj/Vtb_compute
+	cd $(COMPUTE_BUILD) && ./obj/Vtb_compute +verilator+rand+reset+2 \
+	  +verilator+seed+$(COMPUTE_SEED)

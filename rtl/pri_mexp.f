@@ -1,0 +1,5 @@
++incdir+rtl
+rtl/pri_pkg.sv
+rtl/pri_mexp_pkg.sv
+rtl/pri_mexp_cmd.sv
+rtl/pri_mexp.sv

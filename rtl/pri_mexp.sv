@@ -1,0 +1,650 @@
+// =============================================================================
+// pri_mexp.sv : exponentiation and raw modular operation sequencer
+// =============================================================================
+
+module pri_mexp
+  import pri_pkg::*;
+  import pri_mexp_pkg::*;
+(
+    input  logic                clk_i,
+    // Assertions also read the reset in their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                start_i,
+    input  job_t                job_i,
+    output compute_done_t       done_o,
+    input  logic                halt_i,
+    output logic                idle_o,
+    output logic                mont_cmd_valid_o,
+    input  logic                mont_cmd_ready_i,
+    output mont_cmd_t           mont_cmd_o,
+    input  logic          [3:0] mont_done_i,
+    output logic                malu_cmd_valid_o,
+    input  logic                malu_cmd_ready_i,
+    output malu_cmd_t           malu_cmd_o,
+    input  malu_done_t          malu_done_i,
+    output logic                scan_valid_o,
+    input  logic                scan_ready_i,
+    output scan_req_t           scan_req_o,
+    input  logic                token_valid_i,
+    output logic                token_ready_o,
+    input  scan_token_t         token_i,
+    output state_chk_t          state_chk_o
+);
+
+  `include "pri_assert.svh"
+
+  // ===========================================================================
+  // Local types
+  // ===========================================================================
+
+  localparam int unsigned StateW = StateChkW;
+
+  // ===========================================================================
+  // Job registers
+  // ===========================================================================
+
+  phase_e            phase_q;
+  phase_e            phase_d;
+  logic              prepare_q;
+  logic              prepare_d;
+  logic              wait_q;
+  logic              wait_d;
+  logic              scan_q;
+  logic              scan_d;
+  size_bits_t        count_q;
+  size_bits_t        count_d;
+  logic              first_q;
+  logic              first_d;
+  logic              last_q;
+  logic              last_d;
+  logic              multiply_q;
+  logic              multiply_d;
+  logic              acc_in_acc_q;
+  logic              acc_in_acc_d;
+  status_e           status_q;
+  status_e           status_d;
+  logic              range_ok_q;
+  logic              range_ok_d;
+
+  opcode_e           opcode_q;
+  word_count_t       words_q;
+  size_bits_t        size_bits_q;
+  size_bits_t        in0_bits_q;
+  size_bits_t        in2_bits_q;
+  logic        [2:0] width_q;
+  size_bits_t        exp_bits_q;
+  opmem_addr_t       table_addr_q;
+  opmem_addr_t       digit_addr_q;
+  opmem_addr_t       acc_addr_q;
+  opmem_addr_t       stride_q;
+  logic              last_valid_q;
+  opmem_addr_t       last_dest_q;
+
+  always_ff @(posedge clk_i) begin
+    if (start_i && (phase_q == PhIdle)) begin
+      opcode_q    <= job_i.opcode;
+      words_q     <= job_i.words;
+      size_bits_q <= job_i.size_bits;
+      in0_bits_q  <= job_i.in0_bits;
+      in2_bits_q  <= job_i.in2_bits;
+      width_q     <= job_i.width;
+      stride_q    <= opmem_addr_t'(pad4(job_i.words));
+    end
+  end
+
+  // ===========================================================================
+  // Regions
+  // ===========================================================================
+
+  opmem_addr_t addr_n;
+  opmem_addr_t addr_a;
+  opmem_addr_t addr_b;
+  opmem_addr_t addr_r2;
+  opmem_addr_t addr_acc;
+  opmem_addr_t addr_tmp;
+  opmem_addr_t addr_res;
+  opmem_addr_t addr_one;
+  opmem_addr_t addr_table;
+  opmem_addr_t addr_high;
+  opmem_addr_t acc_other;
+
+  // Region bases are fixed for the job, so they are computed once at start
+  always_ff @(posedge clk_i) begin
+    if (start_i && (phase_q == PhIdle)) begin
+      addr_n     <= region_base(job_i.window, int'(RG_N), job_i.words);
+      addr_a     <= region_base(job_i.window, int'(RG_A), job_i.words);
+      addr_b     <= region_base(job_i.window, int'(RG_B), job_i.words);
+      addr_r2    <= region_base(job_i.window, int'(RG_R2), job_i.words);
+      addr_acc   <= region_base(job_i.window, int'(RG_ACC), job_i.words);
+      addr_tmp   <= region_base(job_i.window, int'(RG_TMP), job_i.words);
+      addr_res   <= region_base(job_i.window, int'(RG_RES), job_i.words);
+      addr_one   <= region_base(job_i.window, int'(RG_ONE), job_i.words);
+      addr_table <= region_base(job_i.window, int'(RG_TABLE), job_i.words);
+
+      // High half of the MOD_RED input, which starts on a four-word boundary
+      // only when s is a multiple of four
+      addr_high  <= region_base(job_i.window, int'(RG_A), job_i.words) + opmem_addr_t'(job_i.words);
+    end
+  end
+
+  // Squarings and products alternate between RG_ACC and RG_TMP so that no
+  // product writes a region it reads
+  assign acc_other = acc_in_acc_q ? addr_tmp : addr_acc;
+
+  // ===========================================================================
+  // Commands
+  // ===========================================================================
+
+  unit_e      unit;
+  malu_cmd_t  alu_cmd;
+  mont_cmd_t  mul_cmd;
+  size_bits_t top_bit;
+  logic       unit_done;
+
+  assign top_bit = in0_bits_q - size_bits_t'(1);
+
+  pri_mexp_cmd u_cmd (
+      .phase_i     (phase_q),
+      .count_even_i(count_q[0] == 1'b0),
+      .words_i     (words_q),
+      .top_bit_i   (top_bit),
+      .addr_n_i    (addr_n),
+      .addr_a_i    (addr_a),
+      .addr_b_i    (addr_b),
+      .addr_r2_i   (addr_r2),
+      .addr_acc_i  (addr_acc),
+      .addr_tmp_i  (addr_tmp),
+      .addr_res_i  (addr_res),
+      .addr_one_i  (addr_one),
+      .addr_table_i(addr_table),
+      .addr_high_i (addr_high),
+      .table_addr_i(table_addr_q),
+      .stride_i    (stride_q),
+      .acc_addr_i  (acc_addr_q),
+      .acc_other_i (acc_other),
+      .digit_addr_i(digit_addr_q),
+      .last_valid_i(last_valid_q),
+      .last_dest_i (last_dest_q),
+      .unit_o      (unit),
+      .alu_cmd_o   (alu_cmd),
+      .mul_cmd_o   (mul_cmd)
+  );
+
+  // Command registers
+  // The command of a phase is built in the cycle after the phase is entered
+  // and offered from registers, so the array and ALU inputs start at flops.
+  malu_cmd_t malu_cmd_q;
+  mont_cmd_t mont_cmd_q;
+  logic      malu_valid_q;
+  logic      malu_valid_d;
+  logic      mont_valid_q;
+  logic      mont_valid_d;
+
+  always_comb begin
+    malu_valid_d = malu_valid_q && !malu_cmd_ready_i;
+    mont_valid_d = mont_valid_q && !mont_cmd_ready_i;
+    if (prepare_q) begin
+      malu_valid_d = (unit == UnitAlu);
+      mont_valid_d = (unit == UnitMont);
+    end
+    if (halt_i) begin
+      malu_valid_d = 1'b0;
+      mont_valid_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      malu_valid_q <= 1'b0;
+      mont_valid_q <= 1'b0;
+    end else begin
+      malu_valid_q <= malu_valid_d;
+      mont_valid_q <= mont_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (prepare_q) begin
+      malu_cmd_q <= alu_cmd;
+      mont_cmd_q <= mul_cmd;
+    end
+  end
+
+  assign malu_cmd_valid_o = malu_valid_q && !halt_i;
+  assign malu_cmd_o       = malu_cmd_q;
+  assign mont_cmd_valid_o = mont_valid_q && !halt_i;
+  assign mont_cmd_o       = mont_cmd_q;
+  assign unit_done        = (unit == UnitAlu) ? malu_done_i.valid : mont_done_i[MontSlot];
+
+  // Result forwarding
+  // The array keeps the last product of the half, so an operand that is that
+  // product is taken from there. Any ALU command may rewrite the region, so
+  // it ends forwarding until the next product.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_valid_q <= 1'b0;
+      last_dest_q  <= '0;
+    end else if (halt_i || (phase_q == PhIdle)) begin
+      last_valid_q <= 1'b0;
+    end else if (mont_cmd_valid_o && mont_cmd_ready_i) begin
+      last_valid_q <= (mont_cmd_q.op == MC_MUL);
+      last_dest_q  <= mont_cmd_q.dest_a;
+    end else if (malu_cmd_valid_o && malu_cmd_ready_i) begin
+      last_valid_q <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Exponent scan
+  // ===========================================================================
+
+  logic         token_take;
+  table_index_t token_index;
+  opmem_addr_t  token_addr;
+
+  assign scan_valid_o             = scan_q && !halt_i;
+  assign scan_req_o.addr          = addr_b;
+  assign scan_req_o.bits          = (opcode_q == OP_MOD_INV) ? exp_bits_q : in2_bits_q;
+  assign scan_req_o.width         = width_q;
+  assign scan_req_o.signed_digits = 1'b0;
+
+  assign token_ready_o            = (phase_q == PhToken) && !halt_i;
+  assign token_take               = token_valid_i && token_ready_o;
+  assign token_index              = table_index_t'(token_i.digit >> 1);
+
+  // Table entry x^d sits at RG_TABLE + (d - 1) / 2 strides. The entry
+  // addresses are kept as the table is built so a token needs no multiply.
+  opmem_addr_t entry_addr_q[1 << TableW];
+
+  assign token_addr = entry_addr_q[token_index];
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  logic       accepted;
+  logic [5:0] table_last;
+
+  assign accepted   = (malu_cmd_valid_o && malu_cmd_ready_i) ||
+      (mont_cmd_valid_o && mont_cmd_ready_i);
+  assign table_last = 6'((7'd1 << (width_q - 3'd1)) - 7'd1);
+
+  always_comb begin
+    phase_d      = phase_q;
+    prepare_d    = prepare_q;
+    wait_d       = wait_q;
+    scan_d       = scan_q && !(scan_valid_o && scan_ready_i);
+    count_d      = count_q;
+    first_d      = first_q;
+    last_d       = last_q;
+    multiply_d   = multiply_q;
+    acc_in_acc_d = acc_in_acc_q;
+    status_d     = status_q;
+    range_ok_d   = range_ok_q;
+
+    if (prepare_q) begin
+      prepare_d = 1'b0;
+    end
+    if (accepted) begin
+      wait_d = 1'b1;
+    end
+
+    case (phase_q)
+      PhIdle: begin
+        if (start_i) begin
+          status_d   = ST_OK;
+          range_ok_d = 1'b0;
+          first_d    = 1'b1;
+          last_d     = 1'b0;
+          prepare_d  = 1'b1;
+          wait_d     = 1'b0;
+          if (job_i.opcode inside {OP_RSA_PUB, OP_MOD_MUL, OP_MOD_EXP, OP_MOD_INV, OP_MOD_RED}) begin
+            phase_d = PhCheckModulus;
+          end else begin
+            status_d = ST_BAD_OPCODE;
+            phase_d  = PhDone;
+          end
+        end
+      end
+
+      PhDone: begin
+        phase_d   = PhIdle;
+        prepare_d = 1'b0;
+        wait_d    = 1'b0;
+        scan_d    = 1'b0;
+      end
+
+      PhToken: begin
+        if (token_take) begin
+          last_d     = token_i.last;
+          multiply_d = (token_i.digit != '0) && !first_q;
+          count_d    = token_i.shift;
+          prepare_d  = 1'b1;
+          first_d    = 1'b0;
+          if (first_q) begin
+            // The first token starts the accumulator at its table entry
+            acc_in_acc_d = 1'b0;
+            phase_d      = token_i.last ? PhExit : PhToken;
+            prepare_d    = token_i.last;
+          end else if (token_i.shift != '0) begin
+            phase_d = PhSquare;
+          end else if (token_i.digit != '0) begin
+            phase_d = PhMultiply;
+          end else begin
+            phase_d   = token_i.last ? PhExit : PhToken;
+            prepare_d = token_i.last;
+          end
+        end
+      end
+
+      default: begin
+        if (wait_q && unit_done) begin
+          wait_d    = 1'b0;
+          prepare_d = 1'b1;
+          case (phase_q)
+            PhCheckModulus: begin
+              if (malu_done_i.zero) begin
+                status_d = ST_ZERO_MODULUS;
+                phase_d  = PhDone;
+              end else if (!malu_done_i.odd) begin
+                status_d = ST_EVEN_MODULUS;
+                phase_d  = PhDone;
+              end else if (in0_bits_q != size_bits_q) begin
+                status_d = ST_MODULUS_LENGTH;
+                phase_d  = PhDone;
+              end else if (opcode_q == OP_MOD_RED) begin
+                phase_d = PhLoadAlu;
+              end else begin
+                phase_d = PhCheckRangeA;
+              end
+            end
+            PhCheckRangeA: begin
+              if (!malu_done_i.less) begin
+                status_d = ST_OPERAND_RANGE;
+                phase_d  = PhDone;
+              end else if (opcode_q == OP_MOD_MUL) begin
+                phase_d = PhCheckRangeB;
+              end else if (opcode_q == OP_MOD_INV) begin
+                phase_d = PhCheckInverse;
+              end else begin
+                phase_d = PhCheckExponent;
+              end
+            end
+            PhCheckRangeB: begin
+              if (!malu_done_i.less) begin
+                status_d = ST_OPERAND_RANGE;
+                phase_d  = PhDone;
+              end else begin
+                phase_d = PhLoadAlu;
+              end
+            end
+            PhCheckExponent: begin
+              if (malu_done_i.zero) begin
+                status_d = ST_ZERO_EXPONENT;
+                phase_d  = PhDone;
+              end else begin
+                phase_d = PhLoadAlu;
+              end
+            end
+            PhCheckInverse: begin
+              if (malu_done_i.zero) begin
+                status_d = ST_NOT_INVERTIBLE;
+                phase_d  = PhDone;
+              end else begin
+                phase_d = PhLoadAlu;
+              end
+            end
+            PhLoadAlu:     phase_d = PhLoadMont;
+            PhLoadMont:    phase_d = (opcode_q == OP_MOD_INV) ? PhInvTwo : PhSeed;
+            PhInvTwo:      phase_d = PhInvZero;
+            PhInvZero:     phase_d = PhInvExponent;
+            PhInvExponent: phase_d = PhInvTop;
+            PhInvTop:      phase_d = PhInvLength;
+            PhInvLength: begin
+              phase_d = PhSeed;
+            end
+            PhSeed: begin
+              // R mod N from 2^(bitlen - 1) takes 64s - bitlen + 1 doublings,
+              // then s more give R * 2^s in the Montgomery domain. The count
+              // runs down to zero, so it starts one below the total.
+              count_d = size_bits_t'({words_q, 6'd0}) + size_bits_t'(words_q) - in0_bits_q;
+              phase_d = PhDouble;
+            end
+            PhDouble: begin
+              count_d = count_q - size_bits_t'(1);
+              if (count_q == '0) begin
+                count_d = '0;
+                phase_d = PhSquareR2;
+              end
+            end
+            PhSquareR2: begin
+              count_d = count_q + size_bits_t'(1);
+              if (count_q == size_bits_t'(5)) begin
+                phase_d = PhOne;
+              end
+            end
+            PhOne: begin
+              case (opcode_q)
+                OP_MOD_MUL: phase_d = PhMulEnter;
+                OP_MOD_RED: phase_d = PhRedCopy;
+                default: begin
+                  phase_d = PhTableEnter;
+                  scan_d  = 1'b1;
+                end
+              endcase
+            end
+            PhMulEnter:    phase_d = PhMulProduct;
+            PhMulProduct:  phase_d = PhRange;
+            PhRedCopy:     phase_d = PhRedHigh;
+            PhRedHigh:     phase_d = PhRedLow;
+            PhRedLow:      phase_d = PhRedExit;
+            PhRedExit:     phase_d = PhRedAdd;
+            PhRedAdd:      phase_d = PhRange;
+            PhTableEnter:  phase_d = PhTableSquare;
+            PhTableSquare: begin
+              count_d = '0;
+              phase_d = PhTableNext;
+            end
+            PhTableNext: begin
+              count_d = count_q + size_bits_t'(1);
+              if (count_q == size_bits_t'(table_last) - size_bits_t'(1)) begin
+                prepare_d = 1'b0;
+                phase_d   = PhToken;
+              end
+            end
+            PhSquare: begin
+              acc_in_acc_d = !acc_in_acc_q;
+              count_d      = count_q - size_bits_t'(1);
+              if (count_q == size_bits_t'(1)) begin
+                if (multiply_q) begin
+                  phase_d = PhMultiply;
+                end else if (last_q) begin
+                  phase_d = PhExit;
+                end else begin
+                  prepare_d = 1'b0;
+                  phase_d   = PhToken;
+                end
+              end
+            end
+            PhMultiply: begin
+              acc_in_acc_d = !acc_in_acc_q;
+              if (last_q) begin
+                phase_d = PhExit;
+              end else begin
+                prepare_d = 1'b0;
+                phase_d   = PhToken;
+              end
+            end
+            PhExit:        phase_d = PhRange;
+            PhRange: begin
+              range_ok_d = malu_done_i.less;
+              prepare_d  = 1'b0;
+              phase_d    = PhDone;
+            end
+            default:       phase_d = PhIdle;
+          endcase
+          if (phase_d == PhDone) begin
+            prepare_d = 1'b0;
+          end
+        end
+      end
+    endcase
+
+    if (halt_i) begin
+      phase_d      = PhIdle;
+      prepare_d    = 1'b0;
+      wait_d       = 1'b0;
+      scan_d       = 1'b0;
+      count_d      = '0;
+      first_d      = 1'b0;
+      last_d       = 1'b0;
+      multiply_d   = 1'b0;
+      acc_in_acc_d = 1'b0;
+    end
+  end
+
+  // Exponent length of MOD_INV: N - 2 is one bit shorter than N only when
+  // N = 2^(bitlen - 1) + 1
+  always_ff @(posedge clk_i) begin
+    if ((phase_q == PhInvLength) && wait_q && malu_done_i.valid) begin
+      exp_bits_q <= malu_done_i.less ? top_bit : in0_bits_q;
+    end
+  end
+
+  // Table and accumulator addresses
+  always_ff @(posedge clk_i) begin
+    if ((phase_q == PhTableSquare) && wait_q && unit_done) begin
+      table_addr_q    <= addr_table;
+      entry_addr_q[0] <= addr_table;
+    end else if ((phase_q == PhTableNext) && wait_q && unit_done) begin
+      table_addr_q                                            <= table_addr_q + stride_q;
+      entry_addr_q[table_index_t'(count_q)+table_index_t'(1)] <= table_addr_q + stride_q;
+    end
+    if (token_take) begin
+      digit_addr_q <= token_addr;
+      if (first_q) begin
+        acc_addr_q <= token_addr;
+      end
+    end else if (((phase_q == PhSquare) || (phase_q == PhMultiply)) && wait_q && unit_done) begin
+      acc_addr_q <= acc_other;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q      <= PhIdle;
+      prepare_q    <= 1'b0;
+      wait_q       <= 1'b0;
+      scan_q       <= 1'b0;
+      count_q      <= '0;
+      first_q      <= 1'b0;
+      last_q       <= 1'b0;
+      multiply_q   <= 1'b0;
+      acc_in_acc_q <= 1'b0;
+      status_q     <= ST_OK;
+      range_ok_q   <= 1'b0;
+    end else begin
+      phase_q      <= phase_d;
+      prepare_q    <= prepare_d;
+      wait_q       <= wait_d;
+      scan_q       <= scan_d;
+      count_q      <= count_d;
+      first_q      <= first_d;
+      last_q       <= last_d;
+      multiply_q   <= multiply_d;
+      acc_in_acc_q <= acc_in_acc_d;
+      status_q     <= status_d;
+      range_ok_q   <= range_ok_d;
+    end
+  end
+
+  // ===========================================================================
+  // Completion
+  // ===========================================================================
+
+  always_comb begin
+    done_o               = '0;
+    done_o.valid         = (phase_q == PhDone) && !halt_i;
+    done_o.status        = status_q;
+    done_o.range_checked = (status_q == ST_OK);
+    done_o.range_ok      = (status_q == ST_OK) && range_ok_q;
+  end
+
+  assign idle_o = (phase_q == PhIdle);
+
+  // Fields that this sequencer does not need
+  logic unused_inputs;
+  assign unused_inputs = ^{job_i.ring, job_i.index, job_i.tag, job_i.curve, job_i.slot,
+                           job_i.in1_bits, malu_done_i.equal, token_i.negative};
+
+  // ===========================================================================
+  // Complement state copy
+  // ===========================================================================
+
+  logic [StateW-1:0] state_q;
+  logic [StateW-1:0] state_d;
+  (* keep *)logic [StateW-1:0] state_copy_n_q;
+
+  assign state_q = {
+    phase_q,
+    prepare_q,
+    malu_valid_q,
+    mont_valid_q,
+    wait_q,
+    scan_q,
+    count_q,
+    first_q,
+    last_q,
+    multiply_q,
+    acc_in_acc_q,
+    status_q[3:0]
+  };
+  assign state_d = {
+    phase_d,
+    prepare_d,
+    malu_valid_d,
+    mont_valid_d,
+    wait_d,
+    scan_d,
+    count_d,
+    first_d,
+    last_d,
+    multiply_d,
+    acc_in_acc_d,
+    status_d[3:0]
+  };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_copy_n_q <= '1;
+    end else begin
+      state_copy_n_q <= ~state_d;
+    end
+  end
+
+  assign state_chk_o.value   = state_q;
+  assign state_chk_o.value_n = state_copy_n_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `PRI_ASSERT_HANDSHAKE(malu_handshake, malu_cmd_valid_o, malu_cmd_ready_i, malu_cmd_o, clk_i,
+                        (rst_ni && !halt_i))
+  `PRI_ASSERT_HANDSHAKE(mont_handshake, mont_cmd_valid_o, mont_cmd_ready_i, mont_cmd_o, clk_i,
+                        (rst_ni && !halt_i))
+  `PRI_ASSERT_HANDSHAKE(scan_handshake, scan_valid_o, scan_ready_i, scan_req_o, clk_i,
+                        (rst_ni && !halt_i))
+  `PRI_ASSERT(start_when_idle, start_i |-> idle_o)
+  `PRI_ASSERT(job_width_range,
+              start_i |-> (job_i.width >= 3'(WidthMin)) && (job_i.width <= 3'(WidthMax)))
+  `PRI_ASSERT(one_unit_at_a_time, !(malu_cmd_valid_o && mont_cmd_valid_o))
+  `PRI_ASSERT(token_binary, token_take |-> !token_i.negative)
+  `PRI_ASSERT(token_digit_odd, token_take && (token_i.digit != '0) |-> token_i.digit[0])
+  `PRI_ASSERT(first_token_digit,
+              token_take && first_q |-> (token_i.digit != '0) && (token_i.shift == '0))
+  `PRI_ASSERT(state_copy_matches, state_copy_n_q == ~state_q)
+
+endmodule

@@ -1,0 +1,237 @@
+// =============================================================================
+// pri_mexp_cmd.sv : array and ALU command of each sequencer phase
+// =============================================================================
+
+module pri_mexp_cmd
+  import pri_pkg::*;
+  import pri_mexp_pkg::*;
+(
+    input  phase_e      phase_i,
+    input  logic        count_even_i,
+    input  word_count_t words_i,
+    input  size_bits_t  top_bit_i,
+    input  opmem_addr_t addr_n_i,
+    input  opmem_addr_t addr_a_i,
+    input  opmem_addr_t addr_b_i,
+    input  opmem_addr_t addr_r2_i,
+    input  opmem_addr_t addr_acc_i,
+    input  opmem_addr_t addr_tmp_i,
+    input  opmem_addr_t addr_res_i,
+    input  opmem_addr_t addr_one_i,
+    input  opmem_addr_t addr_table_i,
+    input  opmem_addr_t addr_high_i,
+    input  opmem_addr_t table_addr_i,
+    input  opmem_addr_t stride_i,
+    input  opmem_addr_t acc_addr_i,
+    input  opmem_addr_t acc_other_i,
+    input  opmem_addr_t digit_addr_i,
+    input  logic        last_valid_i,
+    input  opmem_addr_t last_dest_i,
+    output unit_e       unit_o,
+    output malu_cmd_t   alu_cmd_o,
+    output mont_cmd_t   mul_cmd_o
+);
+
+  logic        mul_load;
+  opmem_addr_t mul_a;
+  opmem_addr_t mul_b;
+  opmem_addr_t mul_dest;
+
+  // Defaults, then the fields each phase changes
+  always_comb begin
+    unit_o                = UnitNone;
+    alu_cmd_o             = '0;
+    alu_cmd_o.op          = MA_ZERO;
+    alu_cmd_o.words       = words_i;
+    alu_cmd_o.mod_context = ModContext;
+    alu_cmd_o.src_a       = addr_n_i;
+    alu_cmd_o.src_b       = addr_n_i;
+    alu_cmd_o.src_c       = addr_n_i;
+    alu_cmd_o.dest        = addr_tmp_i;
+    alu_cmd_o.imm_index   = 6'(top_bit_i >> 6);
+    alu_cmd_o.imm_value   = word_t'(1) << top_bit_i[5:0];
+    mul_load              = 1'b0;
+    mul_a                 = addr_a_i;
+    mul_b                 = addr_r2_i;
+    mul_dest              = addr_tmp_i;
+    case (phase_i)
+      PhCheckModulus: begin
+        unit_o = UnitAlu;
+      end
+      PhCheckRangeA: begin
+        unit_o          = UnitAlu;
+        alu_cmd_o.op    = MA_CMP;
+        alu_cmd_o.src_a = addr_a_i;
+      end
+      PhCheckRangeB: begin
+        unit_o          = UnitAlu;
+        alu_cmd_o.op    = MA_CMP;
+        alu_cmd_o.src_a = addr_b_i;
+      end
+      PhCheckExponent: begin
+        unit_o          = UnitAlu;
+        alu_cmd_o.src_a = addr_b_i;
+      end
+      PhCheckInverse: begin
+        unit_o          = UnitAlu;
+        alu_cmd_o.src_a = addr_a_i;
+      end
+      PhLoadAlu: begin
+        unit_o       = UnitAlu;
+        alu_cmd_o.op = MA_LOAD_MOD;
+      end
+      PhLoadMont: begin
+        unit_o   = UnitMont;
+        mul_load = 1'b1;
+        mul_a    = addr_n_i;
+      end
+      PhInvTwo: begin
+        unit_o              = UnitAlu;
+        alu_cmd_o.op        = MA_IMM;
+        alu_cmd_o.imm_index = '0;
+        alu_cmd_o.imm_value = word_t'(2);
+      end
+      PhInvZero: begin
+        unit_o              = UnitAlu;
+        alu_cmd_o.op        = MA_IMM;
+        alu_cmd_o.dest      = addr_res_i;
+        alu_cmd_o.imm_index = '0;
+        alu_cmd_o.imm_value = '0;
+      end
+      PhInvExponent: begin
+        unit_o          = UnitAlu;
+        alu_cmd_o.op    = MA_SUB;
+        alu_cmd_o.src_a = addr_res_i;
+        alu_cmd_o.src_b = addr_tmp_i;
+        alu_cmd_o.dest  = addr_b_i;
+      end
+      PhInvTop: begin
+        unit_o       = UnitAlu;
+        alu_cmd_o.op = MA_IMM;
+      end
+      PhInvLength: begin
+        unit_o          = UnitAlu;
+        alu_cmd_o.op    = MA_CMP;
+        alu_cmd_o.src_a = addr_b_i;
+        alu_cmd_o.src_b = addr_tmp_i;
+      end
+      PhSeed: begin
+        unit_o         = UnitAlu;
+        alu_cmd_o.op   = MA_IMM;
+        alu_cmd_o.dest = addr_r2_i;
+      end
+      PhDouble: begin
+        unit_o          = UnitAlu;
+        alu_cmd_o.op    = MA_ADD;
+        alu_cmd_o.src_a = addr_r2_i;
+        alu_cmd_o.src_b = addr_r2_i;
+        alu_cmd_o.dest  = addr_r2_i;
+      end
+      PhSquareR2: begin
+        // Six squarings from RG_R2 that end in RG_R2
+        unit_o   = UnitMont;
+        mul_a    = count_even_i ? addr_r2_i : addr_tmp_i;
+        mul_b    = mul_a;
+        mul_dest = count_even_i ? addr_tmp_i : addr_r2_i;
+      end
+      PhOne: begin
+        unit_o              = UnitAlu;
+        alu_cmd_o.op        = MA_IMM;
+        alu_cmd_o.dest      = addr_one_i;
+        alu_cmd_o.imm_index = '0;
+        alu_cmd_o.imm_value = word_t'(1);
+      end
+      PhMulEnter: begin
+        unit_o = UnitMont;
+      end
+      PhMulProduct: begin
+        unit_o   = UnitMont;
+        mul_a    = addr_tmp_i;
+        mul_b    = addr_b_i;
+        mul_dest = addr_res_i;
+      end
+      PhRedCopy: begin
+        unit_o          = UnitAlu;
+        alu_cmd_o.op    = MA_COPY;
+        alu_cmd_o.src_a = addr_high_i;
+      end
+      PhRedHigh: begin
+        unit_o   = UnitMont;
+        mul_a    = addr_tmp_i;
+        mul_dest = addr_acc_i;
+      end
+      PhRedLow: begin
+        unit_o = UnitMont;
+      end
+      PhRedExit: begin
+        unit_o   = UnitMont;
+        mul_a    = addr_tmp_i;
+        mul_b    = addr_one_i;
+        mul_dest = addr_res_i;
+      end
+      PhRedAdd: begin
+        unit_o          = UnitAlu;
+        alu_cmd_o.op    = MA_ADD;
+        alu_cmd_o.src_a = addr_acc_i;
+        alu_cmd_o.src_b = addr_res_i;
+        alu_cmd_o.dest  = addr_res_i;
+      end
+      PhTableEnter: begin
+        unit_o   = UnitMont;
+        mul_dest = addr_table_i;
+      end
+      PhTableSquare: begin
+        unit_o = UnitMont;
+        mul_a  = addr_table_i;
+        mul_b  = addr_table_i;
+      end
+      PhTableNext: begin
+        unit_o   = UnitMont;
+        mul_a    = table_addr_i;
+        mul_b    = addr_tmp_i;
+        mul_dest = table_addr_i + stride_i;
+      end
+      PhSquare: begin
+        unit_o   = UnitMont;
+        mul_a    = acc_addr_i;
+        mul_b    = acc_addr_i;
+        mul_dest = acc_other_i;
+      end
+      PhMultiply: begin
+        unit_o   = UnitMont;
+        mul_a    = acc_addr_i;
+        mul_b    = digit_addr_i;
+        mul_dest = acc_other_i;
+      end
+      PhExit: begin
+        unit_o   = UnitMont;
+        mul_a    = acc_addr_i;
+        mul_b    = addr_one_i;
+        mul_dest = addr_res_i;
+      end
+      PhRange: begin
+        unit_o          = UnitAlu;
+        alu_cmd_o.op    = MA_CMP;
+        alu_cmd_o.src_a = addr_res_i;
+      end
+      default: unit_o = UnitNone;
+    endcase
+  end
+
+  // Array command
+  always_comb begin
+    mul_cmd_o               = '0;
+    mul_cmd_o.op            = mul_load ? MC_MOD_LOAD : MC_MUL;
+    mul_cmd_o.owner         = OWN_MEXP;
+    mul_cmd_o.slot          = MontSlot;
+    mul_cmd_o.mod_id        = ModId;
+    mul_cmd_o.both_halves   = 1'b0;
+    mul_cmd_o.words         = words_i;
+    mul_cmd_o.src_a.addr    = mul_a;
+    mul_cmd_o.src_b.addr    = mul_b;
+    mul_cmd_o.src_a.forward = !mul_load && last_valid_i && (mul_a == last_dest_i);
+    mul_cmd_o.src_b.forward = !mul_load && last_valid_i && (mul_b == last_dest_i);
+    mul_cmd_o.dest_a        = mul_dest;
+  end
+
+endmodule
