@@ -1,0 +1,685 @@
+// =============================================================================
+// pri_ring_job.sv : load, compute and store of one window's job
+// =============================================================================
+
+`include "pri_assert.svh"
+
+module pri_ring_job
+  import pri_pkg::*;
+  import pri_ring_pkg::*;
+#(
+    parameter logic Window = 1'b0
+) (
+    input logic clk_i,
+    // Assertions sample the reset through disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Job start from the scheduler
+    input logic        start_i,
+    input ring_id_t    start_ring_i,
+    input ring_entry_t start_entry_i,
+
+    // Settings and slot state
+    input logic       [           2:0]               width_i,
+    input logic       [          31:0]               watchdog_limit_i,
+    input logic       [  NumSlots-1:0][NumRings-1:0] grant_i,
+    input slot_info_t [  NumSlots-1:0]               slot_info_i,
+    input logic                                      abort_i,
+    input logic                                      compute_turn_i,
+    input logic                                      store_turn_i,
+    input logic       [PoolLevelW-1:0]               pool_level_i,
+
+    // DMA
+    output logic     cmd_valid_o,
+    output dma_cmd_t cmd_o,
+    input  logic     cmd_grant_i,
+    // The ring field is not needed, rsp_i is already routed by window
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dma_rsp_t rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic     dma_cancel_o,
+    input  logic     dma_busy_i,
+
+    // Key transfer
+    output logic          key_valid_o,
+    input  logic          key_ready_i,
+    output key_xfer_req_t key_o,
+    input  unit_done_t    key_done_i,
+    output logic          key_cancel_o,
+
+    // Random-word fill
+    output logic       fill_valid_o,
+    input  logic       fill_ready_i,
+    output fill_req_t  fill_o,
+    input  unit_done_t fill_done_i,
+    output logic       fill_cancel_o,
+
+    // Compute
+    output logic          compute_start_o,
+    output job_t          compute_job_o,
+    output logic          compute_active_o,
+    output fault_t        compute_abort_o,
+    // Check flags are consumed by the guard's release gate
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  compute_done_t compute_done_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Window zeroize
+    output logic zeroize_valid_o,
+    input  logic zeroize_done_i,
+
+    // Completion ring of the job's ring
+    input logic        [63:0] cq_base_i,
+    input ring_index_t        cq_tail_i,
+    input logic               phase_i,
+
+    output logic        complete_o,
+    output status_e     complete_status_o,
+    output logic        complete_failed_o,
+    output ring_id_t    ring_o,
+    output ring_index_t index_o,
+    output logic        load_exit_o,
+    output logic        compute_exit_o,
+    output logic        store_exit_o,
+    output job_state_e  state_o,
+    output job_state_e  state_d_o
+);
+
+  // ===========================================================================
+  // Job registers
+  // ===========================================================================
+
+  job_state_e state_d, state_q;
+  ring_id_t                      ring_q;
+  ring_entry_t                   entry_q;
+  // Only the fields the load and store stages need are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  op_info_t                      info;
+  /* verilator lint_on UNUSEDSIGNAL */
+  size_bits_t                    bits;
+  word_count_t                   words_q;
+  logic        [            2:0] width_q;
+  logic                          step_q;
+  status_e                       slot_status_q;
+  status_e                       status_q;
+  status_e                       cause_q;
+  logic                          cause_valid_q;
+  size_bits_t  [            2:0] in_bits_q;
+  logic        [            2:0] op_issued_q;
+  logic        [            2:0] op_done_q;
+  status_e     [            2:0] op_status_q;
+  logic                          key_raised_q;
+  logic                          key_accepted_q;
+  logic                          key_finished_q;
+  status_e                       key_status_q;
+  logic                          fill_raised_q;
+  logic                          fill_accepted_q;
+  logic                          fill_finished_q;
+  status_e                       fill_status_q;
+  logic                          start_pulse_q;
+  logic                          abort_sent_q;
+  logic        [CycleCountW-1:0] cycles_q;
+  logic                          sent_q;
+  logic                          rsp_seen_q;
+  status_e                       rsp_status_q;
+  logic                          cancel_q;
+  logic                          zero_sent_q;
+  logic        [           63:0] record_addr_q;
+  logic                          record_phase_q;
+
+  assign info = op_info(entry_q.opcode);
+  assign bits = job_bits(info.uses_curve, entry_q.curve, entry_q.size_bits);
+
+  // ===========================================================================
+  // Watchdog
+  // ===========================================================================
+
+  logic active;
+  logic expired;
+
+  assign active = (state_q == JS_VALIDATE) || (state_q == JS_LOAD) || (state_q == JS_COMPUTE) ||
+                  ((state_q == JS_RESULT) && !rsp_seen_q);
+
+  pri_ring_watchdog u_watchdog (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .start_i  (start_i),
+      .limit_i  (watchdog_limit_i),
+      .active_i (active),
+      .expired_o(expired)
+  );
+
+  // ===========================================================================
+  // Validation against the slot
+  // ===========================================================================
+
+  slot_info_t       slot;
+  status_e          slot_status;
+  logic       [2:0] width_clamped;
+  logic       [2:0] width_limit;
+
+  assign slot = slot_info_i[entry_q.slot];
+
+  always_comb begin
+    slot_status = ST_OK;
+    if (info.uses_slot) begin
+      if (!slot.loaded) slot_status = ST_SLOT_EMPTY;
+      else if (!grant_i[entry_q.slot][ring_q]) slot_status = ST_SLOT_UNGRANTED;
+      else if ((slot.key_type != info.key_type) ||
+               (info.uses_curve ? (slot.curve != curve_e'(entry_q.curve)) :
+                                  (slot.size_bits != entry_q.size_bits))) begin
+        slot_status = ST_SLOT_TYPE;
+      end
+    end
+  end
+
+  always_comb begin
+    if (width_i < 3'(WidthMin)) width_clamped = 3'(WidthMin);
+    else if (width_i > 3'(WidthMax)) width_clamped = 3'(WidthMax);
+    else width_clamped = width_i;
+    width_limit = max_width(words_q);
+  end
+
+  // ===========================================================================
+  // Load commands
+  // ===========================================================================
+
+  logic     [2:0] op_pending;
+  logic     [2:0] op_todo;
+  logic     [1:0] op_next;
+  logic     [1:0] op_answer;
+  logic           key_need;
+  logic           fill_need;
+  logic           key_outstanding;
+  logic           fill_outstanding;
+  logic           load_complete;
+  logic           drain_complete;
+  status_e        load_status;
+  dma_cmd_t       operand_cmd;
+
+  assign op_todo          = info.inputs & ~op_issued_q;
+  assign op_pending       = op_issued_q & ~op_done_q;
+  assign key_need         = info.uses_slot;
+  assign fill_need        = (entry_q.need != '0);
+  assign key_outstanding  = key_raised_q || (key_accepted_q && !key_finished_q);
+  assign fill_outstanding = fill_raised_q || (fill_accepted_q && !fill_finished_q);
+
+  always_comb begin
+    op_next = 2'd0;
+    if (op_todo[0]) op_next = 2'd0;
+    else if (op_todo[1]) op_next = 2'd1;
+    else op_next = 2'd2;
+
+    op_answer = 2'd0;
+    if (op_pending[0]) op_answer = 2'd0;
+    else if (op_pending[1]) op_answer = 2'd1;
+    else op_answer = 2'd2;
+  end
+
+  always_comb begin
+    operand_cmd             = '0;
+    operand_cmd.kind        = DK_OPERAND;
+    operand_cmd.window      = Window;
+    operand_cmd.ring        = ring_q;
+    operand_cmd.field_bits  = bits;
+    operand_cmd.field_words = 8'(words_q);
+    case (op_next)
+      2'd0: begin
+        operand_cmd.host_addr  = entry_q.in0_addr;
+        operand_cmd.byte_len   = entry_q.in0_len;
+        operand_cmd.opmem_addr = region_base(Window, 32'(RG_N), words_q);
+      end
+      2'd1: begin
+        operand_cmd.host_addr  = entry_q.in1_addr;
+        operand_cmd.byte_len   = entry_q.in1_len;
+        operand_cmd.opmem_addr = region_base(Window, 32'(RG_A), words_q);
+        // Twice the field for MOD_RED x. A 4,096-bit modulus saturates the
+        // field at 8,191 bits because field_bits has 13 bits.
+        if (info.double_in1) begin
+          operand_cmd.field_bits  = (bits[SizeBitsW-1]) ? '1 : {bits[SizeBitsW-2:0], 1'b0};
+          operand_cmd.field_words = {words_q, 1'b0};
+        end
+      end
+      default: begin
+        operand_cmd.host_addr  = entry_q.in2_addr;
+        operand_cmd.byte_len   = entry_q.in2_len;
+        operand_cmd.opmem_addr = region_base(Window, 32'(RG_B), words_q);
+      end
+    endcase
+  end
+
+  assign load_complete = (op_todo == '0) && (op_pending == '0) &&
+                         (!key_need || key_finished_q) && (!fill_need || fill_finished_q);
+  assign drain_complete = (op_pending == '0) && !dma_busy_i && !key_outstanding &&
+                          !fill_outstanding;
+
+  // First failing input, then key, then fill
+  always_comb begin
+    load_status = ST_OK;
+    if (fill_need && (fill_status_q != ST_OK)) load_status = fill_status_q;
+    if (key_need && (key_status_q != ST_OK)) load_status = key_status_q;
+    for (int i = 2; i >= 0; i--) begin
+      if (info.inputs[i] && (op_status_q[i] != ST_OK)) load_status = op_status_q[i];
+    end
+  end
+
+  assign key_valid_o = ((state_q == JS_LOAD) && key_need && !key_accepted_q) ||
+                       ((state_q == JS_DRAIN) && key_raised_q);
+  assign key_o.slot = entry_q.slot;
+  assign key_o.dest = region_base(Window, 32'(KeyRegion), words_q);
+  assign key_cancel_o = (state_q == JS_DRAIN) && key_outstanding;
+
+  // The pool has a single consumer, so the level cannot drop while valid
+  // is held.
+  assign fill_valid_o = ((state_q == JS_LOAD) && fill_need && !fill_accepted_q &&
+                         (entry_q.need <= pool_level_i)) ||
+                        ((state_q == JS_DRAIN) && fill_raised_q);
+  assign fill_o.dest = {Window, FillOffset};
+  assign fill_o.count = entry_q.need;
+  assign fill_cancel_o = (state_q == JS_DRAIN) && fill_outstanding;
+
+  // ===========================================================================
+  // Store commands
+  // ===========================================================================
+
+  dma_cmd_t result_cmd;
+  dma_cmd_t record_cmd;
+  record_t  record;
+
+  always_comb begin
+    result_cmd             = '0;
+    result_cmd.kind        = DK_RESULT;
+    result_cmd.window      = Window;
+    result_cmd.ring        = ring_q;
+    result_cmd.host_addr   = entry_q.result_addr;
+    result_cmd.byte_len    = bytes_of(bits);
+    result_cmd.field_bits  = bits;
+    result_cmd.field_words = 8'(words_q);
+    result_cmd.opmem_addr  = region_base(Window, 32'(RG_RES), words_q);
+  end
+
+  always_comb begin
+    record               = '0;
+    record.tag           = entry_q.tag;
+    record.index         = 16'(entry_q.index);
+    record.status        = status_q;
+    record.phase         = record_phase_q;
+    record.cycles        = cycles_q;
+    record.ring          = 8'(ring_q);
+
+    record_cmd           = '0;
+    record_cmd.kind      = DK_RECORD;
+    record_cmd.window    = Window;
+    record_cmd.ring      = ring_q;
+    record_cmd.host_addr = record_addr_q;
+    record_cmd.byte_len  = RecordBytes;
+    record_cmd.record    = record;
+  end
+
+  always_comb begin
+    cmd_valid_o = 1'b0;
+    cmd_o       = operand_cmd;
+    if (state_q == JS_LOAD) begin
+      cmd_valid_o = (op_todo != '0);
+    end else if (state_q == JS_RESULT) begin
+      cmd_valid_o = !sent_q && !expired;
+      cmd_o       = result_cmd;
+    end else if (state_q == JS_RECORD) begin
+      cmd_valid_o = !sent_q;
+      cmd_o       = record_cmd;
+    end
+  end
+
+  assign dma_cancel_o = (state_q == JS_DRAIN) || ((state_q == JS_RESULT) && cancel_q);
+
+  // ===========================================================================
+  // Job sequence
+  // ===========================================================================
+
+  logic    stop;
+  status_e stop_status;
+  logic    operand_rsp;
+  logic    result_rsp;
+  logic    record_rsp;
+
+  assign stop        = abort_i || expired;
+  assign stop_status = abort_i ? ST_ABORTED : ST_WATCHDOG;
+  assign operand_rsp = rsp_i.valid && (rsp_i.kind == DK_OPERAND);
+  assign result_rsp  = rsp_i.valid && (rsp_i.kind == DK_RESULT);
+  assign record_rsp  = rsp_i.valid && (rsp_i.kind == DK_RECORD);
+
+  always_comb begin
+    state_d        = state_q;
+    load_exit_o    = 1'b0;
+    compute_exit_o = 1'b0;
+    store_exit_o   = 1'b0;
+
+    case (state_q)
+      JS_IDLE: if (start_i) state_d = JS_VALIDATE;
+
+      JS_VALIDATE: begin
+        if (stop) begin
+          state_d     = JS_WAIT_COMPUTE;
+          load_exit_o = 1'b1;
+        end else if (step_q) begin
+          if ((entry_q.status != ST_OK) || (slot_status_q != ST_OK)) begin
+            state_d     = JS_WAIT_COMPUTE;
+            load_exit_o = 1'b1;
+          end else begin
+            state_d = JS_LOAD;
+          end
+        end
+      end
+
+      JS_LOAD: begin
+        if (stop) state_d = JS_DRAIN;
+        else if (load_complete) begin
+          state_d     = JS_WAIT_COMPUTE;
+          load_exit_o = 1'b1;
+        end
+      end
+
+      JS_DRAIN: begin
+        if (drain_complete) begin
+          state_d     = JS_WAIT_COMPUTE;
+          load_exit_o = 1'b1;
+        end
+      end
+
+      JS_WAIT_COMPUTE: begin
+        if (compute_turn_i) begin
+          if ((status_q == ST_OK) && !abort_i) state_d = JS_COMPUTE;
+          else begin
+            state_d        = JS_WAIT_STORE;
+            compute_exit_o = 1'b1;
+          end
+        end
+      end
+
+      JS_COMPUTE: begin
+        if (compute_done_i.valid) begin
+          state_d        = JS_WAIT_STORE;
+          compute_exit_o = 1'b1;
+        end
+      end
+
+      JS_WAIT_STORE: begin
+        if (store_turn_i) begin
+          if ((status_q == ST_OK) && info.result) state_d = JS_RESULT;
+          else state_d = JS_RECORD_ADDR;
+        end
+      end
+
+      JS_RESULT: begin
+        if (!sent_q && expired) state_d = JS_RECORD_ADDR;
+        else if (rsp_seen_q && (!cancel_q || !dma_busy_i)) state_d = JS_RECORD_ADDR;
+      end
+
+      JS_RECORD_ADDR: state_d = JS_RECORD;
+
+      JS_RECORD: if (record_rsp) state_d = JS_ZEROIZE;
+
+      JS_ZEROIZE: begin
+        if (zeroize_done_i && zero_sent_q) begin
+          state_d      = JS_IDLE;
+          store_exit_o = 1'b1;
+        end
+      end
+
+      default: state_d = JS_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= JS_IDLE;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  // ===========================================================================
+  // Job context
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_q        <= '0;
+      entry_q       <= '0;
+      words_q       <= word_count_t'(MinWords);
+      width_q       <= 3'(WidthMin);
+      step_q        <= 1'b0;
+      slot_status_q <= ST_OK;
+      status_q      <= ST_OK;
+    end else begin
+      case (state_q)
+        JS_IDLE: begin
+          if (start_i) begin
+            ring_q   <= start_ring_i;
+            entry_q  <= start_entry_i;
+            step_q   <= 1'b0;
+            status_q <= ST_OK;
+          end
+        end
+
+        // Two cycles: size and slot checks, then the width bound
+        JS_VALIDATE: begin
+          step_q        <= 1'b1;
+          words_q       <= words_of(bits);
+          slot_status_q <= slot_status;
+          if (step_q) begin
+            width_q <= (width_clamped < width_limit) ? width_clamped : width_limit;
+          end
+          if (stop) status_q <= stop_status;
+          else if (step_q && (entry_q.status != ST_OK)) status_q <= entry_q.status;
+          else if (step_q) status_q <= slot_status_q;
+        end
+
+        JS_LOAD: begin
+          if (stop) status_q <= stop_status;
+          else if (load_complete) status_q <= load_status;
+        end
+
+        // A computed job has passed its checks and is stored even if its
+        // ring is aborted while it waits for the store stage
+        JS_WAIT_COMPUTE: begin
+          if (abort_i && (status_q == ST_OK)) status_q <= ST_ABORTED;
+        end
+
+        JS_COMPUTE: begin
+          if (compute_done_i.valid) begin
+            if (cause_valid_q) status_q <= cause_q;
+            else if (stop) status_q <= stop_status;
+            else status_q <= compute_done_i.status;
+          end
+        end
+
+        JS_RESULT: begin
+          if (!sent_q && expired) status_q <= ST_WATCHDOG;
+          else if (rsp_seen_q && (!cancel_q || !dma_busy_i)) begin
+            if ((rsp_status_q != ST_OK) && (rsp_status_q != ST_ABORTED)) status_q <= rsp_status_q;
+            else if (cancel_q) status_q <= ST_WATCHDOG;
+            else status_q <= rsp_status_q;
+          end
+        end
+
+        JS_DRAIN, JS_WAIT_STORE, JS_RECORD_ADDR, JS_RECORD, JS_ZEROIZE: ;
+        default:                                                        ;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Load progress
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_bits_q       <= '0;
+      op_issued_q     <= '0;
+      op_done_q       <= '0;
+      op_status_q     <= '{ST_OK, ST_OK, ST_OK};
+      key_raised_q    <= 1'b0;
+      key_accepted_q  <= 1'b0;
+      key_finished_q  <= 1'b0;
+      key_status_q    <= ST_OK;
+      fill_raised_q   <= 1'b0;
+      fill_accepted_q <= 1'b0;
+      fill_finished_q <= 1'b0;
+      fill_status_q   <= ST_OK;
+    end else if (state_q == JS_IDLE) begin
+      in_bits_q       <= '0;
+      op_issued_q     <= '0;
+      op_done_q       <= '0;
+      op_status_q     <= '{ST_OK, ST_OK, ST_OK};
+      key_raised_q    <= 1'b0;
+      key_accepted_q  <= 1'b0;
+      key_finished_q  <= 1'b0;
+      key_status_q    <= ST_OK;
+      fill_raised_q   <= 1'b0;
+      fill_accepted_q <= 1'b0;
+      fill_finished_q <= 1'b0;
+      fill_status_q   <= ST_OK;
+    end else begin
+      if (cmd_valid_o && cmd_grant_i && (state_q == JS_LOAD)) begin
+        op_issued_q[op_next] <= 1'b1;
+      end
+      if (operand_rsp) begin
+        op_done_q[op_answer]   <= 1'b1;
+        op_status_q[op_answer] <= rsp_i.status;
+        in_bits_q[op_answer]   <= rsp_i.bits;
+      end
+
+      key_raised_q <= key_valid_o && !key_ready_i;
+      if (key_valid_o && key_ready_i) key_accepted_q <= 1'b1;
+      if (key_done_i.valid) begin
+        key_finished_q <= 1'b1;
+        key_status_q   <= key_done_i.status;
+      end
+
+      fill_raised_q <= fill_valid_o && !fill_ready_i;
+      if (fill_valid_o && fill_ready_i) fill_accepted_q <= 1'b1;
+      if (fill_done_i.valid) begin
+        fill_finished_q <= 1'b1;
+        fill_status_q   <= fill_done_i.status;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Compute and store progress
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_pulse_q  <= 1'b0;
+      abort_sent_q   <= 1'b0;
+      cause_valid_q  <= 1'b0;
+      cause_q        <= ST_OK;
+      cycles_q       <= '0;
+      sent_q         <= 1'b0;
+      rsp_seen_q     <= 1'b0;
+      rsp_status_q   <= ST_OK;
+      cancel_q       <= 1'b0;
+      zero_sent_q    <= 1'b0;
+      record_addr_q  <= '0;
+      record_phase_q <= 1'b0;
+    end else begin
+      start_pulse_q <= (state_q == JS_WAIT_COMPUTE) && (state_d == JS_COMPUTE);
+
+      if (state_q == JS_IDLE) begin
+        cycles_q      <= '0;
+        abort_sent_q  <= 1'b0;
+        cause_valid_q <= 1'b0;
+      end else if (state_q == JS_COMPUTE) begin
+        cycles_q <= cycles_q + 1'b1;
+        if (stop && !cause_valid_q && !compute_done_i.valid) begin
+          cause_valid_q <= 1'b1;
+          cause_q       <= stop_status;
+          abort_sent_q  <= 1'b1;
+        end
+      end
+
+      if (state_q != state_d) begin
+        sent_q     <= 1'b0;
+        rsp_seen_q <= 1'b0;
+        cancel_q   <= 1'b0;
+      end else begin
+        if (cmd_valid_o && cmd_grant_i) sent_q <= 1'b1;
+        if (result_rsp || record_rsp) begin
+          rsp_seen_q   <= 1'b1;
+          rsp_status_q <= rsp_i.status;
+        end
+        if ((state_q == JS_RESULT) && sent_q && expired) cancel_q <= 1'b1;
+      end
+
+      zero_sent_q <= (state_q == JS_ZEROIZE) && (zero_sent_q || zeroize_valid_o);
+
+      if (state_q == JS_RECORD_ADDR) begin
+        record_addr_q  <= cq_base_i + {48'd0, cq_tail_i, 4'd0};
+        record_phase_q <= phase_i;
+      end
+    end
+  end
+
+  assign zeroize_valid_o = (state_q == JS_ZEROIZE) && !zero_sent_q;
+
+  // ===========================================================================
+  // Compute port
+  // ===========================================================================
+
+  always_comb begin
+    compute_job_o           = '0;
+    compute_job_o.ring      = ring_q;
+    compute_job_o.index     = entry_q.index;
+    compute_job_o.tag       = entry_q.tag;
+    compute_job_o.opcode    = opcode_e'(entry_q.opcode);
+    compute_job_o.curve     = curve_e'(entry_q.curve);
+    compute_job_o.slot      = entry_q.slot;
+    compute_job_o.size_bits = bits;
+    compute_job_o.words     = words_q;
+    compute_job_o.width     = width_q;
+    compute_job_o.window    = Window;
+    compute_job_o.in0_bits  = in_bits_q[0];
+    compute_job_o.in1_bits  = in_bits_q[1];
+    compute_job_o.in2_bits  = in_bits_q[2];
+  end
+
+  assign compute_start_o = start_pulse_q;
+  assign compute_active_o = (state_q == JS_COMPUTE);
+  assign compute_abort_o.valid  = (state_q == JS_COMPUTE) && stop && !abort_sent_q &&
+                                  !compute_done_i.valid;
+  assign compute_abort_o.status = stop_status;
+
+  // ===========================================================================
+  // Completion
+  // ===========================================================================
+
+  assign complete_o = (state_q == JS_RECORD) && record_rsp;
+  assign complete_status_o = status_q;
+  assign complete_failed_o = rsp_i.status != ST_OK;
+  assign ring_o = ring_q;
+  assign index_o = entry_q.index;
+  assign state_o = state_q;
+  assign state_d_o = state_d;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `PRI_ASSERT(start_only_when_idle, start_i |-> state_q == JS_IDLE)
+  `PRI_ASSERT(operand_rsp_expected, operand_rsp |-> (op_pending != '0))
+  `PRI_ASSERT(result_rsp_expected, result_rsp |-> (state_q == JS_RESULT) && sent_q)
+  `PRI_ASSERT(record_rsp_expected, record_rsp |-> (state_q == JS_RECORD) && sent_q)
+  `PRI_ASSERT(done_only_in_compute, compute_done_i.valid |-> state_q == JS_COMPUTE)
+  `PRI_ASSERT(key_done_expected, key_done_i.valid |-> key_accepted_q && !key_finished_q)
+  `PRI_ASSERT(fill_done_expected, fill_done_i.valid |-> fill_accepted_q && !fill_finished_q)
+  `PRI_ASSERT(fill_only_with_words,
+              (fill_valid_o && !fill_raised_q) |-> entry_q.need <= pool_level_i)
+  `PRI_ASSERT(no_load_cmd_outside_load,
+              (cmd_valid_o && (cmd_o.kind == DK_OPERAND)) |-> state_q == JS_LOAD)
+  `PRI_ASSERT(failed_job_no_result, (state_q == JS_RESULT) |-> status_q == ST_OK)
+
+endmodule

@@ -1,0 +1,95 @@
+// =============================================================================
+// pri_ring_pkg.sv : job controller types and window layout
+// =============================================================================
+
+package pri_ring_pkg;
+
+  import pri_pkg::*;
+
+  // ===========================================================================
+  // Prefetched descriptor
+  // ===========================================================================
+
+  // Static checks run when the descriptor arrives, so an entry carries its
+  // verdict and random-word need instead of the reserved fields.
+  typedef struct packed {
+    ring_index_t     index;
+    status_e         status;
+    logic [5:0]      need;
+    logic [7:0]      opcode;
+    slot_id_t        slot;
+    logic [3:0]      curve;
+    size_bits_t      size_bits;
+    logic [31:0]     tag;
+    logic [63:0]     in0_addr;
+    logic [LenW-1:0] in0_len;
+    logic [63:0]     in1_addr;
+    logic [LenW-1:0] in1_len;
+    logic [63:0]     in2_addr;
+    logic [LenW-1:0] in2_len;
+    logic [63:0]     result_addr;
+  } ring_entry_t;
+
+  localparam int unsigned PrefetchDepth = 2;
+
+  // ===========================================================================
+  // Job controller states
+  // ===========================================================================
+
+  typedef enum logic [3:0] {
+    JS_IDLE         = 4'd0,
+    JS_VALIDATE     = 4'd1,
+    JS_LOAD         = 4'd2,
+    JS_DRAIN        = 4'd3,
+    JS_WAIT_COMPUTE = 4'd4,
+    JS_COMPUTE      = 4'd5,
+    JS_WAIT_STORE   = 4'd6,
+    JS_RESULT       = 4'd7,
+    JS_RECORD_ADDR  = 4'd8,
+    JS_RECORD       = 4'd9,
+    JS_ZEROIZE      = 4'd10
+  } job_state_e;
+
+  typedef enum logic [1:0] {
+    FS_IDLE    = 2'd0,
+    FS_ADDR    = 2'd1,
+    FS_REQUEST = 2'd2,
+    FS_WAIT    = 2'd3
+  } fetch_state_e;
+
+  // ===========================================================================
+  // Window layout of the load stage
+  // ===========================================================================
+
+  // Key components are copied to the table region and random words to the
+  // last words of the window, clear of every fixed region.
+  localparam region_e KeyRegion = RG_TABLE;
+  localparam logic [WindowAddrW-1:0] FillOffset = WindowAddrW'(WindowWords - PoolWords);
+
+  localparam int unsigned MaxRed = 1024;  // MOD_RED x, bytes
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  function automatic size_bits_t curve_bits(logic [3:0] curve);
+    case (curve_e'(curve))
+      CURVE_P256:   return 13'd256;
+      CURVE_P384:   return 13'd384;
+      CURVE_P521:   return 13'd521;
+      CURVE_X25519: return 13'd255;
+      default:      return 13'd0;
+    endcase
+  endfunction
+
+  // Effective size of a descriptor: the curve's for curve operations
+  function automatic size_bits_t job_bits(logic uses_curve, logic [3:0] curve,
+                                          size_bits_t size_bits);
+    return uses_curve ? curve_bits(curve) : size_bits;
+  endfunction
+
+  function automatic logic [LenW-1:0] bytes_of(size_bits_t bits);
+    return LenW'(bits[SizeBitsW-1:3]) + LenW'(|bits[2:0]);
+  endfunction
+
+endpackage
