@@ -18,3 +18,6 @@ elab:
 	  --lists $(BUILD)/elab/$(TOP)_ \
 	  $(shell sed -e 's|^+incdir+|-I $(ROOT)/|' -e '/^-I/!s|^rtl/|$(ROOT)/rtl/|' $(TOP_LIST))
 	@echo "PASS elab"
+
+# Synthesis and its summary
+include $(ROOT)/tools/synth.mk

@@ -1,0 +1,93 @@
+# =============================================================================
+# synth.mk : gatesyn synthesis and timing, units and design
+# =============================================================================
+
+GATESYN       ?= gatesyn
+SYNTH_THREADS ?= 2
+SYNTH_TIMEOUT ?= 5400
+SYNTH_BUILD   := $(BUILD)/synth
+
+# =============================================================================
+# Platform files
+# =============================================================================
+
+# ASAP7 slow corner, RVT. Cell libraries come first so that the time unit is
+# ps, then the RAM macros that the RAM wrapper places.
+SYNTH_PLATFORM := $(FLOW_HOME)/platforms/asap7
+SYNTH_LIB_DIR  := $(SYNTH_PLATFORM)/lib/NLDM
+SYNTH_LEF_DIR  := $(SYNTH_PLATFORM)/lef
+SYNTH_GROUPS   := AO INVBUF OA SEQ SIMPLE
+SYNTH_MACROS   := fakeram7_256x34
+
+SYNTH_CELL_LIBS  := $(foreach group,$(SYNTH_GROUPS),$(wildcard $(SYNTH_LIB_DIR)/asap7sc7p5t_$(group)_RVT_SS_nldm_*.lib*))
+SYNTH_MACRO_LIBS := $(foreach macro,$(SYNTH_MACROS),$(wildcard $(SYNTH_LIB_DIR)/$(macro).lib))
+SYNTH_LEFS       := $(wildcard $(SYNTH_LEF_DIR)/asap7_tech_1x_*.lef) \
+                    $(wildcard $(SYNTH_LEF_DIR)/asap7sc7p5t_28_R_1x_*.lef) \
+                    $(foreach macro,$(SYNTH_MACROS),$(wildcard $(SYNTH_LEF_DIR)/$(macro).lef))
+
+# Cells that the platform's layout flow does not use
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_DEFINES  := PRI_NO_ASSERT PRI_USE_MACROS
+SYNTH_SDC      := $(ROOT)/syn/primrose_pka.sdc
+
+SYNTH_SCRIPTS := $(ROOT)/tools/synth.tcl $(SYNTH_SDC)
+
+# =============================================================================
+# Units and design
+# =============================================================================
+
+SYNTH_UNITS := $(sort $(patsubst $(ROOT)/rtl/pri_%.f,%,$(wildcard $(ROOT)/rtl/pri_*.f)))
+SYNTH_RUNS  := $(SYNTH_UNITS) primrose_pka
+
+synth_top  = $(if $(filter primrose_pka,$(1)),primrose_pka,pri_$(1))
+synth_list = $(ROOT)/rtl/$(call synth_top,$(1)).f
+synth_srcs = $(addprefix $(ROOT)/,$(shell grep -v '^+' $(call synth_list,$(1)))) \
+             $(wildcard $(ROOT)/rtl/*.svh)
+
+SYNTH_ENV := SYNTH_ROOT='$(ROOT)' \
+             SYNTH_LIBS='$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)' \
+             SYNTH_LEFS='$(SYNTH_LEFS)' \
+             SYNTH_SDC='$(SYNTH_SDC)' \
+             SYNTH_DEFINES='$(SYNTH_DEFINES)' \
+             SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
+             SYNTH_THREADS='$(SYNTH_THREADS)'
+
+.PHONY: synth synth-design synth-check-platform $(addprefix synth-,$(SYNTH_UNITS))
+
+synth-check-platform:
+	@test -n "$(FLOW_HOME)" || { echo "FAIL synth: FLOW_HOME is not set"; exit 1; }
+	@test $(words $(SYNTH_CELL_LIBS)) -eq $(words $(SYNTH_GROUPS)) \
+	  || { echo "FAIL synth: expected one SS RVT library per group $(SYNTH_GROUPS), found: $(notdir $(SYNTH_CELL_LIBS))"; exit 1; }
+	@test $(words $(SYNTH_MACRO_LIBS)) -eq $(words $(SYNTH_MACROS)) \
+	  || { echo "FAIL synth: macro Liberty missing for $(SYNTH_MACROS)"; exit 1; }
+	@test $(words $(SYNTH_LEFS)) -eq $(words 1 2 $(SYNTH_MACROS)) \
+	  || { echo "FAIL synth: LEF files missing, found: $(notdir $(SYNTH_LEFS))"; exit 1; }
+
+# One run per top. A failed run leaves its log and exit code for the summary
+# but no stamp, so the next call runs it again.
+define synth_rule
+$(SYNTH_BUILD)/$(1)/stamp: $(call synth_srcs,$(1)) $(call synth_list,$(1)) $(SYNTH_SCRIPTS) | synth-check-platform
+	rm -rf $(SYNTH_BUILD)/$(1)
+	mkdir -p $(SYNTH_BUILD)/$(1)
+	cd $(SYNTH_BUILD)/$(1) && start=$$$$(date +%s) \
+	  && { $(SYNTH_ENV) timeout $(SYNTH_TIMEOUT) $(GATESYN) $(ROOT)/tools/synth.tcl \
+	         $(call synth_top,$(1)) $(call synth_list,$(1)) $(SYNTH_BUILD)/$(1) > log.txt 2>&1; \
+	       echo $$$$? > rc.txt; } \
+	  && echo $$$$(( $$$$(date +%s) - start )) > runtime.txt \
+	  && if [ "$$$$(cat rc.txt)" = 0 ]; then touch $$@; fi
+endef
+$(foreach run,$(SYNTH_RUNS),$(eval $(call synth_rule,$(run))))
+
+$(addprefix synth-,$(SYNTH_UNITS)): synth-%: $(SYNTH_BUILD)/%/stamp
+	$(ROOT)/tools/synth_report.py --root $(ROOT) $(SYNTH_BUILD)/$*
+
+# Whole design alone
+synth-design: $(SYNTH_BUILD)/primrose_pka/stamp
+	$(ROOT)/tools/synth_report.py --root $(ROOT) $(SYNTH_BUILD)/primrose_pka
+
+# Every unit, then the whole design, with one summary. The runs go one after
+# another even under make -j, so the machine sees SYNTH_THREADS threads.
+.NOTPARALLEL: synth
+synth: $(foreach run,$(SYNTH_RUNS),$(SYNTH_BUILD)/$(run)/stamp)
+	$(ROOT)/tools/synth_report.py --root $(ROOT) --summary $(SYNTH_BUILD)/summary.txt \
+	  $(addprefix $(SYNTH_BUILD)/,$(SYNTH_RUNS))
