@@ -430,13 +430,17 @@ def unit_files(root):
 
 
 def read_table(path):
+    """All rows, those that have left the table included. A row leaves as a
+    comment line "# left<TAB>reason<TAB>row fields" and is never drawn again."""
     rows = []
     if not os.path.exists(path):
         return rows
     with open(path, encoding="utf-8") as table:
         for line in table:
             line = line.rstrip("\n")
-            if not line or line.startswith("#"):
+            if line.startswith("# left\t"):
+                line = line.split("\t", 2)[2]
+            elif not line or line.startswith("#"):
                 continue
             fields = line.split("\t")
             if fields[0] == "id":
@@ -473,7 +477,7 @@ def main():
     existing = read_table(table_path)
     taken = {(row["file"], row["old"]) for row in existing}
     wanted = {"control": args.control, "data": args.data}
-    next_id = len(existing) + 1
+    next_id = max((int(row["id"][1:]) for row in existing), default=0) + 1
 
     rows = []
     with tempfile.TemporaryDirectory() as scratch:

@@ -1,0 +1,335 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run.py : runs the mutant table against the unit tests
+# =============================================================================
+"""Applies each row of the mutant table to its own copy of rtl/ and dv/ under
+the build folder, builds the row's test target from that copy and runs it.
+A row is killed only when the test prints a FAIL line (a check, a design
+assertion it reports, or its cycle watchdog). A build error is "no build", a
+wall-clock time-out is "timed out" and a run that ends without a verdict is
+"no verdict"; none of them is a kill. Each test target is first run on an
+unmodified copy, and the rows of a target that does not pass there are not
+run."""
+
+import argparse
+import concurrent.futures
+import os
+import shutil
+import signal
+import subprocess
+import sys
+import threading
+import time
+
+COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
+
+
+# =============================================================================
+# Table
+# =============================================================================
+
+
+def read_table(path):
+    rows = []
+    with open(path, encoding="utf-8") as table:
+        for number, line in enumerate(table, 1):
+            line = line.rstrip("\n")
+            if not line or line.startswith("#"):
+                continue
+            fields = line.split("\t")
+            if fields[0] == "id":
+                continue
+            if len(fields) != len(COLUMNS):
+                sys.exit(f"mutant table line {number}: expected {len(COLUMNS)} fields")
+            rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def read_units(path):
+    with open(path, encoding="utf-8") as listing:
+        return {line.split("#")[0].strip() for line in listing if line.split("#")[0].strip()}
+
+
+# =============================================================================
+# Copy and mutation
+# =============================================================================
+
+
+def make_copy(root, copy):
+    if os.path.exists(copy):
+        shutil.rmtree(copy)
+    os.makedirs(copy)
+    for folder in ("rtl", "dv"):
+        shutil.copytree(os.path.join(root, folder), os.path.join(copy, folder),
+                        ignore=shutil.ignore_patterns("__pycache__"))
+
+
+def apply_row(copy, row):
+    """Replaces the row's line in the copy. Returns (line used, problem)."""
+    path = os.path.join(copy, row["file"])
+    if not os.path.exists(path):
+        return None, "file gone"
+    with open(path, encoding="utf-8") as source:
+        lines = source.read().split("\n")
+    number = int(row["line"])
+    if not (0 < number <= len(lines) and lines[number - 1].strip() == row["old"]):
+        found = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if not found:
+            return None, "line gone"
+        if len(found) > 1:
+            return None, f"old text on {len(found)} lines"
+        number = found[0]
+    text = lines[number - 1]
+    indent = text[:len(text) - len(text.lstrip())]
+    lines[number - 1] = indent + row["new"]
+    with open(path, "w", encoding="utf-8") as source:
+        source.write("\n".join(lines))
+    return number, None
+
+
+def write_wrapper(copy, verilator, vflags):
+    """A make file that stands in for the top Makefile with ROOT at the copy."""
+    wrapper = os.path.join(copy, "mutant.mk")
+    with open(wrapper, "w", encoding="utf-8") as mk:
+        mk.write(f"ROOT := {copy}\nBUILD := {copy}/build\nVERILATOR := {verilator}\n")
+        mk.write(f"VFLAGS_COMMON := {vflags}\nUNIT_TESTS :=\n")
+        mk.write("include $(sort $(wildcard $(ROOT)/dv/unit/*/unit.mk))\n")
+    return wrapper
+
+
+# =============================================================================
+# Build and run
+# =============================================================================
+
+
+def make_command(copy, wrapper, *words):
+    """A make call that sees only the copy. ROOT and BUILD are given on the
+    command line because a calling make passes its own in MAKEFLAGS."""
+    return ["make", "--no-print-directory", "-f", wrapper, f"ROOT={copy}",
+            f"BUILD={copy}/build"] + list(words)
+
+
+def clean_environment():
+    environment = dict(os.environ)
+    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES", "MAKEFILES"):
+        environment.pop(name, None)
+    return environment
+
+
+def prerequisites(copy, wrapper, target):
+    """The files the test target needs, read from make's database."""
+    run = subprocess.run(make_command(copy, wrapper, "-pq", target), capture_output=True,
+                         text=True, env=clean_environment())
+    for line in run.stdout.splitlines():
+        if line.startswith(target + ":") and not line.startswith(target + "::"):
+            return line[len(target) + 1:].split()
+    return None
+
+
+RUNNING = set()
+
+
+def stop_running(signal_number, frame):
+    # Exit at once: a normal exit would wait for the worker threads, which
+    # would go on to start the remaining rows
+    for group in list(RUNNING):
+        try:
+            os.killpg(group, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    os._exit(128 + signal_number)
+
+
+def run_command(command, log, timeout, cwd=None):
+    """Runs a command in its own process group, killed whole on a time-out."""
+    started = time.monotonic()
+    process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, start_new_session=True, env=clean_environment(),
+                               cwd=cwd)
+    RUNNING.add(process.pid)
+    try:
+        output, _ = process.communicate(timeout=timeout)
+        code = process.returncode
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
+        code = None
+    finally:
+        RUNNING.discard(process.pid)
+    log.write(f"$ {' '.join(command)}\n{output}\n")
+    return code, output, time.monotonic() - started
+
+
+def build_and_test(copy, target, args):
+    """Returns (verdict, detail, build seconds, run seconds)."""
+    wrapper = write_wrapper(copy, args.verilator, args.vflags)
+    with open(os.path.join(copy, "run.log"), "w", encoding="utf-8") as log:
+        needs = prerequisites(copy, wrapper, target)
+        if needs is None:
+            return "no target", f"{target} not defined by any unit fragment", 0.0, 0.0
+        outside = [need for need in needs if not need.startswith(copy + os.sep)]
+        if outside:
+            return "no target", f"{target} needs files outside the copy: {outside[0]}", 0.0, 0.0
+        build_seconds = 0.0
+        if needs:
+            code, output, build_seconds = run_command(
+                make_command(copy, wrapper, *needs), log, args.build_timeout)
+            if code is None:
+                return "no build", f"build timed out after {args.build_timeout} s", \
+                    build_seconds, 0.0
+            if code != 0:
+                errors = [line for line in output.splitlines() if "%Error" in line or
+                          "error:" in line]
+                return "no build", (errors or ["make failed"])[0][:200], build_seconds, 0.0
+        code, output, run_seconds = run_command(
+            make_command(copy, wrapper, target), log, args.run_timeout)
+    fails = [line for line in output.splitlines() if line.startswith("FAIL ")]
+    passes = [line for line in output.splitlines() if line.startswith("PASS ")]
+    if fails:
+        return "killed", fails[0][:200], build_seconds, run_seconds
+    if code is None:
+        return "timed out", f"after {args.run_timeout} s", build_seconds, run_seconds
+    if code == 0 and passes:
+        return "survived", f"{len(passes)} PASS lines", build_seconds, run_seconds
+    # The testbenches run with assertions on, so a design assertion that stops
+    # the run is a failed test
+    stops = [line for line in output.splitlines() if "Assertion failed" in line]
+    if stops and code != 0:
+        return "killed", f"design assertion: {stops[0][:160]}", build_seconds, run_seconds
+    tail = [line for line in output.splitlines() if line.strip()][-1:] or ["no output"]
+    return "no verdict", f"exit {code}: {tail[0][:200]}", build_seconds, run_seconds
+
+
+# =============================================================================
+# Campaign
+# =============================================================================
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--root", required=True)
+    parser.add_argument("--table", required=True)
+    parser.add_argument("--build", required=True, help="folder for the copies")
+    parser.add_argument("--units-file", help="run only rows whose unit is listed here")
+    parser.add_argument("--only", default="", help="comma-separated row ids")
+    parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--verilator", default="verilator")
+    parser.add_argument("--vflags", default="")
+    parser.add_argument("--equivalent", help="rows proved equivalent by make mutants-prove")
+    parser.add_argument("--baseline-only", action="store_true",
+                        help="run the test targets on unmodified copies and stop")
+    parser.add_argument("--build-timeout", type=int, default=1800)
+    parser.add_argument("--run-timeout", type=int, default=1800)
+    args = parser.parse_args()
+
+    signal.signal(signal.SIGTERM, stop_running)
+    signal.signal(signal.SIGINT, stop_running)
+    root = os.path.abspath(args.root)
+    build = os.path.abspath(args.build)
+    rows = read_table(args.table)
+    if args.units_file:
+        units = read_units(args.units_file)
+        rows = [row for row in rows if row["unit"] in units]
+    if args.only:
+        wanted = set(args.only.split(","))
+        rows = [row for row in rows if row["id"] in wanted]
+    if not rows:
+        print("FAIL mutants: no rows selected")
+        return 1
+
+    lock = threading.Lock()
+
+    def report(text):
+        with lock:
+            print(text, flush=True)
+
+    # Unmodified copies first: a target that fails there says nothing
+    baseline = {}
+
+    def run_baseline(target):
+        copy = os.path.join(build, "base-" + target)
+        make_copy(root, copy)
+        verdict, detail, build_seconds, run_seconds = build_and_test(copy, target, args)
+        shown = {"survived": "pass", "killed": "fail"}.get(verdict, verdict)
+        report(f"baseline {target}: {shown} (build {build_seconds:.0f} s, "
+               f"run {run_seconds:.0f} s) {detail}")
+        return verdict, detail, build_seconds, run_seconds
+
+    targets = sorted({row["test"] for row in rows})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for target, result in zip(targets, pool.map(run_baseline, targets)):
+            baseline[target] = result
+
+    if args.baseline_only:
+        passing = [target for target in targets if baseline[target][0] == "survived"]
+        print(f"MEASURE mutants_baseline_passing {len(passing)}/{len(targets)}")
+        return 0 if len(passing) == len(targets) else 1
+
+    # Results are written as rows finish, so a stopped campaign keeps them
+    summary = os.path.join(build, "results.tsv")
+    with open(summary, "w", encoding="utf-8") as out:
+        out.write("id\tunit\ttest\tclass\tverdict\tline\tbuild_s\trun_s\ttotal_s\tdetail\n")
+        for target, (verdict, detail, build_seconds, run_seconds) in sorted(baseline.items()):
+            out.write(f"base\t\t{target}\t\t{verdict}\t\t{build_seconds:.0f}\t"
+                      f"{run_seconds:.0f}\t{build_seconds + run_seconds:.0f}\t{detail}\n")
+
+    def record(result):
+        row, verdict, detail, line, build_seconds, run_seconds, total = result
+        with lock, open(summary, "a", encoding="utf-8") as out:
+            out.write(f"{row['id']}\t{row['unit']}\t{row['test']}\t{row['class']}\t{verdict}\t"
+                      f"{line or ''}\t{build_seconds:.0f}\t{run_seconds:.0f}\t{total:.0f}\t"
+                      f"{detail}\n")
+        return result
+
+    def run_row(row):
+        return record(run_one(row))
+
+    def run_one(row):
+        started = time.monotonic()
+        base_verdict = baseline[row["test"]][0]
+        if base_verdict != "survived":
+            return row, "not run", f"{row['test']} does not pass unmodified", None, 0, 0, 0
+        copy = os.path.join(build, row["id"])
+        make_copy(root, copy)
+        line, problem = apply_row(copy, row)
+        if problem:
+            return row, "not applied", problem, None, 0, 0, 0
+        verdict, detail, build_seconds, run_seconds = build_and_test(copy, row["test"], args)
+        total = time.monotonic() - started
+        report(f"{row['id']} {row['unit']} {verdict} (build {build_seconds:.0f} s, "
+               f"run {run_seconds:.0f} s) {detail}")
+        if verdict != "no build":
+            shutil.rmtree(os.path.join(copy, "build"), ignore_errors=True)
+        return row, verdict, detail, line, build_seconds, run_seconds, total
+
+    # Shortest test targets first, so a long target does not hold up the rest
+    def cost(row):
+        _, _, build_seconds, run_seconds = baseline[row["test"]]
+        return build_seconds + run_seconds
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(run_row, sorted(rows, key=cost)))
+    results.sort(key=lambda result: result[0]["id"])
+
+    counts = {}
+    for _, verdict, *_ in results:
+        counts[verdict] = counts.get(verdict, 0) + 1
+    print("Deliberate test bugs, applied to copies only")
+    for row, verdict, detail, *_ in results:
+        print(f"  {row['id']:<4} {row['unit']:<11} {verdict:<12} {detail}")
+    print("MEASURE mutants " + ", ".join(f"{key} {value}" for key, value in sorted(counts.items())))
+    killed = counts.get("killed", 0)
+    proved = read_units(args.equivalent) if args.equivalent else set()
+    proved = {entry.split()[0] for entry in proved}
+    equivalent = sum(1 for row, verdict, *_ in results
+                     if verdict == "survived" and row["id"] in proved)
+    if killed + equivalent == len(results):
+        print(f"PASS mutants: {killed} killed, {equivalent} proved equivalent, "
+              f"of {len(results)}")
+        return 0
+    print(f"FAIL mutants: {killed} killed, {equivalent} proved equivalent, of {len(results)}")
+    return 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
