@@ -1,0 +1,348 @@
+// =============================================================================
+// tb_ecc.sv : point sequencer with operand memory, array and ALU
+// =============================================================================
+
+module tb_ecc
+  import pri_pkg::*;
+  import pri_ecc_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Job
+    input  logic                  start_i,
+    input  logic [           2:0] entry_i,
+    input  logic [           3:0] job_curve_i,
+    input  logic [WordCountW-1:0] job_words_i,
+    input  logic                  job_window_i,
+    input  logic                  compute_active_i,
+    input  logic                  halt_i,
+    input  logic [           3:0] owner_map_i,
+    output logic                  done_valid_o,
+    output logic [           7:0] done_status_o,
+    output logic                  done_range_checked_o,
+    output logic                  done_range_ok_o,
+    output logic [           2:0] idle_o,
+    output logic                  sweep_done_o,
+    output logic                  fault_o,
+    output logic                  state_ok_o,
+    output logic                  mont_issue_o,
+    output logic                  malu_issue_o,
+    input  logic                  trace_i,
+
+    // Curve table: 0 the shipped table, 1 the testbench contents
+    input logic        table_select_i,
+    input logic [31:0] table_epoch_i,
+
+    // Constant writer
+    input  logic                  const_valid_i,
+    output logic                  const_ready_o,
+    input  logic [           3:0] const_curve_i,
+    input  logic [OpmemAddrW-1:0] const_dest_i,
+    input  logic                  const_cancel_i,
+    output logic                  const_done_valid_o,
+    output logic [           7:0] const_done_status_o,
+
+    // Shipped table read port
+    input  logic [           3:0]       check_curve_i,
+    input  logic [           3:0]       check_const_i,
+    input  logic [      RowW-1:0]       check_row_i,
+    input  logic [ ExpIndexW-1:0]       check_exp_index_i,
+    output logic [  NumBanks-1:0][63:0] check_row_o,
+    output logic                        check_exp_bit_o,
+    output logic                        check_known_o,
+    output logic                        check_weierstrass_o,
+    output logic                        check_a_minus3_o,
+    output logic [WordCountW-1:0]       check_words_o,
+    output logic [ ExpIndexW-1:0]       check_exp_top_o,
+
+    // Load-side port of the testbench
+    input  logic [NumBanks-1:0]                 dma_valid_i,
+    input  logic [NumBanks-1:0]                 dma_write_i,
+    input  logic [NumBanks-1:0][OpmemAddrW-1:0] dma_addr_i,
+    input  logic [NumBanks-1:0][     WordW-1:0] dma_wdata_i,
+    output logic [NumBanks-1:0]                 dma_gnt_o,
+    output logic [NumBanks-1:0]                 dma_rvalid_o,
+    output logic [NumBanks-1:0][     WordW-1:0] dma_rdata_o
+);
+
+  // ===========================================================================
+  // Nets
+  // ===========================================================================
+
+  job_t                                job;
+  owner_e          [              3:0] owner_map;
+  compute_done_t                       done;
+  logic                                mont_cmd_valid;
+  logic                                mont_cmd_ready;
+  mont_cmd_t                           mont_cmd;
+  logic            [              3:0] mont_done;
+  fault_t                              mont_fault;
+  logic                                malu_cmd_valid;
+  logic                                malu_cmd_ready;
+  malu_cmd_t                           malu_cmd;
+  malu_done_t                          malu_done;
+  logic                                scan_valid;
+  scan_req_t                           scan_req;
+  logic                                token_ready;
+  opmem_port_req_t [NumRequesters-1:0] opmem_req;
+  opmem_port_req_t                     mont_req;
+  opmem_port_req_t                     malu_req;
+  opmem_port_req_t                     curve_req;
+  opmem_port_gnt_t [NumRequesters-1:0] opmem_gnt;
+  opmem_port_rsp_t [NumRequesters-1:0] opmem_rsp;
+  opmem_fault_t                        opmem_fault;
+  state_chk_t      [              2:0] state_chk;
+  logic                                zeroize_done;
+  const_req_t                          const_req;
+  unit_done_t                          const_done;
+
+  always_comb begin
+    job        = '0;
+    job.curve  = curve_e'(job_curve_i);
+    job.words  = job_words_i;
+    job.window = job_window_i;
+    job.opcode = OP_ECDH;
+    for (int unsigned slot = 0; slot < 4; slot++) begin
+      owner_map[slot] = owner_e'(owner_map_i[slot]);
+    end
+    const_req.curve = curve_e'(const_curve_i);
+    const_req.dest  = const_dest_i;
+  end
+
+  always_comb begin
+    opmem_req           = '0;
+    opmem_req[RQ_MONT]  = mont_req;
+    opmem_req[RQ_MALU]  = malu_req;
+    opmem_req[RQ_CURVE] = curve_req;
+    for (int unsigned lane = 0; lane < NumBanks; lane++) begin
+      opmem_req[RQ_DMA][lane].valid = dma_valid_i[lane];
+      opmem_req[RQ_DMA][lane].write = dma_write_i[lane];
+      opmem_req[RQ_DMA][lane].addr  = dma_addr_i[lane];
+      opmem_req[RQ_DMA][lane].wdata = dma_wdata_i[lane];
+      dma_rvalid_o[lane]            = opmem_rsp[RQ_DMA][lane].rvalid;
+      dma_rdata_o[lane]             = opmem_rsp[RQ_DMA][lane].rdata;
+    end
+  end
+
+  assign dma_gnt_o            = opmem_gnt[RQ_DMA];
+  assign done_valid_o         = done.valid;
+  assign done_status_o        = done.status;
+  assign done_range_checked_o = done.range_checked;
+  assign done_range_ok_o      = done.range_ok;
+  assign const_done_valid_o   = const_done.valid;
+  assign const_done_status_o  = const_done.status;
+  assign fault_o              = mont_fault.valid || opmem_fault.parity || opmem_fault.window_addr;
+  assign mont_issue_o         = mont_cmd_valid && mont_cmd_ready;
+  assign malu_issue_o         = malu_cmd_valid && malu_cmd_ready;
+
+  always_comb begin
+    state_ok_o = 1'b1;
+    for (int unsigned unit = 0; unit < 3; unit++) begin
+      if (state_chk[unit].value != ~state_chk[unit].value_n) begin
+        state_ok_o = 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Curve tables
+  // ===========================================================================
+
+  curve_e                     engine_curve;
+  curve_info_t                engine_info;
+  exp_index_t                 exp_index;
+  logic                       exp_bit;
+  curve_e                     writer_curve;
+  curve_info_t                writer_info;
+  const_e                     writer_const;
+  logic        [    RowW-1:0] writer_row;
+  word_t       [NumBanks-1:0] writer_data;
+
+  curve_info_t                shipped_info;
+  logic                       shipped_exp_bit;
+  curve_info_t                shipped_row_info;
+  word_t       [NumBanks-1:0] shipped_data;
+  curve_info_t                bench_info;
+  logic                       bench_exp_bit;
+  curve_info_t                bench_row_info;
+  word_t       [NumBanks-1:0] bench_data;
+
+  pri_ecc_curves u_shipped (
+      .info_curve_i(engine_curve),
+      .info_o      (shipped_info),
+      .exp_index_i (exp_index),
+      .exp_bit_o   (shipped_exp_bit),
+      .row_curve_i (writer_curve),
+      .row_info_o  (shipped_row_info),
+      .row_const_i (writer_const),
+      .row_index_i (writer_row),
+      .row_o       (shipped_data)
+  );
+
+  tb_ecc_table u_bench (
+      .epoch_i     (table_epoch_i),
+      .info_curve_i(engine_curve),
+      .info_o      (bench_info),
+      .exp_index_i (exp_index),
+      .exp_bit_o   (bench_exp_bit),
+      .row_curve_i (writer_curve),
+      .row_info_o  (bench_row_info),
+      .row_const_i (writer_const),
+      .row_index_i (writer_row),
+      .row_o       (bench_data)
+  );
+
+  assign engine_info = table_select_i ? bench_info : shipped_info;
+  assign exp_bit     = table_select_i ? bench_exp_bit : shipped_exp_bit;
+  assign writer_info = table_select_i ? bench_row_info : shipped_row_info;
+  assign writer_data = table_select_i ? bench_data : shipped_data;
+
+  curve_info_t check_info;
+  curve_info_t check_row_info;
+
+  pri_ecc_curves u_check (
+      .info_curve_i(curve_e'(check_curve_i)),
+      .info_o      (check_info),
+      .exp_index_i (check_exp_index_i),
+      .exp_bit_o   (check_exp_bit_o),
+      .row_curve_i (curve_e'(check_curve_i)),
+      .row_info_o  (check_row_info),
+      .row_const_i (const_e'(check_const_i)),
+      .row_index_i (check_row_i),
+      .row_o       (check_row_o)
+  );
+
+  assign check_known_o       = check_info.known;
+  assign check_weierstrass_o = check_info.weierstrass;
+  assign check_a_minus3_o    = check_info.a_minus3;
+  assign check_words_o       = check_info.words;
+  assign check_exp_top_o     = check_info.exp_top;
+
+  // ===========================================================================
+  // Units
+  // ===========================================================================
+
+  pri_opmem u_opmem (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .req_i           (opmem_req),
+      .gnt_o           (opmem_gnt),
+      .rsp_o           (opmem_rsp),
+      .compute_active_i(compute_active_i),
+      .compute_window_i(job_window_i),
+      .zeroize_valid_i (1'b0),
+      .zeroize_window_i(1'b0),
+      .zeroize_done_o  (zeroize_done),
+      .sweep_done_o    (sweep_done_o),
+      .fault_o         (opmem_fault)
+  );
+
+  pri_ecc_engine u_engine (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (start_i),
+      .job_i           (job),
+      .entry_i         (ecc_entry_e'(entry_i)),
+      .done_o          (done),
+      .halt_i          (halt_i),
+      .idle_o          (idle_o[0]),
+      .owner_map_i     (owner_map),
+      .mont_cmd_valid_o(mont_cmd_valid),
+      .mont_cmd_ready_i(mont_cmd_ready),
+      .mont_cmd_o      (mont_cmd),
+      .mont_done_i     (mont_done),
+      .malu_cmd_valid_o(malu_cmd_valid),
+      .malu_cmd_ready_i(malu_cmd_ready),
+      .malu_cmd_o      (malu_cmd),
+      .malu_done_i     (malu_done),
+      .scan_valid_o    (scan_valid),
+      .scan_ready_i    (1'b0),
+      .scan_req_o      (scan_req),
+      .token_valid_i   (1'b0),
+      .token_ready_o   (token_ready),
+      .token_i         ('0),
+      .curve_o         (engine_curve),
+      .curve_info_i    (engine_info),
+      .exp_index_o     (exp_index),
+      .exp_bit_i       (exp_bit),
+      .state_chk_o     (state_chk[0])
+  );
+
+  pri_ecc_writer u_writer (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_valid_i  (const_valid_i),
+      .req_ready_o  (const_ready_o),
+      .req_i        (const_req),
+      .cancel_i     (const_cancel_i),
+      .done_o       (const_done),
+      .table_curve_o(writer_curve),
+      .table_info_i (writer_info),
+      .table_const_o(writer_const),
+      .table_row_o  (writer_row),
+      .table_data_i (writer_data),
+      .opmem_req_o  (curve_req),
+      .opmem_gnt_i  (opmem_gnt[RQ_CURVE])
+  );
+
+  pri_mont u_mont (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cmd_valid_i(mont_cmd_valid),
+      .cmd_ready_o(mont_cmd_ready),
+      .cmd_i      (mont_cmd),
+      .done_o     (mont_done),
+      .owner_map_i(owner_map),
+      .halt_i     (halt_i),
+      .idle_o     (idle_o[1]),
+      .opmem_req_o(mont_req),
+      .opmem_gnt_i(opmem_gnt[RQ_MONT]),
+      .opmem_rsp_i(opmem_rsp[RQ_MONT]),
+      .fault_o    (mont_fault),
+      .state_chk_o(state_chk[1])
+  );
+
+  pri_malu u_malu (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cmd_valid_i(malu_cmd_valid),
+      .cmd_ready_o(malu_cmd_ready),
+      .cmd_i      (malu_cmd),
+      .done_o     (malu_done),
+      .halt_i     (halt_i),
+      .idle_o     (idle_o[2]),
+      .opmem_req_o(malu_req),
+      .opmem_gnt_i(opmem_gnt[RQ_MALU]),
+      .opmem_rsp_i(opmem_rsp[RQ_MALU]),
+      .state_chk_o(state_chk[2])
+  );
+
+  // Command trace for debugging a failing case
+  always_ff @(posedge clk_i) begin
+    if (trace_i) begin
+      if (malu_cmd_valid && malu_cmd_ready) begin
+        $display("trace %0t alu issue op %0d dest %0d a %0d b %0d c %0d", $time, malu_cmd.op,
+                 malu_cmd.dest, malu_cmd.src_a, malu_cmd.src_b, malu_cmd.src_c);
+      end
+      if (malu_done.valid) $display("trace %0t alu done", $time);
+      if (mont_cmd_valid && mont_cmd_ready) begin
+        $display("trace %0t mul issue slot %0d dest %0d a %0d b %0d", $time, mont_cmd.slot,
+                 mont_cmd.dest_a, mont_cmd.src_a.addr, mont_cmd.src_b.addr);
+      end
+      if (mont_done != '0) $display("trace %0t mul done %b", $time, mont_done);
+      for (int unsigned lane = 0; lane < NumBanks; lane++) begin
+        if (malu_req[lane].valid && malu_req[lane].write && opmem_gnt[RQ_MALU][lane]) begin
+          $display("trace %0t alu write %0d", $time, malu_req[lane].addr);
+        end
+        if (malu_req[lane].valid && !malu_req[lane].write && opmem_gnt[RQ_MALU][lane]) begin
+          $display("trace %0t alu read %0d", $time, malu_req[lane].addr);
+        end
+      end
+    end
+  end
+
+  logic unused_outputs;
+  assign unused_outputs = ^{scan_valid, scan_req, token_ready, zeroize_done, check_row_info};
+
+endmodule

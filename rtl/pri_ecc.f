@@ -1,0 +1,8 @@
++incdir+rtl
+rtl/pri_pkg.sv
+rtl/pri_ecc_pkg.sv
+rtl/pri_ecc_curves.sv
+rtl/pri_ecc_rom.sv
+rtl/pri_ecc_engine.sv
+rtl/pri_ecc_writer.sv
+rtl/pri_ecc.sv

@@ -1,0 +1,172 @@
+// =============================================================================
+// pri_ecc_writer.sv : curve-constant writer into operand memory
+// =============================================================================
+
+module pri_ecc_writer
+  import pri_pkg::*;
+  import pri_ecc_pkg::*;
+(
+    input  logic                           clk_i,
+    // Assertions also read the reset in their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                           rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                           req_valid_i,
+    output logic                           req_ready_o,
+    input  const_req_t                     req_i,
+    input  logic                           cancel_i,
+    output unit_done_t                     done_o,
+    output curve_e                         table_curve_o,
+    input  curve_info_t                    table_info_i,
+    output const_e                         table_const_o,
+    output logic            [    RowW-1:0] table_row_o,
+    input  word_t           [NumBanks-1:0] table_data_i,
+    output opmem_port_req_t                opmem_req_o,
+    input  opmem_port_gnt_t                opmem_gnt_i
+);
+
+  `include "pri_assert.svh"
+
+  typedef enum logic [1:0] {
+    WsIdle  = 2'd0,
+    WsWrite = 2'd1,
+    WsDone  = 2'd2
+  } writer_state_e;
+
+  writer_state_e                state_q;
+  writer_state_e                state_d;
+  status_e                      status_q;
+  status_e                      status_d;
+  curve_e                       curve_q;
+  logic          [    RowW-1:0] last_row_q;
+  const_e                       const_q;
+  logic          [    RowW-1:0] row_q;
+  opmem_addr_t                  addr_q;
+  logic          [NumBanks-1:0] pending_q;
+  logic          [NumBanks-1:0] pending_d;
+  word_t         [NumBanks-1:0] data_q;
+
+  logic                         accept;
+  logic                         row_done;
+  logic                         last_row;
+  const_e                       next_const;
+  logic          [    RowW-1:0] next_row;
+
+  assign req_ready_o   = (state_q == WsIdle);
+  assign accept        = req_valid_i && req_ready_o;
+
+  // ===========================================================================
+  // Table read
+  // ===========================================================================
+
+  // The table is read for the row after the one on the port, so a row's data
+  // is in flops before its requests go out.
+  assign row_done      = (pending_d == '0);
+  assign last_row      = (const_q == const_e'(NumConsts - 1)) && (row_q == last_row_q);
+  assign next_row      = (row_q == last_row_q) ? '0 : row_q + RowW'(1);
+  assign next_const    = (row_q == last_row_q) ? const_e'(const_q + ConstW'(1)) : const_q;
+
+  assign table_curve_o = (state_q == WsIdle) ? req_i.curve : curve_q;
+  assign table_const_o = (state_q == WsIdle) ? K_P : next_const;
+  assign table_row_o   = (state_q == WsIdle) ? '0 : next_row;
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  assign pending_d     = pending_q & ~opmem_gnt_i;
+
+  always_comb begin
+    state_d  = state_q;
+    status_d = status_q;
+    unique case (state_q)
+      WsIdle: begin
+        if (accept) begin
+          if (table_info_i.known) begin
+            status_d = ST_OK;
+            state_d  = WsWrite;
+          end else begin
+            status_d = ST_BAD_CURVE;
+            state_d  = WsDone;
+          end
+        end
+      end
+      WsWrite: begin
+        if (cancel_i) begin
+          status_d = ST_ABORTED;
+          state_d  = WsDone;
+        end else if (row_done && last_row) begin
+          state_d = WsDone;
+        end
+      end
+      WsDone:  state_d = WsIdle;
+      default: state_d = WsIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q   <= WsIdle;
+      status_q  <= ST_OK;
+      pending_q <= '0;
+    end else begin
+      state_q  <= state_d;
+      status_q <= status_d;
+      if (accept && table_info_i.known) begin
+        pending_q <= '1;
+      end else if ((state_q == WsWrite) && (cancel_i || (row_done && last_row))) begin
+        pending_q <= '0;
+      end else if ((state_q == WsWrite) && row_done) begin
+        pending_q <= '1;
+      end else begin
+        pending_q <= pending_d;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      curve_q    <= req_i.curve;
+      last_row_q <= RowW'((table_info_i.words - word_count_t'(1)) >> 2);
+      const_q    <= K_P;
+      row_q      <= '0;
+      addr_q     <= req_i.dest;
+      data_q     <= table_data_i;
+    end else if ((state_q == WsWrite) && row_done) begin
+      const_q <= next_const;
+      row_q   <= next_row;
+      addr_q  <= addr_q + opmem_addr_t'(NumBanks);
+      data_q  <= table_data_i;
+    end
+  end
+
+  // ===========================================================================
+  // Operand memory port
+  // ===========================================================================
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < NumBanks; lane++) begin
+      opmem_req_o[lane].valid = (state_q == WsWrite) && pending_q[lane] && !cancel_i;
+      opmem_req_o[lane].write = 1'b1;
+      opmem_req_o[lane].addr  = addr_q | opmem_addr_t'(lane);
+      opmem_req_o[lane].wdata = data_q[lane];
+    end
+  end
+
+  assign done_o.valid  = (state_q == WsDone);
+  assign done_o.status = status_q;
+
+  logic unused_info;
+  assign unused_info = ^{table_info_i.weierstrass, table_info_i.a_minus3, table_info_i.exp_top};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `PRI_ASSERT_HANDSHAKE(req_handshake, req_valid_i, req_ready_o, req_i)
+  `PRI_ASSERT(dest_aligned, accept |-> req_i.dest[1:0] == 2'b00)
+  for (genvar lane = 0; lane < NumBanks; lane++) begin : g_lane_check
+    `PRI_ASSERT(lane_bank, opmem_req_o[lane].valid |-> (opmem_req_o[lane].addr[1:0] == 2'(lane)))
+  end
+
+endmodule
