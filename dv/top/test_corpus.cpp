@@ -1,0 +1,192 @@
+// =============================================================================
+// test_corpus.cpp : malformed-input corpus and longer sweeps
+// =============================================================================
+
+#include <algorithm>
+#include <map>
+
+#include "bench.h"
+#include "corpus.h"
+
+namespace tb {
+namespace {
+
+constexpr uint64_t kJobBound = 3000000;
+
+// Every case on rings 0..7 in turn, then one good job on every ring
+void run_corpus(Bench& bench, const std::string& seed_name, unsigned count) {
+  Harness& h = bench.h;
+  Software& sw = bench.sw;
+  for (unsigned r = 0; r < 8; ++r) sw.setup_ring(r, 6, 1 + r % 3);
+  h.mem.config.latency_min = h.mem.config.latency_max = 20;
+
+  pri::CorpusConfig config;
+  config.seed_name = seed_name;
+  config.count = count;
+  std::vector<pri::CorpusCase> corpus = pri::make_corpus(config, h.model);
+  TB_CHECK(corpus.size() == count, "corpus holds %zu cases, %u asked for", corpus.size(), count);
+  std::printf("corpus %s: %zu cases\n", seed_name.c_str(), corpus.size());
+
+  // Host memory of every case, each in its own span
+  for (const auto& c : corpus) {
+    for (const auto& region : c.regions) h.mem.poke(region.addr, region.bytes);
+    for (const auto& range : c.read_errors) {
+      h.mem.add_read_error(range.addr, range.addr + range.length);
+    }
+    for (const auto& range : c.write_errors) {
+      h.mem.add_write_error(range.addr, range.addr + range.length);
+    }
+  }
+
+  std::map<uint8_t, unsigned> seen;
+  std::map<std::string, unsigned> classes;
+  size_t next = 0;
+  uint64_t last_progress = h.cycle();
+  size_t finished = 0;
+  while (next < corpus.size() || sw.outstanding()) {
+    for (unsigned r = 0; r < 8 && next < corpus.size(); ++r) {
+      unsigned batch = 0;
+      while (next < corpus.size() && sw.free_entries(r) > 0 && batch < 8) {
+        const pri::CorpusCase& c = corpus[next++];
+        Job& job = sw.submit_desc(r, c.desc, c.name, false);
+        if (r == 0 && job.expected.status != c.status) {
+          fail(format("case %s: model gives %s on the bench and %s in the corpus", c.name.c_str(),
+                      pri::status_name(job.expected.status), pri::status_name(c.status)));
+        }
+        ++classes[c.error_class];
+        ++batch;
+        if (next % 500 == 0) {
+          std::printf("case %zu submitted at cycle %llu\n", next, (unsigned long long)h.cycle());
+        }
+      }
+      if (batch) sw.doorbell(r);
+    }
+    h.step(32);
+    sw.poll_all();
+    size_t done = 0;
+    for (const auto& job : sw.jobs) {
+      if (job->done && !job->abandoned) ++done;
+    }
+    if (done != finished) {
+      finished = done;
+      last_progress = h.cycle();
+    }
+    TB_CHECK(h.cycle() - last_progress < kJobBound, "watchdog: corpus made no progress at case %zu",
+             next);
+  }
+  for (const auto& job : sw.jobs) ++seen[job->status];
+
+  // The next good job on every ring
+  std::vector<Job*> good;
+  for (unsigned r = 0; r < 8; ++r) {
+    Bytes n = random_bits(h.rng, 1024, true, true);
+    good.push_back(&submit_op(bench, r, pri::OP_RSA_PUB, 1024,
+                              {n, random_below(h.rng, n), from_u64(65537)}, format("good_%u", r)));
+  }
+  sw.wait_jobs(good, kJobBound);
+  for (Job* job : good) {
+    TB_CHECK(job->status == pri::ST_OK, "good job on ring %u after the corpus: %s", job->ring,
+             pri::status_name(job->status));
+  }
+
+  // Every code the corpus aims at came back from the hardware
+  std::string missing;
+  for (uint8_t code : pri::corpus_codes()) {
+    std::printf("  %-18s %u\n", pri::status_name(code), seen[code]);
+    if (seen[code] == 0) missing += std::string(" ") + pri::status_name(code);
+  }
+  TB_CHECK(missing.empty(), "no corpus case returned%s", missing.c_str());
+  measure("corpus_cases", corpus.size());
+}
+
+}  // namespace
+
+TOP_TEST(corpus, 60000000) {
+  bring_up(bench);
+  run_corpus(bench, "primrose-corpus", 3000);
+}
+
+TOP_TEST(corpus_full, 400000000) {
+  bring_up(bench);
+  run_corpus(bench, "primrose-corpus-extended", 12000);
+}
+
+// =============================================================================
+// Longer sweeps
+// =============================================================================
+
+// RSA_PUB over sizes 1,024..4,096 with small, medium and full-length exponents
+TOP_TEST(rsa_pub_sweep, 400000000) {
+  Harness& h = bench.h;
+  bring_up(bench);
+  bench.sw.setup_ring(0, 6);
+  const unsigned sizes[] = {1024, 1279, 1536, 2048, 2049, 2560, 3071, 3072, 4000, 4096};
+  for (unsigned bits : sizes) {
+    for (unsigned kind = 0; kind < 3; ++kind) {
+      Bytes n = random_bits(h.rng, bits, true, true);
+      Bytes e = kind == 0   ? from_u64(3)
+                : kind == 1 ? from_u64(65537)
+                            : random_bits(h.rng, bits > 3072 ? 64 : bits - 1, true, true);
+      submit_op(bench, 0, pri::OP_RSA_PUB, uint16_t(bits),
+                {with_leading_zeros(n, h.rng.range(0, 3)), random_below(h.rng, n), e},
+                format("rsa%u_%u", bits, kind), JobOptions().straddled(kind == 1));
+    }
+  }
+  bench.sw.wait_all(kJobBound * 10);
+}
+
+// Raw operations at random sizes with full-length exponents
+TOP_TEST(raw_sweep, 400000000) {
+  Harness& h = bench.h;
+  bring_up(bench);
+  bench.sw.setup_ring(1, 6);
+  for (unsigned i = 0; i < 40; ++i) {
+    unsigned bits = unsigned(h.rng.range(129, i % 4 == 0 ? 4096 : 1024));
+    Bytes n = random_bits(h.rng, bits, true, true);
+    Bytes a = random_below(h.rng, n);
+    h.reg_write(reg::kWidth, uint32_t(h.rng.range(0, 7)));
+    switch (i % 4) {
+      case 0:
+        submit_op(bench, 1, pri::OP_MOD_MUL, uint16_t(bits), {n, a, random_below(h.rng, n)},
+                  format("mul%u", bits));
+        break;
+      case 1:
+        submit_op(bench, 1, pri::OP_MOD_EXP, uint16_t(bits), {n, a, random_bits(h.rng, bits)},
+                  format("exp%u", bits), JobOptions().exp_check());
+        break;
+      case 2:
+        submit_op(bench, 1, pri::OP_MOD_INV, uint16_t(bits), {n, a}, format("inv%u", bits));
+        break;
+      default:
+        submit_op(bench, 1, pri::OP_MOD_RED, uint16_t(bits),
+                  {n, random_bits(h.rng, unsigned(h.rng.range(1, 2 * bits)))},
+                  format("red%u", bits));
+        break;
+    }
+    bench.sw.wait_all(kJobBound * 10);
+  }
+}
+
+// Every WIDTH value, at sizes where the clamp by size takes effect
+TOP_TEST(widths, 100000000) {
+  Harness& h = bench.h;
+  bring_up(bench);
+  bench.sw.setup_ring(2, 5);
+  for (uint32_t width = 0; width < 8; ++width) {
+    h.reg_write(reg::kWidth, width);
+    TB_CHECK(h.reg_read(reg::kWidth) == width, "WIDTH reads %u after writing %u",
+             h.reg_read(reg::kWidth), width);
+    for (unsigned bits : {1024u, 2048u, 4096u}) {
+      Bytes n = random_bits(h.rng, bits, true, true);
+      Bytes a = random_below(h.rng, n);
+      Job& job =
+          submit_op(bench, 2, pri::OP_MOD_EXP, uint16_t(bits), {n, a, random_bits(h.rng, 160)},
+                    format("exp%u_w%u", bits, width), JobOptions().exp_check());
+      bench.sw.wait_jobs({&job}, kJobBound);
+      std::printf("MOD_EXP %u bits, 160-bit exponent, WIDTH %u: %u compute cycles\n", bits, width,
+                  job.cycles);
+    }
+  }
+}
+
+}  // namespace tb
