@@ -79,7 +79,7 @@ package pri_dma_pkg;
     logic                window;
     ring_id_t            ring;
     logic [ByteLenW-1:0] byte_len;
-    size_bits_t          field_bits;
+    field_bits_t         field_bits;
     logic [7:0]          field_words;
     opmem_addr_t         opmem_addr;
   } read_job_t;

@@ -210,7 +210,7 @@ module pri_dma_read
   dma_kind_e                     job_kind_q;
   logic                          job_window_q;
   ring_id_t                      job_ring_q;
-  size_bits_t                    job_field_bits_q;
+  field_bits_t                   job_field_bits_q;
   status_e                       status_q;
   logic                          cancelled_q;
   logic          [BurstLenW-1:0] beat_q;
@@ -230,7 +230,7 @@ module pri_dma_read
   logic                          unpack_idle;
   logic          [BitCountW-1:0] unpack_bits;
   status_e                       final_status;
-  size_bits_t                    rsp_bits;
+  field_bits_t                   rsp_bits;
   unpack_phase_e                 unpack_phase;
   unpack_phase_e                 unpack_phase_next;
 
@@ -249,7 +249,7 @@ module pri_dma_read
 
   // Bit lengths past the field width saturate, and such a value is always
   // too long for its field
-  assign rsp_bits = (unpack_bits > BitCountW'({SizeBitsW{1'b1}})) ? '1 : SizeBitsW'(unpack_bits);
+  assign rsp_bits = FieldBitsW'(unpack_bits);
 
   always_comb begin
     final_status = status_q;

@@ -87,8 +87,8 @@ module pri_mexp
       opcode_q    <= job_i.opcode;
       words_q     <= job_i.words;
       size_bits_q <= job_i.size_bits;
-      in0_bits_q  <= job_i.in0_bits;
-      in2_bits_q  <= job_i.in2_bits;
+      in0_bits_q  <= size_bits_t'(job_i.in0_bits);
+      in2_bits_q  <= size_bits_t'(job_i.in2_bits);
       width_q     <= job_i.width;
       stride_q    <= opmem_addr_t'(pad4(job_i.words));
     end
@@ -577,7 +577,8 @@ module pri_mexp
   // Fields that this sequencer does not need
   logic unused_inputs;
   assign unused_inputs = ^{job_i.ring, job_i.index, job_i.tag, job_i.curve, job_i.slot,
-                           job_i.in1_bits, malu_done_i.equal, token_i.negative};
+                           job_i.in1_bits, job_i.in0_bits[SizeBitsW], job_i.in2_bits[SizeBitsW],
+                           malu_done_i.equal, token_i.negative};
 
   // ===========================================================================
   // Complement state copy

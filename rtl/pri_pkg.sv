@@ -20,6 +20,7 @@ package pri_pkg;
   localparam int unsigned WordCountW = 7;  // 0..64
   localparam int unsigned SizeBitsW = 13;  // 0..4,096 (and 8,191)
   localparam int unsigned MinWords = 3;
+  localparam int unsigned FieldBitsW = SizeBitsW + 1;  // 0..8,192, twice the largest size
 
   localparam int unsigned NumBanks = 4;
   localparam int unsigned BankWords = 512;
@@ -65,6 +66,7 @@ package pri_pkg;
   typedef logic [OpmemAddrW-1:0] opmem_addr_t;
   typedef logic [WordCountW-1:0] word_count_t;
   typedef logic [SizeBitsW-1:0] size_bits_t;
+  typedef logic [FieldBitsW-1:0] field_bits_t;
   typedef logic [RingIdW-1:0] ring_id_t;
   typedef logic [SlotIdW-1:0] slot_id_t;
   typedef logic [RingIndexW-1:0] ring_index_t;
@@ -384,9 +386,9 @@ package pri_pkg;
     word_count_t words;      // s, at least MinWords
     logic [2:0]  width;      // effective window width
     logic        window;
-    size_bits_t  in0_bits;   // significant bits of each input after load
-    size_bits_t  in1_bits;
-    size_bits_t  in2_bits;
+    field_bits_t in0_bits;   // significant bits of each input after load
+    field_bits_t in1_bits;
+    field_bits_t in2_bits;
   } job_t;
 
   typedef struct packed {
@@ -594,19 +596,19 @@ package pri_pkg;
     ring_id_t        ring;
     logic [63:0]     host_addr;
     logic [LenW-1:0] byte_len;
-    size_bits_t      field_bits;
+    field_bits_t     field_bits;
     logic [7:0]      field_words;
     opmem_addr_t     opmem_addr;
     logic [127:0]    record;
   } dma_cmd_t;
 
   typedef struct packed {
-    logic       valid;
-    dma_kind_e  kind;
-    logic       window;
-    ring_id_t   ring;
-    status_e    status;
-    size_bits_t bits;    // significant bits of an operand
+    logic        valid;
+    dma_kind_e   kind;
+    logic        window;
+    ring_id_t    ring;
+    status_e     status;
+    field_bits_t bits;    // significant bits of an operand
   } dma_rsp_t;
 
   typedef struct packed {

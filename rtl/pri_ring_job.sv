@@ -106,7 +106,7 @@ module pri_ring_job
   status_e                       status_q;
   status_e                       cause_q;
   logic                          cause_valid_q;
-  size_bits_t  [            2:0] in_bits_q;
+  field_bits_t [            2:0] in_bits_q;
   logic        [            2:0] op_issued_q;
   logic        [            2:0] op_done_q;
   status_e     [            2:0] op_status_q;
@@ -223,7 +223,7 @@ module pri_ring_job
     operand_cmd.kind        = DK_OPERAND;
     operand_cmd.window      = Window;
     operand_cmd.ring        = ring_q;
-    operand_cmd.field_bits  = bits;
+    operand_cmd.field_bits  = field_bits_t'(bits);
     operand_cmd.field_words = 8'(words_q);
     case (op_next)
       2'd0: begin
@@ -235,10 +235,9 @@ module pri_ring_job
         operand_cmd.host_addr  = entry_q.in1_addr;
         operand_cmd.byte_len   = entry_q.in1_len;
         operand_cmd.opmem_addr = region_base(Window, 32'(RG_A), words_q);
-        // Twice the field for MOD_RED x. A 4,096-bit modulus saturates the
-        // field at 8,191 bits because field_bits has 13 bits.
+        // Twice the field for MOD_RED x
         if (info.double_in1) begin
-          operand_cmd.field_bits  = (bits[SizeBitsW-1]) ? '1 : {bits[SizeBitsW-2:0], 1'b0};
+          operand_cmd.field_bits  = {bits, 1'b0};
           operand_cmd.field_words = {words_q, 1'b0};
         end
       end
@@ -295,7 +294,7 @@ module pri_ring_job
     result_cmd.ring        = ring_q;
     result_cmd.host_addr   = entry_q.result_addr;
     result_cmd.byte_len    = bytes_of(bits);
-    result_cmd.field_bits  = bits;
+    result_cmd.field_bits  = field_bits_t'(bits);
     result_cmd.field_words = 8'(words_q);
     result_cmd.opmem_addr  = region_base(Window, 32'(RG_RES), words_q);
   end

@@ -27,7 +27,6 @@ constexpr int kWindowWords = 1024;
 constexpr int kMinWords = 3;
 constexpr int kWidthRegister = 4;
 constexpr int kFixedRegions = 8;
-constexpr int kSizeBitsMask = (1 << 13) - 1;
 constexpr uint64_t kSweepTimeout = 2000;
 constexpr uint64_t kTransferTimeout = 20000;
 constexpr uint64_t kJobTimeout = 6000000;  // cycles from start to done
@@ -274,11 +273,9 @@ struct Bench {
     top->job_words_i = s;
     top->job_width_i = effective_width(job.width_register, s);
     top->job_window_i = window;
-    // The bit-length fields are 13 bits wide, so an 8,192-bit MOD_RED input
-    // reads as zero here as it would from the load stage
-    top->job_in0_bits_i = BN_num_bits(job.n.get()) & kSizeBitsMask;
-    top->job_in1_bits_i = BN_num_bits(job.a.get()) & kSizeBitsMask;
-    top->job_in2_bits_i = job.b ? BN_num_bits(job.b.get()) & kSizeBitsMask : 0;
+    top->job_in0_bits_i = BN_num_bits(job.n.get());
+    top->job_in1_bits_i = BN_num_bits(job.a.get());
+    top->job_in2_bits_i = job.b ? BN_num_bits(job.b.get()) : 0;
     top->compute_active_i = 1;
     top->start_i = 1;
     step();

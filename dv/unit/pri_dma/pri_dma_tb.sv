@@ -15,7 +15,7 @@ module pri_dma_tb
     input  logic [   RingIdW-1:0] cmd_ring_i,
     input  logic [          63:0] cmd_host_addr_i,
     input  logic [      LenW-1:0] cmd_byte_len_i,
-    input  logic [ SizeBitsW-1:0] cmd_field_bits_i,
+    input  logic [FieldBitsW-1:0] cmd_field_bits_i,
     input  logic [           7:0] cmd_field_words_i,
     input  logic [OpmemAddrW-1:0] cmd_opmem_addr_i,
     input  logic [         127:0] cmd_record_i,
@@ -25,7 +25,7 @@ module pri_dma_tb
     output logic                 rsp_window_o,
     output logic [  RingIdW-1:0] rsp_ring_o,
     output logic [          7:0] rsp_status_o,
-    output logic [SizeBitsW-1:0] rsp_bits_o,
+    output logic [FieldBitsW-1:0] rsp_bits_o,
 
     output logic               desc_valid_o,
     output logic [RingIdW-1:0] desc_ring_o,

@@ -929,7 +929,7 @@ class Bench {
       }
     }
     if (status != kOk && status != kOperandLong) return;
-    if (top_->rsp_bits_o != std::min(cmd.bits, 8191)) {
+    if (top_->rsp_bits_o != cmd.bits) {
       fail("operand %d (%u bytes): %d bits, expected %d", cmd.id, cmd.byte_len, top_->rsp_bits_o,
            cmd.bits);
     }
@@ -1143,10 +1143,10 @@ void group_length_check(Bench& bench) {
   busy_config(bench, 10);
   int count = 0;
   for (int bits : {0, 1, 7, 8, 9, 63, 64, 65, 127, 128, 129, 1023, 1024, 1025, 2047, 2048, 4095,
-                   4096, 4097, 8190, 8191}) {
+                   4096, 4097, 8190, 8191, 8192}) {
     for (int delta : {-1, 0, 1}) {
       int field_bits = bits + delta;
-      if (field_bits < 1 || field_bits > 8191) continue;
+      if (field_bits < 1 || field_bits > 8192) continue;
       int length = std::max(1, (bits + 7) / 8 + bench.random(0, 2));
       if (length > 1024) continue;
       std::vector<uint8_t> octets(length, 0);
