@@ -9,6 +9,9 @@ SLANG     ?= slang
 VERIBLE   ?= verible-verilog-format
 JOBS      ?= 2
 
+# Test targets run side by side, each building with two threads
+TEST_PARALLEL ?= $(shell n=$$(( $(JOBS) / 2 )); [ $$n -ge 1 ] && echo $$n || echo 1)
+
 VFLAGS_COMMON := --assert --x-assign unique --x-initial unique
 
 TOP       := primrose_pka
@@ -28,11 +31,15 @@ all: lint test elab
 include $(sort $(wildcard $(ROOT)/dv/unit/*/unit.mk))
 -include $(ROOT)/dv/model/model.mk
 -include $(ROOT)/dv/top/top.mk
+include $(ROOT)/dv/mutants/mutants.mk
+
+# Mutants of the units whose own tests pass join the test run
+UNIT_TESTS += mutants-ci
 
 # Every test target runs, expected failures are read from the known-failures
 # list, and only an unexpected result fails the run.
 test:
-	$(ROOT)/dv/run_tests.sh $(sort $(UNIT_TESTS))
+	TEST_PARALLEL=$(TEST_PARALLEL) $(ROOT)/dv/run_tests.sh $(sort $(UNIT_TESTS))
 
 # =============================================================================
 # Lint
