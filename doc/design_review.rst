@@ -33,8 +33,9 @@ has not yet run on the design.
      - high
      - The load stage copies curve constants into the window through a
        load-side curve-constant writer. The ALU writes small immediates.
-     - Immediates: top-level RSA_PUB tests. Curve constants: pending (point
-       sequencer not built).
+     - Immediates: top-level RSA_PUB tests (``make test-top``). Curve
+       constants: the constant writer in ``make test-pri_ecc``; top-level
+       curve jobs pending (point sequencer not yet connected).
    * - DR-02
      - DH with a 4,096-bit prime cannot use pair mode, which holds at most
        32 words per half. RSA-3072 and RSA-4096 CRT cannot put p and q on two
@@ -130,7 +131,8 @@ has not yet run on the design.
      - medium
      - A registered generate and propagate stage with a borrow lookahead (two
        cycles at any size). Two stages for every 256-bit sum.
-     - Pending (synthesis timing run).
+     - ``make synth``: the final subtraction meets timing, but the array's
+       column adders miss by up to 111 ps (listed as a known issue).
    * - DR-13
      - A flipped bit in the final select of the last product modulo N releases
        s + N, which passes verify-after-sign.
@@ -188,7 +190,9 @@ has not yet run on the design.
      - When the round-robin pointer reaches a ring that lacks only random
        words, the pool is reserved for it until its job starts or the ring is
        aborted or disabled. Jobs that need no random words go on.
-     - pri_ring unit test (reservation case).
+     - pri_ring unit test (``ring_full_pool``), run on a test copy of the
+       package that marks RSA_CRT and DH as built, because no built opcode
+       needs random words.
    * - DR-20
      - A DH result is checked only for its range, so a flipped bit in a ladder
        product releases a wrong result computed from the secret exponent.

@@ -1,0 +1,134 @@
+# Primrose-PKA
+
+Primrose-PKA is a public-key offload engine in SystemVerilog. Software places
+64-byte descriptors in eight submission rings in host memory; the engine reads
+them and their operands through a 128-bit AXI4 manager, computes on a 16-lane
+64-bit Montgomery array and writes the result and a 16-byte completion record
+back. Private keys enter only through a key-load port into sixteen key slots,
+and random words through an entropy port. The target is ASAP7 at one 480 MHz
+clock.
+
+The ports, registers, descriptor and completion layouts, status codes and
+every ordering rule are specified in `doc/interface.rst`. The review findings
+against the architecture and the tests that cover them are in
+`doc/design_review.rst`.
+
+## Block diagram
+
+```
+ AXI4-Lite --> pri_csr <---> pri_ring ----+----> pri_dma <-----> AXI4 manager, 128 bit
+ irq <-----------'               |        |         |
+                                 |        |         v
+ key port ---> pri_key ----------+--------+---> pri_opmem (4 banks, 2 windows of 1,024 words)
+ entropy ----> pri_recode -------+                 ^        ^        ^
+                                 v                 |        |        |
+                             pri_mexp ---cmds---> pri_mont  pri_malu  pri_recode (scan)
+                                 |
+                             pri_guard: release gate, state compare, fault path
+```
+
+`pri_ecc`, the point sequencer, is built and tested on its own but is not yet
+connected at the top level (see the known issues).
+
+## Features that work
+
+- Eight rings with two prefetched descriptors each, weighted round-robin
+  counted in jobs, a pool reservation so that a ring needing many random words
+  cannot starve, per-ring abort and a watchdog that counts only the cycles a
+  job is being worked on.
+- Three-stage job pipeline (load, compute, store) on two operand windows, so
+  one job loads while the previous one computes; completions of a ring leave
+  in submission order.
+- Descriptor validation and input checks with one status code each, and one
+  store-stage failure path that rewrites zeros over any result bytes already
+  written.
+- AXI4 manager with eight reads and four writes outstanding, bursts of up to
+  16 beats that never cross 4 KiB, octet strings of any length converted to
+  and from little-endian words, leading-zero strip and length checks.
+- Operations RSA_PUB, MOD_MUL, MOD_EXP, MOD_INV (Fermat) and MOD_RED from 129
+  to 4,096 bits (1,024 to 4,096 for RSA_PUB), with R^2 mod N computed on chip,
+  sliding windows over constant-length-nonzero partitions of the exponent and
+  a compare of every result below its modulus before release.
+- Key store of sixteen 225-word slots with word parity, clear on command, on
+  parity error and on reset, and an atomic transfer into operand memory that
+  a clear or reload of the slot cancels.
+- Complement-encoded copies of the control state, compared every cycle by
+  `pri_guard`, and kept through synthesis.
+
+## Build and test
+
+The test command is:
+
+```
+make lint test elab
+```
+
+`make lint` runs Verilator `-Wall`, slang and the Verible format check on the
+shipped build (`rtl/primrose_pka.f`); the waivers and their reasons are in
+`rtl/lint.vlt`. `make test` runs every unit testbench, the reference-model
+self-test, the top-level regression and the mutants of the units listed in
+`dv/mutants/ci_units.txt`, and compares the results with
+`dv/known_failures.txt`. `make elab` reads the whole design under the
+synthesis tool's chip rules and refuses latches, loops and undriven or
+multiply driven nets. `make synth`, `make mutants` and `make formal` run
+outside CI. The commands of the synthesis tool, the simulator and the other
+vendor tools are kept in `tools/`, whose README lists their versions and
+which tool runs each step.
+
+The top-level harness (`dv/top/`) drives `primrose_pka` under Verilator with
+bus models of host memory, the register port, the key-load port and a seeded
+entropy source. Every completion is predicted by the reference model in
+`dv/model/` (OpenSSL BIGNUM), and RSA_PUB results are also checked with
+OpenSSL's own RSA code. OpenSSL headers come from Debian's `libssl-dev`,
+which `.ci/run` installs.
+
+## Measured results
+
+Each figure names the target that measured it.
+
+| Figure | Measured | Requirement or budget | Target |
+|---|---|---|---|
+| RSA-2048 public operation, e = 65537, compute cycles | MEASURE_RSA2048_COMPUTE | none stated | `make test-top` |
+| RSA-2048 public operation, doorbell to completion, 100-cycle host latency | MEASURE_RSA2048_TOTAL | none stated | `make test-top` |
+| Montgomery product at s = 4, one operand forwarded (L_m) | MEASURE_LM | 32 (budget) | `make test-pri_mont` |
+| ALU command at s = 4 (L_a), fused forms | 7 | 7 (budget) | `make test-pri_malu` |
+| ALU command at s = 4, other forms | 5 to 6 | 7 (budget) | `make test-pri_malu` |
+| DMA throughput | one 16-byte beat per cycle each way | one beat per cycle | `make test-pri_dma` |
+| Slot sweep after reset | 226 cycles | | `make test-pri_key` |
+| Window sweep after reset | 512 cycles | | `make test-pri_opmem` |
+| Whole-design worst setup slack, slow corner, 2,083 ps | -111 ps | 0 ps | `make synth` |
+
+## Known issues
+
+Each line gives the issue and its reason.
+
+- RSA_CRT, DH, ECDSA_SIGN, ECDSA_VERIFY, ECDH and X25519 are not built. They
+  answer ST_BAD_OPCODE. The secret-exponent ladder, exponent and scalar
+  blinding, Garner recombination and verify-after-sign are not written yet.
+- `pri_ecc` (micro-engine, ROM programs for validation, Jacobian doubling and
+  addition for a = -3 and general a, affine conversion, curve table and
+  constant writer) passes its own testbench but is not connected in
+  `primrose_pka`: the ring does not yet request curve constants, the command
+  ports of the two sequencers are not merged, and the co-Z ladder, Shamir's
+  loop and the X25519 ladder are not written.
+- `test-pri_ecc-halt` fails: a halt drops a waiting array command, and the
+  array's command-hold assertion is not disabled during halt.
+- The requirements' targets for RSA-2048 CRT (220,000 cycles), ECDSA P-256
+  signing and verification (90,000 and 110,000), zero cycle-count spread and
+  fault injection are not measured, because those operations are not built.
+- Timing is not met: `make synth` reports -111 ps worst setup slack on the
+  whole design at the slow corner, on 64-bit add-and-select paths in the
+  Montgomery array's column adders; the ALU, key store, ring and DMA units
+  have paths with negative slack under ideal clocks. No layout has been run.
+- `pri_malu` keeps its candidate buffer and two modulus copies (about
+  32 Kbit) in flip-flops, so it is about 140,000 cells; it should move these
+  arrays behind the RAM wrapper.
+- Mutants: the units pri_recode, pri_guard and pri_opmem have joined CI. The
+  other units' rows are not in CI: M05, M06, M18 and M19 survive and are
+  equivalent by argument only (no proof finished), M30 needs a new check in
+  the key-store testbench, and the rows of pri_ring, pri_mont and pri_mexp
+  take several minutes each to rebuild. Results are in `dv/mutants/results.rst`.
+- Line and branch coverage (`make coverage`) is not yet collected for the
+  whole design; `make coverage-pri_dma` exists for one unit.
+- The second simulator runs the unit testbenches by hand only; no make target
+  in CI uses it.
