@@ -672,6 +672,23 @@ RSA_CRT and DH will take sizes of 1,024 to 4,096 bits and random words
 (two and one). The curve operations will take curve 0 (P-256), 1 (P-384),
 2 (P-521) or, for X25519 only, 3 (Curve25519), with size_bits zero.
 
+The rules below are fixed for these operations now, so that the designs and
+tests that add them keep to them.
+
+* A job of these opcodes checks that its key slot is loaded, granted to the
+  ring and of the right type, and copies the key into its window as one
+  step. A clear of the slot, or a header beat of a new load into it, before
+  the copy has ended fails the job with ST_SLOT_EMPTY before compute starts.
+* Every window region used by a private-key program starts on a four-word
+  boundary and is a whole number of four-word groups long, so word i of every
+  register sits in bank i mod 4 whatever its size.
+* A DH result is released only if the ladder's second register R1 equals
+  g R0 mod p, where R0 is the result. A mismatch fails the job with
+  ST_VERIFY_FAIL and writes no result bytes.
+* ECDH carries the projective Z coordinate through its ladder, so a valid
+  peer point with x = 0 (such as (0, sqrt(b)) on P-256) completes with ST_OK
+  and the correct shared secret.
+
 10 Key slots
 ============
 
