@@ -1,0 +1,14 @@
++incdir+rtl
+rtl/pri_pkg.sv
+rtl/pri_mont_pkg.sv
+rtl/pri_mul_tile.sv
+rtl/pri_mul64.sv
+rtl/pri_mont_lane.sv
+rtl/pri_mont_column.sv
+rtl/pri_mont_wide_add.sv
+rtl/pri_mont_quotient.sv
+rtl/pri_mont_final.sv
+rtl/pri_mont_accum.sv
+rtl/pri_mont_core.sv
+rtl/pri_mont_ctrl.sv
+rtl/pri_mont.sv
