@@ -1,0 +1,50 @@
++incdir+rtl
+rtl/pri_pkg.sv
+rtl/pri_csr_axil.sv
+rtl/pri_csr.sv
+rtl/pri_dma_pkg.sv
+rtl/pri_fifo.sv
+rtl/pri_dma_unpack.sv
+rtl/pri_dma_read.sv
+rtl/pri_dma_pack.sv
+rtl/pri_dma_write.sv
+rtl/pri_dma.sv
+rtl/pri_ram_1p.sv
+rtl/pri_key_slot.sv
+rtl/pri_key_xfer.sv
+rtl/pri_key.sv
+rtl/pri_opmem_bank.sv
+rtl/pri_opmem.sv
+rtl/pri_mont_pkg.sv
+rtl/pri_mul_tile.sv
+rtl/pri_mul64.sv
+rtl/pri_mont_lane.sv
+rtl/pri_mont_column.sv
+rtl/pri_mont_wide_add.sv
+rtl/pri_mont_quotient.sv
+rtl/pri_mont_final.sv
+rtl/pri_mont_accum.sv
+rtl/pri_mont_core.sv
+rtl/pri_mont_ctrl.sv
+rtl/pri_mont.sv
+rtl/pri_malu_pkg.sv
+rtl/pri_malu_word.sv
+rtl/pri_malu_sum.sv
+rtl/pri_malu.sv
+rtl/pri_mexp_pkg.sv
+rtl/pri_mexp_cmd.sv
+rtl/pri_mexp.sv
+rtl/pri_recode_pkg.sv
+rtl/pri_recode_pool.sv
+rtl/pri_recode_fill.sv
+rtl/pri_recode_scan.sv
+rtl/pri_recode.sv
+rtl/pri_guard.sv
+rtl/pri_ring_pkg.sv
+rtl/pri_ring_validate.sv
+rtl/pri_ring_watchdog.sv
+rtl/pri_ring_fetch.sv
+rtl/pri_ring_sched.sv
+rtl/pri_ring_job.sv
+rtl/pri_ring.sv
+rtl/primrose_pka.sv
