@@ -177,14 +177,14 @@ class Bench {
   }
 
   void set_job(unsigned opcode, unsigned window) {
-    // opcode at [78:71], window at [39]
-    for (int i = 0; i < 4; ++i) dut_->job_i[i] = uint32_t(rng_());
-    dut_->job_i[3] &= 0x3fffffffu;
-    set_bits(dut_->job_i, 71, 8, opcode);
-    set_bits(dut_->job_i, 39, 1, window);
+    // job_t is 129 bits: opcode at [81:74], window at [42]
+    for (int i = 0; i < 5; ++i) dut_->job_i[i] = uint32_t(rng_());
+    dut_->job_i[4] &= 0x1u;
+    set_bits(dut_->job_i, 74, 8, opcode);
+    set_bits(dut_->job_i, 42, 1, window);
   }
 
-  static void set_bits(VlWide<4>& wide, unsigned lsb, unsigned width, uint32_t value) {
+  static void set_bits(VlWide<5>& wide, unsigned lsb, unsigned width, uint32_t value) {
     for (unsigned bit = 0; bit < width; ++bit) {
       unsigned index = lsb + bit;
       uint32_t mask = 1u << (index % 32);
