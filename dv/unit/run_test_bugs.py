@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# run_mutants.py : runs a unit testbench against deliberate test bugs
+# run_test_bugs.py : runs a unit testbench against deliberate test bugs
 # =============================================================================
 """Each row of a mutant table plants one deliberate bug in a copy of the RTL
 under the build folder, rebuilds the unit testbench there and runs it. A
@@ -85,15 +85,18 @@ def main():
             results.append((row, "timed out", f"after {args.timeout} s"))
             continue
         lines = output.splitlines()
-        fail_lines = [line for line in lines if line.startswith(f"FAIL {args.unit}")]
-        pass_lines = [line for line in lines if line.startswith(f"PASS {args.unit}")]
-        binary = os.path.join(copy, "build", args.unit, "obj", "V" + args.unit)
+        fail_lines = [line for line in lines if line.startswith("FAIL ")]
+        pass_lines = [line for line in lines if line.startswith("PASS ")]
+        stops = [line for line in lines if "Assertion failed" in line]
+        errors = [line for line in lines if line.startswith("%Error") and "Assertion" not in line]
         if fail_lines:
-            results.append((row, "killed", fail_lines[0][len(f"FAIL {args.unit}: "):]))
-        elif pass_lines:
+            results.append((row, "killed", fail_lines[0]))
+        elif stops and run.returncode != 0:
+            results.append((row, "killed", stops[0]))
+        elif pass_lines and run.returncode == 0:
             results.append((row, "survived", ""))
-        elif not os.path.exists(binary):
-            results.append((row, "build error", lines[-1] if lines else ""))
+        elif errors:
+            results.append((row, "build error", errors[0]))
         else:
             results.append((row, "no result", lines[-1] if lines else ""))
         print(f"{row['id']}: {results[-1][1]} ({time.time() - started:.0f} s)", flush=True)

@@ -21,9 +21,9 @@ test-pri_guard: $(GUARD_BUILD)/obj/Vpri_guard
 	  +verilator+seed+$(GUARD_SEED) +seed=$(GUARD_SEED)
 
 # Deliberate test bugs, each planted in a copy under the build folder. The
-# runner is shared with the recoding unit.
+# runner is shared by the unit testbenches.
 mutants-pri_guard:
-	python3 $(ROOT)/dv/unit/pri_recode/run_mutants.py --root $(ROOT) --unit pri_guard \
+	python3 $(ROOT)/dv/unit/run_test_bugs.py --root $(ROOT) --unit pri_guard \
 	  --table $(GUARD_DIR)/mutants.tsv --build $(GUARD_BUILD) --verilator $(VERILATOR) \
 	  --vflags "$(VFLAGS_COMMON)"
 

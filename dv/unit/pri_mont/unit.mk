@@ -52,5 +52,6 @@ test-pri_mont-sweep: $(MONT_BUILD)/full/Vtb_mont
 # Deliberate test bugs, each planted in a copy under the build folder
 .PHONY: test-pri_mont-mutants
 test-pri_mont-mutants:
-	python3 $(MONT_DIR)/run_mutants.py --root $(ROOT) --build $(MONT_BUILD) \
-	  --verilator $(VERILATOR) --vflags "$(VFLAGS_COMMON)" --seed $(MONT_SEED)
+	python3 $(ROOT)/dv/unit/run_test_bugs.py --root $(ROOT) --unit pri_mont \
+	  --table $(MONT_DIR)/mutants.tsv --build $(MONT_BUILD) --verilator $(VERILATOR) \
+	  --vflags "$(VFLAGS_COMMON)"

@@ -23,7 +23,7 @@ test-pri_recode: $(RECODE_BUILD)/obj/Vpri_recode
 
 # Deliberate test bugs, each planted in a copy under the build folder
 mutants-pri_recode:
-	python3 $(RECODE_DIR)/run_mutants.py --root $(ROOT) --unit pri_recode \
+	python3 $(ROOT)/dv/unit/run_test_bugs.py --root $(ROOT) --unit pri_recode \
 	  --table $(RECODE_DIR)/mutants.tsv --build $(RECODE_BUILD) --verilator $(VERILATOR) \
 	  --vflags "$(VFLAGS_COMMON)" --make-args "RECODE_ARGS=+random=6"
 
