@@ -111,8 +111,6 @@ Each line gives the issue and its reason.
   `primrose_pka`: the ring does not yet request curve constants, the command
   ports of the two sequencers are not merged, and the co-Z ladder, Shamir's
   loop and the X25519 ladder are not written.
-- `test-pri_ecc-halt` fails: a halt drops a waiting array command, and the
-  array's command-hold assertion is not disabled during halt.
 - The requirements' targets for RSA-2048 CRT (220,000 cycles), ECDSA P-256
   signing and verification (90,000 and 110,000), zero cycle-count spread and
   fault injection are not measured, because those operations are not built.
