@@ -1,5 +1,5 @@
 // =============================================================================
-// pri_ring_validate.sv : static descriptor checks in contract order
+// pri_ring_validate.sv : static descriptor checks in specified order
 // =============================================================================
 
 module pri_ring_validate

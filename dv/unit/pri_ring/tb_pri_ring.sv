@@ -218,7 +218,7 @@ module tb_pri_ring;
     return (1 << ring_cfg[ring].size_log2) - 1;
   endfunction
 
-  // Static checks, from the contract's list and order
+  // Static checks, in the check order of the specification
   function automatic status_e static_status(descriptor_t desc);
     op_info_t              info;
     logic            [2:0] used;
