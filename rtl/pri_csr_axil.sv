@@ -8,7 +8,7 @@ module pri_csr_axil
   import pri_pkg::*;
 (
     input logic clk_i,
-    // Assertions sample the reset through disable iff
+    // The reset gates the channel readies and disables the assertions
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
@@ -31,22 +31,6 @@ module pri_csr_axil
 );
 
   // ===========================================================================
-  // Reset release
-  // ===========================================================================
-
-  // Ready rises one cycle after reset is released, so no channel accepts a
-  // transfer while the register file is in reset
-  logic accept_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      accept_q <= 1'b0;
-    end else begin
-      accept_q <= 1'b1;
-    end
-  end
-
-  // ===========================================================================
   // Write channels
   // ===========================================================================
 
@@ -63,8 +47,8 @@ module pri_csr_axil
   logic                 aw_take;
   logic                 w_take;
 
-  assign aw_take      = accept_q && axil_req_i.aw_valid && !aw_held_q;
-  assign w_take       = accept_q && axil_req_i.w_valid && !w_held_q;
+  assign aw_take      = axil_req_i.aw_valid && !aw_held_q;
+  assign w_take       = axil_req_i.w_valid && !w_held_q;
   assign write_o      = aw_held_q && w_held_q && !b_valid_q;
   assign write_addr_o = aw_addr_q;
   assign write_data_o = w_data_q;
@@ -111,7 +95,7 @@ module pri_csr_axil
   logic [          1:0] r_resp_q;
   logic                 ar_take;
 
-  assign ar_take     = accept_q && axil_req_i.ar_valid && !ar_held_q && !r_valid_q;
+  assign ar_take     = axil_req_i.ar_valid && !ar_held_q && !r_valid_q;
   assign read_o      = ar_held_q;
   assign read_addr_o = ar_addr_q;
 
@@ -142,13 +126,16 @@ module pri_csr_axil
   // Response port
   // ===========================================================================
 
+  // Ready is gated by the reset itself, so no channel accepts a transfer
+  // while the register file is in reset and an access in the first cycle
+  // after release is taken at once
   always_comb begin
     axil_rsp_o          = '0;
-    axil_rsp_o.aw_ready = accept_q && !aw_held_q;
-    axil_rsp_o.w_ready  = accept_q && !w_held_q;
+    axil_rsp_o.aw_ready = rst_ni && !aw_held_q;
+    axil_rsp_o.w_ready  = rst_ni && !w_held_q;
     axil_rsp_o.b_valid  = b_valid_q;
     axil_rsp_o.b_resp   = b_resp_q;
-    axil_rsp_o.ar_ready = accept_q && !ar_held_q && !r_valid_q;
+    axil_rsp_o.ar_ready = rst_ni && !ar_held_q && !r_valid_q;
     axil_rsp_o.r_valid  = r_valid_q;
     axil_rsp_o.r_data   = r_data_q;
     axil_rsp_o.r_resp   = r_resp_q;

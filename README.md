@@ -88,15 +88,19 @@ Each figure names the target that measured it.
 
 | Figure | Measured | Requirement or budget | Target |
 |---|---|---|---|
-| RSA-2048 public operation, e = 65537, compute cycles | MEASURE_RSA2048_COMPUTE | none stated | `make test-top` |
-| RSA-2048 public operation, doorbell to completion, 100-cycle host latency | MEASURE_RSA2048_TOTAL | none stated | `make test-top` |
-| Montgomery product at s = 4, one operand forwarded (L_m) | MEASURE_LM | 32 (budget) | `make test-pri_mont` |
+| RSA-2048 public operation, e = 65537, compute cycles | 11,714 | none stated | `make test-top` |
+| RSA-2048 public operation, doorbell to completion, 100-cycle host latency | 12,151 | none stated | `make test-top` |
+| Montgomery product at s = 4, one operand forwarded (L_m) | 51 | 32 (budget) | `make test-pri_mont` |
+| Extra cycles per four-word block (s = 8 minus s = 4) | 31 | 21 (quotient-loop budget) | `make test-pri_mont` |
+| PAIR at s = 16 on context 0 then context 1 | 428 | 150 for both (budget) | `make test-pri_mont` |
+| Montgomery product at s = 16, 32 and 64 | 150, 318 and 870 | | `make test-pri_mont` |
 | ALU command at s = 4 (L_a), fused forms | 7 | 7 (budget) | `make test-pri_malu` |
 | ALU command at s = 4, other forms | 5 to 6 | 7 (budget) | `make test-pri_malu` |
 | DMA throughput | one 16-byte beat per cycle each way | one beat per cycle | `make test-pri_dma` |
 | Slot sweep after reset | 226 cycles | | `make test-pri_key` |
 | Window sweep after reset | 512 cycles | | `make test-pri_opmem` |
 | Whole-design worst setup slack, slow corner, 2,083 ps | -111 ps | 0 ps | `make synth` |
+| Whole design after synthesis | 672,490 cells, 153,778 registers, 48 SRAM macros | | `make synth` |
 
 ## Known issues
 
@@ -114,6 +118,12 @@ Each line gives the issue and its reason.
 - The requirements' targets for RSA-2048 CRT (220,000 cycles), ECDSA P-256
   signing and verification (90,000 and 110,000), zero cycle-count spread and
   fault injection are not measured, because those operations are not built.
+- The array misses its cycle budgets (L_m 51 against 32, 31 cycles a block
+  against 21, a PAIR step at s = 16 in 428 against 150) because the two
+  halves never run two commands at once: one 16-lane engine runs one command
+  at a time, and halves and contexts exist only as slot storage. Operands of
+  up to eight words are not copied across a half's lanes, and the final step
+  takes five cycles, not two.
 - Timing is not met: `make synth` reports -111 ps worst setup slack on the
   whole design at the slow corner, on 64-bit add-and-select paths in the
   Montgomery array's column adders; the ALU, key store, ring and DMA units
