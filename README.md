@@ -109,6 +109,8 @@ Each line gives the issue and its reason.
 - RSA_CRT, DH, ECDSA_SIGN, ECDSA_VERIFY, ECDH and X25519 are not built. They
   answer ST_BAD_OPCODE. The secret-exponent ladder, exponent and scalar
   blinding, Garner recombination and verify-after-sign are not written yet.
+  The rules they must keep are in the specification (section 9) and their
+  planned cases in `doc/test_plan.rst`.
 - `pri_ecc` (micro-engine, ROM programs for validation, Jacobian doubling and
   addition for a = -3 and general a, affine conversion, curve table and
   constant writer) passes its own testbench but is not connected in
@@ -136,7 +138,15 @@ Each line gives the issue and its reason.
   equivalent by argument only (no proof finished), M30 needs a new check in
   the key-store testbench, and the rows of pri_ring, pri_mont and pri_mexp
   take several minutes each to rebuild. Results are in `dv/mutants/results.rst`.
+- Formal proofs (`make formal`, outside CI) are incomplete: the ring proof
+  is bounded at depth 20 (the first completion after reset), the Montgomery
+  core at block size 4 is bounded at depth 105 without reaching the product,
+  and the block-size-2 proof is undecided at step 84, which counts as a
+  failure.
 - Line and branch coverage (`make coverage`) is not yet collected for the
   whole design; `make coverage-pri_dma` exists for one unit.
+- The top level simulates at about 2,500 cycles a second, so the regression
+  takes about ten minutes and the full test run longer than the ten-minute
+  aim.
 - The second simulator runs the unit testbenches by hand only; no make target
   in CI uses it.
