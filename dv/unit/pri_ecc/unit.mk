@@ -8,7 +8,8 @@ ECC_SEED  ?= 13
 ECC_LISTS := $(addprefix $(ROOT)/rtl/,pri_opmem.f pri_mont.f pri_malu.f pri_ecc.f)
 
 .PHONY: test-pri_ecc test-pri_ecc-halt check-pri_ecc-curves
-UNIT_TESTS += test-pri_ecc test-pri_ecc-halt
+# The halt run shares the build, so the regression runs it inside test-pri_ecc
+UNIT_TESTS += test-pri_ecc
 
 # One file list from the units' lists, each file once
 $(ECC_BUILD)/ecc.f: $(ECC_LISTS)
@@ -25,6 +26,8 @@ $(ECC_BUILD)/obj/Vtb_ecc: $(ECC_BUILD)/ecc.f $(wildcard $(ROOT)/rtl/*.sv) $(ECC_
 test-pri_ecc: $(ECC_BUILD)/obj/Vtb_ecc
 	cd $(ECC_BUILD) && ./obj/Vtb_ecc +verilator+rand+reset+2 +verilator+seed+$(ECC_SEED) \
 	  +seed=$(ECC_SEED) +cases=$(ROOT)/dv/tests/cases
+	cd $(ECC_BUILD) && ./obj/Vtb_ecc +verilator+rand+reset+2 +verilator+seed+$(ECC_SEED) \
+	  +seed=$(ECC_SEED) +halt
 
 # A doubling halted in flight, then a clean doubling
 test-pri_ecc-halt: $(ECC_BUILD)/obj/Vtb_ecc
