@@ -20,7 +20,7 @@ package pri_dma_pkg;
   localparam int unsigned WordIndexW = 10;  // signed word index inside a transfer
   localparam int unsigned BufferWords = MaxWords;
   localparam int unsigned BufferIndexW = 6;
-  localparam int unsigned BitCountW = 14;  // 0..8,192
+  localparam int unsigned BitCountW = FieldBitsW;
   localparam int unsigned BusyCountW = 4;
   localparam int unsigned ReadsOutW = 4;
   localparam int unsigned WritesOutW = 3;

@@ -18,7 +18,7 @@ package pri_pkg;
 
   localparam int unsigned MaxWords = 64;  // 4,096-bit operands
   localparam int unsigned WordCountW = 7;  // 0..64
-  localparam int unsigned SizeBitsW = 13;  // 0..4,096 (and 8,191)
+  localparam int unsigned SizeBitsW = 13;  // 0..4,096
   localparam int unsigned MinWords = 3;
   localparam int unsigned FieldBitsW = SizeBitsW + 1;  // 0..8,192, twice the largest size
 
