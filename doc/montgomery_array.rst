@@ -1,0 +1,352 @@
+.. =============================================================================
+.. montgomery_array.rst : Montgomery array microarchitecture
+.. =============================================================================
+
+=====================================
+Primrose-PKA Montgomery Array
+=====================================
+
+1 Design
+========
+
+pri_mont returns A*B*R^-1 mod N with R = 2^(64s), for s from 3 to 64 words,
+always below N. It is built from two halves of eight lanes. Each half is an
+engine of its own with two contexts, so up to four products are in flight at
+once. A slot is a half and a context, numbered 2 * half + context, and
+holds one modulus, its N' and one product.
+
+Each half runs word-serial CIOS with 64-bit digits and takes the quotient one
+block of four digits at a time, M = lo256(S * N') with N' = -N^-1 mod 2^256
+and S the low four words of the running sum after A times the block of B was
+added. The digits of M are those of the digit-serial loop, and a last block
+of fewer than four digits keeps only its own digits.
+
+The structure of one half is shown below. Both halves are identical.
+
+::
+
+   operand words (4 a cycle)      issue arbiter (one context a cycle)
+          |                                 |
+          v                                 v
+   group 0 files: A N B S  ---> lanes (0,0..3) --+
+   group 1 files: A N B S  ---> lanes (1,0..3) --+--> column sums --> S files
+          ^                                      |        |
+          |                       quotient sum <-+        v
+          |                            |            resolve and subtract
+          +---------- M, N' -----------+                  |
+                                                          v
+                                                 result words (4 a cycle)
+
+A half does not use the other half's lanes, files or adders. The only paths
+between the halves are the shared multiplicand of a pair, delivered to both
+from one read, and result forwarding from either half's buffer.
+
+2 Slots and Sizes
+=================
+
+The sizes each slot takes are listed below. A context holds its modulus
+until a later MOD_LOAD overwrites it or a CLEAR or halt wipes the array.
+
+==========  =============  ==================================================
+Slot        Sizes s        Condition
+==========  =============  ==================================================
+0, 2        3 to 64        context 0 of half 0 or 1
+1, 3        3 to 16        context 1, only while context 0 of the same half
+                           holds s of 16 or less, or nothing
+==========  =============  ==================================================
+
+Loading context 0 of a half with s above 16 unloads context 1 of that half.
+Loading context 1 while context 0 of the half holds s above 16 unloads
+context 0. The later MOD_LOAD always wins, so an issuer that loads both
+contexts of a half must keep both at 16 words or less.
+
+With this table a half takes one product of up to 64 words on its eight
+lanes. This replaces the full-array mode of Primrose-PKA Architecture,
+section 5, in which all sixteen lanes ran one product above 32 words. Two
+products above 32 words now run side by side, one on each half, in the time
+the full array took for the two one after the other, and the issuers need no
+third mode. The ladder step of Primrose-PKA Architecture, section 7, becomes
+one PAIR at every size: on contexts 0 and 1 side by side (p and q of RSA_CRT)
+up to 16 words, and on context 0 from 17 to 64 words.
+
+3 Commands
+==========
+
+3.1 Command port
+----------------
+
+pri_mont has one valid/ready command port carrying ``mont_cmd_t``. The
+commands are listed below.
+
+=============  ===============================================================
+Command        Effect
+=============  ===============================================================
+MC_MOD_LOAD    Read N (s words at ``src_a``) into the context of ``slot``, or
+               of both halves when ``both_halves`` is set, compute N', record
+               ``mod_id`` and s. Done pulses on each loaded slot.
+MC_MUL         ``dest_a`` = ``src_a`` * ``src_b`` * R^-1 mod N on ``slot``.
+MC_PAIR        On context ``slot[0]`` of both halves: half 0 computes
+               ``src_a`` * ``src_b`` into ``dest_a`` and half 1 computes
+               ``src_a`` * ``src_c`` into ``dest_b``. ``src_a`` is read once
+               and written to both halves.
+MC_CLEAR       Drop every product in flight and wipe both halves, the slot
+               table and both result buffers. Done pulses on all four slots
+               when the wipe ends.
+=============  ===============================================================
+
+Every product requires A * B < R * N, which holds when both operands are
+below N. A source, ``dest_a`` and ``dest_b`` are operand-memory word
+addresses whose two low bits are zero, so word i of an operand is in bank
+i mod 4.
+
+3.2 Acceptance
+--------------
+
+A command is accepted in a cycle in which all of the following hold: no wipe
+is running, the operand reader has finished the previous command's reads, and
+every slot the command names is free. A slot is busy from the acceptance of a
+command on it until the cycle after its done pulse. MC_CLEAR is accepted
+whenever no wipe is running, whatever the slots are doing. The output
+``slot_busy_o`` gives the busy state of each slot, so an issuer can hold back
+a command that would wait and block the port.
+
+A slot that finishes takes its next command without waiting for any other
+slot. With operands read in turn, four products of s = 16 can be accepted
+within 40 cycles of each other and then run together.
+
+3.3 Faults
+----------
+
+A command is checked when it is accepted. It is dropped, and ``fault_o``
+pulses with ST_SLOT_OWNER, when any of the following holds:
+
+* the owner differs from ``owner_map_i`` for a slot the command names (for
+  MC_PAIR both slots of the context, for MOD_LOAD with ``both_halves`` both
+  loaded slots),
+* s is outside the table of section 2 for that slot,
+* a product names a slot that holds no modulus, holds another ``mod_id`` or
+  another s.
+
+A dropped command changes no slot, no context and no operand-memory word,
+and products already running on other slots go on unaffected. Assertion
+``MontSlotOwner`` fires on every fault. MC_CLEAR is not checked, because
+only the job controller's sequencer issues it when the job ends.
+
+3.4 Done
+--------
+
+``done_o[slot]`` pulses for one cycle when a product's last result word has
+been written to operand memory and to the half's result buffer, when N' of a
+MOD_LOAD is stored, and on all four slots when a CLEAR's wipe ends. The two
+slots of a PAIR pulse separately, each when its own result is written.
+
+4 Half Engine
+=============
+
+4.1 Lanes and files
+-------------------
+
+The eight lanes of a half form two groups of four. Lane (g, t) multiplies a
+word of group g by digit t of the current block. Each lane has a 64x64
+multiplier of five stages built from sixteen 16x16 tiles, behind one operand
+register, so a product leaves the lane six cycles after issue.
+
+Word i of an operand belongs to group i mod 2. Each group has its own files
+of 32 entries for A, B and N and for the running sum S, so a group reads one
+entry of each with a 32-to-1 multiplexer whose output is registered before
+the lanes. Context 0 uses entries from 0, and context 1 uses entries from 16
+for s of 16 or less. Nothing reads a 64-word array through one multiplexer.
+
+4.2 Passes and blocks
+---------------------
+
+Each block of a product takes three kinds of issue cycle, in this order:
+
+1. A pass: one cycle for every two words of A, lane (g, t) taking A word
+   2c + g and digit t of B for group cycle c. The products are added into S.
+2. Q: two cycles on the same lanes for the ten partial products of S * N'.
+   The quotient sum adds them in two stages of at most 64-bit carry chains
+   and gives M.
+3. M*N pass: one cycle for every two words of N with the digits of M. The
+   columns are written four words lower, so S is divided by 2^256.
+
+A block starts its A pass as soon as the columns it reads have been written
+by the M*N pass of the previous block. A block therefore depends on the
+previous one only through the quotient (the quotient loop), and within a
+pass every cycle issues.
+
+4.3 Two contexts
+----------------
+
+Each context has its own sequencer, running sum, M, N' and files. In every
+cycle the issue arbiter of the half gives the lanes to one context that has a
+cycle ready to issue, alternating when both have one. A context waiting for
+its low sum or its quotient therefore leaves the lanes to the other, which
+hides the quotient loop when both contexts run products of up to 16 words.
+Every issued cycle carries its context in a tag beside the lane pipeline, so
+the column sums write into the right running sum.
+
+The cycle count of a product depends only on its size, the sizes of the
+products beside it and the cycles in which the commands were accepted, never
+on operand values. Issue order between the contexts follows from the same
+inputs.
+
+4.4 Running sum and columns
+---------------------------
+
+The running sum is kept redundant, one word and a carry of up to four bits
+per column, so a column never waits for its neighbour. A column sum adds
+the old word and carry and the product halves that fall on it, in a 3:2
+tree of at most three levels per stage, and resolves in two stages with no
+carry chain longer than 64 bits.
+
+4.5 Final step
+--------------
+
+The final subtraction is always computed and then selected. While the M*N
+pass of the last block retires its columns, two words a cycle, a resolve
+unit turns each column into its plain word T_i and into D_i, the word of
+T - N, chaining the carry and the borrow from word to word. Both are kept.
+When the top column is resolved the final borrow selects T or D, and the
+selected words leave four a cycle. The result words are available two cycles
+after the last column retires, at any size, and no adder spans more than two
+words.
+
+4.6 N' at MOD_LOAD
+------------------
+
+N' starts from the inverse of the low byte of N and doubles its precision by
+y' = y * (2 + N * y) until it has 256 bits. The steps run on the lanes of the
+half being loaded, through the quotient sum, and take their issue cycles
+from the arbiter like any other work. MOD_LOAD takes at most 100 cycles from
+acceptance to done at any s.
+
+5 Operands and Results
+======================
+
+5.1 Operand reads
+-----------------
+
+The operand reader serves one command at a time. It reads four words a
+cycle through the array's operand-memory port, or copies four words a cycle
+from a result buffer when the source has ``forward`` set. For a product it
+reads the first block of B (and of C for a pair), then A, then the rest of B
+and C. A half starts a product when the first block of its B and the first
+four words of A are in its files, and a group waits while its words have not
+arrived, so a product begins while its operands are still being read.
+MOD_LOAD reads N the same way.
+
+The operand reader is free once the last word is requested, so the next
+command can be accepted while the last read data is still returning.
+
+5.2 Write-back and result buffers
+---------------------------------
+
+A finished product writes its s words to ``dest_a`` (half 0 of a pair and any
+MUL) or ``dest_b`` (half 1 of a pair), four words a cycle, and at the same
+time into the result buffer of its half. Each half has a 64-word buffer that
+holds the last result written back on that half, from either context.
+
+Writes and reads share the array's operand-memory port. Write-back goes
+first, and when both halves have words ready, the half that started its
+write-back first keeps the port until it is done. The port may refuse a bank
+in any cycle, and the array then repeats the request.
+
+A source with ``forward`` set names a half (``src.half``) and is copied from
+that half's buffer, so it must equal the last result written back there.
+While a copy from a buffer runs, a write-back into that buffer waits, so the
+copy always reads one whole result.
+
+6 Clear, Halt and State Copies
+==============================
+
+MC_CLEAR and ``halt_i`` stop both halves at once. Every product and load in
+flight is dropped and writes no further word. The slot table, both contexts
+of both halves, the files, running sums, M and N' registers, result buffers
+and the lane, column and quotient pipelines are zeroed within 32 cycles. A
+CLEAR then pulses ``done_o`` on all four slots. A halt pulses none, and
+``idle_o`` is high once the wipe has ended and stays high while ``halt_i``
+is held. A command offered during a halt is not accepted.
+
+Every sequencer state of both halves and the command and write-back states
+have complement-encoded copies, which leave through ``state_chk_o`` and are
+compared by pri_guard every cycle.
+
+7 Ports
+=======
+
+The ports of pri_mont are listed below. Operand-memory types are those of
+the array's compute-side port in the package.
+
+=================  =====  =====================================================
+Port               Dir    Description
+=================  =====  =====================================================
+cmd_valid_i        in     command offered
+cmd_ready_o        out    command accepted in this cycle (section 3.2)
+cmd_i              in     ``mont_cmd_t``
+slot_busy_o[3:0]   out    slot busy (section 3.2)
+done_o[3:0]        out    done pulse per slot (section 3.4)
+owner_map_i[3:0]   in     owner of each slot, written at compute start
+halt_i             in     stop and wipe (section 6)
+idle_o             out    no command, product, write-back or wipe in progress
+opmem_req_o        out    one request per bank and cycle, bank b at addresses
+                          with low bits b
+opmem_gnt_i        in     grant per bank in the cycle of the request
+opmem_rsp_i        in     read data two cycles after the grant
+fault_o            out    ST_SLOT_OWNER pulse (section 3.3)
+state_chk_o        out    complement-encoded state copies
+=================  =====  =====================================================
+
+8 Internal Split
+================
+
+pri_mont holds the front end (command check, slot table, operand reader,
+write-back arbiter, result buffers, done and wipe sequencing) and two
+instances of the half engine ``pri_mont_half``. The signals between them are
+listed below, per half. Word ports are four wide, port p carrying words
+whose index is p mod 4.
+
+=======================  =====  ==============================================
+Signal                   Dir    Meaning (seen from the half)
+=======================  =====  ==============================================
+wipe_i                   in     zero everything in this half (section 6)
+load_valid_i[3:0]        in     word valid on port p
+load_context_i           in     context written
+load_operand_i           in     A, B or N
+load_index_i[3:0]        in     word index of port p
+load_data_i[3:0]         in     words
+start_i                  in     start the context's operation
+start_context_i          in     context started
+start_op_i               in     N' or product
+start_words_i            in     s
+result_valid_o           out    four result words ready
+result_context_o         out    context of the words
+result_index_o           out    index of the first of the four words
+result_data_o[3:0]       out    words, beyond s zero
+result_ready_i           in     the four words were taken
+done_o[1:0]              out    N' stored, or the last result words taken
+busy_o[1:0]              out    context running
+idle_o                   out    nothing running and no wipe in progress
+state_o, state_n_o       out    sequencer states and complements
+=======================  =====  ==============================================
+
+The front end writes a context only when the context is not running, except
+for the words of the product it has just started (section 5.1). The half
+counts the A and B words written to a context since its last start, in index
+order, and issues a group only when its words have arrived.
+
+9 Budgets
+=========
+
+The budgets below are those of Primrose-PKA Architecture, section 11, with
+the figures measured by ``make test-pri_mont``. Cycles count from the
+accepting clock edge to the done pulse, with no grant refused.
+
+=========================================================  ========
+Item                                                       Budget
+=========================================================  ========
+L_m, s = 4, one half, one operand forwarded                32
+Quotient loop per block                                    21
+PAIR at s = 16 on context 0 and on context 1, both done    150
+MOD_LOAD at any s                                          100
+=========================================================  ========
