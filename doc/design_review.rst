@@ -42,8 +42,9 @@ has not yet run on the design.
        contexts of one half.
      - high
      - The ladder step depends on the size: a PAIR with p and q side by side up
-       to 16 words, a PAIR on one context with p then q from 17 to 32 words,
-       and two products on the full array above 32 words.
+       to 16 words, and a PAIR on one context with p then q above 16 words.
+       Each half takes products of up to 64 words, which replaced the
+       full-array mode (section 2, AR-12).
      - Pending (secret ladder not built). Array modes: pri_mont unit test.
    * - DR-03
      - An RSA-1024 CRT job computes while a P-521 signing job loads. The
@@ -201,3 +202,147 @@ has not yet run on the design.
        requires R1 = g R0 mod p, which costs one product and a compare.
      - Pending (secret ladder not built). The rule stands in the
        specification.
+
+
+2. Concurrent Array Review
+==========================
+
+The array microarchitecture of the Primrose-PKA Montgomery Array specification replaces the single engine and the full-array mode of the architecture with two halves of two contexts each. It was reviewed before its RTL by working concrete cases through it, cycle by cycle where it mattered: four slots in flight, a PAIR beside a MUL, CLEAR and halt in mid-product, ownership faults while other slots run, forwarding beside write-back, and sizes from 3 to 64 words. The table below records each failing case found, its fix and the test or run that covers it.
+
+.. list-table:: Concurrent array review findings
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - AR-01
+     - Slot 0 runs a MUL at s = 64 and slot 1 is loaded at s = 8. The load
+       names only slot 1, which is free, so it is accepted, and its N
+       overwrites entries 16 to 19 of the running modulus. Slot 0's result is
+       wrong with no fault. A context-0 load at s = 32 beside a running
+       context-1 product corrupts both, and the sibling may belong to the other
+       sequencer.
+     - high
+     - A MOD_LOAD that unloads the other context of its half is accepted only
+       while that context is free and has the same owner, otherwise it is a
+       fault.
+     - pri_mont unit test (sibling loads at s = 17, 32 and 64 beside a running
+       context, and a sibling of the other owner).
+   * - AR-02
+     - At s = 64 the A pass writes columns 0 to 67 before the shift, 34 entries
+       a group against files of 32, so products of 61 to 64 words have nowhere
+       to keep their top columns.
+     - high
+     - The S files have 36 entries a group, and context 1's sum starts at entry
+       18.
+     - pri_mont_half and pri_mont unit tests at s = 61 to 64 with all-ones
+       moduli and operands N - 1.
+   * - AR-03
+     - RSA_CRT ladder with p on context 0 and q on context 1. p's next PAIR
+       forwards its multiplicand from half 1 while q's write-back into the same
+       buffer is under way, so the copy reads q's first words and p's remaining
+       words and verify-after-sign fails. A paused write-back that keeps the
+       port can deadlock with the copy.
+     - high
+     - Each buffer carries a valid bit and the destination address of its
+       result. A forwarded source is copied only from a valid buffer with a
+       matching tag that is not being written, and otherwise read from operand
+       memory. A write-back waits for a running copy without holding the port.
+     - pri_mont unit test (forwarded copies beside write-backs into the same
+       buffer, at swept offsets).
+   * - AR-04
+     - At s = 3, 6, 9, 17 and 33 the last block has fewer than four digits but
+       the M*N pass shifts by four words, so a nonzero column is dropped and
+       the product divides by the wrong R.
+     - medium
+     - The last block shifts by s mod 4 words when s is not a multiple of four.
+     - pri_mont_half and pri_mont unit tests at s = 3, 5, 6, 9, 17 and 33.
+   * - AR-05
+     - The specification did not say where the low columns are resolved for Q
+       or how the carry out of the dropped columns reaches the new column 0, so
+       A = B = 1 could return T - 1.
+     - medium
+     - A low-sum unit resolves columns 0 to 3 in two stages for Q and adds the
+       carry of the dropped columns into the new column 0.
+     - pri_mont_half unit test with A = B = 1 at every s; the narrow-digit
+       runs.
+   * - AR-06
+     - With the A pass of each block waiting for the M*N columns of the
+       previous one, the quotient loop is at least 29 cycles at s of 8 or more,
+       against a budget of 21.
+     - medium
+     - None in this version. Issuing the next A pass before M is known would
+       give about 20 cycles. The miss is listed in the known issues when
+       measured.
+     - Quotient loop measured by make test-pri_mont.
+   * - AR-07
+     - L_m at s = 4 with one operand forwarded is at least 33 cycles from the
+       stated latencies, against 32, which moves P-256 signing to about 81,300
+       to 86,400 cycles against 90,000.
+     - medium
+     - None in this version. The budget stands and the measured figure is
+       listed.
+     - L_m measured by make test-pri_mont. P-256 signing when built.
+   * - AR-08
+     - A PAIR step at s = 16 on two contexts issues 144 lane cycles on each
+       half, so it needs at least about 167 cycles against 150. RSA-2048 CRT
+       comes to about 201,000 to 215,000 cycles, inside 220,000 with less
+       margin.
+     - medium
+     - None in this version. The budget stands and the measured figure is
+       listed. Reading the squaring half's second operand once would recover
+       cycles.
+     - PAIR step measured by make test-pri_mont; RSA-2048 CRT measured at the
+       top level.
+   * - AR-09
+     - A refused bank in the first A read lets a plain word count pass a stale
+       entry to a group, and refusals of the array during compute would make
+       its timing depend on other traffic.
+     - medium
+     - One arrival count per port and operand. The array is never refused in
+       the full design, which a top-level assertion checks.
+     - pri_mont unit test with random bank refusals; the top-level assertion.
+   * - AR-10
+     - A resolve unit that chains carry and borrow across two words in one
+       cycle forms a 256-bit dependent chain, against the 64-bit rule at 2.083
+       ns.
+     - medium
+     - Each two-word group precomputes every carry and borrow outcome from
+       registered inputs, and a registered state selects among them.
+     - make synth timing of the array at the slow corner.
+   * - AR-11
+     - MOD_LOAD beside a running context or behind an s = 64 write-back takes
+       about 115 cycles against at most 100.
+     - low
+     - The 100-cycle budget is stated without contention, with up to about 20
+       cycles more under contention.
+     - MOD_LOAD measured by make test-pri_mont.
+   * - AR-12
+     - Without the full-array mode a single 4,096-bit product takes about 1,200
+       cycles instead of about 570, so RSA_PUB-4096, RSA-4096 verify and
+       MOD_EXP-4096 take about twice as long. No target is broken. The package
+       comment and the DR-02 test forms still named the old mode.
+     - low
+     - Accepted. The package comment and DR-02 now describe the one-PAIR step
+       at every size, and 4,096-bit figures are recorded when measured.
+     - DH and RSA_CRT at 3,072 and 4,096 bits at the top level.
+   * - AR-13
+     - Three collisions had no stated outcome: both halves starting write-back
+       in one cycle, a halt during a CLEAR's wipe, and read data that returns
+       after a wipe has started.
+     - low
+     - Half 0 wins the tie. A halt cancels the CLEAR's done pulses. Read data
+       from grants before the wipe is dropped, with an assertion that the wipe
+       writes only zeros.
+     - pri_mont unit test (each case).
+   * - AR-14
+     - MC_CLEAR was unchecked and one bit away from MC_MUL and MC_PAIR, so one
+       flipped bit from the point sequencer could wipe the products of the
+       other sequencer.
+     - low
+     - MC_CLEAR is accepted only with owner OWN_MEXP, and any other owner is a
+       fault.
+     - pri_mont unit test (CLEAR with the other owner).

@@ -55,10 +55,12 @@ Slot        Sizes s        Condition
                            holds s of 16 or less, or nothing
 ==========  =============  ==================================================
 
-Loading context 0 of a half with s above 16 unloads context 1 of that half.
-Loading context 1 while context 0 of the half holds s above 16 unloads
-context 0. The later MOD_LOAD always wins, so an issuer that loads both
-contexts of a half must keep both at 16 words or less.
+Loading context 0 of a half with s above 16 unloads context 1 of that half,
+and loading context 1 while context 0 of the half holds s above 16 unloads
+context 0. Such a MOD_LOAD is accepted only while the context it unloads is
+free and has the same owner in ``owner_map_i``. Otherwise it is a fault
+(section 3.3), so one issuer can never take away a context that another
+issuer, or a running product, still uses.
 
 With this table a half takes one product of up to 64 words on its eight
 lanes. This replaces the full-array mode of Primrose-PKA Architecture,
@@ -124,13 +126,17 @@ pulses with ST_SLOT_OWNER, when any of the following holds:
   MC_PAIR both slots of the context, for MOD_LOAD with ``both_halves`` both
   loaded slots),
 * s is outside the table of section 2 for that slot,
+* a MOD_LOAD would unload the other context of its half while that context
+  is busy or has another owner (section 2),
 * a product names a slot that holds no modulus, holds another ``mod_id`` or
-  another s.
+  another s,
+* an MC_CLEAR carries an owner other than OWN_MEXP.
 
 A dropped command changes no slot, no context and no operand-memory word,
 and products already running on other slots go on unaffected. Assertion
-``MontSlotOwner`` fires on every fault. MC_CLEAR is not checked, because
-only the job controller's sequencer issues it when the job ends.
+``MontSlotOwner`` fires on every fault. MC_CLEAR is issued only by
+pri_mexp, which ends every job, and its owner is checked so that a single
+flipped command bit from the point sequencer cannot wipe the array.
 
 3.4 Done
 --------
@@ -152,10 +158,13 @@ multiplier of five stages built from sixteen 16x16 tiles, behind one operand
 register, so a product leaves the lane six cycles after issue.
 
 Word i of an operand belongs to group i mod 2. Each group has its own files
-of 32 entries for A, B and N and for the running sum S, so a group reads one
-entry of each with a 32-to-1 multiplexer whose output is registered before
-the lanes. Context 0 uses entries from 0, and context 1 uses entries from 16
-for s of 16 or less. Nothing reads a 64-word array through one multiplexer.
+of 32 entries for A, B and N, and of 36 entries for the running sum S, so a
+group reads one entry of each with a multiplexer whose output is registered
+before the lanes. Context 0 uses entries from 0, and context 1 uses entries
+from 16 (A, B and N) and from 18 (S) for s of 16 or less. The A pass writes
+columns up to s + 3 before the shift, which at s = 64 needs 34 entries a
+group, so the S files are deeper than the others. Nothing reads a 64-word
+array through one multiplexer.
 
 4.2 Passes and blocks
 ---------------------
@@ -168,12 +177,23 @@ Each block of a product takes three kinds of issue cycle, in this order:
    The quotient sum adds them in two stages of at most 64-bit carry chains
    and gives M.
 3. M*N pass: one cycle for every two words of N with the digits of M. The
-   columns are written four words lower, so S is divided by 2^256.
+   columns are written four words lower, so S is divided by 2^256. The last
+   block of a product has s mod 4 digits when s is not a multiple of four,
+   keeps only those digits of M and shifts by that many words, so the
+   product divides by R = 2^(64s) exactly.
+
+After the A pass, a low-sum unit resolves columns 0 to 3 of S into four
+plain words in two stages with 64-bit carry chains, and Q takes them. The
+columns that the M*N pass drops sum to 0 or to exactly the weight of the
+block, so their carry into the new column 0 is one when any of their words
+or carries is nonzero. The low-sum unit adds that carry into the new column
+0.
 
 A block starts its A pass as soon as the columns it reads have been written
 by the M*N pass of the previous block. A block therefore depends on the
-previous one only through the quotient (the quotient loop), and within a
-pass every cycle issues.
+previous one through the quotient and the M*N columns (the quotient loop),
+and within a pass every cycle issues. Issuing the next A pass before M is
+known would shorten the loop and is not done in this version.
 
 4.3 Two contexts
 ----------------
@@ -206,7 +226,10 @@ carry chain longer than 64 bits.
 The final subtraction is always computed and then selected. While the M*N
 pass of the last block retires its columns, two words a cycle, a resolve
 unit turns each column into its plain word T_i and into D_i, the word of
-T - N, chaining the carry and the borrow from word to word. Both are kept.
+T - N. For each group of two words it computes every outcome of the incoming
+carry and borrow from registered inputs, and a registered carry and borrow
+state selects among them, so the loop from one group to the next is a small
+select and no adder spans more than one word. Both T and D are kept.
 When the top column is resolved the final borrow selects T or D, and the
 selected words leave four a cycle. The result words are available two cycles
 after the last column retires, at any size, and no adder spans more than two
@@ -218,8 +241,10 @@ words.
 N' starts from the inverse of the low byte of N and doubles its precision by
 y' = y * (2 + N * y) until it has 256 bits. The steps run on the lanes of the
 half being loaded, through the quotient sum, and take their issue cycles
-from the arbiter like any other work. MOD_LOAD takes at most 100 cycles from
-acceptance to done at any s.
+from the arbiter like any other work. Without contention MOD_LOAD takes at
+most 100 cycles from acceptance to done at any s. A running product on the
+other context of the half, or a write-back that holds the port, can add up
+to about 20 cycles.
 
 5 Operands and Results
 ======================
@@ -236,6 +261,13 @@ four words of A are in its files, and a group waits while its words have not
 arrived, so a product begins while its operands are still being read.
 MOD_LOAD reads N the same way.
 
+Words of index p mod 4 travel on port p and arrive in index order on that
+port, and the half keeps one arrival count per port and operand. A refused
+bank delays only the words of its port, so a group never issues on a stale
+entry. Within the full design the array is never refused, because it has the
+highest priority on operand memory, and an assertion at the top level checks
+this. Only the unit testbench refuses the array's requests.
+
 The operand reader is free once the last word is requested, so the next
 command can be accepted while the last read data is still returning.
 
@@ -249,13 +281,20 @@ holds the last result written back on that half, from either context.
 
 Writes and reads share the array's operand-memory port. Write-back goes
 first, and when both halves have words ready, the half that started its
-write-back first keeps the port until it is done. The port may refuse a bank
-in any cycle, and the array then repeats the request.
+write-back first keeps the port until it is done. When both start in the same
+cycle, half 0 goes first. The port may refuse a bank in any cycle, and the
+array then repeats the request.
 
-A source with ``forward`` set names a half (``src.half``) and is copied from
-that half's buffer, so it must equal the last result written back there.
-While a copy from a buffer runs, a write-back into that buffer waits, so the
-copy always reads one whole result.
+Each buffer carries a tag: valid, and the destination address of the result
+it holds. A source with ``forward`` set names a half (``src.half``). It is
+copied from that half's buffer when the buffer is valid, is not being
+written and its tag equals ``src.addr``. Otherwise the source is read from
+operand memory at ``src.addr``, which holds the same words, because every
+result is written to both. A write-back into a buffer clears its valid bit
+when it starts and sets it with the new tag when it ends. A write-back into
+a buffer that a copy is reading waits until the copy ends, and it does not
+hold the port while it waits. Forwarding therefore never mixes two results,
+and which path a source takes depends only on the command schedule.
 
 6 Clear, Halt and State Copies
 ==============================
@@ -266,7 +305,11 @@ of both halves, the files, running sums, M and N' registers, result buffers
 and the lane, column and quotient pipelines are zeroed within 32 cycles. A
 CLEAR then pulses ``done_o`` on all four slots. A halt pulses none, and
 ``idle_o`` is high once the wipe has ended and stays high while ``halt_i``
-is held. A command offered during a halt is not accepted.
+is held. A command offered during a halt is not accepted. A halt during a
+CLEAR's wipe cancels that CLEAR's done pulses, and the wipe runs to its end.
+Read data of grants given before the wipe started is dropped when it
+returns, and an assertion checks that no file is written during the wipe
+with anything but zero.
 
 Every sequencer state of both halves and the command and write-back states
 have complement-encoded copies, which leave through ``state_chk_o`` and are
@@ -350,3 +393,11 @@ Quotient loop per block                                    21
 PAIR at s = 16 on context 0 and on context 1, both done    150
 MOD_LOAD at any s                                          100
 =========================================================  ========
+
+The review of this specification (Primrose-PKA Design Review Findings,
+section 2) recomputed the first three items from the latencies above: at
+least 33 cycles for L_m, 29 for the quotient loop at s of 8 or more, and
+about 167 for the PAIR step, because each half issues 144 lane cycles for
+it. The budgets stand. A measured miss is listed in the known issues with
+its figure, and an RSA-2048 CRT job still fits the 220,000-cycle target at
+about 210,000.

@@ -439,8 +439,8 @@ package pri_pkg;
     OWN_ECC  = 1'b1
   } owner_e;
 
-  // A slot is {half, context}. s up to 16 runs on any slot, s from 17 to 32
-  // on context 0 of a half, and s above 32 on slot 0 with both halves.
+  // A slot is {half, context}. s up to 16 runs on any slot, and s from 17
+  // to 64 on context 0 of either half.
   typedef struct packed {
     logic        forward;  // operand equals the last result of this half
     logic        half;
