@@ -1,5 +1,7 @@
 +incdir+rtl
 rtl/pri_pkg.sv
+rtl/pri_fifo.sv
+rtl/pri_ram_1p.sv
 rtl/pri_malu_pkg.sv
 rtl/pri_malu_word.sv
 rtl/pri_malu_sum.sv

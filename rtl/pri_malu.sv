@@ -25,12 +25,7 @@ module pri_malu
 
   `include "pri_assert.svh"
 
-  // ===========================================================================
-  // Local types
-  // ===========================================================================
-
-  localparam int unsigned NumEntries = 2;
-  localparam int unsigned StateW = 27;
+  localparam int unsigned StateW = 25;
 
   // ===========================================================================
   // Command entries
@@ -38,23 +33,21 @@ module pri_malu
 
   logic      [NumEntries-1:0] entry_valid_q;
   logic      [NumEntries-1:0] entry_valid_d;
-  logic      [NumEntries-1:0] entry_computed_q;
-  logic      [NumEntries-1:0] entry_computed_d;
-  malu_cmd_t                  entry_cmd_q      [NumEntries];
-  cand_t                      entry_cand_q     [NumEntries];
-  logic                       entry_top_q      [NumEntries];
-  flags_t                     entry_flags_q    [NumEntries];
+  malu_cmd_t                  entry_cmd_q   [NumEntries];
+  decode_t                    entry_decode_q[NumEntries];
   logic                       alloc_q;
   logic                       alloc_d;
   logic                       accept;
   logic                       r_valid_q;
+  logic                       sweep_q;
 
-  assign cmd_ready_o = !r_valid_q && !entry_valid_q[alloc_q] && !halt_i;
+  assign cmd_ready_o = !r_valid_q && !entry_valid_q[alloc_q] && !halt_i && !sweep_q;
   assign accept      = cmd_valid_i && cmd_ready_o;
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      entry_cmd_q[alloc_q] <= cmd_i;
+      entry_cmd_q[alloc_q]    <= cmd_i;
+      entry_decode_q[alloc_q] <= decode(cmd_i.op);
     end
   end
 
@@ -62,114 +55,248 @@ module pri_malu
   // Read stage
   // ===========================================================================
 
-  // A newly accepted command issues its first read in the cycle it is
-  // accepted, which saves a cycle of L_a.
-  logic        r_valid_d;
-  logic        r_entry_q;
-  logic        r_entry_d;
-  group_t      r_group_q;
-  group_t      r_group_d;
-  operand_t    r_operand_q;
-  operand_t    r_operand_d;
-  lanes_t      r_lanes_q;
-  lanes_t      r_lanes_d;
+  // A modular command of more than one group runs a second pass over every
+  // group below the last once the signs are known, and writes the last
+  // group from the first pass. A halving writes each group one group late
+  // and ends with a flush group that reads nothing.
+  logic              r_valid_d;
+  logic              r_entry_q;
+  logic              r_entry_d;
+  read_phase_e       r_phase_q;
+  read_phase_e       r_phase_d;
+  group_t            r_group_q;
+  group_t            r_group_d;
+  operand_t          r_operand_q;
+  operand_t          r_operand_d;
+  lanes_t            r_lanes_q;
+  lanes_t            r_lanes_d;
+  row_t              r_rows_q       [ NumOperands];
+  row_t              r_rows_d       [ NumOperands];
+  credit_t           claimed_q;
+  credit_t           claimed_d;
 
-  logic        r_active;
-  logic        r_entry;
+  logic              r_active;
+  logic              r_entry;
   /* verilator lint_off UNUSEDSIGNAL */
   // Each stage uses only some fields of the command and its decode
-  malu_cmd_t   r_cmd;
-  decode_t     r_decode;
+  malu_cmd_t         r_cmd;
+  decode_t           r_decode;
   /* verilator lint_on UNUSEDSIGNAL */
-  group_t      r_group;
-  operand_t    r_operand;
-  lanes_t      r_lanes;
-  lanes_t      r_needed;
-  lanes_t      r_request;
-  lanes_t      r_granted;
-  lanes_t      r_lanes_now;
-  logic        r_operand_done;
-  logic        r_last_operand;
-  logic        r_last_group;
-  opmem_addr_t r_base;
-  tag_t        r_tag;
-  lanes_t      w_request;
+  read_phase_e       r_phase;
+  group_t            r_group;
+  operand_t          r_operand;
+  lanes_t            r_lanes;
+  word_count_t       r_top_word;
+  group_t            r_last_index;
+  lanes_t            r_last_lanes;
+  logic        [1:0] r_operands;
+  lanes_t            r_needed;
+  lanes_t            r_request;
+  lanes_t            r_granted;
+  lanes_t            r_lanes_now;
+  logic              r_main;
+  logic              r_main_last;
+  logic              r_two_pass;
+  logic              r_group_last;
+  logic              r_last_operand;
+  logic              r_operand_done;
+  logic              r_push;
+  logic              r_done;
+  logic              r_mod_read;
+  logic              r_load_ahead;
+  logic              r_gate;
+  group_t            r_write_group;
+  opmem_addr_t       r_source       [ NumOperands];
+  row_t              r_rows         [ NumOperands];
+  lane_t             r_base;
+  row_t              r_row;
+  row_t              r_row_up;
+  tag_t              r_tag;
+  tag_t              tag_q          [OpmemReadLat];
+  lanes_t            w_request;
+  logic              w_pop;
 
-  assign r_active  = r_valid_q || accept;
-  assign r_entry   = r_valid_q ? r_entry_q : alloc_q;
-  assign r_cmd     = r_valid_q ? entry_cmd_q[r_entry_q] : cmd_i;
-  assign r_group   = r_valid_q ? r_group_q : '0;
-  assign r_operand = r_valid_q ? r_operand_q : '0;
-  assign r_lanes   = r_valid_q ? r_lanes_q : '0;
-  assign r_decode  = decode(r_cmd.op);
+  assign r_active     = r_valid_q || accept;
+  assign r_entry      = r_valid_q ? r_entry_q : alloc_q;
+  assign r_cmd        = r_valid_q ? entry_cmd_q[r_entry_q] : cmd_i;
+  assign r_decode     = r_valid_q ? entry_decode_q[r_entry_q] : decode(cmd_i.op);
+  assign r_phase      = r_valid_q ? r_phase_q : RP_MAIN;
+  assign r_group      = r_valid_q ? r_group_q : '0;
+  assign r_operand    = r_valid_q ? r_operand_q : '0;
+  assign r_lanes      = r_valid_q ? r_lanes_q : '0;
+
+  assign r_row_up     = r_row + row_t'(1);
+
+  assign r_top_word   = r_cmd.words - word_count_t'(1);
+  assign r_last_index = group_t'(r_top_word >> LaneW);
+  assign r_operands   = (r_phase == RP_FLUSH) ? 2'd0 : r_decode.operands;
+
+  // Words of the last group, by position
+  always_comb begin
+    for (int unsigned lane = 0; lane < NumBanks; lane++) begin
+      r_last_lanes[lane] = (lane_t'(lane) <= r_top_word[LaneW-1:0]);
+    end
+  end
+
+  assign r_source[0] = r_cmd.src_a;
+  assign r_source[1] = r_cmd.src_b;
+  assign r_source[2] = r_cmd.src_c;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumOperands; slot++) begin
+      r_rows[slot] = r_valid_q ? r_rows_q[slot] : row_t'(r_source[slot] >> LaneW);
+    end
+    case (r_operand)
+      2'd1: begin
+        r_base = r_cmd.src_b[LaneW-1:0];
+        r_row  = r_rows[1];
+      end
+      2'd2: begin
+        r_base = r_cmd.src_c[LaneW-1:0];
+        r_row  = r_rows[2];
+      end
+      default: begin
+        r_base = r_cmd.src_a[LaneW-1:0];
+        r_row  = r_rows[0];
+      end
+    endcase
+  end
 
   // Operands may start on any word, so lane j holds word (j - base) mod 4 of
   // the group and lanes below the base offset read the next row
   always_comb begin
     for (int unsigned lane = 0; lane < NumBanks; lane++) begin
-      r_needed[lane] = word_count_t'({r_group, lane_t'(lane) - r_base[LaneW-1:0]}) < r_cmd.words;
+      r_needed[lane] = word_count_t'({r_group, lane_t'(lane) - r_base}) < r_cmd.words;
     end
   end
 
+  // Group roles
+  assign r_main = (r_phase == RP_MAIN);
+  assign r_main_last = r_main && (r_group == r_last_index);
+  assign r_two_pass = r_decode.modular && (r_last_index != '0);
+  assign r_group_last   = (r_phase == RP_FLUSH) ||
+      (r_group == ((r_phase == RP_REDO) ? (r_last_index - group_t'(1)) : r_last_index));
+  assign r_last_operand = (r_operands == 2'd0) || (r_operand == r_operands - 2'd1);
+  assign r_mod_read = r_decode.modulus && (r_phase != RP_FLUSH);
+  assign r_write_group  = (r_phase == RP_FLUSH) ? r_last_index :
+      (r_main && r_decode.halve) ? (r_group - group_t'(1)) : r_group;
+
   always_comb begin
-    case (r_operand)
-      2'd1:    r_base = r_cmd.src_b;
-      2'd2:    r_base = r_cmd.src_c;
-      default: r_base = r_cmd.src_a;
-    endcase
+    r_push = 1'b1;
+    r_done = 1'b1;
+    if (r_main) begin
+      r_push = r_decode.halve ? (r_group != '0) : (r_decode.stream || r_main_last);
+      r_done = r_main_last && !r_two_pass && !r_decode.halve;
+    end else if (r_phase == RP_REDO) begin
+      r_done = r_group_last;
+    end
   end
 
-  // Writes of the older command own their lanes first
-  assign r_request = (r_active && !halt_i && (r_decode.operands != 2'd0)) ?
+  // The last read of a group waits for room in the write queue, and for the
+  // modulus copy when the group ahead of it writes that copy, because the
+  // copy has one port.
+  assign r_load_ahead = tag_q[0].valid && tag_q[0].complete && tag_q[0].load;
+  assign r_gate = !r_last_operand ||
+      ((!r_push || (claimed_q != credit_t'(QueueDepth))) && (!r_mod_read || !r_load_ahead));
+
+  // Writes own their lanes first
+  assign r_request = (r_active && !halt_i && (r_operands != 2'd0) && r_gate) ?
       (r_needed & ~r_lanes & ~w_request) : '0;
   assign r_granted = r_request & opmem_gnt_i;
   assign r_lanes_now = r_lanes | r_granted | ~r_needed;
-  assign r_operand_done = (&r_lanes_now) || (r_decode.operands == 2'd0);
-  assign r_last_operand = (r_decode.operands == 2'd0) ||
-      (r_operand == operand_t'(r_decode.operands - 2'd1));
-  assign r_last_group = (r_group == last_group(r_cmd.words));
+  assign r_operand_done = r_gate && ((r_operands == 2'd0) || (&r_lanes_now));
 
   always_comb begin
-    r_tag          = '0;
-    r_tag.valid    = r_active && !halt_i && ((|r_granted) || (r_decode.operands == 2'd0));
-    r_tag.entry    = r_entry;
-    r_tag.group    = r_group;
-    r_tag.operand  = r_operand;
-    r_tag.lanes    = r_granted;
-    r_tag.complete = r_operand_done && r_last_operand;
-    r_tag.last     = r_last_group;
+    r_tag             = '0;
+    r_tag.valid       = r_active && !halt_i && ((|r_granted) || ((r_operands == 2'd0) && r_gate));
+    r_tag.entry       = r_entry;
+    r_tag.operand     = r_operand;
+    r_tag.rotate      = r_base;
+    r_tag.lanes       = r_granted;
+    r_tag.complete    = r_operand_done && r_last_operand;
+    r_tag.modulus     = r_mod_read;
+    r_tag.load        = r_decode.load_mod;
+    r_tag.flush       = (r_phase == RP_FLUSH);
+    r_tag.redo        = (r_phase == RP_REDO);
+    r_tag.group       = r_group;
+    r_tag.last        = r_main_last;
+    r_tag.needed      = (r_group == r_last_index) ? r_last_lanes : '1;
+    r_tag.push        = r_push;
+    r_tag.done        = r_done;
+    r_tag.write_group = r_write_group;
+    if (r_decode.writes) begin
+      r_tag.write_lanes = (r_write_group == r_last_index) ? r_last_lanes : '1;
+    end
   end
 
   always_comb begin
     r_valid_d   = r_valid_q;
     r_entry_d   = r_entry_q;
+    r_phase_d   = r_phase_q;
     r_group_d   = r_group_q;
     r_operand_d = r_operand_q;
     r_lanes_d   = r_lanes_q;
     if (halt_i) begin
       r_valid_d   = 1'b0;
+      r_phase_d   = RP_MAIN;
       r_group_d   = '0;
       r_operand_d = '0;
       r_lanes_d   = '0;
     end else if (r_active) begin
       r_valid_d   = 1'b1;
       r_entry_d   = r_entry;
+      r_phase_d   = r_phase;
       r_group_d   = r_group;
       r_operand_d = r_operand;
       r_lanes_d   = r_lanes_now;
       if (r_operand_done) begin
         r_lanes_d = '0;
-        if (r_last_operand) begin
-          r_operand_d = '0;
-          if (r_last_group) begin
-            r_valid_d = 1'b0;
-            r_group_d = '0;
-          end else begin
-            r_group_d = r_group + group_t'(1);
-          end
-        end else begin
+        if (!r_last_operand) begin
           r_operand_d = r_operand + operand_t'(1);
+        end else begin
+          r_operand_d = '0;
+          r_group_d   = r_group + group_t'(1);
+          if (r_group_last) begin
+            r_group_d = '0;
+            if (r_main && r_two_pass) begin
+              r_phase_d = RP_REDO;
+            end else if (r_main && r_decode.halve) begin
+              r_phase_d = RP_FLUSH;
+            end else begin
+              r_valid_d = 1'b0;
+              r_phase_d = RP_MAIN;
+            end
+          end
         end
+      end
+    end
+  end
+
+  // Rows of the current group in each operand. They step together when a
+  // group ends and restart from the sources for the second pass, so the
+  // grants only pick among values formed ahead of them.
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumOperands; slot++) begin
+      row_t first_row;
+      first_row      = row_t'(r_source[slot] >> LaneW);
+      r_rows_d[slot] = r_rows[slot];
+      if (r_active && r_operand_done && r_last_operand) begin
+        r_rows_d[slot] = r_group_last ? first_row : (r_rows[slot] + row_t'(1));
+      end
+    end
+  end
+
+  // Queue entries held or claimed by groups in flight
+  always_comb begin
+    claimed_d = claimed_q;
+    if (halt_i) begin
+      claimed_d = '0;
+    end else begin
+      if (r_tag.valid && r_tag.complete && r_tag.push) begin
+        claimed_d = claimed_d + credit_t'(1);
+      end
+      if (w_pop) begin
+        claimed_d = claimed_d - credit_t'(1);
       end
     end
   end
@@ -178,12 +305,11 @@ module pri_malu
   // Read data return
   // ===========================================================================
 
-  tag_t                                  tag_q   [OpmemReadLat];
-  tag_t                                  arrival;
-  word_t                                 stage_q [ NumOperands] [NumBanks];
-  word_t                                 by_lane [ NumOperands] [NumBanks];
-  lane_t                                 rotate  [ NumOperands];
-  word_t [NumOperands-1:0][NumBanks-1:0] operand;
+  tag_t                          arrival;
+  logic                          arrived [   NumBanks];
+  word_t                         rotated [   NumBanks];
+  word_t                         stage_q [NumOperands] [NumBanks];
+  group_data_t [NumOperands-1:0] operand;
 
   assign arrival = tag_q[OpmemReadLat-1];
 
@@ -204,79 +330,108 @@ module pri_malu
     end
   end
 
-  // Lanes arriving now bypass the staging registers
+  // Word p of the group comes from lane (p + base) mod 4
   always_comb begin
-    for (int unsigned slot = 0; slot < NumOperands; slot++) begin
-      for (int unsigned lane = 0; lane < NumBanks; lane++) begin
-        by_lane[slot][lane] = stage_q[slot][lane];
-        if (arrival.valid && (arrival.operand == operand_t'(slot)) && arrival.lanes[lane]) begin
-          by_lane[slot][lane] = opmem_rsp_i[lane].rdata;
-        end
-      end
+    for (int unsigned position = 0; position < NumBanks; position++) begin
+      lane_t lane;
+      lane              = lane_t'(position) + arrival.rotate;
+      arrived[position] = arrival.valid && arrival.lanes[lane];
+      rotated[position] = opmem_rsp_i[lane].rdata;
     end
   end
 
-  // Word p of the group came from lane (p + base) mod 4
-  assign rotate[0] = entry_cmd_q[arrival.entry].src_a[LaneW-1:0];
-  assign rotate[1] = entry_cmd_q[arrival.entry].src_b[LaneW-1:0];
-  assign rotate[2] = entry_cmd_q[arrival.entry].src_c[LaneW-1:0];
-
+  // Words arriving now bypass the staging registers
   always_comb begin
     for (int unsigned slot = 0; slot < NumOperands; slot++) begin
       for (int unsigned position = 0; position < NumBanks; position++) begin
-        operand[slot][position] = by_lane[slot][lane_t'(position)+rotate[slot]];
+        operand[slot][position] = stage_q[slot][position];
+        if (arrived[position] && (arrival.operand == operand_t'(slot))) begin
+          operand[slot][position] = rotated[position];
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned slot = 0; slot < NumOperands; slot++) begin
-      for (int unsigned lane = 0; lane < NumBanks; lane++) begin
+      for (int unsigned position = 0; position < NumBanks; position++) begin
         if (halt_i) begin
-          stage_q[slot][lane] <= '0;
-        end else begin
-          stage_q[slot][lane] <= by_lane[slot][lane];
+          stage_q[slot][position] <= '0;
+        end else if (arrived[position] && (arrival.operand == operand_t'(slot))) begin
+          stage_q[slot][position] <= rotated[position];
         end
       end
     end
   end
 
   // ===========================================================================
-  // Modulus store
+  // Modulus copies
   // ===========================================================================
 
-  word_t                      modulus_q      [2][MaxWords];
-  logic                       g1_fire;
+  // One RAM row per context and group. A group reads its row one cycle
+  // before its data arrives. A halt zeroizes both copies, one row a cycle.
+  // The port ignores halt itself, which would otherwise reach the macro
+  // address pins too late, and the sweep that follows overwrites any row
+  // written in the halt cycle.
   /* verilator lint_off UNUSEDSIGNAL */
-  // Partly used, as in the read stage
-  malu_cmd_t                  g1_cmd;
+  // Only the fields that address the copy
+  tag_t        mod_tag;
   /* verilator lint_on UNUSEDSIGNAL */
-  decode_t                    g1_decode;
-  word_t       [NumBanks-1:0] g1_modulus;
-  logic                       g1_modulus_top;
-  word_index_t                g1_top_index;
+  logic        mod_read;
+  logic        mod_write;
+  logic        mod_req;
+  mod_addr_t   mod_addr;
+  group_data_t mod_wdata;
+  group_data_t mod_rdata;
+  logic        mod_top_q;
+  logic        halt_q;
+  logic        sweep_d;
+  mod_addr_t   sweep_row_q;
+  mod_addr_t   sweep_row_d;
+  logic        g1_fire;
 
-  assign g1_fire      = arrival.valid && arrival.complete;
-  assign g1_cmd       = entry_cmd_q[arrival.entry];
-  assign g1_decode    = decode(g1_cmd.op);
-  assign g1_top_index = word_index_t'({arrival.group, lane_t'(0)}) - word_index_t'(1);
+  assign mod_tag   = tag_q[OpmemReadLat-2];
+  assign g1_fire   = arrival.valid && arrival.complete;
+  assign mod_read  = mod_tag.valid && mod_tag.complete && mod_tag.modulus;
+  assign mod_write = g1_fire && arrival.load;
+  assign mod_req   = mod_read || mod_write || sweep_q;
 
   always_comb begin
-    for (int unsigned lane = 0; lane < NumBanks; lane++) begin
-      g1_modulus[lane] = modulus_q[g1_cmd.mod_context][{arrival.group, lane_t'(lane)}];
+    if (sweep_q) begin
+      mod_addr  = sweep_row_q;
+      mod_wdata = '0;
+    end else if (mod_write) begin
+      mod_addr  = {entry_cmd_q[arrival.entry].mod_context, arrival.group};
+      mod_wdata = operand[0];
+    end else begin
+      mod_addr  = {entry_cmd_q[mod_tag.entry].mod_context, mod_tag.group};
+      mod_wdata = operand[0];
     end
-    g1_modulus_top = (arrival.group != '0) && modulus_q[g1_cmd.mod_context][g1_top_index][WordW-1];
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned ctx = 0; ctx < 2; ctx++) begin
-      for (int unsigned index = 0; index < MaxWords; index++) begin
-        if (halt_i) begin
-          modulus_q[ctx][index] <= '0;
-        end else if (g1_fire && g1_decode.load_mod && (g1_cmd.mod_context == 1'(ctx)) &&
-                     (word_index_t'(index) >> LaneW) == word_index_t'(arrival.group)) begin
-          modulus_q[ctx][index] <= operand[0][index%NumBanks];
-        end
+  pri_ram_1p #(
+      .Depth(ModDepth),
+      .Width(NumBanks * WordW)
+  ) u_modulus (
+      .clk_i  (clk_i),
+      .req_i  (mod_req),
+      .write_i(mod_write || sweep_q),
+      .addr_i (mod_addr),
+      .wdata_i(mod_wdata),
+      .rdata_o(mod_rdata)
+  );
+
+  // Zeroize sweep
+  always_comb begin
+    sweep_d     = sweep_q;
+    sweep_row_d = sweep_row_q;
+    if (halt_i && !halt_q) begin
+      sweep_d     = 1'b1;
+      sweep_row_d = '0;
+    end else if (sweep_q) begin
+      sweep_row_d = sweep_row_q + mod_addr_t'(1);
+      if (sweep_row_q == mod_addr_t'(ModDepth - 1)) begin
+        sweep_d = 1'b0;
       end
     end
   end
@@ -285,20 +440,26 @@ module pri_malu
   // Sum stage
   // ===========================================================================
 
-  logic                                g1_odd;
-  logic                                odd_q;
-  logic   [NumCands-1:0]               g1_neg_mod;
-  word_t  [NumCands-1:0][NumBanks-1:0] sum0;
-  word_t  [NumCands-1:0][NumBanks-1:0] sum1;
-  logic   [NumCands-1:0][NumBanks-1:0] carry0;
-  logic   [NumCands-1:0][NumBanks-1:0] carry1;
-  count_t [NumCands-1:0][NumBanks-1:0] spill_count;
-  logic   [NumCands-1:0]               spill1_out;
-  logic   [NumCands-1:0]               spill2_out;
-  logic   [NumCands-1:0]               spill1_q;
-  logic   [NumCands-1:0]               spill2_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Partly used, as in the read stage
+  malu_cmd_t                                             g1_cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  decode_t                                               g1_decode;
+  logic                                                  g1_odd;
+  chunk_t    [NumCands-1:0][NumBanks-1:0][NumChunks-1:0] sum0;
+  chunk_t    [NumCands-1:0][NumBanks-1:0][NumChunks-1:0] sum1;
+  logic      [NumCands-1:0][NumBanks-1:0][NumChunks-1:0] carry0;
+  logic      [NumCands-1:0][NumBanks-1:0][NumChunks-1:0] carry1;
+  count_t    [NumCands-1:0][NumBanks-1:0]                spill_count;
+  logic      [NumCands-1:0]                              spill1_out;
+  logic      [NumCands-1:0]                              spill2_out;
+  logic      [NumCands-1:0]                              spill1_q;
+  logic      [NumCands-1:0]                              spill2_q;
+  logic                                                  g2_odd_q;
 
-  assign g1_odd = (arrival.group == '0) ? operand[0][0][0] : odd_q;
+  assign g1_cmd    = entry_cmd_q[arrival.entry];
+  assign g1_decode = entry_decode_q[arrival.entry];
+  assign g1_odd    = ((arrival.group == '0) && !arrival.flush) ? operand[0][0][0] : g2_odd_q;
 
   pri_malu_sum u_sum (
       .decode_i     (g1_decode),
@@ -306,13 +467,11 @@ module pri_malu
       .select_i     (g1_cmd.select),
       .imm_index_i  (g1_cmd.imm_index),
       .imm_value_i  (g1_cmd.imm_value),
-      .odd_i        (g1_odd),
       .operand_i    (operand),
-      .modulus_i    (g1_modulus),
-      .modulus_top_i(g1_modulus_top),
+      .modulus_i    (mod_rdata),
+      .modulus_top_i(mod_top_q && (arrival.group != '0)),
       .spill1_i     (spill1_q),
       .spill2_i     (spill2_q),
-      .neg_mod_o    (g1_neg_mod),
       .sum0_o       (sum0),
       .sum1_o       (sum1),
       .carry0_o     (carry0),
@@ -323,23 +482,16 @@ module pri_malu
   );
 
   // Sum stage registers
-  logic    g2_valid_q;
-  logic    g2_entry_q;
-  group_t  g2_group_q;
-  logic    g2_last_q;
-  lanes_t  g2_needed_q;
-  lane_t   g2_final_lane_q;
+  logic                                               g2_valid_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Partly used, as in the read stage
-  decode_t g2_decode_q;
+  // The read fields of the tag end here
+  tag_t                                               g2_tag_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  word_t   g2_sum0_q       [NumCands] [NumBanks];
-  word_t   g2_sum1_q       [NumCands] [NumBanks];
-  logic    g2_carry0_q     [NumCands] [NumBanks];
-  logic    g2_carry1_q     [NumCands] [NumBanks];
-  count_t  g2_spill_q      [NumCands] [NumBanks];
-  logic    g2_neg_mod_q    [NumCands];
-  logic    g2_odd_q;
+  chunk_t [NumCands-1:0][NumBanks-1:0][NumChunks-1:0] g2_sum0_q;
+  chunk_t [NumCands-1:0][NumBanks-1:0][NumChunks-1:0] g2_sum1_q;
+  logic   [NumCands-1:0][NumBanks-1:0][NumChunks-1:0] g2_carry0_q;
+  logic   [NumCands-1:0][NumBanks-1:0][NumChunks-1:0] g2_carry1_q;
+  count_t [NumCands-1:0][NumBanks-1:0]                g2_spill_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -351,143 +503,182 @@ module pri_malu
 
   always_ff @(posedge clk_i) begin
     if (halt_i) begin
-      g2_entry_q      <= 1'b0;
-      g2_group_q      <= '0;
-      g2_last_q       <= 1'b0;
-      g2_needed_q     <= '0;
-      g2_final_lane_q <= '0;
-      g2_decode_q     <= '0;
-      g2_odd_q        <= 1'b0;
-      odd_q           <= 1'b0;
-      for (int unsigned cand = 0; cand < NumCands; cand++) begin
-        spill1_q[cand]     <= 1'b0;
-        spill2_q[cand]     <= 1'b0;
-        g2_neg_mod_q[cand] <= 1'b0;
-        for (int unsigned lane = 0; lane < NumBanks; lane++) begin
-          g2_sum0_q[cand][lane]   <= '0;
-          g2_sum1_q[cand][lane]   <= '0;
-          g2_carry0_q[cand][lane] <= 1'b0;
-          g2_carry1_q[cand][lane] <= 1'b0;
-          g2_spill_q[cand][lane]  <= '0;
-        end
-      end
+      g2_tag_q  <= '0;
+      g2_odd_q  <= 1'b0;
+      mod_top_q <= 1'b0;
+      spill1_q  <= '0;
+      spill2_q  <= '0;
     end else if (g1_fire) begin
-      g2_entry_q      <= arrival.entry;
-      g2_group_q      <= arrival.group;
-      g2_last_q       <= arrival.last;
-      g2_needed_q     <= lanes_needed(arrival.group, g1_cmd.words);
-      g2_final_lane_q <= lane_t'(g1_cmd.words - word_count_t'(1));
-      g2_decode_q     <= g1_decode;
-      g2_odd_q        <= g1_odd;
-      odd_q           <= g1_odd;
-      for (int unsigned cand = 0; cand < NumCands; cand++) begin
-        spill1_q[cand]     <= spill1_out[cand];
-        spill2_q[cand]     <= spill2_out[cand];
-        g2_neg_mod_q[cand] <= g1_neg_mod[cand];
-        for (int unsigned lane = 0; lane < NumBanks; lane++) begin
-          g2_sum0_q[cand][lane]   <= sum0[cand][lane];
-          g2_sum1_q[cand][lane]   <= sum1[cand][lane];
-          g2_carry0_q[cand][lane] <= carry0[cand][lane];
-          g2_carry1_q[cand][lane] <= carry1[cand][lane];
-          g2_spill_q[cand][lane]  <= spill_count[cand][lane];
-        end
-      end
+      g2_tag_q  <= arrival;
+      g2_odd_q  <= g1_odd;
+      mod_top_q <= mod_rdata[NumBanks-1][WordW-1];
+      spill1_q  <= spill1_out;
+      spill2_q  <= spill2_out;
     end
+  end
+
+  // The sums load every cycle and are used only after a complete group, so
+  // no enable or clear sits on the adder outputs
+  always_ff @(posedge clk_i) begin
+    g2_sum0_q   <= sum0;
+    g2_sum1_q   <= sum1;
+    g2_carry0_q <= carry0;
+    g2_carry1_q <= carry1;
+    g2_spill_q  <= spill_count;
   end
 
   // ===========================================================================
   // Carry stage
   // ===========================================================================
 
-  logic   carry_q     [  NumCands];
-  logic   chain       [  NumCands] [NumBanks+1];
-  word_t  g2_sum      [  NumCands] [  NumBanks];
-  logic   g2_nonneg   [  NumCands];
-  count_t g2_negatives[  NumCands];
-  count_t g2_exit     [  NumCands];
-  logic   g2_zero;
-  logic   zero_q;
-  logic   g2_top;
-  cand_t  g2_cand;
-  word_t  buffer_q    [NumEntries] [  NumCands] [MaxWords];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Partly used, as in the read stage
+  malu_cmd_t                  g2_cmd;
+  decode_t                    g2_decode;
+  /* verilator lint_on UNUSEDSIGNAL */
+  lane_t                      g2_final_lane;
+  logic                       lane_in       [NumCands] [NumBanks+1];
+  logic                       carry_if0     [NumCands] [  NumBanks] [NumChunks+1];
+  logic                       carry_if1     [NumCands] [  NumBanks] [NumChunks+1];
+  group_data_t [NumCands-1:0] g2_sum;
+  count_t                     g2_exit       [NumSigns];
+  logic        [NumSigns-1:0] g2_nonneg;
+  count_t                     g2_negatives  [NumSigns];
+  logic        [NumCands-1:0] g2_neg_mod;
+  logic        [NumCands-1:0] carry_q;
+  logic                       g2_zero;
+  logic                       zero_q;
+  cand_t                      g2_cand;
+  cand_t                      cand_q;
+  group_data_t                g2_half;
+  group_data_t                prev_q;
+  logic                       top_q;
+  write_t                     g2_write;
 
+  assign g2_cmd        = entry_cmd_q[g2_tag_q.entry];
+  assign g2_decode     = entry_decode_q[g2_tag_q.entry];
+  assign g2_final_lane = lane_t'(g2_cmd.words - word_count_t'(1));
+
+  // Chunk carries
+  // Each lane works out its chunk carries for both lane carry-ins, then the
+  // lane carries ripple and pick one set. The group carry-in is the carry of
+  // the group below or, in group 0, the +1 of a negated modulus.
   always_comb begin
     for (int unsigned cand = 0; cand < NumCands; cand++) begin
-      chain[cand][0] = (g2_group_q == '0) ? g2_neg_mod_q[cand] : carry_q[cand];
+      g2_neg_mod[cand] = (cand_addend(g2_decode.modular, g2_decode.k_low, g2_decode.halve, cand) ==
+                          ADD_NEG_MOD);
+      lane_in[cand][0] = (g2_tag_q.group == '0) ? g2_neg_mod[cand] : carry_q[cand];
       for (int unsigned lane = 0; lane < NumBanks; lane++) begin
-        g2_sum[cand][lane] = chain[cand][lane] ? g2_sum1_q[cand][lane] : g2_sum0_q[cand][lane];
-        chain[cand][lane+1] = chain[cand][lane] ? g2_carry1_q[cand][lane] : g2_carry0_q[cand][lane];
-      end
-      g2_negatives[cand] = count_t'(g2_decode_q.use_b && g2_decode_q.neg_b) +
-          count_t'(g2_decode_q.use_c) + count_t'(g2_neg_mod_q[cand]);
-      // The candidate is not negative when what left the top word covers the
-      // borrows of the negated operands.
-      g2_exit[cand] = g2_spill_q[cand][g2_final_lane_q] +
-          count_t'(chain[cand][count_t'(g2_final_lane_q)+count_t'(1)]);
-      g2_nonneg[cand] = (g2_exit[cand] >= g2_negatives[cand]);
-    end
-  end
-
-  always_comb begin
-    g2_zero = (g2_group_q == '0) || zero_q;
-    for (int unsigned lane = 0; lane < NumBanks; lane++) begin
-      if (g2_needed_q[lane] && (g2_sum[0][lane] != '0)) begin
-        g2_zero = 1'b0;
-      end
-    end
-    g2_top = g2_exit[0][0];
-    if (!g2_decode_q.modular || g2_nonneg[0]) begin
-      g2_cand = 2'd0;
-    end else if (g2_nonneg[1]) begin
-      g2_cand = 2'd1;
-    end else begin
-      g2_cand = 2'd2;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (halt_i) begin
-      zero_q <= 1'b0;
-      for (int unsigned cand = 0; cand < NumCands; cand++) begin
-        carry_q[cand] <= 1'b0;
-      end
-    end else if (g2_valid_q) begin
-      zero_q <= g2_zero;
-      for (int unsigned cand = 0; cand < NumCands; cand++) begin
-        carry_q[cand] <= chain[cand][NumBanks];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned entry = 0; entry < NumEntries; entry++) begin
-      for (int unsigned cand = 0; cand < NumCands; cand++) begin
-        for (int unsigned index = 0; index < MaxWords; index++) begin
-          if (halt_i) begin
-            buffer_q[entry][cand][index] <= '0;
-          end else if (g2_valid_q && (g2_entry_q == 1'(entry)) &&
-                       ((word_index_t'(index) >> LaneW) == word_index_t'(g2_group_q))) begin
-            buffer_q[entry][cand][index] <= g2_sum[cand][index%NumBanks];
-          end
+        carry_if0[cand][lane][0] = 1'b0;
+        carry_if1[cand][lane][0] = 1'b1;
+        for (int unsigned chunk = 0; chunk < NumChunks; chunk++) begin
+          carry_if0[cand][lane][chunk+1] = carry_if0[cand][lane][chunk] ?
+              g2_carry1_q[cand][lane][chunk] : g2_carry0_q[cand][lane][chunk];
+          carry_if1[cand][lane][chunk+1] = carry_if1[cand][lane][chunk] ?
+              g2_carry1_q[cand][lane][chunk] : g2_carry0_q[cand][lane][chunk];
+        end
+        lane_in[cand][lane+1] = lane_in[cand][lane] ?
+            carry_if1[cand][lane][NumChunks] : carry_if0[cand][lane][NumChunks];
+        for (int unsigned chunk = 0; chunk < NumChunks; chunk++) begin
+          logic chunk_in;
+          chunk_in = lane_in[cand][lane] ?
+              carry_if1[cand][lane][chunk] : carry_if0[cand][lane][chunk];
+          g2_sum[cand][lane][chunk*ChunkW+:ChunkW] = chunk_in ?
+              g2_sum1_q[cand][lane][chunk] : g2_sum0_q[cand][lane][chunk];
         end
       end
     end
   end
 
+  // A candidate is not negative when what left its top word covers the
+  // borrows of its negated operands. The last candidate is taken when
+  // neither of the others is, so its sign is never formed.
+  always_comb begin
+    for (int unsigned cand = 0; cand < NumSigns; cand++) begin
+      g2_negatives[cand] = count_t'(g2_decode.use_b && g2_decode.neg_b) +
+          count_t'(g2_decode.use_c) + count_t'(g2_neg_mod[cand]);
+      g2_exit[cand] = g2_spill_q[cand][g2_final_lane] +
+          count_t'(lane_in[cand][32'(g2_final_lane)+1]);
+      g2_nonneg[cand] = (g2_exit[cand] >= g2_negatives[cand]);
+    end
+  end
+
+  // Candidate select
+  always_comb begin
+    g2_cand = 2'd0;
+    if (g2_decode.halve) begin
+      g2_cand = {1'b0, g2_odd_q};
+    end else if (g2_decode.modular) begin
+      if (g2_tag_q.redo) begin
+        g2_cand = cand_q;
+      end else if (g2_nonneg[0]) begin
+        g2_cand = 2'd0;
+      end else if (g2_nonneg[1]) begin
+        g2_cand = 2'd1;
+      end else begin
+        g2_cand = 2'd2;
+      end
+    end
+  end
+
+  always_comb begin
+    g2_zero = (g2_tag_q.group == '0) || zero_q;
+    for (int unsigned lane = 0; lane < NumBanks; lane++) begin
+      if (g2_tag_q.needed[lane] && (g2_sum[0][lane] != '0)) begin
+        g2_zero = 1'b0;
+      end
+    end
+  end
+
+  // Halving writes the group below, shifted right by one. The top word takes
+  // the bit that left the last group.
+  always_comb begin
+    for (int unsigned lane = 0; lane < NumBanks; lane++) begin
+      logic high;
+      if (g2_tag_q.flush && (lane_t'(lane) == g2_final_lane)) begin
+        high = top_q;
+      end else if (lane == NumBanks - 1) begin
+        high = g2_sum[g2_cand][0][0];
+      end else begin
+        high = prev_q[lane+1][0];
+      end
+      g2_half[lane] = {high, prev_q[lane][WordW-1:1]};
+    end
+  end
+
+  always_comb begin
+    g2_write       = '0;
+    g2_write.entry = g2_tag_q.entry;
+    g2_write.row   = row_t'(g2_cmd.dest >> LaneW) + row_t'(g2_tag_q.write_group);
+    g2_write.lanes = g2_tag_q.write_lanes;
+    g2_write.done  = g2_tag_q.done;
+    g2_write.data  = g2_decode.halve ? g2_half : g2_sum[g2_cand];
+    if (g2_decode.flag_cmp) begin
+      g2_write.flags.less  = !g2_nonneg[0];
+      g2_write.flags.equal = g2_zero;
+    end
+    if (g2_decode.flag_zero) begin
+      g2_write.flags.zero = g2_zero;
+      g2_write.flags.odd  = g2_odd_q;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    for (int unsigned entry = 0; entry < NumEntries; entry++) begin
-      if (halt_i) begin
-        entry_cand_q[entry]  <= '0;
-        entry_top_q[entry]   <= 1'b0;
-        entry_flags_q[entry] <= '0;
-      end else if (g2_valid_q && g2_last_q && (g2_entry_q == 1'(entry))) begin
-        entry_cand_q[entry]        <= g2_cand;
-        entry_top_q[entry]         <= g2_top;
-        entry_flags_q[entry]       <= '0;
-        entry_flags_q[entry].zero  <= g2_zero;
-        entry_flags_q[entry].odd   <= g2_odd_q;
-        entry_flags_q[entry].less  <= !g2_nonneg[0];
-        entry_flags_q[entry].equal <= g2_zero;
+    if (halt_i) begin
+      carry_q <= '0;
+      zero_q  <= 1'b0;
+      cand_q  <= '0;
+      prev_q  <= '0;
+      top_q   <= 1'b0;
+    end else if (g2_valid_q && !g2_tag_q.flush) begin
+      zero_q <= g2_zero;
+      prev_q <= g2_sum[g2_cand];
+      for (int unsigned cand = 0; cand < NumCands; cand++) begin
+        carry_q[cand] <= lane_in[cand][NumBanks];
+      end
+      if (g2_tag_q.last) begin
+        cand_q <= g2_cand;
+        top_q  <= g2_odd_q ? g2_exit[1][0] : g2_exit[0][0];
       end
     end
   end
@@ -496,93 +687,54 @@ module pri_malu
   // Write stage
   // ===========================================================================
 
-  logic       w_entry_q;
-  logic       w_entry_d;
-  group_t     w_group_q;
-  group_t     w_group_d;
+  write_t     w_head;
+  logic       w_empty;
+  logic       w_full;
+  logic       w_push;
   lanes_t     w_lanes_q;
   lanes_t     w_lanes_d;
-  logic       w_active;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Partly used, as in the read stage
-  malu_cmd_t  w_cmd;
-  decode_t    w_decode;
-  /* verilator lint_on UNUSEDSIGNAL */
-  lanes_t     w_needed;
   lanes_t     w_granted;
   lanes_t     w_lanes_now;
-  logic       w_group_done;
-  logic       w_finish;
-  word_t      w_data       [NumBanks];
-  cand_t      w_cand;
   malu_done_t done_q;
   malu_done_t done_d;
+  credit_t    w_count;
 
-  assign w_active = entry_valid_q[w_entry_q] && entry_computed_q[w_entry_q] && !halt_i;
-  assign w_cmd = entry_cmd_q[w_entry_q];
-  assign w_decode = decode(w_cmd.op);
-  assign w_needed = lanes_needed(w_group_q, w_cmd.words);
-  assign w_cand = entry_cand_q[w_entry_q];
-  assign w_request = (w_active && w_decode.writes) ? (w_needed & ~w_lanes_q) : '0;
-  assign w_granted = w_request & opmem_gnt_i;
-  assign w_lanes_now = w_lanes_q | w_granted | ~w_needed;
-  assign w_group_done = (&w_lanes_now) || !w_decode.writes;
-  assign w_finish = w_active && w_group_done && (!w_decode.writes || (w_group_q == last_group(
-      w_cmd.words
-  )));
+  assign w_push = g2_valid_q && g2_tag_q.push && !halt_i;
 
-  // Halving shifts the sum right by one across words
-  always_comb begin
-    for (int unsigned lane = 0; lane < NumBanks; lane++) begin
-      word_index_t index;
-      word_index_t next;
-      logic        high;
-      index = {w_group_q, lane_t'(lane)};
-      next = index + word_index_t'(1);
-      high  = (word_count_t'(index) == w_cmd.words - word_count_t'(1)) ? entry_top_q[w_entry_q] :
-          buffer_q[w_entry_q][0][next][0];
-      if (w_decode.halve) begin
-        w_data[lane] = {high, buffer_q[w_entry_q][0][index][WordW-1:1]};
-      end else if (w_cand == 2'd2) begin
-        w_data[lane] = buffer_q[w_entry_q][2][index];
-      end else if (w_cand == 2'd1) begin
-        w_data[lane] = buffer_q[w_entry_q][1][index];
-      end else begin
-        w_data[lane] = buffer_q[w_entry_q][0][index];
-      end
-    end
-  end
+  pri_fifo #(
+      .Width($bits(write_t)),
+      .Depth(QueueDepth)
+  ) u_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(halt_i),
+      .push_i (w_push),
+      .data_i (g2_write),
+      .pop_i  (w_pop),
+      .data_o (w_head),
+      .empty_o(w_empty),
+      .full_o (w_full),
+      .count_o(w_count)
+  );
+
+  assign w_request   = (!w_empty && !halt_i) ? (w_head.lanes & ~w_lanes_q) : '0;
+  assign w_granted   = w_request & opmem_gnt_i;
+  assign w_lanes_now = w_lanes_q | w_granted | ~w_head.lanes;
+  assign w_pop       = !w_empty && !halt_i && (&w_lanes_now);
 
   always_comb begin
-    w_entry_d = w_entry_q;
-    w_group_d = w_group_q;
     w_lanes_d = w_lanes_q;
     done_d    = '0;
     if (halt_i) begin
-      w_entry_d = 1'b0;
-      w_group_d = '0;
       w_lanes_d = '0;
-    end else if (w_active) begin
-      w_lanes_d = w_lanes_now;
-      if (w_group_done) begin
-        w_lanes_d = '0;
-        w_group_d = w_group_q + group_t'(1);
-      end
-      if (w_finish) begin
-        w_entry_d    = !w_entry_q;
-        w_group_d    = '0;
+    end else if (!w_empty) begin
+      w_lanes_d = w_pop ? '0 : w_lanes_now;
+      if (w_pop && w_head.done) begin
         done_d.valid = 1'b1;
-        case (w_cmd.op)
-          MA_CMP: begin
-            done_d.less  = entry_flags_q[w_entry_q].less;
-            done_d.equal = entry_flags_q[w_entry_q].equal;
-          end
-          MA_ZERO: begin
-            done_d.zero = entry_flags_q[w_entry_q].zero;
-            done_d.odd  = entry_flags_q[w_entry_q].odd;
-          end
-          default: ;
-        endcase
+        done_d.zero  = w_head.flags.zero;
+        done_d.odd   = w_head.flags.odd;
+        done_d.less  = w_head.flags.less;
+        done_d.equal = w_head.flags.equal;
       end
     end
   end
@@ -597,17 +749,11 @@ module pri_malu
       if (w_request[lane]) begin
         opmem_req_o[lane].valid = 1'b1;
         opmem_req_o[lane].write = 1'b1;
-        opmem_req_o[lane].addr = {
-          w_cmd.dest[OpmemAddrW-1:LaneW] + (OpmemAddrW - LaneW)'(w_group_q), lane_t'(lane)
-        };
-        opmem_req_o[lane].wdata = w_data[lane];
+        opmem_req_o[lane].addr  = {w_head.row, lane_t'(lane)};
+        opmem_req_o[lane].wdata = w_head.data[lane];
       end else if (r_request[lane]) begin
         opmem_req_o[lane].valid = 1'b1;
-        opmem_req_o[lane].addr = {
-          r_base[OpmemAddrW-1:LaneW] + (OpmemAddrW - LaneW)'(r_group) +
-              (OpmemAddrW - LaneW)'(lane_t'(lane) < r_base[LaneW-1:0]),
-          lane_t'(lane)
-        };
+        opmem_req_o[lane].addr  = {(lane_t'(lane) < r_base) ? r_row_up : r_row, lane_t'(lane)};
       end
     end
   end
@@ -617,60 +763,64 @@ module pri_malu
   // ===========================================================================
 
   always_comb begin
-    entry_valid_d    = entry_valid_q;
-    entry_computed_d = entry_computed_q;
-    alloc_d          = alloc_q;
+    entry_valid_d = entry_valid_q;
+    alloc_d       = alloc_q;
     if (halt_i) begin
-      entry_valid_d    = '0;
-      entry_computed_d = '0;
-      alloc_d          = 1'b0;
+      entry_valid_d = '0;
+      alloc_d       = 1'b0;
     end else begin
       if (accept) begin
         entry_valid_d[alloc_q] = 1'b1;
         alloc_d                = !alloc_q;
       end
-      if (g2_valid_q && g2_last_q) begin
-        entry_computed_d[g2_entry_q] = 1'b1;
-      end
-      if (w_finish) begin
-        entry_valid_d[w_entry_q]    = 1'b0;
-        entry_computed_d[w_entry_q] = 1'b0;
+      if (w_pop && w_head.done) begin
+        entry_valid_d[w_head.entry] = 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      entry_valid_q    <= '0;
-      entry_computed_q <= '0;
-      alloc_q          <= 1'b0;
-      r_valid_q        <= 1'b0;
-      r_entry_q        <= 1'b0;
-      r_group_q        <= '0;
-      r_operand_q      <= '0;
-      r_lanes_q        <= '0;
-      w_entry_q        <= 1'b0;
-      w_group_q        <= '0;
-      w_lanes_q        <= '0;
-      done_q           <= '0;
+      entry_valid_q <= '0;
+      alloc_q       <= 1'b0;
+      r_valid_q     <= 1'b0;
+      r_entry_q     <= 1'b0;
+      r_phase_q     <= RP_MAIN;
+      r_group_q     <= '0;
+      r_operand_q   <= '0;
+      r_lanes_q     <= '0;
+      for (int unsigned slot = 0; slot < NumOperands; slot++) begin
+        r_rows_q[slot] <= '0;
+      end
+      claimed_q   <= '0;
+      w_lanes_q   <= '0;
+      done_q      <= '0;
+      halt_q      <= 1'b0;
+      sweep_q     <= 1'b0;
+      sweep_row_q <= '0;
     end else begin
-      entry_valid_q    <= entry_valid_d;
-      entry_computed_q <= entry_computed_d;
-      alloc_q          <= alloc_d;
-      r_valid_q        <= r_valid_d;
-      r_entry_q        <= r_entry_d;
-      r_group_q        <= r_group_d;
-      r_operand_q      <= r_operand_d;
-      r_lanes_q        <= r_lanes_d;
-      w_entry_q        <= w_entry_d;
-      w_group_q        <= w_group_d;
-      w_lanes_q        <= w_lanes_d;
-      done_q           <= done_d;
+      entry_valid_q <= entry_valid_d;
+      alloc_q       <= alloc_d;
+      r_valid_q     <= r_valid_d;
+      r_entry_q     <= r_entry_d;
+      r_phase_q     <= r_phase_d;
+      r_group_q     <= r_group_d;
+      r_operand_q   <= r_operand_d;
+      r_lanes_q     <= r_lanes_d;
+      for (int unsigned slot = 0; slot < NumOperands; slot++) begin
+        r_rows_q[slot] <= r_rows_d[slot];
+      end
+      claimed_q   <= claimed_d;
+      w_lanes_q   <= w_lanes_d;
+      done_q      <= done_d;
+      halt_q      <= halt_i;
+      sweep_q     <= sweep_d;
+      sweep_row_q <= sweep_row_d;
     end
   end
 
   assign done_o = done_q;
-  assign idle_o = !(|entry_valid_q) && !g2_valid_q;
+  assign idle_o = !(|entry_valid_q) && !sweep_q;
 
   // ===========================================================================
   // Complement state copy
@@ -682,31 +832,31 @@ module pri_malu
 
   assign state_q = {
     entry_valid_q,
-    entry_computed_q,
     alloc_q,
     r_valid_q,
     r_entry_q,
+    r_phase_q,
     r_group_q,
     r_operand_q,
     r_lanes_q,
-    w_entry_q,
-    w_group_q,
+    claimed_q,
     w_lanes_q,
-    done_q.valid
+    done_q.valid,
+    sweep_q
   };
   assign state_d = {
     entry_valid_d,
-    entry_computed_d,
     alloc_d,
     r_valid_d,
     r_entry_d,
+    r_phase_d,
     r_group_d,
     r_operand_d,
     r_lanes_d,
-    w_entry_d,
-    w_group_d,
+    claimed_d,
     w_lanes_d,
-    done_d.valid
+    done_d.valid,
+    sweep_d
   };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -739,6 +889,10 @@ module pri_malu
                 (arrival.valid && arrival.lanes[lane]) |-> opmem_rsp_i[lane].rvalid)
   end
 
+  // The copy has one port, so a read never meets a write
+  `PRI_ASSERT(modulus_one_access, !(mod_read && (mod_write || sweep_q)))
+  `PRI_ASSERT(queue_has_room, w_push |-> !w_full)
+  `PRI_ASSERT(claims_cover_queue, (w_count <= claimed_q) && (claimed_q <= credit_t'(QueueDepth)))
   `PRI_ASSERT(state_copy_matches, state_copy_n_q == ~state_q)
 
 endmodule

@@ -11,50 +11,83 @@ package pri_malu_pkg;
   // ===========================================================================
 
   localparam int unsigned NumCands = 3;
+  localparam int unsigned NumSigns = NumCands - 1;
   localparam int unsigned NumOperands = 3;
+  localparam int unsigned NumEntries = 2;
   localparam int unsigned NumGroups = MaxWords / NumBanks;
   localparam int unsigned GroupW = $clog2(NumGroups);
   localparam int unsigned LaneW = $clog2(NumBanks);
-  localparam int unsigned WordIndexW = $clog2(MaxWords);
+  localparam int unsigned ChunkW = 4;
+  localparam int unsigned NumChunks = WordW / ChunkW;
+  localparam int unsigned RowW = OpmemAddrW - LaneW;
+  localparam int unsigned ModDepth = 2 * NumGroups;
+  localparam int unsigned ModAddrW = $clog2(ModDepth);
+  localparam int unsigned QueueDepth = 2;
+  localparam int unsigned CreditW = $clog2(QueueDepth + 1);
 
   typedef logic [GroupW-1:0] group_t;
   typedef logic [LaneW-1:0] lane_t;
-  typedef logic [WordIndexW-1:0] word_index_t;
   typedef logic [NumBanks-1:0] lanes_t;
   typedef logic [1:0] operand_t;
   typedef logic [1:0] cand_t;
   typedef logic [2:0] count_t;
+  typedef logic [ChunkW-1:0] chunk_t;
+  typedef logic [RowW-1:0] row_t;
+  typedef logic [ModAddrW-1:0] mod_addr_t;
+  typedef logic [CreditW-1:0] credit_t;
+  typedef word_t [NumBanks-1:0] group_data_t;
 
   // Addend of a candidate: 0, N, -N or 2N
   typedef enum logic [1:0] {
-    AddNone   = 2'd0,
-    AddMod    = 2'd1,
-    AddNegMod = 2'd2,
-    AddTwoMod = 2'd3
+    ADD_NONE    = 2'd0,
+    ADD_MOD     = 2'd1,
+    ADD_NEG_MOD = 2'd2,
+    ADD_TWO_MOD = 2'd3
   } addend_e;
 
+  // Read passes of a command
+  typedef enum logic [1:0] {
+    RP_MAIN  = 2'd0,
+    RP_REDO  = 2'd1,
+    RP_FLUSH = 2'd2
+  } read_phase_e;
+
   typedef struct packed {
-    logic [1:0] operands;  // operand groups read per word group
+    logic [1:0] operands;   // operand groups read per word group
     logic       writes;
     logic       use_b;
     logic       neg_b;
     logic       use_c;
-    logic       modular;   // candidates a +/- b - c + kN
-    logic       k_low;     // k = -1, 0, 1 rather than 0, 1, 2
+    logic       modular;    // candidates a +/- b - c + kN
+    logic       k_low;      // k = -1, 0, 1 rather than 0, 1, 2
     logic       halve;
     logic       select;
     logic       imm;
     logic       load_mod;
+    logic       stream;     // writes every group as it is read
+    logic       modulus;    // reads the modulus copy
+    logic       flag_cmp;
+    logic       flag_zero;
   } decode_t;
 
   typedef struct packed {
     logic     valid;
     logic     entry;
-    group_t   group;
     operand_t operand;
-    lanes_t   lanes;
-    logic     complete;  // last operand group of the word group
-    logic     last;      // last word group of the command
+    lane_t    rotate;       // lane of word 0 of the group in this operand
+    lanes_t   lanes;        // lanes granted
+    logic     complete;     // last read of the group
+    logic     modulus;      // group reads the modulus copy
+    logic     load;         // group writes the modulus copy
+    logic     flush;
+    logic     redo;
+    group_t   group;
+    logic     last;         // last group of the main pass
+    lanes_t   needed;       // word positions of the group below s
+    logic     push;         // group leaves an entry in the write queue
+    logic     done;         // last entry of the command
+    group_t   write_group;
+    lanes_t   write_lanes;
   } tag_t;
 
   typedef struct packed {
@@ -63,6 +96,19 @@ package pri_malu_pkg;
     logic less;
     logic equal;
   } flags_t;
+
+  typedef struct packed {
+    logic        entry;
+    row_t        row;
+    lanes_t      lanes;
+    logic        done;
+    flags_t      flags;
+    group_data_t data;
+  } write_t;
+
+  // ===========================================================================
+  // Decode
+  // ===========================================================================
 
   function automatic decode_t decode(malu_op_e op);
     decode_t result;
@@ -106,6 +152,7 @@ package pri_malu_pkg;
         result.operands = 2'd2;
         result.use_b    = 1'b1;
         result.neg_b    = 1'b1;
+        result.flag_cmp = 1'b1;
       end
       MA_HALVE: begin
         result.operands = 2'd1;
@@ -116,33 +163,48 @@ package pri_malu_pkg;
         result.operands = 2'd2;
         result.writes   = 1'b1;
         result.select   = 1'b1;
+        result.stream   = 1'b1;
       end
       MA_ZERO: begin
-        result.operands = 2'd1;
+        result.operands  = 2'd1;
+        result.flag_zero = 1'b1;
       end
       MA_IMM: begin
         result.writes = 1'b1;
         result.imm    = 1'b1;
+        result.stream = 1'b1;
       end
       MA_COPY: begin
         result.operands = 2'd1;
         result.writes   = 1'b1;
+        result.stream   = 1'b1;
       end
       default: result = '0;
     endcase
+    result.modulus = result.modular || result.halve;
     return result;
   endfunction
 
-  function automatic group_t last_group(word_count_t words);
-    return group_t'((words - word_count_t'(1)) >> LaneW);
-  endfunction
-
-  function automatic lanes_t lanes_needed(group_t group, word_count_t words);
-    lanes_t needed;
-    for (int unsigned lane = 0; lane < NumBanks; lane++) begin
-      needed[lane] = word_count_t'({group, lane_t'(lane)}) < words;
+  // Addend of each candidate. A halving adds N to its second candidate and
+  // picks it when the operand is odd.
+  function automatic addend_e cand_addend(logic modular, logic k_low, logic halve,
+                                          int unsigned cand);
+    if (modular) begin
+      if (k_low) begin
+        case (cand)
+          0:       return ADD_NEG_MOD;
+          1:       return ADD_NONE;
+          default: return ADD_MOD;
+        endcase
+      end
+      case (cand)
+        0:       return ADD_NONE;
+        1:       return ADD_MOD;
+        default: return ADD_TWO_MOD;
+      endcase
     end
-    return needed;
+    if (halve && (cand == 1)) return ADD_MOD;
+    return ADD_NONE;
   endfunction
 
 endpackage

@@ -6,25 +6,23 @@ module pri_malu_sum
   import pri_pkg::*;
   import pri_malu_pkg::*;
 (
-    input  decode_t                                 decode_i,
-    input  group_t                                  group_i,
-    input  logic                                    select_i,
-    input  logic    [            5:0]               imm_index_i,
-    input  word_t                                   imm_value_i,
-    input  logic                                    odd_i,
-    input  word_t   [NumOperands-1:0][NumBanks-1:0] operand_i,
-    input  word_t   [   NumBanks-1:0]               modulus_i,
-    input  logic                                    modulus_top_i,
-    input  logic    [   NumCands-1:0]               spill1_i,
-    input  logic    [   NumCands-1:0]               spill2_i,
-    output logic    [   NumCands-1:0]               neg_mod_o,
-    output word_t   [   NumCands-1:0][NumBanks-1:0] sum0_o,
-    output word_t   [   NumCands-1:0][NumBanks-1:0] sum1_o,
-    output logic    [   NumCands-1:0][NumBanks-1:0] carry0_o,
-    output logic    [   NumCands-1:0][NumBanks-1:0] carry1_o,
-    output count_t  [   NumCands-1:0][NumBanks-1:0] spill_count_o,
-    output logic    [   NumCands-1:0]               spill1_o,
-    output logic    [   NumCands-1:0]               spill2_o
+    input  decode_t                                                    decode_i,
+    input  group_t                                                     group_i,
+    input  logic                                                       select_i,
+    input  logic        [            5:0]                              imm_index_i,
+    input  word_t                                                      imm_value_i,
+    input  group_data_t [NumOperands-1:0]                              operand_i,
+    input  group_data_t                                                modulus_i,
+    input  logic                                                       modulus_top_i,
+    input  logic        [   NumCands-1:0]                              spill1_i,
+    input  logic        [   NumCands-1:0]                              spill2_i,
+    output chunk_t      [   NumCands-1:0][NumBanks-1:0][NumChunks-1:0] sum0_o,
+    output chunk_t      [   NumCands-1:0][NumBanks-1:0][NumChunks-1:0] sum1_o,
+    output logic        [   NumCands-1:0][NumBanks-1:0][NumChunks-1:0] carry0_o,
+    output logic        [   NumCands-1:0][NumBanks-1:0][NumChunks-1:0] carry1_o,
+    output count_t      [   NumCands-1:0][NumBanks-1:0]                spill_count_o,
+    output logic        [   NumCands-1:0]                              spill1_o,
+    output logic        [   NumCands-1:0]                              spill2_o
 );
 
   // Candidate c is a +/- b - c + kN with k = c - 1 or k = c. The smallest
@@ -43,22 +41,7 @@ module pri_malu_sum
   // Addends
   always_comb begin
     for (int unsigned cand = 0; cand < NumCands; cand++) begin
-      addend[cand] = AddNone;
-      if (decode_i.modular) begin
-        case ({
-          decode_i.k_low, cand_t'(cand)
-        })
-          {1'b1, 2'd0} : addend[cand] = AddNegMod;
-          {1'b1, 2'd1} : addend[cand] = AddNone;
-          {1'b1, 2'd2} : addend[cand] = AddMod;
-          {1'b0, 2'd0} : addend[cand] = AddNone;
-          {1'b0, 2'd1} : addend[cand] = AddMod;
-          default:       addend[cand] = AddTwoMod;
-        endcase
-      end else if (decode_i.halve && odd_i) begin
-        addend[cand] = AddMod;
-      end
-      neg_mod_o[cand] = (addend[cand] == AddNegMod);
+      addend[cand] = cand_addend(decode_i.modular, decode_i.k_low, decode_i.halve, cand);
     end
   end
 
@@ -67,8 +50,8 @@ module pri_malu_sum
     for (int unsigned lane = 0; lane < NumBanks; lane++) begin
       if (decode_i.imm) begin
         x1[lane] = (imm_index_i == {group_i, lane_t'(lane)}) ? imm_value_i : '0;
-      end else if (decode_i.select) begin
-        x1[lane] = select_i ? operand_i[1][lane] : operand_i[0][lane];
+      end else if (decode_i.select && select_i) begin
+        x1[lane] = operand_i[1][lane];
       end else begin
         x1[lane] = operand_i[0][lane];
       end
@@ -76,15 +59,15 @@ module pri_malu_sum
       x3[lane] = decode_i.use_c ? ~operand_i[2][lane] : '0;
       for (int unsigned cand = 0; cand < NumCands; cand++) begin
         case (addend[cand])
-          AddMod:    x4[cand][lane] = modulus_i[lane];
-          AddNegMod: x4[cand][lane] = ~modulus_i[lane];
-          AddTwoMod: begin
+          ADD_MOD:     x4[cand][lane] = modulus_i[lane];
+          ADD_NEG_MOD: x4[cand][lane] = ~modulus_i[lane];
+          ADD_TWO_MOD: begin
             x4[cand][lane] = {
               modulus_i[lane][WordW-2:0],
               (lane == 0) ? modulus_top_i : modulus_i[(lane+NumBanks-1)%NumBanks][WordW-1]
             };
           end
-          default:   x4[cand][lane] = '0;
+          default:     x4[cand][lane] = '0;
         endcase
       end
     end
@@ -109,9 +92,17 @@ module pri_malu_sum
     end
   end
 
-  // Fields that only the read and write stages use
+  // Fields that only the other stages use
   logic unused_decode;
-  assign unused_decode = ^{decode_i.operands, decode_i.writes, decode_i.load_mod};
+  assign unused_decode = ^{
+    decode_i.operands,
+    decode_i.writes,
+    decode_i.load_mod,
+    decode_i.stream,
+    decode_i.modulus,
+    decode_i.flag_cmp,
+    decode_i.flag_zero
+  };
 
   // Word adders
   for (genvar cand = 0; cand < NumCands; cand++) begin : g_cand
@@ -134,7 +125,7 @@ module pri_malu_sum
       // Bits that leave the word, the dropped top bit of 2N included
       assign spill_count_o[cand][lane] = count_t'(spill1_out[cand][lane]) +
           count_t'(spill2_out[cand][lane]) +
-          count_t'((addend[cand] == AddTwoMod) && modulus_i[lane][WordW-1]);
+          count_t'((addend[cand] == ADD_TWO_MOD) && modulus_i[lane][WordW-1]);
     end
 
     assign spill1_o[cand] = spill1_out[cand][NumBanks-1];
