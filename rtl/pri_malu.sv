@@ -550,6 +550,7 @@ module pri_malu
   logic                       zero_q;
   cand_t                      g2_cand;
   cand_t                      cand_q;
+  group_data_t                g2_chosen;
   group_data_t                g2_half;
   group_data_t                prev_q;
   logic                       top_q;
@@ -622,6 +623,14 @@ module pri_malu
   end
 
   always_comb begin
+    case (g2_cand)
+      2'd1:    g2_chosen = g2_sum[1];
+      2'd2:    g2_chosen = g2_sum[2];
+      default: g2_chosen = g2_sum[0];
+    endcase
+  end
+
+  always_comb begin
     g2_zero = (g2_tag_q.group == '0) || zero_q;
     for (int unsigned lane = 0; lane < NumBanks; lane++) begin
       if (g2_tag_q.needed[lane] && (g2_sum[0][lane] != '0)) begin
@@ -638,7 +647,7 @@ module pri_malu
       if (g2_tag_q.flush && (lane_t'(lane) == g2_final_lane)) begin
         high = top_q;
       end else if (lane == NumBanks - 1) begin
-        high = g2_sum[g2_cand][0][0];
+        high = g2_chosen[0][0];
       end else begin
         high = prev_q[lane+1][0];
       end
@@ -652,7 +661,7 @@ module pri_malu
     g2_write.row   = row_t'(g2_cmd.dest >> LaneW) + row_t'(g2_tag_q.write_group);
     g2_write.lanes = g2_tag_q.write_lanes;
     g2_write.done  = g2_tag_q.done;
-    g2_write.data  = g2_decode.halve ? g2_half : g2_sum[g2_cand];
+    g2_write.data  = g2_decode.halve ? g2_half : g2_chosen;
     if (g2_decode.flag_cmp) begin
       g2_write.flags.less  = !g2_nonneg[0];
       g2_write.flags.equal = g2_zero;
@@ -672,7 +681,7 @@ module pri_malu
       top_q   <= 1'b0;
     end else if (g2_valid_q && !g2_tag_q.flush) begin
       zero_q <= g2_zero;
-      prev_q <= g2_sum[g2_cand];
+      prev_q <= g2_chosen;
       for (int unsigned cand = 0; cand < NumCands; cand++) begin
         carry_q[cand] <= lane_in[cand][NumBanks];
       end
