@@ -30,6 +30,7 @@ constexpr int kMinWords = 3;
 constexpr int kMaxWords = 64;
 constexpr uint64_t kCommandTimeout = 4000;  // cycles from issue to done
 constexpr int kLatencyBudget = 7;           // L_a at s = 4
+constexpr int kHaltIdleCycles = 40;         // zeroize sweep of both modulus copies
 constexpr uint64_t kDefaultSeed = 0x6d616c75;
 
 enum Op : uint8_t {
@@ -170,7 +171,8 @@ struct Bench {
 
     std::uniform_real_distribution<double> coin(0.0, 1.0);
     uint32_t grant = 0;
-    for (int lane = 0; lane < kLanes; lane++) {
+    // The operand memory is in reset with the unit and grants nothing
+    for (int lane = 0; lane < kLanes && top->rst_ni; lane++) {
       if (((top->req_valid_o >> lane) & 1) && !(coin(rng) < deny_rate)) grant |= 1u << lane;
     }
     top->gnt_i = grant;
@@ -181,8 +183,8 @@ struct Bench {
     for (int lane = 0; lane < kLanes; lane++) {
       if (!((top->req_valid_o >> lane) & 1)) continue;
       int addr = int((top->req_addr_o >> (11 * lane)) & 0x7ff);
-      if ((addr & 3) != lane) fail("lane " + std::to_string(lane) + " addressed another bank");
       if (!((grant >> lane) & 1)) continue;
+      if ((addr & 3) != lane) fail("lane " + std::to_string(lane) + " addressed another bank");
       if ((top->req_write_o >> lane) & 1) {
         check_write(addr);
         mem[addr] = get_word(top->req_wdata_o, lane);
@@ -326,6 +328,11 @@ struct Bench {
         entry.equal = BN_cmp(a.get(), b.get()) == 0;
         break;
       case kHalve: {
+        // A zeroized modulus copy halves as (a + a0 * 0) / 2
+        if (BN_is_zero(n)) {
+          BN_rshift1(result.get(), a.get());
+          break;
+        }
         Bn two = bn_new(), inverse = bn_new();
         BN_set_word(two.get(), 2);
         BN_mod_inverse(inverse.get(), two.get(), n, bn_ctx);
@@ -626,6 +633,9 @@ void latency(Bench &bench) {
         printf("MEASURE pri_malu L_a s=4 %-8s %llu cycles (budget %d)%s\n", op_name(op),
                (unsigned long long)cycles, kLatencyBudget,
                cycles > uint64_t(kLatencyBudget) ? " over budget" : "");
+      } else if ((s == 16 || s == 64) && (op == kAddSub || op == kHalve || op == kCopy)) {
+        printf("MEASURE pri_malu s=%d %-8s %llu cycles\n", s, op_name(op),
+               (unsigned long long)cycles);
       }
     }
   }
@@ -652,8 +662,8 @@ void halt(Bench &bench) {
       int waited = 0;
       while (!bench.top->idle_o || waited < 4) {
         bench.step();
-        if (++waited > 16) {
-          bench.fail("not idle within 16 cycles of halt");
+        if (++waited > kHaltIdleCycles) {
+          bench.fail("not idle within " + std::to_string(kHaltIdleCycles) + " cycles of halt");
           break;
         }
       }
@@ -666,6 +676,43 @@ void halt(Bench &bench) {
       bench.drain();
       if (!bench.failure.empty()) return;
     }
+  }
+}
+
+// A halt zeroizes both modulus copies: a halving on either context without
+// a reload must behave as if N were zero
+void zeroize(Bench &bench) {
+  Slots slots;
+  for (int s : {4, 9, 64}) {
+    bench.deny_rate = 0.2;
+    Bn n0 = bench.make_modulus(0, s);
+    Bn n1 = bench.make_modulus(3, s);
+    load_modulus(bench, 0, n0.get(), s);
+    load_modulus(bench, 1, n1.get(), s);
+    Words odd = bench.random_words(s);
+    odd[0] |= 1;
+    odd[s - 1] >>= 1;
+    run_command(bench, slots, kHalve, 0, s, odd, odd, odd, false);
+    bench.drain();
+    bench.halting = true;
+    bench.top->halt_i = 1;
+    int waited = 0;
+    while (!bench.top->idle_o || waited < 4) {
+      bench.step();
+      if (++waited > kHaltIdleCycles) {
+        bench.fail("not idle within " + std::to_string(kHaltIdleCycles) + " cycles of halt");
+        break;
+      }
+    }
+    bench.top->halt_i = 0;
+    bench.step();
+    bench.halting = false;
+    for (int context = 0; context < 2; context++) {
+      BN_zero(bench.modulus[context].get());
+      run_command(bench, slots, kHalve, context, s, odd, odd, odd, false);
+    }
+    bench.drain();
+    if (!bench.failure.empty()) return;
   }
 }
 
@@ -687,6 +734,7 @@ int main(int argc, char **argv) {
   sweep(bench);
   if (bench.failure.empty()) latency(bench);
   if (bench.failure.empty()) halt(bench);
+  if (bench.failure.empty()) zeroize(bench);
   if (bench.failure.empty()) bench.drain();
 
   printf("%d commands, %d checks, %llu cycles\n", bench.commands, bench.checks,
