@@ -537,9 +537,10 @@ module pri_malu
   decode_t                    g2_decode;
   /* verilator lint_on UNUSEDSIGNAL */
   lane_t                      g2_final_lane;
-  logic                       lane_in       [NumCands] [NumBanks+1];
-  logic                       carry_if0     [NumCands] [  NumBanks] [NumChunks+1];
-  logic                       carry_if1     [NumCands] [  NumBanks] [NumChunks+1];
+  logic                       group_in      [NumCands];
+  logic                       chunk_in      [NumCands] [ GroupChunks+1];
+  chunk_bits_t                block_carry   [NumCands] [PrefixLevels+1];
+  chunk_bits_t                block_pass    [NumCands] [PrefixLevels+1];
   group_data_t [NumCands-1:0] g2_sum;
   count_t                     g2_exit       [NumSigns];
   logic        [NumSigns-1:0] g2_nonneg;
@@ -561,30 +562,35 @@ module pri_malu
   assign g2_final_lane = lane_t'(g2_cmd.words - word_count_t'(1));
 
   // Chunk carries
-  // Each lane works out its chunk carries for both lane carry-ins, then the
-  // lane carries ripple and pick one set. The group carry-in is the carry of
-  // the group below or, in group 0, the +1 of a negated modulus.
+  // A block of chunks carries out when its sum with carry-in 0 overflows
+  // (block_carry), or when its sum with carry-in 1 does (block_pass) and a
+  // carry comes in. A prefix tree over the 64 chunks of the group gives every
+  // chunk its carry-in from the group carry-in, which is the carry of the
+  // group below or, in group 0, the +1 of a negated modulus.
   always_comb begin
     for (int unsigned cand = 0; cand < NumCands; cand++) begin
       g2_neg_mod[cand] = (cand_addend(g2_decode.modular, g2_decode.k_low, g2_decode.halve, cand) ==
                           ADD_NEG_MOD);
-      lane_in[cand][0] = (g2_tag_q.group == '0) ? g2_neg_mod[cand] : carry_q[cand];
+      group_in[cand] = (g2_tag_q.group == '0) ? g2_neg_mod[cand] : carry_q[cand];
+
+      block_carry[cand][0] = g2_carry0_q[cand];
+      block_pass[cand][0] = g2_carry1_q[cand];
+      for (int unsigned level = 0; level < PrefixLevels; level++) begin
+        block_carry[cand][level+1] = block_carry[cand][level] | (block_pass[cand][level] &
+            (block_carry[cand][level] << (1 << level)));
+        block_pass[cand][level+1] = block_pass[cand][level] &
+            ((block_pass[cand][level] << (1 << level)) | ~(chunk_bits_t'('1) << (1 << level)));
+      end
+
+      chunk_in[cand][0] = group_in[cand];
+      for (int unsigned index = 0; index < GroupChunks; index++) begin
+        chunk_in[cand][index+1] = block_carry[cand][PrefixLevels][index] ||
+            (block_pass[cand][PrefixLevels][index] && group_in[cand]);
+      end
+
       for (int unsigned lane = 0; lane < NumBanks; lane++) begin
-        carry_if0[cand][lane][0] = 1'b0;
-        carry_if1[cand][lane][0] = 1'b1;
         for (int unsigned chunk = 0; chunk < NumChunks; chunk++) begin
-          carry_if0[cand][lane][chunk+1] = carry_if0[cand][lane][chunk] ?
-              g2_carry1_q[cand][lane][chunk] : g2_carry0_q[cand][lane][chunk];
-          carry_if1[cand][lane][chunk+1] = carry_if1[cand][lane][chunk] ?
-              g2_carry1_q[cand][lane][chunk] : g2_carry0_q[cand][lane][chunk];
-        end
-        lane_in[cand][lane+1] = lane_in[cand][lane] ?
-            carry_if1[cand][lane][NumChunks] : carry_if0[cand][lane][NumChunks];
-        for (int unsigned chunk = 0; chunk < NumChunks; chunk++) begin
-          logic chunk_in;
-          chunk_in = lane_in[cand][lane] ?
-              carry_if1[cand][lane][chunk] : carry_if0[cand][lane][chunk];
-          g2_sum[cand][lane][chunk*ChunkW+:ChunkW] = chunk_in ?
+          g2_sum[cand][lane][chunk*ChunkW+:ChunkW] = chunk_in[cand][lane*NumChunks+chunk] ?
               g2_sum1_q[cand][lane][chunk] : g2_sum0_q[cand][lane][chunk];
         end
       end
@@ -599,7 +605,7 @@ module pri_malu
       g2_negatives[cand] = count_t'(g2_decode.use_b && g2_decode.neg_b) +
           count_t'(g2_decode.use_c) + count_t'(g2_neg_mod[cand]);
       g2_exit[cand] = g2_spill_q[cand][g2_final_lane] +
-          count_t'(lane_in[cand][32'(g2_final_lane)+1]);
+          count_t'(chunk_in[cand][(32'(g2_final_lane)+1)*NumChunks]);
       g2_nonneg[cand] = (g2_exit[cand] >= g2_negatives[cand]);
     end
   end
@@ -683,7 +689,7 @@ module pri_malu
       zero_q <= g2_zero;
       prev_q <= g2_chosen;
       for (int unsigned cand = 0; cand < NumCands; cand++) begin
-        carry_q[cand] <= lane_in[cand][NumBanks];
+        carry_q[cand] <= chunk_in[cand][GroupChunks];
       end
       if (g2_tag_q.last) begin
         cand_q <= g2_cand;
