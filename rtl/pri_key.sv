@@ -90,6 +90,13 @@ module pri_key
   // Load port
   // ===========================================================================
 
+  logic                       beat_valid_q;
+  logic                       beat_valid_d;
+  word_t                      beat_data_q;
+  slot_id_t                   beat_slot_q;
+  logic                       beat_last_q;
+  logic                       beat_take;
+  logic        [NumSlots-1:0] clear_q;
   key_header_t                header;
   load_state_e                load_state_q;
   load_state_e                load_state_d;
@@ -117,34 +124,60 @@ module pri_key
   slot_id_t                   end_slot;
   logic                       load_error_q;
 
-  assign header = key_header_t'(key_data_i);
+  // Port register
+  // Beats are registered before they are decoded, so a load runs one cycle
+  // behind the port. Clears are delayed by the same cycle for the load
+  // decisions, which keeps the outcome of a clear during a load as it is at
+  // the port, while the slot itself empties at once.
+  assign key_ready_o  = sweep_done_q && (!beat_valid_q || beat_take);
+  assign beat_valid_d = key_ready_o ? key_valid_i : beat_valid_q;
 
-  // Data beats wait while the target slot is still being zeroized, unless the
-  // load was already cancelled by a clear and its beats are only drained.
-  assign key_ready_o = sweep_done_q &&
-      ((load_state_q == LD_HEADER) || load_abort_q || !slot_busy[load_slot_q]);
-  assign header_beat = key_valid_i && key_ready_o && (load_state_q == LD_HEADER);
-  assign data_beat = key_valid_i && key_ready_o && (load_state_q == LD_DATA);
-  assign load_end = (header_beat || data_beat) && key_last_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q <= 1'b0;
+      beat_data_q  <= '0;
+      beat_slot_q  <= '0;
+      beat_last_q  <= 1'b0;
+      clear_q      <= '0;
+    end else begin
+      clear_q      <= slot_clear_i | parity_clear;
+      beat_valid_q <= beat_valid_d;
+      if (key_valid_i && key_ready_o) begin
+        beat_data_q <= key_data_i;
+        beat_slot_q <= key_slot_i;
+        beat_last_q <= key_last_i;
+      end
+    end
+  end
 
-  assign load_good = data_beat && load_ok_q && !load_abort_q &&
-      !slot_clear_i[load_slot_q] && !parity_clear[load_slot_q] &&
+  // Decode
+  // Data beats that write wait while the target slot is still being
+  // zeroized. Beats of a rejected or cancelled load, and beats past the
+  // header's count, are only drained.
+  assign header = key_header_t'(beat_data_q);
+  assign beat_take = beat_valid_q && ((load_state_q == LD_HEADER) || !load_ok_q || load_abort_q ||
+                                      (load_count_q >= load_words_q) || !slot_busy[load_slot_q]);
+  assign header_beat = beat_take && (load_state_q == LD_HEADER);
+  assign data_beat = beat_take && (load_state_q == LD_DATA);
+  assign load_end = beat_take && beat_last_q;
+
+  assign load_good = data_beat && load_ok_q && !load_abort_q && !clear_q[load_slot_q] &&
       (load_count_q + 8'd1 == load_words_q);
 
-  assign end_slot = (load_state_q == LD_HEADER) ? key_slot_i : load_slot_q;
+  assign end_slot = (load_state_q == LD_HEADER) ? beat_slot_q : load_slot_q;
 
   assign load_write = data_beat && load_ok_q && !load_abort_q && (load_count_q < load_words_q);
 
   always_comb begin
     header_hit = '0;
     if (header_beat) begin
-      header_hit[key_slot_i] = 1'b1;
+      header_hit[beat_slot_q] = 1'b1;
     end
   end
 
   always_comb begin
     load_state_d = load_state_q;
-    if (header_beat && !key_last_i) begin
+    if (header_beat && !beat_last_q) begin
       load_state_d = LD_DATA;
     end else if (load_end) begin
       load_state_d = LD_HEADER;
@@ -168,7 +201,7 @@ module pri_key
       load_error_q <= load_end && !load_good;
 
       if (header_beat) begin
-        load_slot_q  <= key_slot_i;
+        load_slot_q  <= beat_slot_q;
         load_ok_q    <= header_valid(header);
         load_abort_q <= 1'b0;
         load_words_q <= header.words;
@@ -180,7 +213,7 @@ module pri_key
         load_count_q <= load_count_q + 8'd1;
       end
 
-      if (load_state_q == LD_DATA && (slot_clear_i[load_slot_q] || parity_clear[load_slot_q])) begin
+      if (load_state_q == LD_DATA && clear_q[load_slot_q]) begin
         load_abort_q <= 1'b1;
       end
     end
@@ -249,7 +282,7 @@ module pri_key
         .trim_from_i (slot_addr_t'(load_words_q)),
         .load_write_i(load_write && (load_slot_q == slot_id_t'(k))),
         .load_addr_i (slot_addr_t'(load_count_q)),
-        .load_data_i (key_data_i),
+        .load_data_i (beat_data_q),
         .read_i      (xfer_read && (xfer_read_slot == slot_id_t'(k))),
         .read_addr_i (xfer_read_addr),
         .read_gnt_o  (read_gnt[k]),
@@ -309,29 +342,37 @@ module pri_key
   // State copy
   // ===========================================================================
 
-  localparam int unsigned ChkUsedW = NumSlots + 4;
+  localparam int unsigned ChkUsedW = NumSlots + 5;
 
   (* keep *)logic [NumSlots-1:0] loaded_n_q;
   (* keep *)logic                load_state_n_q;
   (* keep *)logic                sweep_done_n_q;
+  (* keep *)logic                beat_valid_n_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       loaded_n_q     <= '1;
       load_state_n_q <= ~LD_HEADER;
       sweep_done_n_q <= 1'b1;
+      beat_valid_n_q <= 1'b1;
     end else begin
       loaded_n_q     <= ~loaded_d;
       load_state_n_q <= ~load_state_d;
       sweep_done_n_q <= ~(sweep_done_q || (slot_busy == '0));
+      beat_valid_n_q <= ~beat_valid_d;
     end
   end
 
   assign state_chk_o.value = {
-    {(StateChkW - ChkUsedW) {1'b0}}, sweep_done_q, load_state_q, xfer_state, loaded_q
+    {(StateChkW - ChkUsedW) {1'b0}}, beat_valid_q, sweep_done_q, load_state_q, xfer_state, loaded_q
   };
   assign state_chk_o.value_n = {
-    {(StateChkW - ChkUsedW) {1'b1}}, sweep_done_n_q, load_state_n_q, xfer_state_n, loaded_n_q
+    {(StateChkW - ChkUsedW) {1'b1}},
+    beat_valid_n_q,
+    sweep_done_n_q,
+    load_state_n_q,
+    xfer_state_n,
+    loaded_n_q
   };
 
   // ===========================================================================

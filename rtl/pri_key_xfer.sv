@@ -233,7 +233,8 @@ module pri_key_xfer
   // ===========================================================================
 
   // Stage 1 is the SRAM cycle, stage 2 holds the registered slot word. Slot
-  // words in flight are dropped and cleared when the copy ends.
+  // words in flight are dropped when the copy ends and cleared in the cycle
+  // after, which keeps the end of the copy off the wide clear nets.
 
   assign copying = (state_q == XF_COPY) && !finish;
 
@@ -256,7 +257,7 @@ module pri_key_xfer
   end
 
   always_ff @(posedge clk_i) begin
-    if (copying && p1_valid_q) begin
+    if ((state_q == XF_COPY) && p1_valid_q) begin
       p2_data_q <= read_data_i;
     end else begin
       p2_data_q <= '0;
@@ -294,7 +295,7 @@ module pri_key_xfer
       for (int unsigned i = 0; i < FifoDepth; i++) begin
         fifo_dest_q[i] <= '0;
       end
-    end else if (state_q != XF_COPY || finish) begin
+    end else if (state_q != XF_COPY) begin
       fifo_head_q  <= '0;
       fifo_tail_q  <= '0;
       fifo_count_q <= '0;
@@ -314,7 +315,7 @@ module pri_key_xfer
 
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < FifoDepth; i++) begin
-      if (state_q != XF_COPY || finish) begin
+      if (state_q != XF_COPY) begin
         fifo_data_q[i] <= '0;
       end else if (push && (fifo_tail_q == FifoPtrW'(i))) begin
         fifo_data_q[i] <= p2_data_q[WordW-1:0];
@@ -326,11 +327,14 @@ module pri_key_xfer
   // Operand-memory writes
   // ===========================================================================
 
+  // A kill holds back the write of its own cycle. A reload header reaches
+  // the kill one cycle after the port takes it, so no word is written after it.
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      opmem_req_o[b].valid = (state_q == XF_COPY) && !fifo_empty && (head_dest[1:0] == 2'(b));
+      opmem_req_o[b].valid = (state_q == XF_COPY) && !fifo_empty && !kill &&
+          (head_dest[1:0] == 2'(b));
       opmem_req_o[b].write = 1'b1;
-      opmem_req_o[b].addr  = head_dest;
+      opmem_req_o[b].addr = head_dest;
       opmem_req_o[b].wdata = opmem_req_o[b].valid ? fifo_data_q[fifo_head_q] : '0;
     end
   end
