@@ -69,15 +69,22 @@ module pri_opmem_bank
 
   logic        sel_write;
   logic        sel_key;
+  logic        sel_parity;
   opmem_addr_t sel_addr;
   word_t       sel_wdata;
+  owner_t      wdata_parity;
 
+  // Each request's parity is formed beside the arbitration and then
+  // selected, so the parity tree does not wait for the grant.
   always_comb begin
-    sel_write = 1'b0;
-    sel_addr  = '0;
-    sel_wdata = '0;
+    sel_write  = 1'b0;
+    sel_parity = 1'b0;
+    sel_addr   = '0;
+    sel_wdata  = '0;
     for (int unsigned r = 0; r < NumRequesters; r++) begin
+      wdata_parity[r] = ^req_i[r].wdata;
       sel_write |= grant[r] && req_i[r].write;
+      sel_parity |= grant[r] && wdata_parity[r];
       sel_addr |= grant[r] ? req_i[r].addr : '0;
       sel_wdata |= grant[r] ? req_i[r].wdata : '0;
     end
@@ -104,7 +111,7 @@ module pri_opmem_bank
       ram_req   = |grant && !granted_fault;
       ram_write = sel_write;
       ram_addr  = sel_addr[OpmemAddrW-1:2];
-      ram_wdata = {sel_key, ^{sel_key, sel_wdata}, sel_wdata};
+      ram_wdata = {sel_key, sel_key ^ sel_parity, sel_wdata};
     end
   end
 
