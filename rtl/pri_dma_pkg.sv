@@ -17,6 +17,7 @@ package pri_dma_pkg;
   localparam int unsigned BurstLenW = 5;  // 0..16 beats
   localparam int unsigned PageOffsetW = 12;
   localparam int unsigned PageW = AxiAddrW - PageOffsetW;
+  localparam int unsigned PageHalfW = PageW / 2;
   localparam int unsigned WordIndexW = 10;  // signed word index inside a transfer
   localparam int unsigned BufferWords = MaxWords;
   localparam int unsigned BufferIndexW = 6;

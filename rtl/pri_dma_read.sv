@@ -41,38 +41,40 @@ module pri_dma_read
   // Address side
   // ===========================================================================
 
-  ar_state_e                     ar_state_q;
-  ar_state_e                     ar_state_d;
-  logic        [      PageW-1:0] ar_page_q;
-  logic        [      PageW-1:0] ar_page_next_q;
-  logic        [PageOffsetW-1:0] ar_offset_q;
-  logic        [ BeatCountW-1:0] ar_remaining_q;
-  logic                          ar_window_q;
-  logic                          ar_cancellable_q;
-  logic                          ar_valid_q;
-  axi_ax_t                       ar_q;
-  logic        [  ReadsOutW-1:0] reads_reserved_q;
+  ar_state_e                         ar_state_q;
+  ar_state_e                         ar_state_d;
+  logic        [          PageW-1:0] ar_page_q;
+  logic        [        PageHalfW:0] ar_page_low_q;
+  logic        [PageW-PageHalfW-1:0] ar_page_high_q;
+  logic        [          PageW-1:0] ar_page_next;
+  logic        [    PageOffsetW-1:0] ar_offset_q;
+  logic        [     BeatCountW-1:0] ar_remaining_q;
+  logic                              ar_window_q;
+  logic                              ar_cancellable_q;
+  logic                              ar_valid_q;
+  axi_ax_t                           ar_q;
+  logic        [      ReadsOutW-1:0] reads_reserved_q;
 
-  logic                          job_push;
-  logic                          job_pop;
-  read_job_t                     job_head;
-  logic                          job_empty;
-  logic                          job_full;
+  logic                              job_push;
+  logic                              job_pop;
+  read_job_t                         job_head;
+  logic                              job_empty;
+  logic                              job_full;
 
-  logic                          burst_push;
-  read_burst_t                   burst_in;
-  logic                          burst_pop;
-  read_burst_t                   burst_head;
-  logic                          burst_empty;
-  logic                          burst_full;
+  logic                              burst_push;
+  read_burst_t                       burst_in;
+  logic                              burst_pop;
+  read_burst_t                       burst_head;
+  logic                              burst_empty;
+  logic                              burst_full;
 
-  logic        [  BurstLenW-1:0] next_beats;
-  logic                          ar_stop;
-  logic                          ar_slot_free;
-  logic                          ar_load;
-  logic                          ar_close;
-  logic        [  PageOffsetW:0] offset_sum;
-  logic                          r_burst_done;
+  logic        [      BurstLenW-1:0] next_beats;
+  logic                              ar_stop;
+  logic                              ar_slot_free;
+  logic                              ar_load;
+  logic                              ar_close;
+  logic        [      PageOffsetW:0] offset_sum;
+  logic                              r_burst_done;
 
   assign cmd_pop_o = (ar_state_q == AR_IDLE) && cmd_valid_i && !job_full;
   assign job_push = cmd_pop_o;
@@ -105,11 +107,19 @@ module pri_dma_read
     endcase
   end
 
+  // The page increment is split in halves, registered, so no carry chain
+  // runs the width of the address
+  assign ar_page_next = {
+    ar_page_low_q[PageHalfW] ? ar_page_high_q : ar_page_q[PageW-1:PageHalfW],
+    ar_page_low_q[PageHalfW-1:0]
+  };
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_state_q       <= AR_IDLE;
       ar_page_q        <= '0;
-      ar_page_next_q   <= '0;
+      ar_page_low_q    <= '0;
+      ar_page_high_q   <= '0;
       ar_offset_q      <= '0;
       ar_remaining_q   <= '0;
       ar_window_q      <= 1'b0;
@@ -119,7 +129,8 @@ module pri_dma_read
       reads_reserved_q <= '0;
     end else begin
       ar_state_q     <= ar_state_d;
-      ar_page_next_q <= ar_page_q + 1'b1;
+      ar_page_low_q  <= {1'b0, ar_page_q[PageHalfW-1:0]} + 1'b1;
+      ar_page_high_q <= ar_page_q[PageW-1:PageHalfW] + 1'b1;
 
       if (cmd_pop_o) begin
         ar_page_q <= cmd_i.host_addr[AxiAddrW-1:PageOffsetW];
@@ -132,7 +143,7 @@ module pri_dma_read
       end else if (ar_load) begin
         ar_offset_q    <= offset_sum[PageOffsetW-1:0];
         ar_remaining_q <= ar_remaining_q - BeatCountW'(next_beats);
-        if (offset_sum[PageOffsetW]) ar_page_q <= ar_page_next_q;
+        if (offset_sum[PageOffsetW]) ar_page_q <= ar_page_next;
       end
 
       if (ar_load) begin

@@ -236,9 +236,22 @@ module pri_dma_unpack
   logic        low_write;
   opmem_addr_t low_addr;
 
+  // Words take the drop a cycle late, to keep the cancel input off the queue
+  // pointers. A word let through in the first cycle of a cancel is discarded
+  // at the queue head, because the cancel is held until the queues drain.
+  logic        drop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_q <= 1'b0;
+    end else begin
+      drop_q <= drop_i;
+    end
+  end
+
   assign low_addr   = s1_addr_q - 1'b1;
-  assign high_write = high_in_value && !drop_i && (s1_index_q < WordIndexW'(field_words_q));
-  assign low_write  = low_in_value && !drop_i && (low_index < WordIndexW'(field_words_q));
+  assign high_write = high_in_value && !drop_q && (s1_index_q < WordIndexW'(field_words_q));
+  assign low_write  = low_in_value && !drop_q && (low_index < WordIndexW'(field_words_q));
 
   opmem_addr_t [NumBanks-1:0] fill_target;
   logic        [NumBanks-1:0] fill_in_field;

@@ -76,24 +76,26 @@ module pri_dma_write
   // Burst generator
   // ===========================================================================
 
-  logic                      gen_active_q;
-  logic                      gen_active_d;
-  logic                      gen_setup_q;
-  logic    [      PageW-1:0] page_q;
-  logic    [      PageW-1:0] page_next_q;
-  logic    [PageOffsetW-1:0] offset_q;
-  logic    [ BeatCountW-1:0] remaining_q;
-  logic                      aw_valid_q;
-  axi_ax_t                   aw_q;
-  logic    [ WritesOutW-1:0] writes_reserved_q;
+  logic                          gen_active_q;
+  logic                          gen_active_d;
+  logic                          gen_setup_q;
+  logic    [          PageW-1:0] page_q;
+  logic    [        PageHalfW:0] page_low_q;
+  logic    [PageW-PageHalfW-1:0] page_high_q;
+  logic    [          PageW-1:0] page_next;
+  logic    [    PageOffsetW-1:0] offset_q;
+  logic    [     BeatCountW-1:0] remaining_q;
+  logic                          aw_valid_q;
+  axi_ax_t                       aw_q;
+  logic    [     WritesOutW-1:0] writes_reserved_q;
 
-  logic    [  BurstLenW-1:0] next_beats;
-  logic    [  PageOffsetW:0] offset_sum;
-  logic                      gen_stop;
-  logic                      aw_load;
-  logic                      aw_hs;
-  logic                      b_hs;
-  logic                      live_q;
+  logic    [      BurstLenW-1:0] next_beats;
+  logic    [      PageOffsetW:0] offset_sum;
+  logic                          gen_stop;
+  logic                          aw_load;
+  logic                          aw_hs;
+  logic                          b_hs;
+  logic                          live_q;
 
   assign next_beats = burst_beats(offset_q[PageOffsetW-1:4], remaining_q);
   assign offset_sum = {1'b0, offset_q} + {(PageOffsetW - 3)'(next_beats), 4'b0000};
@@ -117,12 +119,19 @@ module pri_dma_write
     else if (gen_active_q && !gen_setup_q && !aw_load && gen_stop) gen_active_d = 1'b0;
   end
 
+  // The page increment is split in halves, registered, so no carry chain
+  // runs the width of the address
+  assign page_next = {
+    page_low_q[PageHalfW] ? page_high_q : page_q[PageW-1:PageHalfW], page_low_q[PageHalfW-1:0]
+  };
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gen_active_q      <= 1'b0;
       gen_setup_q       <= 1'b0;
       page_q            <= '0;
-      page_next_q       <= '0;
+      page_low_q        <= '0;
+      page_high_q       <= '0;
       offset_q          <= '0;
       remaining_q       <= '0;
       aw_valid_q        <= 1'b0;
@@ -130,7 +139,8 @@ module pri_dma_write
       writes_reserved_q <= '0;
       issued_beats_q    <= '0;
     end else begin
-      page_next_q  <= page_q + 1'b1;
+      page_low_q   <= {1'b0, page_q[PageHalfW-1:0]} + 1'b1;
+      page_high_q  <= page_q[PageW-1:PageHalfW] + 1'b1;
       gen_setup_q  <= phase_start_q;
       gen_active_q <= gen_active_d;
 
@@ -146,7 +156,7 @@ module pri_dma_write
       end else if (aw_load) begin
         offset_q    <= offset_sum[PageOffsetW-1:0];
         remaining_q <= remaining_q - BeatCountW'(next_beats);
-        if (offset_sum[PageOffsetW]) page_q <= page_next_q;
+        if (offset_sum[PageOffsetW]) page_q <= page_next;
         if (state_q == WR_SEND) issued_beats_q <= issued_beats_q + BeatCountW'(next_beats);
       end
 

@@ -1119,6 +1119,14 @@ void group_operand_lengths(Bench& bench) {
     bench.submit(bench.operand(octets, 128, 8191, host, bench.claim(window), window));
     index++;
   }
+  // Buffers across 2^38 and 2^50 carry the page number from its low half
+  // into its high half
+  for (uint64_t boundary : {1ull << 38, 1ull << 50}) {
+    auto octets = random_octets(bench, 512, 0);
+    int window = index & 1;
+    bench.submit(bench.operand(octets, 64, 8191, boundary - 48, bench.claim(window), window));
+    index++;
+  }
   bench.drain();
   if (bench.axi().page_ends == page_ends) fail("no read burst was cut at a 4 KiB boundary");
 }
@@ -1134,6 +1142,12 @@ void group_result_lengths(Bench& bench) {
     uint64_t host = host_buffer(bench, length, bench.random(0, 3) == 0);
     bench.submit(bench.result(value, length, host, opmem_addr, window));
     if (length % 16 == 0) bench.submit(bench.record(host_buffer(bench, 16, false)));
+  }
+  int window = 0;
+  for (uint64_t boundary : {1ull << 38, 1ull << 50}) {
+    auto value = random_value(bench, 64, 512);
+    bench.submit(bench.result(value, 512, boundary - 48, bench.claim(window), window));
+    window ^= 1;
   }
   bench.drain();
   if (bench.axi().page_ends == page_ends) fail("no write burst was cut at a 4 KiB boundary");
