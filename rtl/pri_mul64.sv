@@ -66,38 +66,59 @@ module pri_mul64 (
   // ===========================================================================
 
   // Tiles of one row with equal column parity do not overlap, so each tile
-  // output packs beside its neighbour without an adder.
-  vec_t tree2   [Levels2+1] [Rows];
-  vec_t level2_q[Stage2Out];
+  // output packs beside its neighbour without an adder. Each level of the
+  // trees is its own array, so no level is evaluated past its rows.
+  vec_t packed_rows[Rows];
 
-  always_comb begin
-    for (int unsigned i = 0; i <= Levels2; i++) begin
-      for (int unsigned j = 0; j < Rows; j++) tree2[i][j] = '0;
+  for (genvar i = 0; i < Tiles; i++) begin : g_pack
+    localparam int unsigned EvenLow = TileW * i;
+    localparam int unsigned OddLow = TileW * (i + 1);
+
+    always_comb begin
+      packed_rows[4*i]                     = '0;
+      packed_rows[4*i][EvenLow+:4*TileW]   = {tile_sum[i][2], tile_sum[i][0]};
+      packed_rows[4*i+1]                   = '0;
+      packed_rows[4*i+1][EvenLow+:4*TileW] = {tile_carry[i][2], tile_carry[i][0]};
+      packed_rows[4*i+2]                   = '0;
+      packed_rows[4*i+2][OddLow+:4*TileW]  = {tile_sum[i][3], tile_sum[i][1]};
+      packed_rows[4*i+3]                   = '0;
+      packed_rows[4*i+3][OddLow+:4*TileW]  = {tile_carry[i][3], tile_carry[i][1]};
     end
-    for (int unsigned i = 0; i < Tiles; i++) begin
-      tree2[0][4*i]   = vec_t'({tile_sum[i][2], tile_sum[i][0]}) << (TileW * i);
-      tree2[0][4*i+1] = vec_t'({tile_carry[i][2], tile_carry[i][0]}) << (TileW * i);
-      tree2[0][4*i+2] = vec_t'({tile_sum[i][3], tile_sum[i][1]}) << (TileW * (i + 1));
-      tree2[0][4*i+3] = vec_t'({tile_carry[i][3], tile_carry[i][1]}) << (TileW * (i + 1));
-    end
-    for (int unsigned level = 0; level < Levels2; level++) begin
-      for (int unsigned group = 0; group < count_at(Rows, level) / 3; group++) begin
-        tree2[level+1][2*group] = tree2[level][3*group] ^ tree2[level][3*group+1] ^
-            tree2[level][3*group+2];
-        tree2[level+1][2*group+1] = ((tree2[level][3*group] & tree2[level][3*group+1]) |
-                                     (tree2[level][3*group] & tree2[level][3*group+2]) |
-                                     (tree2[level][3*group+1] & tree2[level][3*group+2])) << 1;
+  end
+
+  for (genvar level = 0; level <= Levels2; level++) begin : g_level2
+    localparam int unsigned Count = count_at(Rows, level);
+
+    vec_t rows[Count];
+
+    if (level == 0) begin : g_first
+      assign rows = packed_rows;
+    end else begin : g_compress
+      localparam int unsigned Above = count_at(Rows, level - 1);
+
+      for (genvar group = 0; group < Above / 3; group++) begin : g_group
+        vec_t x;
+        vec_t y;
+        vec_t z;
+
+        assign x               = g_level2[level-1].rows[3*group];
+        assign y               = g_level2[level-1].rows[3*group+1];
+        assign z               = g_level2[level-1].rows[3*group+2];
+        assign rows[2*group]   = x ^ y ^ z;
+        assign rows[2*group+1] = ((x & y) | (x & z) | (y & z)) << 1;
       end
-      for (int unsigned rest = 0; rest < count_at(Rows, level) % 3; rest++) begin
-        tree2[level+1][2*(count_at(Rows, level)/3)+rest] =
-            tree2[level][3*(count_at(Rows, level)/3)+rest];
+
+      for (genvar rest = 0; rest < Above % 3; rest++) begin : g_rest
+        assign rows[2*(Above/3)+rest] = g_level2[level-1].rows[3*(Above/3)+rest];
       end
     end
   end
 
+  vec_t level2_q[Stage2Out];
+
   always_ff @(posedge clk_i) begin
     for (int unsigned k = 0; k < Stage2Out; k++) begin
-      level2_q[k] <= tree2[Levels2][k];
+      level2_q[k] <= g_level2[Levels2].rows[k];
     end
   end
 
@@ -105,42 +126,47 @@ module pri_mul64 (
   // Stage 3: four vectors to two
   // ===========================================================================
 
-  vec_t tree3    [Levels3+1][Stage2Out];
-  vec_t sum3_q;
-  vec_t carry3_q;
+  for (genvar level = 0; level <= Levels3; level++) begin : g_level3
+    localparam int unsigned Count = count_at(Stage2Out, level);
 
-  always_comb begin
-    for (int unsigned i = 0; i <= Levels3; i++) begin
-      for (int unsigned j = 0; j < Stage2Out; j++) tree3[i][j] = '0;
-    end
-    for (int unsigned k = 0; k < Stage2Out; k++) begin
-      tree3[0][k] = level2_q[k];
-    end
-    for (int unsigned level = 0; level < Levels3; level++) begin
-      for (int unsigned group = 0; group < count_at(Stage2Out, level) / 3; group++) begin
-        tree3[level+1][2*group] = tree3[level][3*group] ^ tree3[level][3*group+1] ^
-            tree3[level][3*group+2];
-        tree3[level+1][2*group+1] = ((tree3[level][3*group] & tree3[level][3*group+1]) |
-                                     (tree3[level][3*group] & tree3[level][3*group+2]) |
-                                     (tree3[level][3*group+1] & tree3[level][3*group+2])) << 1;
+    vec_t rows[Count];
+
+    if (level == 0) begin : g_first
+      assign rows = level2_q;
+    end else begin : g_compress
+      localparam int unsigned Above = count_at(Stage2Out, level - 1);
+
+      for (genvar group = 0; group < Above / 3; group++) begin : g_group
+        vec_t x;
+        vec_t y;
+        vec_t z;
+
+        assign x               = g_level3[level-1].rows[3*group];
+        assign y               = g_level3[level-1].rows[3*group+1];
+        assign z               = g_level3[level-1].rows[3*group+2];
+        assign rows[2*group]   = x ^ y ^ z;
+        assign rows[2*group+1] = ((x & y) | (x & z) | (y & z)) << 1;
       end
-      for (int unsigned rest = 0; rest < count_at(Stage2Out, level) % 3; rest++) begin
-        tree3[level+1][2*(count_at(Stage2Out, level)/3)+rest] =
-            tree3[level][3*(count_at(Stage2Out, level)/3)+rest];
+
+      for (genvar rest = 0; rest < Above % 3; rest++) begin : g_rest
+        assign rows[2*(Above/3)+rest] = g_level3[level-1].rows[3*(Above/3)+rest];
       end
     end
   end
 
+  vec_t sum3_q;
+  vec_t carry3_q;
+
   always_ff @(posedge clk_i) begin
-    sum3_q   <= tree3[Levels3][0];
-    carry3_q <= tree3[Levels3][1];
+    sum3_q   <= g_level3[Levels3].rows[0];
+    carry3_q <= g_level3[Levels3].rows[1];
   end
 
   // ===========================================================================
   // Stage 4: chunk sums for both carry-ins
   // ===========================================================================
 
-  localparam int unsigned ChunkW = 32;
+  localparam int unsigned ChunkW = 16;
   localparam int unsigned Chunks = ProdW / ChunkW;
 
   logic [ChunkW-1:0] sum0_q [Chunks];

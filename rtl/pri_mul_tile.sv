@@ -42,25 +42,33 @@ module pri_mul_tile #(
 
   // The product is left in carry-save form and the carry-propagate add is
   // done in the next stage of the multiplier, so this stage is one tree.
-  logic [ProdW-1:0] tree[Levels+1][TileW];
+  // Each level is its own array, so no level is evaluated past its rows.
+  for (genvar level = 0; level <= Levels; level++) begin : g_level
+    localparam int unsigned Count = count_at(level);
 
-  always_comb begin
-    for (int unsigned i = 0; i < Levels + 1; i++) begin
-      for (int unsigned j = 0; j < TileW; j++) tree[i][j] = '0;
-    end
-    for (int unsigned j = 0; j < TileW; j++) begin
-      tree[0][j] = b_i[j] ? (ProdW'(a_i) << j) : '0;
-    end
-    for (int unsigned level = 0; level < Levels; level++) begin
-      for (int unsigned group = 0; group < count_at(level) / 3; group++) begin
-        tree[level+1][2*group] = tree[level][3*group] ^ tree[level][3*group+1] ^
-            tree[level][3*group+2];
-        tree[level+1][2*group+1] = ((tree[level][3*group] & tree[level][3*group+1]) |
-                                    (tree[level][3*group] & tree[level][3*group+2]) |
-                                    (tree[level][3*group+1] & tree[level][3*group+2])) << 1;
+    logic [ProdW-1:0] rows[Count];
+
+    if (level == 0) begin : g_products
+      for (genvar j = 0; j < TileW; j++) begin : g_row
+        assign rows[j] = b_i[j] ? (ProdW'(a_i) << j) : '0;
       end
-      for (int unsigned rest = 0; rest < count_at(level) % 3; rest++) begin
-        tree[level+1][2*(count_at(level)/3)+rest] = tree[level][3*(count_at(level)/3)+rest];
+    end else begin : g_compress
+      localparam int unsigned Above = count_at(level - 1);
+
+      for (genvar group = 0; group < Above / 3; group++) begin : g_group
+        logic [ProdW-1:0] x;
+        logic [ProdW-1:0] y;
+        logic [ProdW-1:0] z;
+
+        assign x               = g_level[level-1].rows[3*group];
+        assign y               = g_level[level-1].rows[3*group+1];
+        assign z               = g_level[level-1].rows[3*group+2];
+        assign rows[2*group]   = x ^ y ^ z;
+        assign rows[2*group+1] = ((x & y) | (x & z) | (y & z)) << 1;
+      end
+
+      for (genvar rest = 0; rest < Above % 3; rest++) begin : g_rest
+        assign rows[2*(Above/3)+rest] = g_level[level-1].rows[3*(Above/3)+rest];
       end
     end
   end
@@ -69,8 +77,8 @@ module pri_mul_tile #(
   logic [ProdW-1:0] carry_q;
 
   always_ff @(posedge clk_i) begin
-    sum_q   <= tree[Levels][0];
-    carry_q <= tree[Levels][1];
+    sum_q   <= g_level[Levels].rows[0];
+    carry_q <= g_level[Levels].rows[1];
   end
 
   assign sum_o   = sum_q;

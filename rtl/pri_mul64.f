@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/pri_mul_tile.sv
+rtl/pri_mul64.sv
