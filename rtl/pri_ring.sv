@@ -76,6 +76,11 @@ module pri_ring
   logic [NumRings-1:0] stopped_d, stopped_q;
   logic [NumRings-1:0][1:0] inflight_d, inflight_q;
   logic        [NumRings-1:0]      cq_free_q;
+  logic        [NumRings-1:0][3:0] cq_free_next;
+  ring_index_t [NumRings-1:0]      cq_head_q;
+  ring_index_t [NumRings-1:0]      cq_used_keep;
+  ring_index_t [NumRings-1:0]      cq_used_done;
+  logic        [NumRings-1:0]      ring_done;
   ring_index_t [NumRings-1:0]      mask;
   logic        [NumRings-1:0]      fetch_busy;
 
@@ -90,9 +95,11 @@ module pri_ring
   // Scheduler
   logic        [NumRings-1:0]      ring_ready;
   logic        [NumRings-1:0]      ring_halted;
+  logic        [NumRings-1:0]      enable_q;
   logic        [NumRings-1:0][5:0] need;
   logic        [NumRings-1:0][7:0] weight;
   logic                            allow;
+  logic                            sched_start;
   logic                            start;
   ring_id_t                        start_ring;
   logic        [         6:0]      sched_chk;
@@ -143,7 +150,16 @@ module pri_ring
     logic rsp_valid;
     logic beat_mine;
 
-    assign mask[r] = ring_index_t'((1 << ring_cfg_i[r].size_log2) - 1);
+    // The size may change only while the ring is disabled, so its index
+    // mask is registered.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        mask[r] <= '0;
+      end else begin
+        mask[r] <= ring_index_t'((1 << ring_cfg_i[r].size_log2) - 1);
+      end
+    end
+
     assign rsp_valid    = dma_rsp_i.valid && (dma_rsp_i.kind == DK_DESC) &&
                           (dma_rsp_i.ring == ring_id_t'(r));
     assign beat_mine = desc_beat_i.valid && (desc_beat_i.ring == ring_id_t'(r));
@@ -184,10 +200,24 @@ module pri_ring
 
   always_comb begin
     for (int unsigned r = 0; r < NumRings; r++) begin
-      ring_halted[r] = !ring_cfg_i[r].enable || stopped_q[r] || ring_ctrl_i[r].abort_ring;
-      ring_ready[r]  = !ring_halted[r] && head_valid[r] && cq_free_q[r];
+      ring_halted[r] = !enable_q[r] || stopped_q[r] || ring_ctrl_i[r].abort_ring;
+      ring_ready[r]  = enable_q[r] && !stopped_q[r] && head_valid[r] && cq_free_q[r];
       need[r]        = head[r].need;
       weight[r]      = ring_cfg_i[r].weight;
+    end
+  end
+
+  // The scheduler takes ENABLE a cycle late, as if the register write came a
+  // cycle later, and an abort cancels its pick instead of entering the
+  // rotation, to keep the register inputs off the rotation. The prefetch
+  // flushes at once and an abort stops the ring in its own cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NumRings; r++) begin
+        enable_q[r] <= ring_cfg_i[r].enable;
+      end
     end
   end
 
@@ -204,11 +234,13 @@ module pri_ring
       .weight_i    (weight),
       .pool_level_i(pool_level_i),
       .allow_i     (allow),
-      .start_o     (start),
+      .start_o     (sched_start),
       .start_ring_o(start_ring),
       .chk_o       (sched_chk),
       .chk_d_o     (sched_chk_d)
   );
+
+  assign start = sched_start && !ring_ctrl_i[start_ring].abort_ring;
 
   // ===========================================================================
   // Job controllers
@@ -442,6 +474,27 @@ module pri_ring
     end
   end
 
+  // Free completion entry
+  // Entries in use plus jobs in flight must leave one entry free, so a full
+  // completion ring is told apart from an empty one. The outcomes of a start
+  // and of a completion are computed ahead from the registers and selected
+  // late, which keeps the scheduler and the response ports off the adders.
+  // An index reset clears the flag for one cycle, while the ring is stopped.
+  // The completion head is taken a cycle late, which only frees entries
+  // later, because software moves it forward alone.
+  always_comb begin
+    for (int unsigned r = 0; r < NumRings; r++) begin
+      cq_used_keep[r] = ((cq_tail_q[r] - cq_head_q[r]) & mask[r]) + ring_index_t'(inflight_q[r]);
+      cq_used_done[r] = ((cq_tail_q[r] + 1'b1 - cq_head_q[r]) & mask[r]) +
+          ring_index_t'(inflight_q[r]) - 1'b1;
+      cq_free_next[r][0] = cq_used_keep[r] < mask[r];
+      cq_free_next[r][1] = (cq_used_keep[r] + 1'b1) < mask[r];
+      cq_free_next[r][2] = cq_used_done[r] < mask[r];
+      cq_free_next[r][3] = (cq_used_done[r] + 1'b1) < mask[r];
+      ring_done[r] = complete && (complete_ring == ring_id_t'(r));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sq_head_q  <= '0;
@@ -450,17 +503,16 @@ module pri_ring
       stopped_q  <= '0;
       inflight_q <= '0;
       cq_free_q  <= '0;
+      cq_head_q  <= '0;
     end else begin
       sq_head_q  <= sq_head_d;
       cq_tail_q  <= cq_tail_d;
       phase_q    <= phase_d;
       stopped_q  <= stopped_d;
       inflight_q <= inflight_d;
-      // Entries in use plus jobs in flight must leave one entry free, so
-      // a full completion ring is told apart from an empty one.
       for (int unsigned r = 0; r < NumRings; r++) begin
-        cq_free_q[r] <= ((((cq_tail_d[r] - ring_cfg_i[r].cq_head) & mask[r]) +
-                          ring_index_t'(inflight_d[r])) < mask[r]);
+        cq_free_q[r] <= !ring_ctrl_i[r].reset_index && cq_free_next[r][{ring_done[r], pop[r]}];
+        cq_head_q[r] <= ring_cfg_i[r].cq_head;
       end
     end
   end

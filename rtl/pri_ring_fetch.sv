@@ -66,6 +66,20 @@ module pri_ring_fetch
   status_e           check_status;
   logic        [5:0] check_need;
 
+  // Descriptor address
+  // The index adds into bits 17:6. A carry out of them is added to the upper
+  // bits in FS_REQUEST, one half a cycle, while the request is held back, so
+  // no long carry chain starts at the register inputs.
+  localparam int unsigned UpperLsb = RingIndexW + 6;
+  localparam int unsigned HalfW = (64 - UpperLsb) / 2;
+  localparam int unsigned HighLsb = UpperLsb + HalfW;
+
+  logic [RingIndexW:0] desc_low;
+  logic                carry_q;
+  logic                carry_high_q;
+
+  assign desc_low = {1'b0, sq_base_i[RingIndexW+5:6]} + {1'b0, inflight_index_q};
+
   assign mask     = ring_index_t'((1 << size_log2_i) - 1);
   assign flush    = !enable_i || stopped_i || abort_i || reset_index_i;
   assign room     = (32'(count_q) + 32'(arrived_q)) < PrefetchDepth;
@@ -85,10 +99,12 @@ module pri_ring_fetch
       FS_IDLE: if (fetch_go) state_d = FS_ADDR;
       FS_ADDR: state_d = flush ? FS_IDLE : FS_REQUEST;
       FS_REQUEST: begin
-        if (flush) state_d = FS_IDLE;
-        else if (grant_i) begin
+        if (grant_i) begin
           state_d       = FS_WAIT;
+          discard_d     = flush;
           fetch_index_d = (fetch_index_q + 1'b1) & mask;
+        end else if (flush) begin
+          state_d = FS_IDLE;
         end
       end
       FS_WAIT: begin
@@ -111,6 +127,8 @@ module pri_ring_fetch
       fetch_index_q    <= '0;
       inflight_index_q <= '0;
       addr_q           <= '0;
+      carry_q          <= 1'b0;
+      carry_high_q     <= 1'b0;
       discard_q        <= 1'b0;
       arrived_q        <= 1'b0;
       arrived_status_q <= ST_OK;
@@ -123,7 +141,17 @@ module pri_ring_fetch
         inflight_index_q <= fetch_index_q;
       end
       if (state_q == FS_ADDR) begin
-        addr_q <= sq_base_i + {46'd0, inflight_index_q, 6'd0};
+        addr_q       <= {sq_base_i[63:UpperLsb], desc_low[RingIndexW-1:0], sq_base_i[5:0]};
+        carry_q      <= desc_low[RingIndexW];
+        carry_high_q <= 1'b0;
+      end
+      if (state_q == FS_REQUEST && carry_q) begin
+        {carry_high_q, addr_q[HighLsb-1:UpperLsb]} <= {1'b0, addr_q[HighLsb-1:UpperLsb]} + 1'b1;
+        carry_q                                    <= 1'b0;
+      end
+      if (state_q == FS_REQUEST && carry_high_q) begin
+        addr_q[63:HighLsb] <= addr_q[63:HighLsb] + 1'b1;
+        carry_high_q       <= 1'b0;
       end
       if (rsp_valid_i) begin
         arrived_status_q <= rsp_status_i;
@@ -154,7 +182,9 @@ module pri_ring_fetch
     req_o.field_bits = '0;
   end
 
-  assign req_valid_o = (state_q == FS_REQUEST) && !flush;
+  // The request does not wait on a flush, to keep the control inputs off
+  // the arbiter. A read granted in the cycle of a flush is discarded.
+  assign req_valid_o = (state_q == FS_REQUEST) && !carry_q && !carry_high_q;
   assign busy_o      = (state_q == FS_WAIT) || arrived_q;
 
   // ===========================================================================

@@ -127,7 +127,13 @@ module pri_ring_job
   logic                          cancel_q;
   logic                          zero_sent_q;
   logic        [           63:0] record_addr_q;
-  logic                          record_phase_q;
+  localparam int unsigned RecordUpperLsb = RingIndexW + 4;
+  localparam int unsigned RecordHighLsb = RecordUpperLsb + (64 - RecordUpperLsb) / 2;
+
+  logic [RingIndexW:0] record_low;
+  logic                record_carry_q;
+  logic                record_carry_high_q;
+  logic                record_phase_q;
 
   assign info = op_info(entry_q.opcode);
   assign bits = job_bits(info.uses_curve, entry_q.curve, entry_q.size_bits);
@@ -326,7 +332,7 @@ module pri_ring_job
       cmd_valid_o = !sent_q && !expired;
       cmd_o       = result_cmd;
     end else if (state_q == JS_RECORD) begin
-      cmd_valid_o = !sent_q;
+      cmd_valid_o = !sent_q && !record_carry_q && !record_carry_high_q;
       cmd_o       = record_cmd;
     end
   end
@@ -573,18 +579,20 @@ module pri_ring_job
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      start_pulse_q  <= 1'b0;
-      abort_sent_q   <= 1'b0;
-      cause_valid_q  <= 1'b0;
-      cause_q        <= ST_OK;
-      cycles_q       <= '0;
-      sent_q         <= 1'b0;
-      rsp_seen_q     <= 1'b0;
-      rsp_status_q   <= ST_OK;
-      cancel_q       <= 1'b0;
-      zero_sent_q    <= 1'b0;
-      record_addr_q  <= '0;
-      record_phase_q <= 1'b0;
+      start_pulse_q       <= 1'b0;
+      abort_sent_q        <= 1'b0;
+      cause_valid_q       <= 1'b0;
+      cause_q             <= ST_OK;
+      cycles_q            <= '0;
+      sent_q              <= 1'b0;
+      rsp_seen_q          <= 1'b0;
+      rsp_status_q        <= ST_OK;
+      cancel_q            <= 1'b0;
+      zero_sent_q         <= 1'b0;
+      record_addr_q       <= '0;
+      record_carry_q      <= 1'b0;
+      record_carry_high_q <= 1'b0;
+      record_phase_q      <= 1'b0;
     end else begin
       start_pulse_q <= (state_q == JS_WAIT_COMPUTE) && (state_d == JS_COMPUTE);
 
@@ -607,23 +615,41 @@ module pri_ring_job
         cancel_q   <= 1'b0;
       end else begin
         if (cmd_valid_o && cmd_grant_i) sent_q <= 1'b1;
-        if (result_rsp || record_rsp) begin
-          rsp_seen_q   <= 1'b1;
-          rsp_status_q <= rsp_i.status;
-        end
+        if (result_rsp || record_rsp) rsp_seen_q <= 1'b1;
         if ((state_q == JS_RESULT) && sent_q && expired) cancel_q <= 1'b1;
       end
+
+      // The status is read only while rsp_seen_q is set, so it is taken on
+      // every response, without waiting for the next state.
+      if (result_rsp || record_rsp) rsp_status_q <= rsp_i.status;
 
       zero_sent_q <= (state_q == JS_ZEROIZE) && (zero_sent_q || zeroize_valid_o);
 
       if (state_q == JS_RECORD_ADDR) begin
-        record_addr_q  <= cq_base_i + {48'd0, cq_tail_i, 4'd0};
+        record_addr_q <= {cq_base_i[63:RecordUpperLsb], record_low[RingIndexW-1:0], cq_base_i[3:0]};
+        record_carry_q <= record_low[RingIndexW];
+        record_carry_high_q <= 1'b0;
         record_phase_q <= phase_i;
+      end
+      if (state_q == JS_RECORD && record_carry_q) begin
+        {record_carry_high_q, record_addr_q[RecordHighLsb-1:RecordUpperLsb]} <=
+            {1'b0, record_addr_q[RecordHighLsb-1:RecordUpperLsb]} + 1'b1;
+        record_carry_q <= 1'b0;
+      end
+      if (state_q == JS_RECORD && record_carry_high_q) begin
+        record_addr_q[63:RecordHighLsb] <= record_addr_q[63:RecordHighLsb] + 1'b1;
+        record_carry_high_q             <= 1'b0;
       end
     end
   end
 
   assign zeroize_valid_o = (state_q == JS_ZEROIZE) && !zero_sent_q;
+
+  // Record address
+  // The index adds into bits 15:4. A carry out of them is added to the upper
+  // bits in JS_RECORD, one half a cycle, while the command is held back, so
+  // no long carry chain starts at the register inputs.
+  assign record_low      = {1'b0, cq_base_i[RingIndexW+3:4]} + {1'b0, cq_tail_i};
 
   // ===========================================================================
   // Compute port

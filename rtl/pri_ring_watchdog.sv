@@ -24,6 +24,7 @@ module pri_ring_watchdog (
   logic        hit;
 
   // The job expires in its limit-th active cycle. A limit of zero disables it.
+  // The count starts at one, so the limit is compared as it is written.
   assign hit       = active_i && !fired_q && enabled_q && (count_q == last_q);
   assign expired_o = hit;
 
@@ -35,8 +36,8 @@ module pri_ring_watchdog (
       fired_q   <= 1'b0;
     end else if (start_i) begin
       enabled_q <= (limit_i != '0);
-      last_q    <= limit_i - 1'b1;
-      count_q   <= '0;
+      last_q    <= limit_i;
+      count_q   <= 32'd1;
       fired_q   <= 1'b0;
     end else begin
       if (active_i && !fired_q) count_q <= count_q + 1'b1;
