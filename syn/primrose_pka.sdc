@@ -16,7 +16,7 @@ set output_max [expr {$clock_period * 0.33}]
 set output_min 20
 
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
-set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_ni]]
+set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports -quiet rst_ni]]
 
 set_input_delay  -max $input_max  -clock clk $data_inputs
 set_input_delay  -min $input_min  -clock clk $data_inputs
@@ -24,10 +24,8 @@ set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 
 # Reset
-# The asynchronous reset is released by a synchronizer outside the block, so
-# its assertion path is not timed here and its release is timed as a data input.
-set_input_delay -max $input_max -clock clk [get_ports rst_ni]
-set_input_delay -min $input_min -clock clk [get_ports rst_ni]
+# The reset input gets no input delay. Its net is unbuffered until layout,
+# so its recovery and removal are timed in the layout flow, not here.
 
 set_load 2 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
