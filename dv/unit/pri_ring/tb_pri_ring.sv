@@ -154,12 +154,15 @@ module tb_pri_ring;
   record_t     record_mem                                                       [longint unsigned];
   int unsigned result_writes                                                    [longint unsigned];
 
+  // The bases sit just below a carry of the index into the upper address
+  // bits, and for ring 0 below a carry that runs through every upper bit
+  // below 41 (descriptors) or 40 (records).
   function automatic longint unsigned sq_base_of(int ring);
-    return 64'h0000_0010_0000_0000 + 64'(ring) * 64'h0100_0000;
+    return 64'h0000_01FF_FFFF_FF00 + 64'(ring) * 64'h0100_0000;
   endfunction
 
   function automatic longint unsigned cq_base_of(int ring);
-    return 64'h0000_0020_0000_0000 + 64'(ring) * 64'h0100_0000;
+    return 64'h0000_00FF_FFFF_FFC0 + 64'(ring) * 64'h0100_0000;
   endfunction
 
   longint unsigned buffer_next;
