@@ -19,6 +19,7 @@ module tb_mont
     input  logic [                    2:0] cmd_half_i,
     input  logic [       3*OpmemAddrW-1:0] cmd_src_i,
     input  logic [       2*OpmemAddrW-1:0] cmd_dest_i,
+    output logic [                    3:0] slot_busy_o,
     output logic [                    3:0] done_o,
     input  logic [                    3:0] owner_map_i,
     input  logic                           halt_i,
@@ -43,32 +44,37 @@ module tb_mont
   fault_t                fault;
   state_chk_t            state_chk;
 
+  // Command fields
   always_comb begin
-    cmd = '0;
-    cmd.op = mont_op_e'(cmd_op_i);
-    cmd.owner = owner_e'(cmd_owner_i);
-    cmd.slot = cmd_slot_i;
-    cmd.mod_id = cmd_mod_id_i;
+    cmd             = '0;
+    cmd.op          = mont_op_e'(cmd_op_i);
+    cmd.owner       = owner_e'(cmd_owner_i);
+    cmd.slot        = cmd_slot_i;
+    cmd.mod_id      = cmd_mod_id_i;
     cmd.both_halves = cmd_both_halves_i;
-    cmd.words = cmd_words_i;
-    cmd.src_a = '{
+    cmd.words       = cmd_words_i;
+    cmd.src_a       = '{
         forward: cmd_forward_i[0],
         half: cmd_half_i[0],
         addr: cmd_src_i[0*OpmemAddrW+:OpmemAddrW]
     };
-    cmd.src_b = '{
+    cmd.src_b       = '{
         forward: cmd_forward_i[1],
         half: cmd_half_i[1],
         addr: cmd_src_i[1*OpmemAddrW+:OpmemAddrW]
     };
-    cmd.src_c = '{
+    cmd.src_c       = '{
         forward: cmd_forward_i[2],
         half: cmd_half_i[2],
         addr: cmd_src_i[2*OpmemAddrW+:OpmemAddrW]
     };
-    cmd.dest_a = cmd_dest_i[0+:OpmemAddrW];
-    cmd.dest_b = cmd_dest_i[OpmemAddrW+:OpmemAddrW];
+    cmd.dest_a      = cmd_dest_i[0+:OpmemAddrW];
+    cmd.dest_b      = cmd_dest_i[OpmemAddrW+:OpmemAddrW];
     for (int unsigned k = 0; k < 4; k++) owner_map[k] = owner_e'(owner_map_i[k]);
+  end
+
+  // Operand-memory port
+  always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
       req_valid_o[b]                       = req[b].valid;
       req_write_o[b]                       = req[b].write;
@@ -87,6 +93,7 @@ module tb_mont
       .cmd_valid_i(cmd_valid_i),
       .cmd_ready_o(cmd_ready_o),
       .cmd_i      (cmd),
+      .slot_busy_o(slot_busy_o),
       .done_o     (done_o),
       .owner_map_i(owner_map),
       .halt_i     (halt_i),

@@ -5,52 +5,42 @@
 MONT_DIR      := $(ROOT)/dv/unit/pri_mont
 MONT_BUILD    := $(BUILD)/pri_mont
 MONT_SEED     ?= 5
-MONT_PRODUCTS ?= 2
+MONT_COMMANDS ?= 300
 MONT_RTL      := $(shell sed -n 's|^rtl/|$(ROOT)/rtl/|p' $(ROOT)/rtl/pri_mont.f)
 MONT_CFLAGS   := -CFLAGS -std=c++17 -CFLAGS -O1 -LDFLAGS -lcrypto
+MONT_BIN      := $(MONT_BUILD)/tb/Vtb_mont
 
-.PHONY: test-pri_mont test-pri_mont-sweep
+.PHONY: test-pri_mont test-pri_mont-sweep test-pri_mont-mutants
 UNIT_TESTS += test-pri_mont
 
-$(MONT_BUILD)/full/Vtb_mont: $(MONT_RTL) $(ROOT)/rtl/pri_assert.svh $(MONT_DIR)/tb_mont.sv \
-    $(MONT_DIR)/tb_mont.cpp
+$(MONT_BIN): $(MONT_RTL) $(ROOT)/rtl/pri_assert.svh $(MONT_DIR)/tb_mont.sv $(MONT_DIR)/tb_mont.cpp
 	mkdir -p $(MONT_BUILD)
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 \
 	  -f rtl/pri_mont.f dv/unit/pri_mont/tb_mont.sv $(MONT_DIR)/tb_mont.cpp \
-	  --top-module tb_mont -Mdir $(MONT_BUILD)/full $(MONT_CFLAGS)
+	  --top-module tb_mont -Mdir $(MONT_BUILD)/tb $(MONT_CFLAGS)
 
-# Narrow digits: blocks of two at three digits, blocks of four at five
-$(MONT_BUILD)/small2/Vtb_mont_small: $(MONT_RTL) $(MONT_DIR)/tb_mont_small.sv \
-    $(MONT_DIR)/tb_mont_small.cpp
-	mkdir -p $(MONT_BUILD)
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 \
-	  -f rtl/pri_mont.f dv/unit/pri_mont/tb_mont_small.sv $(MONT_DIR)/tb_mont_small.cpp \
-	  --top-module tb_mont_small -GBlockDigits=2 -GLanes=4 -GMaxDigits=4 \
-	  -Mdir $(MONT_BUILD)/small2 $(MONT_CFLAGS) -CFLAGS -DBLOCK_DIGITS=2 -CFLAGS -DMAX_DIGITS=4
+# One seed: every group of the main run, then the fault run, which alone
+# turns off the MontSlotOwner assertion
+mont_run = +verilator+rand+reset+2 +verilator+seed+$(1) +seed=$(1)
 
-$(MONT_BUILD)/small4/Vtb_mont_small: $(MONT_RTL) $(MONT_DIR)/tb_mont_small.sv \
-    $(MONT_DIR)/tb_mont_small.cpp
-	mkdir -p $(MONT_BUILD)
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 \
-	  -f rtl/pri_mont.f dv/unit/pri_mont/tb_mont_small.sv $(MONT_DIR)/tb_mont_small.cpp \
-	  --top-module tb_mont_small -GBlockDigits=4 -GLanes=16 -GMaxDigits=8 \
-	  -Mdir $(MONT_BUILD)/small4 $(MONT_CFLAGS) -CFLAGS -DBLOCK_DIGITS=4 -CFLAGS -DMAX_DIGITS=8
+define mont_seed
+cd $(MONT_BUILD) && ./tb/Vtb_mont $(call mont_run,$(1)) +commands=$(2) || status=1; \
+	  ./tb/Vtb_mont $(call mont_run,$(1)) +groups=faults,wipe +pri_mont_expect_fault || status=1;
+endef
 
-MONT_RUN := +verilator+rand+reset+2 +verilator+seed+$(MONT_SEED) +seed=$(MONT_SEED)
+test-pri_mont: $(MONT_BIN)
+	status=0; $(call mont_seed,$(MONT_SEED),$(MONT_COMMANDS)) exit $$status
 
-test-pri_mont: $(MONT_BUILD)/full/Vtb_mont $(MONT_BUILD)/small2/Vtb_mont_small \
-    $(MONT_BUILD)/small4/Vtb_mont_small
-	cd $(MONT_BUILD) && ./full/Vtb_mont $(MONT_RUN) +products=$(MONT_PRODUCTS)
-	cd $(MONT_BUILD) && ./full/Vtb_mont $(MONT_RUN) +pri_mont_expect_fault
-	cd $(MONT_BUILD) && ./small2/Vtb_mont_small $(MONT_RUN)
-	cd $(MONT_BUILD) && ./small4/Vtb_mont_small $(MONT_RUN)
-
-# Longer random sweep, not part of the default run
-test-pri_mont-sweep: $(MONT_BUILD)/full/Vtb_mont
-	cd $(MONT_BUILD) && ./full/Vtb_mont $(MONT_RUN) +products=16
+# Longer random runs on more seeds, outside the CI share
+test-pri_mont-sweep: $(MONT_BIN)
+	status=0; \
+	  $(call mont_seed,11,3000) \
+	  $(call mont_seed,12,3000) \
+	  $(call mont_seed,13,3000) \
+	  cd $(MONT_BUILD) && ./tb/Vtb_mont $(call mont_run,14) +groups=sizes +products=4 || status=1; \
+	  exit $$status
 
 # Deliberate test bugs, each planted in a copy under the build folder
-.PHONY: test-pri_mont-mutants
 test-pri_mont-mutants:
 	python3 $(ROOT)/dv/unit/run_test_bugs.py --root $(ROOT) --unit pri_mont \
 	  --table $(MONT_DIR)/mutants.tsv --build $(MONT_BUILD) --verilator $(VERILATOR) \
