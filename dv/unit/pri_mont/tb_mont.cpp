@@ -417,7 +417,6 @@ class Harness {
   const Buffer& buffer(int half) const { return buffer_[half]; }
   int owner(int slot) const { return (owner_map_ >> slot) & 1; }
   uint64_t last_done(int slot) const { return done_cycle_[slot]; }
-  const Prepared& last_accepted() const { return last_; }
   std::vector<Event>& trace() { return trace_; }
   void set_refusal(double rate, uint64_t seed) { memory_.set_refusal(rate, seed); }
   void set_refusal(double rate) { memory_.set_refusal(rate, rng_()); }
@@ -691,6 +690,9 @@ class Harness {
     uint64_t settle = cycle_;
     while (!dut_->idle_o && cycle_ - settle < kIdleDelay) step();
     if (!dut_->idle_o) error("idle_o low with nothing in flight");
+    for (int k = 0; k < kSlots; ++k) {
+      while (cycle_ <= done_cycle_[k] + 1) step();
+    }
   }
 
   bool any_pending() const {
@@ -1887,6 +1889,7 @@ void group_faults(Harness& h) {
   // Wrong owner: MUL, MOD_LOAD, PAIR, MOD_LOAD on both halves
   st.clear();
   st.load(0, 1, n8, true);
+  h.drain();
   h.set_owner_map(0b0101);
   st.load(1, 2, n8);
   background(st, h, 3, 16);
@@ -1974,8 +1977,10 @@ void group_faults(Harness& h) {
   st.mul_random(0);
   st.clear();
   st.load(1, 2, n8);
+  h.drain();
   h.set_owner_map(0b0010);
   expect_fault(h, st.load_command(0, 1, n20));
+  h.drain();
   h.set_owner_map(0b0000);
   st.mul_random(1);
 
@@ -2050,7 +2055,13 @@ void group_wipe(Harness& h) {
         h.step(static_cast<int>(kWipeCycles) + 4);
         h.offer_refused(st.bare_mul(0, 1, 16), 8);
         h.step(static_cast<int>(rng() % 20));
-        if (!h.halt_reached_idle()) h.error("halt never reached idle_o");
+        if (!h.halt_reached_idle()) {
+          h.error("halt never reached idle_o");
+        } else {
+          std::printf("MEASURE halt_i to idle_o, %s: %llu cycles (limit %llu)\n", when,
+                      static_cast<unsigned long long>(h.halt_idle_cycle() - h.halt_start()),
+                      static_cast<unsigned long long>(kWipeCycles));
+        }
         h.set_halt(false);
         h.step(2);
       }
@@ -2145,8 +2156,8 @@ int main(int argc, char** argv) {
     if (wanted.count("measure")) group_measure(h);
     if (wanted.count("faults")) group_faults(h);
     if (wanted.count("wipe")) group_wipe(h);
-    std::printf("%llu cycles, %d mismatches\n", static_cast<unsigned long long>(h.cycle()),
-                h.errors());
+    std::printf("%d products checked in %llu cycles, %d mismatches\n", h.products(),
+                static_cast<unsigned long long>(h.cycle()), h.errors());
     failed = h.errors();
   }
   BN_CTX_free(g_ctx);
