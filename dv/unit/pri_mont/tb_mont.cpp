@@ -1999,12 +1999,12 @@ void group_faults(Harness& h) {
   h.end_group();
 }
 
-// CLEAR and halt in mid-product, in write-back, in MOD_LOAD and in a wipe
+// CLEAR and halt in operand reads, mid-product, write-back, MOD_LOAD and a wipe
 void group_wipe(Harness& h) {
   Stimulus st(h);
   auto& rng = st.rng();
   for (const char* how : {"clear", "halt"}) {
-    for (const char* when : {"product", "write-back", "load", "clear"}) {
+    for (const char* when : {"read", "product", "write-back", "load", "clear"}) {
       if (std::strcmp(how, "clear") == 0 && std::strcmp(when, "clear") == 0) continue;
       h.begin_group(std::string("wipe ") + how + " in " + when);
       h.set_refusal(0.1);
@@ -2026,7 +2026,9 @@ void group_wipe(Harness& h) {
       } else {
         st.load(2, 3, make_modulus(rng, 48, Style::kRandom));
         for (int k : {2, 0, 1}) st.mul_random(k);
-        if (trigger == "product" || trigger == "clear") {
+        if (trigger == "read") {
+          h.step(static_cast<int>(rng() % 3));
+        } else if (trigger == "product" || trigger == "clear") {
           h.step(static_cast<int>(20 + rng() % 200));
         } else {
           uint64_t writes = h.writes(), start = h.cycle();
