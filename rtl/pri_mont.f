@@ -7,6 +7,12 @@ rtl/pri_mont_lane.sv
 rtl/pri_mont_column.sv
 rtl/pri_mont_wide_add.sv
 rtl/pri_mont_quotient.sv
+rtl/pri_mont_half_file.sv
+rtl/pri_mont_half_seq.sv
+rtl/pri_mont_half_issue.sv
+rtl/pri_mont_half_accum.sv
+rtl/pri_mont_half_final.sv
+rtl/pri_mont_half.sv
 rtl/pri_mont_final.sv
 rtl/pri_mont_accum.sv
 rtl/pri_mont_core.sv

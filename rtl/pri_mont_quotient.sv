@@ -2,10 +2,13 @@
 // pri_mont_quotient.sv : block quotient and low-block products
 // =============================================================================
 
-module pri_mont_quotient #(
+module pri_mont_quotient
+  import pri_mont_pkg::*;
+#(
     parameter int unsigned DigitW      = 64,
     parameter int unsigned BlockDigits = 4,
     parameter int unsigned CarryW      = 4,
+    parameter int unsigned StageLevels = 8,
     parameter int unsigned Products    = BlockDigits * (BlockDigits + 1) / 2
 ) (
     input  logic                          clk_i,
@@ -28,7 +31,7 @@ module pri_mont_quotient #(
   localparam int unsigned ColumnTerms = 2 * BlockDigits;
   localparam int unsigned VecW = DigitW + CarryW;
   localparam int unsigned AddLat = 2;
-  localparam int unsigned ColumnLat = 2;
+  localparam int unsigned ColumnLat = column_latency(ColumnTerms, StageLevels);
 
   // Partial product l multiplies digit pair_a(l) of a by digit pair_b(l) of b
   function automatic int unsigned pair_a(int unsigned index);
@@ -120,9 +123,10 @@ module pri_mont_quotient #(
 
   for (genvar d = 0; d < BlockDigits; d++) begin : g_column
     pri_mont_column #(
-        .Terms (ColumnTerms),
-        .DigitW(DigitW),
-        .CarryW(CarryW)
+        .Terms      (ColumnTerms),
+        .DigitW     (DigitW),
+        .CarryW     (CarryW),
+        .StageLevels(StageLevels)
     ) u_column (
         .clk_i  (clk_i),
         .terms_i(column_terms[d]),

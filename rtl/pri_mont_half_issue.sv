@@ -1,0 +1,301 @@
+// =============================================================================
+// pri_mont_half_issue.sv : issue arbiter, lane operands and lane array
+// =============================================================================
+
+`include "pri_assert.svh"
+
+module pri_mont_half_issue
+  import pri_mont_pkg::*;
+#(
+    parameter  int unsigned DigitW      = 64,
+    parameter  int unsigned BlockDigits = 4,
+    parameter  int unsigned Lanes       = 8,
+    parameter  int unsigned MaxDigits   = 64,
+    localparam int unsigned Groups      = Lanes / BlockDigits,
+    localparam int unsigned Entries     = MaxDigits / Groups,
+    localparam int unsigned EntryW      = $clog2(Entries),
+    localparam int unsigned WordsW      = $clog2(MaxDigits + 1),
+    localparam int unsigned BlockW      = DigitW * BlockDigits,
+    localparam int unsigned Products    = BlockDigits * (BlockDigits + 1) / 2
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      wipe_i,
+    // requests of the two contexts
+    input  logic                      request_i       [       2],
+    input  logic                      lock_i          [       2],
+    input  issue_tag_t                tag_i           [       2],
+    input  logic       [  DigitW-1:0] digits_i        [       2][BlockDigits],
+    input  logic       [  BlockW-1:0] factor_x_i      [       2],
+    input  logic       [  BlockW-1:0] factor_y_i      [       2],
+    input  logic       [  WordsW-1:0] words_i         [       2],
+    output logic                      grant_o         [       2],
+    // operand files, read data one cycle after the entry
+    output logic       [  EntryW-1:0] a_entry_o,
+    output logic       [  EntryW-1:0] n_entry_o,
+    input  logic       [  DigitW-1:0] a_data_i        [  Groups],
+    input  logic       [  DigitW-1:0] n_data_i        [  Groups],
+    // lane results
+    output issue_tag_t                read_tag_o,
+    output issue_tag_t                arrive_o,
+    output logic       [2*DigitW-1:0] products_o      [   Lanes],
+    // block products for the quotient sum
+    output logic                      block_valid_o,
+    output logic                      block_context_o,
+    output logic                      block_newton_o,
+    output logic                      block_addend_o,
+    output logic       [2*DigitW-1:0] block_products_o[Products],
+    // single-digit Newton steps
+    output logic                      short_valid_o,
+    output logic                      short_context_o,
+    output logic       [  DigitW-1:0] short_o
+);
+
+  localparam int unsigned K = BlockDigits;
+  localparam int unsigned IssueLat = 2 + MulStages;
+  localparam issue_tag_t IdleTag = '0;
+  localparam int unsigned FirstProducts = (Products < Lanes) ? Products : Lanes;
+
+  function automatic int unsigned pair_a(int unsigned index);
+    int unsigned count;
+    count = 0;
+    for (int unsigned a = 0; a < K; a++) begin
+      for (int unsigned b = 0; b < K - a; b++) begin
+        if (count == index) return a;
+        count++;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic int unsigned pair_b(int unsigned index);
+    int unsigned count;
+    count = 0;
+    for (int unsigned a = 0; a < K; a++) begin
+      for (int unsigned b = 0; b < K - a; b++) begin
+        if (count == index) return b;
+        count++;
+      end
+    end
+    return 0;
+  endfunction
+
+  // ===========================================================================
+  // Arbiter
+  // ===========================================================================
+
+  // A context that issued the first of its two Q cycles keeps the lanes for
+  // the second, so the ten partial products reach the quotient sum together.
+  logic last_q;
+  logic chosen;
+  logic any_request;
+
+  always_comb begin
+    any_request = !wipe_i && (request_i[0] || request_i[1]);
+    if (lock_i[0]) begin
+      chosen = 1'b0;
+    end else if (lock_i[1]) begin
+      chosen = 1'b1;
+    end else if (request_i[0] && request_i[1]) begin
+      chosen = ~last_q;
+    end else begin
+      chosen = request_i[1];
+    end
+    grant_o[0] = any_request && !chosen;
+    grant_o[1] = any_request && chosen;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_q <= 1'b0;
+    end else if (wipe_i) begin
+      last_q <= 1'b0;
+    end else if (any_request) begin
+      last_q <= chosen;
+    end
+  end
+
+  // ===========================================================================
+  // Operand select, registered beside the file reads
+  // ===========================================================================
+
+  issue_tag_t              issue;
+  logic       [DigitW-1:0] lane_x_d    [ Lanes];
+  logic       [DigitW-1:0] lane_y_d    [ Lanes];
+  logic                    word_valid_d[Groups];
+
+  always_comb begin
+    logic        [DigitW-1:0] x_digits[K];
+    logic        [DigitW-1:0] y_digits[K];
+    int unsigned              first;
+    issue            = tag_i[chosen];
+    issue.valid      = any_request;
+    issue.context_id = chosen;
+    a_entry_o        = EntryW'((chosen ? Entries / 2 : 0) + 32'(issue.cycle));
+    n_entry_o        = a_entry_o;
+    lane_x_d         = '{default: '0};
+    lane_y_d         = '{default: '0};
+    for (int unsigned k = 0; k < K; k++) begin
+      x_digits[k] = factor_x_i[chosen][DigitW*k+:DigitW];
+      y_digits[k] = factor_y_i[chosen][DigitW*k+:DigitW];
+    end
+    for (int unsigned g = 0; g < Groups; g++) begin
+      word_valid_d[g] = Groups * 32'(issue.cycle) + g < 32'(words_i[chosen]);
+    end
+    first = (issue.kind == IK_Q2) ? Lanes : 0;
+    unique case (issue.kind)
+      IK_A, IK_MN: begin
+        for (int unsigned l = 0; l < Lanes; l++) begin
+          lane_y_d[l] = digits_i[chosen][l%K];
+        end
+      end
+      IK_Q1, IK_Q2: begin
+        for (int unsigned l = 0; l < Lanes; l++) begin
+          if (first + l < Products) begin
+            lane_x_d[l] = x_digits[pair_a(first+l)];
+            lane_y_d[l] = y_digits[pair_b(first+l)];
+          end
+        end
+      end
+      IK_SHORT: begin
+        lane_x_d[0] = x_digits[0];
+        lane_y_d[0] = y_digits[0];
+      end
+      default: ;
+    endcase
+    if (!any_request) begin
+      issue = '0;
+    end
+  end
+
+  issue_tag_t              tag_q       [IssueLat];
+  logic       [DigitW-1:0] lane_x_q    [   Lanes];
+  logic       [DigitW-1:0] lane_y_q    [   Lanes];
+  logic                    word_valid_q[  Groups];
+
+  always_ff @(posedge clk_i) begin
+    if (wipe_i) begin
+      lane_x_q     <= '{default: '0};
+      lane_y_q     <= '{default: '0};
+      word_valid_q <= '{default: '0};
+    end else begin
+      lane_x_q     <= lane_x_d;
+      lane_y_q     <= lane_y_d;
+      word_valid_q <= word_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_q <= '{default: IdleTag};
+    end else begin
+      tag_q[0] <= wipe_i ? '0 : issue;
+      for (int unsigned i = 1; i < IssueLat; i++) begin
+        tag_q[i] <= wipe_i ? '0 : tag_q[i-1];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Lanes
+  // ===========================================================================
+
+  logic [DigitW-1:0] lane_x[Lanes];
+
+  always_comb begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      lane_x[l] = lane_x_q[l];
+      if (tag_q[0].kind == IK_A || tag_q[0].kind == IK_MN) begin
+        lane_x[l] = '0;
+        if (word_valid_q[l/K]) begin
+          lane_x[l] = (tag_q[0].kind == IK_A) ? a_data_i[l/K] : n_data_i[l/K];
+        end
+      end
+    end
+  end
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_lane
+    pri_mont_lane #(
+        .DigitW(DigitW)
+    ) u_lane (
+        .clk_i(clk_i),
+        .x_i  (lane_x[l]),
+        .y_i  (lane_y_q[l]),
+        .p_o  (products_o[l])
+    );
+  end
+
+  assign read_tag_o = tag_q[IssueLat-2];
+  assign arrive_o   = tag_q[IssueLat-1];
+
+  // ===========================================================================
+  // Block products and short steps
+  // ===========================================================================
+
+  logic [2*DigitW-1:0] first_q[FirstProducts];
+
+  always_ff @(posedge clk_i) begin
+    if (wipe_i) begin
+      first_q <= '{default: '0};
+    end else if (arrive_o.valid && arrive_o.kind == IK_Q1) begin
+      for (int unsigned l = 0; l < FirstProducts; l++) first_q[l] <= products_o[l];
+    end
+  end
+
+  always_comb begin
+    block_products_o = '{default: '0};
+    if (Products <= Lanes) begin
+      block_valid_o = arrive_o.valid && arrive_o.kind == IK_Q1;
+      for (int unsigned l = 0; l < FirstProducts; l++) block_products_o[l] = products_o[l];
+    end else begin
+      block_valid_o = arrive_o.valid && arrive_o.kind == IK_Q2;
+      for (int unsigned l = 0; l < Products; l++) begin
+        block_products_o[l] = (l < Lanes) ? first_q[l%FirstProducts] : products_o[(l-Lanes)%Lanes];
+      end
+    end
+    if (!block_valid_o) block_products_o = '{default: '0};
+  end
+
+  assign block_context_o = arrive_o.context_id;
+  assign block_newton_o  = arrive_o.newton;
+  assign block_addend_o  = arrive_o.addend;
+
+  logic              short_valid_q;
+  logic              short_context_q;
+  logic [DigitW-1:0] short_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      short_valid_q   <= 1'b0;
+      short_context_q <= 1'b0;
+    end else begin
+      short_valid_q   <= !wipe_i && arrive_o.valid && arrive_o.kind == IK_SHORT;
+      short_context_q <= arrive_o.context_id;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wipe_i) begin
+      short_q <= '0;
+    end else if (arrive_o.valid && arrive_o.kind == IK_SHORT) begin
+      short_q <= products_o[0][DigitW-1:0] + (arrive_o.addend ? DigitW'(2) : '0);
+    end
+  end
+
+  assign short_valid_o   = short_valid_q;
+  assign short_context_o = short_context_q;
+  assign short_o         = short_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `PRI_ASSERT(IssueGrantOne, !(grant_o[0] && grant_o[1]))
+  `PRI_ASSERT(IssueGrantRequested, (!grant_o[0] || request_i[0]) && (!grant_o[1] || request_i[1]))
+  `PRI_ASSERT(IssueLockOne, !(lock_i[0] && lock_i[1]))
+  `PRI_ASSERT(IssueLockRequests, (!lock_i[0] || request_i[0]) && (!lock_i[1] || request_i[1]))
+  `PRI_ASSERT(IssueSecondQ,
+              !(arrive_o.valid && arrive_o.kind == IK_Q2) || (arrive_o.context_id == $past
+              (arrive_o.context_id) && $past(arrive_o.kind) == IK_Q1))
+
+endmodule

@@ -1,0 +1,587 @@
+// =============================================================================
+// pri_mont_half_seq.sv : block sequencer of one context
+// =============================================================================
+
+`include "pri_assert.svh"
+
+module pri_mont_half_seq
+  import pri_mont_pkg::*;
+#(
+    parameter  int unsigned DigitW      = 64,
+    parameter  int unsigned BlockDigits = 4,
+    parameter  int unsigned Lanes       = 8,
+    parameter  int unsigned MaxDigits   = 64,
+    parameter  bit          ContextId   = 1'b0,
+    localparam int unsigned Groups      = Lanes / BlockDigits,
+    localparam int unsigned Entries     = MaxDigits / Groups,
+    localparam int unsigned EntryW      = $clog2(Entries),
+    localparam int unsigned IndexW      = $clog2(MaxDigits),
+    localparam int unsigned WordsW      = $clog2(MaxDigits + 1),
+    localparam int unsigned BlockW      = DigitW * BlockDigits,
+    localparam int unsigned Ports       = 4
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      wipe_i,
+    // operation
+    input  logic                      start_i,
+    input  core_op_e                  start_op_i,
+    input  logic         [WordsW-1:0] start_words_i,
+    // operand words written to this context
+    input  logic                      load_valid_i  [      Ports],
+    input  operand_sel_e              load_operand_i,
+    input  logic         [IndexW-1:0] load_index_i  [      Ports],
+    input  logic         [DigitW-1:0] load_data_i   [      Ports],
+    // issue
+    output logic                      request_o,
+    output logic                      lock_o,
+    output issue_tag_t                tag_o,
+    output logic         [DigitW-1:0] digits_o      [BlockDigits],
+    output logic         [BlockW-1:0] factor_x_o,
+    output logic         [BlockW-1:0] factor_y_o,
+    input  logic                      grant_i,
+    // digits of B, read one cycle after the entry
+    output logic         [EntryW-1:0] b_entry_o,
+    input  logic         [DigitW-1:0] b_data_i      [     Groups],
+    // results for this context
+    input  logic                      low_valid_i,
+    input  logic         [BlockW-1:0] low_i,
+    input  logic                      block_valid_i,
+    input  logic         [BlockW-1:0] block_i,
+    input  logic                      short_valid_i,
+    input  logic         [DigitW-1:0] short_i,
+    input  logic                      final_valid_i,
+    input  logic                      out_done_i,
+    // status
+    output logic         [WordsW-1:0] words_o,
+    output logic                      final_o,
+    output logic                      busy_o,
+    output logic                      done_o,
+    output logic         [       3:0] state_o,
+    output logic         [       3:0] state_n_o
+);
+
+  localparam int unsigned K = BlockDigits;
+  localparam int unsigned Products = K * (K + 1) / 2;
+  localparam bit TwoQ = Products > Lanes;
+  localparam int unsigned ReadyLat = column_latency(2 * K + 2, 3) + 2;
+  localparam int unsigned CountW = $clog2(MaxDigits / Ports + 1);
+  localparam int unsigned CycleW = 7;
+  localparam int unsigned BlockIdxW = $clog2(MaxDigits / K + 1);
+  localparam int unsigned EntryBase = ContextId ? Entries / 2 : 0;
+  localparam int unsigned SeedW = 8;
+  localparam int unsigned SeedBits = (BlockW < SeedW) ? BlockW : SeedW;
+  localparam int unsigned ReadsPerBlock = K / Groups;
+
+  function automatic int unsigned newton_steps();
+    int unsigned bits;
+    int unsigned steps;
+    bits  = SeedW;
+    steps = 0;
+    while (bits < BlockW) begin
+      bits  = bits * 2;
+      steps = steps + 1;
+    end
+    return steps;
+  endfunction
+
+  // Steps whose target precision fits one digit use lane 0 alone
+  function automatic int unsigned short_steps();
+    int unsigned bits;
+    int unsigned steps;
+    bits  = 2 * SeedW;
+    steps = 0;
+    while (bits <= DigitW) begin
+      bits  = bits * 2;
+      steps = steps + 1;
+    end
+    return (steps > newton_steps()) ? newton_steps() : steps;
+  endfunction
+
+  localparam int unsigned NewtonSteps = newton_steps();
+  localparam int unsigned ShortSteps = short_steps();
+  localparam int unsigned IterW = $clog2(NewtonSteps + 2);
+
+  localparam logic [SeedW-1:0] Two = 2;
+  localparam logic [SeedW-1:0] Three = 3;
+
+  // Inverse modulo 2^8 of an odd byte: 5-bit seed, one Newton step
+  function automatic logic [SeedW-1:0] inverse_seed(logic [SeedW-1:0] value);
+    logic [SeedW-1:0] x;
+    x = (value * Three) ^ Two;
+    x = x * (Two - value * x);
+    return x;
+  endfunction
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  half_state_e state_q, state_d;
+  (* keep *)logic [          3:0] state_n_q;
+
+  logic [   WordsW-1:0] words_q;
+  logic [BlockIdxW-1:0] block_q;
+  logic [   CycleW-1:0] cycle_q;
+  logic [   CycleW-1:0] pass_cycles;
+  logic [BlockIdxW-1:0] blocks;
+  logic                 last_block;
+  logic [          2:0] last_shift;
+
+  always_comb begin
+    pass_cycles = CycleW'((32'(words_q) + K + Groups) / Groups);
+    blocks      = BlockIdxW'((32'(words_q) + K - 1) / K);
+    last_block  = (block_q == blocks - 1'b1);
+    last_shift  = 3'(32'(words_q) - K * (32'(blocks) - 1));
+  end
+
+  // ===========================================================================
+  // Arrival counts, one per port and operand
+  // ===========================================================================
+
+  logic [CountW-1:0] count_q[3][Ports];
+
+  function automatic logic [1:0] operand_slot(operand_sel_e operand);
+    return (operand == OS_A) ? 2'd0 : (operand == OS_B) ? 2'd1 : 2'd2;
+  endfunction
+
+  function automatic logic arrived(logic [1:0] operand, int unsigned index);
+    return 32'(count_q[operand][index%Ports]) > index / Ports;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '{default: '0};
+    end else if (wipe_i || (start_i && state_q == HS_IDLE)) begin
+      count_q <= '{default: '0};
+      if (!wipe_i) begin
+        for (int unsigned p = 0; p < Ports; p++) begin
+          count_q[operand_slot(load_operand_i)][p] <= CountW'(load_valid_i[p]);
+        end
+      end
+    end else begin
+      for (int unsigned p = 0; p < Ports; p++) begin
+        if (load_valid_i[p]) begin
+          count_q[operand_slot(load_operand_i)][p] <= count_q[operand_slot(load_operand_i)][p] +
+              1'b1;
+        end
+      end
+    end
+  end
+
+  // Low block of N for the Newton steps
+  logic [BlockW-1:0] modulus_low_q;
+
+  always_ff @(posedge clk_i) begin
+    if (wipe_i || (start_i && state_q == HS_IDLE && start_op_i == CO_NPRIME)) begin
+      modulus_low_q <= '0;
+    end
+    if (!wipe_i && load_operand_i == OS_N) begin
+      for (int unsigned p = 0; p < Ports; p++) begin
+        if (load_valid_i[p] && 32'(load_index_i[p]) < K) begin
+          modulus_low_q[DigitW*load_index_i[p][$clog2(K)-1:0]+:DigitW] <= load_data_i[p];
+        end
+      end
+    end
+  end
+
+  logic a_ready;
+  logic n_low_ready;
+  logic n_all_ready;
+
+  always_comb begin
+    a_ready     = 1'b1;
+    n_low_ready = 1'b1;
+    n_all_ready = 1'b1;
+    for (int unsigned g = 0; g < Groups; g++) begin
+      int unsigned index;
+      index = Groups * 32'(cycle_q) + g;
+      if (index < 32'(words_q) && !arrived(0, index)) a_ready = 1'b0;
+    end
+    for (int unsigned k = 0; k < K; k++) begin
+      if (k < 32'(words_q) && !arrived(2, k)) n_low_ready = 1'b0;
+    end
+    for (int unsigned p = 0; p < Ports; p++) begin
+      if (32'(count_q[2][p]) < (32'(words_q) + Ports - 1 - p) / Ports) n_all_ready = 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Digits of B, one block ahead
+  // ===========================================================================
+
+  logic [                 DigitW-1:0] b_digits_q       [K];
+  logic                               b_ready_q;
+  logic                               b_fetch_q;
+  logic [              BlockIdxW-1:0] b_block_q;
+  logic [$clog2(ReadsPerBlock+1)-1:0] b_read_q;
+  logic                               b_capture_q;
+  logic [$clog2(ReadsPerBlock+1)-1:0] b_capture_read_q;
+  logic                               b_read_ok;
+  logic                               b_start;
+
+  always_comb begin
+    b_read_ok = b_fetch_q && 32'(b_read_q) < ReadsPerBlock;
+    for (int unsigned g = 0; g < Groups; g++) begin
+      int unsigned index;
+      index = K * 32'(b_block_q) + Groups * 32'(b_read_q) + g;
+      if (index < 32'(words_q) && !arrived(1, index)) b_read_ok = 1'b0;
+    end
+    b_entry_o = EntryW'(EntryBase + ReadsPerBlock * 32'(b_block_q) + 32'(b_read_q));
+  end
+
+  logic a_last_grant;
+  assign a_last_grant = grant_i && state_q == HS_A && cycle_q == pass_cycles - 1'b1;
+  assign b_start      = (state_q == HS_IDLE && start_i && start_op_i == CO_PRODUCT) ||
+      (a_last_grant && !last_block);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_ready_q        <= 1'b0;
+      b_fetch_q        <= 1'b0;
+      b_block_q        <= '0;
+      b_read_q         <= '0;
+      b_capture_q      <= 1'b0;
+      b_capture_read_q <= '0;
+    end else if (wipe_i) begin
+      b_ready_q        <= 1'b0;
+      b_fetch_q        <= 1'b0;
+      b_block_q        <= '0;
+      b_read_q         <= '0;
+      b_capture_q      <= 1'b0;
+      b_capture_read_q <= '0;
+    end else begin
+      b_capture_q      <= b_read_ok;
+      b_capture_read_q <= b_read_q;
+      if (b_read_ok) b_read_q <= b_read_q + 1'b1;
+      if (b_capture_q && 32'(b_capture_read_q) == ReadsPerBlock - 1) begin
+        b_ready_q <= 1'b1;
+        b_fetch_q <= 1'b0;
+      end
+      if (a_last_grant) b_ready_q <= 1'b0;
+      if (b_start) begin
+        b_fetch_q <= 1'b1;
+        b_read_q  <= '0;
+        b_block_q <= (state_q == HS_IDLE) ? '0 : block_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wipe_i) begin
+      b_digits_q <= '{default: '0};
+    end else if (b_capture_q) begin
+      for (int unsigned g = 0; g < Groups; g++) begin
+        int unsigned digit;
+        digit = Groups * 32'(b_capture_read_q) + g;
+        b_digits_q[digit%K] <= (K * 32'(b_block_q) + digit < 32'(words_q)) ? b_data_i[g] : '0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Written columns of the last A and M*N passes
+  // ===========================================================================
+
+  logic [ReadyLat-2:0] a_pulse_q;
+  logic [ReadyLat-2:0] mn_pulse_q;
+  logic [  CycleW-1:0] a_written_q;
+  logic [  CycleW-1:0] mn_written_q;
+  logic                a_grant;
+  logic                mn_grant;
+
+  assign a_grant  = grant_i && state_q == HS_A;
+  assign mn_grant = grant_i && state_q == HS_MN;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_pulse_q    <= '0;
+      mn_pulse_q   <= '0;
+      a_written_q  <= '0;
+      mn_written_q <= '0;
+    end else if (wipe_i) begin
+      a_pulse_q    <= '0;
+      mn_pulse_q   <= '0;
+      a_written_q  <= '0;
+      mn_written_q <= '0;
+    end else begin
+      a_pulse_q  <= {a_pulse_q[ReadyLat-3:0], a_grant};
+      mn_pulse_q <= {mn_pulse_q[ReadyLat-3:0], mn_grant};
+      if (a_grant && cycle_q == '0) begin
+        a_written_q <= '0;
+      end else if (a_pulse_q[ReadyLat-2]) begin
+        a_written_q <= a_written_q + 1'b1;
+      end
+      if (mn_grant && cycle_q == '0) begin
+        mn_written_q <= '0;
+      end else if (mn_pulse_q[ReadyLat-2]) begin
+        mn_written_q <= mn_written_q + 1'b1;
+      end
+    end
+  end
+
+  // The next A pass reads words Groups*c up, which the M*N pass wrote from
+  // its column K more, in cycle c + K/Groups.
+  logic columns_ready;
+
+  always_comb begin
+    logic [CycleW:0] need;
+    need = (CycleW + 1)'(32'(cycle_q) + ReadsPerBlock + 1);
+    if (need > (CycleW + 1)'(pass_cycles)) need = (CycleW + 1)'(pass_cycles);
+    if (state_q == HS_MN) begin
+      columns_ready = a_written_q > cycle_q;
+    end else begin
+      columns_ready = (block_q == '0) || (CycleW + 1)'(mn_written_q) >= need;
+    end
+  end
+
+  // ===========================================================================
+  // Quotient, M and Newton registers
+  // ===========================================================================
+
+  logic [BlockW-1:0] low_q;
+  logic              low_ready_q;
+  logic [BlockW-1:0] m_q;
+  logic              m_ready_q;
+  logic [BlockW-1:0] nprime_q;
+  logic [BlockW-1:0] newton_y_q;
+  logic [BlockW-1:0] newton_t_q;
+  logic [ IterW-1:0] iter_q;
+  logic              step_q;
+  logic              short_step;
+  logic [BlockW-1:0] digit_mask;
+
+  if (ShortSteps == 0) begin : g_no_short
+    assign short_step = 1'b0;
+  end else begin : g_short
+    assign short_step = (iter_q < IterW'(ShortSteps));
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < K; k++) begin
+      digit_mask[DigitW*k+:DigitW] = (!last_block || k < 32'(last_shift)) ? '1 : '0;
+    end
+  end
+
+  // ===========================================================================
+  // Sequencer
+  // ===========================================================================
+
+  logic              newton_result;
+  logic [BlockW-1:0] newton_value;
+
+  always_comb begin
+    newton_result = short_step ? short_valid_i : block_valid_i;
+    newton_value  = block_i;
+    if (short_step) begin
+      newton_value             = '0;
+      newton_value[DigitW-1:0] = short_i;
+    end
+  end
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      HS_IDLE: begin
+        if (start_i) state_d = (start_op_i == CO_NPRIME) ? HS_SEED : HS_A;
+      end
+      HS_SEED: begin
+        if (n_low_ready) state_d = (NewtonSteps == 0) ? HS_NP_STORE : HS_NP_MUL;
+      end
+      HS_NP_MUL: begin
+        if (grant_i) state_d = (TwoQ && !short_step) ? HS_NP_MUL2 : HS_NP_WAIT;
+      end
+      HS_NP_MUL2: begin
+        if (grant_i) state_d = HS_NP_WAIT;
+      end
+      HS_NP_WAIT: begin
+        if (newton_result) begin
+          state_d = (step_q && iter_q == IterW'(NewtonSteps - 1)) ? HS_NP_STORE : HS_NP_MUL;
+        end
+      end
+      HS_NP_STORE: state_d = HS_NP_DONE;
+      HS_NP_DONE: begin
+        if (n_all_ready) state_d = HS_DONE;
+      end
+      HS_A: begin
+        if (a_last_grant) state_d = HS_LOW;
+      end
+      HS_LOW: begin
+        if (grant_i) state_d = TwoQ ? HS_Q2 : HS_M_WAIT;
+      end
+      HS_Q2: begin
+        if (grant_i) state_d = HS_M_WAIT;
+      end
+      HS_M_WAIT: begin
+        if (m_ready_q) state_d = HS_MN;
+      end
+      HS_MN: begin
+        if (grant_i && cycle_q == pass_cycles - 1'b1) state_d = last_block ? HS_FINAL : HS_A;
+      end
+      HS_FINAL: begin
+        if (final_valid_i) state_d = HS_OUT;
+      end
+      HS_OUT: begin
+        if (out_done_i) state_d = HS_DONE;
+      end
+      HS_DONE:     state_d = HS_IDLE;
+      default:     state_d = HS_IDLE;
+    endcase
+    if (wipe_i) state_d = HS_IDLE;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= HS_IDLE;
+      state_n_q   <= ~HS_IDLE;
+      words_q     <= '0;
+      block_q     <= '0;
+      cycle_q     <= '0;
+      low_ready_q <= 1'b0;
+      m_ready_q   <= 1'b0;
+      iter_q      <= '0;
+      step_q      <= 1'b0;
+    end else begin
+      state_q   <= state_d;
+      state_n_q <= ~state_d;
+      if (wipe_i) begin
+        words_q     <= '0;
+        block_q     <= '0;
+        cycle_q     <= '0;
+        low_ready_q <= 1'b0;
+        m_ready_q   <= 1'b0;
+        iter_q      <= '0;
+        step_q      <= 1'b0;
+      end else begin
+        if (state_q == HS_IDLE && start_i) begin
+          words_q     <= start_words_i;
+          block_q     <= '0;
+          cycle_q     <= '0;
+          low_ready_q <= 1'b0;
+          m_ready_q   <= 1'b0;
+          iter_q      <= '0;
+          step_q      <= 1'b0;
+        end
+        if (grant_i && (state_q == HS_A || state_q == HS_MN)) begin
+          cycle_q <= (cycle_q == pass_cycles - 1'b1) ? '0 : cycle_q + 1'b1;
+          if (state_q == HS_MN && cycle_q == pass_cycles - 1'b1) block_q <= block_q + 1'b1;
+        end
+        if (low_valid_i) begin
+          low_ready_q <= 1'b1;
+        end else if (state_q == HS_LOW && grant_i) begin
+          low_ready_q <= 1'b0;
+        end
+        if (block_valid_i && state_q == HS_M_WAIT) begin
+          m_ready_q <= 1'b1;
+        end else if (state_q == HS_MN) begin
+          m_ready_q <= 1'b0;
+        end
+        if (state_q == HS_NP_WAIT && newton_result) begin
+          step_q <= ~step_q;
+          if (step_q) iter_q <= iter_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wipe_i) begin
+      low_q      <= '0;
+      m_q        <= '0;
+      nprime_q   <= '0;
+      newton_y_q <= '0;
+      newton_t_q <= '0;
+    end else begin
+      if (low_valid_i) low_q <= low_i;
+      if (block_valid_i && state_q == HS_M_WAIT) m_q <= block_i & digit_mask;
+      if (state_q == HS_SEED) begin
+        logic [BlockW-1:0] seed;
+        logic [ SeedW-1:0] low_byte;
+        logic [ SeedW-1:0] negated;
+        low_byte               = '0;
+        low_byte[SeedBits-1:0] = modulus_low_q[SeedBits-1:0];
+        negated                = -inverse_seed(low_byte);
+        seed                   = '1;
+        seed[SeedBits-1:0]     = negated[SeedBits-1:0];
+        newton_y_q <= seed;
+      end
+      if (state_q == HS_NP_WAIT && newton_result) begin
+        if (step_q) newton_y_q <= newton_value;
+        else newton_t_q <= newton_value;
+      end
+      if (state_q == HS_NP_STORE) nprime_q <= newton_y_q;
+    end
+  end
+
+  // ===========================================================================
+  // Requests
+  // ===========================================================================
+
+  always_comb begin
+    request_o   = 1'b0;
+    lock_o      = 1'b0;
+    tag_o       = '0;
+    factor_x_o  = low_q;
+    factor_y_o  = nprime_q;
+    digits_o    = b_digits_q;
+    tag_o.cycle = cycle_q;
+    tag_o.first = (block_q == '0);
+    tag_o.last  = last_block;
+    unique case (state_q)
+      HS_A: begin
+        request_o  = b_ready_q && a_ready && columns_ready;
+        tag_o.kind = IK_A;
+      end
+      HS_LOW: begin
+        request_o  = low_ready_q;
+        tag_o.kind = IK_Q1;
+      end
+      HS_Q2: begin
+        request_o  = 1'b1;
+        lock_o     = 1'b1;
+        tag_o.kind = IK_Q2;
+      end
+      HS_MN: begin
+        request_o   = columns_ready;
+        tag_o.kind  = IK_MN;
+        tag_o.shift = last_block ? last_shift : 3'(K);
+        for (int unsigned k = 0; k < K; k++) digits_o[k] = m_q[DigitW*k+:DigitW];
+      end
+      HS_NP_MUL, HS_NP_MUL2: begin
+        request_o    = 1'b1;
+        lock_o       = (state_q == HS_NP_MUL2);
+        tag_o.kind   = short_step ? IK_SHORT : (state_q == HS_NP_MUL2) ? IK_Q2 : IK_Q1;
+        tag_o.newton = 1'b1;
+        tag_o.addend = !step_q;
+        factor_x_o   = step_q ? newton_y_q : modulus_low_q;
+        factor_y_o   = step_q ? newton_t_q : newton_y_q;
+      end
+      default: ;
+    endcase
+  end
+
+  assign words_o   = words_q;
+  assign final_o   = (state_q == HS_OUT);
+  assign busy_o    = (state_q != HS_IDLE);
+  assign done_o    = (state_q == HS_DONE);
+  assign state_o   = state_q;
+  assign state_n_o = state_n_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `PRI_ASSERT(SeqStartIdle, !start_i || state_q == HS_IDLE || wipe_i)
+  `PRI_ASSERT(SeqStateCopy, state_q == ~state_n_q)
+  `PRI_ASSERT(SeqGrantRequested, !grant_i || request_o)
+  `PRI_ASSERT(SeqWordsInRange,
+              !start_i || (32'(start_words_i) >= 3 && 32'(start_words_i) <= MaxDigits))
+  `PRI_ASSERT(
+      SeqPassStartDrained,
+      !(grant_i && cycle_q == '0 && (state_q == HS_A || state_q == HS_MN)) || (state_q == HS_A ? a_pulse_q == '0 : mn_pulse_q == '0))
+  // Words of a running operation only for the product just started
+  `PRI_ASSERT(
+      SeqLoadWhileRunning,
+      !(busy_o && (load_valid_i[0] || load_valid_i[1] || load_valid_i[2] || load_valid_i[3])) || (state_q != HS_OUT && state_q != HS_FINAL))
+
+endmodule
