@@ -166,6 +166,12 @@ columns up to s + 3 before the shift, which at s = 64 needs 34 entries a
 group, so the S files are deeper than the others. Nothing reads a 64-word
 array through one multiplexer.
 
+An S entry holds the word of a column and the carry into it. A lane takes its
+operand from the registered file read, so the products of an issue cycle
+reach the column sums seven cycles after it. The A and B files of a context
+also take the D and T words of its last block (section 4.5), because the
+product has read both operands by then.
+
 4.2 Passes and blocks
 ---------------------
 
@@ -195,12 +201,24 @@ previous one through the quotient and the M*N columns (the quotient loop),
 and within a pass every cycle issues. Issuing the next A pass before M is
 known would shorten the loop and is not done in this version.
 
+A pass issues ceil((s + 5) / 2) cycles. Its last cycles carry no lane
+operands and only retire the top columns, which take products of the two
+previous cycles of the same context. The column sums therefore keep the last
+two rows of products of each context, so the contexts can alternate cycle by
+cycle. Cycle c of an M*N pass waits until the columns of cycle c of the A
+pass are written, and cycle c of the next A pass waits for the columns of
+cycle c + 2 of the M*N pass. A pass cycle may issue five cycles after the
+issue cycle whose columns it reads.
+
 4.3 Two contexts
 ----------------
 
 Each context has its own sequencer, running sum, M, N' and files. In every
 cycle the issue arbiter of the half gives the lanes to one context that has a
-cycle ready to issue, alternating when both have one. A context waiting for
+cycle ready to issue, alternating when both have one. A context that issued
+its first Q cycle keeps the lanes for the second, so the ten partial products
+reach the quotient sum together. A first Q cycle or a Newton step goes ahead
+of a pass cycle of the other context, because it lies on a quotient loop. A context waiting for
 its low sum or its quotient therefore leaves the lanes to the other, which
 hides the quotient loop when both contexts run products of up to 16 words.
 Every issued cycle carries its context in a tag beside the lane pipeline, so
@@ -231,9 +249,14 @@ carry and borrow from registered inputs, and a registered carry and borrow
 state selects among them, so the loop from one group to the next is a small
 select and no adder spans more than one word. Both T and D are kept.
 When the top column is resolved the final borrow selects T or D, and the
-selected words leave four a cycle. The result words are available two cycles
-after the last column retires, at any size, and no adder spans more than two
-words.
+selected words leave four a cycle. No adder spans more than two words.
+
+T is written into the B file and D into the A file of the context, two words
+a cycle, in the cycle after their column retires. The final borrow is known
+two cycles after the top column retires, and the first result words are
+offered two cycles later, at any size. The result port serves one context
+at a time, and a context whose result is ready while the other's words are
+leaving waits.
 
 4.6 N' at MOD_LOAD
 ------------------
@@ -241,7 +264,11 @@ words.
 N' starts from the inverse of the low byte of N and doubles its precision by
 y' = y * (2 + N * y) until it has 256 bits. The steps run on the lanes of the
 half being loaded, through the quotient sum, and take their issue cycles
-from the arbiter like any other work. Without contention MOD_LOAD takes at
+from the arbiter like any other work. With 64-bit digits the first 16 bits
+come from dedicated logic in three cycles, the inverse of the low byte and
+one 16-bit step. Two steps then run on lane 0 alone up to 64 bits, and two
+block steps through the quotient sum give 256 bits. Each step issues in the
+cycle the previous result arrives. Without contention MOD_LOAD takes at
 most 100 cycles from acceptance to done at any s. A running product on the
 other context of the half, or a write-back that holds the port, can add up
 to about 20 cycles.
@@ -376,7 +403,19 @@ state_o, state_n_o       out    sequencer states and complements
 The front end writes a context only when the context is not running, except
 for the words of the product it has just started (section 5.1). The half
 counts the A and B words written to a context since its last start, in index
-order, and issues a group only when its words have arrived.
+order, and issues a group only when its words have arrived. Words written in
+the cycle of ``start_i`` or later count. The half registers ``start_i`` and
+the words once, and ``busy_o`` of the context is high from the cycle after
+``start_i``.
+
+For N' the half waits for the low four words of N, and ``done_o`` pulses
+once N' is stored and every word of N has arrived. For a product
+``done_o`` pulses in the cycle after the last result words were taken. The
+state output holds the sequencer state of context 0 in bits 3:0 and of
+context 1 in bits 7:4, the result port in bits 14:8 and the wipe in bit 15.
+A wipe runs for 16 cycles after ``wipe_i``. Words offered during it are
+dropped, and the lanes take zero operands so that the multiplier and column
+pipelines are zero when it ends.
 
 9 Budgets
 =========

@@ -636,7 +636,12 @@ module pri_mont_half
     result_data_o[3]
   };
 
-  `PRI_ASSERT_HANDSHAKE(HalfResult, result_valid_o, result_ready_i, result_payload)
+  // A wipe drops the words on offer
+  logic result_check;
+  assign result_check = rst_ni && !wiping;
+
+  `PRI_ASSERT_HANDSHAKE(HalfResult, result_valid_o, result_ready_i, result_payload, clk_i,
+                        result_check)
   `PRI_ASSERT(HalfStateCopy, state_o == ~state_n_o)
   `PRI_ASSERT(HalfStartFree, !start_i || wiping || !busy_o[start_context_i])
   `PRI_ASSERT(HalfContextOneWords,

@@ -86,16 +86,24 @@ module pri_mont_half_issue
 
   // A context that issued the first of its two Q cycles keeps the lanes for
   // the second, so the ten partial products reach the quotient sum together.
+  // A first Q cycle or a Newton step goes ahead of a pass cycle, because it
+  // lies on its context's quotient loop and the pass cycle does not.
   logic last_q;
   logic chosen;
   logic any_request;
+  logic urgent      [2];
 
   always_comb begin
     any_request = !wipe_i && (request_i[0] || request_i[1]);
+    for (int unsigned c = 0; c < 2; c++) begin
+      urgent[c] = request_i[c] && (tag_i[c].kind == IK_Q1 || tag_i[c].kind == IK_SHORT);
+    end
     if (lock_i[0]) begin
       chosen = 1'b0;
     end else if (lock_i[1]) begin
       chosen = 1'b1;
+    end else if (urgent[0] != urgent[1]) begin
+      chosen = urgent[1];
     end else if (request_i[0] && request_i[1]) begin
       chosen = ~last_q;
     end else begin

@@ -69,8 +69,11 @@ module pri_mont_half_seq
   localparam int unsigned CycleW = 7;
   localparam int unsigned BlockIdxW = $clog2(MaxDigits / K + 1);
   localparam int unsigned EntryBase = ContextId ? Entries / 2 : 0;
-  localparam int unsigned SeedW = 8;
+  localparam int unsigned ByteW = 8;
+  // Wide digits start Newton from a 16-bit inverse built in two more cycles
+  localparam int unsigned SeedW = (DigitW >= 16) ? 16 : ByteW;
   localparam int unsigned SeedBits = (BlockW < SeedW) ? BlockW : SeedW;
+  localparam int unsigned SeedCycles = (SeedW > ByteW) ? 3 : 1;
   localparam int unsigned ReadsPerBlock = K / Groups;
 
   function automatic int unsigned newton_steps();
@@ -102,12 +105,12 @@ module pri_mont_half_seq
   localparam int unsigned ShortSteps = short_steps();
   localparam int unsigned IterW = $clog2(NewtonSteps + 2);
 
-  localparam logic [SeedW-1:0] Two = 2;
-  localparam logic [SeedW-1:0] Three = 3;
+  localparam logic [ByteW-1:0] Two = 2;
+  localparam logic [ByteW-1:0] Three = 3;
 
   // Inverse modulo 2^8 of an odd byte: 5-bit seed, one Newton step
-  function automatic logic [SeedW-1:0] inverse_seed(logic [SeedW-1:0] value);
-    logic [SeedW-1:0] x;
+  function automatic logic [ByteW-1:0] inverse_seed(logic [ByteW-1:0] value);
+    logic [ByteW-1:0] x;
     x = (value * Three) ^ Two;
     x = x * (Two - value * x);
     return x;
@@ -291,7 +294,7 @@ module pri_mont_half_seq
   logic                mn_grant;
 
   assign a_grant  = grant_i && state_q == HS_A;
-  assign mn_grant = grant_i && state_q == HS_MN;
+  assign mn_grant = grant_i && (state_q == HS_MN || state_q == HS_M_WAIT);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -328,7 +331,7 @@ module pri_mont_half_seq
     logic [CycleW:0] need;
     need = (CycleW + 1)'(32'(cycle_q) + ReadsPerBlock + 1);
     if (need > (CycleW + 1)'(pass_cycles)) need = (CycleW + 1)'(pass_cycles);
-    if (state_q == HS_MN) begin
+    if (state_q == HS_MN || state_q == HS_M_WAIT) begin
       columns_ready = a_written_q > cycle_q;
     end else begin
       columns_ready = (block_q == '0) || (CycleW + 1)'(mn_written_q) >= need;
@@ -351,10 +354,14 @@ module pri_mont_half_seq
   logic              short_step;
   logic [BlockW-1:0] digit_mask;
 
+  logic              next_short;
+
   if (ShortSteps == 0) begin : g_no_short
     assign short_step = 1'b0;
+    assign next_short = 1'b0;
   end else begin : g_short
     assign short_step = (iter_q < IterW'(ShortSteps));
+    assign next_short = step_q ? (32'(iter_q) + 1 < ShortSteps) : short_step;
   end
 
   always_comb begin
@@ -364,11 +371,17 @@ module pri_mont_half_seq
   end
 
   // ===========================================================================
-  // Sequencer
+  // Newton results and the next step
   // ===========================================================================
 
+  // Results are used in the cycle they arrive, so a step issues without a
+  // cycle of its own to store them.
   logic              newton_result;
   logic [BlockW-1:0] newton_value;
+  logic              newton_last;
+  logic [BlockW-1:0] low_now;
+  logic [BlockW-1:0] m_now;
+  logic              m_available;
 
   always_comb begin
     newton_result = short_step ? short_valid_i : block_valid_i;
@@ -377,7 +390,52 @@ module pri_mont_half_seq
       newton_value             = '0;
       newton_value[DigitW-1:0] = short_i;
     end
+    newton_last = step_q && iter_q == IterW'(NewtonSteps - 1);
+    low_now     = low_valid_i ? low_i : low_q;
+    m_now       = m_ready_q ? m_q : (block_i & digit_mask);
+    m_available = m_ready_q || block_valid_i;
   end
+
+  // ===========================================================================
+  // Seed: inverse of the low byte, then one 16-bit step for wide digits
+  // ===========================================================================
+
+  logic [      1:0] seed_step_q;
+  logic [ByteW-1:0] seed_byte_q;
+  logic [SeedW-1:0] seed_product_q;
+
+  always_ff @(posedge clk_i) begin
+    if (wipe_i || state_q != HS_SEED) begin
+      seed_step_q    <= '0;
+      seed_byte_q    <= '0;
+      seed_product_q <= '0;
+    end else if (n_low_ready) begin
+      seed_step_q    <= seed_step_q + 1'b1;
+      seed_byte_q    <= (seed_step_q == '0) ? inverse_seed(modulus_low_q[ByteW-1:0]) : seed_byte_q;
+      seed_product_q <= SeedW'(modulus_low_q[SeedW-1:0] * SeedW'(seed_byte_q));
+    end
+  end
+
+  logic seed_done;
+  assign seed_done = n_low_ready && 32'(seed_step_q) == SeedCycles - 1;
+
+  function automatic logic [BlockW-1:0] seed_value();
+    logic [BlockW-1:0] seed;
+    logic [ SeedW-1:0] negated;
+    if (SeedW > ByteW) begin
+      // -x16 = x8 * (n * x8 - 2) modulo 2^16
+      negated = SeedW'(SeedW'(seed_byte_q) * (seed_product_q - SeedW'(2)));
+    end else begin
+      negated = SeedW'(-inverse_seed(modulus_low_q[ByteW-1:0]));
+    end
+    seed               = '1;
+    seed[SeedBits-1:0] = negated[SeedBits-1:0];
+    return seed;
+  endfunction
+
+  // ===========================================================================
+  // Sequencer
+  // ===========================================================================
 
   always_comb begin
     state_d = state_q;
@@ -386,7 +444,7 @@ module pri_mont_half_seq
         if (start_i) state_d = (start_op_i == CO_NPRIME) ? HS_SEED : HS_A;
       end
       HS_SEED: begin
-        if (n_low_ready) state_d = (NewtonSteps == 0) ? HS_NP_STORE : HS_NP_MUL;
+        if (seed_done) state_d = (NewtonSteps == 0) ? HS_NP_STORE : HS_NP_MUL;
       end
       HS_NP_MUL: begin
         if (grant_i) state_d = (TwoQ && !short_step) ? HS_NP_MUL2 : HS_NP_WAIT;
@@ -396,7 +454,13 @@ module pri_mont_half_seq
       end
       HS_NP_WAIT: begin
         if (newton_result) begin
-          state_d = (step_q && iter_q == IterW'(NewtonSteps - 1)) ? HS_NP_STORE : HS_NP_MUL;
+          if (newton_last) begin
+            state_d = HS_NP_DONE;
+          end else if (grant_i) begin
+            state_d = (TwoQ && !next_short) ? HS_NP_MUL2 : HS_NP_WAIT;
+          end else begin
+            state_d = HS_NP_MUL;
+          end
         end
       end
       HS_NP_STORE: state_d = HS_NP_DONE;
@@ -413,7 +477,7 @@ module pri_mont_half_seq
         if (grant_i) state_d = HS_M_WAIT;
       end
       HS_M_WAIT: begin
-        if (m_ready_q) state_d = HS_MN;
+        if (grant_i) state_d = HS_MN;
       end
       HS_MN: begin
         if (grant_i && cycle_q == pass_cycles - 1'b1) state_d = last_block ? HS_FINAL : HS_A;
@@ -462,19 +526,19 @@ module pri_mont_half_seq
           iter_q      <= '0;
           step_q      <= 1'b0;
         end
-        if (grant_i && (state_q == HS_A || state_q == HS_MN)) begin
+        if (a_grant || mn_grant) begin
           cycle_q <= (cycle_q == pass_cycles - 1'b1) ? '0 : cycle_q + 1'b1;
           if (state_q == HS_MN && cycle_q == pass_cycles - 1'b1) block_q <= block_q + 1'b1;
         end
-        if (low_valid_i) begin
-          low_ready_q <= 1'b1;
-        end else if (state_q == HS_LOW && grant_i) begin
+        if (state_q == HS_LOW && grant_i) begin
           low_ready_q <= 1'b0;
+        end else if (low_valid_i) begin
+          low_ready_q <= 1'b1;
         end
-        if (block_valid_i && state_q == HS_M_WAIT) begin
-          m_ready_q <= 1'b1;
-        end else if (state_q == HS_MN) begin
+        if (state_q == HS_M_WAIT && grant_i) begin
           m_ready_q <= 1'b0;
+        end else if (block_valid_i && state_q == HS_M_WAIT) begin
+          m_ready_q <= 1'b1;
         end
         if (state_q == HS_NP_WAIT && newton_result) begin
           step_q <= ~step_q;
@@ -494,20 +558,11 @@ module pri_mont_half_seq
     end else begin
       if (low_valid_i) low_q <= low_i;
       if (block_valid_i && state_q == HS_M_WAIT) m_q <= block_i & digit_mask;
-      if (state_q == HS_SEED) begin
-        logic [BlockW-1:0] seed;
-        logic [ SeedW-1:0] low_byte;
-        logic [ SeedW-1:0] negated;
-        low_byte               = '0;
-        low_byte[SeedBits-1:0] = modulus_low_q[SeedBits-1:0];
-        negated                = -inverse_seed(low_byte);
-        seed                   = '1;
-        seed[SeedBits-1:0]     = negated[SeedBits-1:0];
-        newton_y_q <= seed;
-      end
+      if (state_q == HS_SEED && seed_done) newton_y_q <= seed_value();
       if (state_q == HS_NP_WAIT && newton_result) begin
         if (step_q) newton_y_q <= newton_value;
         else newton_t_q <= newton_value;
+        if (newton_last) nprime_q <= newton_value;
       end
       if (state_q == HS_NP_STORE) nprime_q <= newton_y_q;
     end
@@ -521,7 +576,7 @@ module pri_mont_half_seq
     request_o   = 1'b0;
     lock_o      = 1'b0;
     tag_o       = '0;
-    factor_x_o  = low_q;
+    factor_x_o  = low_now;
     factor_y_o  = nprime_q;
     digits_o    = b_digits_q;
     tag_o.cycle = cycle_q;
@@ -533,7 +588,7 @@ module pri_mont_half_seq
         tag_o.kind = IK_A;
       end
       HS_LOW: begin
-        request_o  = low_ready_q;
+        request_o  = low_ready_q || low_valid_i;
         tag_o.kind = IK_Q1;
       end
       HS_Q2: begin
@@ -541,11 +596,13 @@ module pri_mont_half_seq
         lock_o     = 1'b1;
         tag_o.kind = IK_Q2;
       end
-      HS_MN: begin
-        request_o   = columns_ready;
+      HS_M_WAIT, HS_MN: begin
+        request_o   = columns_ready && (state_q == HS_MN || m_available);
         tag_o.kind  = IK_MN;
         tag_o.shift = last_block ? last_shift : 3'(K);
-        for (int unsigned k = 0; k < K; k++) digits_o[k] = m_q[DigitW*k+:DigitW];
+        for (int unsigned k = 0; k < K; k++) begin
+          digits_o[k] = (state_q == HS_MN) ? m_q[DigitW*k+:DigitW] : m_now[DigitW*k+:DigitW];
+        end
       end
       HS_NP_MUL, HS_NP_MUL2: begin
         request_o    = 1'b1;
@@ -555,6 +612,15 @@ module pri_mont_half_seq
         tag_o.addend = !step_q;
         factor_x_o   = step_q ? newton_y_q : modulus_low_q;
         factor_y_o   = step_q ? newton_t_q : newton_y_q;
+      end
+      HS_NP_WAIT: begin
+        // The next step on the result just in
+        request_o    = newton_result && !newton_last;
+        tag_o.kind   = next_short ? IK_SHORT : IK_Q1;
+        tag_o.newton = 1'b1;
+        tag_o.addend = step_q;
+        factor_x_o   = step_q ? modulus_low_q : newton_y_q;
+        factor_y_o   = newton_value;
       end
       default: ;
     endcase
