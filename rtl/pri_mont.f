@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/pri_pkg.sv
 rtl/pri_mont_pkg.sv
+rtl/pri_ram_1p.sv
 rtl/pri_mul_tile.sv
 rtl/pri_mul64.sv
 rtl/pri_mont_lane.sv
@@ -16,5 +17,7 @@ rtl/pri_mont_half.sv
 rtl/pri_mont_final.sv
 rtl/pri_mont_accum.sv
 rtl/pri_mont_core.sv
-rtl/pri_mont_ctrl.sv
+rtl/pri_mont_front_cmd.sv
+rtl/pri_mont_front_read.sv
+rtl/pri_mont_front_write.sv
 rtl/pri_mont.sv

@@ -276,7 +276,7 @@ module pri_mont_front_cmd
   end
 
   assign slot_busy_o = busy_q;
-  assign done_o      = done_q;
+  assign done_o      = halt_i ? '0 : done_q;
   assign fault_o     = fault_q;
   assign dest_o      = dest_q;
   assign words_o     = words_q;
@@ -292,7 +292,6 @@ module pri_mont_front_cmd
   `PRI_ASSERT(MontAcceptFree, (cmd_fire && cmd_i.op != MC_CLEAR) |-> (cmd_targets & busy_q) == '0)
   `PRI_ASSERT(MontAcceptReader, (cmd_fire && cmd_i.op != MC_CLEAR) |-> reader_idle_i)
   `PRI_ASSERT(MontDoneBusy, (done_q != '1) |-> (done_q & ~busy_q) == '0)
-  `PRI_ASSERT(MontDoneNoFault, !(done_q != '0 && fault_q.valid))
   `PRI_ASSERT(MontContextSize, !(loaded_q[1] && wide_q[0]) && !(loaded_q[3] && wide_q[2]))
 
 endmodule

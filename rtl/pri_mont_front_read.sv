@@ -73,8 +73,6 @@ module pri_mont_front_read
     logic                load_context;
     logic [RowW-1:0]     row;
     logic [NumBanks-1:0] need;
-    logic                start;
-    word_count_t         words;
   } read_tag_t;
 
   // ===========================================================================
@@ -86,7 +84,6 @@ module pri_mont_front_read
 
   logic                        pair_q;
   logic                        context_q;
-  word_count_t                 words_q;
   logic         [    RowW-1:0] last_row_q;
   logic         [NumBanks-1:0] tail_need_q;
   logic         [         1:0] halves_q;
@@ -110,7 +107,6 @@ module pri_mont_front_read
   logic         [         1:0] halves;
   logic         [NumBanks-1:0] need;
   logic                        phase_last_row;
-  logic                        start_row;
 
   always_comb begin
     unique case (phase_q)
@@ -141,7 +137,6 @@ module pri_mont_front_read
     endcase
     need           = (row_q == last_row_q) ? tail_need_q : '1;
     phase_last_row = (phase_q == RP_B_FIRST || phase_q == RP_C_FIRST) || row_q == last_row_q;
-    start_row      = (phase_q == RP_A && row_q == '0) || (phase_q == RP_N && row_q == last_row_q);
   end
 
   // ===========================================================================
@@ -269,7 +264,6 @@ module pri_mont_front_read
       phase_n_q   <= ~RP_IDLE;
       pair_q      <= 1'b0;
       context_q   <= 1'b0;
-      words_q     <= '0;
       last_row_q  <= '0;
       tail_need_q <= '0;
       halves_q    <= '0;
@@ -291,7 +285,6 @@ module pri_mont_front_read
       phase_n_q   <= ~launch_phase;
       pair_q      <= cmd_i.op == MC_PAIR;
       context_q   <= cmd_i.slot[0];
-      words_q     <= cmd_i.words;
       last_row_q  <= RowW'(last_word >> 2);
       tail_need_q <= launch_tail_need;
       halves_q    <= launch_halves;
@@ -344,9 +337,7 @@ module pri_mont_front_read
               halves: halves,
               load_context: context_q,
               row: row_q,
-              need: need,
-              start: start_row,
-              words: words_q
+              need: need
           };
         end
         for (int unsigned i = 1; i < ReadLat; i++) begin
@@ -431,6 +422,8 @@ module pri_mont_front_read
   core_op_e          start_op_q;
   word_count_t       start_words_q;
 
+  // The half counts a context's words from its start, so the start goes out
+  // before the first word of the command returns.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_q         <= '0;
@@ -439,11 +432,11 @@ module pri_mont_front_read
       start_words_q   <= '0;
     end else begin
       start_q <= '0;
-      if (emit && row_tag.start && !wipe_i) begin
-        start_q         <= row_tag.halves;
-        start_context_q <= row_tag.load_context;
-        start_op_q      <= (row_tag.operand == OS_N) ? CO_NPRIME : CO_PRODUCT;
-        start_words_q   <= row_tag.words;
+      if (launch_i && !wipe_i) begin
+        start_q         <= launch_halves;
+        start_context_q <= cmd_i.slot[0];
+        start_op_q      <= (cmd_i.op == MC_MOD_LOAD) ? CO_NPRIME : CO_PRODUCT;
+        start_words_q   <= cmd_i.words;
       end
     end
   end

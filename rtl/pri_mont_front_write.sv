@@ -136,7 +136,12 @@ module pri_mont_front_write
       opmem_req_o[b].write = 1'b1;
       opmem_req_o[b].addr  = {row_q[0].row_addr, 2'(b)};
       opmem_req_o[b].wdata = row_word_q[0][b];
-      granted[b]           = opmem_req_o[b].valid && opmem_gnt_i[b];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      granted[b] = write_go && row_q[0].pending[b] && opmem_gnt_i[b];
     end
     pop = write_go && (row_q[0].pending & ~granted) == '0;
   end

@@ -31,7 +31,9 @@ rtl/pri_mont_half.sv
 rtl/pri_mont_final.sv
 rtl/pri_mont_accum.sv
 rtl/pri_mont_core.sv
-rtl/pri_mont_ctrl.sv
+rtl/pri_mont_front_cmd.sv
+rtl/pri_mont_front_read.sv
+rtl/pri_mont_front_write.sv
 rtl/pri_mont.sv
 rtl/pri_malu_pkg.sv
 rtl/pri_malu_word.sv
