@@ -14,3 +14,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/primrose_pka.sv" -match "*opmem_rsp*"
 
 // Package constants are shared with the testbenches and the register header
 lint_off -rule UNUSEDPARAM -file "*rtl/pri_pkg.sv"
+
+// The sequencers wait for their own slots' completions, so nothing reads the
+// array's slot busy flags yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/primrose_pka.sv" -match "*mont_slot_busy*"

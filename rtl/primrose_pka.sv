@@ -212,6 +212,7 @@ module primrose_pka
   logic                                mont_cmd_valid;
   logic                                mont_cmd_ready;
   mont_cmd_t                           mont_cmd;
+  logic            [              3:0] mont_slot_busy;
   logic            [              3:0] mont_done;
   fault_t                              mont_fault;
   logic                                malu_cmd_valid;
@@ -431,6 +432,7 @@ module primrose_pka
       .cmd_valid_i(mont_cmd_valid),
       .cmd_ready_o(mont_cmd_ready),
       .cmd_i      (mont_cmd),
+      .slot_busy_o(mont_slot_busy),
       .done_o     (mont_done),
       .owner_map_i(owner_map),
       .halt_i     (halt),
