@@ -5,7 +5,7 @@
 MONT_DIR      := $(ROOT)/dv/unit/pri_mont
 MONT_BUILD    := $(BUILD)/pri_mont
 MONT_SEED     ?= 5
-MONT_COMMANDS ?= 300
+MONT_COMMANDS ?= 1000
 MONT_RTL      := $(shell sed -n 's|^rtl/|$(ROOT)/rtl/|p' $(ROOT)/rtl/pri_mont.f)
 MONT_CFLAGS   := -CFLAGS -std=c++17 -CFLAGS -O1 -LDFLAGS -lcrypto
 MONT_BIN      := $(MONT_BUILD)/tb/Vtb_mont
@@ -19,25 +19,28 @@ $(MONT_BIN): $(MONT_RTL) $(ROOT)/rtl/pri_assert.svh $(MONT_DIR)/tb_mont.sv $(MON
 	  -f rtl/pri_mont.f dv/unit/pri_mont/tb_mont.sv $(MONT_DIR)/tb_mont.cpp \
 	  --top-module tb_mont -Mdir $(MONT_BUILD)/tb $(MONT_CFLAGS)
 
-# One seed: every group of the main run, then the fault run, which alone
-# turns off the MontSlotOwner assertion
+# One seed on two cores: the main groups in two runs side by side, then the
+# fault run, which alone turns off the MontSlotOwner assertion
 mont_run = +verilator+rand+reset+2 +verilator+seed+$(1) +seed=$(1)
 
 define mont_seed
-cd $(MONT_BUILD) && ./tb/Vtb_mont $(call mont_run,$(1)) +commands=$(2) || status=1; \
+cd $(MONT_BUILD) && { ./tb/Vtb_mont $(call mont_run,$(1)) +groups=reference,sizes \
+	  +products=$(3) > seed$(1)-sizes.log 2>&1 & sizes=$$!; }; \
+	  ./tb/Vtb_mont $(call mont_run,$(1)) +groups=all-ones,forward,random,constant-time,measure \
+	  +commands=$(2) || status=1; \
+	  wait $$sizes || status=1; cat seed$(1)-sizes.log; \
 	  ./tb/Vtb_mont $(call mont_run,$(1)) +groups=faults,wipe +pri_mont_expect_fault || status=1;
 endef
 
 test-pri_mont: $(MONT_BIN)
-	status=0; $(call mont_seed,$(MONT_SEED),$(MONT_COMMANDS)) exit $$status
+	status=0; $(call mont_seed,$(MONT_SEED),$(MONT_COMMANDS),1) exit $$status
 
 # Longer random runs on more seeds, outside the CI share
 test-pri_mont-sweep: $(MONT_BIN)
 	status=0; \
-	  $(call mont_seed,11,3000) \
-	  $(call mont_seed,12,3000) \
-	  $(call mont_seed,13,3000) \
-	  cd $(MONT_BUILD) && ./tb/Vtb_mont $(call mont_run,14) +groups=sizes +products=4 || status=1; \
+	  $(call mont_seed,11,4000,2) \
+	  $(call mont_seed,12,4000,1) \
+	  $(call mont_seed,13,4000,3) \
 	  exit $$status
 
 # Deliberate test bugs, each planted in a copy under the build folder
