@@ -60,7 +60,8 @@ and loading context 1 while context 0 of the half holds s above 16 unloads
 context 0. Such a MOD_LOAD is accepted only while the context it unloads is
 free and has the same owner in ``owner_map_i``. Otherwise it is a fault
 (section 3.3), so one issuer can never take away a context that another
-issuer, or a running product, still uses.
+issuer, or a running product, still uses. This holds for context 0 above 16
+words whether or not context 1 holds a modulus.
 
 With this table a half takes one product of up to 64 words on its eight
 lanes. This replaces the full-array mode of Primrose-PKA Architecture,
@@ -332,15 +333,20 @@ of both halves, the files, running sums, M and N' registers, result buffers
 and the lane, column and quotient pipelines are zeroed within 32 cycles. A
 CLEAR then pulses ``done_o`` on all four slots. A halt pulses none, and
 ``idle_o`` is high once the wipe has ended and stays high while ``halt_i``
-is held. A command offered during a halt is not accepted. A halt during a
-CLEAR's wipe cancels that CLEAR's done pulses, and the wipe runs to its end.
+is held. A command offered during a halt is not accepted, and ``done_o`` is
+low in every cycle in which ``halt_i`` is high. A halt during a CLEAR's wipe
+cancels that CLEAR's done pulses, and the wipe runs to its end.
 Read data of grants given before the wipe started is dropped when it
 returns, and an assertion checks that no file is written during the wipe
 with anything but zero.
 
 Every sequencer state of both halves and the command and write-back states
 have complement-encoded copies, which leave through ``state_chk_o`` and are
-compared by pri_guard every cycle.
+compared by pri_guard every cycle. The two halves' 16-bit states fill the
+32 bits of the copy, and the seven front-end state bits are folded onto its
+low bits. A folded bit of ``value`` is the XOR of the two states and the
+same bit of ``value_n`` is the XNOR of their complements, so the two words
+stay complementary and a flipped bit in either state shows.
 
 7 Ports
 =======
@@ -406,7 +412,9 @@ counts the A and B words written to a context since its last start, in index
 order, and issues a group only when its words have arrived. Words written in
 the cycle of ``start_i`` or later count. The half registers ``start_i`` and
 the words once, and ``busy_o`` of the context is high from the cycle after
-``start_i``.
+``start_i``. The front end raises ``start_i`` in the cycle after acceptance,
+before the first word of the command reaches the half, for MOD_LOAD as for
+products.
 
 For N' the half waits for the low four words of N, and ``done_o`` pulses
 once N' is stored and every word of N has arrived. For a product
