@@ -1511,6 +1511,11 @@ class RandomIssuer {
         if (h_.cycle() - waiting_since > kDoneWatchdog) h_.fatal("random issuer found no free slot");
         continue;
       }
+      if (cmd.op == kModLoad && st_.with_siblings(cmd).size() > Stimulus::named(cmd).size()) {
+        ++takeovers_;
+      }
+      forwarded_ += cmd.forward[0] + cmd.forward[1] + cmd.forward[2];
+      ++kinds_[kind_];
       h_.issue(cmd);
       ++issued;
       waiting_since = h_.cycle();
@@ -1520,6 +1525,10 @@ class RandomIssuer {
       }
     }
     h_.drain();
+    std::printf("random: %d MOD_LOAD (%d on both halves, %d taking over a context), %d MUL, "
+                "%d PAIR, %d forwarded operands, %d commands offered to a busy slot\n",
+                kinds_[0] + kinds_[3], kinds_[3], takeovers_, kinds_[1] + kinds_[4], kinds_[2],
+                forwarded_, kinds_[4]);
   }
 
  private:
@@ -1528,37 +1537,55 @@ class RandomIssuer {
     for (int k = 0; k < kSlots; ++k) {
       if (!h_.slot_free(k)) {
         // Now and then a command for a busy slot, which must wait for it
-        if (h_.slot_pending(k) && h_.slot(k).loaded && h_.slot(k).words <= kRegionWords / 2 &&
-            !spare_in_use_[k] && rng_() % 64 == 0) {
+        if (since_waiting_ > 40 && h_.slot_pending(k) && h_.slot(k).loaded &&
+            h_.slot(k).words <= kRegionWords / 2 && !spare_in_use_[k] && rng_() % 8 == 0) {
           options.push_back({4, k});
         }
         continue;
       }
-      if (!h_.slot(k).loaded || rng_() % 8 == 0) {
-        if (load_limit(k) >= kMinWords) options.push_back({0, k});
+
+      if (fresh_[k]) {
+        reload_[k] = rng_() % 8 == 0;
+        fresh_[k] = false;
+      }
+      bool wants_load = !h_.slot(k).loaded || reload_[k];
+
+      // Half of the time a context waits for its partner on the other half,
+      // so that PAIRs and loads of both halves come up
+      if ((pair_ready(context_of(k)) || wants_load) && !h_.slot_free(k ^ 2) &&
+          h_.owner(k) == h_.owner(k ^ 2)) {
+        if (hold_until_[k] == 0) hold_until_[k] = h_.cycle() + (rng_() % 2 ? kDoneWatchdog / 4 : 1);
+        if (h_.cycle() < hold_until_[k]) continue;
+      }
+      if (wants_load) {
+        if (load_limit(k) < kMinWords) continue;
+        bool both = h_.slot_free(k ^ 2) && h_.owner(k) == h_.owner(k ^ 2) &&
+                    load_limit(k ^ 2) >= kMinWords && rng_() % 4 != 0;
+        options.push_back({both ? 3 : 0, k});
       } else {
         options.push_back({1, k});
       }
     }
     for (int c = 0; c < 2; ++c) {
-      if (!h_.slot_free(c) || !h_.slot_free(2 + c) || h_.owner(c) != h_.owner(2 + c)) continue;
-      const SlotModel& m0 = h_.slot(c);
-      const SlotModel& m1 = h_.slot(2 + c);
-      if (m0.loaded && m1.loaded && m0.words == m1.words && m0.mod_id == m1.mod_id) {
+      if (pair_ready(c) && h_.slot_free(c) && h_.slot_free(2 + c)) {
         options.push_back({2, c});
         options.push_back({2, c});
-      }
-      if (rng_() % 6 == 0 && std::min(load_limit(c), load_limit(2 + c)) >= kMinWords) {
-        options.push_back({3, c});
       }
     }
     if (options.empty()) return false;
     auto [kind, index] = options[rng_() % options.size()];
+    kind_ = kind;
     if (kind == 2 || kind == 3) {
-      spare_in_use_[index] = spare_in_use_[index + 2] = false;
+      int c = context_of(index);
+      spare_in_use_[c] = spare_in_use_[c + 2] = false;
+      hold_until_[c] = hold_until_[c + 2] = 0;
+      fresh_[c] = fresh_[c + 2] = true;
     } else {
       spare_in_use_[index] = kind == 4;
+      hold_until_[index] = 0;
+      fresh_[index] = true;
     }
+    since_waiting_ = kind == 4 ? 0 : since_waiting_ + 1;
     switch (kind) {
       case 0:
         cmd = load(index, false);
@@ -1579,6 +1606,13 @@ class RandomIssuer {
         break;
     }
     return true;
+  }
+
+  bool pair_ready(int c) const {
+    const SlotModel& m0 = h_.slot(c);
+    const SlotModel& m1 = h_.slot(2 + c);
+    return m0.loaded && m1.loaded && m0.words == m1.words && m0.mod_id == m1.mod_id &&
+           h_.owner(c) == h_.owner(2 + c);
   }
 
   // Largest s a MOD_LOAD on slot k may take. A load that unloads the other
@@ -1670,6 +1704,14 @@ class RandomIssuer {
   Stimulus st_;
   std::mt19937_64& rng_;
   std::array<bool, kSlots> spare_in_use_{};
+  std::array<uint64_t, kSlots> hold_until_{};
+  std::array<bool, kSlots> fresh_{true, true, true, true};
+  std::array<bool, kSlots> reload_{};
+  std::array<int, 5> kinds_{};
+  int since_waiting_ = 0;
+  int kind_ = 0;
+  int takeovers_ = 0;
+  int forwarded_ = 0;
 };
 
 void group_random(Harness& h, int commands, double refusal) {
