@@ -548,9 +548,6 @@ class Harness {
         if (!unloads) continue;
         if (sibling_busy(sibling)) drop("unloads busy slot " + std::to_string(sibling));
         if (owner(sibling) != cmd.owner) {
-          if (!slot_[sibling].loaded && !sibling_busy(sibling)) {
-            fatal("testbench: a wide load beside an empty slot of the other owner is not specified");
-          }
           drop("unloads slot " + std::to_string(sibling) + " of the other owner");
         }
       }
@@ -798,7 +795,7 @@ class Harness {
 
     // Done pulses
     if (done) {
-      if (halt_ && cycle_ > halt_start_) {
+      if (halt_) {
         error("done_o %x during halt", done);
       } else if (clear_pending_) {
         if (done != 0xf) {
@@ -2018,6 +2015,11 @@ void group_faults(Harness& h) {
   h.drain();
   st.mul_random(0);
   st.clear();
+  h.set_owner_map(0b1000);
+  background(st, h, 0, 8);
+  expect_fault(h, st.load_command(2, 1, n20));
+  h.drain();
+  h.set_owner_map(0b0000);
   st.load(1, 2, n8);
   h.drain();
   h.set_owner_map(0b0010);
