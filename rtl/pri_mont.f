@@ -14,9 +14,6 @@ rtl/pri_mont_half_issue.sv
 rtl/pri_mont_half_accum.sv
 rtl/pri_mont_half_final.sv
 rtl/pri_mont_half.sv
-rtl/pri_mont_final.sv
-rtl/pri_mont_accum.sv
-rtl/pri_mont_core.sv
 rtl/pri_mont_front_cmd.sv
 rtl/pri_mont_front_read.sv
 rtl/pri_mont_front_write.sv

@@ -9,7 +9,7 @@ module pri_mont_column
     parameter int unsigned DigitW      = 64,
     parameter int unsigned CarryW      = 4,
     // 3:2 levels between registers of the tree
-    parameter int unsigned StageLevels = 8
+    parameter int unsigned StageLevels = 3
 ) (
     input  logic                     clk_i,
     input  logic [DigitW+CarryW-1:0] terms_i[Terms],

@@ -640,8 +640,11 @@ module pri_mont_half
   logic result_check;
   assign result_check = rst_ni && !wiping;
 
-  `PRI_ASSERT_HANDSHAKE(HalfResult, result_valid_o, result_ready_i, result_payload, clk_i,
-                        result_check)
+  // Written with $past so that the formal front end reads them as well
+  `PRI_ASSERT(HalfResultHold, !$past(result_valid_o && !result_ready_i) || result_valid_o, clk_i,
+              result_check)
+  `PRI_ASSERT(HalfResultStable, !$past(result_valid_o && !result_ready_i)
+              || result_payload == $past(result_payload), clk_i, result_check)
   `PRI_ASSERT(HalfStateCopy, state_o == ~state_n_o)
   `PRI_ASSERT(HalfStartFree, !start_i || wiping || !busy_o[start_context_i])
   `PRI_ASSERT(HalfContextOneWords,

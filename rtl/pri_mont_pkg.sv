@@ -14,7 +14,6 @@ package pri_mont_pkg;
   typedef enum logic [1:0] {
     OS_A = 2'd0,
     OS_B = 2'd1,
-    OS_C = 2'd2,
     OS_N = 2'd3
   } operand_sel_e;
 

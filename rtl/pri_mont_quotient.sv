@@ -8,7 +8,7 @@ module pri_mont_quotient
     parameter int unsigned DigitW      = 64,
     parameter int unsigned BlockDigits = 4,
     parameter int unsigned CarryW      = 4,
-    parameter int unsigned StageLevels = 8,
+    parameter int unsigned StageLevels = 3,
     parameter int unsigned Products    = BlockDigits * (BlockDigits + 1) / 2
 ) (
     input  logic                          clk_i,
