@@ -40,7 +40,7 @@ constexpr uint64_t kWatchdog = 20000;  // cycles from start to done
 constexpr uint64_t kWipeLimit = 32;
 constexpr int kOpNprime = 0, kOpProduct = 1;
 constexpr int kSelA = 0, kSelB = 1, kSelN = 3;
-constexpr int kStateLow = 8;  // HS_LOW in the sequencer state encoding
+constexpr int kStateLow = 8;  // HS_LOW, entered when an A pass has issued
 
 constexpr int index_width() {
   int w = 0;
@@ -745,8 +745,10 @@ int main(int argc, char** argv) {
       if (one.first != again.first) {
         h.error("product cycles vary with operand values at s=%s%s", std::to_string(s));
       }
-      std::printf("s=%d quotient loop (block period, one context): %.1f cycles\n", s,
-                  block_period(h.low_entries[0]));
+      if (h.low_entries[0].size() > 1) {
+        std::printf("s=%d quotient loop (block period, one context): %.1f cycles\n", s,
+                    block_period(h.low_entries[0]));
+      }
       Measure two = measure(h, st, s, true, 1);
       Measure two_again = measure(h, st, s, true, 1);
       std::printf("s=%d two contexts, starts one cycle apart: %llu and %llu cycles, both done in "
@@ -754,8 +756,10 @@ int main(int argc, char** argv) {
                   s, static_cast<unsigned long long>(two.first),
                   static_cast<unsigned long long>(two.second),
                   static_cast<unsigned long long>(two.both));
-      std::printf("s=%d quotient loop (block period, two contexts): %.1f cycles\n", s,
-                  block_period(h.low_entries[0]));
+      if (h.low_entries[0].size() > 1) {
+        std::printf("s=%d quotient loop (block period, two contexts): %.1f cycles\n", s,
+                    block_period(h.low_entries[0]));
+      }
       if (two.first != two_again.first || two.second != two_again.second) {
         h.error("two-context cycles vary with operand values at s=%s%s", std::to_string(s));
       }
