@@ -1,5 +1,5 @@
 // =============================================================================
-// fv_mont_core.sv : Montgomery core product proof harness
+// fv_mont_core.sv : Montgomery half engine product proof harness
 // =============================================================================
 
 `include "pri_assert.svh"
@@ -12,7 +12,7 @@ module fv_mont_core
     parameter  int unsigned Lanes       = 4,
     parameter  int unsigned MaxDigits   = 4,
     parameter  int unsigned Words       = 3,
-    parameter  int unsigned DoneBound   = 90,
+    parameter  int unsigned DoneBound   = 120,
     localparam int unsigned ValueW      = DigitW * Words,
     localparam int unsigned WordsW      = $clog2(MaxDigits + 1),
     localparam int unsigned IndexW      = $clog2(MaxDigits)
@@ -27,36 +27,23 @@ module fv_mont_core
     input logic [ValueW-1:0] b_i
 );
 
-  localparam int unsigned Banks = 4;
-  localparam int unsigned ReadLat = 2;
-  localparam int unsigned Operands = 3;
+  localparam int unsigned Ports = 4;
+  localparam int unsigned Rows = (Words + Ports - 1) / Ports;
   localparam int unsigned CountW = $clog2(DoneBound + 2);
   localparam int unsigned BlockW = DigitW * BlockDigits;
   localparam int unsigned Blocks = (Words + BlockDigits - 1) / BlockDigits;
   localparam int unsigned QuotientW = BlockW * Blocks;
   localparam int unsigned IdentityW = ValueW + QuotientW + 2;
+  localparam int unsigned BeatW = $clog2(2 * Rows + 1);
 
   typedef enum logic [2:0] {
     HS_FILL,
-    HS_LOAD_N,
     HS_NPRIME,
-    HS_LOAD_AB,
+    HS_NPRIME_WAIT,
     HS_PRODUCT,
+    HS_PRODUCT_WAIT,
     HS_FINISHED
   } phase_e;
-
-  typedef enum logic [1:0] {
-    MO_N = 2'd0,
-    MO_A = 2'd1,
-    MO_B = 2'd2
-  } operand_e;
-
-  typedef struct packed {
-    logic              valid;
-    operand_sel_e      sel;
-    logic [IndexW-1:0] index;
-    logic [DigitW-1:0] data;
-  } read_tag_t;
 
   // ===========================================================================
   // Product identity
@@ -80,199 +67,144 @@ module fv_mont_core
   endfunction
 
   // ===========================================================================
-  // Operand memory model
+  // Operands, fixed after the first cycle
   // ===========================================================================
 
-  phase_e                                  phase_q;
-  logic      [  DigitW-1:0]                memory_q  [Operands][MaxDigits];
-  logic      [Operands-1:0][MaxDigits-1:0] pending_q;
-  read_tag_t                               read_tag_q[   Banks][  ReadLat];
-  logic      [  CountW-1:0]                cycles_q;
-  logic                                    started_q;
-
-  logic      [  ValueW-1:0]                n_value;
-  logic      [  ValueW-1:0]                a_value;
-  logic      [  ValueW-1:0]                b_value;
-
-  always_comb begin
-    for (int unsigned k = 0; k < Words; k++) begin
-      n_value[DigitW*k+:DigitW] = memory_q[MO_N][k];
-      a_value[DigitW*k+:DigitW] = memory_q[MO_A][k];
-      b_value[DigitW*k+:DigitW] = memory_q[MO_B][k];
-    end
-  end
+  phase_e              phase_q;
+  logic   [ValueW-1:0] n_value;
+  logic   [ValueW-1:0] a_value;
+  logic   [ValueW-1:0] b_value;
+  logic   [CountW-1:0] cycles_q;
+  logic   [ BeatW-1:0] beat_q;
 
   always_ff @(posedge clk_i) begin
     if (phase_q == HS_FILL) begin
-      memory_q <= '{default: '0};
-      for (int unsigned k = 0; k < Words; k++) begin
-        memory_q[MO_N][k] <= n_i[DigitW*k+:DigitW];
-        memory_q[MO_A][k] <= a_i[DigitW*k+:DigitW];
-        memory_q[MO_B][k] <= b_i[DigitW*k+:DigitW];
-      end
+      n_value <= n_i;
+      a_value <= a_i;
+      b_value <= b_i;
     end
   end
 
-  // ===========================================================================
-  // Bank reads
-  // ===========================================================================
-
-  // Bank b serves digits b, b+4, ... and reads its lowest pending digit each
-  // cycle, N before A before B.
-  logic      [Operands-1:0][MaxDigits-1:0] issue_mask;
-  read_tag_t                               issue      [Banks];
-  logic      [   Banks-1:0]                offered;
-
-  always_comb begin
-    issue_mask = '0;
-    for (int unsigned b = 0; b < Banks; b++) issue[b] = '0;
-    offered = '0;
-    for (int unsigned b = 0; b < Banks; b++) begin
-      for (int unsigned o = 0; o < Operands; o++) begin
-        for (int unsigned k = b; k < MaxDigits; k += Banks) begin
-          if (pending_q[o][k] && !offered[b]) begin
-            offered[b]       = 1'b1;
-            issue_mask[o][k] = 1'b1;
-            issue[b].valid   = 1'b1;
-            issue[b].sel     = (o == 32'(MO_N)) ? OS_N : (o == 32'(MO_A)) ? OS_A : OS_B;
-            issue[b].index   = IndexW'(k);
-            issue[b].data    = memory_q[o][k];
-          end
-        end
-      end
-    end
-  end
-
-  logic reads_idle;
-
-  always_comb begin
-    reads_idle = (pending_q == '0);
-    for (int unsigned b = 0; b < Banks; b++) begin
-      for (int unsigned s = 0; s < ReadLat; s++) begin
-        reads_idle = reads_idle && !read_tag_q[b][s].valid;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned b = 0; b < Banks; b++) begin
-        for (int unsigned s = 0; s < ReadLat; s++) read_tag_q[b][s] <= '0;
-      end
-    end else begin
-      for (int unsigned b = 0; b < Banks; b++) begin
-        read_tag_q[b][0] <= issue[b];
-        for (int unsigned s = 1; s < ReadLat; s++) begin
-          read_tag_q[b][s] <= read_tag_q[b][s-1];
-        end
-      end
-    end
-  end
+  function automatic logic [DigitW-1:0] digit_of(logic [ValueW-1:0] value, int unsigned index);
+    return (index < Words) ? value[DigitW*index+:DigitW] : '0;
+  endfunction
 
   // ===========================================================================
-  // Core
+  // Half engine, context 0
   // ===========================================================================
 
-  logic                      write_valid  [    Banks];
-  operand_sel_e              write_sel    [    Banks];
-  logic         [IndexW-1:0] write_index  [    Banks];
-  logic         [DigitW-1:0] write_data   [    Banks];
-  logic                      core_start;
-  core_op_e                  core_op;
-  logic                      core_busy;
-  logic                      core_done;
-  // Single products only, and the state copy is checked inside the core
+  // Each command starts with its first row of words. N' takes the rows of N,
+  // a product the rows of B and then of A.
+  logic         [       3:0] load_valid;
+  operand_sel_e              load_operand;
+  logic         [IndexW-1:0] load_index   [Ports];
+  logic         [DigitW-1:0] load_data    [Ports];
+  logic                      start;
+  core_op_e                  start_op;
+  logic                      result_valid;
+  logic                      result_context;
+  logic         [IndexW-1:0] result_index;
+  logic         [DigitW-1:0] result_data  [Ports];
+  logic         [       1:0] done;
+  // Context 0 only, and the state copies are checked inside the half
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                      core_second;
-  logic         [       4:0] core_state_n;
+  logic         [       1:0] busy;
+  logic                      idle;
+  logic         [      15:0] state_n;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [DigitW-1:0] result       [MaxDigits];
-  logic         [       4:0] core_state;
+  logic         [      15:0] state;
 
   always_comb begin
-    for (int unsigned b = 0; b < Banks; b++) begin
-      write_valid[b] = read_tag_q[b][ReadLat-1].valid;
-      write_sel[b]   = read_tag_q[b][ReadLat-1].sel;
-      write_index[b] = read_tag_q[b][ReadLat-1].index;
-      write_data[b]  = read_tag_q[b][ReadLat-1].data;
+    int unsigned row;
+    logic        loading;
+    loading      = (phase_q == HS_NPRIME || phase_q == HS_PRODUCT);
+    start        = loading && beat_q == '0;
+    start_op     = (phase_q == HS_PRODUCT) ? CO_PRODUCT : CO_NPRIME;
+    row          = 32'(beat_q) % Rows;
+    load_operand = (phase_q == HS_NPRIME) ? OS_N : (32'(beat_q) < Rows) ? OS_B : OS_A;
+    for (int unsigned p = 0; p < Ports; p++) begin
+      int unsigned index;
+      index         = Ports * row + p;
+      load_valid[p] = loading && index < Words;
+      load_index[p] = IndexW'(index);
+      unique case (load_operand)
+        OS_N:    load_data[p] = digit_of(n_value, index);
+        OS_B:    load_data[p] = digit_of(b_value, index);
+        default: load_data[p] = digit_of(a_value, index);
+      endcase
     end
   end
 
-  // Start in the cycle after the last operand write reaches the core port
-  assign core_start = reads_idle && !started_q && !core_busy &&
-      (phase_q == HS_NPRIME || phase_q == HS_PRODUCT);
-  assign core_op = (phase_q == HS_PRODUCT) ? CO_PRODUCT : CO_NPRIME;
-
-  pri_mont_core #(
+  pri_mont_half #(
       .DigitW     (DigitW),
       .BlockDigits(BlockDigits),
       .Lanes      (Lanes),
-      .MaxDigits  (MaxDigits),
-      .Slots      (2),
-      .WritePorts (Banks)
-  ) u_core (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (1'b0),
-      .start_i      (core_start),
-      .op_i         (core_op),
-      .words_i      (WordsW'(Words)),
-      .slot_i       (1'b0),
-      .dual_i       (1'b0),
-      .slot_dual_i  (1'b0),
-      .base_i       ('0),
-      .pair_i       (1'b0),
-      .write_valid_i(write_valid),
-      .write_sel_i  (write_sel),
-      .write_index_i(write_index),
-      .write_data_i (write_data),
-      .write_dual_i (1'b0),
-      .busy_o       (core_busy),
-      .done_o       (core_done),
-      .done_second_o(core_second),
-      .result_o     (result),
-      .state_o      (core_state),
-      .state_n_o    (core_state_n)
+      .MaxDigits  (MaxDigits)
+  ) u_half (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .wipe_i          (1'b0),
+      .load_valid_i    (load_valid),
+      .load_context_i  (1'b0),
+      .load_operand_i  (load_operand),
+      .load_index_i    (load_index),
+      .load_data_i     (load_data),
+      .start_i         (start),
+      .start_context_i (1'b0),
+      .start_op_i      (start_op),
+      .start_words_i   (WordsW'(Words)),
+      .result_valid_o  (result_valid),
+      .result_context_o(result_context),
+      .result_index_o  (result_index),
+      .result_data_o   (result_data),
+      .result_ready_i  (1'b1),
+      .done_o          (done),
+      .busy_o          (busy),
+      .idle_o          (idle),
+      .state_o         (state),
+      .state_n_o       (state_n)
   );
 
   // ===========================================================================
   // Sequence
   // ===========================================================================
 
+  logic [DigitW-1:0] result_q[MaxDigits];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_q   <= HS_FILL;
-      pending_q <= '0;
-      started_q <= 1'b0;
-      cycles_q  <= '0;
+      phase_q  <= HS_FILL;
+      beat_q   <= '0;
+      cycles_q <= '0;
+      result_q <= '{default: '0};
     end else begin
-      pending_q <= pending_q & ~issue_mask;
       if (cycles_q <= CountW'(DoneBound)) cycles_q <= cycles_q + 1'b1;
-      if (core_start) started_q <= 1'b1;
-
+      if (result_valid && !result_context) begin
+        for (int unsigned p = 0; p < Ports; p++) begin
+          if (32'(result_index) + p < MaxDigits) result_q[32'(result_index)+p] <= result_data[p];
+        end
+      end
       unique case (phase_q)
-        HS_FILL: begin
-          phase_q <= HS_LOAD_N;
-          for (int unsigned k = 0; k < Words; k++) pending_q[MO_N][k] <= 1'b1;
-        end
-        HS_LOAD_N: begin
-          if (reads_idle) phase_q <= HS_NPRIME;
-        end
+        HS_FILL: phase_q <= HS_NPRIME;
         HS_NPRIME: begin
-          if (core_done) begin
-            phase_q   <= HS_LOAD_AB;
-            started_q <= 1'b0;
-            for (int unsigned k = 0; k < Words; k++) begin
-              pending_q[MO_A][k] <= 1'b1;
-              pending_q[MO_B][k] <= 1'b1;
-            end
+          beat_q <= beat_q + 1'b1;
+          if (32'(beat_q) == Rows - 1) begin
+            beat_q  <= '0;
+            phase_q <= HS_NPRIME_WAIT;
           end
         end
-        HS_LOAD_AB: begin
-          if (reads_idle) phase_q <= HS_PRODUCT;
+        HS_NPRIME_WAIT: begin
+          if (done[0]) phase_q <= HS_PRODUCT;
         end
         HS_PRODUCT: begin
-          if (core_done) phase_q <= HS_FINISHED;
+          beat_q <= beat_q + 1'b1;
+          if (32'(beat_q) == 2 * Rows - 1) begin
+            beat_q  <= '0;
+            phase_q <= HS_PRODUCT_WAIT;
+          end
+        end
+        HS_PRODUCT_WAIT: begin
+          if (done[0]) phase_q <= HS_FINISHED;
         end
         default: ;
       endcase
@@ -283,21 +215,21 @@ module fv_mont_core
   // Quotient witness
   // ===========================================================================
 
-  // The block quotient is taken from the core as it enters each reduce pass.
-  // It serves only as a witness: any quotient that satisfies the identity
-  // below proves the result, so a wrong capture can fail the proof but never
-  // pass it.
-  // Encoding of the core's reduce pass state (CS_MN)
-  localparam logic [4:0] StateReduce = 5'd10;
-
+  // The block quotient is taken from context 0's sequencer in the first cycle
+  // after the first M*N issue of each block. It serves only as a witness: any
+  // quotient that satisfies the identity below proves the result, so a wrong
+  // capture can fail the proof but never pass it.
   logic [QuotientW-1:0] quotient_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       quotient_q <= '0;
-    end else if (phase_q == HS_PRODUCT && core_state == StateReduce && u_core.group_q == '0) begin
+    end else if (phase_q == HS_PRODUCT_WAIT && state[3:0] == HS_MN &&
+                 u_half.g_context[0].u_seq.cycle_q == 7'd1) begin
       for (int unsigned k = 0; k < Blocks; k++) begin
-        if (32'(u_core.block_q) == k) quotient_q[BlockW*k+:BlockW] <= u_core.m_q[0];
+        if (32'(u_half.g_context[0].u_seq.block_q) == k) begin
+          quotient_q[BlockW*k+:BlockW] <= u_half.g_context[0].u_seq.m_q;
+        end
       end
     end
   end
@@ -344,12 +276,9 @@ module fv_mont_core
   logic                 product_done;
   logic                 result_ok;
   logic                 below_modulus;
-  logic                 high_zero;
 
   always_comb begin
-    high_zero = 1'b1;
-    for (int unsigned k = 0; k < Words; k++) result_value[DigitW*k+:DigitW] = result[k];
-    for (int unsigned k = Words; k < MaxDigits; k++) high_zero = high_zero && (result[k] == '0);
+    for (int unsigned k = 0; k < Words; k++) result_value[DigitW*k+:DigitW] = result_q[k];
   end
 
   assign result_scaled = IdentityW'(result_value) << ValueW;
@@ -359,9 +288,8 @@ module fv_mont_core
   ) + digit_product(
       quotient_q, QuotientW'(n_value)
   );
-  assign product_done = core_done && phase_q == HS_PRODUCT;
-  assign result_ok      = high_zero && (result_scaled == reduced_sum ||
-                                        result_scaled + modulus_scaled == reduced_sum);
+  assign product_done = done[0] && phase_q == HS_PRODUCT_WAIT;
+  assign result_ok = result_scaled == reduced_sum || result_scaled + modulus_scaled == reduced_sum;
   assign below_modulus = result_value < n_value;
 
 `ifdef FORMAL

@@ -1,17 +1,17 @@
 # =============================================================================
-# mont_k2.sby : Montgomery core, two-digit blocks, three-digit moduli
+# mont_k2.sby : half engine, two-digit blocks, three-digit moduli
 # =============================================================================
 
 [options]
 mode bmc
-depth 92
+depth 122
 timeout 600
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -I . --top fv_mont_core -G BlockDigits=2 -G Lanes=4 -G MaxDigits=4 -G Words=3 pri_mont_pkg.sv pri_mul_tile.sv pri_mul64.sv pri_mont_lane.sv pri_mont_column.sv pri_mont_quotient.sv pri_mont_wide_add.sv pri_mont_final.sv pri_mont_accum.sv pri_mont_core.sv fv_mont_core.sv
+read_slang -D FORMAL -I . --top fv_mont_core -G BlockDigits=2 -G Lanes=4 -G MaxDigits=4 -G Words=3 -G DoneBound=120 pri_mont_pkg.sv pri_mul_tile.sv pri_mul64.sv pri_mont_lane.sv pri_mont_column.sv pri_mont_quotient.sv pri_mont_wide_add.sv pri_mont_half_file.sv pri_mont_half_seq.sv pri_mont_half_issue.sv pri_mont_half_accum.sv pri_mont_half_final.sv pri_mont_half.sv fv_mont_core.sv
 prep -top fv_mont_core
 
 [files]
@@ -23,7 +23,10 @@ prep -top fv_mont_core
 ../../rtl/pri_mont_column.sv
 ../../rtl/pri_mont_quotient.sv
 ../../rtl/pri_mont_wide_add.sv
-../../rtl/pri_mont_final.sv
-../../rtl/pri_mont_accum.sv
-../../rtl/pri_mont_core.sv
+../../rtl/pri_mont_half_file.sv
+../../rtl/pri_mont_half_seq.sv
+../../rtl/pri_mont_half_issue.sv
+../../rtl/pri_mont_half_accum.sv
+../../rtl/pri_mont_half_final.sv
+../../rtl/pri_mont_half.sv
 fv_mont_core.sv
