@@ -19,8 +19,9 @@ There are eight rings. Jobs from all rings share one pipeline of three
 stages (load, compute, store). One job computes while the next one loads,
 and completions of one ring are written in submission order.
 
-This configuration builds RSA_PUB, MOD_MUL, MOD_EXP, MOD_INV and MOD_RED.
-The remaining opcodes are defined but answer ST_BAD_OPCODE (section 9).
+This configuration builds RSA_PUB, RSA_CRT, DH, MOD_MUL, MOD_EXP, MOD_INV
+and MOD_RED. The curve opcodes are defined but answer ST_BAD_OPCODE
+(section 9).
 
 All multi-byte fields in host memory are little-endian unless the text says
 otherwise. Operands and results are big-endian octet strings as in PKCS #1.
@@ -170,8 +171,8 @@ Accepted words enter a pool of 32 words together with their health flag.
 ``ent_ready_o`` is high when the engine is out of reset, STATUS.READY is set
 and the pool is not full. A job that uses random words takes them from the
 pool during its load stage and fails with ST_ENTROPY if any of them carried
-the health flag. No built operation takes random words, so in this
-configuration the pool fills to 32 words and ``ent_ready_o`` then stays low.
+the health flag. RSA_CRT takes two words and DH one (section 7.6). The
+other built operations take none.
 
 2.6 Handshake rules
 -------------------
@@ -409,9 +410,10 @@ cycle the compute stage reports its status.
 7.1 Built operations
 --------------------
 
-The operations built in this configuration are listed below. All take a
-modulus N in input 0, use no key slot and no curve, and write one result of
-ceil(size_bits / 8) bytes.
+The public operations built in this configuration are listed below. All
+take a modulus N in input 0, use no key slot and no curve, and write one
+result of ceil(size_bits / 8) bytes. The private-key operations RSA_CRT and
+DH are described in section 7.6.
 
 ==========  ======  =============  ===========  ===============  ==================
 Opcode      Code    Sizes (bits)   Input 1      Input 2          Result
@@ -462,7 +464,8 @@ memory (section 8.3).
 -------------------------
 
 RSA_PUB, MOD_EXP and MOD_INV use a sliding window over the exponent with a
-table of 2^(w-1) odd powers. Each job takes its width w when it enters the
+table of 2^(w-1) odd powers. The verify-after-sign of RSA_CRT uses the same
+method with w = 2 whatever WIDTH holds. Each job takes its width w when it enters the
 load stage as the WIDTH register clamped to the range 2 to 6 and then
 limited by the largest width whose table fits in the job's window of 1,024
 words beside the eight fixed regions. With s = max(3, ceil(size_bits / 64))
@@ -484,7 +487,9 @@ it.
 7.5 Operand window regions
 --------------------------
 
-Each job runs in one of two operand-memory windows of 1,024 words. Region k
+Each job runs in one of two operand-memory windows of 1,024 words. The
+regions of the public operations are given here and those of RSA_CRT and DH
+in section 7.7. Region k
 of the window starts at word k * pad4(s) and is pad4(s) words long, except the
 table, which holds 2^(w-1) entries of pad4(s) words. The regions are listed
 below.
@@ -510,6 +515,114 @@ beyond the operand length are zero after the load. A job's window is
 zeroized after its record is written, so no operand or result word is left
 behind for the next job.
 
+7.6 Private-key operations
+--------------------------
+
+RSA_CRT and DH take their key from a key slot (section 10) and read input 0
+only. Input 1, input 2 and the curve field must be zero. The slot must be
+loaded, granted to the ring and hold a key of the type in the table below
+whose size_bits equals the descriptor's, otherwise validation fails with
+ST_SLOT_EMPTY, ST_SLOT_UNGRANTED or ST_SLOT_TYPE (section 8.2). The
+operations are listed below.
+
+==========  ======  =============  ========  ==========  ============  ===================
+Opcode      Code    Sizes (bits)   Slot      Input 0     Random words  Result
+==========  ======  =============  ========  ==========  ============  ===================
+RSA_CRT     0x02    1,024..4,096   RSA_CRT   m, below N  2             s, the signature
+DH          0x03    1,024..4,096   DH        g, below p  1             g^x mod p
+==========  ======  =============  ========  ==========  ============  ===================
+
+Input 0 holds at most size_bits significant bits (section 7.2). The result
+is written as I2OSP(value, ceil(size_bits / 8)) as in section 7.3.
+
+Each job takes its random words from the pool during its load stage. They
+are read as unsigned 64-bit integers r_p and r_q for RSA_CRT (words 0 and
+1) and r for DH. With the key components of section 10.2, the exponents are
+blinded as follows.
+
+=========  ========================  ===========================================
+Opcode     Blinded exponent          Ladder steps
+=========  ========================  ===========================================
+RSA_CRT    dp' = dp + r_p (p - 1)    64 sp + 65 for each prime,
+           dq' = dq + r_q (q - 1)    sp = ceil(ceil(size_bits / 2) / 64)
+DH         x' = x + r (p - 1)        64 sn + 65, sn = ceil(size_bits / 64)
+=========  ========================  ===========================================
+
+A blinded exponent is below 2^(64 sp + 64), or 2^(64 sn + 64) for DH. The
+exponentiations are Montgomery ladders that run exactly the number of steps
+in the table, one step for each bit position of the blinded exponent from
+the top position down to bit 0, whatever the values of the key, the input and
+the random words. Both values of every bit take the same steps.
+
+An RSA_CRT job computes the following, with all values as unsigned integers
+and p, q, dp, dq, qinv, N and e taken from the slot.
+
+1. s_p = m^dp' mod p and s_q = m^dq' mod q.
+2. h = qinv (s_p - s_q) mod p, where s_q is first reduced modulo p.
+3. s = (s_q + h q) mod N.
+4. Release checks, in this order: s must be below N, otherwise the job fails
+   with ST_RESULT_RANGE, and s^e mod N must equal m, otherwise it fails with
+   ST_VERIFY_FAIL. Either failure writes no result bytes.
+
+The result is s. When p and q are primes with N = p q, and dp, dq and qinv
+are the CRT components of a private exponent d, s = m^d mod N and the
+verify passes. p may be below q or above it. The engine does not test p, q
+or N for primality or for N = p q. A key that is not consistent gives a
+result that fails the verify in almost every case, and the result is then not
+released.
+
+A DH job computes the ladder registers R0 = g^x' mod p and R1 = g^(x' + 1)
+mod p. Before release R1 must equal g R0 mod p, otherwise the job fails with
+ST_VERIFY_FAIL, and R0 must be below p, otherwise it fails with
+ST_RESULT_RANGE. The result is R0, which is g^x mod p when p is prime. The
+range check comes first when both fail.
+
+The compute cycle count of RSA_CRT and DH depends only on the opcode and
+size_bits (section 14).
+
+7.7 Window regions of RSA_CRT and DH
+------------------------------------
+
+The private-key operations use the layouts below, with S = pad4(sn),
+P = pad4(sp) and offsets in words from the start of the window. Every region
+starts on a four-word boundary and is a whole number of four-word groups
+long, so word i of every register is in bank i mod 4. The random words are
+written at offset 992 (word 0 at 992, word 1 at 993) for every opcode that
+takes them.
+
+The regions of RSA_CRT are listed below. The key components are
+copied one after the other from offset S, each padded to four words.
+
+==================  ====================  ==============================
+Region              Offset                Words
+==================  ====================  ==============================
+m (input 0)         0                     S
+p, q, dp, dq, qinv  S + k P, k = 0..4     P each
+N                   S + 5 P               S
+e                   2 S + 5 P             4
+working registers   2 S + 5 P + 4         S
+result s            3 S + 5 P + 4         S
+working registers   4 S + 5 P + 4         15 pad4(sp + 2)
+==================  ====================  ==============================
+
+For a 4,096-bit key (S = 64, P = 32) the layout ends at word 960.
+
+The regions of DH are listed below, with X = pad4(sn + 2).
+
+==================  ====================  ==============================
+Region              Offset                Words
+==================  ====================  ==============================
+g (input 0)         0                     S
+p                   S                     S
+x                   2 S                   S
+working registers   3 S                   4 S
+result              7 S                   S
+ladder registers    8 S                   4 S
+blinded exponent    12 S                  X
+==================  ====================  ==============================
+
+For a 4,096-bit key the layout ends at word 836.
+
 8 Status codes and checks
 =========================
 
@@ -525,11 +638,13 @@ Status              Code   Raised when
 ==================  =====  ======================================================
 ST_OK               0x00   The job completed and its result was written.
 ST_SIG_INVALID      0x01   ECDSA_VERIFY found the signature wrong (not built).
-ST_ZERO_MODULUS     0x10   N is zero.
-ST_EVEN_MODULUS     0x11   N is even and nonzero.
+ST_ZERO_MODULUS     0x10   A modulus is zero (N, or p, q or N of an RSA_CRT
+                           key, or p of a DH key).
+ST_EVEN_MODULUS     0x11   A modulus is even and nonzero.
 ST_SIZE_RANGE       0x12   size_bits is outside the opcode's range.
-ST_OPERAND_RANGE    0x13   An operand that must be below N is not.
-ST_ZERO_EXPONENT    0x14   The exponent of RSA_PUB or MOD_EXP is zero.
+ST_OPERAND_RANGE    0x13   An operand that must be below its modulus is not.
+ST_ZERO_EXPONENT    0x14   An exponent is zero (e of RSA_PUB or MOD_EXP, dp,
+                           dq or e of an RSA_CRT key, x of a DH key).
 ST_SCALAR_RANGE     0x15   An ECC scalar is 0 or not below n (not built).
 ST_SIG_RANGE        0x16   r or s is outside 1 to n-1 (not built).
 ST_POINT_OFF_CURVE  0x17   An input point is not on the curve (not built).
@@ -544,7 +659,8 @@ ST_BAD_OPCODE       0x1E   The opcode is not built in this configuration.
 ST_MISALIGNED       0x1F   An input or result address is not 16-byte aligned.
 ST_OPERAND_LONG     0x20   An input length or value exceeds its field.
 ST_RESULT_LENGTH    0x21   result_len is below ceil(size_bits / 8).
-ST_MODULUS_LENGTH   0x22   N does not have exactly size_bits significant bits.
+ST_MODULUS_LENGTH   0x22   N, or p of a DH key, does not have exactly
+                           size_bits significant bits.
 ST_NOT_INVERTIBLE   0x23   MOD_INV of zero.
 ST_BAD_CURVE        0x24   The curve field names a curve the opcode does not
                            take (not built).
@@ -559,7 +675,8 @@ ST_ENTROPY          0x44   A random word given to the job carried the health
 ST_ABORTED          0x45   The ring was aborted while the job was in its load
                            or compute stage.
 ST_WATCHDOG         0x46   The job reached the WATCHDOG limit (section 12).
-ST_VERIFY_FAIL      0x47   A private-key result failed its verify check.
+ST_VERIFY_FAIL      0x47   A private-key result failed its verify check
+                           (section 7.6).
 ST_RESULT_RANGE     0x48   A result was not below its modulus.
 ST_CURVE_RECHECK    0x49   An output point failed its on-curve recheck.
 ST_STATE_MISMATCH   0x4A   A control state and its complement copy differed.
@@ -607,25 +724,30 @@ Load:
 10. Key copy: ST_SLOT_EMPTY or ST_KEY_PARITY.
 11. Random words: ST_ENTROPY.
 
-Compute, before any arithmetic result exists:
+Compute, before any arithmetic result exists. The moduli are N for the
+public operations, p, q and N of the key for RSA_CRT and p of the key for
+DH.
 
-12. ST_ZERO_MODULUS: N is zero.
-13. ST_EVEN_MODULUS: N is even.
-14. ST_MODULUS_LENGTH: N does not have exactly size_bits significant bits.
-15. ST_OPERAND_RANGE: m of RSA_PUB, a and b of MOD_MUL, a of MOD_EXP or a of
-    MOD_INV is not below N.
-16. ST_ZERO_EXPONENT: e of RSA_PUB or MOD_EXP is zero.
+12. ST_ZERO_MODULUS: any of the moduli is zero.
+13. ST_EVEN_MODULUS: any of the moduli is even.
+14. ST_MODULUS_LENGTH: N, or p for DH, does not have exactly size_bits
+    significant bits. The primes of an RSA_CRT key have no length check.
+15. ST_OPERAND_RANGE: m of RSA_PUB, a and b of MOD_MUL, a of MOD_EXP, a of
+    MOD_INV or m of RSA_CRT is not below N, or g of DH is not below p.
+16. ST_ZERO_EXPONENT: e of RSA_PUB or MOD_EXP is zero, dp, dq or e of an
+    RSA_CRT key is zero, or x of a DH key is zero.
 17. ST_NOT_INVERTIBLE: a of MOD_INV is zero.
 
 Release, after the arithmetic:
 
-18. ST_RESULT_RANGE: the result is not below N.
+18. ST_RESULT_RANGE: the result is not below N, or p for DH.
+19. ST_VERIFY_FAIL: the verify check of RSA_CRT or DH failed (section 7.6).
 
 Store:
 
-19. ST_OPMEM_PARITY or ST_SECRET_TAG: the result region is read in full before
+20. ST_OPMEM_PARITY or ST_SECRET_TAG: the result region is read in full before
     the first result write, and nothing is written if either is found.
-20. ST_AXI_WRITE: any write response of the result answered SLVERR or
+21. ST_AXI_WRITE: any write response of the result answered SLVERR or
     DECERR.
 
 ST_ABORTED, ST_WATCHDOG, ST_OPMEM_PARITY, ST_STATE_MISMATCH, ST_SLOT_OWNER
@@ -651,7 +773,7 @@ completion record, and its operand window is zeroized.
 9 Operations not built
 ======================
 
-The following opcodes are defined for later configurations. In this
+The curve opcodes are defined for later configurations. In this
 configuration each answers ST_BAD_OPCODE. For these opcodes step 1 of the
 check order covers only word 0 bits 31:29 and word 7. The planned inputs are
 listed below.
@@ -659,8 +781,6 @@ listed below.
 ===============  ======  ===========  ==============  ===============================
 Opcode           Code    Key slot     Inputs          Result
 ===============  ======  ===========  ==============  ===============================
-RSA_CRT          0x02    RSA_CRT      m               m^d mod N, after verify
-DH               0x03    DH           g               g^x mod p
 ECDSA_SIGN       0x10    ECC          digest          r and s
 ECDSA_VERIFY     0x11    none         Q, digest,      status only (ST_OK or
                                       r and s         ST_SIG_INVALID)
@@ -668,9 +788,8 @@ ECDH             0x12    ECC          peer point Q    x coordinate of dQ
 X25519           0x13    X25519       u               u coordinate of kU
 ===============  ======  ===========  ==============  ===============================
 
-RSA_CRT and DH will take sizes of 1,024 to 4,096 bits and random words
-(two and one). The curve operations will take curve 0 (P-256), 1 (P-384),
-2 (P-521) or, for X25519 only, 3 (Curve25519), with size_bits zero.
+The curve operations will take curve 0 (P-256), 1 (P-384), 2 (P-521) or,
+for X25519 only, 3 (Curve25519), with size_bits zero.
 
 The rules below are fixed for these operations now, so that the designs and
 tests that add them keep to them.
@@ -679,12 +798,10 @@ tests that add them keep to them.
   ring and of the right type, and copies the key into its window as one
   step. A clear of the slot, or a header beat of a new load into it, before
   the copy has ended fails the job with ST_SLOT_EMPTY before compute starts.
+  RSA_CRT and DH follow the same rule.
 * Every window region used by a private-key program starts on a four-word
   boundary and is a whole number of four-word groups long, so word i of every
   register sits in bank i mod 4 whatever its size.
-* A DH result is released only if the ladder's second register R1 equals
-  g R0 mod p, where R0 is the result. A mismatch fails the job with
-  ST_VERIFY_FAIL and writes no result bytes.
 * ECDH carries the projective Z coordinate through its ladder, so a valid
   peer point with x = 0 (such as (0, sqrt(b)) on P-256) completes with ST_OK
   and the correct shared secret.
@@ -748,7 +865,9 @@ and zeroizes it. A parity error on a read of a slot word zeroizes that slot
 and fails the job with ST_KEY_PARITY. Reset zeroizes every slot.
 
 A job that uses a slot copies its components into its operand window during
-the load stage, component i at an offset of i * pad4(component words). The
+the load stage, one after the other in the order of section 10.2, each
+padded to a whole number of four-word groups. RSA_CRT and DH place the first
+component at the offset given in section 7.7. The
 copy is atomic against loads and clears. If the slot is cleared, or a header
 beat for it arrives, before the copy finishes, the job fails with
 ST_SLOT_EMPTY and the partial copy is zeroized with the window. Key words go
@@ -846,7 +965,11 @@ finishes no later than READY.
 
 For the private-key operations RSA_CRT, DH, ECDSA_SIGN, ECDH and X25519, the
 compute cycle count depends only on the opcode, size_bits and curve, and
-not on the key, the operands or the random words. The compute stage of such
+not on the key, the operands or the random words. For RSA_CRT this includes
+the public exponent e of the slot, so the verify-after-sign takes the same
+number of products for every e of up to 64 bits. The ladders issue the same
+commands in the same order for both values of every exponent bit, and only
+the operand addresses depend on the bit. The compute stage of such
 a job takes the same number of cycles whatever the other window is doing,
 because the compute side has priority on operand memory. The load and store
 stages depend on host memory timing in every operation.
