@@ -229,6 +229,9 @@ package pri_pkg;
 
   localparam int unsigned PublicFixedRegions = 8;
 
+  // Random words of a job, at the top of its window
+  localparam int unsigned RandomOffset = WindowWords - PoolWords;
+
   function automatic word_count_t words_of(size_bits_t bits);
     word_count_t count;
     count = bits[SizeBitsW-1:6] + word_count_t'(|bits[5:0]);
@@ -244,6 +247,37 @@ package pri_pkg;
     logic [WindowAddrW-1:0] offset;
     offset = WindowAddrW'(region * pad4(words));
     return {window, offset};
+  endfunction
+
+  // Prime words of an RSA-CRT key, ceil(ceil(bits / 2) / 64)
+  function automatic word_count_t prime_words_of(size_bits_t bits);
+    size_bits_t half;
+    half = (bits >> 1) + size_bits_t'(bits[0]);
+    return half[SizeBitsW-1:6] + word_count_t'(|half[5:0]);
+  endfunction
+
+  // Window offset of the first key component
+  function automatic logic [WindowAddrW-1:0] key_offset(logic [7:0] opcode, size_bits_t bits);
+    word_count_t words;
+    words = pad4(words_of(bits));
+    if (opcode inside {OP_RSA_CRT, OP_DH}) begin
+      return WindowAddrW'(words);
+    end
+    return WindowAddrW'(int'(RG_TABLE) * words);
+  endfunction
+
+  // Window offset of the result region read by the store stage
+  function automatic logic [WindowAddrW-1:0] result_offset(logic [7:0] opcode, size_bits_t bits);
+    logic [WindowAddrW-1:0] modulus;
+    logic [WindowAddrW-1:0] prime;
+    modulus = WindowAddrW'(pad4(words_of(bits)));
+    prime   = WindowAddrW'(pad4(prime_words_of(bits)));
+    if (opcode == OP_RSA_CRT) begin
+      return 3 * modulus + 5 * prime + WindowAddrW'(4);
+    end else if (opcode == OP_DH) begin
+      return 7 * modulus;
+    end
+    return WindowAddrW'(int'(RG_RES)) * modulus;
   endfunction
 
   // Largest width whose odd-power table fits beside the fixed regions
@@ -302,6 +336,7 @@ package pri_pkg;
         info.double_in1 = (opcode == OP_MOD_RED);
       end
       OP_RSA_CRT: begin
+        info.supported     = 1'b1;
         info.uses_slot     = 1'b1;
         info.key_type      = KEY_RSA_CRT;
         info.inputs        = 3'b001;
@@ -311,6 +346,7 @@ package pri_pkg;
         info.entropy_words = 6'd2;
       end
       OP_DH: begin
+        info.supported     = 1'b1;
         info.uses_slot     = 1'b1;
         info.key_type      = KEY_DH;
         info.inputs        = 3'b001;
@@ -534,6 +570,27 @@ package pri_pkg;
     opmem_addr_t dest;
     logic [5:0]  count;
   } fill_req_t;
+
+  // Blinding: dest = exponent + random * (modulus - 1) over words + 2 words,
+  // the top one zero. A read returns the word at exponent.
+  typedef enum logic [0:0] {
+    BL_BLIND = 1'b0,
+    BL_READ  = 1'b1
+  } blind_op_e;
+
+  typedef struct packed {
+    blind_op_e   op;
+    word_count_t words;
+    opmem_addr_t exponent;
+    opmem_addr_t modulus;
+    opmem_addr_t random;
+    opmem_addr_t dest;
+  } blind_req_t;
+
+  typedef struct packed {
+    logic  valid;
+    word_t data;
+  } blind_done_t;
 
   // ===========================================================================
   // Interface: pri_key

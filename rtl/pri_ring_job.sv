@@ -267,7 +267,7 @@ module pri_ring_job
   assign key_valid_o = ((state_q == JS_LOAD) && key_need && !key_accepted_q) ||
                        ((state_q == JS_DRAIN) && key_raised_q);
   assign key_o.slot = entry_q.slot;
-  assign key_o.dest = region_base(Window, 32'(KeyRegion), words_q);
+  assign key_o.dest = {Window, key_offset(entry_q.opcode, bits)};
   assign key_cancel_o = (state_q == JS_DRAIN) && key_outstanding;
 
   // The pool has a single consumer, so the level cannot drop while valid
@@ -296,7 +296,7 @@ module pri_ring_job
     result_cmd.byte_len    = bytes_of(bits);
     result_cmd.field_bits  = field_bits_t'(bits);
     result_cmd.field_words = 8'(words_q);
-    result_cmd.opmem_addr  = region_base(Window, 32'(RG_RES), words_q);
+    result_cmd.opmem_addr  = {Window, result_offset(entry_q.opcode, bits)};
   end
 
   always_comb begin

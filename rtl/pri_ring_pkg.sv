@@ -61,10 +61,9 @@ package pri_ring_pkg;
   // Window layout of the load stage
   // ===========================================================================
 
-  // Key components are copied to the table region and random words to the
-  // last words of the window, clear of every fixed region.
-  localparam region_e KeyRegion = RG_TABLE;
-  localparam logic [WindowAddrW-1:0] FillOffset = WindowAddrW'(WindowWords - PoolWords);
+  // Random words go to the last words of the window, clear of every region.
+  // The key offset depends on the opcode (key_offset in the package).
+  localparam logic [WindowAddrW-1:0] FillOffset = WindowAddrW'(RandomOffset);
 
   localparam int unsigned MaxRed = 1024;  // MOD_RED x, bytes
 
