@@ -43,12 +43,18 @@ module pri_recode
     input  opmem_port_gnt_t scan_opmem_gnt_i,
     input  opmem_port_rsp_t scan_opmem_rsp_i,
 
+    // Blinding and exponent reads, compute side, sharing the scan port
+    input  logic        blind_valid_i,
+    output logic        blind_ready_o,
+    input  blind_req_t  blind_req_i,
+    output blind_done_t blind_done_o,
+
     input  logic       halt_i,
     output logic       idle_o,
     output state_chk_t state_chk_o
 );
 
-  localparam int unsigned StateW = FillStateW + ScanStateW;
+  localparam int unsigned StateW = FillStateW + ScanStateW + BlindStateW;
 
   // ===========================================================================
   // Pool
@@ -109,8 +115,11 @@ module pri_recode
   // Scanner
   // ===========================================================================
 
-  logic [ScanStateW-1:0] scan_state_q;
-  logic [ScanStateW-1:0] scan_state_d;
+  logic            [ScanStateW-1:0] scan_state_q;
+  logic            [ScanStateW-1:0] scan_state_d;
+
+  opmem_port_req_t                  scan_req;
+  logic                             scan_idle;
 
   pri_recode_scan u_scan (
       .clk_i        (clk_i),
@@ -121,14 +130,49 @@ module pri_recode
       .token_valid_o(token_valid_o),
       .token_ready_i(token_ready_i),
       .token_o      (token_o),
-      .opmem_req_o  (scan_opmem_req_o),
+      .opmem_req_o  (scan_req),
       .opmem_gnt_i  (scan_opmem_gnt_i),
       .opmem_rsp_i  (scan_opmem_rsp_i),
       .halt_i       (halt_i),
-      .idle_o       (idle_o),
+      .idle_o       (scan_idle),
       .state_q_o    (scan_state_q),
       .state_d_o    (scan_state_d)
   );
+
+  // ===========================================================================
+  // Blinding
+  // ===========================================================================
+
+  logic            [BlindStateW-1:0] blind_state_q;
+  logic            [BlindStateW-1:0] blind_state_d;
+  opmem_port_req_t                   blind_req;
+  logic                              blind_idle;
+
+  pri_recode_blind u_blind (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .blind_valid_i(blind_valid_i),
+      .blind_ready_o(blind_ready_o),
+      .blind_req_i  (blind_req_i),
+      .blind_done_o (blind_done_o),
+      .opmem_req_o  (blind_req),
+      .opmem_gnt_i  (scan_opmem_gnt_i),
+      .opmem_rsp_i  (scan_opmem_rsp_i),
+      .halt_i       (halt_i),
+      .idle_o       (blind_idle),
+      .state_q_o    (blind_state_q),
+      .state_d_o    (blind_state_d)
+  );
+
+  // The sequencer runs the scanner and the blinding one at a time, so their
+  // requests merge onto one port
+  always_comb begin
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      scan_opmem_req_o[bank] = scan_req[bank].valid ? scan_req[bank] : blind_req[bank];
+    end
+  end
+
+  assign idle_o = scan_idle && blind_idle;
 
   // ===========================================================================
   // Complement state copy
@@ -142,12 +186,13 @@ module pri_recode
     if (!rst_ni) begin
       state_copy_n_q <= '1;
     end else begin
-      state_copy_n_q <= ~{scan_state_d, fill_state_d};
+      state_copy_n_q <= ~{blind_state_d, scan_state_d, fill_state_d};
     end
   end
 
-  assign state_chk_o.value   = StateChkW'({scan_state_q, fill_state_q});
-  assign state_chk_o.value_n = {{(StateChkW - StateW) {1'b1}}, state_copy_n_q};
+  // Unused high bits read 0 in the value and 1 in the copy
+  assign state_chk_o.value   = StateChkW'({blind_state_q, scan_state_q, fill_state_q});
+  assign state_chk_o.value_n = ~StateChkW'(~state_copy_n_q);
 
   // ===========================================================================
   // Assertions
@@ -159,6 +204,9 @@ module pri_recode
   `PRI_ASSERT_KNOWN(token_valid_known, token_valid_o)
   `PRI_ASSERT_KNOWN(token_known, token_valid_o ? token_o : '0)
   `PRI_ASSERT_KNOWN(idle_known, idle_o)
+  `PRI_ASSERT(
+      scan_blind_exclusive,
+      !(|{scan_req[0].valid, scan_req[1].valid, scan_req[2].valid, scan_req[3].valid} && |{blind_req[0].valid, blind_req[1].valid, blind_req[2].valid, blind_req[3].valid}))
   `PRI_ASSERT(ent_ready_low_in_reset, !engine_ready_i |=> !ent_ready_o)
 
 endmodule

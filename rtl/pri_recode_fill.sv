@@ -31,8 +31,8 @@ module pri_recode_fill
 );
 
   typedef enum logic [0:0] {
-    FillIdle = 1'b0,
-    FillCopy = 1'b1
+    FILL_IDLE = 1'b0,
+    FILL_COPY = 1'b1
   } fill_state_e;
 
   fill_state_e       state_q;
@@ -55,10 +55,10 @@ module pri_recode_fill
   // ===========================================================================
 
   // Writes stop in the cycle the cancel is seen, not one cycle later
-  assign lane        = dest_q[1:0];
-  assign write_valid = (state_q == FillCopy) && (remain_q != '0) && head_valid_i && !fill_cancel_i;
-  assign granted     = write_valid && opmem_gnt_i[lane];
-  assign pop_o       = granted;
+  assign lane = dest_q[1:0];
+  assign write_valid = (state_q == FILL_COPY) && (remain_q != '0) && head_valid_i && !fill_cancel_i;
+  assign granted = write_valid && opmem_gnt_i[lane];
+  assign pop_o = granted;
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_lane
     localparam int unsigned Lane = bank;
@@ -73,7 +73,7 @@ module pri_recode_fill
   // Control
   // ===========================================================================
 
-  assign fill_ready_o = (state_q == FillIdle);
+  assign fill_ready_o = (state_q == FILL_IDLE);
 
   always_comb begin
     state_d       = state_q;
@@ -84,21 +84,21 @@ module pri_recode_fill
     done_d.status = ST_OK;
 
     case (state_q)
-      FillIdle: begin
+      FILL_IDLE: begin
         if (fill_valid_i) begin
-          state_d  = FillCopy;
+          state_d  = FILL_COPY;
           dest_d   = fill_i.dest;
           remain_d = fill_i.count;
           health_d = 1'b0;
         end
       end
-      FillCopy: begin
+      FILL_COPY: begin
         if (fill_cancel_i) begin
-          state_d       = FillIdle;
+          state_d       = FILL_IDLE;
           done_d.valid  = 1'b1;
           done_d.status = ST_ABORTED;
         end else if (remain_q == '0) begin
-          state_d       = FillIdle;
+          state_d       = FILL_IDLE;
           done_d.valid  = 1'b1;
           done_d.status = health_q ? ST_ENTROPY : ST_OK;
         end else if (granted) begin
@@ -107,13 +107,13 @@ module pri_recode_fill
           health_d = health_q || head_fail_i;
         end
       end
-      default: state_d = FillIdle;
+      default: state_d = FILL_IDLE;
     endcase
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q  <= FillIdle;
+      state_q  <= FILL_IDLE;
       dest_q   <= '0;
       remain_q <= '0;
       health_q <= 1'b0;

@@ -19,5 +19,6 @@ package pri_recode_pkg;
   // Control state exposed for the complement copies
   localparam int unsigned FillStateW = 8;
   localparam int unsigned ScanStateW = 3 + DigitWordW + BitIndexW + RemainW + 1;
+  localparam int unsigned BlindStateW = 4;
 
 endpackage

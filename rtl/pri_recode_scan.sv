@@ -37,12 +37,12 @@ module pri_recode_scan
   // word boundary. Pass 2 walks them downwards, replays one word from its
   // boundary state and then emits that word's windows from the top.
   typedef enum logic [2:0] {
-    ScIdle    = 3'd0,
-    ScForward = 3'd1,
-    ScReplay  = 3'd2,
-    ScEmit    = 3'd3,
-    ScTail    = 3'd4,
-    ScDrain   = 3'd5
+    SC_IDLE    = 3'd0,
+    SC_FORWARD = 3'd1,
+    SC_REPLAY  = 3'd2,
+    SC_EMIT    = 3'd3,
+    SC_TAIL    = 3'd4,
+    SC_DRAIN   = 3'd5
   } scan_state_e;
 
   typedef logic [DigitWordW-1:0] digit_word_t;
@@ -146,7 +146,7 @@ module pri_recode_scan
   assign fetch_addr = base_q + OpmemAddrW'(fetch_index_q);
   assign fetch_lane = fetch_addr[1:0];
   assign fetch_read = fetch_pending_q && !fetch_wait_q && (fetch_index_q < words_q) &&
-      (state_q != ScDrain) && !halt_i;
+      (state_q != SC_DRAIN) && !halt_i;
   assign fetch_zero = fetch_pending_q && !fetch_wait_q && (fetch_index_q >= words_q);
   assign fetch_granted = fetch_read && opmem_gnt_i[fetch_lane];
   assign fetch_return = fetch_wait_q && opmem_rsp_i[fetch_lane_q].rvalid;
@@ -247,7 +247,7 @@ module pri_recode_scan
   digit_word_t                   request_top_word;
 
   assign token_free = !token_valid_q || token_ready_i;
-  assign scan_ready_o = (state_q == ScIdle) && !token_valid_q && !halt_i;
+  assign scan_ready_o = (state_q == SC_IDLE) && !token_valid_q && !halt_i;
   assign accept = scan_valid_i && scan_ready_o;
   assign last_index = scan_req_i.bits - size_bits_t'(1'b1) + size_bits_t'(scan_req_i.signed_digits);
   assign restore_index = BitIndexW'(word_q - DigitWordW'(2'd2));
@@ -296,7 +296,7 @@ module pri_recode_scan
     launch_index      = '0;
 
     case (state_q)
-      ScIdle: begin
+      SC_IDLE: begin
         if (accept) begin
           base_d            = scan_req_i.addr;
           bits_d            = scan_req_i.bits;
@@ -315,14 +315,14 @@ module pri_recode_scan
           window_minus_d    = '0;
           gap_d             = '0;
           first_d           = 1'b1;
-          state_d           = (request_top_word == '0) ? ScReplay : ScForward;
+          state_d           = (request_top_word == '0) ? SC_REPLAY : SC_FORWARD;
           launch            = 1'b1;
           launch_to_current = 1'b1;
         end
       end
 
       // Pass 1: partition state at each word boundary
-      ScForward: begin
+      SC_FORWARD: begin
         if (current_valid_q && !upper_valid_q && !fetch_pending_q) begin
           launch       = 1'b1;
           launch_index = word_q + DigitWordW'(1'b1);
@@ -337,7 +337,7 @@ module pri_recode_scan
             current_d     = upper_q;
             upper_valid_d = 1'b0;
             if (word_d == top_word_q) begin
-              state_d       = ScReplay;
+              state_d       = SC_REPLAY;
               upper_d       = '0;
               upper_valid_d = 1'b1;
             end
@@ -346,7 +346,7 @@ module pri_recode_scan
       end
 
       // Pass 2: digits and window starts of one word
-      ScReplay: begin
+      SC_REPLAY: begin
         if (current_valid_q && upper_valid_q) begin
           current_d  = {current_q[0], current_q[WordW-1:1]};
           remain_d   = remain_step;
@@ -356,7 +356,7 @@ module pri_recode_scan
           negative_d = {digit_negative, negative_q[WordW-1:1]};
           start_d    = {window_start, start_q[WordW-1:1]};
           if (digit_q == BitIndexW'(LastBit)) begin
-            state_d         = ScEmit;
+            state_d         = SC_EMIT;
             digit_d         = BitIndexW'(LastBit);
             upper_d         = current_d;
             current_valid_d = 1'b0;
@@ -370,7 +370,7 @@ module pri_recode_scan
       end
 
       // Pass 2: windows of the word, top digit first
-      ScEmit: begin
+      SC_EMIT: begin
         if (!emit_start || token_free) begin
           nonzero_d      = {nonzero_q[WordW-2:0], 1'b0};
           negative_d     = {negative_q[WordW-2:0], 1'b0};
@@ -390,9 +390,9 @@ module pri_recode_scan
           end
           if (digit_q == '0) begin
             if (word_q == '0) begin
-              state_d = emit_start ? ScIdle : ScTail;
+              state_d = emit_start ? SC_IDLE : SC_TAIL;
             end else begin
-              state_d  = ScReplay;
+              state_d  = SC_REPLAY;
               word_d   = word_q - DigitWordW'(1'b1);
               digit_d  = '0;
               remain_d = restore[CheckpointW-1:1];
@@ -403,19 +403,19 @@ module pri_recode_scan
       end
 
       // Squarings below the lowest window
-      ScTail: begin
+      SC_TAIL: begin
         if (token_free) begin
           token_valid_d    = 1'b1;
           token_d.shift    = gap_q;
           token_d.digit    = '0;
           token_d.negative = 1'b0;
           token_d.last     = 1'b1;
-          state_d          = ScIdle;
+          state_d          = SC_IDLE;
         end
       end
 
       // Halted: let an issued read return, then clear the datapath
-      ScDrain: begin
+      SC_DRAIN: begin
         current_d       = '0;
         upper_d         = '0;
         current_valid_d = 1'b0;
@@ -425,20 +425,20 @@ module pri_recode_scan
         start_d         = '0;
         window_plus_d   = '0;
         window_minus_d  = '0;
-        if (!fetch_wait_q) state_d = ScIdle;
+        if (!fetch_wait_q) state_d = SC_IDLE;
       end
 
-      default: state_d = ScIdle;
+      default: state_d = SC_IDLE;
     endcase
 
-    if (halt_i && (state_q != ScIdle) && (state_q != ScDrain)) begin
-      state_d = ScDrain;
+    if (halt_i && (state_q != SC_IDLE) && (state_q != SC_DRAIN)) begin
+      state_d = SC_DRAIN;
       launch  = 1'b0;
     end
     if (halt_i) token_valid_d = 1'b0;
 
     // Fetched word into its register
-    if ((state_q != ScDrain) && (fetch_return || fetch_zero)) begin
+    if ((state_q != SC_DRAIN) && (fetch_return || fetch_zero)) begin
       if (fetch_to_current_q) begin
         current_d       = fetch_return ? fetch_data : '0;
         current_valid_d = 1'b1;
@@ -479,7 +479,7 @@ module pri_recode_scan
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q            <= ScIdle;
+      state_q            <= SC_IDLE;
       base_q             <= '0;
       bits_q             <= '0;
       width_q            <= 3'(WidthMin);
@@ -537,7 +537,7 @@ module pri_recode_scan
   end
 
   always_ff @(posedge clk_i) begin
-    if ((state_q == ScForward) && current_valid_q && upper_valid_q &&
+    if ((state_q == SC_FORWARD) && current_valid_q && upper_valid_q &&
         (digit_q == BitIndexW'(LastBit))) begin
       checkpoint_q[word_q[5:0]] <= {remain_step, carry_step};
     end
@@ -545,7 +545,7 @@ module pri_recode_scan
 
   assign token_valid_o = token_valid_q;
   assign token_o       = token_q;
-  assign idle_o        = (state_q == ScIdle) && !token_valid_q;
+  assign idle_o        = (state_q == SC_IDLE) && !token_valid_q;
   assign state_q_o     = {state_q, word_q, digit_q, remain_q, carry_q};
   assign state_d_o     = {state_d, word_d, digit_d, remain_d, carry_d};
 
@@ -565,6 +565,6 @@ module pri_recode_scan
   `PRI_ASSERT(fetch_lane_matches_bank,
               fetch_read |-> (opmem_req_o[fetch_lane].addr[1:0] == fetch_lane))
   `PRI_ASSERT(checkpoint_index_in_range,
-              (state_q == ScForward) |-> (word_q < DigitWordW'(Checkpoints)))
+              (state_q == SC_FORWARD) |-> (word_q < DigitWordW'(Checkpoints)))
 
 endmodule

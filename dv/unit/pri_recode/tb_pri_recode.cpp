@@ -162,6 +162,7 @@ class Bench {
   double ent_fail = 0.0;
   bool engine_ready = true;
   bool halt = false;
+  bool blind_active = false;  // the compute port also carries blinding writes
   unsigned read_low = 0;
   unsigned read_high = kOpmemWords - 1;
   uint64_t scan_reads = 0;
@@ -201,6 +202,8 @@ class Bench {
     dut_->scan_req_i = 0;
     dut_->token_ready_i = 0;
     dut_->scan_opmem_gnt_i = 0;
+    dut_->blind_valid_i = 0;
+    dut_->blind_req_i = 0;
     dut_->halt_i = 0;
     for (auto& word : response_) word = Pending{};
     for (unsigned i = 0; i < 9; ++i) dut_->scan_opmem_rsp_i[i] = 0;
@@ -243,9 +246,9 @@ class Bench {
         CHECK(scan_lanes == 1, "scanner requested more than one read in a cycle");
         CHECK((scan.addr & 3) == lane, "scan read on lane %u addresses bank %u", lane,
               scan.addr & 3);
-        CHECK(!scan.write, "scanner wrote operand memory at %u", scan.addr);
+        CHECK(blind_active || !scan.write, "scanner wrote operand memory at %u", scan.addr);
         CHECK(!halt, "scanner requested a read while halted");
-        CHECK(scan.addr >= read_low && scan.addr <= read_high,
+        CHECK(blind_active || (scan.addr >= read_low && scan.addr <= read_high),
               "scanner read %u outside the exponent %u..%u", scan.addr, read_low, read_high);
         if (chance(scan_grant)) scan_grant_mask |= 1u << lane;
       }
@@ -266,9 +269,13 @@ class Bench {
     for (unsigned lane = 0; lane < 4; ++lane) {
       if (scan_grant_mask & (1u << lane)) {
         Request scan = lane_request(dut_->scan_opmem_req_o, lane);
-        later.valid[lane] = true;
-        later.data[lane] = opmem_[scan.addr];
-        ++scan_reads;
+        if (scan.write) {
+          opmem_[scan.addr] = scan.wdata;
+        } else {
+          later.valid[lane] = true;
+          later.data[lane] = opmem_[scan.addr];
+          ++scan_reads;
+        }
       }
       if (fill_grant_mask & (1u << lane)) {
         Request fill = lane_request(dut_->fill_opmem_req_o, lane);
@@ -864,6 +871,133 @@ void test_fill(Bench& bench) {
 }
 
 // A fill on the load side while a scan runs on the compute side
+// =============================================================================
+// Blinding and exponent reads
+// =============================================================================
+
+uint64_t bn_word(const BIGNUM* value, unsigned index) {
+  std::vector<unsigned char> bytes(8 * (index + 1) + 8 * 130, 0);
+  BN_bn2lebinpad(value, bytes.data(), int(bytes.size()));
+  uint64_t word = 0;
+  for (unsigned b = 0; b < 8; ++b) word |= uint64_t(bytes[8 * index + b]) << (8 * b);
+  return word;
+}
+
+// Seeded random value of words 64-bit words
+void bn_random_words(Bench& bench, BIGNUM* value, unsigned words, bool top, bool odd) {
+  BN_zero(value);
+  for (unsigned i = words; i-- > 0;) {
+    BN_lshift(value, value, 64);
+    uint64_t word = bench.rng()();
+    if (top && i == words - 1) word |= 1ull << 63;
+    if (odd && i == 0) word |= 1;
+    BN_add_word(value, word);
+  }
+}
+
+// Blind request fields, low bits first: dest, random, modulus, exponent
+// (11 bits each), words (7), operation (1)
+uint64_t blind_request(unsigned op, unsigned words, unsigned exponent, unsigned modulus,
+                       unsigned random, unsigned dest) {
+  return uint64_t(dest) | (uint64_t(random) << 11) | (uint64_t(modulus) << 22) |
+         (uint64_t(exponent) << 33) | (uint64_t(words) << 44) | (uint64_t(op) << 51);
+}
+
+// Runs one request with the port refusing grants at random, and returns the
+// word a read answers
+uint64_t run_blind(Bench& bench, uint64_t request, unsigned limit) {
+  auto& dut = bench.dut();
+  bench.blind_active = true;
+  dut.blind_req_i = request;
+  dut.blind_valid_i = 1;
+  uint64_t start = bench.cycle();
+  bool accepted = false;
+  uint64_t data = 0;
+  while (true) {
+    bool ready = dut.blind_ready_o;
+    bench.step();
+    if (!accepted && ready) {
+      accepted = true;
+      dut.blind_valid_i = 0;
+    }
+    if (dut.blind_done_o[2] & 1) {
+      data = uint64_t(dut.blind_done_o[0]) | (uint64_t(dut.blind_done_o[1]) << 32);
+      break;
+    }
+    CHECK(bench.cycle() - start < limit, "blinding request not done within %u cycles", limit);
+  }
+  bench.step();
+  CHECK(!(dut.blind_done_o[2] & 1), "blind done pulsed twice");
+  bench.blind_active = false;
+  return data;
+}
+
+void test_blind(Bench& bench, BN_CTX* ctx) {
+  bench.scan_grant = 0.6;
+  unsigned cases = 0;
+  const unsigned sizes[] = {3, 8, 9, 16, 17, 32, 33, 64};
+  const uint64_t randoms[] = {0, ~0ull, 1, 0};
+  for (unsigned trial = 0; trial < 16; ++trial) {
+    unsigned words = sizes[trial % 8];
+    uint64_t random = trial < 4 ? randoms[trial] : bench.rng()();
+    unsigned exponent = 0, modulus = 80, rand_addr = 997, dest = 160;
+    BIGNUM* d = BN_new();
+    BIGNUM* m = BN_new();
+    bn_random_words(bench, d, words, false, false);
+    bn_random_words(bench, m, words, true, true);
+    if (trial == 1) BN_set_bit(d, int(64 * words) - 1);
+    if (trial == 2) {
+      // All-ones operands carry through every word
+      BN_zero(d);
+      BN_set_bit(d, int(64 * words));
+      BN_sub_word(d, 1);
+      BN_copy(m, d);
+    }
+    for (unsigned i = 0; i < words; ++i) {
+      bench.opmem()[exponent + i] = bn_word(d, i);
+      bench.opmem()[modulus + i] = bn_word(m, i);
+    }
+    // Words above the operands must not be read as part of them
+    for (unsigned i = words; i < words + 4; ++i) {
+      bench.opmem()[exponent + i] = bench.rng()();
+      bench.opmem()[modulus + i] = bench.rng()();
+    }
+    for (unsigned i = 0; i < words + 2; ++i) bench.opmem()[dest + i] = bench.rng()();
+    bench.opmem()[rand_addr] = random;
+    run_blind(bench, blind_request(0, words, exponent, modulus, rand_addr, dest),
+              40 * (words + 4));
+
+    BIGNUM* expected = BN_new();
+    BIGNUM* product = BN_new();
+    BIGNUM* r = BN_new();
+    BN_copy(product, m);
+    BN_sub_word(product, 1);
+    BN_set_word(r, random);
+    BN_mul(product, product, r, ctx);
+    BN_add(expected, d, product);
+    for (unsigned i = 0; i < words + 2; ++i) {
+      CHECK(bench.opmem()[dest + i] == bn_word(expected, i),
+            "blinded word %u of %u: %016llx, expected %016llx (r %016llx)", i, words,
+            (unsigned long long)bench.opmem()[dest + i],
+            (unsigned long long)bn_word(expected, i), (unsigned long long)random);
+    }
+
+    // A read returns the word as it stands
+    unsigned index = unsigned(bench.rng()() % (words + 2));
+    uint64_t word = run_blind(bench, blind_request(1, 0, dest + index, 0, 0, 0), 40);
+    CHECK(word == bench.opmem()[dest + index], "read of word %u returned %016llx", index,
+          (unsigned long long)word);
+    BN_free(d);
+    BN_free(m);
+    BN_free(expected);
+    BN_free(product);
+    BN_free(r);
+    ++cases;
+  }
+  bench.scan_grant = 1.0;
+  std::printf("blinding: %u exponents of 3 to 64 words and their word reads\n", cases);
+}
+
 void test_concurrent(Bench& bench, BN_CTX* ctx) {
   auto& dut = bench.dut();
   for (unsigned trial = 0; trial < 6; ++trial) {
@@ -955,6 +1089,7 @@ int main(int argc, char** argv) {
     measure_scans(bench, ctx);
     test_fill(bench);
     test_concurrent(bench, ctx);
+    test_blind(bench, ctx);
     std::printf("cycles %llu\n", (unsigned long long)bench.cycle());
     std::printf("PASS pri_recode\n");
   } catch (const std::exception& error) {
