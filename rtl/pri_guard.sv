@@ -33,10 +33,10 @@ module pri_guard
 );
 
   typedef enum logic [1:0] {
-    GdIdle = 2'd0,
-    GdRun  = 2'd1,
-    GdHalt = 2'd2,
-    GdDone = 2'd3
+    GD_IDLE = 2'd0,
+    GD_RUN  = 2'd1,
+    GD_HALT = 2'd2,
+    GD_DONE = 2'd3
   } guard_state_e;
 
   // Halt is held this many cycles before the idle flags are trusted, so a
@@ -115,14 +115,14 @@ module pri_guard
     needs_verify  = 1'b1;
     verify_status = ST_VERIFY_FAIL;
     case (job_i.opcode)
-      OP_RSA_PUB, OP_DH, OP_MOD_MUL, OP_MOD_EXP, OP_MOD_INV, OP_MOD_RED: needs_verify = 1'b0;
-      OP_RSA_CRT: verify_status = ST_VERIFY_FAIL;
-      OP_ECDSA_SIGN, OP_ECDH, OP_X25519: verify_status = ST_CURVE_RECHECK;
+      OP_RSA_PUB, OP_MOD_MUL, OP_MOD_EXP, OP_MOD_INV, OP_MOD_RED: needs_verify = 1'b0;
+      OP_RSA_CRT, OP_DH:                                          verify_status = ST_VERIFY_FAIL;
+      OP_ECDSA_SIGN, OP_ECDH, OP_X25519:                          verify_status = ST_CURVE_RECHECK;
       OP_ECDSA_VERIFY: begin
         needs_range  = 1'b0;
         needs_verify = 1'b0;
       end
-      default: ;
+      default:                                                    ;
     endcase
   end
 
@@ -154,7 +154,7 @@ module pri_guard
   logic                                     in_job;
   logic                                     all_idle;
 
-  assign in_job   = active_q && ((state_q == GdIdle) || (state_q == GdRun));
+  assign in_job   = active_q && ((state_q == GD_IDLE) || (state_q == GD_RUN));
   assign all_idle = &units_idle_i;
 
   always_comb begin
@@ -165,41 +165,41 @@ module pri_guard
     done_d.status = ST_OK;
 
     case (state_q)
-      GdIdle, GdRun: begin
+      GD_IDLE, GD_RUN: begin
         if (in_job) begin
-          state_d = GdRun;
+          state_d = GD_RUN;
           if (fault_any) begin
-            state_d    = GdHalt;
+            state_d    = GD_HALT;
             captured_d = fault_status;
             settle_d   = '0;
           end else if (seq_done_q.valid) begin
-            state_d       = GdDone;
+            state_d       = GD_DONE;
             done_d        = seq_done_q;
             done_d.status = release_status;
           end
         end else begin
-          state_d = GdIdle;
+          state_d = GD_IDLE;
         end
       end
-      GdHalt: begin
+      GD_HALT: begin
         if (settle_q != ($bits(settle_q))'(HaltSettle)) begin
           settle_d = settle_q + ($bits(settle_q))'(1'b1);
         end else if (all_idle) begin
-          state_d       = GdDone;
+          state_d       = GD_DONE;
           done_d.valid  = 1'b1;
           done_d.status = captured_q;
         end
       end
-      GdDone: begin
-        if (!compute_active_i) state_d = GdIdle;
+      GD_DONE: begin
+        if (!compute_active_i) state_d = GD_IDLE;
       end
-      default: state_d = GdIdle;
+      default: state_d = GD_IDLE;
     endcase
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q    <= GdIdle;
+      state_q    <= GD_IDLE;
       captured_q <= ST_OK;
       settle_q   <= '0;
       done_q     <= '0;
@@ -213,7 +213,7 @@ module pri_guard
     end
   end
 
-  assign halt_o         = (state_q == GdHalt);
+  assign halt_o         = (state_q == GD_HALT);
   assign compute_done_o = done_q;
   assign alarm_o        = alarm_q;
 
@@ -224,7 +224,7 @@ module pri_guard
   `PRI_ASSERT_KNOWN(halt_known, halt_o)
   `PRI_ASSERT_KNOWN(done_known, compute_done_o)
   `PRI_ASSERT_KNOWN(alarm_known, alarm_o)
-  `PRI_ASSERT(done_only_in_job, compute_done_o.valid |-> (state_q == GdDone))
+  `PRI_ASSERT(done_only_in_job, compute_done_o.valid |-> (state_q == GD_DONE))
   `PRI_ASSERT(done_is_single_pulse, compute_done_o.valid |=> !compute_done_o.valid)
   `PRI_ASSERT(halt_ends_with_done, $fell(halt_o) |-> compute_done_o.valid)
   `PRI_ASSERT(fault_done_after_idle, $fell(halt_o) |-> $past(all_idle))

@@ -30,6 +30,10 @@ module pri_mexp
     input  logic                token_valid_i,
     output logic                token_ready_o,
     input  scan_token_t         token_i,
+    output logic                blind_valid_o,
+    input  logic                blind_ready_i,
+    output blind_req_t          blind_req_o,
+    input  blind_done_t         blind_done_i,
     output state_chk_t          state_chk_o
 );
 
@@ -40,6 +44,19 @@ module pri_mexp
   // ===========================================================================
 
   localparam int unsigned StateW = StateChkW;
+
+  // RSA_CRT and DH run in pri_mexp_priv, which calls this sequencer back
+  // for the verify-after-sign exponentiation
+  logic         private_job;
+  logic         public_start;
+  logic         verify_start;
+  verify_cfg_t  verify_cfg;
+  verify_done_t verify_done;
+  logic         verify_q;
+  logic         equal_q;
+
+  assign private_job  = job_i.opcode inside {OP_RSA_CRT, OP_DH};
+  assign public_start = start_i && !private_job;
 
   // ===========================================================================
   // Job registers
@@ -83,7 +100,7 @@ module pri_mexp
   opmem_addr_t       last_dest_q;
 
   always_ff @(posedge clk_i) begin
-    if (start_i && (phase_q == PhIdle)) begin
+    if (public_start && (phase_q == PH_IDLE)) begin
       opcode_q    <= job_i.opcode;
       words_q     <= job_i.words;
       size_bits_q <= job_i.size_bits;
@@ -91,6 +108,11 @@ module pri_mexp
       in2_bits_q  <= size_bits_t'(job_i.in2_bits);
       width_q     <= job_i.width;
       stride_q    <= opmem_addr_t'(pad4(job_i.words));
+    end else if (verify_start && (phase_q == PH_IDLE)) begin
+      opcode_q <= OP_RSA_CRT;
+      words_q  <= verify_cfg.words;
+      width_q  <= VerifyWidth;
+      stride_q <= opmem_addr_t'(pad4(verify_cfg.words));
     end
   end
 
@@ -108,11 +130,26 @@ module pri_mexp
   opmem_addr_t addr_one;
   opmem_addr_t addr_table;
   opmem_addr_t addr_high;
+  opmem_addr_t addr_dummy;
+  opmem_addr_t addr_message;
   opmem_addr_t acc_other;
 
   // Region bases are fixed for the job, so they are computed once at start
   always_ff @(posedge clk_i) begin
-    if (start_i && (phase_q == PhIdle)) begin
+    if (verify_start && (phase_q == PH_IDLE)) begin
+      addr_n       <= verify_cfg.n;
+      addr_a       <= verify_cfg.a;
+      addr_b       <= verify_cfg.b;
+      addr_r2      <= verify_cfg.r2;
+      addr_acc     <= verify_cfg.acc;
+      addr_tmp     <= verify_cfg.tmp;
+      addr_res     <= verify_cfg.res;
+      addr_one     <= verify_cfg.one;
+      addr_table   <= verify_cfg.table_base;
+      addr_dummy   <= verify_cfg.dummy;
+      addr_message <= verify_cfg.message;
+    end
+    if (public_start && (phase_q == PH_IDLE)) begin
       addr_n     <= region_base(job_i.window, int'(RG_N), job_i.words);
       addr_a     <= region_base(job_i.window, int'(RG_A), job_i.words);
       addr_b     <= region_base(job_i.window, int'(RG_B), job_i.words);
@@ -167,6 +204,8 @@ module pri_mexp
       .digit_addr_i(digit_addr_q),
       .last_valid_i(last_valid_q),
       .last_dest_i (last_dest_q),
+      .addr_dummy_i(addr_dummy),
+      .addr_range_i(verify_q ? addr_message : addr_n),
       .unit_o      (unit),
       .alu_cmd_o   (alu_cmd),
       .mul_cmd_o   (mul_cmd)
@@ -186,8 +225,8 @@ module pri_mexp
     malu_valid_d = malu_valid_q && !malu_cmd_ready_i;
     mont_valid_d = mont_valid_q && !mont_cmd_ready_i;
     if (prepare_q) begin
-      malu_valid_d = (unit == UnitAlu);
-      mont_valid_d = (unit == UnitMont);
+      malu_valid_d = (unit == UNIT_ALU);
+      mont_valid_d = (unit == UNIT_MONT);
     end
     if (halt_i) begin
       malu_valid_d = 1'b0;
@@ -212,11 +251,12 @@ module pri_mexp
     end
   end
 
-  assign malu_cmd_valid_o = malu_valid_q && !halt_i;
-  assign malu_cmd_o       = malu_cmd_q;
-  assign mont_cmd_valid_o = mont_valid_q && !halt_i;
-  assign mont_cmd_o       = mont_cmd_q;
-  assign unit_done        = (unit == UnitAlu) ? malu_done_i.valid : mont_done_i[MontSlot];
+  logic pub_malu_valid;
+  logic pub_mont_valid;
+
+  assign pub_malu_valid = malu_valid_q && !halt_i;
+  assign pub_mont_valid = mont_valid_q && !halt_i;
+  assign unit_done      = (unit == UNIT_ALU) ? malu_done_i.valid : mont_done_i[MontSlot];
 
   // Result forwarding
   // The array keeps the last product of the half, so an operand that is that
@@ -226,12 +266,12 @@ module pri_mexp
     if (!rst_ni) begin
       last_valid_q <= 1'b0;
       last_dest_q  <= '0;
-    end else if (halt_i || (phase_q == PhIdle)) begin
+    end else if (halt_i || (phase_q == PH_IDLE)) begin
       last_valid_q <= 1'b0;
-    end else if (mont_cmd_valid_o && mont_cmd_ready_i) begin
+    end else if (pub_mont_valid && mont_cmd_ready_i) begin
       last_valid_q <= (mont_cmd_q.op == MC_MUL);
       last_dest_q  <= mont_cmd_q.dest_a;
-    end else if (malu_cmd_valid_o && malu_cmd_ready_i) begin
+    end else if (pub_malu_valid && malu_cmd_ready_i) begin
       last_valid_q <= 1'b0;
     end
   end
@@ -244,15 +284,15 @@ module pri_mexp
   table_index_t token_index;
   opmem_addr_t  token_addr;
 
-  assign scan_valid_o             = scan_q && !halt_i;
-  assign scan_req_o.addr          = addr_b;
-  assign scan_req_o.bits          = (opcode_q == OP_MOD_INV) ? exp_bits_q : in2_bits_q;
-  assign scan_req_o.width         = width_q;
+  assign scan_valid_o = scan_q && !halt_i;
+  assign scan_req_o.addr = addr_b;
+  assign scan_req_o.bits = (opcode_q inside {OP_MOD_INV, OP_RSA_CRT}) ? exp_bits_q : in2_bits_q;
+  assign scan_req_o.width = width_q;
   assign scan_req_o.signed_digits = 1'b0;
 
-  assign token_ready_o            = (phase_q == PhToken) && !halt_i;
-  assign token_take               = token_valid_i && token_ready_o;
-  assign token_index              = table_index_t'(token_i.digit >> 1);
+  assign token_ready_o = (phase_q == PH_TOKEN) && !halt_i;
+  assign token_take = token_valid_i && token_ready_o;
+  assign token_index = table_index_t'(token_i.digit >> 1);
 
   // Table entry x^d sits at RG_TABLE + (d - 1) / 2 strides. The entry
   // addresses are kept as the table is built so a token needs no multiply.
@@ -264,11 +304,20 @@ module pri_mexp
   // Sequence
   // ===========================================================================
 
-  logic       accepted;
-  logic [5:0] table_last;
+  logic                   accepted;
+  logic   [          5:0] table_last;
+  logic   [PadCountW-1:0] pad_count_q;
+  logic   [PadCountW-1:0] pad_count_d;
+  phase_e                 exit_now;
+  phase_e                 exit_next;
 
-  assign accepted   = (malu_cmd_valid_o && malu_cmd_ready_i) ||
-      (mont_cmd_valid_o && mont_cmd_ready_i);
+  // The verify pads the exponent loop with dummy squarings to a fixed
+  // product count, so its length does not depend on e
+  assign exit_now = (verify_q && (pad_count_q != PadCountW'(PadProducts))) ? PH_PAD : PH_EXIT;
+  assign exit_next = (verify_q && (pad_count_q + PadCountW'(1) != PadCountW'(PadProducts))) ?
+      PH_PAD : PH_EXIT;
+
+  assign accepted = (pub_malu_valid && malu_cmd_ready_i) || (pub_mont_valid && mont_cmd_ready_i);
   assign table_last = 6'((7'd1 << (width_q - 3'd1)) - 7'd1);
 
   always_comb begin
@@ -283,6 +332,7 @@ module pri_mexp
     acc_in_acc_d = acc_in_acc_q;
     status_d     = status_q;
     range_ok_d   = range_ok_q;
+    pad_count_d  = pad_count_q;
 
     if (prepare_q) begin
       prepare_d = 1'b0;
@@ -292,8 +342,17 @@ module pri_mexp
     end
 
     case (phase_q)
-      PhIdle: begin
-        if (start_i) begin
+      PH_IDLE: begin
+        if (verify_start) begin
+          status_d    = ST_OK;
+          first_d     = 1'b1;
+          last_d      = 1'b0;
+          prepare_d   = 1'b1;
+          wait_d      = 1'b0;
+          pad_count_d = '0;
+          phase_d     = PH_ONE;
+        end
+        if (public_start) begin
           status_d   = ST_OK;
           range_ok_d = 1'b0;
           first_d    = 1'b1;
@@ -301,22 +360,22 @@ module pri_mexp
           prepare_d  = 1'b1;
           wait_d     = 1'b0;
           if (job_i.opcode inside {OP_RSA_PUB, OP_MOD_MUL, OP_MOD_EXP, OP_MOD_INV, OP_MOD_RED}) begin
-            phase_d = PhCheckModulus;
+            phase_d = PH_CHECK_MODULUS;
           end else begin
             status_d = ST_BAD_OPCODE;
-            phase_d  = PhDone;
+            phase_d  = PH_DONE;
           end
         end
       end
 
-      PhDone: begin
-        phase_d   = PhIdle;
+      PH_DONE: begin
+        phase_d   = PH_IDLE;
         prepare_d = 1'b0;
         wait_d    = 1'b0;
         scan_d    = 1'b0;
       end
 
-      PhToken: begin
+      PH_TOKEN: begin
         if (token_take) begin
           last_d     = token_i.last;
           multiply_d = (token_i.digit != '0) && !first_q;
@@ -326,14 +385,14 @@ module pri_mexp
           if (first_q) begin
             // The first token starts the accumulator at its table entry
             acc_in_acc_d = 1'b0;
-            phase_d      = token_i.last ? PhExit : PhToken;
+            phase_d      = token_i.last ? exit_now : PH_TOKEN;
             prepare_d    = token_i.last;
           end else if (token_i.shift != '0) begin
-            phase_d = PhSquare;
+            phase_d = PH_SQUARE;
           end else if (token_i.digit != '0) begin
-            phase_d = PhMultiply;
+            phase_d = PH_MULTIPLY;
           end else begin
-            phase_d   = token_i.last ? PhExit : PhToken;
+            phase_d   = token_i.last ? exit_now : PH_TOKEN;
             prepare_d = token_i.last;
           end
         end
@@ -344,148 +403,154 @@ module pri_mexp
           wait_d    = 1'b0;
           prepare_d = 1'b1;
           case (phase_q)
-            PhCheckModulus: begin
+            PH_CHECK_MODULUS: begin
               if (malu_done_i.zero) begin
                 status_d = ST_ZERO_MODULUS;
-                phase_d  = PhDone;
+                phase_d  = PH_DONE;
               end else if (!malu_done_i.odd) begin
                 status_d = ST_EVEN_MODULUS;
-                phase_d  = PhDone;
+                phase_d  = PH_DONE;
               end else if (in0_bits_q != size_bits_q) begin
                 status_d = ST_MODULUS_LENGTH;
-                phase_d  = PhDone;
+                phase_d  = PH_DONE;
               end else if (opcode_q == OP_MOD_RED) begin
-                phase_d = PhLoadAlu;
+                phase_d = PH_LOAD_ALU;
               end else begin
-                phase_d = PhCheckRangeA;
+                phase_d = PH_CHECK_RANGE_A;
               end
             end
-            PhCheckRangeA: begin
+            PH_CHECK_RANGE_A: begin
               if (!malu_done_i.less) begin
                 status_d = ST_OPERAND_RANGE;
-                phase_d  = PhDone;
+                phase_d  = PH_DONE;
               end else if (opcode_q == OP_MOD_MUL) begin
-                phase_d = PhCheckRangeB;
+                phase_d = PH_CHECK_RANGE_B;
               end else if (opcode_q == OP_MOD_INV) begin
-                phase_d = PhCheckInverse;
+                phase_d = PH_CHECK_INVERSE;
               end else begin
-                phase_d = PhCheckExponent;
+                phase_d = PH_CHECK_EXPONENT;
               end
             end
-            PhCheckRangeB: begin
+            PH_CHECK_RANGE_B: begin
               if (!malu_done_i.less) begin
                 status_d = ST_OPERAND_RANGE;
-                phase_d  = PhDone;
+                phase_d  = PH_DONE;
               end else begin
-                phase_d = PhLoadAlu;
+                phase_d = PH_LOAD_ALU;
               end
             end
-            PhCheckExponent: begin
+            PH_CHECK_EXPONENT: begin
               if (malu_done_i.zero) begin
                 status_d = ST_ZERO_EXPONENT;
-                phase_d  = PhDone;
+                phase_d  = PH_DONE;
               end else begin
-                phase_d = PhLoadAlu;
+                phase_d = PH_LOAD_ALU;
               end
             end
-            PhCheckInverse: begin
+            PH_CHECK_INVERSE: begin
               if (malu_done_i.zero) begin
                 status_d = ST_NOT_INVERTIBLE;
-                phase_d  = PhDone;
+                phase_d  = PH_DONE;
               end else begin
-                phase_d = PhLoadAlu;
+                phase_d = PH_LOAD_ALU;
               end
             end
-            PhLoadAlu:     phase_d = PhLoadMont;
-            PhLoadMont:    phase_d = (opcode_q == OP_MOD_INV) ? PhInvTwo : PhSeed;
-            PhInvTwo:      phase_d = PhInvZero;
-            PhInvZero:     phase_d = PhInvExponent;
-            PhInvExponent: phase_d = PhInvTop;
-            PhInvTop:      phase_d = PhInvLength;
-            PhInvLength: begin
-              phase_d = PhSeed;
+            PH_LOAD_ALU:     phase_d = PH_LOAD_MONT;
+            PH_LOAD_MONT:    phase_d = (opcode_q == OP_MOD_INV) ? PH_INV_TWO : PH_SEED;
+            PH_INV_TWO:      phase_d = PH_INV_ZERO;
+            PH_INV_ZERO:     phase_d = PH_INV_EXPONENT;
+            PH_INV_EXPONENT: phase_d = PH_INV_TOP;
+            PH_INV_TOP:      phase_d = PH_INV_LENGTH;
+            PH_INV_LENGTH: begin
+              phase_d = PH_SEED;
             end
-            PhSeed: begin
+            PH_SEED: begin
               // R mod N from 2^(bitlen - 1) takes 64s - bitlen + 1 doublings,
               // then s more give R * 2^s in the Montgomery domain. The count
               // runs down to zero, so it starts one below the total.
               count_d = size_bits_t'({words_q, 6'd0}) + size_bits_t'(words_q) - in0_bits_q;
-              phase_d = PhDouble;
+              phase_d = PH_DOUBLE;
             end
-            PhDouble: begin
+            PH_DOUBLE: begin
               count_d = count_q - size_bits_t'(1);
               if (count_q == '0) begin
                 count_d = '0;
-                phase_d = PhSquareR2;
+                phase_d = PH_SQUARE_R2;
               end
             end
-            PhSquareR2: begin
+            PH_SQUARE_R2: begin
               count_d = count_q + size_bits_t'(1);
               if (count_q == size_bits_t'(5)) begin
-                phase_d = PhOne;
+                phase_d = PH_ONE;
               end
             end
-            PhOne: begin
+            PH_ONE: begin
               case (opcode_q)
-                OP_MOD_MUL: phase_d = PhMulEnter;
-                OP_MOD_RED: phase_d = PhRedCopy;
+                OP_MOD_MUL: phase_d = PH_MUL_ENTER;
+                OP_MOD_RED: phase_d = PH_RED_COPY;
                 default: begin
-                  phase_d = PhTableEnter;
+                  phase_d = PH_TABLE_ENTER;
                   scan_d  = 1'b1;
                 end
               endcase
             end
-            PhMulEnter:    phase_d = PhMulProduct;
-            PhMulProduct:  phase_d = PhRange;
-            PhRedCopy:     phase_d = PhRedHigh;
-            PhRedHigh:     phase_d = PhRedLow;
-            PhRedLow:      phase_d = PhRedExit;
-            PhRedExit:     phase_d = PhRedAdd;
-            PhRedAdd:      phase_d = PhRange;
-            PhTableEnter:  phase_d = PhTableSquare;
-            PhTableSquare: begin
+            PH_MUL_ENTER:    phase_d = PH_MUL_PRODUCT;
+            PH_MUL_PRODUCT:  phase_d = PH_RANGE;
+            PH_RED_COPY:     phase_d = PH_RED_HIGH;
+            PH_RED_HIGH:     phase_d = PH_RED_LOW;
+            PH_RED_LOW:      phase_d = PH_RED_EXIT;
+            PH_RED_EXIT:     phase_d = PH_RED_ADD;
+            PH_RED_ADD:      phase_d = PH_RANGE;
+            PH_TABLE_ENTER:  phase_d = PH_TABLE_SQUARE;
+            PH_TABLE_SQUARE: begin
               count_d = '0;
-              phase_d = PhTableNext;
+              phase_d = PH_TABLE_NEXT;
             end
-            PhTableNext: begin
+            PH_TABLE_NEXT: begin
               count_d = count_q + size_bits_t'(1);
               if (count_q == size_bits_t'(table_last) - size_bits_t'(1)) begin
                 prepare_d = 1'b0;
-                phase_d   = PhToken;
+                phase_d   = PH_TOKEN;
               end
             end
-            PhSquare: begin
+            PH_SQUARE: begin
               acc_in_acc_d = !acc_in_acc_q;
               count_d      = count_q - size_bits_t'(1);
+              pad_count_d  = pad_count_q + PadCountW'(1);
               if (count_q == size_bits_t'(1)) begin
                 if (multiply_q) begin
-                  phase_d = PhMultiply;
+                  phase_d = PH_MULTIPLY;
                 end else if (last_q) begin
-                  phase_d = PhExit;
+                  phase_d = exit_next;
                 end else begin
                   prepare_d = 1'b0;
-                  phase_d   = PhToken;
+                  phase_d   = PH_TOKEN;
                 end
               end
             end
-            PhMultiply: begin
+            PH_MULTIPLY: begin
               acc_in_acc_d = !acc_in_acc_q;
+              pad_count_d  = pad_count_q + PadCountW'(1);
               if (last_q) begin
-                phase_d = PhExit;
+                phase_d = exit_next;
               end else begin
                 prepare_d = 1'b0;
-                phase_d   = PhToken;
+                phase_d   = PH_TOKEN;
               end
             end
-            PhExit:        phase_d = PhRange;
-            PhRange: begin
+            PH_PAD: begin
+              pad_count_d = pad_count_q + PadCountW'(1);
+              phase_d     = exit_next;
+            end
+            PH_EXIT:         phase_d = PH_RANGE;
+            PH_RANGE: begin
               range_ok_d = malu_done_i.less;
               prepare_d  = 1'b0;
-              phase_d    = PhDone;
+              phase_d    = PH_DONE;
             end
-            default:       phase_d = PhIdle;
+            default:         phase_d = PH_IDLE;
           endcase
-          if (phase_d == PhDone) begin
+          if (phase_d == PH_DONE) begin
             prepare_d = 1'b0;
           end
         end
@@ -493,7 +558,7 @@ module pri_mexp
     endcase
 
     if (halt_i) begin
-      phase_d      = PhIdle;
+      phase_d      = PH_IDLE;
       prepare_d    = 1'b0;
       wait_d       = 1'b0;
       scan_d       = 1'b0;
@@ -508,17 +573,38 @@ module pri_mexp
   // Exponent length of MOD_INV: N - 2 is one bit shorter than N only when
   // N = 2^(bitlen - 1) + 1
   always_ff @(posedge clk_i) begin
-    if ((phase_q == PhInvLength) && wait_q && malu_done_i.valid) begin
+    if ((phase_q == PH_INV_LENGTH) && wait_q && malu_done_i.valid) begin
       exp_bits_q <= malu_done_i.less ? top_bit : in0_bits_q;
+    end else if (verify_start && (phase_q == PH_IDLE)) begin
+      exp_bits_q <= verify_cfg.exp_bits;
+    end
+  end
+
+  // Verify mode and its compare
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      verify_q    <= 1'b0;
+      equal_q     <= 1'b0;
+      pad_count_q <= '0;
+    end else begin
+      pad_count_q <= halt_i ? '0 : pad_count_d;
+      if (halt_i || (phase_q == PH_DONE)) begin
+        verify_q <= 1'b0;
+      end else if (verify_start && (phase_q == PH_IDLE)) begin
+        verify_q <= 1'b1;
+        equal_q  <= 1'b0;
+      end else if ((phase_q == PH_RANGE) && wait_q && malu_done_i.valid) begin
+        equal_q <= malu_done_i.equal;
+      end
     end
   end
 
   // Table and accumulator addresses
   always_ff @(posedge clk_i) begin
-    if ((phase_q == PhTableSquare) && wait_q && unit_done) begin
+    if ((phase_q == PH_TABLE_SQUARE) && wait_q && unit_done) begin
       table_addr_q    <= addr_table;
       entry_addr_q[0] <= addr_table;
-    end else if ((phase_q == PhTableNext) && wait_q && unit_done) begin
+    end else if ((phase_q == PH_TABLE_NEXT) && wait_q && unit_done) begin
       table_addr_q                                            <= table_addr_q + stride_q;
       entry_addr_q[table_index_t'(count_q)+table_index_t'(1)] <= table_addr_q + stride_q;
     end
@@ -527,14 +613,14 @@ module pri_mexp
       if (first_q) begin
         acc_addr_q <= token_addr;
       end
-    end else if (((phase_q == PhSquare) || (phase_q == PhMultiply)) && wait_q && unit_done) begin
+    end else if (((phase_q == PH_SQUARE) || (phase_q == PH_MULTIPLY)) && wait_q && unit_done) begin
       acc_addr_q <= acc_other;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_q      <= PhIdle;
+      phase_q      <= PH_IDLE;
       prepare_q    <= 1'b0;
       wait_q       <= 1'b0;
       scan_q       <= 1'b0;
@@ -564,21 +650,122 @@ module pri_mexp
   // Completion
   // ===========================================================================
 
+  compute_done_t public_done;
+  compute_done_t private_done;
+  logic          public_idle;
+  logic          private_idle;
+  logic          ladder_idle;
+
   always_comb begin
-    done_o               = '0;
-    done_o.valid         = (phase_q == PhDone) && !halt_i;
-    done_o.status        = status_q;
-    done_o.range_checked = (status_q == ST_OK);
-    done_o.range_ok      = (status_q == ST_OK) && range_ok_q;
+    public_done               = '0;
+    public_done.valid         = (phase_q == PH_DONE) && !verify_q && !halt_i;
+    public_done.status        = status_q;
+    public_done.range_checked = (status_q == ST_OK);
+    public_done.range_ok      = (status_q == ST_OK) && range_ok_q;
   end
 
-  assign idle_o = (phase_q == PhIdle);
+  assign verify_done.valid = (phase_q == PH_DONE) && verify_q && !halt_i;
+  assign verify_done.equal = equal_q;
+
+  assign done_o            = private_done.valid ? private_done : public_done;
+  assign public_idle       = (phase_q == PH_IDLE);
+  assign idle_o            = public_idle && private_idle && ladder_idle;
 
   // Fields that this sequencer does not need
   logic unused_inputs;
   assign unused_inputs = ^{job_i.ring, job_i.index, job_i.tag, job_i.curve, job_i.slot,
                            job_i.in1_bits, job_i.in0_bits[SizeBitsW], job_i.in2_bits[SizeBitsW],
-                           malu_done_i.equal, token_i.negative};
+                           token_i.negative};
+
+
+  // ===========================================================================
+  // Private-key programs and the ladder
+  // ===========================================================================
+
+  logic                     private_mont_valid;
+  mont_cmd_t                private_mont_cmd;
+  logic                     private_malu_valid;
+  malu_cmd_t                private_malu_cmd;
+  logic                     private_blind_valid;
+  blind_req_t               private_blind_req;
+  logic                     ladder_start;
+  logic        [       1:0] ladder_enable;
+  ladder_cfg_t [       1:0] ladder_cfg;
+  logic                     ladder_done;
+  logic                     ladder_mont_valid;
+  mont_cmd_t                ladder_mont_cmd;
+  logic                     ladder_read_valid;
+  blind_req_t               ladder_read_req;
+  logic        [StateW-1:0] private_state;
+  logic        [StateW-1:0] private_state_n;
+  logic        [StateW-1:0] ladder_state;
+  logic        [StateW-1:0] ladder_state_n;
+
+  pri_mexp_priv u_priv (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (start_i && private_job),
+      .job_i           (job_i),
+      .done_o          (private_done),
+      .halt_i          (halt_i),
+      .idle_o          (private_idle),
+      .mont_cmd_valid_o(private_mont_valid),
+      .mont_cmd_ready_i(mont_cmd_ready_i),
+      .mont_cmd_o      (private_mont_cmd),
+      .mont_done_i     (mont_done_i),
+      .malu_cmd_valid_o(private_malu_valid),
+      .malu_cmd_ready_i(malu_cmd_ready_i),
+      .malu_cmd_o      (private_malu_cmd),
+      .malu_done_i     (malu_done_i),
+      .blind_valid_o   (private_blind_valid),
+      .blind_ready_i   (blind_ready_i),
+      .blind_req_o     (private_blind_req),
+      .blind_done_i    (blind_done_i),
+      .ladder_start_o  (ladder_start),
+      .ladder_enable_o (ladder_enable),
+      .ladder_cfg_o    (ladder_cfg),
+      .ladder_done_i   (ladder_done),
+      .verify_start_o  (verify_start),
+      .verify_cfg_o    (verify_cfg),
+      .verify_done_i   (verify_done),
+      .state_o         (private_state),
+      .state_n_o       (private_state_n)
+  );
+
+  pri_mexp_ladder u_ladder (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (ladder_start),
+      .enable_i        (ladder_enable),
+      .cfg_i           (ladder_cfg),
+      .done_o          (ladder_done),
+      .halt_i          (halt_i),
+      .idle_o          (ladder_idle),
+      .mont_cmd_valid_o(ladder_mont_valid),
+      .mont_cmd_ready_i(mont_cmd_ready_i),
+      .mont_cmd_o      (ladder_mont_cmd),
+      .mont_done_i     (mont_done_i),
+      .read_valid_o    (ladder_read_valid),
+      .read_ready_i    (blind_ready_i),
+      .read_req_o      (ladder_read_req),
+      .read_done_i     (blind_done_i),
+      .state_o         (ladder_state),
+      .state_n_o       (ladder_state_n)
+  );
+
+  // Issuers take turns, so their commands merge by valid
+  always_comb begin
+    mont_cmd_valid_o = pub_mont_valid || private_mont_valid || ladder_mont_valid;
+    mont_cmd_o       = mont_cmd_q;
+    if (private_mont_valid) mont_cmd_o = private_mont_cmd;
+    if (ladder_mont_valid) mont_cmd_o = ladder_mont_cmd;
+
+    malu_cmd_valid_o = pub_malu_valid || private_malu_valid;
+    malu_cmd_o       = private_malu_valid ? private_malu_cmd : malu_cmd_q;
+
+    blind_valid_o    = private_blind_valid || ladder_read_valid;
+    blind_req_o      = ladder_read_valid ? ladder_read_req : private_blind_req;
+  end
 
   // ===========================================================================
   // Complement state copy
@@ -625,23 +812,30 @@ module pri_mexp
     end
   end
 
-  assign state_chk_o.value   = state_q;
-  assign state_chk_o.value_n = state_copy_n_q;
+  // The three sequencers' copies are folded into one pair. An odd number of
+  // complemented terms keeps the pair complementary, and a flip in any one
+  // of them still shows.
+  assign state_chk_o.value   = state_q ^ private_state ^ ladder_state;
+  assign state_chk_o.value_n = state_copy_n_q ^ private_state_n ^ ladder_state_n;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
-  `PRI_ASSERT_HANDSHAKE(malu_handshake, malu_cmd_valid_o, malu_cmd_ready_i, malu_cmd_o, clk_i,
+  `PRI_ASSERT_HANDSHAKE(malu_handshake, pub_malu_valid, malu_cmd_ready_i, malu_cmd_q, clk_i,
                         (rst_ni && !halt_i))
-  `PRI_ASSERT_HANDSHAKE(mont_handshake, mont_cmd_valid_o, mont_cmd_ready_i, mont_cmd_o, clk_i,
+  `PRI_ASSERT_HANDSHAKE(mont_handshake, pub_mont_valid, mont_cmd_ready_i, mont_cmd_q, clk_i,
                         (rst_ni && !halt_i))
   `PRI_ASSERT_HANDSHAKE(scan_handshake, scan_valid_o, scan_ready_i, scan_req_o, clk_i,
                         (rst_ni && !halt_i))
   `PRI_ASSERT(start_when_idle, start_i |-> idle_o)
   `PRI_ASSERT(job_width_range,
               start_i |-> (job_i.width >= 3'(WidthMin)) && (job_i.width <= 3'(WidthMax)))
-  `PRI_ASSERT(one_unit_at_a_time, !(malu_cmd_valid_o && mont_cmd_valid_o))
+  `PRI_ASSERT(one_unit_at_a_time, !(pub_malu_valid && pub_mont_valid))
+  `PRI_ASSERT(one_mont_issuer, $onehot0({pub_mont_valid, private_mont_valid, ladder_mont_valid}))
+  `PRI_ASSERT(one_malu_issuer, $onehot0({pub_malu_valid, private_malu_valid}))
+  `PRI_ASSERT(one_reader, $onehot0({private_blind_valid, ladder_read_valid}))
+  `PRI_ASSERT(verify_start_idle, verify_start |-> public_idle)
   `PRI_ASSERT(token_binary, token_take |-> !token_i.negative)
   `PRI_ASSERT(token_digit_odd, token_take && (token_i.digit != '0) |-> token_i.digit[0])
   `PRI_ASSERT(first_token_digit,

@@ -27,6 +27,8 @@ module pri_mexp_cmd
     input  opmem_addr_t digit_addr_i,
     input  logic        last_valid_i,
     input  opmem_addr_t last_dest_i,
+    input  opmem_addr_t addr_dummy_i,
+    input  opmem_addr_t addr_range_i,
     output unit_e       unit_o,
     output malu_cmd_t   alu_cmd_o,
     output mont_cmd_t   mul_cmd_o
@@ -39,7 +41,7 @@ module pri_mexp_cmd
 
   // Defaults, then the fields each phase changes
   always_comb begin
-    unit_o                = UnitNone;
+    unit_o                = UNIT_NONE;
     alu_cmd_o             = '0;
     alu_cmd_o.op          = MA_ZERO;
     alu_cmd_o.words       = words_i;
@@ -55,166 +57,173 @@ module pri_mexp_cmd
     mul_b                 = addr_r2_i;
     mul_dest              = addr_tmp_i;
     case (phase_i)
-      PhCheckModulus: begin
-        unit_o = UnitAlu;
+      PH_CHECK_MODULUS: begin
+        unit_o = UNIT_ALU;
       end
-      PhCheckRangeA: begin
-        unit_o          = UnitAlu;
+      PH_CHECK_RANGE_A: begin
+        unit_o          = UNIT_ALU;
         alu_cmd_o.op    = MA_CMP;
         alu_cmd_o.src_a = addr_a_i;
       end
-      PhCheckRangeB: begin
-        unit_o          = UnitAlu;
+      PH_CHECK_RANGE_B: begin
+        unit_o          = UNIT_ALU;
         alu_cmd_o.op    = MA_CMP;
         alu_cmd_o.src_a = addr_b_i;
       end
-      PhCheckExponent: begin
-        unit_o          = UnitAlu;
+      PH_CHECK_EXPONENT: begin
+        unit_o          = UNIT_ALU;
         alu_cmd_o.src_a = addr_b_i;
       end
-      PhCheckInverse: begin
-        unit_o          = UnitAlu;
+      PH_CHECK_INVERSE: begin
+        unit_o          = UNIT_ALU;
         alu_cmd_o.src_a = addr_a_i;
       end
-      PhLoadAlu: begin
-        unit_o       = UnitAlu;
+      PH_LOAD_ALU: begin
+        unit_o       = UNIT_ALU;
         alu_cmd_o.op = MA_LOAD_MOD;
       end
-      PhLoadMont: begin
-        unit_o   = UnitMont;
+      PH_LOAD_MONT: begin
+        unit_o   = UNIT_MONT;
         mul_load = 1'b1;
         mul_a    = addr_n_i;
       end
-      PhInvTwo: begin
-        unit_o              = UnitAlu;
+      PH_INV_TWO: begin
+        unit_o              = UNIT_ALU;
         alu_cmd_o.op        = MA_IMM;
         alu_cmd_o.imm_index = '0;
         alu_cmd_o.imm_value = word_t'(2);
       end
-      PhInvZero: begin
-        unit_o              = UnitAlu;
+      PH_INV_ZERO: begin
+        unit_o              = UNIT_ALU;
         alu_cmd_o.op        = MA_IMM;
         alu_cmd_o.dest      = addr_res_i;
         alu_cmd_o.imm_index = '0;
         alu_cmd_o.imm_value = '0;
       end
-      PhInvExponent: begin
-        unit_o          = UnitAlu;
+      PH_INV_EXPONENT: begin
+        unit_o          = UNIT_ALU;
         alu_cmd_o.op    = MA_SUB;
         alu_cmd_o.src_a = addr_res_i;
         alu_cmd_o.src_b = addr_tmp_i;
         alu_cmd_o.dest  = addr_b_i;
       end
-      PhInvTop: begin
-        unit_o       = UnitAlu;
+      PH_INV_TOP: begin
+        unit_o       = UNIT_ALU;
         alu_cmd_o.op = MA_IMM;
       end
-      PhInvLength: begin
-        unit_o          = UnitAlu;
+      PH_INV_LENGTH: begin
+        unit_o          = UNIT_ALU;
         alu_cmd_o.op    = MA_CMP;
         alu_cmd_o.src_a = addr_b_i;
         alu_cmd_o.src_b = addr_tmp_i;
       end
-      PhSeed: begin
-        unit_o         = UnitAlu;
+      PH_SEED: begin
+        unit_o         = UNIT_ALU;
         alu_cmd_o.op   = MA_IMM;
         alu_cmd_o.dest = addr_r2_i;
       end
-      PhDouble: begin
-        unit_o          = UnitAlu;
+      PH_DOUBLE: begin
+        unit_o          = UNIT_ALU;
         alu_cmd_o.op    = MA_ADD;
         alu_cmd_o.src_a = addr_r2_i;
         alu_cmd_o.src_b = addr_r2_i;
         alu_cmd_o.dest  = addr_r2_i;
       end
-      PhSquareR2: begin
+      PH_SQUARE_R2: begin
         // Six squarings from RG_R2 that end in RG_R2
-        unit_o   = UnitMont;
+        unit_o   = UNIT_MONT;
         mul_a    = count_even_i ? addr_r2_i : addr_tmp_i;
         mul_b    = mul_a;
         mul_dest = count_even_i ? addr_tmp_i : addr_r2_i;
       end
-      PhOne: begin
-        unit_o              = UnitAlu;
+      PH_ONE: begin
+        unit_o              = UNIT_ALU;
         alu_cmd_o.op        = MA_IMM;
         alu_cmd_o.dest      = addr_one_i;
         alu_cmd_o.imm_index = '0;
         alu_cmd_o.imm_value = word_t'(1);
       end
-      PhMulEnter: begin
-        unit_o = UnitMont;
+      PH_MUL_ENTER: begin
+        unit_o = UNIT_MONT;
       end
-      PhMulProduct: begin
-        unit_o   = UnitMont;
+      PH_MUL_PRODUCT: begin
+        unit_o   = UNIT_MONT;
         mul_a    = addr_tmp_i;
         mul_b    = addr_b_i;
         mul_dest = addr_res_i;
       end
-      PhRedCopy: begin
-        unit_o          = UnitAlu;
+      PH_RED_COPY: begin
+        unit_o          = UNIT_ALU;
         alu_cmd_o.op    = MA_COPY;
         alu_cmd_o.src_a = addr_high_i;
       end
-      PhRedHigh: begin
-        unit_o   = UnitMont;
+      PH_RED_HIGH: begin
+        unit_o   = UNIT_MONT;
         mul_a    = addr_tmp_i;
         mul_dest = addr_acc_i;
       end
-      PhRedLow: begin
-        unit_o = UnitMont;
+      PH_RED_LOW: begin
+        unit_o = UNIT_MONT;
       end
-      PhRedExit: begin
-        unit_o   = UnitMont;
+      PH_RED_EXIT: begin
+        unit_o   = UNIT_MONT;
         mul_a    = addr_tmp_i;
         mul_b    = addr_one_i;
         mul_dest = addr_res_i;
       end
-      PhRedAdd: begin
-        unit_o          = UnitAlu;
+      PH_RED_ADD: begin
+        unit_o          = UNIT_ALU;
         alu_cmd_o.op    = MA_ADD;
         alu_cmd_o.src_a = addr_acc_i;
         alu_cmd_o.src_b = addr_res_i;
         alu_cmd_o.dest  = addr_res_i;
       end
-      PhTableEnter: begin
-        unit_o   = UnitMont;
+      PH_TABLE_ENTER: begin
+        unit_o   = UNIT_MONT;
         mul_dest = addr_table_i;
       end
-      PhTableSquare: begin
-        unit_o = UnitMont;
+      PH_TABLE_SQUARE: begin
+        unit_o = UNIT_MONT;
         mul_a  = addr_table_i;
         mul_b  = addr_table_i;
       end
-      PhTableNext: begin
-        unit_o   = UnitMont;
+      PH_TABLE_NEXT: begin
+        unit_o   = UNIT_MONT;
         mul_a    = table_addr_i;
         mul_b    = addr_tmp_i;
         mul_dest = table_addr_i + stride_i;
       end
-      PhSquare: begin
-        unit_o   = UnitMont;
+      PH_SQUARE: begin
+        unit_o   = UNIT_MONT;
         mul_a    = acc_addr_i;
         mul_b    = acc_addr_i;
         mul_dest = acc_other_i;
       end
-      PhMultiply: begin
-        unit_o   = UnitMont;
+      PH_MULTIPLY: begin
+        unit_o   = UNIT_MONT;
         mul_a    = acc_addr_i;
         mul_b    = digit_addr_i;
         mul_dest = acc_other_i;
       end
-      PhExit: begin
-        unit_o   = UnitMont;
+      PH_PAD: begin
+        unit_o   = UNIT_MONT;
+        mul_a    = acc_addr_i;
+        mul_b    = acc_addr_i;
+        mul_dest = addr_dummy_i;
+      end
+      PH_EXIT: begin
+        unit_o   = UNIT_MONT;
         mul_a    = acc_addr_i;
         mul_b    = addr_one_i;
         mul_dest = addr_res_i;
       end
-      PhRange: begin
-        unit_o          = UnitAlu;
+      PH_RANGE: begin
+        unit_o          = UNIT_ALU;
         alu_cmd_o.op    = MA_CMP;
         alu_cmd_o.src_a = addr_res_i;
+        alu_cmd_o.src_b = addr_range_i;
       end
-      default: unit_o = UnitNone;
+      default: unit_o = UNIT_NONE;
     endcase
   end
 

@@ -32,12 +32,16 @@ rtl/pri_malu_word.sv
 rtl/pri_malu_sum.sv
 rtl/pri_malu.sv
 rtl/pri_mexp_pkg.sv
+rtl/pri_mexp_prog_pkg.sv
 rtl/pri_mexp_cmd.sv
+rtl/pri_mexp_ladder.sv
+rtl/pri_mexp_priv.sv
 rtl/pri_mexp.sv
 rtl/pri_recode_pkg.sv
 rtl/pri_recode_pool.sv
 rtl/pri_recode_fill.sv
 rtl/pri_recode_scan.sv
+rtl/pri_recode_blind.sv
 rtl/pri_recode.sv
 rtl/pri_guard.sv
 rtl/pri_ring_pkg.sv

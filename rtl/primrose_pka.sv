@@ -198,6 +198,10 @@ module primrose_pka
   compute_done_t                       compute_done;
   logic                                halt;
   logic                                mexp_idle;
+  logic                                blind_valid;
+  logic                                blind_ready;
+  blind_req_t                          blind_req;
+  blind_done_t                         blind_done;
   logic                                mont_idle;
   logic                                malu_idle;
   logic                                recode_idle;
@@ -395,6 +399,10 @@ module primrose_pka
       .scan_opmem_req_o (opmem_req[RQ_RECODE]),
       .scan_opmem_gnt_i (opmem_gnt[RQ_RECODE]),
       .scan_opmem_rsp_i (opmem_rsp[RQ_RECODE]),
+      .blind_valid_i    (blind_valid),
+      .blind_ready_o    (blind_ready),
+      .blind_req_i      (blind_req),
+      .blind_done_o     (blind_done),
       .halt_i           (halt),
       .idle_o           (recode_idle),
       .state_chk_o      (state_chk[SC_RECODE])
@@ -422,6 +430,10 @@ module primrose_pka
       .token_valid_i   (token_valid),
       .token_ready_o   (token_ready),
       .token_i         (token),
+      .blind_valid_o   (blind_valid),
+      .blind_ready_i   (blind_ready),
+      .blind_req_o     (blind_req),
+      .blind_done_i    (blind_done),
       .state_chk_o     (state_chk[SC_MEXP])
   );
 

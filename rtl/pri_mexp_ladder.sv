@@ -1,0 +1,392 @@
+// =============================================================================
+// pri_mexp_ladder.sv : paired Montgomery ladder over one or two exponents
+// =============================================================================
+
+`include "pri_assert.svh"
+
+module pri_mexp_ladder
+  import pri_pkg::*;
+  import pri_mexp_pkg::*;
+(
+    input logic clk_i,
+    // Assertions also read the reset in their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input  logic              start_i,
+    input  logic        [1:0] enable_i,
+    input  ladder_cfg_t [1:0] cfg_i,
+    output logic              done_o,
+    input  logic              halt_i,
+    output logic              idle_o,
+
+    output logic            mont_cmd_valid_o,
+    input  logic            mont_cmd_ready_i,
+    output mont_cmd_t       mont_cmd_o,
+    input  logic      [3:0] mont_done_i,
+
+    output logic        read_valid_o,
+    input  logic        read_ready_i,
+    output blind_req_t  read_req_o,
+    input  blind_done_t read_done_i,
+
+    output logic [StateChkW-1:0] state_o,
+    output logic [StateChkW-1:0] state_n_o
+);
+
+  localparam int unsigned NumLadders = 2;
+  localparam int unsigned BitPosW = 6;
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
+  ladder_cfg_t [NumLadders-1:0]              cfg_q;
+  logic        [NumLadders-1:0]              run_q;
+  logic        [NumLadders-1:0]              run_d;
+  logic        [NumLadders-1:0]              busy_q;
+  logic        [NumLadders-1:0]              busy_d;
+  logic        [NumLadders-1:0][        1:0] pending_q;
+  logic        [NumLadders-1:0][        1:0] pending_d;
+  logic        [NumLadders-1:0]              set_q;
+  logic        [NumLadders-1:0]              set_d;
+  size_bits_t  [NumLadders-1:0]              steps_q;
+  size_bits_t  [NumLadders-1:0]              steps_d;
+  logic        [NumLadders-1:0][BitPosW-1:0] position_q;
+  logic        [NumLadders-1:0][BitPosW-1:0] position_d;
+  word_t       [NumLadders-1:0]              current_q;
+  word_t       [NumLadders-1:0]              current_d;
+  logic        [NumLadders-1:0]              current_valid_q;
+  logic        [NumLadders-1:0]              current_valid_d;
+  word_t       [NumLadders-1:0]              next_q;
+  word_t       [NumLadders-1:0]              next_d;
+  logic        [NumLadders-1:0]              next_valid_q;
+  logic        [NumLadders-1:0]              next_valid_d;
+  word_count_t [NumLadders-1:0]              fetch_index_q;
+  word_count_t [NumLadders-1:0]              fetch_index_d;
+  logic        [NumLadders-1:0]              fetch_more_q;
+  logic        [NumLadders-1:0]              fetch_more_d;
+
+  // Exponent word read in flight and the ladder it belongs to
+  logic                                      read_valid_q;
+  logic                                      read_valid_d;
+  logic                                      read_wait_q;
+  logic                                      read_wait_d;
+  logic                                      read_owner_q;
+  logic                                      read_owner_d;
+
+  // Array command register and the ladder whose step it carries
+  logic                                      cmd_valid_q;
+  logic                                      cmd_valid_d;
+  logic                                      cmd_owner_q;
+  logic                                      cmd_owner_d;
+  mont_cmd_t                                 cmd_q;
+  mont_cmd_t                                 cmd_d;
+  logic                                      active_q;
+  logic                                      active_d;
+  logic                                      done_q;
+  logic                                      done_d;
+
+  // ===========================================================================
+  // Step commands
+  // ===========================================================================
+
+  // Bit b of the step selects the operand addresses only: A = R_b, B =
+  // R_(1-b), C = R_b. Half 0 writes A*B to the new R_(1-b) and half 1 writes
+  // A*C to the new R_b, in the other register set.
+  function automatic mont_cmd_t step_cmd(opmem_addr_t [3:0] regs, word_count_t words,
+                                         logic context1, logic [1:0] mod_id, logic set,
+                                         logic bit_value);
+    mont_cmd_t   cmd;
+    opmem_addr_t r_bit;
+    opmem_addr_t r_other;
+    opmem_addr_t n_bit;
+    opmem_addr_t n_other;
+    r_bit          = bit_value ? regs[{set, 1'b1}] : regs[{set, 1'b0}];
+    r_other        = bit_value ? regs[{set, 1'b0}] : regs[{set, 1'b1}];
+    n_bit          = bit_value ? regs[{!set, 1'b1}] : regs[{!set, 1'b0}];
+    n_other        = bit_value ? regs[{!set, 1'b0}] : regs[{!set, 1'b1}];
+    cmd            = '0;
+    cmd.op         = MC_PAIR;
+    cmd.owner      = OWN_MEXP;
+    cmd.slot       = {1'b0, context1};
+    cmd.mod_id     = mod_id;
+    cmd.words      = words;
+    cmd.src_a.addr = r_bit;
+    cmd.src_b.addr = r_other;
+    cmd.src_c.addr = r_bit;
+    cmd.dest_a     = n_other;
+    cmd.dest_b     = n_bit;
+    return cmd;
+  endfunction
+
+  logic [NumLadders-1:0] bit_value;
+  logic [NumLadders-1:0] can_issue;
+  logic [NumLadders-1:0] needs_word;
+  logic                  issue_any;
+  logic                  issue_owner;
+  logic                  cmd_accept;
+  logic                  read_accept;
+
+  for (genvar k = 0; k < NumLadders; k++) begin : g_ladder
+    assign bit_value[k]  = current_q[k][position_q[k]];
+    assign can_issue[k]  = run_q[k] && !busy_q[k] && current_valid_q[k] && (steps_q[k] != '0);
+    assign needs_word[k] = run_q[k] && fetch_more_q[k] && !next_valid_q[k];
+  end
+
+  assign issue_any   = !cmd_valid_q && (|can_issue);
+  assign issue_owner = !can_issue[0];
+  assign cmd_accept  = mont_cmd_valid_o && mont_cmd_ready_i;
+  assign read_accept = read_valid_o && read_ready_i;
+
+  // ===========================================================================
+  // Control
+  // ===========================================================================
+
+  always_comb begin
+    run_d           = run_q;
+    busy_d          = busy_q;
+    pending_d       = pending_q;
+    set_d           = set_q;
+    steps_d         = steps_q;
+    position_d      = position_q;
+    current_d       = current_q;
+    current_valid_d = current_valid_q;
+    next_d          = next_q;
+    next_valid_d    = next_valid_q;
+    fetch_index_d   = fetch_index_q;
+    fetch_more_d    = fetch_more_q;
+    read_valid_d    = read_valid_q && !read_accept;
+    read_wait_d     = read_wait_q;
+    read_owner_d    = read_owner_q;
+    cmd_valid_d     = cmd_valid_q && !cmd_accept;
+    cmd_owner_d     = cmd_owner_q;
+    cmd_d           = cmd_q;
+    active_d        = active_q;
+    done_d          = 1'b0;
+
+    // Start: the top word index is words + 1, whose bit 0 is the first step
+    if (start_i && !active_q) begin
+      active_d = 1'b1;
+      for (int unsigned k = 0; k < NumLadders; k++) begin
+        run_d[k]           = enable_i[k];
+        busy_d[k]          = 1'b0;
+        pending_d[k]       = '0;
+        set_d[k]           = 1'b0;
+        steps_d[k]         = size_bits_t'({cfg_i[k].words, 6'd0}) + size_bits_t'(65);
+        position_d[k]      = '0;
+        current_valid_d[k] = 1'b0;
+        next_valid_d[k]    = 1'b0;
+        fetch_index_d[k]   = cfg_i[k].words + word_count_t'(1);
+        fetch_more_d[k]    = 1'b1;
+      end
+    end
+
+    // Word reads, one at a time, ladder 0 first
+    if (active_q && !read_valid_q && !read_wait_q && (|needs_word)) begin
+      read_valid_d = 1'b1;
+      read_owner_d = !needs_word[0];
+    end
+    if (read_accept) begin
+      read_wait_d = 1'b1;
+    end
+    if (read_wait_q && read_done_i.valid) begin
+      read_wait_d = 1'b0;
+      if (!current_valid_q[read_owner_q]) begin
+        current_d[read_owner_q]       = read_done_i.data;
+        current_valid_d[read_owner_q] = 1'b1;
+      end else begin
+        next_d[read_owner_q]       = read_done_i.data;
+        next_valid_d[read_owner_q] = 1'b1;
+      end
+      fetch_index_d[read_owner_q] = fetch_index_q[read_owner_q] - word_count_t'(1);
+      fetch_more_d[read_owner_q]  = (fetch_index_q[read_owner_q] != '0);
+    end
+
+    // Steps: ladder 0 first when both are ready
+    if (issue_any) begin
+      cmd_valid_d = 1'b1;
+      cmd_owner_d = issue_owner;
+      cmd_d = step_cmd(
+        cfg_q[issue_owner].regs,
+        cfg_q[issue_owner].words,
+        cfg_q[issue_owner].context1,
+        cfg_q[issue_owner].mod_id,
+        set_q[issue_owner],
+        bit_value[issue_owner]
+      );
+    end
+    if (cmd_accept) begin
+      busy_d[cmd_owner_q]    = 1'b1;
+      pending_d[cmd_owner_q] = 2'b11;
+      set_d[cmd_owner_q]     = !set_q[cmd_owner_q];
+      steps_d[cmd_owner_q]   = steps_q[cmd_owner_q] - size_bits_t'(1);
+      // A word returning in this cycle has already gone to next_d
+      if (position_q[cmd_owner_q] == '0) begin
+        position_d[cmd_owner_q]      = BitPosW'(WordW - 1);
+        current_d[cmd_owner_q]       = next_d[cmd_owner_q];
+        current_valid_d[cmd_owner_q] = next_valid_d[cmd_owner_q];
+        next_valid_d[cmd_owner_q]    = 1'b0;
+      end else begin
+        position_d[cmd_owner_q] = position_q[cmd_owner_q] - BitPosW'(1);
+      end
+    end
+
+    // Both halves of a pair report on their own slot
+    for (int unsigned k = 0; k < NumLadders; k++) begin
+      if (busy_q[k]) begin
+        if (mont_done_i[{1'b0, cfg_q[k].context1}]) pending_d[k][0] = 1'b0;
+        if (mont_done_i[{1'b1, cfg_q[k].context1}]) pending_d[k][1] = 1'b0;
+        if (pending_d[k] == '0) busy_d[k] = 1'b0;
+      end
+    end
+
+    if (active_q && !(|run_q) && !read_valid_q && !read_wait_q) begin
+      active_d = 1'b0;
+      done_d   = 1'b1;
+    end
+    for (int unsigned k = 0; k < NumLadders; k++) begin
+      if (run_q[k] && (steps_q[k] == '0) && !busy_q[k]) run_d[k] = 1'b0;
+    end
+
+    if (halt_i) begin
+      run_d        = '0;
+      busy_d       = '0;
+      pending_d    = '0;
+      read_valid_d = 1'b0;
+      read_wait_d  = 1'b0;
+      cmd_valid_d  = 1'b0;
+      active_d     = 1'b0;
+      done_d       = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i && !active_q) cfg_q <= cfg_i;
+    current_q     <= current_d;
+    next_q        <= next_d;
+    cmd_q         <= cmd_d;
+    steps_q       <= steps_d;
+    fetch_index_q <= fetch_index_d;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q           <= '0;
+      busy_q          <= '0;
+      pending_q       <= '0;
+      set_q           <= '0;
+      position_q      <= '0;
+      current_valid_q <= '0;
+      next_valid_q    <= '0;
+      fetch_more_q    <= '0;
+      read_valid_q    <= 1'b0;
+      read_wait_q     <= 1'b0;
+      read_owner_q    <= 1'b0;
+      cmd_valid_q     <= 1'b0;
+      cmd_owner_q     <= 1'b0;
+      active_q        <= 1'b0;
+      done_q          <= 1'b0;
+    end else begin
+      run_q           <= run_d;
+      busy_q          <= busy_d;
+      pending_q       <= pending_d;
+      set_q           <= set_d;
+      position_q      <= position_d;
+      current_valid_q <= current_valid_d;
+      next_valid_q    <= next_valid_d;
+      fetch_more_q    <= fetch_more_d;
+      read_valid_q    <= read_valid_d;
+      read_wait_q     <= read_wait_d;
+      read_owner_q    <= read_owner_d;
+      cmd_valid_q     <= cmd_valid_d;
+      cmd_owner_q     <= cmd_owner_d;
+      active_q        <= active_d;
+      done_q          <= done_d;
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  assign mont_cmd_valid_o = cmd_valid_q && !halt_i;
+  assign mont_cmd_o = cmd_q;
+  assign read_valid_o = read_valid_q && !halt_i;
+  assign read_req_o = '{
+          op: BL_READ,
+          words: '0,
+          exponent: cfg_q[read_owner_q].exponent + opmem_addr_t'(fetch_index_q[read_owner_q]),
+          modulus: '0,
+          random: '0,
+          dest: '0
+      };
+  assign done_o = done_q;
+  assign idle_o = !active_q;
+
+  // Control state and its complement copy
+  logic [StateChkW-1:0] state_q;
+  logic [StateChkW-1:0] state_d;
+  (* keep *)logic [StateChkW-1:0] state_copy_n_q;
+
+  assign state_q = StateChkW'({
+    run_q,
+    busy_q,
+    pending_q,
+    set_q,
+    current_valid_q,
+    next_valid_q,
+    fetch_more_q,
+    read_valid_q,
+    read_wait_q,
+    read_owner_q,
+    cmd_valid_q,
+    cmd_owner_q,
+    active_q,
+    done_q
+  });
+  assign state_d = StateChkW'({
+    run_d,
+    busy_d,
+    pending_d,
+    set_d,
+    current_valid_d,
+    next_valid_d,
+    fetch_more_d,
+    read_valid_d,
+    read_wait_d,
+    read_owner_d,
+    cmd_valid_d,
+    cmd_owner_d,
+    active_d,
+    done_d
+  });
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_copy_n_q <= '1;
+    end else begin
+      state_copy_n_q <= ~state_d;
+    end
+  end
+
+  assign state_o   = state_q;
+  assign state_n_o = state_copy_n_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `PRI_ASSERT_HANDSHAKE(ladder_cmd, mont_cmd_valid_o, mont_cmd_ready_i, mont_cmd_o, clk_i,
+                        (rst_ni && !halt_i))
+  `PRI_ASSERT_HANDSHAKE(ladder_read, read_valid_o, read_ready_i, read_req_o, clk_i,
+                        (rst_ni && !halt_i))
+  `PRI_ASSERT(ladder_start_idle, start_i |-> idle_o)
+  `PRI_ASSERT(
+      ladder_pair_size,
+      cmd_valid_q |-> (cmd_q.words <= word_count_t'(MaxWords)) && (!cmd_q.slot[0] || cmd_q.words <= word_count_t'(DualMaxWords)))
+  `PRI_ASSERT(ladder_word_ready, cmd_accept |-> current_valid_q[cmd_owner_q])
+  `PRI_ASSERT(ladder_state_copy, state_copy_n_q == ~state_q)
+
+endmodule

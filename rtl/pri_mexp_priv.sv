@@ -1,0 +1,729 @@
+// =============================================================================
+// pri_mexp_priv.sv : RSA_CRT and DH program sequencer
+// =============================================================================
+
+`include "pri_assert.svh"
+
+module pri_mexp_priv
+  import pri_pkg::*;
+  import pri_mexp_pkg::*;
+  import pri_mexp_prog_pkg::*;
+(
+    input logic clk_i,
+    // Assertions also read the reset in their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input  logic          start_i,
+    input  job_t          job_i,
+    output compute_done_t done_o,
+    input  logic          halt_i,
+    output logic          idle_o,
+
+    output logic            mont_cmd_valid_o,
+    input  logic            mont_cmd_ready_i,
+    output mont_cmd_t       mont_cmd_o,
+    input  logic      [3:0] mont_done_i,
+
+    output logic       malu_cmd_valid_o,
+    input  logic       malu_cmd_ready_i,
+    output malu_cmd_t  malu_cmd_o,
+    input  malu_done_t malu_done_i,
+
+    output logic        blind_valid_o,
+    input  logic        blind_ready_i,
+    output blind_req_t  blind_req_o,
+    input  blind_done_t blind_done_i,
+
+    output logic              ladder_start_o,
+    output logic        [1:0] ladder_enable_o,
+    output ladder_cfg_t [1:0] ladder_cfg_o,
+    input  logic              ladder_done_i,
+
+    output logic         verify_start_o,
+    output verify_cfg_t  verify_cfg_o,
+    input  verify_done_t verify_done_i,
+
+    output logic [StateChkW-1:0] state_o,
+    output logic [StateChkW-1:0] state_n_o
+);
+
+  typedef enum logic [2:0] {
+    PS_IDLE   = 3'd0,
+    PS_SETUP  = 3'd1,
+    PS_LAYOUT = 3'd2,
+    PS_FETCH  = 3'd3,
+    PS_DECODE = 3'd4,
+    PS_ISSUE  = 3'd5,
+    PS_WAIT   = 3'd6,
+    PS_DONE   = 3'd7
+  } priv_state_e;
+
+  typedef logic [WindowAddrW-1:0] offset_t;
+  typedef logic [ProgCounterW-1:0] pc_t;
+
+  // ===========================================================================
+  // Job sizes
+  // ===========================================================================
+
+  logic        is_dh_q;
+  size_bits_t  size_bits_q;
+  logic        window_q;
+  word_count_t words_n_q;
+  word_count_t words_p_q;
+  offset_t     pad_n_q;
+  offset_t     pad_p_q;
+  offset_t     pad_e_q;
+  logic        dual_q;
+  logic        delta_q;
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      is_dh_q     <= (job_i.opcode == OP_DH);
+      size_bits_q <= job_i.size_bits;
+      window_q    <= job_i.window;
+    end
+  end
+
+  // Sizes one cycle after start, offsets one cycle later
+  always_ff @(posedge clk_i) begin
+    words_n_q <= words_of(size_bits_q);
+    words_p_q <= prime_words_of(size_bits_q);
+    pad_n_q <= offset_t'(pad4(words_of(size_bits_q)));
+    pad_p_q <= offset_t'(pad4(prime_words_of(size_bits_q)));
+    pad_e_q <= is_dh_q ? offset_t'(pad4(
+        words_of(size_bits_q) + word_count_t'(2)
+    )) : offset_t'(pad4(
+        prime_words_of(size_bits_q) + word_count_t'(2)
+    ));
+    dual_q <= !is_dh_q && (prime_words_of(size_bits_q) <= word_count_t'(DualMaxWords));
+    delta_q <= (prime_words_of(size_bits_q) << 1) != words_of(size_bits_q);
+  end
+
+  // ===========================================================================
+  // Region table
+  // ===========================================================================
+
+  // RSA_CRT: m, key from S, R^2 mod N, s, then fifteen prime registers of E
+  // words from PA, with scratch registers of S words over the first ones.
+  // DH: g, p, x, R^2, one, g R, scratch, result, ladder, x'.
+  function automatic offset_t [NumProgRegions-1:0] layout(logic is_dh, offset_t s, offset_t p,
+                                                          offset_t e, word_count_t prime_words);
+    offset_t [NumProgRegions-1:0] offset;
+    offset_t                      key;
+    offset_t                      area;
+    offset           = '0;
+    offset[PR_RAND0] = offset_t'(RandomOffset);
+    offset[PR_RAND1] = offset_t'(RandomOffset + 1);
+    if (is_dh) begin
+      offset[PR_KP]   = s;
+      offset[PR_KDP]  = 2 * s;
+      offset[PR_R2N]  = 3 * s;
+      offset[PR_ONEP] = 4 * s;
+      offset[PR_T0]   = 5 * s;
+      offset[PR_T1]   = 6 * s;
+      offset[PR_SIG]  = 7 * s;
+      offset[PR_LP0]  = 8 * s;
+      offset[PR_LP1]  = 9 * s;
+      offset[PR_LP2]  = 10 * s;
+      offset[PR_LP3]  = 11 * s;
+      offset[PR_DPB]  = 12 * s;
+    end else begin
+      key              = s;
+      area             = 4 * s + 5 * p + offset_t'(4);
+      offset[PR_KP]    = key;
+      offset[PR_KQ]    = key + p;
+      offset[PR_KDP]   = key + 2 * p;
+      offset[PR_KDQ]   = key + 3 * p;
+      offset[PR_KQINV] = key + 4 * p;
+      offset[PR_KN]    = key + 5 * p;
+      offset[PR_KE]    = 2 * s + 5 * p;
+      offset[PR_R2N]   = 2 * s + 5 * p + offset_t'(4);
+      offset[PR_SIG]   = 3 * s + 5 * p + offset_t'(4);
+      offset[PR_DPB]   = area;
+      offset[PR_DQB]   = area + e;
+      offset[PR_YH]    = area + 2 * e;
+      offset[PR_MH]    = area + 3 * e;
+      offset[PR_LP0]   = area + 4 * e;
+      offset[PR_LP1]   = area + 5 * e;
+      offset[PR_LQ0]   = area + 6 * e;
+      offset[PR_LQ1]   = area + 7 * e;
+      offset[PR_R2P]   = area + 8 * e;
+      offset[PR_ONEP]  = area + 9 * e;
+      offset[PR_R2Q]   = area + 10 * e;
+      offset[PR_LP2]   = area + 11 * e;
+      offset[PR_LP3]   = area + 12 * e;
+      offset[PR_LQ2]   = area + 13 * e;
+      offset[PR_LQ3]   = area + 14 * e;
+      for (int unsigned k = 0; k < 7; k++) begin
+        offset[int'(PR_T0)+k] = area + offset_t'(k) * s;
+      end
+      // High halves of y and m, read by the ALU from any word
+      offset[PR_YHI] = offset[PR_SIG] + offset_t'(prime_words);
+      offset[PR_MHI] = offset_t'(prime_words);
+    end
+    return offset;
+  endfunction
+
+  opmem_addr_t [NumProgRegions-1:0] region_q;
+  offset_t     [NumProgRegions-1:0] offsets;
+
+  assign offsets = layout(is_dh_q, pad_n_q, pad_p_q, pad_e_q, words_p_q);
+
+  // ===========================================================================
+  // Sequencer registers
+  // ===========================================================================
+
+  priv_state_e       state_q;
+  priv_state_e       state_d;
+  pc_t               pc_q;
+  pc_t               pc_d;
+  prog_step_t        step_q;
+  size_bits_t        repeat_q;
+  size_bits_t        repeat_d;
+  logic              alternate_q;
+  logic              alternate_d;
+  logic        [3:0] pending_q;
+  logic        [3:0] pending_d;
+  logic              wait_alu_q;
+  logic              wait_alu_d;
+  status_e           status_q;
+  status_e           status_d;
+  logic              zero_q;
+  logic              zero_d;
+  logic              even_q;
+  logic              even_d;
+  logic              length_q;
+  logic              length_d;
+  logic              range_in_q;
+  logic              range_in_d;
+  logic              exponent_q;
+  logic              exponent_d;
+  logic              verify_ok_q;
+  logic              verify_ok_d;
+  logic              range_ok_q;
+  logic              range_ok_d;
+  size_bits_t        exp_bits_q;
+
+  // ===========================================================================
+  // Step command
+  // ===========================================================================
+
+  prog_step_t        step;
+  logic              cond_true;
+  word_count_t       step_words;
+  opmem_addr_t       addr_a;
+  opmem_addr_t       addr_b;
+  opmem_addr_t       addr_c;
+  opmem_addr_t       addr_dest;
+  size_bits_t        top_bit;
+  malu_cmd_t         alu_cmd;
+  mont_cmd_t         mul_cmd;
+  blind_req_t        blind_req;
+  logic        [3:0] mul_targets;
+  logic        [1:0] mod_id;
+
+  assign step    = is_dh_q ? dh_step(pc_q) : crt_step(pc_q);
+  assign top_bit = size_bits_q - size_bits_t'(1);
+
+  always_comb begin
+    unique case (step_q.cond)
+      CD_PARTIAL: cond_true = (size_bits_q[5:0] != '0);
+      CD_DUAL:    cond_true = dual_q;
+      CD_SINGLE:  cond_true = !dual_q;
+      default:    cond_true = 1'b1;
+    endcase
+
+    unique case (step_q.size)
+      SZ_P:     step_words = words_p_q;
+      SZ_N_PAD: step_words = word_count_t'(pad_n_q);
+      SZ_FOUR:  step_words = word_count_t'(4);
+      default:  step_words = words_n_q;
+    endcase
+
+    unique case (step_q.modulus)
+      MD_P:    mod_id = ModIdP;
+      MD_Q:    mod_id = ModIdQ;
+      default: mod_id = ModIdN;
+    endcase
+
+    // Squarings alternate between the a and dest regions. The command is
+    // registered as it issues, so it follows the next value.
+    addr_a    = region_q[step_q.a];
+    addr_b    = region_q[step_q.b];
+    addr_c    = region_q[step_q.c];
+    addr_dest = region_q[step_q.dest];
+    if (alternate_d) begin
+      addr_a    = region_q[step_q.dest];
+      addr_b    = region_q[step_q.dest];
+      addr_dest = region_q[step_q.a];
+    end
+  end
+
+  always_comb begin
+    alu_cmd             = '0;
+    alu_cmd.op          = step_q.alu_op;
+    alu_cmd.mod_context = ModContext;
+    alu_cmd.words       = step_words;
+    alu_cmd.src_a       = addr_a;
+    alu_cmd.src_b       = addr_b;
+    alu_cmd.src_c       = addr_c;
+    alu_cmd.dest        = addr_dest;
+    unique case (step_q.imm)
+      IM_ONE:  alu_cmd.imm_value = word_t'(1);
+      IM_TOP: begin
+        alu_cmd.imm_index = 6'(top_bit >> 6);
+        alu_cmd.imm_value = word_t'(1) << top_bit[5:0];
+      end
+      IM_LIMIT: begin
+        alu_cmd.imm_index = 6'(size_bits_q >> 6);
+        alu_cmd.imm_value = word_t'(1) << size_bits_q[5:0];
+      end
+      IM_SEED: begin
+        alu_cmd.imm_index = {4'd0, delta_q, 1'b0};
+        alu_cmd.imm_value = word_t'(1);
+      end
+      default: alu_cmd.imm_value = '0;
+    endcase
+  end
+
+  always_comb begin
+    mul_cmd            = '0;
+    mul_cmd.owner      = OWN_MEXP;
+    mul_cmd.mod_id     = mod_id;
+    mul_cmd.words      = step_words;
+    mul_cmd.src_a.addr = addr_a;
+    mul_cmd.src_b.addr = addr_b;
+    mul_cmd.dest_a     = addr_dest;
+    mul_targets        = 4'b0001;
+    if (step_q.kind == SK_LOAD) begin
+      mul_cmd.op          = MC_MOD_LOAD;
+      mul_cmd.slot        = {1'b0, step_q.context1};
+      mul_cmd.both_halves = (step_q.modulus != MD_N);
+      mul_targets         = 4'b0001 << step_q.context1;
+      if (mul_cmd.both_halves && (step_words <= word_count_t'(BothHalvesMaxWords))) begin
+        mul_targets = 4'b0101 << step_q.context1;
+      end
+    end else begin
+      mul_cmd.op   = MC_MUL;
+      mul_cmd.slot = MontSlot;
+    end
+  end
+
+  always_comb begin
+    blind_req          = '0;
+    blind_req.op       = (step_q.kind == SK_READ) ? BL_READ : BL_BLIND;
+    blind_req.words    = step_words;
+    blind_req.exponent = addr_a;
+    blind_req.modulus  = addr_b;
+    blind_req.random   = addr_c;
+    blind_req.dest     = addr_dest;
+  end
+
+  // ===========================================================================
+  // Command registers
+  // ===========================================================================
+
+  malu_cmd_t        malu_cmd_q;
+  mont_cmd_t        mont_cmd_q;
+  blind_req_t       blind_req_q;
+  logic             malu_valid_q;
+  logic             malu_valid_d;
+  logic             mont_valid_q;
+  logic             mont_valid_d;
+  logic             blind_valid_q;
+  logic             blind_valid_d;
+  logic             ladder_start_q;
+  logic             ladder_start_d;
+  logic             verify_start_q;
+  logic             verify_start_d;
+  logic       [3:0] pending_load_q;  // done pulses a load waits for
+  logic             issue;
+  logic             accepted;
+  logic             unit_done;
+
+  assign accepted = (malu_cmd_valid_o && malu_cmd_ready_i) ||
+                    (mont_cmd_valid_o && mont_cmd_ready_i) || (blind_valid_o && blind_ready_i);
+
+  // A step's command is registered in the cycle it is issued
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      malu_cmd_q  <= alu_cmd;
+      mont_cmd_q  <= mul_cmd;
+      blind_req_q <= blind_req;
+    end
+  end
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  logic    flagged;
+  status_e flag_status;
+
+  always_comb begin
+    flagged     = zero_q || even_q || length_q || range_in_q || exponent_q;
+    flag_status = ST_OK;
+    if (zero_q) flag_status = ST_ZERO_MODULUS;
+    else if (even_q) flag_status = ST_EVEN_MODULUS;
+    else if (length_q) flag_status = ST_MODULUS_LENGTH;
+    else if (range_in_q) flag_status = ST_OPERAND_RANGE;
+    else if (exponent_q) flag_status = ST_ZERO_EXPONENT;
+  end
+
+  assign unit_done = wait_alu_q ? malu_done_i.valid : (pending_d == '0);
+
+  always_comb begin
+    state_d        = state_q;
+    pc_d           = pc_q;
+    repeat_d       = repeat_q;
+    alternate_d    = alternate_q;
+    pending_d      = pending_q & ~mont_done_i;
+    wait_alu_d     = wait_alu_q;
+    status_d       = status_q;
+    zero_d         = zero_q;
+    even_d         = even_q;
+    length_d       = length_q;
+    range_in_d     = range_in_q;
+    exponent_d     = exponent_q;
+    verify_ok_d    = verify_ok_q;
+    range_ok_d     = range_ok_q;
+    issue          = 1'b0;
+    malu_valid_d   = malu_valid_q && !malu_cmd_ready_i;
+    mont_valid_d   = mont_valid_q && !mont_cmd_ready_i;
+    blind_valid_d  = blind_valid_q && !blind_ready_i;
+    ladder_start_d = 1'b0;
+    verify_start_d = 1'b0;
+
+    unique case (state_q)
+      PS_IDLE: begin
+        if (start_i) begin
+          state_d     = PS_SETUP;
+          pc_d        = '0;
+          status_d    = ST_OK;
+          zero_d      = 1'b0;
+          even_d      = 1'b0;
+          length_d    = 1'b0;
+          range_in_d  = 1'b0;
+          exponent_d  = 1'b0;
+          verify_ok_d = 1'b0;
+          range_ok_d  = 1'b0;
+          pending_d   = '0;
+        end
+      end
+      PS_SETUP:  state_d = PS_LAYOUT;
+      PS_LAYOUT: state_d = PS_FETCH;
+      PS_FETCH:  state_d = PS_DECODE;
+      PS_DECODE: begin
+        alternate_d = 1'b0;
+        unique case (step_q.repeat_mode)
+          RP_DOUBLE: begin
+            repeat_d = size_bits_t'({words_n_q, 6'd0}) + size_bits_t'(words_n_q) - size_bits_q;
+          end
+          RP_SQUARE: repeat_d = size_bits_t'(5);
+          default:   repeat_d = '0;
+        endcase
+        if (!cond_true) begin
+          pc_d    = pc_q + pc_t'(1);
+          state_d = PS_FETCH;
+        end else begin
+          unique case (step_q.kind)
+            SK_CHECK: begin
+              pc_d    = pc_q + pc_t'(1);
+              state_d = PS_FETCH;
+              if (flagged) begin
+                status_d = flag_status;
+                state_d  = PS_DONE;
+              end
+            end
+            SK_END: state_d = PS_DONE;
+            SK_LADDER: begin
+              ladder_start_d = 1'b1;
+              wait_alu_d     = 1'b0;
+              state_d        = PS_WAIT;
+            end
+            SK_VERIFY: begin
+              verify_start_d = 1'b1;
+              state_d        = PS_WAIT;
+            end
+            default: begin
+              issue   = 1'b1;
+              state_d = PS_ISSUE;
+            end
+          endcase
+        end
+      end
+      PS_ISSUE: begin
+        if (accepted) state_d = PS_WAIT;
+      end
+      PS_WAIT: begin
+        unique case (step_q.kind)
+          SK_ALU: begin
+            if (malu_done_i.valid) begin
+              unique case (step_q.rule)
+                FR_MODULUS: begin
+                  zero_d = zero_q || malu_done_i.zero;
+                  even_d = even_q || !malu_done_i.odd;
+                end
+                FR_BELOW_LEN: length_d = length_q || malu_done_i.less;
+                FR_ABOVE_LEN: length_d = length_q || !malu_done_i.less;
+                FR_RANGE_IN:  range_in_d = range_in_q || !malu_done_i.less;
+                FR_EXPONENT:  exponent_d = exponent_q || malu_done_i.zero;
+                FR_EQUAL:     verify_ok_d = malu_done_i.equal;
+                FR_RANGE_OUT: range_ok_d = malu_done_i.less;
+                default:      ;
+              endcase
+            end
+          end
+          SK_LADDER: if (ladder_done_i) state_d = PS_FETCH;
+          SK_VERIFY: begin
+            if (verify_done_i.valid) begin
+              verify_ok_d = verify_done_i.equal;
+              state_d     = PS_FETCH;
+            end
+          end
+          default:   ;
+        endcase
+
+        if ((step_q.kind inside {SK_ALU, SK_MUL, SK_LOAD} && unit_done) ||
+            (step_q.kind inside {SK_BLIND, SK_READ} && blind_done_i.valid)) begin
+          if (repeat_q != '0) begin
+            repeat_d    = repeat_q - size_bits_t'(1);
+            alternate_d = (step_q.repeat_mode == RP_SQUARE) && !alternate_q;
+            issue       = 1'b1;
+            state_d     = PS_ISSUE;
+          end else begin
+            state_d = PS_FETCH;
+          end
+        end
+        if (state_d == PS_FETCH) begin
+          pc_d = pc_q + pc_t'(1);
+        end
+      end
+      PS_DONE:   state_d = PS_IDLE;
+      default:   state_d = PS_IDLE;
+    endcase
+
+    // Issue raises the valid of the step's unit
+    if (issue) begin
+      malu_valid_d  = (step_q.kind == SK_ALU);
+      mont_valid_d  = (step_q.kind inside {SK_MUL, SK_LOAD});
+      blind_valid_d = (step_q.kind inside {SK_BLIND, SK_READ});
+      wait_alu_d    = (step_q.kind == SK_ALU);
+    end
+    if (mont_cmd_valid_o && mont_cmd_ready_i) begin
+      pending_d = mont_cmd_q.op == MC_MOD_LOAD ? pending_load_q : 4'b0001;
+    end
+
+    if (halt_i) begin
+      state_d        = PS_IDLE;
+      malu_valid_d   = 1'b0;
+      mont_valid_d   = 1'b0;
+      blind_valid_d  = 1'b0;
+      ladder_start_d = 1'b0;
+      verify_start_d = 1'b0;
+      pending_d      = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) pending_load_q <= mul_targets;
+    if (state_q == PS_FETCH) step_q <= step;
+    if (state_q == PS_LAYOUT) begin
+      for (int unsigned k = 0; k < NumProgRegions; k++) begin
+        region_q[k] <= {window_q, offsets[k]};
+      end
+    end
+    if ((state_q == PS_WAIT) && (step_q.kind == SK_READ) && blind_done_i.valid) begin
+      exp_bits_q <= '0;
+      for (int unsigned bit_index = 0; bit_index < WordW; bit_index++) begin
+        if (blind_done_i.data[bit_index]) exp_bits_q <= size_bits_t'(bit_index + 1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= PS_IDLE;
+      pc_q           <= '0;
+      repeat_q       <= '0;
+      alternate_q    <= 1'b0;
+      pending_q      <= '0;
+      wait_alu_q     <= 1'b0;
+      status_q       <= ST_OK;
+      zero_q         <= 1'b0;
+      even_q         <= 1'b0;
+      length_q       <= 1'b0;
+      range_in_q     <= 1'b0;
+      exponent_q     <= 1'b0;
+      verify_ok_q    <= 1'b0;
+      range_ok_q     <= 1'b0;
+      malu_valid_q   <= 1'b0;
+      mont_valid_q   <= 1'b0;
+      blind_valid_q  <= 1'b0;
+      ladder_start_q <= 1'b0;
+      verify_start_q <= 1'b0;
+    end else begin
+      state_q        <= state_d;
+      pc_q           <= pc_d;
+      repeat_q       <= repeat_d;
+      alternate_q    <= alternate_d;
+      pending_q      <= pending_d;
+      wait_alu_q     <= wait_alu_d;
+      status_q       <= status_d;
+      zero_q         <= zero_d;
+      even_q         <= even_d;
+      length_q       <= length_d;
+      range_in_q     <= range_in_d;
+      exponent_q     <= exponent_d;
+      verify_ok_q    <= verify_ok_d;
+      range_ok_q     <= range_ok_d;
+      malu_valid_q   <= malu_valid_d;
+      mont_valid_q   <= mont_valid_d;
+      blind_valid_q  <= blind_valid_d;
+      ladder_start_q <= ladder_start_d;
+      verify_start_q <= verify_start_d;
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  assign malu_cmd_valid_o = malu_valid_q && !halt_i;
+  assign malu_cmd_o = malu_cmd_q;
+  assign mont_cmd_valid_o = mont_valid_q && !halt_i;
+  assign mont_cmd_o = mont_cmd_q;
+  assign blind_valid_o = blind_valid_q && !halt_i;
+  assign blind_req_o = blind_req_q;
+
+  assign ladder_start_o = ladder_start_q;
+  assign ladder_enable_o  = (step_q.ladders == LD_FIRST) ? 2'b01 :
+                            (step_q.ladders == LD_SECOND) ? 2'b10 : 2'b11;
+
+  always_comb begin
+    ladder_cfg_o = '0;
+    ladder_cfg_o[0].exponent = region_q[PR_DPB];
+    ladder_cfg_o[0].regs = {region_q[PR_LP3], region_q[PR_LP2], region_q[PR_LP1], region_q[PR_LP0]};
+    ladder_cfg_o[0].words = is_dh_q ? words_n_q : words_p_q;
+    ladder_cfg_o[0].context1 = 1'b0;
+    ladder_cfg_o[0].mod_id = ModIdP;
+    ladder_cfg_o[1].exponent = region_q[PR_DQB];
+    ladder_cfg_o[1].regs = {region_q[PR_LQ3], region_q[PR_LQ2], region_q[PR_LQ1], region_q[PR_LQ0]};
+    ladder_cfg_o[1].words = words_p_q;
+    ladder_cfg_o[1].context1 = dual_q;
+    ladder_cfg_o[1].mod_id = ModIdQ;
+  end
+
+  assign verify_start_o          = verify_start_q;
+  assign verify_cfg_o.words      = words_n_q;
+  assign verify_cfg_o.exp_bits   = exp_bits_q;
+  assign verify_cfg_o.n          = region_q[PR_KN];
+  assign verify_cfg_o.a          = region_q[PR_SIG];
+  assign verify_cfg_o.b          = region_q[PR_KE];
+  assign verify_cfg_o.r2         = region_q[PR_R2N];
+  assign verify_cfg_o.one        = region_q[PR_T0];
+  assign verify_cfg_o.acc        = region_q[PR_T1];
+  assign verify_cfg_o.tmp        = region_q[PR_T2];
+  assign verify_cfg_o.res        = region_q[PR_T3];
+  assign verify_cfg_o.table_base = region_q[PR_T4];
+  assign verify_cfg_o.dummy      = region_q[PR_T6];
+  assign verify_cfg_o.message    = region_q[PR_M];
+
+  always_comb begin
+    done_o                = '0;
+    done_o.valid          = (state_q == PS_DONE) && !halt_i;
+    done_o.status         = status_q;
+    done_o.range_checked  = (status_q == ST_OK);
+    done_o.range_ok       = (status_q == ST_OK) && range_ok_q;
+    done_o.verify_checked = (status_q == ST_OK);
+    done_o.verify_ok      = (status_q == ST_OK) && verify_ok_q;
+  end
+
+  assign idle_o = (state_q == PS_IDLE);
+
+  // Fields of the job that the programs do not need
+  logic unused_job;
+  assign unused_job = ^{job_i.ring, job_i.index, job_i.tag, job_i.curve, job_i.slot, job_i.words,
+                        job_i.width, job_i.in0_bits, job_i.in1_bits, job_i.in2_bits};
+
+  // ===========================================================================
+  // Complement state copy
+  // ===========================================================================
+
+  logic [StateChkW-1:0] state_value_q;
+  logic [StateChkW-1:0] state_value_d;
+  (* keep *)logic [StateChkW-1:0] state_copy_n_q;
+
+  assign state_value_q = StateChkW'({
+    state_q,
+    pc_q,
+    pending_q,
+    wait_alu_q,
+    alternate_q,
+    zero_q,
+    even_q,
+    length_q,
+    range_in_q,
+    exponent_q,
+    verify_ok_q,
+    range_ok_q,
+    malu_valid_q,
+    mont_valid_q,
+    blind_valid_q,
+    ladder_start_q,
+    verify_start_q,
+    status_q[3:0]
+  });
+  assign state_value_d = StateChkW'({
+    state_d,
+    pc_d,
+    pending_d,
+    wait_alu_d,
+    alternate_d,
+    zero_d,
+    even_d,
+    length_d,
+    range_in_d,
+    exponent_d,
+    verify_ok_d,
+    range_ok_d,
+    malu_valid_d,
+    mont_valid_d,
+    blind_valid_d,
+    ladder_start_d,
+    verify_start_d,
+    status_d[3:0]
+  });
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_copy_n_q <= '1;
+    end else begin
+      state_copy_n_q <= ~state_value_d;
+    end
+  end
+
+  assign state_o   = state_value_q;
+  assign state_n_o = state_copy_n_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `PRI_ASSERT_HANDSHAKE(priv_malu, malu_cmd_valid_o, malu_cmd_ready_i, malu_cmd_o, clk_i,
+                        (rst_ni && !halt_i))
+  `PRI_ASSERT_HANDSHAKE(priv_mont, mont_cmd_valid_o, mont_cmd_ready_i, mont_cmd_o, clk_i,
+                        (rst_ni && !halt_i))
+  `PRI_ASSERT_HANDSHAKE(priv_blind, blind_valid_o, blind_ready_i, blind_req_o, clk_i,
+                        (rst_ni && !halt_i))
+  `PRI_ASSERT(priv_start_idle, start_i |-> idle_o)
+  `PRI_ASSERT(priv_one_unit, $onehot0({malu_cmd_valid_o, mont_cmd_valid_o, blind_valid_o}))
+  `PRI_ASSERT(
+      priv_mul_aligned,
+      mont_cmd_valid_o |-> (mont_cmd_o.src_a.addr[1:0] == '0) && (mont_cmd_o.src_b.addr[1:0] == '0) && (mont_cmd_o.dest_a[1:0] == '0))
+  `PRI_ASSERT(priv_window, mont_cmd_valid_o |-> (mont_cmd_o.src_a.addr[OpmemAddrW-1] == window_q))
+  `PRI_ASSERT(priv_state_copy, state_copy_n_q == ~state_value_q)
+
+endmodule
