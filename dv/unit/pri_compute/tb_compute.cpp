@@ -35,6 +35,8 @@ constexpr uint64_t kDefaultSeed = 0x636f6d70;
 enum Opcode : uint8_t {
   kRsaPub = 0x01,
   kRsaCrt = 0x02,
+  kDh = 0x03,
+  kEcdsaSign = 0x10,
   kModMul = 0x20,
   kModExp = 0x21,
   kModInv = 0x22,
@@ -50,7 +52,11 @@ enum Status : uint8_t {
   kBadOpcode = 0x1e,
   kModulusLength = 0x22,
   kNotInvertible = 0x23,
+  kVerifyFail = 0x47,
+  kResultRange = 0x48,
 };
+
+constexpr int kRandomOffset = 992;
 
 enum Region { kRegN = 0, kRegA = 1, kRegB = 2, kRegRes = 6 };
 
@@ -132,6 +138,32 @@ struct Job {
   Bn expected;
 };
 
+// RSA_CRT key in slot order, or a DH key in p and x
+struct PrivateJob {
+  std::string name;
+  int opcode = kRsaCrt;
+  int size_bits = 1024;
+  int window = 0;
+  Bn p, q, dp, dq, qinv, n, e;  // DH: p and x (in dp)
+  Bn input;                      // m or g
+  uint64_t random[2] = {0, 0};
+  int expected_status = kOk;
+  Bn expected;
+};
+
+int prime_words_of(int bits) { return ((bits + 1) / 2 + 63) / 64; }
+
+Bn mod_exp(const BIGNUM *a, const BIGNUM *e, const BIGNUM *n);
+Bn blinded(const BIGNUM *d, uint64_t r, const BIGNUM *m);
+
+struct Outcome {
+  bool done = false;
+  int status = -1;
+  bool range_checked = false, range_ok = false;
+  bool verify_checked = false, verify_ok = false;
+  uint64_t cycles = 0;
+};
+
 struct Bench {
   VerilatedContext *context;
   Vtb_compute *top;
@@ -140,6 +172,7 @@ struct Bench {
   std::string failure;
   int jobs_run = 0;
   int jobs_passed = 0;
+  int max_jobs = 1 << 30;  // +max_jobs= for a short debug run
   std::vector<std::string> failed_jobs;
   std::deque<int> read_addr[kLanes];
   std::vector<std::pair<int, uint64_t>> read_data;
@@ -331,6 +364,167 @@ struct Bench {
     return cycles;
   }
 
+  // Start a job whose operands are in place and wait for its done
+  Outcome execute(const std::string &name, int opcode, int size_bits, int window, int width,
+                  int in0_bits, int in1_bits, int in2_bits) {
+    Outcome outcome;
+    top->job_opcode_i = opcode;
+    top->job_size_bits_i = size_bits;
+    top->job_words_i = words_of(size_bits);
+    top->job_width_i = width;
+    top->job_window_i = window;
+    top->job_in0_bits_i = in0_bits;
+    top->job_in1_bits_i = in1_bits;
+    top->job_in2_bits_i = in2_bits;
+    top->compute_active_i = 1;
+    top->start_i = 1;
+    step();
+    top->start_i = 0;
+    uint64_t start = cycle - 1;
+    while (cycle - start < kJobTimeout && failure.empty()) {
+      top->clk_i = 0;
+      top->eval();
+      if (top->fault_o) fail(name + ": fault raised by the array or operand memory");
+      if (top->done_valid_o) {
+        outcome.done = true;
+        outcome.status = top->done_status_o;
+        outcome.range_checked = top->done_range_checked_o;
+        outcome.range_ok = top->done_range_ok_o;
+        outcome.verify_checked = top->done_verify_checked_o;
+        outcome.verify_ok = top->done_verify_ok_o;
+        step();
+        break;
+      }
+      step();
+    }
+    outcome.cycles = cycle - start;
+    top->compute_active_i = 0;
+    step();
+    if (!outcome.done) fail(name + ": watchdog, no done within " + std::to_string(kJobTimeout));
+    return outcome;
+  }
+
+  // RSA_CRT and DH: window as the load stage leaves it, the job, then the
+  // status the release gate would give and the result
+  uint64_t run_private(const PrivateJob &job) {
+    if (jobs_run >= max_jobs) return 0;
+    jobs_run++;
+    int sn = words_of(job.size_bits);
+    int sp = prime_words_of(job.size_bits);
+    int s_pad = pad4(sn), p_pad = pad4(sp);
+    int base = job.window * kWindowWords;
+    int result_offset;
+    write_words(base, bn_to_words(job.input.get(), s_pad));
+    if (job.opcode == kRsaCrt) {
+      int key = base + s_pad;
+      write_words(key, bn_to_words(job.p.get(), p_pad));
+      write_words(key + p_pad, bn_to_words(job.q.get(), p_pad));
+      write_words(key + 2 * p_pad, bn_to_words(job.dp.get(), p_pad));
+      write_words(key + 3 * p_pad, bn_to_words(job.dq.get(), p_pad));
+      write_words(key + 4 * p_pad, bn_to_words(job.qinv.get(), p_pad));
+      write_words(key + 5 * p_pad, bn_to_words(job.n.get(), s_pad));
+      write_words(key + 5 * p_pad + s_pad, bn_to_words(job.e.get(), 4));
+      write_words(base + kRandomOffset, Words{job.random[0], job.random[1]});
+      result_offset = 3 * s_pad + 5 * p_pad + 4;
+    } else {
+      write_words(base + s_pad, bn_to_words(job.p.get(), s_pad));
+      write_words(base + 2 * s_pad, bn_to_words(job.dp.get(), s_pad));
+      write_words(base + kRandomOffset, Words{job.random[0]});
+      result_offset = 7 * s_pad;
+    }
+    Words poison(sn);
+    for (auto &word : poison) word = rng();
+    write_words(base + result_offset, poison);
+
+    Outcome outcome = execute(job.name, job.opcode, job.size_bits, job.window,
+                              effective_width(kWidthRegister, sn), BN_num_bits(job.input.get()),
+                              0, 0);
+    if (!outcome.done) return outcome.cycles;
+
+    // Release gate: the range outranks the verify
+    int status = outcome.status;
+    if (status == kOk) {
+      if (!outcome.range_checked || !outcome.range_ok) {
+        status = kResultRange;
+      } else if (!outcome.verify_checked || !outcome.verify_ok) {
+        status = kVerifyFail;
+      }
+    }
+    std::string verdict;
+    if (status != job.expected_status) {
+      char text[120];
+      snprintf(text, sizeof text, "status 0x%02x, expected 0x%02x", status, job.expected_status);
+      verdict = text;
+    } else if (status == kOk) {
+      Bn result = bn_from_words(read_words(base + result_offset, sn));
+      if (BN_cmp(result.get(), job.expected.get()) != 0) {
+        verdict = "result " + bn_hex(result.get()) + ", expected " + bn_hex(job.expected.get());
+      }
+    } else if (outcome.status != kOk && (outcome.range_checked || outcome.verify_checked)) {
+      verdict = "checks reported for a job that failed its input checks";
+    }
+    if (!verdict.empty()) {
+      failed_jobs.push_back(job.name + ": " + verdict);
+      printf("  %-44s FAIL %s\n", job.name.c_str(), verdict.substr(0, 200).c_str());
+      if (job.opcode == kRsaCrt && job.expected_status == kOk) diagnose_crt(job);
+    } else {
+      jobs_passed++;
+      printf("  %-44s ok, %llu cycles\n", job.name.c_str(), (unsigned long long)outcome.cycles);
+    }
+    return outcome.cycles;
+  }
+
+  // Registers an RSA_CRT job leaves in its window against their reference
+  // values, in program order
+  void diagnose_crt(const PrivateJob &job) {
+    BN_CTX *bn_ctx = BN_CTX_new();
+    int sn = words_of(job.size_bits), sp = prime_words_of(job.size_bits);
+    int s_pad = pad4(sn), p_pad = pad4(sp), e_pad = pad4(sp + 2);
+    int base = job.window * kWindowWords;
+    int area = base + 4 * s_pad + 5 * p_pad + 4;
+    auto power = [&](int bits, const BIGNUM *m) {
+      Bn value = bn_new();
+      BN_set_bit(value.get(), bits);
+      BN_nnmod(value.get(), value.get(), m, bn_ctx);
+      return value;
+    };
+    auto report = [&](const char *name, int addr, int words, const BIGNUM *expected) {
+      Bn seen = bn_from_words(read_words(addr, words));
+      printf("    %-28s %s\n", name, BN_cmp(seen.get(), expected) ? "wrong" : "right");
+      if (BN_cmp(seen.get(), expected)) {
+        printf("      seen     %s\n      expected %s\n", bn_hex(seen.get()).substr(0, 80).c_str(),
+               bn_hex(expected).substr(0, 80).c_str());
+      }
+    };
+    Bn r2n = power(128 * sn, job.n.get());
+    report("R^2 mod N", base + 2 * s_pad + 5 * p_pad + 4, sn, r2n.get());
+    Bn dp = blinded(job.dp.get(), job.random[0], job.p.get());
+    Bn dq = blinded(job.dq.get(), job.random[1], job.q.get());
+    report("dp blinded", area, sp + 2, dp.get());
+    report("dq blinded", area + e_pad, sp + 2, dq.get());
+    Bn y = power(256 * sp, job.n.get());
+    Bn y_high = bn_new();
+    BN_rshift(y_high.get(), y.get(), 64 * sp);
+    report("y high", area + 2 * e_pad, sp, y_high.get());
+    Bn m_high = bn_new();
+    BN_rshift(m_high.get(), job.input.get(), 64 * sp);
+    report("m high", area + 3 * e_pad, sp, m_high.get());
+    Bn r2p = power(128 * sp, job.p.get());
+    report("R^2 mod p", area + 8 * e_pad, sp, r2p.get());
+    report("one", area + 9 * e_pad, sp, BN_value_one());
+    Bn r2q = power(128 * sp, job.q.get());
+    report("R^2 mod q", area + 10 * e_pad, sp, r2q.get());
+    Bn rp = power(64 * sp, job.p.get()), rq = power(64 * sp, job.q.get());
+    Bn sp_m = mod_exp(job.input.get(), dp.get(), job.p.get());
+    Bn sq_m = mod_exp(job.input.get(), dq.get(), job.q.get());
+    Bn lp = bn_new(), lq = bn_new();
+    BN_mod_mul(lp.get(), sp_m.get(), rp.get(), job.p.get(), bn_ctx);
+    BN_mod_mul(lq.get(), sq_m.get(), rq.get(), job.q.get(), bn_ctx);
+    report("ladder p R0", area + 11 * e_pad, sp, lp.get());
+    report("ladder q R0", area + 13 * e_pad, sp, lq.get());
+    BN_CTX_free(bn_ctx);
+  }
+
   // Compare the intermediate regions a failed job leaves behind with their
   // reference values, to tell which step went wrong
   void diagnose(const Job &job) {
@@ -376,9 +570,11 @@ struct Bench {
     return value;
   }
 
-  // The first prime at or above a seeded random start, so the run repeats
-  Bn prime(int bits) {
+  // The first prime at or above a seeded random start, so the run repeats.
+  // With both top bits set the product of two such primes has full length.
+  Bn prime(int bits, bool top_two = false) {
     Bn value = random_bits(bits, true, true);
+    if (top_two) BN_set_bit(value.get(), bits - 2);
     BN_CTX *bn_ctx = BN_CTX_new();
     while (BN_check_prime(value.get(), bn_ctx, nullptr) != 1) BN_add_word(value.get(), 2);
     BN_CTX_free(bn_ctx);
@@ -578,10 +774,335 @@ void input_errors(Bench &bench) {
   inv_zero.name = "MOD_INV a = 0";
   bench.run(inv_zero);
 
-  Job opcode = base(kRsaCrt);
+  Job opcode = base(kEcdsaSign);
   opcode.expected_status = kBadOpcode;
-  opcode.name = "RSA_CRT refused by this sequencer";
+  opcode.name = "ECDSA_SIGN refused by this sequencer";
   bench.run(opcode);
+}
+
+// =============================================================================
+// RSA_CRT and DH
+// =============================================================================
+
+struct CrtKey {
+  Bn p, q, dp, dq, qinv, n, e;
+};
+
+// Primes with both top bits set, so N has exactly bits bits. p_below_q
+// orders the primes as asked.
+CrtKey crt_key(Bench &bench, int bits, uint64_t e, bool p_below_q) {
+  BN_CTX *bn_ctx = BN_CTX_new();
+  CrtKey key;
+  key.e = word_value(e);
+  while (true) {
+    key.p = bench.prime(bits / 2, true);
+    key.q = bench.prime(bits - bits / 2, true);
+    if ((BN_cmp(key.p.get(), key.q.get()) < 0) != p_below_q) std::swap(key.p, key.q);
+    Bn p1 = bn_copy(key.p.get()), q1 = bn_copy(key.q.get()), phi = bn_new(), d = bn_new();
+    BN_sub_word(p1.get(), 1);
+    BN_sub_word(q1.get(), 1);
+    BN_mul(phi.get(), p1.get(), q1.get(), bn_ctx);
+    if (!BN_mod_inverse(d.get(), key.e.get(), phi.get(), bn_ctx)) continue;
+    key.n = bn_new();
+    BN_mul(key.n.get(), key.p.get(), key.q.get(), bn_ctx);
+    if (BN_num_bits(key.n.get()) != bits || BN_cmp(key.p.get(), key.q.get()) == 0) continue;
+    key.dp = bn_new();
+    key.dq = bn_new();
+    key.qinv = bn_new();
+    BN_nnmod(key.dp.get(), d.get(), p1.get(), bn_ctx);
+    BN_nnmod(key.dq.get(), d.get(), q1.get(), bn_ctx);
+    BN_mod_inverse(key.qinv.get(), key.q.get(), key.p.get(), bn_ctx);
+    break;
+  }
+  BN_CTX_free(bn_ctx);
+  return key;
+}
+
+// Blinded exponent d + r (m - 1)
+Bn blinded(const BIGNUM *d, uint64_t r, const BIGNUM *m) {
+  BN_CTX *bn_ctx = BN_CTX_new();
+  Bn m1 = bn_copy(m), product = bn_new(), result = bn_new();
+  BN_sub_word(m1.get(), 1);
+  Bn rb = word_value(r);
+  BN_mul(product.get(), rb.get(), m1.get(), bn_ctx);
+  BN_add(result.get(), d, product.get());
+  BN_CTX_free(bn_ctx);
+  return result;
+}
+
+// The result and status the specification gives, from the blinded exponents
+void crt_expect(PrivateJob &job) {
+  BN_CTX *bn_ctx = BN_CTX_new();
+  Bn dp = blinded(job.dp.get(), job.random[0], job.p.get());
+  Bn dq = blinded(job.dq.get(), job.random[1], job.q.get());
+  Bn sp = mod_exp(job.input.get(), dp.get(), job.p.get());
+  Bn sq = mod_exp(job.input.get(), dq.get(), job.q.get());
+  Bn sq_p = bn_new(), diff = bn_new(), h = bn_new(), hq = bn_new(), s = bn_new();
+  BN_nnmod(sq_p.get(), sq.get(), job.p.get(), bn_ctx);
+  BN_mod_sub(diff.get(), sp.get(), sq_p.get(), job.p.get(), bn_ctx);
+  BN_mod_mul(h.get(), job.qinv.get(), diff.get(), job.p.get(), bn_ctx);
+  BN_mul(hq.get(), h.get(), job.q.get(), bn_ctx);
+  BN_add(s.get(), sq.get(), hq.get());
+  BN_nnmod(s.get(), s.get(), job.n.get(), bn_ctx);
+  Bn check = mod_exp(s.get(), job.e.get(), job.n.get());
+  job.expected_status = BN_cmp(check.get(), job.input.get()) == 0 ? kOk : kVerifyFail;
+  job.expected = std::move(s);
+  BN_CTX_free(bn_ctx);
+}
+
+PrivateJob crt_job(Bench &bench, const CrtKey &key, int bits, Bn m, const std::string &name) {
+  PrivateJob job;
+  job.opcode = kRsaCrt;
+  job.size_bits = bits;
+  job.window = int(bench.rng() & 1);
+  job.p = bn_copy(key.p.get());
+  job.q = bn_copy(key.q.get());
+  job.dp = bn_copy(key.dp.get());
+  job.dq = bn_copy(key.dq.get());
+  job.qinv = bn_copy(key.qinv.get());
+  job.n = bn_copy(key.n.get());
+  job.e = bn_copy(key.e.get());
+  job.input = std::move(m);
+  job.random[0] = bench.rng();
+  job.random[1] = bench.rng();
+  job.name = name;
+  return job;
+}
+
+uint64_t run_crt(Bench &bench, PrivateJob job) {
+  if (job.expected_status == kOk) crt_expect(job);
+  return bench.run_private(job);
+}
+
+PrivateJob dh_job(Bench &bench, int bits, const std::string &name) {
+  PrivateJob job;
+  job.opcode = kDh;
+  job.size_bits = bits;
+  job.window = int(bench.rng() & 1);
+  job.p = bench.prime(bits);
+  job.dp = bench.random_bits(bits, false, false);
+  if (BN_is_zero(job.dp.get())) BN_one(job.dp.get());
+  job.input = bench.random_below(job.p.get());
+  job.random[0] = bench.rng();
+  job.name = name;
+  return job;
+}
+
+uint64_t run_dh(Bench &bench, PrivateJob job) {
+  if (job.expected_status == kOk) {
+    Bn x = blinded(job.dp.get(), job.random[0], job.p.get());
+    job.expected = mod_exp(job.input.get(), x.get(), job.p.get());
+  }
+  return bench.run_private(job);
+}
+
+// Results, edge messages and blinding words at one size, and the cycle
+// count of every job, which must not move
+void crt_size(Bench &bench, int bits, bool measure, bool full) {
+  std::string size = std::to_string(bits);
+  CrtKey key = crt_key(bench, bits, 65537, false);
+  CrtKey low_p = crt_key(bench, bits, 3, true);
+  std::vector<uint64_t> cycles;
+
+  // The short run keeps one job per corner: m = N - 1 with all-ones random
+  // words, m = 1 with zero random words on the key with p below q
+  auto run = [&](PrivateJob job) { cycles.push_back(run_crt(bench, std::move(job))); };
+  run(crt_job(bench, key, bits, bench.random_below(key.n.get()), "RSA_CRT " + size + " random m"));
+  if (full) run(crt_job(bench, key, bits, word_value(0), "RSA_CRT " + size + " m = 0"));
+  if (full) run(crt_job(bench, key, bits, word_value(1), "RSA_CRT " + size + " m = 1"));
+  Bn top = bn_copy(key.n.get());
+  BN_sub_word(top.get(), 1);
+  PrivateJob top_job = crt_job(bench, key, bits, std::move(top),
+                               "RSA_CRT " + size + " m = N - 1, random words all ones");
+  top_job.random[0] = top_job.random[1] = ~0ull;
+  run(std::move(top_job));
+  PrivateJob low_job = crt_job(bench, low_p, bits, word_value(1),
+                               "RSA_CRT " + size + " p below q, e = 3, m = 1, words 0");
+  low_job.random[0] = low_job.random[1] = 0;
+  run(std::move(low_job));
+  if (full) {
+    PrivateJob zero_r = crt_job(bench, key, bits, bench.random_below(key.n.get()),
+                                "RSA_CRT " + size + " random words 0");
+    zero_r.random[0] = zero_r.random[1] = 0;
+    run(std::move(zero_r));
+    CrtKey wide_e = crt_key(bench, bits, 0xffffffffffffffc5ull, false);
+    run(crt_job(bench, wide_e, bits, bench.random_below(wide_e.n.get()),
+                "RSA_CRT " + size + " e of 64 bits"));
+  }
+
+  // A key whose qinv is wrong signs wrongly, and the verify refuses it
+  PrivateJob bad = crt_job(bench, key, bits, bench.random_below(key.n.get()),
+                           "RSA_CRT " + size + " wrong qinv");
+  BN_add_word(bad.qinv.get(), 1);
+  run(std::move(bad));
+
+  bool constant = true;
+  for (uint64_t count : cycles) constant = constant && count == cycles.front();
+  bench.jobs_run++;
+  if (constant) {
+    bench.jobs_passed++;
+    printf("  %-44s ok, %llu cycles for all %zu jobs\n", ("RSA_CRT " + size + " cycle count").c_str(),
+           (unsigned long long)cycles.front(), cycles.size());
+  } else {
+    bench.failed_jobs.push_back("RSA_CRT " + size + " cycle count varies");
+    printf("  %-44s FAIL cycle count varies:", ("RSA_CRT " + size + " cycle count").c_str());
+    for (uint64_t count : cycles) printf(" %llu", (unsigned long long)count);
+    printf("\n");
+  }
+  if (measure) {
+    printf("MEASURE pri_compute RSA_CRT-%d compute cycles %llu (blinding and verify included)\n",
+           bits, (unsigned long long)cycles.front());
+  }
+}
+
+void dh_size(Bench &bench, int bits, bool full) {
+  std::string size = std::to_string(bits);
+  std::vector<uint64_t> cycles;
+  auto run = [&](PrivateJob job) { cycles.push_back(run_dh(bench, std::move(job))); };
+  run(dh_job(bench, bits, "DH " + size + " random g"));
+  if (full) {
+    PrivateJob zero = dh_job(bench, bits, "DH " + size + " g = 0, random word 0");
+    zero.input = word_value(0);
+    zero.random[0] = 0;
+    run(std::move(zero));
+    PrivateJob one = dh_job(bench, bits, "DH " + size + " g = 1, random word all ones");
+    one.input = word_value(1);
+    one.random[0] = ~0ull;
+    run(std::move(one));
+  }
+  PrivateJob top = dh_job(bench, bits, "DH " + size + " g = p - 1, x of all ones");
+  top.input = bn_copy(top.p.get());
+  BN_sub_word(top.input.get(), 1);
+  Words ones(words_of(bits), ~0ull);
+  top.dp = bn_from_words(ones);
+  top.random[0] = ~0ull;
+  run(std::move(top));
+
+  bool constant = true;
+  for (uint64_t count : cycles) constant = constant && count == cycles.front();
+  bench.jobs_run++;
+  if (constant) {
+    bench.jobs_passed++;
+    printf("  %-44s ok, %llu cycles for all %zu jobs\n", ("DH " + size + " cycle count").c_str(),
+           (unsigned long long)cycles.front(), cycles.size());
+  } else {
+    bench.failed_jobs.push_back("DH " + size + " cycle count varies");
+    printf("  %-44s FAIL cycle count varies\n", ("DH " + size + " cycle count").c_str());
+  }
+}
+
+// Compute checks of RSA_CRT and DH, each code and the order between two
+void private_errors(Bench &bench) {
+  const int bits = 1024;
+  CrtKey key = crt_key(bench, bits, 65537, false);
+  auto crt = [&](const std::string &name, int status) {
+    PrivateJob job = crt_job(bench, key, bits, bench.random_below(key.n.get()), "RSA_CRT " + name);
+    job.expected_status = status;
+    return job;
+  };
+  {
+    PrivateJob job = crt("p = 0", kZeroModulus);
+    BN_zero(job.p.get());
+    run_crt(bench, std::move(job));
+  }
+  {
+    PrivateJob job = crt("q = 0, N even", kZeroModulus);
+    BN_zero(job.q.get());
+    BN_clear_bit(job.n.get(), 0);
+    run_crt(bench, std::move(job));
+  }
+  {
+    PrivateJob job = crt("N = 0", kZeroModulus);
+    BN_zero(job.n.get());
+    run_crt(bench, std::move(job));
+  }
+  {
+    PrivateJob job = crt("p even", kEvenModulus);
+    BN_clear_bit(job.p.get(), 0);
+    run_crt(bench, std::move(job));
+  }
+  {
+    PrivateJob job = crt("q even, dp = 0", kEvenModulus);
+    BN_clear_bit(job.q.get(), 0);
+    BN_zero(job.dp.get());
+    run_crt(bench, std::move(job));
+  }
+  {
+    PrivateJob job = crt("N even", kEvenModulus);
+    BN_clear_bit(job.n.get(), 0);
+    run_crt(bench, std::move(job));
+  }
+  {
+    PrivateJob job = crt("N short", kModulusLength);
+    BN_rshift(job.n.get(), job.n.get(), 9);
+    BN_set_bit(job.n.get(), 0);
+    BN_copy(job.input.get(), BN_value_one());
+    run_crt(bench, std::move(job));
+  }
+  {
+    PrivateJob job = crt("m = N", kOperandRange);
+    BN_copy(job.input.get(), job.n.get());
+    run_crt(bench, std::move(job));
+  }
+  {
+    PrivateJob job = crt("m = N + 1, e = 0", kOperandRange);
+    BN_add(job.input.get(), job.n.get(), BN_value_one());
+    BN_zero(job.e.get());
+    run_crt(bench, std::move(job));
+  }
+  for (int which = 0; which < 3; which++) {
+    const char *names[] = {"dp = 0", "dq = 0", "e = 0"};
+    PrivateJob job = crt(names[which], kZeroExponent);
+    BN_zero(which == 0 ? job.dp.get() : which == 1 ? job.dq.get() : job.e.get());
+    run_crt(bench, std::move(job));
+  }
+
+  // A size that is not a multiple of 64 checks N against 2^size_bits too
+  {
+    const int odd_bits = 1100;
+    CrtKey odd = crt_key(bench, odd_bits, 65537, false);
+    PrivateJob ok = crt_job(bench, odd, odd_bits, bench.random_below(odd.n.get()),
+                            "RSA_CRT 1100 random m");
+    run_crt(bench, std::move(ok));
+    PrivateJob job = crt_job(bench, odd, odd_bits, word_value(5), "RSA_CRT 1100 N of 1101 bits");
+    BN_set_bit(job.n.get(), odd_bits);
+    job.expected_status = kModulusLength;
+    run_crt(bench, std::move(job));
+  }
+
+  auto dh = [&](const std::string &name, int status) {
+    PrivateJob job = dh_job(bench, bits, "DH " + name);
+    job.expected_status = status;
+    return job;
+  };
+  {
+    PrivateJob job = dh("p = 0", kZeroModulus);
+    BN_zero(job.p.get());
+    run_dh(bench, std::move(job));
+  }
+  {
+    PrivateJob job = dh("p even, x = 0", kEvenModulus);
+    BN_clear_bit(job.p.get(), 0);
+    BN_zero(job.dp.get());
+    run_dh(bench, std::move(job));
+  }
+  {
+    PrivateJob job = dh("p short", kModulusLength);
+    BN_rshift(job.p.get(), job.p.get(), 1);
+    BN_set_bit(job.p.get(), 0);
+    BN_zero(job.input.get());
+    run_dh(bench, std::move(job));
+  }
+  {
+    PrivateJob job = dh("g = p", kOperandRange);
+    BN_copy(job.input.get(), job.p.get());
+    run_dh(bench, std::move(job));
+  }
+  {
+    PrivateJob job = dh("x = 0", kZeroExponent);
+    BN_zero(job.dp.get());
+    run_dh(bench, std::move(job));
+  }
 }
 
 // Halt during an exponentiation: no done, every unit idle, and the next job
@@ -645,13 +1166,25 @@ int main(int argc, char **argv) {
     std::string arg = argv[i];
     if (arg.rfind("+seed=", 0) == 0) seed = std::stoull(arg.substr(6), nullptr, 0);
   }
+  std::string only;
+  bool long_run = false;
+  int max_jobs = 1 << 30;
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    if (arg.rfind("+only=", 0) == 0) only = arg.substr(6);
+    if (arg == "+long") long_run = true;
+    if (arg.rfind("+max_jobs=", 0) == 0) max_jobs = std::stoi(arg.substr(10));
+  }
+  setvbuf(stdout, nullptr, _IOLBF, 0);
   printf("pri_compute testbench, seed 0x%llx\n", (unsigned long long)seed);
 
   Bench bench(context.get(), seed);
+  bench.max_jobs = max_jobs;
   bench.reset();
 
   auto step = [&](const char *name, auto body) {
     if (!bench.failure.empty()) return;
+    if (!only.empty() && std::string(name).rfind(only, 0) != 0) return;
     printf("%s\n", name);
     body();
   };
@@ -684,6 +1217,13 @@ int main(int argc, char **argv) {
   });
   step("Input errors", [&] { input_errors(bench); });
   step("Halt", [&] { halt_job(bench); });
+  step("RSA_CRT 1024", [&] { crt_size(bench, 1024, false, long_run); });
+  step("DH 1024", [&] { dh_size(bench, 1024, long_run); });
+  step("Private-key input errors", [&] { private_errors(bench); });
+  if (long_run) {
+    step("RSA_CRT 2048", [&] { crt_size(bench, 2048, true, true); });
+    step("DH 2048", [&] { dh_size(bench, 2048, true); });
+  }
 
   printf("%d of %d jobs passed, %llu cycles\n", bench.jobs_passed, bench.jobs_run,
          (unsigned long long)bench.cycle);

@@ -24,6 +24,8 @@ module tb_compute
     output logic [           7:0] done_status_o,
     output logic                  done_range_checked_o,
     output logic                  done_range_ok_o,
+    output logic                  done_verify_checked_o,
+    output logic                  done_verify_ok_o,
     output logic [           3:0] idle_o,
     output logic                  sweep_done_o,
     output logic                  fault_o,
@@ -60,6 +62,10 @@ module tb_compute
   logic                                token_valid;
   logic                                token_ready;
   scan_token_t                         token;
+  logic                                blind_valid;
+  logic                                blind_ready;
+  blind_req_t                          blind_req;
+  blind_done_t                         blind_done;
   opmem_port_req_t [NumRequesters-1:0] opmem_req;
   opmem_port_req_t [NumRequesters-1:0] opmem_req_all;
   opmem_port_req_t                     mont_req;
@@ -106,6 +112,8 @@ module tb_compute
   assign done_status_o        = done.status;
   assign done_range_checked_o = done.range_checked;
   assign done_range_ok_o      = done.range_ok;
+  assign done_verify_checked_o = done.verify_checked;
+  assign done_verify_ok_o      = done.verify_ok;
   assign fault_o              = mont_fault.valid || opmem_fault.parity || opmem_fault.window_addr;
 
   always_comb begin
@@ -166,6 +174,10 @@ module tb_compute
       .token_valid_i   (token_valid),
       .token_ready_o   (token_ready),
       .token_i         (token),
+      .blind_valid_o   (blind_valid),
+      .blind_ready_i   (blind_ready),
+      .blind_req_o     (blind_req),
+      .blind_done_i    (blind_done),
       .state_chk_o     (state_chk[0])
   );
 
@@ -227,10 +239,47 @@ module tb_compute
       .scan_opmem_req_o (scan_req_port),
       .scan_opmem_gnt_i (opmem_gnt[RQ_RECODE]),
       .scan_opmem_rsp_i (opmem_rsp[RQ_RECODE]),
+      .blind_valid_i    (blind_valid),
+      .blind_ready_o    (blind_ready),
+      .blind_req_i      (blind_req),
+      .blind_done_o     (blind_done),
       .halt_i           (halt_i),
       .idle_o           (idle_o[3]),
       .state_chk_o      (state_chk[3])
   );
+
+  // ===========================================================================
+  // Command trace, with +trace
+  // ===========================================================================
+
+  logic trace;
+  initial trace = $test$plusargs("trace");
+
+  always_ff @(posedge clk_i) begin
+    if (trace && rst_ni) begin
+      if (mont_cmd_valid && mont_cmd_ready) begin
+        $display("%t mont op %0d slot %0d id %0d words %0d a %h b %h c %h dest %h %h", $time,
+                 mont_cmd.op, mont_cmd.slot, mont_cmd.mod_id, mont_cmd.words, mont_cmd.src_a.addr,
+                 mont_cmd.src_b.addr, mont_cmd.src_c.addr, mont_cmd.dest_a, mont_cmd.dest_b);
+      end
+      if (malu_cmd_valid && malu_cmd_ready) begin
+        $display("%t malu op %0d words %0d a %h b %h c %h dest %h imm %0d:%h", $time, malu_cmd.op,
+                 malu_cmd.words, malu_cmd.src_a, malu_cmd.src_b, malu_cmd.src_c, malu_cmd.dest,
+                 malu_cmd.imm_index, malu_cmd.imm_value);
+      end
+      if (malu_done.valid) begin
+        $display("%t malu done zero %b odd %b less %b equal %b", $time, malu_done.zero,
+                 malu_done.odd, malu_done.less, malu_done.equal);
+      end
+      if (blind_valid && blind_ready) begin
+        $display("%t blind op %0d words %0d exp %h mod %h rand %h dest %h", $time, blind_req.op,
+                 blind_req.words, blind_req.exponent, blind_req.modulus, blind_req.random,
+                 blind_req.dest);
+      end
+      if (blind_done.valid) $display("%t blind done %h", $time, blind_done.data);
+      if (mont_done != '0) $display("%t mont done %b", $time, mont_done);
+    end
+  end
 
   // Unused outputs of the load side
   logic unused_outputs;

@@ -25,3 +25,9 @@ $(COMPUTE_BUILD)/obj/Vtb_compute: $(COMPUTE_BUILD)/compute.f $(wildcard $(ROOT)/
 test-pri_compute: $(COMPUTE_BUILD)/obj/Vtb_compute
 	cd $(COMPUTE_BUILD) && ./obj/Vtb_compute +verilator+rand+reset+2 \
 	  +verilator+seed+$(COMPUTE_SEED)
+
+# RSA_CRT and DH at 2,048 bits and the full corner set at 1,024, outside CI
+.PHONY: test-pri_compute-long
+test-pri_compute-long: $(COMPUTE_BUILD)/obj/Vtb_compute
+	cd $(COMPUTE_BUILD) && ./obj/Vtb_compute +verilator+rand+reset+2 \
+	  +verilator+seed+$(COMPUTE_SEED) +long "+only=$(COMPUTE_ONLY)"
