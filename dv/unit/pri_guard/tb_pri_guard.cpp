@@ -92,12 +92,12 @@ struct Rule {
 Rule rule_of(unsigned opcode) {
   switch (opcode) {
     case kOpRsaPub:
-    case kOpDh:
     case kOpModMul:
     case kOpModExp:
     case kOpModInv:
     case kOpModRed: return {true, false, 0};
-    case kOpRsaCrt: return {true, true, kStVerifyFail};
+    case kOpRsaCrt:
+    case kOpDh: return {true, true, kStVerifyFail};
     case kOpEcdsaSign:
     case kOpEcdh:
     case kOpX25519: return {true, true, kStCurveRecheck};
