@@ -84,6 +84,16 @@ package pri_mexp_pkg;
   localparam int unsigned PadProducts = 94;
   localparam int unsigned PadCountW = 7;
 
+  // The verify ends at a deadline set from the measured length of one
+  // product at its size, so the token timing of e does not show either:
+  // products of the verify (table, padded loop, exit), with a slack per
+  // product for the sequencer's own cycles and a fixed part for its ALU
+  // commands
+  localparam int unsigned VerifyProducts = PadProducts + 4;
+  localparam int unsigned VerifySlack = 8;
+  localparam int unsigned VerifyFixed = 256;
+  localparam int unsigned CycleW = 20;
+
   // Regions of a program. RSA_CRT uses every name. DH maps the first-prime
   // names onto its own registers (see the region table in pri_mexp_priv).
   typedef enum logic [5:0] {
@@ -125,7 +135,9 @@ package pri_mexp_pkg;
     PR_RAND1
   } prog_region_e;
 
-  localparam int unsigned NumProgRegions = 36;
+  // The table has an entry for every code, so no read of it can fall off
+  // its end; the codes past PR_RAND1 stay at the window base
+  localparam int unsigned NumProgRegions = 1 << $bits(prog_region_e);
 
   typedef enum logic [3:0] {
     SK_ALU,

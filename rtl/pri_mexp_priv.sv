@@ -175,54 +175,59 @@ module pri_mexp_priv
   // Sequencer registers
   // ===========================================================================
 
-  priv_state_e       state_q;
-  priv_state_e       state_d;
-  pc_t               pc_q;
-  pc_t               pc_d;
-  prog_step_t        step_q;
-  size_bits_t        repeat_q;
-  size_bits_t        repeat_d;
-  logic              alternate_q;
-  logic              alternate_d;
-  logic        [3:0] pending_q;
-  logic        [3:0] pending_d;
-  logic              wait_alu_q;
-  logic              wait_alu_d;
-  status_e           status_q;
-  status_e           status_d;
-  logic              zero_q;
-  logic              zero_d;
-  logic              even_q;
-  logic              even_d;
-  logic              length_q;
-  logic              length_d;
-  logic              range_in_q;
-  logic              range_in_d;
-  logic              exponent_q;
-  logic              exponent_d;
-  logic              verify_ok_q;
-  logic              verify_ok_d;
-  logic              range_ok_q;
-  logic              range_ok_d;
-  size_bits_t        exp_bits_q;
+  priv_state_e              state_q;
+  priv_state_e              state_d;
+  pc_t                      pc_q;
+  pc_t                      pc_d;
+  prog_step_t               step_q;
+  size_bits_t               repeat_q;
+  size_bits_t               repeat_d;
+  logic                     alternate_q;
+  logic                     alternate_d;
+  logic        [       3:0] pending_q;
+  logic        [       3:0] pending_d;
+  logic                     wait_alu_q;
+  logic                     wait_alu_d;
+  status_e                  status_q;
+  status_e                  status_d;
+  logic                     zero_q;
+  logic                     zero_d;
+  logic                     even_q;
+  logic                     even_d;
+  logic                     length_q;
+  logic                     length_d;
+  logic                     range_in_q;
+  logic                     range_in_d;
+  logic                     exponent_q;
+  logic                     exponent_d;
+  logic                     verify_ok_q;
+  logic                     verify_ok_d;
+  logic                     range_ok_q;
+  logic                     range_ok_d;
+  size_bits_t               exp_bits_q;
+  logic        [CycleW-1:0] timer_q;
+  logic        [CycleW-1:0] product_q;
+  logic        [CycleW-1:0] deadline_q;
+  logic                     verify_seen_q;
+  logic                     verify_seen_d;
 
   // ===========================================================================
   // Step command
   // ===========================================================================
 
-  prog_step_t        step;
-  logic              cond_true;
-  word_count_t       step_words;
-  opmem_addr_t       addr_a;
-  opmem_addr_t       addr_b;
-  opmem_addr_t       addr_c;
-  opmem_addr_t       addr_dest;
-  size_bits_t        top_bit;
-  malu_cmd_t         alu_cmd;
-  mont_cmd_t         mul_cmd;
-  blind_req_t        blind_req;
-  logic        [3:0] mul_targets;
-  logic        [1:0] mod_id;
+  prog_step_t               step;
+  logic                     cond_true;
+  word_count_t              step_words;
+  opmem_addr_t              addr_a;
+  opmem_addr_t              addr_b;
+  opmem_addr_t              addr_c;
+  opmem_addr_t              addr_dest;
+  size_bits_t               top_bit;
+  malu_cmd_t                alu_cmd;
+  mont_cmd_t                mul_cmd;
+  blind_req_t               blind_req;
+  logic        [       3:0] mul_targets;
+  logic        [       1:0] mod_id;
 
   assign step    = is_dh_q ? dh_step(pc_q) : crt_step(pc_q);
   assign top_bit = size_bits_q - size_bits_t'(1);
@@ -298,10 +303,11 @@ module pri_mexp_priv
     mul_cmd.dest_a     = addr_dest;
     mul_targets        = 4'b0001;
     if (step_q.kind == SK_LOAD) begin
-      mul_cmd.op          = MC_MOD_LOAD;
-      mul_cmd.slot        = {1'b0, step_q.context1};
-      mul_cmd.both_halves = (step_q.modulus != MD_N);
-      mul_targets         = 4'b0001 << step_q.context1;
+      mul_cmd.op = MC_MOD_LOAD;
+      mul_cmd.slot = {1'b0, step_q.context1};
+      mul_cmd.both_halves = (step_q.modulus != MD_N) ||
+          (step_words > word_count_t'(BothHalvesMaxWords));
+      mul_targets = 4'b0001 << step_q.context1;
       if (mul_cmd.both_halves && (step_words <= word_count_t'(BothHalvesMaxWords))) begin
         mul_targets = 4'b0101 << step_q.context1;
       end
@@ -388,6 +394,7 @@ module pri_mexp_priv
     range_in_d     = range_in_q;
     exponent_d     = exponent_q;
     verify_ok_d    = verify_ok_q;
+    verify_seen_d  = verify_seen_q && (state_q == PS_WAIT);
     range_ok_d     = range_ok_q;
     issue          = 1'b0;
     malu_valid_d   = malu_valid_q && !malu_cmd_ready_i;
@@ -479,8 +486,11 @@ module pri_mexp_priv
           SK_LADDER: if (ladder_done_i) state_d = PS_FETCH;
           SK_VERIFY: begin
             if (verify_done_i.valid) begin
-              verify_ok_d = verify_done_i.equal;
-              state_d     = PS_FETCH;
+              verify_ok_d   = verify_done_i.equal;
+              verify_seen_d = 1'b1;
+            end
+            if ((verify_seen_q || verify_done_i.valid) && (timer_q >= deadline_q)) begin
+              state_d = PS_FETCH;
             end
           end
           default:   ;
@@ -527,6 +537,19 @@ module pri_mexp_priv
     end
   end
 
+  // Cycles of a product at the modulus size, from issue to done, and the
+  // verify deadline derived from it
+  always_ff @(posedge clk_i) begin
+    timer_q <= (issue || verify_start_d) ? '0 : timer_q + CycleW'(1);
+    if ((state_q == PS_WAIT) && (step_q.kind == SK_MUL) && (step_q.size == SZ_N) && unit_done) begin
+      product_q <= timer_q;
+    end
+    if (verify_start_d) begin
+      deadline_q <= CycleW'(VerifyProducts) * (product_q + CycleW'(VerifySlack)) +
+          CycleW'(VerifyFixed);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (issue) pending_load_q <= mul_targets;
     if (state_q == PS_FETCH) step_q <= step;
@@ -558,6 +581,7 @@ module pri_mexp_priv
       range_in_q     <= 1'b0;
       exponent_q     <= 1'b0;
       verify_ok_q    <= 1'b0;
+      verify_seen_q  <= 1'b0;
       range_ok_q     <= 1'b0;
       malu_valid_q   <= 1'b0;
       mont_valid_q   <= 1'b0;
@@ -578,6 +602,7 @@ module pri_mexp_priv
       range_in_q     <= range_in_d;
       exponent_q     <= exponent_d;
       verify_ok_q    <= verify_ok_d;
+      verify_seen_q  <= verify_seen_d;
       range_ok_q     <= range_ok_d;
       malu_valid_q   <= malu_valid_d;
       mont_valid_q   <= mont_valid_d;
@@ -725,5 +750,6 @@ module pri_mexp_priv
       mont_cmd_valid_o |-> (mont_cmd_o.src_a.addr[1:0] == '0) && (mont_cmd_o.src_b.addr[1:0] == '0) && (mont_cmd_o.dest_a[1:0] == '0))
   `PRI_ASSERT(priv_window, mont_cmd_valid_o |-> (mont_cmd_o.src_a.addr[OpmemAddrW-1] == window_q))
   `PRI_ASSERT(priv_state_copy, state_copy_n_q == ~state_value_q)
+  `PRI_ASSERT(priv_verify_deadline, verify_done_i.valid |-> (timer_q < deadline_q))
 
 endmodule
