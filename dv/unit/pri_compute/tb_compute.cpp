@@ -406,9 +406,8 @@ struct Bench {
 
   // RSA_CRT and DH: window as the load stage leaves it, the job, then the
   // status the release gate would give and the result
-  uint64_t run_private(const PrivateJob &job) {
-    if (jobs_run >= max_jobs) return 0;
-    jobs_run++;
+  // Window as the load stage leaves it; returns the result offset
+  int load_private(const PrivateJob &job) {
     int sn = words_of(job.size_bits);
     int sp = prime_words_of(job.size_bits);
     int s_pad = pad4(sn), p_pad = pad4(sp);
@@ -435,6 +434,15 @@ struct Bench {
     Words poison(sn);
     for (auto &word : poison) word = rng();
     write_words(base + result_offset, poison);
+    return result_offset;
+  }
+
+  uint64_t run_private(const PrivateJob &job) {
+    if (jobs_run >= max_jobs) return 0;
+    jobs_run++;
+    int sn = words_of(job.size_bits);
+    int base = job.window * kWindowWords;
+    int result_offset = load_private(job);
 
     Outcome outcome = execute(job.name, job.opcode, job.size_bits, job.window,
                               effective_width(kWidthRegister, sn), BN_num_bits(job.input.get()),
@@ -1108,6 +1116,53 @@ void private_errors(Bench &bench) {
 // Halt during an exponentiation: no done, every unit idle, and the next job
 // runs normally
 void halt_job(Bench &bench) {
+  // RSA_CRT halted in its checks, its blinding and its ladders
+  {
+    CrtKey key = crt_key(bench, 1024, 65537, false);
+    for (int delay : {30, 2500, 40000}) {
+      PrivateJob job = crt_job(bench, key, 1024, bench.random_below(key.n.get()), "halt");
+      bench.load_private(job);
+      bench.top->job_opcode_i = kRsaCrt;
+      bench.top->job_size_bits_i = 1024;
+      bench.top->job_words_i = words_of(1024);
+      bench.top->job_width_i = effective_width(kWidthRegister, words_of(1024));
+      bench.top->job_window_i = job.window;
+      bench.top->job_in0_bits_i = BN_num_bits(job.input.get());
+      bench.top->job_in1_bits_i = 0;
+      bench.top->job_in2_bits_i = 0;
+      bench.top->compute_active_i = 1;
+      bench.top->start_i = 1;
+      bench.step();
+      bench.top->start_i = 0;
+      bool done_seen = false;
+      for (int i = 0; i < delay; i++) {
+        bench.step();
+        if (bench.top->done_valid_o) done_seen = true;
+      }
+      bench.top->halt_i = 1;
+      int waited = 0;
+      while (bench.top->idle_o != 0xf) {
+        bench.step();
+        if (bench.top->done_valid_o) done_seen = true;
+        if (++waited > 2000) break;
+      }
+      bench.jobs_run++;
+      std::string name = "RSA_CRT 1024 halted after " + std::to_string(delay) + " cycles";
+      if (bench.top->idle_o != 0xf || done_seen) {
+        std::string verdict = done_seen ? "done pulsed" : "units not idle 2000 cycles after halt";
+        bench.failed_jobs.push_back(name + ": " + verdict);
+        printf("  %-44s FAIL %s\n", name.c_str(), verdict.c_str());
+      } else {
+        bench.jobs_passed++;
+        printf("  %-44s ok, idle after %d cycles\n", name.c_str(), waited);
+      }
+      bench.top->halt_i = 0;
+      bench.top->compute_active_i = 0;
+      for (int i = 0; i < 4; i++) bench.step();
+      mod_mul(bench, 1024);
+    }
+  }
+
   for (int delay : {20, 400, 3000}) {
     int bits = 1024;
     int s = words_of(bits);
