@@ -49,9 +49,9 @@ module pri_ecc_engine
   localparam int unsigned NumMontSlots = 4;
 
   typedef enum logic [1:0] {
-    EsIdle = 2'd0,
-    EsRun  = 2'd1,
-    EsDone = 2'd2
+    ES_IDLE = 2'd0,
+    ES_RUN  = 2'd1,
+    ES_DONE = 2'd2
   } engine_state_e;
 
   typedef struct packed {
@@ -75,7 +75,7 @@ module pri_ecc_engine
   opmem_addr_t   reg_addr_q[EccRegs];
 
   always_ff @(posedge clk_i) begin
-    if (start_i && (state_q == EsIdle)) begin
+    if (start_i && (state_q == ES_IDLE)) begin
       curve_q <= job_i.curve;
       words_q <= job_i.words;
       info_q  <= curve_info_i;
@@ -86,7 +86,7 @@ module pri_ecc_engine
   end
 
   // The table is read with the job's curve in the start cycle
-  assign curve_o = (state_q == EsIdle) ? job_i.curve : curve_q;
+  assign curve_o = (state_q == ES_IDLE) ? job_i.curve : curve_q;
 
   // ===========================================================================
   // Instruction fetch
@@ -107,13 +107,13 @@ module pri_ecc_engine
       .entry_addr_o(entry_addr)
   );
 
-  assign fetch_addr = (state_q == EsIdle) ? entry_addr : next_addr;
+  assign fetch_addr = (state_q == ES_IDLE) ? entry_addr : next_addr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ir_q      <= u_nop();
       ir_addr_q <= '0;
-    end else if ((state_q == EsIdle) || advance) begin
+    end else if ((state_q == ES_IDLE) || advance) begin
       ir_q      <= rom_instr;
       ir_addr_q <= fetch_addr;
     end
@@ -295,21 +295,21 @@ module pri_ecc_engine
     issue_slot = free_slot;
 
     unique case (state_q)
-      EsIdle: begin
+      ES_IDLE: begin
         if (start_i) begin
           status_d  = ST_OK;
           sp_d      = '0;
           counter_d = '0;
           if (curve_info_i.known && curve_info_i.weierstrass) begin
-            state_d = EsRun;
+            state_d = ES_RUN;
           end else begin
             status_d = ST_BAD_CURVE;
-            state_d  = EsDone;
+            state_d  = ES_DONE;
           end
         end
       end
 
-      EsRun: begin
+      ES_RUN: begin
         unique case (ir_q.op)
           UO_MUL: begin
             if (!hazard && mont_room && (slot_free != '0)) begin
@@ -370,25 +370,25 @@ module pri_ecc_engine
           UO_END: begin
             if (drained) begin
               status_d = ir_q.status;
-              state_d  = EsDone;
+              state_d  = ES_DONE;
             end
           end
           default: begin
             status_d = ST_BAD_OPCODE;
-            state_d  = EsDone;
+            state_d  = ES_DONE;
           end
         endcase
       end
 
-      EsDone: begin
-        state_d = EsIdle;
+      ES_DONE: begin
+        state_d = ES_IDLE;
       end
 
-      default: state_d = EsIdle;
+      default: state_d = ES_IDLE;
     endcase
 
     if (halt_i) begin
-      state_d    = EsIdle;
+      state_d    = ES_IDLE;
       advance    = 1'b0;
       issue_mont = 1'b0;
       issue_alu  = 1'b0;
@@ -406,7 +406,7 @@ module pri_ecc_engine
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= EsIdle;
+      state_q   <= ES_IDLE;
       status_q  <= ST_OK;
       counter_q <= '0;
       sp_q      <= '0;
@@ -520,7 +520,7 @@ module pri_ecc_engine
         slot_loaded_d[issue_slot] = 1'b1;
       end
     end
-    if (halt_i || (state_q == EsIdle)) begin
+    if (halt_i || (state_q == ES_IDLE)) begin
       slot_busy_d   = '0;
       slot_loaded_d = '0;
       alu_head_d    = '0;
@@ -580,7 +580,7 @@ module pri_ecc_engine
       equal_q         <= 1'b0;
       range_checked_q <= 1'b0;
       range_ok_q      <= 1'b0;
-    end else if ((state_q == EsIdle) && start_i) begin
+    end else if ((state_q == ES_IDLE) && start_i) begin
       zero_q          <= 1'b0;
       less_q          <= 1'b0;
       equal_q         <= 1'b0;
@@ -605,13 +605,13 @@ module pri_ecc_engine
 
   always_comb begin
     done_o               = '0;
-    done_o.valid         = (state_q == EsDone) && !halt_i;
+    done_o.valid         = (state_q == ES_DONE) && !halt_i;
     done_o.status        = status_q;
     done_o.range_checked = range_checked_q;
     done_o.range_ok      = range_checked_q && range_ok_q;
   end
 
-  assign idle_o        = (state_q == EsIdle);
+  assign idle_o        = (state_q == ES_IDLE);
 
   // Scalar digits join with the ladder programs
   assign scan_valid_o  = 1'b0;
@@ -637,7 +637,7 @@ module pri_ecc_engine
   };
   assign state_bits_d = {
     state_d,
-    (((state_q == EsIdle) || advance) ? fetch_addr : ir_addr_q),
+    (((state_q == ES_IDLE) || advance) ? fetch_addr : ir_addr_q),
     counter_d,
     sp_d,
     mont_valid_d,
@@ -667,11 +667,11 @@ module pri_ecc_engine
                         (rst_ni && !halt_i))
   `PRI_ASSERT(start_when_idle, start_i |-> idle_o)
   `PRI_ASSERT(job_words_match, start_i && curve_info_i.known |-> job_i.words == curve_info_i.words)
-  `PRI_ASSERT(stack_bounds, (state_q == EsRun) |-> sp_q <= StackPtrW'(StackDepth))
-  `PRI_ASSERT(alu_done_expected, malu_done_i.valid && (state_q != EsIdle) |-> alu_count_q != '0)
+  `PRI_ASSERT(stack_bounds, (state_q == ES_RUN) |-> sp_q <= StackPtrW'(StackDepth))
+  `PRI_ASSERT(alu_done_expected, malu_done_i.valid && (state_q != ES_IDLE) |-> alu_count_q != '0)
   `PRI_ASSERT(mont_done_expected,
-              (state_q != EsIdle) |-> (mont_done_i & slot_owned & ~slot_busy_q) == '0)
-  `PRI_ASSERT(owns_a_slot, (state_q == EsRun) |-> slot_owned != '0)
+              (state_q != ES_IDLE) |-> (mont_done_i & slot_owned & ~slot_busy_q) == '0)
+  `PRI_ASSERT(owns_a_slot, (state_q == ES_RUN) |-> slot_owned != '0)
   `PRI_ASSERT(issue_to_owned_slot, mont_cmd_valid_o |-> owner_map_i[mont_cmd_o.slot] == OWN_ECC)
   `PRI_ASSERT(
       no_product_in_place,

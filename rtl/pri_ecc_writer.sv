@@ -28,9 +28,9 @@ module pri_ecc_writer
   `include "pri_assert.svh"
 
   typedef enum logic [1:0] {
-    WsIdle  = 2'd0,
-    WsWrite = 2'd1,
-    WsDone  = 2'd2
+    WS_IDLE  = 2'd0,
+    WS_WRITE = 2'd1,
+    WS_DONE  = 2'd2
   } writer_state_e;
 
   writer_state_e                state_q;
@@ -52,7 +52,7 @@ module pri_ecc_writer
   const_e                       next_const;
   logic          [    RowW-1:0] next_row;
 
-  assign req_ready_o   = (state_q == WsIdle);
+  assign req_ready_o   = (state_q == WS_IDLE);
   assign accept        = req_valid_i && req_ready_o;
 
   // ===========================================================================
@@ -66,9 +66,9 @@ module pri_ecc_writer
   assign next_row      = (row_q == last_row_q) ? '0 : row_q + RowW'(1);
   assign next_const    = (row_q == last_row_q) ? const_e'(const_q + ConstW'(1)) : const_q;
 
-  assign table_curve_o = (state_q == WsIdle) ? req_i.curve : curve_q;
-  assign table_const_o = (state_q == WsIdle) ? K_P : next_const;
-  assign table_row_o   = (state_q == WsIdle) ? '0 : next_row;
+  assign table_curve_o = (state_q == WS_IDLE) ? req_i.curve : curve_q;
+  assign table_const_o = (state_q == WS_IDLE) ? K_P : next_const;
+  assign table_row_o   = (state_q == WS_IDLE) ? '0 : next_row;
 
   // ===========================================================================
   // Sequence
@@ -80,33 +80,33 @@ module pri_ecc_writer
     state_d  = state_q;
     status_d = status_q;
     unique case (state_q)
-      WsIdle: begin
+      WS_IDLE: begin
         if (accept) begin
           if (table_info_i.known) begin
             status_d = ST_OK;
-            state_d  = WsWrite;
+            state_d  = WS_WRITE;
           end else begin
             status_d = ST_BAD_CURVE;
-            state_d  = WsDone;
+            state_d  = WS_DONE;
           end
         end
       end
-      WsWrite: begin
+      WS_WRITE: begin
         if (cancel_i) begin
           status_d = ST_ABORTED;
-          state_d  = WsDone;
+          state_d  = WS_DONE;
         end else if (row_done && last_row) begin
-          state_d = WsDone;
+          state_d = WS_DONE;
         end
       end
-      WsDone:  state_d = WsIdle;
-      default: state_d = WsIdle;
+      WS_DONE: state_d = WS_IDLE;
+      default: state_d = WS_IDLE;
     endcase
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= WsIdle;
+      state_q   <= WS_IDLE;
       status_q  <= ST_OK;
       pending_q <= '0;
     end else begin
@@ -114,9 +114,9 @@ module pri_ecc_writer
       status_q <= status_d;
       if (accept && table_info_i.known) begin
         pending_q <= '1;
-      end else if ((state_q == WsWrite) && (cancel_i || (row_done && last_row))) begin
+      end else if ((state_q == WS_WRITE) && (cancel_i || (row_done && last_row))) begin
         pending_q <= '0;
-      end else if ((state_q == WsWrite) && row_done) begin
+      end else if ((state_q == WS_WRITE) && row_done) begin
         pending_q <= '1;
       end else begin
         pending_q <= pending_d;
@@ -132,7 +132,7 @@ module pri_ecc_writer
       row_q      <= '0;
       addr_q     <= req_i.dest;
       data_q     <= table_data_i;
-    end else if ((state_q == WsWrite) && row_done) begin
+    end else if ((state_q == WS_WRITE) && row_done) begin
       const_q <= next_const;
       row_q   <= next_row;
       addr_q  <= addr_q + opmem_addr_t'(NumBanks);
@@ -146,14 +146,14 @@ module pri_ecc_writer
 
   always_comb begin
     for (int unsigned lane = 0; lane < NumBanks; lane++) begin
-      opmem_req_o[lane].valid = (state_q == WsWrite) && pending_q[lane] && !cancel_i;
+      opmem_req_o[lane].valid = (state_q == WS_WRITE) && pending_q[lane] && !cancel_i;
       opmem_req_o[lane].write = 1'b1;
       opmem_req_o[lane].addr  = addr_q | opmem_addr_t'(lane);
       opmem_req_o[lane].wdata = data_q[lane];
     end
   end
 
-  assign done_o.valid  = (state_q == WsDone);
+  assign done_o.valid  = (state_q == WS_DONE);
   assign done_o.status = status_q;
 
   logic unused_info;
