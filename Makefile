@@ -9,8 +9,9 @@ SLANG     ?= slang
 VERIBLE   ?= verible-verilog-format
 JOBS      ?= 2
 
-# Test targets run side by side, each building with two threads
-TEST_PARALLEL ?= $(shell n=$$(( $(JOBS) / 2 )); [ $$n -ge 1 ] && echo $$n || echo 1)
+# One test target per core runs at a time. Each Verilator build compiles with
+# two jobs, so builds overlap the single-threaded runs of the other targets.
+TEST_PARALLEL ?= $(JOBS)
 
 VFLAGS_COMMON := --assert --x-assign unique --x-initial unique
 
@@ -20,7 +21,7 @@ RTL_FILES := $(filter-out %pri_pkg.sv,$(wildcard $(ROOT)/rtl/*.sv)) $(ROOT)/rtl/
 
 UNIT_TESTS :=
 
-.PHONY: all lint lint-verilator lint-slang lint-format format test elab clean
+.PHONY: all lint lint-verilator lint-slang lint-format format test test-long elab clean
 
 all: lint test elab
 
@@ -37,10 +38,33 @@ include $(ROOT)/dv/formal/formal.mk
 # Mutants of the units whose own tests pass join the test run
 UNIT_TESTS += mutants-ci
 
+# Longest targets start first, so that the top-level run overlaps the rest
+TEST_ORDER := test-top mutants-ci test-pri_compute test-pri_ring test-pri_mont test-pri_key \
+  test-pri_ecc test-pri_csr
+TEST_LIST  := $(filter $(UNIT_TESTS),$(TEST_ORDER)) \
+  $(sort $(filter-out $(TEST_ORDER),$(UNIT_TESTS)))
+
 # Every test target runs, expected failures are read from the known-failures
 # list, and only an unexpected result fails the run.
 test:
-	TEST_PARALLEL=$(TEST_PARALLEL) $(ROOT)/dv/run_tests.sh $(sort $(UNIT_TESTS))
+	TEST_PARALLEL=$(TEST_PARALLEL) $(ROOT)/dv/run_tests.sh $(TEST_LIST)
+
+# Long sweeps, outside CI
+# Every defined target named test-*-sweep, test-*-long or test-*-extended
+# runs. Each entry of LONG_REQUIRED names the targets that may stand for one
+# sweep, separated by '|', and the run fails when none of them is defined.
+LONG_REQUIRED := test-top-extended|test-top-long test-pri_mont-sweep
+
+test-long:
+	@defined=$$($(MAKE) --no-print-directory -pRrq -f $(firstword $(MAKEFILE_LIST)) : \
+	    2>/dev/null | sed -n 's/^\(test-[A-Za-z0-9_.-]*\):.*/\1/p' | sort -u); \
+	missing=""; \
+	for entry in $(patsubst %,'%',$(LONG_REQUIRED)); do \
+	  echo "$$defined" | grep -qxE "$$entry" || missing="$$missing $$entry"; \
+	done; \
+	if [ -n "$$missing" ]; then echo "FAIL test-long: no target for$$missing"; exit 1; fi; \
+	targets=$$(echo "$$defined" | grep -E -- '-(sweep|long|extended)$$' | grep -vx test-long); \
+	TEST_PARALLEL=$(TEST_PARALLEL) $(ROOT)/dv/run_tests.sh $$targets
 
 # =============================================================================
 # Lint

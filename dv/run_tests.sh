@@ -14,34 +14,70 @@ expected_fail() {
   sed -e 's/[[:space:]]*#.*//' -e '/^$/d' "$known" | grep -qx "$1"
 }
 
+# CPU seconds, user plus system, of the children of the calling shell. The
+# builtin writes to a file, because a command substitution would run it in a
+# shell of its own that has no children.
+cpu_seconds() {
+  times >"$1"
+  tail -n 1 "$1" | awk '{
+    total = 0
+    for (i = 1; i <= 2; i++) {
+      split($i, part, "m"); sub("s", "", part[2]); total += part[1] * 60 + part[2]
+    }
+    printf "%.0f", total
+  }'
+}
+
+# Files a target depends on, read from make's database
+prerequisites() {
+  make -C "$root" --no-print-directory -pq "$1" 2>/dev/null \
+    | sed -n "s|^$1:\([^=]*\)\$|\1|p" | head -n 1
+}
+
 # Run
 # Each target builds and runs in its own folder, so targets may run side by
-# side. The verdict is written next to the log.
+# side. The build of the target's prerequisites is timed apart from the run.
+# The verdict and the times are written next to the log.
 run_target() {
   local target=$1
   local log="$log_dir/$target.log"
   local start=$SECONDS
-  if make -C "$root" --no-print-directory "$target" >"$log" 2>&1 \
+  local needs built=0 build_cpu=0 status=0
+  needs=$(prerequisites "$target")
+  : >"$log"
+  if [ -n "$needs" ]; then
+    # shellcheck disable=SC2086
+    make -C "$root" --no-print-directory $needs >>"$log" 2>&1 || status=1
+  fi
+  built=$((SECONDS - start))
+  cpu_seconds "$log_dir/$target.times" >"$log_dir/$target.cpu"
+  build_cpu=$(cat "$log_dir/$target.cpu")
+  if [ $status -eq 0 ] && make -C "$root" --no-print-directory "$target" >>"$log" 2>&1 \
       && grep -q '^PASS ' "$log" && ! grep -q '^FAIL ' "$log"; then
     echo pass >"$log_dir/$target.result"
   else
     echo fail >"$log_dir/$target.result"
   fi
-  echo "$((SECONDS - start))" >"$log_dir/$target.seconds"
+  cpu_seconds "$log_dir/$target.times" >"$log_dir/$target.cpu"
+  echo "$built $((SECONDS - start - built)) $build_cpu $(($(cat "$log_dir/$target.cpu") - build_cpu))" \
+    >"$log_dir/$target.seconds"
 }
 
+started=$SECONDS
 for target in "$@"; do
-  rm -f "$log_dir/$target.result"
+  rm -f "$log_dir/$target.result" "$log_dir/$target.seconds"
   while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do
     wait -n
   done
   run_target "$target" &
 done
 wait
+wall=$((SECONDS - started))
 
 # Report
 unexpected=0
 summary=()
+cpu_total=0
 for target in "$@"; do
   log="$log_dir/$target.log"
   result=$(cat "$log_dir/$target.result" 2>/dev/null || echo fail)
@@ -60,10 +96,16 @@ for target in "$@"; do
   fi
   grep -E '^(PASS|FAIL|MEASURE) ' "$log" | sort -u | sed "s/^/  [$target] /"
   [ "$verdict" = FAIL ] && tail -n 40 "$log" | sed "s/^/  [$target] /"
-  summary+=("$(printf '%-28s %-34s %5s s' "$target" "$verdict" \
-    "$(cat "$log_dir/$target.seconds" 2>/dev/null || echo '?')")")
+  read -r build_s run_s build_cpu run_cpu < <(cat "$log_dir/$target.seconds" 2>/dev/null \
+    || echo "? ? 0 0")
+  cpu_total=$((cpu_total + build_cpu + run_cpu))
+  summary+=("$(printf '%-26s %-32s %6s %6s %7s' "$target" "$verdict" "$build_s" "$run_s" \
+    "$((build_cpu + run_cpu))")")
 done
 
-echo "Test summary"
+echo "Test summary, $parallel target(s) at a time, seconds"
+printf '  %-26s %-32s %6s %6s %7s\n' target verdict build run cpu
 printf '  %s\n' "${summary[@]}"
+printf '  %-26s %-32s %13s %7s\n' total "wall $wall s" "" "$cpu_total"
+echo "MEASURE test_wall_seconds $wall"
 exit $unexpected
