@@ -24,9 +24,11 @@ UNITS = [
     "pri_mont", "pri_malu", "pri_mexp", "pri_recode", "pri_guard",
 ]
 
-# The sequencer has no bench of its own; the compute-cluster test runs it
+# The sequencer has no bench of its own, so the compute-cluster test runs it.
+# The ring and the sequencer answer to the shorter targets of targets.mk.
 TEST_TARGET = {unit: f"test-{unit}" for unit in UNITS}
-TEST_TARGET["pri_mexp"] = "test-pri_compute"
+TEST_TARGET["pri_ring"] = "test-pri_ring-mutant"
+TEST_TARGET["pri_mexp"] = "test-pri_compute-mutant"
 
 OPERATORS = [
     "invert-condition", "and-or", "drop-or-term", "off-by-one", "swap-compare",
@@ -449,17 +451,114 @@ def read_table(path):
     return rows
 
 
+# =============================================================================
+# Rows that leave
+# =============================================================================
+
+
+def unit_lists(root):
+    lists = {}
+    for unit in UNITS:
+        with open(os.path.join(root, "rtl", unit + ".f"), encoding="utf-8") as listing:
+            lists[unit] = set(listing.read().split())
+    return lists
+
+
+def line_present(root, lists, row):
+    """The row's old text is still a line of a file that its unit builds."""
+    if row["file"] not in lists.get(row["unit"], set()):
+        return False
+    path = os.path.join(root, row["file"])
+    if not os.path.exists(path):
+        return False
+    with open(path, encoding="utf-8") as source:
+        return any(line.strip() == row["old"] for line in source)
+
+
+def read_verdicts(path):
+    verdicts = {}
+    if path and os.path.exists(path):
+        with open(path, encoding="utf-8") as results:
+            for line in results:
+                fields = line.rstrip("\n").split("\t")
+                if len(fields) > 4 and fields[0].startswith("M"):
+                    verdicts[fields[0]] = fields[4]
+    return verdicts
+
+
+def retire(root, table_path, results_path):
+    """Turns the rows whose line is gone, or which did not build in the last
+    run, into "# left" lines. Returns the ids that left."""
+    lists = unit_lists(root)
+    verdicts = read_verdicts(results_path)
+    with open(table_path, encoding="utf-8") as table:
+        lines = table.read().splitlines()
+    left = []
+    for index, line in enumerate(lines):
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        if fields[0] == "id" or len(fields) != len(COLUMNS):
+            continue
+        row = dict(zip(COLUMNS, fields))
+        reason = None
+        if not line_present(root, lists, row):
+            reason = "line gone"
+        elif verdicts.get(row["id"]) == "no build":
+            reason = "no build"
+        if reason:
+            lines[index] = f"# left\t{reason}\t{line}"
+            left.append(f"{row['id']} ({reason})")
+    with open(table_path, "w", encoding="utf-8") as table:
+        table.write("\n".join(lines) + "\n")
+    return left
+
+
+def active_counts(rows_path):
+    counts = {"control": 0, "data": 0}
+    draws = 0
+    with open(rows_path, encoding="utf-8") as table:
+        for line in table:
+            if line.startswith("# draw "):
+                draws += 1
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.rstrip("\n").split("\t")
+            if fields[0] != "id" and len(fields) == len(COLUMNS):
+                counts[fields[4]] += 1
+    return counts, draws
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--root", default=".")
-    parser.add_argument("--seed-name", required=True)
+    parser.add_argument("--seed-name")
     parser.add_argument("--control", type=int, default=15)
     parser.add_argument("--data", type=int, default=15)
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--refill", action="store_true",
+                        help="retire rows whose line is gone or that did not build, then "
+                        "draw as many rows as bring each class back to its count")
+    parser.add_argument("--results", help="results.tsv of the last run, read by --refill")
     parser.add_argument("--dry-run", action="store_true")
     args = parser.parse_args()
 
     root = os.path.abspath(args.root)
+    if args.refill:
+        table_path = os.path.join(root, args.table)
+        if not args.dry_run:
+            for entry in retire(root, table_path, args.results):
+                print(f"left the table: {entry}")
+        counts, draws = active_counts(table_path)
+        args.control = max(0, args.control - counts["control"])
+        args.data = max(0, args.data - counts["data"])
+        args.seed_name = args.seed_name or f"primrose-mutants-draw-{draws + 1}"
+        print(f"active rows: {counts['control']} control, {counts['data']} data; drawing "
+              f"{args.control} control and {args.data} data with seed name {args.seed_name}")
+        if args.control + args.data == 0:
+            return 0
+    if not args.seed_name:
+        sys.exit("a seed name is needed")
     files = unit_files(root)
     enums = enum_successors(sorted(
         os.path.join(root, "rtl", name) for name in os.listdir(os.path.join(root, "rtl"))

@@ -69,6 +69,11 @@ def apply_row(copy, row):
     path = os.path.join(copy, row["file"])
     if not os.path.exists(path):
         return None, "file gone"
+    listing = os.path.join(copy, "rtl", row["unit"] + ".f")
+    if os.path.exists(listing):
+        with open(listing, encoding="utf-8") as entries:
+            if row["file"] not in entries.read().split():
+                return None, "line gone, its file is no longer in the unit's list"
     with open(path, encoding="utf-8") as source:
         lines = source.read().split("\n")
     number = int(row["line"])
@@ -87,13 +92,30 @@ def apply_row(copy, row):
     return number, None
 
 
-def write_wrapper(copy, verilator, vflags):
-    """A make file that stands in for the top Makefile with ROOT at the copy."""
+def write_compiler(copy, verilator, cflags):
+    """A Verilator command for the copy that adds the mutant compile options
+    after those of the unit fragment, so that the last optimisation level
+    given to the C++ compiler is the campaign's own."""
+    if not cflags:
+        return verilator
+    command = os.path.join(copy, "verilator-mutant")
+    extra = " ".join(f"-CFLAGS {flag}" for flag in cflags.split())
+    with open(command, "w", encoding="utf-8") as script:
+        script.write(f"#!/bin/sh\nexec {verilator} \"$@\" {extra}\n")
+    os.chmod(command, 0o755)
+    return command
+
+
+def write_wrapper(copy, verilator, vflags, cflags=""):
+    """A make file that stands in for the top Makefile with ROOT at the copy.
+    It reads the unit fragments and the campaign's own shorter test targets."""
     wrapper = os.path.join(copy, "mutant.mk")
+    compiler = write_compiler(copy, verilator, cflags)
     with open(wrapper, "w", encoding="utf-8") as mk:
-        mk.write(f"ROOT := {copy}\nBUILD := {copy}/build\nVERILATOR := {verilator}\n")
-        mk.write(f"VFLAGS_COMMON := {vflags}\nUNIT_TESTS :=\n")
+        mk.write(f"ROOT := {copy}\nBUILD := {copy}/build\nVERILATOR := {compiler}\n")
+        mk.write(f"VFLAGS_COMMON := {vflags}\nJOBS := 2\nUNIT_TESTS :=\n")
         mk.write("include $(sort $(wildcard $(ROOT)/dv/unit/*/unit.mk))\n")
+        mk.write("-include $(ROOT)/dv/mutants/targets.mk\n")
     return wrapper
 
 
@@ -162,7 +184,8 @@ def run_command(command, log, timeout, cwd=None):
 
 def build_and_test(copy, target, args):
     """Returns (verdict, detail, build seconds, run seconds)."""
-    wrapper = write_wrapper(copy, args.verilator, args.vflags)
+    cflags = dict(entry.split("=", 1) for entry in args.cflags_target).get(target, args.cflags)
+    wrapper = write_wrapper(copy, args.verilator, args.vflags, cflags)
     with open(os.path.join(copy, "run.log"), "w", encoding="utf-8") as log:
         needs = prerequisites(copy, wrapper, target)
         if needs is None:
@@ -215,6 +238,10 @@ def main():
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--verilator", default="verilator")
     parser.add_argument("--vflags", default="")
+    parser.add_argument("--cflags", default="",
+                        help="C++ options added last to every build of a copy, such as -O1")
+    parser.add_argument("--cflags-target", action="append", default=[], metavar="TARGET=FLAGS",
+                        help="C++ options for the copies of one test target instead")
     parser.add_argument("--equivalent", help="rows proved equivalent by make mutants-prove")
     parser.add_argument("--baseline-only", action="store_true",
                         help="run the test targets on unmodified copies and stop")
@@ -222,6 +249,7 @@ def main():
     parser.add_argument("--run-timeout", type=int, default=1800)
     args = parser.parse_args()
 
+    campaign_start = time.monotonic()
     signal.signal(signal.SIGTERM, stop_running)
     signal.signal(signal.SIGINT, stop_running)
     root = os.path.abspath(args.root)
@@ -315,8 +343,10 @@ def main():
     for _, verdict, *_ in results:
         counts[verdict] = counts.get(verdict, 0) + 1
     print("Deliberate test bugs, applied to copies only")
-    for row, verdict, detail, *_ in results:
-        print(f"  {row['id']:<4} {row['unit']:<11} {verdict:<12} {detail}")
+    for row, verdict, detail, _, build_seconds, run_seconds, _ in results:
+        print(f"  {row['id']:<4} {row['unit']:<11} {row['test']:<24} {verdict:<12} "
+              f"{build_seconds:4.0f} s {run_seconds:4.0f} s  {detail}")
+    print(f"MEASURE mutants_wall_seconds {time.monotonic() - campaign_start:.0f}")
     print("MEASURE mutants " + ", ".join(f"{key} {value}" for key, value in sorted(counts.items())))
     killed = counts.get("killed", 0)
     proved = read_units(args.equivalent) if args.equivalent else set()

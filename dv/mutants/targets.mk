@@ -1,0 +1,25 @@
+# =============================================================================
+# targets.mk : shorter test targets for the mutant rows
+# =============================================================================
+
+# Each target builds one configuration of its unit testbench, from the unit
+# fragment's own rule, and runs the tests that kill the unit's rows
+
+.PHONY: test-pri_ring-mutant test-pri_compute-mutant
+
+# Ring on the product package
+RING_MUTANT_TESTS ?= $(RING_TESTS)
+
+test-pri_ring-mutant: $(RING_BUILD)/ring/Vtb_pri_ring
+	cd $(RING_BUILD) && status=0; \
+	for test in $(RING_MUTANT_TESTS); do \
+	  ./ring/Vtb_pri_ring +verilator+rand+reset+2 +verilator+seed+$(RING_SEED) \
+	    +seed=$(RING_SEED) +test=$$test +config=product || status=1; \
+	done; exit $$status
+
+# Sequencer steps
+COMPUTE_MUTANT_STEPS ?= RSA_PUB,MOD_MUL,MOD_RED
+
+test-pri_compute-mutant: $(COMPUTE_BUILD)/obj/Vtb_compute
+	cd $(COMPUTE_BUILD) && ./obj/Vtb_compute +verilator+rand+reset+2 \
+	  +verilator+seed+$(COMPUTE_SEED) +steps=$(COMPUTE_MUTANT_STEPS)
