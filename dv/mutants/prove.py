@@ -2,10 +2,22 @@
 # =============================================================================
 # prove.py : equivalence proofs of surviving mutants with eqy
 # =============================================================================
-"""Proves with eqy that a mutant row gives the same module as the product
-RTL. The gold design is the row's module read from rtl/, the gate design is
-the same module with the row applied to a copy. Only eqy's own PASS counts;
-a failed, undecided or timed-out proof fails."""
+"""Proves that a mutant row gives the same module as the product RTL. The
+gold design is the row's module read from rtl/, the gate design is the same
+module with the row applied to a copy.
+
+eqy is tried first. It proves the two equal from any matched state, which a
+row that changes a reset value can never pass. Such a row is then proved by a
+miter of the two modules that starts in the reset state, with every register
+without a reset at zero in both, and whose outputs must agree in every cycle
+(SymbiYosys, abc pdr, unbounded). The instances inside the module are cut
+out of both sides: their inputs become outputs of the module, and so are
+compared, and their outputs become inputs shared by the two sides. Equal
+inputs to an instance give equal outputs, so the cut keeps the proof sound
+while it removes the key slots and other arrays from it.
+
+Only a PASS of one of the two proofs counts. A failed, undecided or timed-out
+proof fails."""
 
 import argparse
 import os
@@ -28,7 +40,7 @@ def read_lines(path):
     return listed
 
 
-def prove(root, build, row, depth, timeout):
+def prove(root, build, row, depth, eqy_timeout, timeout):
     folder = os.path.join(build, "prove-" + row["id"])
     run.make_copy(root, folder)
     _, problem = run.apply_row(folder, row)
@@ -39,9 +51,11 @@ def prove(root, build, row, depth, timeout):
     with open(os.path.join(root, "rtl", row["unit"] + ".f"), encoding="utf-8") as listing:
         files = [entry for entry in listing.read().split() if entry.endswith(".sv")]
 
+    def paths(base):
+        return " ".join(os.path.join(base, entry) for entry in files)
+
     def design(base):
-        paths = " ".join(os.path.join(base, entry) for entry in files)
-        return (f"read_slang -D PRI_NO_ASSERT -I {base}/rtl {paths} --top {module}\n"
+        return (f"read_slang -D PRI_NO_ASSERT -I {base}/rtl {paths(base)} --top {module}\n"
                 f"prep -top {module}\n")
 
     config = os.path.join(folder, row["id"] + ".eqy")
@@ -49,12 +63,39 @@ def prove(root, build, row, depth, timeout):
         eqy.write(f"[gold]\n{design(root)}\n[gate]\n{design(folder)}\n")
         eqy.write(f"[strategy sat]\nuse sat\ndepth {depth}\n")
     with open(os.path.join(folder, "eqy.log"), "w", encoding="utf-8") as log:
-        code, output, _ = run.run_command(["eqy", "-f", config], log, timeout, cwd=folder)
+        code, output, _ = run.run_command(["eqy", "-f", config], log, eqy_timeout, cwd=folder)
+    lines = output.splitlines()
+    if code == 0 and any("DONE (PASS" in line for line in lines):
+        return True, "eqy: " + lines[-1]
+    eqy_result = f"timed out after {eqy_timeout} s" if code is None else \
+        (lines[-1] if lines else "no output")
+
+    # Miter from reset
+    def read(base, name):
+        return (f"read_slang -D PRI_NO_ASSERT -I {base}/rtl {paths(base)} --top {module}\n"
+                f"hierarchy -top {module}\nproc\n"
+                f"expose -evert {module}/t:pri_*\nhierarchy -top {module}\n"
+                f"memory_map\nopt_clean\nrename {module} {name}\ndesign -stash {name}\n")
+
+    config = os.path.join(folder, row["id"] + ".sby")
+    with open(config, "w", encoding="utf-8") as sby:
+        sby.write("[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\n")
+        sby.write(read(root, "gold") + read(folder, "gate"))
+        sby.write("design -copy-from gold -as gold gold\n"
+                  "design -copy-from gate -as gate gate\n"
+                  "miter -equiv -flatten -make_assert -ignore_gold_x gold gate miter\n"
+                  "hierarchy -top miter\n"
+                  "setundef -init -zero\n"
+                  "sim -clock in_clk_i -resetn in_rst_ni -rstlen 1 -n 1 -w miter\n"
+                  "setundef -init -zero\n")
+    with open(os.path.join(folder, "sby.log"), "w", encoding="utf-8") as log:
+        code, output, _ = run.run_command(["sby", "-f", config], log, timeout, cwd=folder)
     if code is None:
-        return False, f"timed out after {timeout} s"
+        return False, f"eqy: {eqy_result}; reset miter: timed out after {timeout} s"
     lines = output.splitlines()
     passed = code == 0 and any("DONE (PASS" in line for line in lines)
-    return passed, lines[-1] if lines else "no output"
+    done = [line for line in lines if "DONE (" in line] or lines[-1:] or ["no output"]
+    return passed, f"eqy: {eqy_result}; reset miter: {done[-1].split('] ')[-1]}"
 
 
 def main():
@@ -64,7 +105,8 @@ def main():
     parser.add_argument("--list", required=True, help="rows to prove, one id and reason a line")
     parser.add_argument("--build", required=True)
     parser.add_argument("--depth", type=int, default=5)
-    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--eqy-timeout", type=int, default=300)
+    parser.add_argument("--timeout", type=int, default=1800)
     args = parser.parse_args()
 
     root = os.path.abspath(args.root)
@@ -80,7 +122,7 @@ def main():
             failed += 1
             continue
         passed, detail = prove(root, os.path.abspath(args.build), rows[row_id], args.depth,
-                               args.timeout)
+                               args.eqy_timeout, args.timeout)
         print(f"{row_id} {'proved equivalent' if passed else 'not proved'}: {detail}")
         failed += not passed
     if failed:
