@@ -4,6 +4,7 @@
 
 #include <openssl/bn.h>
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -641,17 +642,23 @@ int main(int argc, char **argv) {
   context->commandArgs(argc, argv);
   context->fatalOnError(false);
   uint64_t seed = kDefaultSeed;
+  std::string steps;
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
     if (arg.rfind("+seed=", 0) == 0) seed = std::stoull(arg.substr(6), nullptr, 0);
+    if (arg.rfind("+steps=", 0) == 0) steps = "," + arg.substr(7) + ",";
   }
   printf("pri_compute testbench, seed 0x%llx\n", (unsigned long long)seed);
 
   Bench bench(context.get(), seed);
   bench.reset();
 
+  // +steps= runs only the named steps, spaces in a name written as '_'
   auto step = [&](const char *name, auto body) {
     if (!bench.failure.empty()) return;
+    std::string key = name;
+    std::replace(key.begin(), key.end(), ' ', '_');
+    if (!steps.empty() && steps.find("," + key + ",") == std::string::npos) return;
     printf("%s\n", name);
     body();
   };
@@ -687,6 +694,10 @@ int main(int argc, char **argv) {
 
   printf("%d of %d jobs passed, %llu cycles\n", bench.jobs_passed, bench.jobs_run,
          (unsigned long long)bench.cycle);
+  if (bench.jobs_run == 0) {
+    printf("FAIL test-pri_compute: no job ran, steps '%s'\n", steps.c_str());
+    return 1;
+  }
   if (!bench.failure.empty()) {
     printf("FAIL test-pri_compute: %s\n", bench.failure.c_str());
     return 1;
