@@ -25,10 +25,12 @@ UNITS = [
 ]
 
 # The sequencer has no bench of its own, so the compute-cluster test runs it.
-# The ring and the sequencer answer to the shorter targets of targets.mk.
+# The ring, the array and the sequencer answer to the shorter targets of
+# targets.mk.
 TEST_TARGET = {unit: f"test-{unit}" for unit in UNITS}
 TEST_TARGET["pri_ring"] = "test-pri_ring-mutant"
 TEST_TARGET["pri_mexp"] = "test-pri_compute-mutant"
+TEST_TARGET["pri_mont"] = "test-pri_mont-mutant"
 
 OPERATORS = [
     "invert-condition", "and-or", "drop-or-term", "off-by-one", "swap-compare",

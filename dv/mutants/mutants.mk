@@ -16,7 +16,7 @@ MUTANTS_RUN := python3 $(MUTANTS_DIR)/run.py --root $(ROOT) --table $(MUTANTS_DI
   --build $(MUTANTS_BUILD) --jobs $(MUTANTS_JOBS) --verilator $(VERILATOR) \
   --vflags "$(VFLAGS_COMMON)" --cflags="$(MUTANTS_CFLAGS)" \
   $(foreach target,$(MUTANTS_UNOPTIMISED),--cflags-target=$(target)=-O0) \
-  --equivalent $(MUTANTS_DIR)/equivalent.txt $(MUTANTS_ARGS)
+  --equivalent $(MUTANTS_DIR)/equivalent.txt --waived $(MUTANTS_DIR)/waived.txt $(MUTANTS_ARGS)
 
 .PHONY: mutants mutants-ci mutants-prove mutants-redraw
 

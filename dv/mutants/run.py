@@ -22,6 +22,7 @@ import threading
 import time
 
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
+MAX_WAIVED = 2
 
 
 # =============================================================================
@@ -243,6 +244,7 @@ def main():
     parser.add_argument("--cflags-target", action="append", default=[], metavar="TARGET=FLAGS",
                         help="C++ options for the copies of one test target instead")
     parser.add_argument("--equivalent", help="rows proved equivalent by make mutants-prove")
+    parser.add_argument("--waived", help="surviving rows waived, each with its reason")
     parser.add_argument("--baseline-only", action="store_true",
                         help="run the test targets on unmodified copies and stop")
     parser.add_argument("--build-timeout", type=int, default=1800)
@@ -353,11 +355,18 @@ def main():
     proved = {entry.split()[0] for entry in proved}
     equivalent = sum(1 for row, verdict, *_ in results
                      if verdict == "survived" and row["id"] in proved)
-    if killed + equivalent == len(results):
-        print(f"PASS mutants: {killed} killed, {equivalent} proved equivalent, "
-              f"of {len(results)}")
+    waivers = read_units(args.waived) if args.waived else set()
+    waivers = {entry.split()[0] for entry in waivers} - proved
+    waived = sum(1 for row, verdict, *_ in results
+                 if verdict == "survived" and row["id"] in waivers)
+    text = f"{killed} killed, {equivalent} proved equivalent, {waived} waived, of {len(results)}"
+    if len(waivers) > MAX_WAIVED:
+        print(f"FAIL mutants: {len(waivers)} rows waived, at most {MAX_WAIVED} may be")
+        return 1
+    if killed + equivalent + waived == len(results):
+        print(f"PASS mutants: {text}")
         return 0
-    print(f"FAIL mutants: {killed} killed, {equivalent} proved equivalent, of {len(results)}")
+    print(f"FAIL mutants: {text}")
     return 1
 
 

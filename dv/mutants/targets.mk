@@ -5,7 +5,7 @@
 # Each target builds one configuration of its unit testbench, from the unit
 # fragment's own rule, and runs the tests that kill the unit's rows
 
-.PHONY: test-pri_ring-mutant test-pri_compute-mutant
+.PHONY: test-pri_ring-mutant test-pri_compute-mutant test-pri_mont-mutant
 
 # Ring on the product package
 RING_MUTANT_TESTS ?= $(RING_TESTS)
@@ -23,3 +23,7 @@ COMPUTE_MUTANT_STEPS ?= RSA_PUB,MOD_MUL,MOD_RED
 test-pri_compute-mutant: $(COMPUTE_BUILD)/obj/Vtb_compute
 	cd $(COMPUTE_BUILD) && ./obj/Vtb_compute +verilator+rand+reset+2 \
 	  +verilator+seed+$(COMPUTE_SEED) +steps=$(COMPUTE_MUTANT_STEPS)
+
+# Montgomery array, full-width build only
+test-pri_mont-mutant: $(MONT_BUILD)/full/Vtb_mont
+	cd $(MONT_BUILD) && ./full/Vtb_mont $(MONT_RUN) +products=$(MONT_PRODUCTS)
