@@ -62,20 +62,29 @@ def prove(root, build, row, depth, eqy_timeout, timeout):
     with open(config, "w", encoding="utf-8") as eqy:
         eqy.write(f"[gold]\n{design(root)}\n[gate]\n{design(folder)}\n")
         eqy.write(f"[strategy sat]\nuse sat\ndepth {depth}\n")
-    with open(os.path.join(folder, "eqy.log"), "w", encoding="utf-8") as log:
-        code, output, _ = run.run_command(["eqy", "-f", config], log, eqy_timeout, cwd=folder)
-    lines = output.splitlines()
-    if code == 0 and any("DONE (PASS" in line for line in lines):
-        return True, "eqy: " + lines[-1]
-    eqy_result = f"timed out after {eqy_timeout} s" if code is None else \
-        (lines[-1] if lines else "no output")
+    eqy_result = "not run"
+    if eqy_timeout > 0:
+        with open(os.path.join(folder, "eqy.log"), "w", encoding="utf-8") as log:
+            code, output, _ = run.run_command(["eqy", "-f", config], log, eqy_timeout,
+                                              cwd=folder)
+        lines = output.splitlines()
+        if code == 0 and any("DONE (PASS" in line for line in lines):
+            return True, "eqy: " + lines[-1]
+        eqy_result = f"timed out after {eqy_timeout} s" if code is None else \
+            (lines[-1] if lines else "no output")
 
     # Miter from reset
+    with open(os.path.join(root, row["file"]), encoding="utf-8") as source:
+        children = sorted(set(re.findall(r"^\s*(pri_\w+)\s+(?:#\s*\(|\w+\s*\()", source.read(),
+                                         re.M)))
+    blackboxes = "".join(f" --blackboxed-module {child}" for child in children)
+    cut = "".join(f"expose -evert {module}/t:{child}\n" for child in children)
+
     def read(base, name):
-        return (f"read_slang -D PRI_NO_ASSERT -I {base}/rtl {paths(base)} --top {module}\n"
-                f"hierarchy -top {module}\nproc\n"
-                f"expose -evert {module}/t:pri_*\nhierarchy -top {module}\n"
-                f"memory_map\nopt_clean\nrename {module} {name}\ndesign -stash {name}\n")
+        return (f"read_slang -D PRI_NO_ASSERT -I {base}/rtl {paths(base)} --top {module}"
+                f"{blackboxes}\nhierarchy -top {module}\nproc\n{cut}"
+                f"hierarchy -top {module}\nmemory_map\nopt_clean\n"
+                f"rename {module} {name}\ndesign -stash {name}\n")
 
     config = os.path.join(folder, row["id"] + ".sby")
     with open(config, "w", encoding="utf-8") as sby:
@@ -105,13 +114,17 @@ def main():
     parser.add_argument("--list", required=True, help="rows to prove, one id and reason a line")
     parser.add_argument("--build", required=True)
     parser.add_argument("--depth", type=int, default=5)
-    parser.add_argument("--eqy-timeout", type=int, default=300)
+    parser.add_argument("--eqy-timeout", type=int, default=300, help="0 skips eqy")
+    parser.add_argument("--only", default="", help="comma-separated row ids of the list")
     parser.add_argument("--timeout", type=int, default=1800)
     args = parser.parse_args()
 
     root = os.path.abspath(args.root)
     rows = {row["id"]: row for row in run.read_table(args.table)}
     listed = read_lines(args.list)
+    if args.only:
+        listed = {row_id: reason for row_id, reason in listed.items()
+                  if row_id in args.only.split(",")}
     if not listed:
         print("FAIL mutants-prove: no rows listed")
         return 1
