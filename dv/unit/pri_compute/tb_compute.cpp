@@ -667,6 +667,8 @@ int main(int argc, char **argv) {
     rsa_pub(bench, 1024, "65537", word_value(65537), false);
     rsa_pub(bench, 2048, "3", word_value(3), false);
     rsa_pub(bench, 2048, "65537", word_value(65537), true);
+  });
+  step("RSA_PUB random", [&] {
     rsa_pub(bench, 1024, "random 1024 bits", bench.random_bits(1024, true, true), false);
     rsa_pub(bench, 2048, "random 2048 bits", bench.random_bits(2048, true, true), false);
   });
