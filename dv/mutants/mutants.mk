@@ -12,7 +12,13 @@ MUTANTS_ARGS   ?=
 # take seconds and their builds minutes
 MUTANTS_UNOPTIMISED ?= test-pri_key test-pri_opmem test-pri_guard test-pri_ring-mutant
 
-MUTANTS_RUN := python3 $(MUTANTS_DIR)/run.py --root $(ROOT) --table $(MUTANTS_DIR)/mutants.tsv \
+# Copies of one target differ in one file, so they share the object files of
+# the others through the compiler cache. The cache sits in the build folder.
+MUTANTS_CCACHE := $(if $(shell command -v ccache 2>/dev/null),ccache)
+MUTANTS_ENV    := OBJCACHE=$(MUTANTS_CCACHE) CCACHE_DIR=$(MUTANTS_BUILD)/ccache \
+  CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+
+MUTANTS_RUN := $(MUTANTS_ENV) python3 $(MUTANTS_DIR)/run.py --root $(ROOT) --table $(MUTANTS_DIR)/mutants.tsv \
   --build $(MUTANTS_BUILD) --jobs $(MUTANTS_JOBS) --verilator $(VERILATOR) \
   --vflags "$(VFLAGS_COMMON)" --cflags="$(MUTANTS_CFLAGS)" \
   $(foreach target,$(MUTANTS_UNOPTIMISED),--cflags-target=$(target)=-O0) \
