@@ -7,8 +7,9 @@
 
 .PHONY: test-pri_ring-mutant test-pri_compute-mutant test-pri_mont-mutant
 
-# Ring on the product package
-RING_MUTANT_TESTS ?= $(RING_TESTS)
+# Ring on the product package. The weights test kills every ring row of the
+# table, while several other tests run to their cycle bound on a broken ring.
+RING_MUTANT_TESTS ?= weights
 
 test-pri_ring-mutant: $(RING_BUILD)/ring/Vtb_pri_ring
 	cd $(RING_BUILD) && status=0; \
