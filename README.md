@@ -75,6 +75,53 @@ outside CI. The commands of the synthesis tool, the simulator and the other
 vendor tools are kept in `tools/`, whose README lists their versions and
 which tool runs each step.
 
+`make test` runs one target per core (`JOBS`, which `.ci/run` sets to the
+number of cores), the longest first, so that the single-threaded top-level run
+overlaps the unit builds. Each Verilator build compiles with two jobs and no
+simulation threads. The runner prints every target's build and run time in
+wall seconds, its CPU seconds, and the totals. `make test-long` runs the long
+sweeps outside CI: every defined target named `test-*-sweep`, `test-*-long` or
+`test-*-extended`. It fails when no top-level sweep (`test-top-extended` or
+`test-top-long`) or no `test-pri_mont-sweep` is defined.
+
+The CPU seconds of each test target, built and run alone (`make <target>`),
+are given in the following table, with the wall time they give on two idle
+cores. A build is counted at half its CPU time, because its compile runs two
+jobs, and a run at its full CPU time. The figures were taken on a shared
+machine whose load average stood between 17 and 36 on eight cores, so its
+wall times are not given.
+
+| Target | Build CPU (s) | Run CPU (s) | Two idle cores (s) |
+|---|---|---|---|
+| `test-top` | 1,158 | about 600 (a) | 1,180 |
+| `mutants-ci` | 3,475 with the runs (b) |  | 1,740 |
+| `test-pri_compute` | 279 | about 170 (a) | 310 |
+| `test-pri_ring` | 686 | 2 | 345 |
+| `test-pri_ecc` | 460 with the run |  | 230 to 460 |
+| `test-pri_mont` | 336 | 42 | 210 |
+| `test-pri_key` | 126 | 0 | 63 |
+| `test-pri_csr` | 61 | 0 | 31 |
+| `test-pri_opmem` | 53 | 0 | 27 |
+| `test-pri_malu` | 42 | 11 | 32 |
+| `test-pri_recode` | 30 | 14 | 29 |
+| `test-pri_dma` | 30 | 4 | 19 |
+| `test-pri_guard` | 25 | 0 | 13 |
+| `test-model` | 18 | 9 | 18 |
+
+(a) Not measured in this run. The figure is from an earlier run of the same
+target (about ten minutes at 2,500 cycles a second for the top level, 171 s
+for the compute cluster).
+
+(b) Before the compiler cache of the mutant copies, with 30 rows and eight
+unmodified targets. `make lint` takes 26 CPU seconds and `make elab` two.
+
+With one target per core, the top-level test fills one core for about 20
+minutes and the other targets the other core. Without the mutants, `make lint
+test elab` is expected to take about 35 minutes on two cores, the sum of all
+CPU seconds halved. The mutant share is the largest part after the top level
+and brings the total above the 45-minute budget of a two-core CI run (see the known
+issues).
+
 The top-level harness (`dv/top/`) drives `primrose_pka` under Verilator with
 bus models of host memory, the register port, the key-load port and a seeded
 entropy source. Every completion is predicted by the reference model in
@@ -133,11 +180,12 @@ Each line gives the issue and its reason.
 - `pri_malu` keeps its candidate buffer and two modulus copies (about
   32 Kbit) in flip-flops, so it is about 140,000 cells; it should move these
   arrays behind the RAM wrapper.
-- Mutants: the units pri_recode, pri_guard and pri_opmem have joined CI. The
-  other units' rows are not in CI: M05, M06, M18 and M19 survive and are
-  equivalent by argument only (no proof finished), M30 needs a new check in
-  the key-store testbench, and the rows of pri_ring, pri_mont and pri_mexp
-  take several minutes each to rebuild. Results are in `dv/mutants/results.rst`.
+- Mutants: every unit's rows run in CI (`make mutants-ci`). M05 and M19 are
+  proved equivalent, and M06 and M18 are waived because their proofs did not
+  finish (both are equivalent by argument). The four sequencer rows (M02, M03,
+  M14, M27) have not been run on their shorter target. The mutant share of
+  the CI time is above its aim of ten minutes on two cores. Results are in
+  `dv/mutants/results.rst`.
 - Formal proofs (`make formal`, outside CI) are incomplete: the ring proof
   is bounded at depth 20 (the first completion after reset), the Montgomery
   core at block size 4 is bounded at depth 105 without reaching the product,
