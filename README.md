@@ -95,7 +95,7 @@ wall times are not given.
 |---|---|---|---|
 | `test-top` | 1,158 | about 600 (a) | 1,180 |
 | `mutants-ci` | 3,475 with the runs (b) |  | 1,740 |
-| `test-pri_compute` | 279 | about 170 (a) | 310 |
+| `test-pri_compute` | 279 | 234 | 374 |
 | `test-pri_ring` | 686 | 2 | 345 |
 | `test-pri_ecc` | 460 with the run |  | 230 to 460 |
 | `test-pri_mont` | 336 | 42 | 210 |
@@ -109,8 +109,7 @@ wall times are not given.
 | `test-model` | 18 | 9 | 18 |
 
 (a) Not measured in this run. The figure is from an earlier run of the same
-target (about ten minutes at 2,500 cycles a second for the top level, 171 s
-for the compute cluster).
+target (about ten minutes at 2,500 cycles a second).
 
 (b) Before the compiler cache of the mutant copies, with 30 rows and eight
 unmodified targets. `make lint` takes 26 CPU seconds and `make elab` two.
