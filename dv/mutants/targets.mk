@@ -18,12 +18,15 @@ test-pri_ring-mutant: $(RING_BUILD)/ring/Vtb_pri_ring
 	    +seed=$(RING_SEED) +test=$$test +config=product || status=1; \
 	done; exit $$status
 
-# Sequencer steps
-COMPUTE_MUTANT_STEPS ?= RSA_PUB,MOD_MUL,MOD_RED
+# Sequencer steps. Their longest job takes about 12,000 cycles, so the job
+# watchdog is cut from six million cycles to keep a hung row short.
+COMPUTE_MUTANT_STEPS   ?= RSA_PUB,MOD_MUL,MOD_RED
+COMPUTE_MUTANT_TIMEOUT ?= 200000
 
 test-pri_compute-mutant: $(COMPUTE_BUILD)/obj/Vtb_compute
 	cd $(COMPUTE_BUILD) && ./obj/Vtb_compute +verilator+rand+reset+2 \
-	  +verilator+seed+$(COMPUTE_SEED) +steps=$(COMPUTE_MUTANT_STEPS)
+	  +verilator+seed+$(COMPUTE_SEED) +steps=$(COMPUTE_MUTANT_STEPS) \
+	  +job_timeout=$(COMPUTE_MUTANT_TIMEOUT)
 
 # Montgomery array, full-width build only
 test-pri_mont-mutant: $(MONT_BUILD)/full/Vtb_mont

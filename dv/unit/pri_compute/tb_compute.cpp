@@ -138,6 +138,7 @@ struct Bench {
   Vtb_compute *top;
   std::mt19937_64 rng;
   uint64_t cycle = 0;
+  uint64_t job_timeout = kJobTimeout;
   std::string failure;
   int jobs_run = 0;
   int jobs_passed = 0;
@@ -285,7 +286,7 @@ struct Bench {
     bool done = false;
     int status = -1;
     bool range_checked = false, range_ok = false;
-    while (cycle - start < kJobTimeout && failure.empty()) {
+    while (cycle - start < job_timeout && failure.empty()) {
       top->clk_i = 0;
       top->eval();
       if (top->fault_o) fail(job.name + ": fault raised by the array or operand memory");
@@ -303,7 +304,7 @@ struct Bench {
     top->compute_active_i = 0;
     step();
     if (!done) {
-      fail(job.name + ": watchdog, no done within " + std::to_string(kJobTimeout) + " cycles");
+      fail(job.name + ": watchdog, no done within " + std::to_string(job_timeout) + " cycles");
       return cycles;
     }
     std::string verdict;
@@ -643,14 +644,17 @@ int main(int argc, char **argv) {
   context->fatalOnError(false);
   uint64_t seed = kDefaultSeed;
   std::string steps;
+  uint64_t job_timeout = kJobTimeout;
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
     if (arg.rfind("+seed=", 0) == 0) seed = std::stoull(arg.substr(6), nullptr, 0);
     if (arg.rfind("+steps=", 0) == 0) steps = "," + arg.substr(7) + ",";
+    if (arg.rfind("+job_timeout=", 0) == 0) job_timeout = std::stoull(arg.substr(13));
   }
   printf("pri_compute testbench, seed 0x%llx\n", (unsigned long long)seed);
 
   Bench bench(context.get(), seed);
+  bench.job_timeout = job_timeout;
   bench.reset();
 
   // +steps= runs only the named steps, spaces in a name written as '_'
