@@ -11,7 +11,7 @@ module tb_pri_key_wipe
     input logic            rst_ni,
     input logic            done_i,
     input logic            kill_i,
-    input logic            last_pop_i,
+    input logic            last_word_i,
     input word_t           fifo_data_i[FifoDepth],
     input logic  [WordW:0] p2_data_i
 );
@@ -30,7 +30,7 @@ module tb_pri_key_wipe
     if (!rst_ni) begin
       since_done = -1;
     end else begin
-      if (kill_i && last_pop_i) kill_on_last++;
+      if (kill_i && last_word_i) kill_on_last++;
       if (done_i) since_done = 0;
       else if (since_done >= 0) since_done++;
       if (since_done == WipeLag) begin
@@ -51,16 +51,16 @@ module tb_pri_key_wipe
     end
   end
 
-  // A clear on the cycle of the last write must have been seen, or the
-  // check did not cover the case it was written for
+  // A clear while the copy's last word waits in the queue must have been
+  // seen, or the check did not cover the case it was written for
   final begin
     if (errors != 0) begin
       $display("FAIL key_xfer_wipe: %0d key words left after a copy ended", errors);
     end else if (ends == 0 || kill_on_last == 0) begin
-      $display("FAIL key_xfer_wipe: %0d copy ends, %0d with a clear on the last write", ends,
+      $display("FAIL key_xfer_wipe: %0d copy ends, %0d with a clear on the last word", ends,
                kill_on_last);
     end else begin
-      $display("PASS key_xfer_wipe (%0d copy ends, %0d with a clear on the last write)", ends,
+      $display("PASS key_xfer_wipe (%0d copy ends, %0d with a clear on the last word)", ends,
                kill_on_last);
     end
   end
@@ -74,7 +74,7 @@ bind pri_key_xfer tb_pri_key_wipe #(
     .rst_ni     (rst_ni),
     .done_i     (xfer_done_o.valid),
     .kill_i     (kill),
-    .last_pop_i (pop && pop_last),
+    .last_word_i(!fifo_empty && pop_last),
     .fifo_data_i(fifo_data_q),
     .p2_data_i  (p2_data_q)
 );
