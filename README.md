@@ -181,10 +181,10 @@ Each line gives the issue and its reason.
   arrays behind the RAM wrapper.
 - Mutants: every unit's rows run in CI (`make mutants-ci`). M05 and M19 are
   proved equivalent, and M06 and M18 are waived because their proofs did not
-  finish (both are equivalent by argument). M27 has no verdict yet. M03, M13
-  and M14 (lines gone) and M33 (does not build) leave the table at the next
-  `make mutants-redraw`. The mutant share of the CI time is above its aim of
-  ten minutes on two cores. Results are in `dv/mutants/results.rst`.
+  finish (both are equivalent by argument). M03, M13 and M14 (lines gone)
+  and M33 (does not build) leave the table at the next `make mutants-redraw`.
+  The mutant share of the CI time, about 18 minutes on two cores, is above
+  its aim of ten. Results are in `dv/mutants/results.rst`.
 - Formal proofs (`make formal`, outside CI) are incomplete: the ring proof
   is bounded at depth 20 (the first completion after reset), the Montgomery
   core at block size 4 is bounded at depth 105 without reaching the product,
