@@ -93,7 +93,7 @@ wall times are not given.
 
 | Target | Build CPU (s) | Run CPU (s) | Two idle cores (s) |
 |---|---|---|---|
-| `test-top` | 1,158 | about 600 (a) | 1,180 |
+| `test-top` | 680 (a) | 666 | 1,006 |
 | `mutants-ci` | 3,475 with the runs (b) |  | 1,740 |
 | `test-pri_compute` | 279 | 234 | 374 |
 | `test-pri_ring` | 686 | 2 | 345 |
@@ -108,13 +108,13 @@ wall times are not given.
 | `test-pri_guard` | 25 | 0 | 13 |
 | `test-model` | 18 | 9 | 18 |
 
-(a) Not measured in this run. The figure is from an earlier run of the same
-target (about ten minutes at 2,500 cycles a second).
+(a) Built alone. The same build took 1,158 CPU seconds inside a full test run
+beside other targets, because the loaded machine slows every instruction.
 
 (b) Before the compiler cache of the mutant copies, with 30 rows and eight
 unmodified targets. `make lint` takes 26 CPU seconds and `make elab` two.
 
-With one target per core, the top-level test fills one core for about 20
+With one target per core, the top-level test fills one core for about 17
 minutes and the other targets the other core. Without the mutants, `make lint
 test elab` is expected to take about 35 minutes on two cores, the sum of all
 CPU seconds halved. The mutant share is the largest part after the top level
