@@ -108,18 +108,18 @@ wall times are not given.
 | `test-pri_guard` | 25 | 0 | 13 |
 | `test-model` | 18 | 9 | 18 |
 
-(a) Built alone. The same build took 1,158 CPU seconds inside a full test run
-beside other targets, because the loaded machine slows every instruction.
+(a) Built alone. The same build took 1,158 CPU seconds inside the CI run on
+the loaded machine, so the CPU figures carry that spread.
 
 (b) Before the compiler cache of the mutant copies, with 30 rows and eight
 unmodified targets. `make lint` takes 26 CPU seconds and `make elab` two.
 
 With one target per core, the top-level test fills one core for about 17
 minutes and the other targets the other core. Without the mutants, `make lint
-test elab` is expected to take about 35 minutes on two cores, the sum of all
-CPU seconds halved. The mutant share is the largest part after the top level
-and brings the total above the 45-minute budget of a two-core CI run (see the known
-issues).
+test elab` is expected to take about 32 minutes on two cores, the sum of all
+CPU seconds halved. The mutant share, about 18 minutes, is the largest part
+after the top level and brings the total to about 50 minutes, above the
+45-minute budget of a two-core CI run (see the known issues).
 
 The top-level harness (`dv/top/`) drives `primrose_pka` under Verilator with
 bus models of host memory, the register port, the key-load port and a seeded
