@@ -97,7 +97,7 @@ wall times are not given.
 | `mutants-ci` | 3,475 with the runs (b) |  | 1,740 |
 | `test-pri_compute` | 279 | 234 | 374 |
 | `test-pri_ring` | 686 | 2 | 345 |
-| `test-pri_ecc` | 460 with the run |  | 230 to 460 |
+| `test-pri_ecc` | 318 | 50 | 209 |
 | `test-pri_mont` | 336 | 42 | 210 |
 | `test-pri_key` | 126 | 0 | 63 |
 | `test-pri_csr` | 61 | 0 | 31 |
@@ -116,7 +116,7 @@ unmodified targets. `make lint` takes 26 CPU seconds and `make elab` two.
 
 With one target per core, the top-level test fills one core for about 17
 minutes and the other targets the other core. Without the mutants, `make lint
-test elab` is expected to take about 32 minutes on two cores, the sum of all
+test elab` is expected to take about 31 minutes on two cores, the sum of all
 CPU seconds halved. The mutant share, about 18 minutes, is the largest part
 after the top level and brings the total to about 50 minutes, above the
 45-minute budget of a two-core CI run (see the known issues).
