@@ -94,7 +94,7 @@ wall times are not given.
 | Target | Build CPU (s) | Run CPU (s) | Two idle cores (s) |
 |---|---|---|---|
 | `test-top` | 680 (a) | 666 | 1,006 |
-| `mutants-ci` | 3,475 with the runs (b) |  | 1,740 |
+| `mutants-ci` | about 2,200 with the runs (b) |  | about 1,100 |
 | `test-pri_compute` | 279 | 234 | 374 |
 | `test-pri_ring` | 686 | 2 | 345 |
 | `test-pri_ecc` | 318 | 50 | 209 |
@@ -111,8 +111,9 @@ wall times are not given.
 (a) Built alone. The same build took 1,158 CPU seconds inside the CI run on
 the loaded machine, so the CPU figures carry that spread.
 
-(b) Before the compiler cache of the mutant copies, with 30 rows and eight
-unmodified targets. `make lint` takes 26 CPU seconds and `make elab` two.
+(b) The 3,637 CPU seconds measured with the compiler cache of the mutant
+copies, less the two runs cut since (section 7 of the mutant results). `make
+lint` takes 26 CPU seconds and `make elab` two.
 
 With one target per core, the top-level test fills one core for about 17
 minutes and the other targets the other core. Without the mutants, `make lint
