@@ -4,6 +4,7 @@
 
 #include <openssl/bn.h>
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -169,6 +170,7 @@ struct Bench {
   Vtb_compute *top;
   std::mt19937_64 rng;
   uint64_t cycle = 0;
+  uint64_t job_timeout = kJobTimeout;
   std::string failure;
   int jobs_run = 0;
   int jobs_passed = 0;
@@ -317,7 +319,7 @@ struct Bench {
     bool done = false;
     int status = -1;
     bool range_checked = false, range_ok = false;
-    while (cycle - start < kJobTimeout && failure.empty()) {
+    while (cycle - start < job_timeout && failure.empty()) {
       top->clk_i = 0;
       top->eval();
       if (top->fault_o) fail(job.name + ": fault raised by the array or operand memory");
@@ -335,7 +337,7 @@ struct Bench {
     top->compute_active_i = 0;
     step();
     if (!done) {
-      fail(job.name + ": watchdog, no done within " + std::to_string(kJobTimeout) + " cycles");
+      fail(job.name + ": watchdog, no done within " + std::to_string(job_timeout) + " cycles");
       return cycles;
     }
     std::string verdict;
@@ -1217,15 +1219,16 @@ int main(int argc, char **argv) {
   context->commandArgs(argc, argv);
   context->fatalOnError(false);
   uint64_t seed = kDefaultSeed;
-  for (int i = 1; i < argc; i++) {
-    std::string arg = argv[i];
-    if (arg.rfind("+seed=", 0) == 0) seed = std::stoull(arg.substr(6), nullptr, 0);
-  }
+  std::string steps;
   std::string only;
+  uint64_t job_timeout = kJobTimeout;
   bool long_run = false;
   int max_jobs = 1 << 30;
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
+    if (arg.rfind("+seed=", 0) == 0) seed = std::stoull(arg.substr(6), nullptr, 0);
+    if (arg.rfind("+steps=", 0) == 0) steps = "," + arg.substr(7) + ",";
+    if (arg.rfind("+job_timeout=", 0) == 0) job_timeout = std::stoull(arg.substr(13));
     if (arg.rfind("+only=", 0) == 0) only = arg.substr(6);
     if (arg == "+long") long_run = true;
     if (arg.rfind("+max_jobs=", 0) == 0) max_jobs = std::stoi(arg.substr(10));
@@ -1235,11 +1238,17 @@ int main(int argc, char **argv) {
 
   Bench bench(context.get(), seed);
   bench.max_jobs = max_jobs;
+  bench.job_timeout = job_timeout;
   bench.reset();
 
+  // +steps= runs only the named steps, spaces in a name written as '_', and
+  // +only= the steps whose name starts with its text
   auto step = [&](const char *name, auto body) {
     if (!bench.failure.empty()) return;
     if (!only.empty() && std::string(name).rfind(only, 0) != 0) return;
+    std::string key = name;
+    std::replace(key.begin(), key.end(), ' ', '_');
+    if (!steps.empty() && steps.find("," + key + ",") == std::string::npos) return;
     printf("%s\n", name);
     body();
   };
@@ -1248,6 +1257,8 @@ int main(int argc, char **argv) {
     rsa_pub(bench, 1024, "65537", word_value(65537), false);
     rsa_pub(bench, 2048, "3", word_value(3), false);
     rsa_pub(bench, 2048, "65537", word_value(65537), true);
+  });
+  step("RSA_PUB random", [&] {
     rsa_pub(bench, 1024, "random 1024 bits", bench.random_bits(1024, true, true), false);
     rsa_pub(bench, 2048, "random 2048 bits", bench.random_bits(2048, true, true), false);
   });
@@ -1282,6 +1293,10 @@ int main(int argc, char **argv) {
 
   printf("%d of %d jobs passed, %llu cycles\n", bench.jobs_passed, bench.jobs_run,
          (unsigned long long)bench.cycle);
+  if (bench.jobs_run == 0) {
+    printf("FAIL test-pri_compute: no job ran, steps '%s'\n", steps.c_str());
+    return 1;
+  }
   if (!bench.failure.empty()) {
     printf("FAIL test-pri_compute: %s\n", bench.failure.c_str());
     return 1;

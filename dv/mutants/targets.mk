@@ -1,0 +1,40 @@
+# =============================================================================
+# targets.mk : shorter test targets for the mutant rows
+# =============================================================================
+
+# Each target builds one configuration of its unit testbench, from the unit
+# fragment's own rule, and runs the tests that kill the unit's rows
+
+.PHONY: test-pri_ring-mutant test-pri_compute-mutant test-pri_mont-mutant
+
+# Ring on the product package. The weights test kills every ring row of the
+# table, while several other tests run to their cycle bound on a broken ring.
+RING_MUTANT_TESTS ?= weights
+
+test-pri_ring-mutant: $(RING_BUILD)/ring/Vtb_pri_ring
+	cd $(RING_BUILD) && status=0; \
+	for test in $(RING_MUTANT_TESTS); do \
+	  ./ring/Vtb_pri_ring +verilator+rand+reset+2 +verilator+seed+$(RING_SEED) \
+	    +seed=$(RING_SEED) +test=$$test +config=product || status=1; \
+	done; exit $$status
+
+# Sequencer steps. Their longest job takes about 12,000 cycles, so the job
+# watchdog is cut from six million cycles to keep a hung row short.
+COMPUTE_MUTANT_STEPS   ?= RSA_PUB,MOD_MUL,MOD_RED
+COMPUTE_MUTANT_TIMEOUT ?= 200000
+
+test-pri_compute-mutant: $(COMPUTE_BUILD)/obj/Vtb_compute
+	cd $(COMPUTE_BUILD) && ./obj/Vtb_compute +verilator+rand+reset+2 \
+	  +verilator+seed+$(COMPUTE_SEED) +steps=$(COMPUTE_MUTANT_STEPS) \
+	  +job_timeout=$(COMPUTE_MUTANT_TIMEOUT)
+
+# Montgomery array on one build. A fragment with a single testbench build
+# names it MONT_BIN and runs it through mont_seed, and the earlier fragment
+# has a full-width build beside two narrow ones.
+ifdef MONT_BIN
+test-pri_mont-mutant: $(MONT_BIN)
+	status=0; $(call mont_seed,$(MONT_SEED),$(MONT_COMMANDS),1) exit $$status
+else
+test-pri_mont-mutant: $(MONT_BUILD)/full/Vtb_mont
+	cd $(MONT_BUILD) && ./full/Vtb_mont $(MONT_RUN) +products=$(MONT_PRODUCTS)
+endif
