@@ -74,9 +74,9 @@ package pri_mexp_pkg;
   // size, and one after the other on context 0 above it
   localparam int unsigned DualMaxWords = 16;
 
-  // A MOD_LOAD with both_halves loads both halves only up to this size on
-  // the current array, which uses the full array on slot 0 above it
-  localparam int unsigned BothHalvesMaxWords = 32;
+  // A MOD_LOAD with both_halves loads both halves up to this size, which is
+  // every size, because each half takes products of up to 64 words
+  localparam int unsigned BothHalvesMaxWords = MaxWords;
 
   // Verify-after-sign: width 2 and a fixed product count, enough for any
   // e of up to 64 bits (at most 63 squarings and 31 multiplies)

@@ -17,8 +17,7 @@ module tb_pri_key_wipe
 );
 
   // Cycles after the done pulse by which the queue and the read stage must be
-  // zero. The copy clears them in the cycle after it ends, because the key
-  // port is registered before its decode.
+  // zero. The copy clears them in the cycle after the one in which it ends.
   localparam int WipeLag = 1;
 
   int unsigned ends;
