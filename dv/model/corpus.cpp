@@ -259,15 +259,15 @@ const std::vector<DefectClass>& defect_classes() {
        }},
       {"bad-opcode", ST_BAD_OPCODE, kAllOps,
        [](Draft& draft, Source& source) {
-         static const uint8_t planned[] = {OP_RSA_CRT,      OP_DH,   OP_ECDSA_SIGN,
-                                           OP_ECDSA_VERIFY, OP_ECDH, OP_X25519};
+         static const uint8_t planned[] = {OP_ECDSA_SIGN, OP_ECDSA_VERIFY, OP_ECDH, OP_X25519};
          if (source.chance(50)) {
-           draft.fields.opcode = planned[source.below(6)];
+           draft.fields.opcode = planned[source.below(4)];
          } else {
            uint8_t opcode;
            do {
              opcode = uint8_t(source.word());
-           } while (std::find(kAllOps.begin(), kAllOps.end(), opcode) != kAllOps.end());
+           } while (std::find(kAllOps.begin(), kAllOps.end(), opcode) != kAllOps.end() ||
+                    opcode == OP_RSA_CRT || opcode == OP_DH);
            draft.fields.opcode = opcode;
          }
          return true;

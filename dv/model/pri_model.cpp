@@ -95,6 +95,17 @@ OpInfo op_info(uint8_t opcode) {
       info.size_max = 4096;
       info.double_in1 = (opcode == OP_MOD_RED);
       break;
+    case OP_RSA_CRT:
+    case OP_DH:
+      info.supported = true;
+      info.uses_slot = true;
+      info.key_type = opcode == OP_RSA_CRT ? KEY_RSA_CRT : KEY_DH;
+      info.inputs = 0x1;
+      info.result = true;
+      info.size_min = 1024;
+      info.size_max = 4096;
+      info.entropy_words = opcode == OP_RSA_CRT ? 2 : 1;
+      break;
     default: break;
   }
   return info;
@@ -136,6 +147,93 @@ Operand fetch_operand(const HostView& host, uint64_t addr, uint32_t length, unsi
   operand.bits = unsigned(BN_num_bits(operand.value.get()));
   if (operand.bits > field_bits) operand.status = ST_OPERAND_LONG;
   return operand;
+}
+
+// =============================================================================
+// Private-key operations
+// =============================================================================
+
+// Slot component of `words` words from `offset`, least significant word first
+Bn slot_value(const std::vector<uint64_t>& data, unsigned offset, unsigned words) {
+  std::vector<uint8_t> bytes(8 * words);
+  for (unsigned word = 0; word < words; ++word) {
+    uint64_t value = offset + word < data.size() ? data[offset + word] : 0;
+    for (unsigned byte = 0; byte < 8; ++byte)
+      bytes[8 * (words - 1 - word) + 7 - byte] = uint8_t(value >> (8 * byte));
+  }
+  Bn bn = new_bn();
+  check(BN_bin2bn(bytes.data(), int(bytes.size()), bn.get()) != nullptr, "BN_bin2bn");
+  return bn;
+}
+
+struct Outcome {
+  uint8_t status = ST_OK;
+  const char* note = "ok";
+};
+
+// Checks and arithmetic of RSA_CRT from the slot words. The result is the
+// Garner recombination reduced modulo N, released only when s^e mod N = m.
+Outcome rsa_crt(const std::vector<uint64_t>& key, unsigned size_bits, const BIGNUM* message,
+                BIGNUM* result) {
+  unsigned sn = (size_bits + 63) / 64;
+  unsigned sp = ((size_bits + 1) / 2 + 63) / 64;
+  Bn p = slot_value(key, 0, sp);
+  Bn q = slot_value(key, sp, sp);
+  Bn dp = slot_value(key, 2 * sp, sp);
+  Bn dq = slot_value(key, 3 * sp, sp);
+  Bn qinv = slot_value(key, 4 * sp, sp);
+  Bn n = slot_value(key, 5 * sp, sn);
+  Bn e = slot_value(key, 5 * sp + sn, 1);
+
+  if (BN_is_zero(p.get()) || BN_is_zero(q.get()) || BN_is_zero(n.get()))
+    return {ST_ZERO_MODULUS, "p, q or N zero"};
+  if (!BN_is_odd(p.get()) || !BN_is_odd(q.get()) || !BN_is_odd(n.get()))
+    return {ST_EVEN_MODULUS, "p, q or N even"};
+  if (unsigned(BN_num_bits(n.get())) != size_bits) return {ST_MODULUS_LENGTH, "N length"};
+  if (BN_cmp(message, n.get()) >= 0) return {ST_OPERAND_RANGE, "m not below N"};
+  if (BN_is_zero(dp.get()) || BN_is_zero(dq.get()) || BN_is_zero(e.get()))
+    return {ST_ZERO_EXPONENT, "dp, dq or e zero"};
+
+  Ctx ctx(BN_CTX_new());
+  check(ctx != nullptr, "context allocation");
+  Bn reduced = new_bn();
+  Bn mp = new_bn();
+  Bn mq = new_bn();
+  check(BN_nnmod(reduced.get(), message, p.get(), ctx.get()), "m mod p");
+  check(BN_mod_exp(mp.get(), reduced.get(), dp.get(), p.get(), ctx.get()), "m^dp mod p");
+  check(BN_nnmod(reduced.get(), message, q.get(), ctx.get()), "m mod q");
+  check(BN_mod_exp(mq.get(), reduced.get(), dq.get(), q.get(), ctx.get()), "m^dq mod q");
+
+  Bn h = new_bn();
+  check(BN_mod_sub(h.get(), mp.get(), mq.get(), p.get(), ctx.get()), "mp - mq");
+  check(BN_mod_mul(h.get(), h.get(), qinv.get(), p.get(), ctx.get()), "qinv (mp - mq)");
+  Bn s = new_bn();
+  check(BN_mul(s.get(), h.get(), q.get(), ctx.get()), "q h");
+  check(BN_add(s.get(), s.get(), mq.get()), "mq + q h");
+  check(BN_nnmod(result, s.get(), n.get(), ctx.get()), "s mod N");
+
+  Bn opened = new_bn();
+  check(BN_mod_exp(opened.get(), result, e.get(), n.get(), ctx.get()), "s^e mod N");
+  if (BN_cmp(opened.get(), message) != 0) return {ST_VERIFY_FAIL, "s^e differs from m"};
+  return {};
+}
+
+Outcome dh(const std::vector<uint64_t>& key, unsigned size_bits, const BIGNUM* base,
+           BIGNUM* result) {
+  unsigned sn = (size_bits + 63) / 64;
+  Bn p = slot_value(key, 0, sn);
+  Bn x = slot_value(key, sn, sn);
+
+  if (BN_is_zero(p.get())) return {ST_ZERO_MODULUS, "p zero"};
+  if (!BN_is_odd(p.get())) return {ST_EVEN_MODULUS, "p even"};
+  if (unsigned(BN_num_bits(p.get())) != size_bits) return {ST_MODULUS_LENGTH, "p length"};
+  if (BN_cmp(base, p.get()) >= 0) return {ST_OPERAND_RANGE, "g not below p"};
+  if (BN_is_zero(x.get())) return {ST_ZERO_EXPONENT, "x zero"};
+
+  Ctx ctx(BN_CTX_new());
+  check(ctx != nullptr, "context allocation");
+  check(BN_mod_exp(result, base, x.get(), p.get(), ctx.get()), "g^x mod p");
+  return {};
 }
 
 }  // namespace
@@ -488,6 +586,20 @@ Expected Model::predict(unsigned ring, uint16_t index, const uint8_t desc[64],
     if (operand[i].status != ST_OK)
       return finish(operand[i].status, i == 0 ? "load in0" : i == 1 ? "load in1" : "load in2");
 
+  // Random words
+  if (info.entropy_words && entropy_fail_) return finish(ST_ENTROPY, "random word health");
+
+  // Private-key operations on the slot's copy
+  Bn value = new_bn();
+  if (info.uses_slot) {
+    const Slot& slot = slots_[fields.slot & 15];
+    Outcome outcome = fields.opcode == OP_RSA_CRT
+                          ? rsa_crt(slot.data, fields.size_bits, operand[0].value.get(), value.get())
+                          : dh(slot.data, fields.size_bits, operand[0].value.get(), value.get());
+    if (outcome.status != ST_OK) return finish(outcome.status, outcome.note);
+    return store(expected, fields, value.get(), host);
+  }
+
   // Compute input checks
   const BIGNUM* modulus = operand[0].value.get();
   const BIGNUM* first = operand[1].value.get();
@@ -516,7 +628,6 @@ Expected Model::predict(unsigned ring, uint16_t index, const uint8_t desc[64],
   Mont mont(BN_MONT_CTX_new());
   check(ctx && mont, "context allocation");
   check(BN_MONT_CTX_set(mont.get(), modulus, ctx.get()), "BN_MONT_CTX_set");
-  Bn value = new_bn();
 
   switch (opcode) {
     case OP_RSA_PUB:
@@ -546,21 +657,31 @@ Expected Model::predict(unsigned ring, uint16_t index, const uint8_t desc[64],
     default: return finish(ST_BAD_OPCODE, "opcode");
   }
 
-  // Store
+  return store(expected, fields, value.get(), host);
+}
+
+Expected Model::store(Expected expected, const Descriptor& fields, const BIGNUM* value,
+                      const HostView& host) {
   uint32_t beats = (expected.result_bytes + kBeatBytes - 1) / kBeatBytes;
   for (uint32_t beat = 0; beat < beats; ++beat) {
     if (host.write_error(fields.result_addr + uint64_t(beat) * kBeatBytes)) {
       expected.result_zeroed = true;
-      return finish(ST_AXI_WRITE, "result write");
+      expected.status = ST_AXI_WRITE;
+      expected.fault = true;
+      expected.note = "result write";
+      return expected;
     }
   }
 
   expected.result.assign(expected.result_bytes, 0);
-  check(BN_bn2binpad(value.get(), expected.result.data(), int(expected.result_bytes)) ==
+  check(BN_bn2binpad(value, expected.result.data(), int(expected.result_bytes)) ==
             int(expected.result_bytes),
         "BN_bn2binpad");
   expected.result_written = true;
-  return finish(ST_OK, "ok");
+  expected.status = ST_OK;
+  expected.fault = false;
+  expected.note = "ok";
+  return expected;
 }
 
 }  // namespace pri

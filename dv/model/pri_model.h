@@ -11,6 +11,8 @@
 #include <string>
 #include <vector>
 
+struct bignum_st;
+
 namespace pri {
 
 // =============================================================================
@@ -201,6 +203,10 @@ class Model {
   bool     slot_loaded(unsigned slot) const { return slots_[slot & 15].loaded; }
   uint16_t slot_status() const;
 
+  // Health flag on every random word the next jobs take
+  void set_entropy_fail(bool fail) { entropy_fail_ = fail; }
+  bool entropy_fail() const { return entropy_fail_; }
+
   // Effective exponent window width for a size in bits
   unsigned effective_width(uint16_t size_bits) const;
 
@@ -221,6 +227,10 @@ class Model {
   const Slot& slot(unsigned index) const { return slots_[index & 15]; }
 
  private:
+  static Expected store(Expected expected, const Descriptor& fields, const bignum_st* value,
+                        const HostView& host);
+
+  bool entropy_fail_ = false;
   uint32_t width_ = 4;
   uint32_t watchdog_ = 0;
   std::array<uint8_t, kNumSlots> grant_{};

@@ -520,10 +520,10 @@ void test_errors() {
       {pri::OP_MOD_MUL,
        {"opcode zero", pri::ST_BAD_OPCODE, [](Job& job) { job.fields.opcode = 0; }}},
       {pri::OP_MOD_MUL,
-       {"opcode RSA_CRT", pri::ST_BAD_OPCODE,
+       {"RSA_CRT with in1", pri::ST_RESERVED_BITS,
         [](Job& job) { job.fields.opcode = pri::OP_RSA_CRT; }}},
       {pri::OP_MOD_MUL,
-       {"opcode DH", pri::ST_BAD_OPCODE, [](Job& job) { job.fields.opcode = pri::OP_DH; }}},
+       {"DH with in1", pri::ST_RESERVED_BITS, [](Job& job) { job.fields.opcode = pri::OP_DH; }}},
       {pri::OP_MOD_MUL,
        {"opcode ECDSA_SIGN", pri::ST_BAD_OPCODE,
         [](Job& job) { job.fields.opcode = pri::OP_ECDSA_SIGN; }}},
@@ -539,7 +539,7 @@ void test_errors() {
       {pri::OP_MOD_MUL,
        {"unbuilt opcode ignores slot", pri::ST_BAD_OPCODE,
         [](Job& job) {
-          job.fields.opcode = pri::OP_RSA_CRT;
+          job.fields.opcode = pri::OP_ECDSA_SIGN;
           job.fields.slot = 5;
         }}},
       {pri::OP_MOD_MUL,
@@ -941,7 +941,7 @@ void test_check_order() {
 
   std::vector<OrderedDefect> defects = {
       {"reserved", pri::ST_RESERVED_BITS, "reserved", [](Job& job) { job.fields.reserved0 = 2; }},
-      {"opcode", pri::ST_BAD_OPCODE, "opcode", [](Job& job) { job.fields.opcode = pri::OP_DH; }},
+      {"opcode", pri::ST_BAD_OPCODE, "opcode", [](Job& job) { job.fields.opcode = 0x30; }},
       {"curve", pri::ST_RESERVED_BITS, "curve", [](Job& job) { job.fields.curve = 2; }},
       {"size", pri::ST_SIZE_RANGE, "size", [](Job& job) { job.fields.size_bits = 8000; }},
       {"alignment", pri::ST_MISALIGNED, "in1 address", [](Job& job) { job.fields.in1_addr += 8; }},
@@ -1042,6 +1042,379 @@ void test_corpus() {
   expect(same, "corpus is reproducible from its seed name");
 }
 
+
+// =============================================================================
+// RSA_CRT against OpenSSL RSA, DH against BN_mod_exp
+// =============================================================================
+
+struct CrtKey {
+  unsigned size = 0;
+  Bn p, q, dp, dq, qinv, n, e, d;
+};
+
+// p and q of half the size each, product of exactly `size` bits
+CrtKey make_crt_key(unsigned size, BN_CTX* ctx, bool p_below_q) {
+  CrtKey key;
+  key.size = size;
+  do {
+    key.p = seeded_prime((size + 1) / 2, ctx);
+    key.q = seeded_prime(size / 2, ctx);
+    key.n = bn_new();
+    BN_mul(key.n.get(), key.p.get(), key.q.get(), ctx);
+  } while (unsigned(BN_num_bits(key.n.get())) != size ||
+           BN_cmp(key.p.get(), key.q.get()) == (p_below_q ? 1 : -1));
+  key.e = bn_word(65537);
+  Bn p1 = bn_copy(key.p.get()), q1 = bn_copy(key.q.get()), phi = bn_new();
+  BN_sub_word(p1.get(), 1);
+  BN_sub_word(q1.get(), 1);
+  BN_mul(phi.get(), p1.get(), q1.get(), ctx);
+  key.d = Bn(BN_mod_inverse(nullptr, key.e.get(), phi.get(), ctx));
+  key.dp = bn_new();
+  key.dq = bn_new();
+  BN_nnmod(key.dp.get(), key.d.get(), p1.get(), ctx);
+  BN_nnmod(key.dq.get(), key.d.get(), q1.get(), ctx);
+  key.qinv = Bn(BN_mod_inverse(nullptr, key.q.get(), key.p.get(), ctx));
+  return key;
+}
+
+// Value as `words` little-endian words
+std::vector<uint64_t> to_words(const BIGNUM* value, unsigned words) {
+  Bytes bytes = to_bytes(value, 8 * words);
+  std::vector<uint64_t> out(words, 0);
+  for (unsigned word = 0; word < words; ++word)
+    for (unsigned byte = 0; byte < 8; ++byte)
+      out[word] |= uint64_t(bytes[8 * (words - 1 - word) + 7 - byte]) << (8 * byte);
+  return out;
+}
+
+std::vector<uint64_t> crt_beats(const CrtKey& key) {
+  unsigned sn = (key.size + 63) / 64;
+  unsigned sp = ((key.size + 1) / 2 + 63) / 64;
+  std::vector<uint64_t> beats{key_header(pri::KEY_RSA_CRT, key.size, 0, 5 * sp + sn + 1)};
+  for (const BIGNUM* part : {key.p.get(), key.q.get(), key.dp.get(), key.dq.get(), key.qinv.get()}) {
+    auto words = to_words(part, sp);
+    beats.insert(beats.end(), words.begin(), words.end());
+  }
+  auto n = to_words(key.n.get(), sn);
+  beats.insert(beats.end(), n.begin(), n.end());
+  beats.push_back(to_words(key.e.get(), 1)[0]);
+  return beats;
+}
+
+std::vector<uint64_t> dh_key_beats(unsigned size, const BIGNUM* p, const BIGNUM* x) {
+  unsigned sn = (size + 63) / 64;
+  std::vector<uint64_t> beats{key_header(pri::KEY_DH, size, 0, 2 * sn)};
+  for (const BIGNUM* part : {p, x}) {
+    auto words = to_words(part, sn);
+    beats.insert(beats.end(), words.begin(), words.end());
+  }
+  return beats;
+}
+
+// m^d mod N by the private-key code of OpenSSL, without padding
+bool openssl_rsa_private(const CrtKey& key, const Bytes& message, Bytes& output) {
+  OSSL_PARAM_BLD* builder = OSSL_PARAM_BLD_new();
+  OSSL_PARAM_BLD_push_BN(builder, OSSL_PKEY_PARAM_RSA_N, key.n.get());
+  OSSL_PARAM_BLD_push_BN(builder, OSSL_PKEY_PARAM_RSA_E, key.e.get());
+  OSSL_PARAM_BLD_push_BN(builder, OSSL_PKEY_PARAM_RSA_D, key.d.get());
+  OSSL_PARAM_BLD_push_BN(builder, OSSL_PKEY_PARAM_RSA_FACTOR1, key.p.get());
+  OSSL_PARAM_BLD_push_BN(builder, OSSL_PKEY_PARAM_RSA_FACTOR2, key.q.get());
+  OSSL_PARAM_BLD_push_BN(builder, OSSL_PKEY_PARAM_RSA_EXPONENT1, key.dp.get());
+  OSSL_PARAM_BLD_push_BN(builder, OSSL_PKEY_PARAM_RSA_EXPONENT2, key.dq.get());
+  OSSL_PARAM_BLD_push_BN(builder, OSSL_PKEY_PARAM_RSA_COEFFICIENT1, key.qinv.get());
+  OSSL_PARAM* params = OSSL_PARAM_BLD_to_param(builder);
+  OSSL_PARAM_BLD_free(builder);
+
+  std::unique_ptr<EVP_PKEY_CTX, PkeyCtxFree> from(
+      EVP_PKEY_CTX_new_from_name(nullptr, "RSA", nullptr));
+  EVP_PKEY* raw_key = nullptr;
+  bool ok = from && EVP_PKEY_fromdata_init(from.get()) == 1 &&
+            EVP_PKEY_fromdata(from.get(), &raw_key, EVP_PKEY_KEYPAIR, params) == 1;
+  OSSL_PARAM_free(params);
+  std::unique_ptr<EVP_PKEY, PkeyFree> pkey(raw_key);
+  if (!ok) return false;
+
+  std::unique_ptr<EVP_PKEY_CTX, PkeyCtxFree> ctx(EVP_PKEY_CTX_new(pkey.get(), nullptr));
+  size_t length = 0;
+  if (!ctx || EVP_PKEY_decrypt_init(ctx.get()) != 1 ||
+      EVP_PKEY_CTX_set_rsa_padding(ctx.get(), RSA_NO_PADDING) != 1 ||
+      EVP_PKEY_decrypt(ctx.get(), nullptr, &length, message.data(), message.size()) != 1)
+    return false;
+  output.assign(length, 0);
+  if (EVP_PKEY_decrypt(ctx.get(), output.data(), &length, message.data(), message.size()) != 1)
+    return false;
+  output.resize(length);
+  return true;
+}
+
+Job make_private_job(uint8_t opcode, unsigned size, unsigned slot, const Bytes& in0) {
+  Job job;
+  job.fields.opcode = opcode;
+  job.fields.slot = uint8_t(slot);
+  job.fields.size_bits = uint16_t(size);
+  job.fields.tag = uint32_t(g_random());
+  job.fields.in0_addr = kIn0Addr;
+  job.fields.in0_len = uint32_t(in0.size());
+  job.fields.result_addr = kResultAddr;
+  job.fields.result_len = (size + 7) / 8;
+  job.host.write(kIn0Addr, in0);
+  return job;
+}
+
+void test_private_results(BN_CTX* ctx) {
+  unsigned checked = 0;
+  for (unsigned size : {1024u, 1152u, 2048u, 3072u, 4096u}) {
+    for (bool p_below_q : {false, true}) {
+      if (p_below_q && size > 2048) continue;
+      CrtKey key = make_crt_key(size, ctx, p_below_q);
+      pri::Model model;
+      expect(model.key_load(3, crt_beats(key)), "RSA_CRT key load " + std::to_string(size));
+      model.write_reg(0x040 + 4 * 3, 0x10);
+
+      Bn top = bn_copy(key.n.get());
+      BN_sub_word(top.get(), 1);
+      std::vector<Bn> messages;
+      messages.push_back(bn_word(0));
+      messages.push_back(bn_word(1));
+      messages.push_back(bn_copy(top.get()));
+      messages.push_back(random_below(key.n.get()));
+      messages.push_back(random_below(key.n.get()));
+      for (const Bn& message : messages) {
+        Bytes padded = to_bytes(message.get(), (size + 7) / 8);
+        Bytes want;
+        bool reference_ok = openssl_rsa_private(key, padded, want);
+        expect(reference_ok, "OpenSSL RSA private operation at " + std::to_string(size));
+        if (!reference_ok) continue;
+        Job job = make_private_job(pri::OP_RSA_CRT, size, 3, minimal_bytes(message.get()));
+        pri::Expected got = run(model, job, 4, 7);
+        expect(got.status == pri::ST_OK && got.result_written && got.result == want,
+               "RSA_CRT " + std::to_string(size) + (p_below_q ? " p<q" : " p>q") + " m=" +
+                   hex(message.get()).substr(0, 16) + " status " + pri::status_name(got.status));
+        ++checked;
+      }
+    }
+
+    // DH against BN_mod_exp
+    Bn prime = seeded_prime(size, ctx);
+    Bn secret = random_below(prime.get());
+    pri::Model model;
+    expect(model.key_load(9, dh_key_beats(size, prime.get(), secret.get())),
+           "DH key load " + std::to_string(size));
+    model.write_reg(0x040 + 4 * 9, 0x01);
+    Bn top = bn_copy(prime.get());
+    BN_sub_word(top.get(), 1);
+    std::vector<Bn> bases;
+    bases.push_back(bn_word(0));
+    bases.push_back(bn_word(1));
+    bases.push_back(bn_word(2));
+    bases.push_back(bn_copy(top.get()));
+    bases.push_back(random_below(prime.get()));
+    for (const Bn& base : bases) {
+      Bn want = bn_new();
+      BN_mod_exp(want.get(), base.get(), secret.get(), prime.get(), ctx);
+      Job job = make_private_job(pri::OP_DH, size, 9, minimal_bytes(base.get()));
+      pri::Expected got = run(model, job, 0, 1);
+      expect(same_value(got, want.get(), size),
+             "DH " + std::to_string(size) + " g=" + hex(base.get()).substr(0, 16) + " status " +
+                 pri::status_name(got.status));
+      ++checked;
+    }
+  }
+  std::printf("private-key results: %u checked against OpenSSL\n", checked);
+}
+
+// Every code of the private-key operations, and their order
+void test_private_checks(BN_CTX* ctx) {
+  const unsigned size = 1024;
+  const unsigned sp = 8;
+  const unsigned sn = 16;
+  CrtKey key = make_crt_key(size, ctx, false);
+  std::vector<uint64_t> good = crt_beats(key);
+  Bn prime = seeded_prime(size, ctx);
+  Bn secret = random_below(prime.get());
+  std::vector<uint64_t> dh_good = dh_key_beats(size, prime.get(), secret.get());
+
+  // Slot words of one component replaced
+  auto spoilt = [](std::vector<uint64_t> beats, unsigned offset, unsigned words,
+                   const std::function<void(std::vector<uint64_t>&)>& change) {
+    std::vector<uint64_t> part(beats.begin() + 1 + offset, beats.begin() + 1 + offset + words);
+    change(part);
+    std::copy(part.begin(), part.end(), beats.begin() + 1 + offset);
+    return beats;
+  };
+  auto zero = [](std::vector<uint64_t>& words) { std::fill(words.begin(), words.end(), 0); };
+  auto even = [](std::vector<uint64_t>& words) { words[0] &= ~1ull; };
+  auto shorten = [](std::vector<uint64_t>& words) { words.back() >>= 1; };
+  auto bump = [](std::vector<uint64_t>& words) { words[0] += 2; };
+
+  struct KeyCase {
+    const char* name;
+    uint8_t opcode;
+    std::vector<uint64_t> beats;
+    uint8_t status;
+  };
+  std::vector<KeyCase> cases = {
+      {"p zero", pri::OP_RSA_CRT, spoilt(good, 0, sp, zero), pri::ST_ZERO_MODULUS},
+      {"q zero", pri::OP_RSA_CRT, spoilt(good, sp, sp, zero), pri::ST_ZERO_MODULUS},
+      {"N zero", pri::OP_RSA_CRT, spoilt(good, 5 * sp, sn, zero), pri::ST_ZERO_MODULUS},
+      {"p even", pri::OP_RSA_CRT, spoilt(good, 0, sp, even), pri::ST_EVEN_MODULUS},
+      {"q even", pri::OP_RSA_CRT, spoilt(good, sp, sp, even), pri::ST_EVEN_MODULUS},
+      {"N even", pri::OP_RSA_CRT, spoilt(good, 5 * sp, sn, even), pri::ST_EVEN_MODULUS},
+      {"N short", pri::OP_RSA_CRT, spoilt(good, 5 * sp, sn, shorten), pri::ST_MODULUS_LENGTH},
+      {"dp zero", pri::OP_RSA_CRT, spoilt(good, 2 * sp, sp, zero), pri::ST_ZERO_EXPONENT},
+      {"dq zero", pri::OP_RSA_CRT, spoilt(good, 3 * sp, sp, zero), pri::ST_ZERO_EXPONENT},
+      {"e zero", pri::OP_RSA_CRT, spoilt(good, 5 * sp + sn, 1, zero), pri::ST_ZERO_EXPONENT},
+      {"qinv wrong", pri::OP_RSA_CRT, spoilt(good, 4 * sp, sp, bump), pri::ST_VERIFY_FAIL},
+      {"N not p q", pri::OP_RSA_CRT, spoilt(good, 5 * sp, sn, bump), pri::ST_VERIFY_FAIL},
+      {"dp wrong", pri::OP_RSA_CRT, spoilt(good, 2 * sp, sp, bump), pri::ST_VERIFY_FAIL},
+      {"p zero and N short", pri::OP_RSA_CRT,
+       spoilt(spoilt(good, 0, sp, zero), 5 * sp, sn, shorten), pri::ST_ZERO_MODULUS},
+      {"q even and dp zero", pri::OP_RSA_CRT,
+       spoilt(spoilt(good, sp, sp, even), 2 * sp, sp, zero), pri::ST_EVEN_MODULUS},
+      {"N short and e zero", pri::OP_RSA_CRT,
+       spoilt(spoilt(good, 5 * sp, sn, shorten), 5 * sp + sn, 1, zero), pri::ST_MODULUS_LENGTH},
+      {"DH p zero", pri::OP_DH, spoilt(dh_good, 0, sn, zero), pri::ST_ZERO_MODULUS},
+      {"DH p even", pri::OP_DH, spoilt(dh_good, 0, sn, even), pri::ST_EVEN_MODULUS},
+      {"DH p short", pri::OP_DH, spoilt(dh_good, 0, sn, shorten), pri::ST_MODULUS_LENGTH},
+      {"DH x zero", pri::OP_DH, spoilt(dh_good, sn, sn, zero), pri::ST_ZERO_EXPONENT},
+      {"DH p even and x zero", pri::OP_DH, spoilt(spoilt(dh_good, 0, sn, even), sn, sn, zero),
+       pri::ST_EVEN_MODULUS},
+  };
+  Bn message = random_below(key.n.get());
+  Bn base = random_below(prime.get());
+  for (const KeyCase& entry : cases) {
+    pri::Model model;
+    model.key_load(2, entry.beats);
+    model.write_reg(0x040 + 4 * 2, 0xff);
+    const BIGNUM* input = entry.opcode == pri::OP_RSA_CRT ? message.get() : base.get();
+    pri::Expected got = run(model, make_private_job(entry.opcode, size, 2, minimal_bytes(input)));
+    expect(got.status == entry.status && !got.result_written,
+           std::string("private check ") + entry.name + " gives " + pri::status_name(got.status));
+  }
+
+  // m of 0 and 1 opens under any key with nonzero exponents
+  {
+    pri::Model model;
+    model.key_load(2, spoilt(good, 4 * sp, sp, bump));
+    model.write_reg(0x040 + 4 * 2, 0xff);
+    for (uint64_t small : {0ull, 1ull}) {
+      pri::Expected got =
+          run(model, make_private_job(pri::OP_RSA_CRT, size, 2, minimal_bytes(bn_word(small).get())));
+      expect(got.status == pri::ST_OK && got.result_written &&
+                 got.result == to_bytes(bn_word(small).get(), size / 8),
+             "RSA_CRT m=" + std::to_string(small) + " with a wrong qinv");
+    }
+  }
+
+  // Check order over one job: each defect alone, then every pair that
+  // touches different fields must report the earlier one
+  struct Defect {
+    const char* name;
+    uint8_t status;
+    const char* field;
+    std::function<void(Job&, pri::Model&)> apply;
+  };
+  Bytes m_bytes = minimal_bytes(message.get());
+  Bytes n_bytes = minimal_bytes(key.n.get());
+  Bytes long_m = minimal_bytes(random_bits(size + 1, false).get());
+  auto load = [&](pri::Model& model, const std::vector<uint64_t>& beats) {
+    model.key_load(5, beats);
+  };
+  std::vector<Defect> defects = {
+      {"reserved", pri::ST_RESERVED_BITS, "reserved",
+       [](Job& job, pri::Model&) { job.fields.in1_len = 16; }},
+      {"size", pri::ST_SIZE_RANGE, "size", [](Job& job, pri::Model&) { job.fields.size_bits = 1000; }},
+      {"alignment", pri::ST_MISALIGNED, "in0 address",
+       [](Job& job, pri::Model&) { job.fields.in0_addr += 4; }},
+      {"length", pri::ST_OPERAND_LONG, "in0",
+       [&](Job& job, pri::Model&) {
+         Bytes padded = to_bytes(message.get(), 513);
+         job.host.write(kIn0Addr, padded);
+         job.fields.in0_len = 513;
+       }},
+      {"result length", pri::ST_RESULT_LENGTH, "result length",
+       [](Job& job, pri::Model&) { job.fields.result_len = 127; }},
+      {"slot empty", pri::ST_SLOT_EMPTY, "slot",
+       [](Job&, pri::Model& model) { model.write_reg(0x024, 1u << 5); }},
+      {"slot ungranted", pri::ST_SLOT_UNGRANTED, "grant",
+       [](Job&, pri::Model& model) { model.write_reg(0x040 + 4 * 5, 0xfe); }},
+      {"slot type", pri::ST_SLOT_TYPE, "slot",
+       [&](Job&, pri::Model& model) { load(model, dh_good); }},
+      {"in0 read", pri::ST_AXI_READ, "in0 error",
+       [](Job& job, pri::Model&) { job.host.add_read_error(kIn0Addr, 1); }},
+      {"in0 value", pri::ST_OPERAND_LONG, "in0",
+       [&](Job& job, pri::Model&) {
+         job.host.write(kIn0Addr, long_m);
+         job.fields.in0_len = uint32_t(long_m.size());
+       }},
+      {"entropy", pri::ST_ENTROPY, "entropy",
+       [](Job&, pri::Model& model) { model.set_entropy_fail(true); }},
+      {"zero modulus", pri::ST_ZERO_MODULUS, "slot",
+       [&](Job&, pri::Model& model) { load(model, spoilt(good, sp, sp, zero)); }},
+      {"even modulus", pri::ST_EVEN_MODULUS, "slot",
+       [&](Job&, pri::Model& model) { load(model, spoilt(good, 0, sp, even)); }},
+      {"modulus length", pri::ST_MODULUS_LENGTH, "slot",
+       [&](Job&, pri::Model& model) { load(model, spoilt(good, 5 * sp, sn, shorten)); }},
+      {"operand range", pri::ST_OPERAND_RANGE, "in0",
+       [&](Job& job, pri::Model&) {
+         job.host.write(kIn0Addr, n_bytes);
+         job.fields.in0_len = uint32_t(n_bytes.size());
+       }},
+      {"zero exponent", pri::ST_ZERO_EXPONENT, "slot",
+       [&](Job&, pri::Model& model) { load(model, spoilt(good, 3 * sp, sp, zero)); }},
+      {"verify", pri::ST_VERIFY_FAIL, "slot",
+       [&](Job&, pri::Model& model) { load(model, spoilt(good, 4 * sp, sp, bump)); }},
+      {"write", pri::ST_AXI_WRITE, "write error",
+       [](Job& job, pri::Model&) { job.host.add_write_error(kResultAddr + 64, 16); }},
+  };
+  auto fresh = [&](pri::Model& model) {
+    model.reset();
+    load(model, good);
+    model.write_reg(0x040 + 4 * 5, 0xff);
+    return make_private_job(pri::OP_RSA_CRT, size, 5, m_bytes);
+  };
+  unsigned pairs = 0;
+  for (size_t first = 0; first < defects.size(); ++first) {
+    pri::Model model;
+    Job alone = fresh(model);
+    defects[first].apply(alone, model);
+    pri::Expected single = run(model, alone);
+    expect(single.status == defects[first].status,
+           std::string("private order: ") + defects[first].name + " alone gives " +
+               pri::status_name(single.status));
+    for (size_t second = first + 1; second < defects.size(); ++second) {
+      if (std::string(defects[first].field) == defects[second].field) continue;
+      for (bool reversed : {false, true}) {
+        Job job = fresh(model);
+        defects[reversed ? second : first].apply(job, model);
+        defects[reversed ? first : second].apply(job, model);
+        pri::Expected got = run(model, job);
+        expect(got.status == defects[first].status,
+               std::string("private order: ") + defects[first].name + " with " +
+                   defects[second].name + " gives " + pri::status_name(got.status));
+        ++pairs;
+      }
+    }
+  }
+  std::printf("private check order: %zu defects, %u ordered pairs\n", defects.size(), pairs);
+
+  // A size other than the slot's is a type mismatch, as is the other key type
+  pri::Model model;
+  model.key_load(1, good);
+  model.key_load(2, dh_good);
+  model.write_reg(0x040 + 4 * 1, 0xff);
+  model.write_reg(0x040 + 4 * 2, 0xff);
+  Job resized = make_private_job(pri::OP_RSA_CRT, 1040, 1, m_bytes);
+  expect(run(model, resized).status == pri::ST_SLOT_TYPE, "RSA_CRT size differs from the slot");
+  Job crossed = make_private_job(pri::OP_DH, size, 1, minimal_bytes(base.get()));
+  expect(run(model, crossed).status == pri::ST_SLOT_TYPE, "DH on an RSA_CRT slot");
+  Job dh_ok = make_private_job(pri::OP_DH, size, 2, minimal_bytes(base.get()));
+  expect(run(model, dh_ok).status == pri::ST_OK, "DH on its own slot");
+  Job with_curve = make_private_job(pri::OP_DH, size, 2, minimal_bytes(base.get()));
+  with_curve.fields.curve = 1;
+  expect(run(model, with_curve).status == pri::ST_RESERVED_BITS, "curve on DH");
+}
+
 }  // namespace
 
 int main() {
@@ -1056,6 +1429,8 @@ int main() {
     test_corpus();
     test_raw(ctx.get());
     test_rsa_pub(ctx.get());
+    test_private_results(ctx.get());
+    test_private_checks(ctx.get());
   } catch (const std::exception& error) {
     std::printf("FAIL test-model: exception %s\n", error.what());
     return 1;
