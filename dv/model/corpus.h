@@ -51,12 +51,46 @@ struct CorpusConfig {
   unsigned combination_percent = 20;
   // Largest size_bits for the cases that run the arithmetic (result write errors)
   unsigned compute_size_max = 512;
+  // RSA_CRT and DH cases on the slots of corpus_slots()
+  bool private_ops = false;
+  // RSA_CRT cases that fail their verify, each a whole signature
+  bool private_compute = false;
 };
+
+// Slots of the private-key cases, all of 1,024-bit keys but one
+constexpr unsigned kCorpusKeyBits = 1024;
+enum CorpusSlotIndex : unsigned {
+  kSlotRsa       = 0,
+  kSlotDh        = 1,
+  kSlotUngranted = 2,
+  kSlotEmpty     = 3,
+  kSlotRsaZero   = 4,
+  kSlotRsaEvenQ  = 5,
+  kSlotRsaShort  = 6,
+  kSlotRsaZeroDq = 7,
+  kSlotRsaVerify = 8,
+  kSlotDhZero    = 9,
+  kSlotDhEven    = 10,
+  kSlotDhShort   = 11,
+  kSlotDhZeroX   = 12,
+  kSlotRsaWide   = 13,
+  kSlotRsaZeroE  = 14,
+  kSlotRsaEvenN  = 15
+};
+
+struct CorpusSlot {
+  unsigned slot;
+  std::vector<uint64_t> beats;  // header, then data words
+  uint8_t grant;
+};
+
+// Keys to load, and grants to write, before the private-key cases run
+std::vector<CorpusSlot> corpus_slots(const CorpusConfig& config);
 
 constexpr uint64_t kCorpusCaseSpan = 0x8000;
 
 // Every status the corpus aims at with a class of its own
-const std::vector<uint8_t>& corpus_codes();
+std::vector<uint8_t> corpus_codes(const CorpusConfig& config);
 
 std::vector<CorpusCase> make_corpus(const CorpusConfig& config, const Model& model);
 

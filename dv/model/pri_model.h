@@ -85,6 +85,7 @@ constexpr unsigned kNumRings   = 8;
 constexpr unsigned kNumSlots   = 16;
 constexpr unsigned kDescBytes  = 64;
 constexpr unsigned kRecordBytes = 16;
+constexpr unsigned kPoolWords  = 32;
 
 bool status_is_fault(uint8_t status);
 const char* status_name(uint8_t status);

@@ -998,12 +998,18 @@ void test_check_order() {
 // Malformed-input corpus
 // =============================================================================
 
-void test_corpus() {
+void check_corpus(const pri::CorpusConfig& config, unsigned minimum) {
   pri::Model model;
-  pri::CorpusConfig config;
+  if (config.private_ops) {
+    for (const pri::CorpusSlot& slot : pri::corpus_slots(config)) {
+      bool loaded = model.key_load(slot.slot, slot.beats);
+      expect(loaded, "corpus key for slot " + std::to_string(slot.slot));
+      model.write_reg(0x040 + 4 * slot.slot, slot.grant);
+    }
+  }
   std::vector<pri::CorpusCase> corpus = pri::make_corpus(config, model);
   std::printf("corpus %s: %zu cases\n", config.seed_name.c_str(), corpus.size());
-  expect(corpus.size() >= 3000, "corpus holds at least 3,000 cases");
+  expect(corpus.size() >= config.count, "corpus holds every case asked for");
 
   std::map<uint8_t, unsigned> seen;
   std::map<uint8_t, unsigned> combination_seen;
@@ -1026,8 +1032,15 @@ void test_corpus() {
                !again.result_written,
            entry.name + " prediction repeats");
   }
-  for (uint8_t code : pri::corpus_codes())
-    expect(seen[code] >= 50, std::string("corpus covers ") + pri::status_name(code));
+  unsigned private_cases = 0;
+  for (const pri::CorpusCase& entry : corpus) {
+    uint8_t opcode = entry.desc[0];
+    if (opcode == pri::OP_RSA_CRT || opcode == pri::OP_DH) ++private_cases;
+  }
+  if (config.private_ops)
+    expect(private_cases >= config.count / 4, "a quarter of the cases are RSA_CRT or DH");
+  for (uint8_t code : pri::corpus_codes(config))
+    expect(seen[code] >= minimum, std::string("corpus covers ") + pri::status_name(code));
   expect(combination_seen.size() >= 8, "combinations end on at least eight different checks");
 
   for (auto& [code, count] : seen)
@@ -1040,6 +1053,19 @@ void test_corpus() {
   for (size_t i = 0; same && i < corpus.size(); ++i)
     same = repeat[i].desc == corpus[i].desc && repeat[i].status == corpus[i].status;
   expect(same, "corpus is reproducible from its seed name");
+}
+
+void test_corpus() {
+  pri::CorpusConfig config;
+  check_corpus(config, 50);
+  config.seed_name = "primrose-corpus-private";
+  config.count = 1000;
+  config.private_ops = true;
+  check_corpus(config, 15);
+  config.seed_name = "primrose-corpus-extended";
+  config.count = 12000;
+  config.private_compute = true;
+  check_corpus(config, 50);
 }
 
 
