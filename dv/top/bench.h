@@ -53,6 +53,7 @@ struct JobOptions {
   uint32_t result_slack = 0;  // canary bytes past the result
   bool doorbell = true;
   bool exp_openssl = false;  // check in1^in2 mod in0 with BN_mod_exp
+  uint8_t slot = 0;
 
   JobOptions& straddled(bool value = true) {
     straddle = value;
@@ -64,6 +65,10 @@ struct JobOptions {
   }
   JobOptions& deferred() {
     doorbell = false;
+    return *this;
+  }
+  JobOptions& key_slot(unsigned value) {
+    slot = uint8_t(value);
     return *this;
   }
   JobOptions& exp_check() {

@@ -85,6 +85,8 @@ class Harness : public pri::HostView {
   bool read_error(uint64_t addr) const override { return mem.read_error(addr); }
   bool write_error(uint64_t addr) const override { return mem.write_error(addr); }
 
+  VerilatedContext* context() const { return context_.get(); }
+
   // Clock
   void step(uint64_t count = 1);
   uint64_t cycle() const { return cycle_; }

@@ -8,6 +8,7 @@
 #include <openssl/core_names.h>
 #include <openssl/evp.h>
 #include <openssl/param_build.h>
+#include <openssl/err.h>
 #include <openssl/rsa.h>
 
 #include <algorithm>
@@ -194,6 +195,141 @@ RsaKey openssl_rsa_key(unsigned bits, uint64_t e) {
 
 Bytes openssl_rsa_private(const RsaKey& key, const Bytes& m) {
   return openssl_mod_exp(m, key.d, key.n, key.n.size());
+}
+
+// =============================================================================
+// Seeded keys
+// =============================================================================
+
+Bytes seeded_prime(Rng& rng, unsigned bits) {
+  BN_CTX* ctx = BN_CTX_new();
+  for (;;) {
+    Bytes start = random_bits(rng, bits, true, true);
+    start[0] |= uint8_t(0x40 >> (8 * start.size() - bits)) | uint8_t(0x80 >> (8 * start.size() - bits));
+    Bn candidate = to_bn(start);
+    for (unsigned step = 0; step < 40 * bits; ++step) {
+      if (unsigned(BN_num_bits(candidate.get())) != bits) break;
+      if (BN_check_prime(candidate.get(), ctx, nullptr) == 1) {
+        BN_CTX_free(ctx);
+        return from_bn(candidate.get());
+      }
+      BN_add_word(candidate.get(), 2);
+    }
+  }
+}
+
+Bytes prime_below_power(unsigned bits) {
+  BN_CTX* ctx = BN_CTX_new();
+  Bn candidate(BN_new());
+  BN_set_bit(candidate.get(), int(bits));
+  BN_sub_word(candidate.get(), 1);
+  while (BN_check_prime(candidate.get(), ctx, nullptr) != 1) BN_sub_word(candidate.get(), 2);
+  BN_CTX_free(ctx);
+  return from_bn(candidate.get());
+}
+
+bool complete_rsa_key(RsaKey& key, uint64_t e) {
+  BN_CTX* ctx = BN_CTX_new();
+  Bn p = to_bn(key.p);
+  Bn q = to_bn(key.q);
+  Bn n(BN_new()), p1(BN_dup(p.get())), q1(BN_dup(q.get())), phi(BN_new()), exponent(BN_new());
+  BN_mul(n.get(), p.get(), q.get(), ctx);
+  BN_sub_word(p1.get(), 1);
+  BN_sub_word(q1.get(), 1);
+  BN_mul(phi.get(), p1.get(), q1.get(), ctx);
+  BN_set_word(exponent.get(), e);
+  Bn d(BN_mod_inverse(nullptr, exponent.get(), phi.get(), ctx));
+  Bn qinv(BN_mod_inverse(nullptr, q.get(), p.get(), ctx));
+  ERR_clear_error();
+  bool made = d && qinv;
+  if (made) {
+    Bn dp(BN_new()), dq(BN_new());
+    BN_nnmod(dp.get(), d.get(), p1.get(), ctx);
+    BN_nnmod(dq.get(), d.get(), q1.get(), ctx);
+    key.n = from_bn(n.get());
+    key.e = from_bn(exponent.get());
+    key.d = from_bn(d.get());
+    key.dp = from_bn(dp.get());
+    key.dq = from_bn(dq.get());
+    key.qinv = from_bn(qinv.get());
+  }
+  BN_CTX_free(ctx);
+  return made;
+}
+
+RsaKey seeded_rsa_key(Rng& rng, unsigned bits, bool p_below_q) {
+  for (;;) {
+    RsaKey key;
+    key.p = seeded_prime(rng, (bits + 1) / 2);
+    key.q = seeded_prime(rng, bits / 2);
+    Bn p = to_bn(key.p), q = to_bn(key.q);
+    int order = BN_cmp(p.get(), q.get());
+    if (order == 0 || (order < 0) != p_below_q) std::swap(key.p, key.q);
+    if (key.p == key.q || !complete_rsa_key(key, 65537)) continue;
+    if (bit_length(key.n) == bits) return key;
+  }
+}
+
+Bytes openssl_rsa_decrypt(const RsaKey& key, const Bytes& m) {
+  Bn n = to_bn(key.n), e = to_bn(key.e), d = to_bn(key.d), p = to_bn(key.p), q = to_bn(key.q);
+  Bn dp = to_bn(key.dp), dq = to_bn(key.dq), qinv = to_bn(key.qinv);
+  size_t size = size_t(BN_num_bytes(n.get()));
+  OSSL_PARAM_BLD* build = OSSL_PARAM_BLD_new();
+  OSSL_PARAM_BLD_push_BN(build, OSSL_PKEY_PARAM_RSA_N, n.get());
+  OSSL_PARAM_BLD_push_BN(build, OSSL_PKEY_PARAM_RSA_E, e.get());
+  OSSL_PARAM_BLD_push_BN(build, OSSL_PKEY_PARAM_RSA_D, d.get());
+  OSSL_PARAM_BLD_push_BN(build, OSSL_PKEY_PARAM_RSA_FACTOR1, p.get());
+  OSSL_PARAM_BLD_push_BN(build, OSSL_PKEY_PARAM_RSA_FACTOR2, q.get());
+  OSSL_PARAM_BLD_push_BN(build, OSSL_PKEY_PARAM_RSA_EXPONENT1, dp.get());
+  OSSL_PARAM_BLD_push_BN(build, OSSL_PKEY_PARAM_RSA_EXPONENT2, dq.get());
+  OSSL_PARAM_BLD_push_BN(build, OSSL_PKEY_PARAM_RSA_COEFFICIENT1, qinv.get());
+  OSSL_PARAM* params = OSSL_PARAM_BLD_to_param(build);
+  EVP_PKEY_CTX* from = EVP_PKEY_CTX_new_from_name(nullptr, "RSA", nullptr);
+  EVP_PKEY* pkey = nullptr;
+  bool built = from && EVP_PKEY_fromdata_init(from) == 1 &&
+               EVP_PKEY_fromdata(from, &pkey, EVP_PKEY_KEYPAIR, params) == 1;
+  EVP_PKEY_CTX_free(from);
+  OSSL_PARAM_free(params);
+  OSSL_PARAM_BLD_free(build);
+  TB_CHECK(built, "OpenSSL refused the RSA private key");
+
+  Bytes input = m;
+  while (input.size() > size && input.front() == 0) input.erase(input.begin());
+  input.insert(input.begin(), size - input.size(), 0);
+  Bytes out(size);
+  size_t out_len = size;
+  EVP_PKEY_CTX* ctx = EVP_PKEY_CTX_new(pkey, nullptr);
+  bool done = ctx && EVP_PKEY_decrypt_init(ctx) == 1 &&
+              EVP_PKEY_CTX_set_rsa_padding(ctx, RSA_NO_PADDING) == 1 &&
+              EVP_PKEY_decrypt(ctx, out.data(), &out_len, input.data(), input.size()) == 1;
+  EVP_PKEY_CTX_free(ctx);
+  EVP_PKEY_free(pkey);
+  TB_CHECK(done && out_len == size, "OpenSSL RSA private operation failed");
+  return out;
+}
+
+Bytes prime_below(const Bytes& limit) {
+  BN_CTX* ctx = BN_CTX_new();
+  Bn candidate = to_bn(limit);
+  BN_sub_word(candidate.get(), BN_is_odd(candidate.get()) ? 2 : 1);
+  while (BN_check_prime(candidate.get(), ctx, nullptr) != 1) BN_sub_word(candidate.get(), 2);
+  BN_CTX_free(ctx);
+  return from_bn(candidate.get());
+}
+
+RsaKey carry_rsa_key(Rng& rng, unsigned bits) {
+  RsaKey key = seeded_rsa_key(rng, bits);
+  Bn p1 = to_bn(key.p);
+  BN_sub_word(p1.get(), 1);
+  Bn floor(BN_dup(p1.get()));
+  Bn slack(BN_dup(p1.get()));
+  BN_rshift(slack.get(), slack.get(), 10);
+  BN_sub(floor.get(), floor.get(), slack.get());
+  for (;;) {
+    uint64_t e = rng.next() | 1 | (1ULL << 63);
+    if (!complete_rsa_key(key, e)) continue;
+    if (BN_cmp(to_bn(key.dp).get(), floor.get()) >= 0) return key;
+  }
 }
 
 }  // namespace tb

@@ -43,6 +43,21 @@ struct RsaKey {
 RsaKey openssl_rsa_key(unsigned bits, uint64_t e = 65537);
 Bytes openssl_rsa_private(const RsaKey& key, const Bytes& m);
 
+// Keys and primes from the test's own seed, primality by OpenSSL
+Bytes seeded_prime(Rng& rng, unsigned bits);
+// Largest prime below 2^bits, so every word above the lowest is all ones
+Bytes prime_below_power(unsigned bits);
+// CRT components for given primes and e, empty when e is not invertible
+bool complete_rsa_key(RsaKey& key, uint64_t e);
+RsaKey seeded_rsa_key(Rng& rng, unsigned bits, bool p_below_q = false);
+// Largest prime below `limit`
+Bytes prime_below(const Bytes& limit);
+// Key whose dp lies within (p - 1) / 1024 of p - 1, found by choosing e
+RsaKey carry_rsa_key(Rng& rng, unsigned bits);
+
+// m^d mod N by the RSA private-key code of OpenSSL, without padding
+Bytes openssl_rsa_decrypt(const RsaKey& key, const Bytes& m);
+
 }  // namespace tb
 
 #endif  // OPERANDS_H

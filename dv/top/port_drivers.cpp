@@ -190,6 +190,7 @@ void EntropySource::prepare() {
   if (prepared_) return;
   uint64_t ordinal = accepted_.size();
   current_.data = words_.next();
+  if (constant) current_.data = *constant;
   current_.health_fail = fail_words.count(ordinal) != 0 || words_.chance(fail_chance);
   prepared_ = true;
 }

@@ -8,6 +8,7 @@
 #include <algorithm>
 #include <cstdint>
 #include <deque>
+#include <optional>
 #include <set>
 #include <string>
 #include <vector>
@@ -172,6 +173,7 @@ class EntropySource {
   double stall = 0.0;             // chance of no word in a cycle
   double fail_chance = 0.0;       // chance that a word carries the health flag
   std::set<uint64_t> fail_words;  // ordinal numbers of flagged words
+  std::optional<uint64_t> constant;  // every word this value when set
 
   const std::vector<Word>& accepted() const { return accepted_; }
 

@@ -32,6 +32,8 @@ struct Job {
   uint32_t result_buffer = 0;   // bytes reserved at the result address
   std::vector<uint8_t> canary;  // result buffer contents before the job
   bool may_abort = false;       // ST_ABORTED is also accepted
+  std::vector<uint8_t> also;    // other codes accepted, each with no result
+  bool scored = false;          // any status, the test judges an OK result itself
   uint64_t submit_cycle = 0;
   uint64_t doorbell_cycle = 0;  // doorbell write accepted
   uint64_t record_cycle = 0;    // completion record reached memory
@@ -104,6 +106,8 @@ class Software {
   void check_completion(Job& job, const uint8_t record[16], unsigned entry);
   void check_rsa(const Job& job);
   unsigned rsa_checked = 0;  // RSA_PUB results recomputed by OpenSSL
+  void check_crt(const Job& job);
+  unsigned crt_checked = 0;  // RSA_CRT signatures opened by OpenSSL
 
  private:
   Harness& h_;

@@ -3,6 +3,7 @@
 // =============================================================================
 
 #include <algorithm>
+#include <chrono>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -46,6 +47,7 @@ Job& submit_op(Bench& bench, unsigned ring, uint8_t opcode, uint16_t size_bits,
                const JobOptions& options) {
   Harness& h = bench.h;
   pri::Descriptor fields = make_descriptor(opcode, size_bits, uint32_t(h.rng.next()));
+  fields.slot = options.slot;
   uint64_t* addr[3] = {&fields.in0_addr, &fields.in1_addr, &fields.in2_addr};
   uint32_t* len[3] = {&fields.in0_len, &fields.in1_len, &fields.in2_len};
   for (size_t i = 0; i < inputs.size() && i < 3; ++i) {
@@ -167,9 +169,15 @@ int main(int argc, char** argv) {
     tb::Software software(harness);
     tb::Bench bench{harness, software, seed};
     harness.set_cycle_limit(selected->cycle_limit);
+    auto start = std::chrono::steady_clock::now();
     selected->run(bench);
-    std::printf("cycles %llu, RSA_PUB results checked by OpenSSL %u\n",
-                (unsigned long long)harness.cycle(), software.rsa_checked);
+    double seconds =
+        std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+    std::printf("cycles %llu, RSA_PUB results checked by OpenSSL %u, RSA_CRT signatures %u\n",
+                (unsigned long long)harness.cycle(), software.rsa_checked, software.crt_checked);
+    std::printf("SPEED %s %llu cycles %.2f s %.0f cycles/s\n", name.c_str(),
+                (unsigned long long)harness.cycle(), seconds,
+                seconds > 0 ? double(harness.cycle()) / seconds : 0.0);
     if (!harness.deferred().empty()) {
       std::string reasons;
       size_t shown = std::min<size_t>(harness.deferred().size(), 4);

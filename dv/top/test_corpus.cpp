@@ -14,18 +14,30 @@ namespace {
 constexpr uint64_t kJobBound = 3000000;
 
 // Every case on rings 0..7 in turn, then one good job on every ring
-void run_corpus(Bench& bench, const std::string& seed_name, unsigned count) {
+// Cases [first, last) of the corpus, so that one corpus can be split over
+// processes that run side by side
+void run_corpus(Bench& bench, const pri::CorpusConfig& config, size_t first = 0,
+                size_t last = SIZE_MAX) {
   Harness& h = bench.h;
   Software& sw = bench.sw;
+  const std::string& seed_name = config.seed_name;
+  unsigned count = config.count;
   for (unsigned r = 0; r < 8; ++r) sw.setup_ring(r, 6, 1 + r % 3);
   h.mem.config.latency_min = h.mem.config.latency_max = 20;
 
-  pri::CorpusConfig config;
-  config.seed_name = seed_name;
-  config.count = count;
+  // Keys of the private-key cases through the key-load port
+  if (config.private_ops) {
+    for (const pri::CorpusSlot& slot : pri::corpus_slots(config)) {
+      TB_CHECK(h.key_load(slot.slot, slot.beats), "corpus key for slot %u refused", slot.slot);
+      h.reg_write(reg::kSlotGrant + 4 * slot.slot, slot.grant);
+    }
+  }
+
   std::vector<pri::CorpusCase> corpus = pri::make_corpus(config, h.model);
   TB_CHECK(corpus.size() == count, "corpus holds %zu cases, %u asked for", corpus.size(), count);
-  std::printf("corpus %s: %zu cases\n", seed_name.c_str(), corpus.size());
+  last = std::min(last, corpus.size());
+  corpus = std::vector<pri::CorpusCase>(corpus.begin() + first, corpus.begin() + last);
+  std::printf("corpus %s: cases %zu to %zu of %u\n", seed_name.c_str(), first, last - 1, count);
 
   // Host memory of every case, each in its own span
   for (const auto& c : corpus) {
@@ -76,12 +88,22 @@ void run_corpus(Bench& bench, const std::string& seed_name, unsigned count) {
   }
   for (const auto& job : sw.jobs) ++seen[job->status];
 
-  // The next good job on every ring
+  // The next good job on every ring, RSA_CRT and DH on alternate rings
+  // when the corpus holds private-key cases
   std::vector<Job*> good;
   for (unsigned r = 0; r < 8; ++r) {
     Bytes n = random_bits(h.rng, 1024, true, true);
-    good.push_back(&submit_op(bench, r, pri::OP_RSA_PUB, 1024,
-                              {n, random_below(h.rng, n), from_u64(65537)}, format("good_%u", r)));
+    if (config.private_ops && r % 4 == 1) {
+      good.push_back(&submit_op(bench, r, pri::OP_RSA_CRT, 1024, {random_bits(h.rng, 1000)},
+                                format("good_crt_%u", r), JobOptions().key_slot(pri::kSlotRsa)));
+    } else if (config.private_ops && r % 4 == 3) {
+      good.push_back(&submit_op(bench, r, pri::OP_DH, 1024, {random_bits(h.rng, 1000)},
+                                format("good_dh_%u", r), JobOptions().key_slot(pri::kSlotDh)));
+    } else {
+      good.push_back(&submit_op(bench, r, pri::OP_RSA_PUB, 1024,
+                                {n, random_below(h.rng, n), from_u64(65537)},
+                                format("good_%u", r)));
+    }
   }
   sw.wait_jobs(good, kJobBound);
   for (Job* job : good) {
@@ -91,7 +113,7 @@ void run_corpus(Bench& bench, const std::string& seed_name, unsigned count) {
 
   // Every code the corpus aims at came back from the hardware
   std::string missing;
-  for (uint8_t code : pri::corpus_codes()) {
+  for (uint8_t code : pri::corpus_codes(config)) {
     std::printf("  %-18s %u\n", pri::status_name(code), seen[code]);
     if (seen[code] == 0) missing += std::string(" ") + pri::status_name(code);
   }
@@ -103,12 +125,40 @@ void run_corpus(Bench& bench, const std::string& seed_name, unsigned count) {
 
 TOP_TEST(corpus, 60000000) {
   bring_up(bench);
-  run_corpus(bench, "primrose-corpus", 3000);
+  pri::CorpusConfig config;
+  run_corpus(bench, config);
 }
 
-TOP_TEST(corpus_full, 400000000) {
+// The same 3,000 cases in two halves
+TOP_TEST(corpus_1, 40000000) {
   bring_up(bench);
-  run_corpus(bench, "primrose-corpus-extended", 12000);
+  pri::CorpusConfig config;
+  run_corpus(bench, config, 0, config.count / 2);
+}
+
+TOP_TEST(corpus_2, 40000000) {
+  bring_up(bench);
+  pri::CorpusConfig config;
+  run_corpus(bench, config, config.count / 2, config.count);
+}
+
+TOP_TEST(corpus_private, 60000000) {
+  bring_up(bench);
+  pri::CorpusConfig config;
+  config.seed_name = "primrose-corpus-private";
+  config.count = 1000;
+  config.private_ops = true;
+  run_corpus(bench, config);
+}
+
+TOP_TEST(corpus_full, 900000000) {
+  bring_up(bench);
+  pri::CorpusConfig config;
+  config.seed_name = "primrose-corpus-extended";
+  config.count = 12000;
+  config.private_ops = true;
+  config.private_compute = true;
+  run_corpus(bench, config);
 }
 
 // =============================================================================

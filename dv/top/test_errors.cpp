@@ -143,8 +143,8 @@ TOP_TEST(validation, 8000000) {
     expect_code(bench, 0, odd, pri::ST_RESULT_LENGTH, "result_len_128_of_1031");
   }
 
-  // Slot checks follow the opcode check, and no built opcode takes a slot, so
-  // descriptors naming loaded, empty and ungranted slots all answer BAD_OPCODE
+  // The slot codes of RSA_CRT and DH are in the private_checks test. Reserved
+  // bits come before the slot checks, and curve opcodes are not built.
   RsaKey key = openssl_rsa_key(1024);
   TB_CHECK(h.key_load(4, rsa_crt_beats(key, 1024)), "model refused the RSA-CRT key");
   TB_CHECK(h.reg_read(reg::kSlotStatus) == h.model.slot_status(), "SLOT_STATUS %04x, expected %04x",
@@ -159,11 +159,6 @@ TOP_TEST(validation, 8000000) {
     fields.result_addr = sw.alloc(fields.result_len);
     return fields;
   };
-  expect_code(bench, 0, keyed(2, 1024, pri::OP_RSA_CRT), pri::ST_BAD_OPCODE, "crt_slot_empty");
-  expect_code(bench, 0, keyed(4, 1024, pri::OP_RSA_CRT), pri::ST_BAD_OPCODE, "crt_slot_ungranted");
-  h.reg_write(reg::kSlotGrant + 4 * 4, 0x01);
-  expect_code(bench, 0, keyed(4, 1024, pri::OP_DH), pri::ST_BAD_OPCODE, "dh_on_rsa_slot");
-  expect_code(bench, 0, keyed(4, 1024, pri::OP_RSA_CRT), pri::ST_BAD_OPCODE, "crt_granted");
   pri::Descriptor reserved = keyed(4, 1024, pri::OP_RSA_CRT);
   reserved.reserved0 = 2;
   expect_code(bench, 0, reserved, pri::ST_RESERVED_BITS, "crt_reserved_first");

@@ -1,0 +1,759 @@
+// =============================================================================
+// test_private.cpp : RSA_CRT and DH results, checks and key handling
+// =============================================================================
+
+#include <algorithm>
+#include <map>
+#include <set>
+
+#include "bench.h"
+
+namespace tb {
+namespace {
+
+constexpr uint64_t kJobBound = 3000000;
+
+unsigned prime_words(unsigned bits) { return ((bits + 1) / 2 + 63) / 64; }
+unsigned modulus_words(unsigned bits) { return (bits + 63) / 64; }
+
+// Key through the key-load port, then the slot's grant register
+void load_slot(Bench& bench, unsigned slot, const std::vector<uint64_t>& beats, uint8_t grant) {
+  TB_CHECK(bench.h.key_load(slot, beats), "the model refused the key for slot %u", slot);
+  bench.h.reg_write(reg::kSlotGrant + 4 * slot, grant);
+}
+
+Job& crt_job(Bench& bench, unsigned ring, unsigned bits, unsigned slot, const Bytes& m,
+             const std::string& name, JobOptions options = {}) {
+  return submit_op(bench, ring, pri::OP_RSA_CRT, uint16_t(bits), {m}, name,
+                   options.key_slot(slot));
+}
+
+Job& dh_job(Bench& bench, unsigned ring, unsigned bits, unsigned slot, const Bytes& g,
+            const std::string& name, JobOptions options = {}) {
+  return submit_op(bench, ring, pri::OP_DH, uint16_t(bits), {g}, name, options.key_slot(slot));
+}
+
+void expect_ok(const Job& job) {
+  TB_CHECK(job.expected.status == pri::ST_OK, "case %s is not a good job for the model (%s: %s)",
+           job.name.c_str(), pri::status_name(job.expected.status), job.expected.note.c_str());
+}
+
+void expect_model(const Job& job, uint8_t code) {
+  TB_CHECK(job.expected.status == code, "case %s: the model gives %s, the case was built for %s",
+           job.name.c_str(), pri::status_name(job.expected.status), pri::status_name(code));
+}
+
+// The signature also equals OpenSSL's RSA private operation on the same key
+void check_against_openssl(Bench& bench, Job& job, const RsaKey& key, const Bytes& m) {
+  Harness& h = bench.h;
+  job.check = [&h, key, m](const Job& done) {
+    if (done.status != pri::ST_OK) return;
+    unsigned bytes = result_bytes(done.fields.size_bits);
+    Bytes seen = h.mem.peek(done.fields.result_addr, bytes);
+    Bytes want = openssl_rsa_decrypt(key, m);
+    while (want.size() < bytes) want.insert(want.begin(), 0);
+    TB_CHECK(seen == want, "job %s: signature %s, OpenSSL RSA gives %s", done.name.c_str(),
+             hex(seen).c_str(), hex(want).c_str());
+  };
+}
+
+// The DH result also equals BN_mod_exp
+void check_dh(Bench& bench, Job& job, const Bytes& p, const Bytes& x, const Bytes& g) {
+  Harness& h = bench.h;
+  job.check = [&h, p, x, g](const Job& done) {
+    if (done.status != pri::ST_OK) return;
+    unsigned bytes = result_bytes(done.fields.size_bits);
+    Bytes seen = h.mem.peek(done.fields.result_addr, bytes);
+    Bytes want = openssl_mod_exp(g.empty() ? Bytes{0} : g, x, p, bytes);
+    TB_CHECK(seen == want, "job %s: DH result %s, BN_mod_exp gives %s", done.name.c_str(),
+             hex(seen).c_str(), hex(want).c_str());
+  };
+}
+
+// RSA_CRT and DH jobs of one size with chosen inputs
+void run_sizes(Bench& bench, const std::vector<unsigned>& sizes, bool all_messages) {
+  Harness& h = bench.h;
+  Software& sw = bench.sw;
+  sw.setup_ring(0, 5);
+  sw.setup_ring(3, 5);
+  unsigned slot = 0;
+  for (unsigned bits : sizes) {
+    RsaKey key = seeded_rsa_key(h.rng, bits);
+    load_slot(bench, slot, rsa_crt_beats(key, uint16_t(bits)), 0x01);
+    std::vector<std::pair<std::string, Bytes>> messages = {
+        {"random", random_below(h.rng, key.n)}, {"n_minus_1", minus_one(key.n)}};
+    if (all_messages && bits == sizes.front()) {
+      messages.push_back({"zero", Bytes{}});
+      messages.push_back({"one", from_u64(1)});
+    }
+    for (const auto& [label, m] : messages) {
+      Job& job = crt_job(bench, 0, bits, slot, m, format("crt%u_%s", bits, label.c_str()));
+      expect_ok(job);
+      check_against_openssl(bench, job, key, m);
+    }
+    ++slot;
+
+    // A key with p below q, at the smaller sizes
+    if (all_messages) {
+      RsaKey swapped = seeded_rsa_key(h.rng, bits, true);
+      load_slot(bench, slot, rsa_crt_beats(swapped, uint16_t(bits)), 0x01);
+      Bytes m = random_below(h.rng, swapped.n);
+      Job& job = crt_job(bench, 0, bits, slot, m, format("crt%u_p_below_q", bits));
+      expect_ok(job);
+      check_against_openssl(bench, job, swapped, m);
+      ++slot;
+    }
+
+    Bytes p = seeded_prime(h.rng, bits);
+    Bytes x = random_below(h.rng, p);
+    load_slot(bench, slot, dh_beats(p, x, uint16_t(bits)), 0x08);
+    std::vector<std::pair<std::string, Bytes>> bases = {{"random", random_below(h.rng, p)},
+                                                        {"p_minus_1", minus_one(p)}};
+    if (all_messages && bits == sizes.front()) {
+      bases.push_back({"zero", Bytes(16, 0)});
+      bases.push_back({"one", from_u64(1)});
+      bases.push_back({"two", from_u64(2)});
+    }
+    for (const auto& [label, g] : bases) {
+      Job& job = dh_job(bench, 3, bits, slot, g, format("dh%u_%s", bits, label.c_str()));
+      expect_ok(job);
+      check_dh(bench, job, p, x, g);
+    }
+    ++slot;
+    sw.wait_all(kJobBound);
+  }
+}
+
+}  // namespace
+
+// =============================================================================
+// Results at every size
+// =============================================================================
+
+TOP_TEST(private_sizes, 60000000) {
+  bring_up(bench);
+  run_sizes(bench, {1024, 2048}, true);
+}
+
+TOP_TEST(private_sizes_long, 400000000) {
+  bring_up(bench);
+  run_sizes(bench, {3072, 4096}, false);
+}
+
+// =============================================================================
+// All-ones words, odd word counts and operands at the top of their range
+// =============================================================================
+
+TOP_TEST(private_corners, 80000000) {
+  Harness& h = bench.h;
+  Software& sw = bench.sw;
+  bring_up(bench);
+  sw.setup_ring(1, 5);
+
+  // Primes 2^512 - k, so p, q and the upper half of N are all-ones words
+  RsaKey ones;
+  ones.p = prime_below_power(512);
+  ones.q = prime_below(ones.p);
+  TB_CHECK(complete_rsa_key(ones, 65537), "no CRT key for the all-ones primes");
+  TB_CHECK(bit_length(ones.n) == 1024, "all-ones N has %u bits", bit_length(ones.n));
+  load_slot(bench, 0, rsa_crt_beats(ones, 1024), 0x02);
+  for (const Bytes& m : {minus_one(ones.n), random_below(h.rng, ones.n), all_ones(1023)}) {
+    Job& job = crt_job(bench, 1, 1024, 0, m, format("crt_ones_%u", unsigned(sw.jobs.size())));
+    expect_ok(job);
+    check_against_openssl(bench, job, ones, m);
+  }
+
+  // DH primes 2^1024 - k and 2^1088 - k (17 words)
+  unsigned slot = 1;
+  for (unsigned bits : {1024u, 1088u}) {
+    Bytes p = prime_below_power(bits);
+    Bytes x = minus_one(minus_one(p));
+    load_slot(bench, slot, dh_beats(p, x, uint16_t(bits)), 0x02);
+    for (const Bytes& g : {minus_one(p), random_below(h.rng, p)}) {
+      Job& job = dh_job(bench, 1, bits, slot, g, format("dh_ones%u_%u", bits, unsigned(sw.jobs.size())));
+      expect_ok(job);
+      check_dh(bench, job, p, x, g);
+    }
+    ++slot;
+  }
+
+  // Primes of 9 words (1,152 and 1,100 bits) and a DH prime of 17 words
+  for (unsigned bits : {1152u, 1100u}) {
+    TB_CHECK(prime_words(bits) % 4 != 0, "size %u has a prime word count of %u", bits,
+             prime_words(bits));
+    RsaKey key = seeded_rsa_key(h.rng, bits);
+    load_slot(bench, slot, rsa_crt_beats(key, uint16_t(bits)), 0x02);
+    Bytes m = random_below(h.rng, key.n);
+    Job& job = crt_job(bench, 1, bits, slot, m, format("crt%u_odd_words", bits));
+    expect_ok(job);
+    check_against_openssl(bench, job, key, m);
+    ++slot;
+  }
+  Bytes p = seeded_prime(h.rng, 1088);
+  Bytes x = random_below(h.rng, p);
+  load_slot(bench, slot, dh_beats(p, x, 1088), 0x02);
+  Bytes g = random_below(h.rng, p);
+  check_dh(bench, dh_job(bench, 1, 1088, slot, g, "dh1088_odd_words"), p, x, g);
+  sw.wait_all(kJobBound);
+}
+
+// =============================================================================
+// Blinding whose exponent carries into its top word
+// =============================================================================
+
+// Every random word is all ones, so r (p - 1) + dp with dp close to p - 1
+// carries through every word of the blinded exponent. The same jobs then run
+// with all-zero and with seeded words, and every result must be the same.
+TOP_TEST(private_carry, 80000000) {
+  Harness& h = bench.h;
+  Software& sw = bench.sw;
+  RsaKey key = carry_rsa_key(h.rng, 1024);
+  Bytes p = seeded_prime(h.rng, 1024);
+  Bytes x = minus_one(minus_one(p));
+  Bytes m = random_below(h.rng, key.n);
+  Bytes g = random_below(h.rng, p);
+
+  const std::optional<uint64_t> modes[] = {~0ULL, 0ULL, std::nullopt};
+  std::vector<Bytes> first;
+  for (const auto& mode : modes) {
+    h.ent.constant = mode;
+    bring_up(bench);
+    sw.forget();
+    sw.setup_ring(2, 4);
+    load_slot(bench, 0, rsa_crt_beats(key, 1024), 0x04);
+    load_slot(bench, 1, dh_beats(p, x, 1024), 0x04);
+    const char* label = !mode ? "seeded" : *mode ? "ones" : "zeros";
+    Job& crt = crt_job(bench, 2, 1024, 0, m, format("crt_carry_%s", label));
+    Job& top = crt_job(bench, 2, 1024, 0, minus_one(key.n), format("crt_carry_top_%s", label));
+    Job& dh = dh_job(bench, 2, 1024, 1, g, format("dh_carry_%s", label));
+    expect_ok(crt);
+    check_against_openssl(bench, crt, key, m);
+    check_against_openssl(bench, top, key, minus_one(key.n));
+    check_dh(bench, dh, p, x, g);
+    sw.wait_jobs({&crt, &top, &dh}, kJobBound);
+    if (mode && *mode) {
+      uint64_t seen = 0;
+      for (const auto& word : h.ent.accepted()) seen |= ~word.data;
+      TB_CHECK(seen == 0, "a random word other than all ones was taken");
+    }
+  }
+  h.ent.constant.reset();
+}
+
+// =============================================================================
+// Every check code of RSA_CRT and DH, then a good job
+// =============================================================================
+
+TOP_TEST(private_checks, 80000000) {
+  Harness& h = bench.h;
+  Software& sw = bench.sw;
+  bring_up(bench);
+  sw.setup_ring(0, 6);
+  sw.setup_ring(1, 3);
+  h.reg_write(reg::kIrqEnable, reg::kIrqJobFault);
+
+  const unsigned bits = 1024;
+  const unsigned sp = prime_words(bits);
+  const unsigned sn = modulus_words(bits);
+  RsaKey key = seeded_rsa_key(h.rng, bits);
+  Bytes dh_p = seeded_prime(h.rng, bits);
+  Bytes dh_x = random_below(h.rng, dh_p);
+  std::vector<uint64_t> good = rsa_crt_beats(key, bits);
+  std::vector<uint64_t> dh_good = dh_beats(dh_p, dh_x, bits);
+  RsaKey wide = seeded_rsa_key(h.rng, 2048);
+  load_slot(bench, 0, good, 0x01);
+  load_slot(bench, 1, dh_good, 0x01);
+  load_slot(bench, 2, good, 0x02);
+  load_slot(bench, 4, rsa_crt_beats(wide, 2048), 0x01);
+  Bytes m = random_below(h.rng, key.n);
+  Bytes g = random_below(h.rng, dh_p);
+
+  // Validation
+  auto spoil = [&](const std::string& name, uint8_t opcode, unsigned slot, uint8_t code,
+                   const std::function<void(pri::Descriptor&)>& change) {
+    Bytes input = opcode == pri::OP_RSA_CRT ? m : g;
+    pri::Descriptor fields = make_descriptor(opcode, bits, uint32_t(h.rng.next()));
+    fields.slot = uint8_t(slot);
+    fields.in0_addr = sw.place(input);
+    fields.in0_len = uint32_t(input.size());
+    fields.result_len = result_bytes(bits);
+    fields.result_addr = sw.alloc(fields.result_len + 16);
+    h.mem.poke(fields.result_addr, h.rng.bytes(fields.result_len));
+    change(fields);
+    Job& job = sw.submit(0, fields, name);
+    expect_model(job, code);
+    return &job;
+  };
+  for (uint8_t opcode : {uint8_t(pri::OP_RSA_CRT), uint8_t(pri::OP_DH)}) {
+    std::string op = opcode == pri::OP_RSA_CRT ? "crt" : "dh";
+    unsigned slot = opcode == pri::OP_RSA_CRT ? 0 : 1;
+    spoil(op + "_in1_set", opcode, slot, pri::ST_RESERVED_BITS,
+          [&](pri::Descriptor& f) { f.in1_len = 16; });
+    spoil(op + "_in2_addr", opcode, slot, pri::ST_RESERVED_BITS,
+          [&](pri::Descriptor& f) { f.in2_addr = sw.alloc(16); });
+    spoil(op + "_curve", opcode, slot, pri::ST_RESERVED_BITS,
+          [](pri::Descriptor& f) { f.curve = 3; });
+    spoil(op + "_reserved0", opcode, slot, pri::ST_RESERVED_BITS,
+          [](pri::Descriptor& f) { f.reserved0 = 1; });
+    spoil(op + "_size_1023", opcode, slot, pri::ST_SIZE_RANGE,
+          [](pri::Descriptor& f) { f.size_bits = 1023; });
+    spoil(op + "_size_4097", opcode, slot, pri::ST_SIZE_RANGE, [&](pri::Descriptor& f) {
+      f.size_bits = 4097;
+      f.result_len = 520;
+      f.result_addr = sw.alloc(528);
+    });
+    spoil(op + "_misaligned_in0", opcode, slot, pri::ST_MISALIGNED,
+          [](pri::Descriptor& f) { f.in0_addr += 8; });
+    spoil(op + "_misaligned_result", opcode, slot, pri::ST_MISALIGNED,
+          [](pri::Descriptor& f) { f.result_addr += 4; });
+    spoil(op + "_in0_len_513", opcode, slot, pri::ST_OPERAND_LONG,
+          [](pri::Descriptor& f) { f.in0_len = 513; });
+    spoil(op + "_result_len_127", opcode, slot, pri::ST_RESULT_LENGTH,
+          [](pri::Descriptor& f) { f.result_len = 127; });
+    spoil(op + "_slot_empty", opcode, 3, pri::ST_SLOT_EMPTY, [](pri::Descriptor&) {});
+    spoil(op + "_slot_ungranted", opcode, 2, pri::ST_SLOT_UNGRANTED, [](pri::Descriptor&) {});
+    spoil(op + "_other_type", opcode, opcode == pri::OP_RSA_CRT ? 1 : 0, pri::ST_SLOT_TYPE,
+          [](pri::Descriptor&) {});
+    spoil(op + "_other_size", opcode, 4, pri::ST_SLOT_TYPE, [](pri::Descriptor&) {});
+
+    // Load: read error, then an over-long value below
+    spoil(op + "_in0_read_error", opcode, slot, pri::ST_AXI_READ, [&](pri::Descriptor& f) {
+      h.mem.add_read_error(f.in0_addr, f.in0_addr + 1, kRespDecerr);
+    });
+  }
+  sw.wait_all(kJobBound);
+  h.mem.clear_errors();
+
+  // The read errors are faults, so JOB_FAULT is cleared before the input errors
+  TB_CHECK(h.reg_read(reg::kIrqStatus) & reg::kIrqJobFault, "ST_AXI_READ did not set JOB_FAULT");
+  h.reg_write(reg::kIrqStatus, reg::kIrqJobFault);
+  {
+    Bytes long_value = random_bits(h.rng, bits + 1);
+    Job& job = crt_job(bench, 0, bits, 0, long_value, "crt_in0_too_long");
+    expect_model(job, pri::ST_OPERAND_LONG);
+    Job& dh = dh_job(bench, 0, bits, 1, random_bits(h.rng, bits + 5), "dh_in0_too_long");
+    expect_model(dh, pri::ST_OPERAND_LONG);
+  }
+
+  // Compute input checks from spoilt keys in slots 5 to 15
+  auto spoilt = [](std::vector<uint64_t> beats, unsigned offset, unsigned words,
+                   const std::function<void(std::vector<uint64_t>&)>& change) {
+    std::vector<uint64_t> part(beats.begin() + 1 + offset, beats.begin() + 1 + offset + words);
+    change(part);
+    std::copy(part.begin(), part.end(), beats.begin() + 1 + offset);
+    return beats;
+  };
+  auto zero = [](std::vector<uint64_t>& words) { std::fill(words.begin(), words.end(), 0); };
+  auto even = [](std::vector<uint64_t>& words) { words[0] &= ~1ULL; };
+  auto shorten = [](std::vector<uint64_t>& words) { words.back() >>= 1; };
+  auto bump = [](std::vector<uint64_t>& words) { words[0] += 2; };
+  struct KeyCase {
+    const char* name;
+    uint8_t opcode;
+    std::vector<uint64_t> beats;
+    uint8_t code;
+  };
+  std::vector<KeyCase> cases = {
+      {"crt_p_zero", pri::OP_RSA_CRT, spoilt(good, 0, sp, zero), pri::ST_ZERO_MODULUS},
+      {"crt_q_zero", pri::OP_RSA_CRT, spoilt(good, sp, sp, zero), pri::ST_ZERO_MODULUS},
+      {"crt_n_zero", pri::OP_RSA_CRT, spoilt(good, 5 * sp, sn, zero), pri::ST_ZERO_MODULUS},
+      {"crt_p_even", pri::OP_RSA_CRT, spoilt(good, 0, sp, even), pri::ST_EVEN_MODULUS},
+      {"crt_q_even", pri::OP_RSA_CRT, spoilt(good, sp, sp, even), pri::ST_EVEN_MODULUS},
+      {"crt_n_even", pri::OP_RSA_CRT, spoilt(good, 5 * sp, sn, even), pri::ST_EVEN_MODULUS},
+      {"crt_n_short", pri::OP_RSA_CRT, spoilt(good, 5 * sp, sn, shorten), pri::ST_MODULUS_LENGTH},
+      {"crt_dp_zero", pri::OP_RSA_CRT, spoilt(good, 2 * sp, sp, zero), pri::ST_ZERO_EXPONENT},
+      {"crt_dq_zero", pri::OP_RSA_CRT, spoilt(good, 3 * sp, sp, zero), pri::ST_ZERO_EXPONENT},
+      {"crt_e_zero", pri::OP_RSA_CRT, spoilt(good, 5 * sp + sn, 1, zero), pri::ST_ZERO_EXPONENT},
+      {"crt_p_zero_n_short", pri::OP_RSA_CRT,
+       spoilt(spoilt(good, 0, sp, zero), 5 * sp, sn, shorten), pri::ST_ZERO_MODULUS},
+      {"crt_q_even_dq_zero", pri::OP_RSA_CRT,
+       spoilt(spoilt(good, sp, sp, even), 3 * sp, sp, zero), pri::ST_EVEN_MODULUS},
+      {"dh_p_zero", pri::OP_DH, spoilt(dh_good, 0, sn, zero), pri::ST_ZERO_MODULUS},
+      {"dh_p_even", pri::OP_DH, spoilt(dh_good, 0, sn, even), pri::ST_EVEN_MODULUS},
+      {"dh_p_short", pri::OP_DH, spoilt(dh_good, 0, sn, shorten), pri::ST_MODULUS_LENGTH},
+      {"dh_x_zero", pri::OP_DH, spoilt(dh_good, sn, sn, zero), pri::ST_ZERO_EXPONENT},
+      {"dh_p_even_x_zero", pri::OP_DH, spoilt(spoilt(dh_good, 0, sn, even), sn, sn, zero),
+       pri::ST_EVEN_MODULUS},
+  };
+  for (size_t first = 0; first < cases.size(); first += 11) {
+    std::vector<Job*> batch;
+    for (size_t i = first; i < std::min(cases.size(), first + 11); ++i) {
+      unsigned slot = unsigned(5 + i - first);
+      load_slot(bench, slot, cases[i].beats, 0x01);
+      Job& job = submit_op(bench, 0, cases[i].opcode, bits,
+                           {cases[i].opcode == pri::OP_RSA_CRT ? m : g}, cases[i].name,
+                           JobOptions().key_slot(slot));
+      expect_model(job, cases[i].code);
+      batch.push_back(&job);
+    }
+    sw.wait_jobs(batch, kJobBound);
+  }
+
+  // Operand range against the slot's N and p
+  expect_model(crt_job(bench, 0, bits, 0, key.n, "crt_m_equals_n"), pri::ST_OPERAND_RANGE);
+  expect_model(crt_job(bench, 0, bits, 0, all_ones(bits), "crt_m_all_ones"), pri::ST_OPERAND_RANGE);
+  expect_model(dh_job(bench, 0, bits, 1, dh_p, "dh_g_equals_p"), pri::ST_OPERAND_RANGE);
+  sw.wait_all(kJobBound);
+  TB_CHECK((h.reg_read(reg::kIrqStatus) & reg::kIrqJobFault) == 0,
+           "JOB_FAULT set by input errors of private-key jobs");
+
+  // Release: inconsistent keys fail their verify and write nothing
+  load_slot(bench, 5, spoilt(good, 4 * sp, sp, bump), 0x01);
+  load_slot(bench, 6, spoilt(good, 5 * sp, sn, bump), 0x01);
+  expect_model(crt_job(bench, 0, bits, 5, m, "crt_qinv_wrong"), pri::ST_VERIFY_FAIL);
+  expect_model(crt_job(bench, 0, bits, 6, m, "crt_n_not_pq"), pri::ST_VERIFY_FAIL);
+  expect_model(crt_job(bench, 0, bits, 5, from_u64(1), "crt_qinv_wrong_m_one"), pri::ST_OK);
+
+  sw.wait_all(kJobBound);
+  h.wait([&] { return h.irq_error(); }, 1000, "irq_error_o after a verify failure");
+  h.reg_write(reg::kIrqStatus, reg::kIrqJobFault);
+
+  // The next good job on both rings
+  Job& good_crt = crt_job(bench, 0, bits, 0, m, "crt_good_after_errors");
+  Job& good_dh = dh_job(bench, 0, bits, 1, g, "dh_good_after_errors");
+  Job& other_ring = crt_job(bench, 1, bits, 2, m, "crt_ring1_granted");
+  check_against_openssl(bench, good_crt, key, m);
+  check_dh(bench, good_dh, dh_p, dh_x, g);
+  sw.wait_jobs({&good_crt, &good_dh, &other_ring}, kJobBound);
+  for (Job* job : {&good_crt, &good_dh, &other_ring}) {
+    TB_CHECK(job->status == pri::ST_OK, "job %s after the errors: %s", job->name.c_str(),
+             pri::status_name(job->status));
+  }
+}
+
+// Write error on the result of an RSA_CRT job: the bytes are rewritten with zeros
+TOP_TEST(private_write_error, 20000000) {
+  Harness& h = bench.h;
+  Software& sw = bench.sw;
+  bring_up(bench);
+  sw.setup_ring(0, 3);
+  RsaKey key = seeded_rsa_key(h.rng, 1024);
+  load_slot(bench, 0, rsa_crt_beats(key, 1024), 0x01);
+  Bytes m = random_below(h.rng, key.n);
+  Job& job = crt_job(bench, 0, 1024, 0, m, "crt_write_error", JobOptions().straddled());
+  uint64_t base = job.fields.result_addr;
+  uint64_t page = (base | 0xfff) + 1;
+  h.mem.add_write_error(page, page + 16, kRespSlverr);
+  job.expected = h.model.predict(0, job.index, job.desc.data(), h);
+  expect_model(job, pri::ST_AXI_WRITE);
+  sw.wait_all(kJobBound);
+  h.mem.clear_errors();
+  TB_CHECK(h.mem.written(base, page), "the burst before the failing one was not written");
+}
+
+// =============================================================================
+// Random words with the health flag
+// =============================================================================
+
+TOP_TEST(private_entropy, 20000000) {
+  Harness& h = bench.h;
+  Software& sw = bench.sw;
+  h.ent.fail_chance = 1.0;
+  bring_up(bench);
+  h.model.set_entropy_fail(true);
+  sw.setup_ring(0, 4);
+  RsaKey key = seeded_rsa_key(h.rng, 1024);
+  Bytes p = seeded_prime(h.rng, 1024);
+  load_slot(bench, 0, rsa_crt_beats(key, 1024), 0x01);
+  load_slot(bench, 1, dh_beats(p, random_below(h.rng, p), 1024), 0x01);
+  std::vector<uint64_t> zero_p = dh_beats(p, random_below(h.rng, p), 1024);
+  std::fill(zero_p.begin() + 1, zero_p.begin() + 17, 0);
+  load_slot(bench, 2, zero_p, 0x01);
+
+  expect_model(crt_job(bench, 0, 1024, 0, random_below(h.rng, key.n), "crt_flagged"),
+               pri::ST_ENTROPY);
+  expect_model(dh_job(bench, 0, 1024, 1, from_u64(2), "dh_flagged"), pri::ST_ENTROPY);
+  expect_model(dh_job(bench, 0, 1024, 2, from_u64(2), "dh_flagged_before_zero_p"),
+               pri::ST_ENTROPY);
+  Job& read = dh_job(bench, 0, 1024, 1, from_u64(3), "dh_read_error_before_flag");
+  h.mem.add_read_error(read.fields.in0_addr, read.fields.in0_addr + 1);
+  read.expected = h.model.predict(0, read.index, read.desc.data(), h);
+  expect_model(read, pri::ST_AXI_READ);
+
+  // A public job takes no random words and completes
+  Bytes n = random_bits(h.rng, 1024, true, true);
+  Job& pub = submit_op(bench, 0, pri::OP_RSA_PUB, 1024, {n, random_below(h.rng, n), from_u64(3)},
+                       "rsa_pub_beside_flagged_pool");
+  expect_ok(pub);
+  sw.wait_all(kJobBound);
+  h.mem.clear_errors();
+  TB_CHECK(h.reg_read(reg::kIrqStatus) & reg::kIrqJobFault, "ST_ENTROPY did not set JOB_FAULT");
+}
+
+// =============================================================================
+// Key load, grants, and a clear or reload during the key copy
+// =============================================================================
+
+TOP_TEST(private_keyload, 60000000) {
+  Harness& h = bench.h;
+  Software& sw = bench.sw;
+  bring_up(bench);
+  h.key.gap = 0.3;
+  for (unsigned r : {2u, 3u}) sw.setup_ring(r, 4);
+
+  // A key granted to ring 2 only, loaded with idle cycles between beats
+  RsaKey key = seeded_rsa_key(h.rng, 1024);
+  load_slot(bench, 7, rsa_crt_beats(key, 1024), 0x04);
+  TB_CHECK(h.reg_read(reg::kSlotStatus) == h.model.slot_status(), "SLOT_STATUS %04x, expected %04x",
+           h.reg_read(reg::kSlotStatus), h.model.slot_status());
+  Bytes m = random_below(h.rng, key.n);
+  Job& granted = crt_job(bench, 2, 1024, 7, m, "granted_ring2");
+  expect_ok(granted);
+  check_against_openssl(bench, granted, key, m);
+  expect_model(crt_job(bench, 3, 1024, 7, m, "ungranted_ring3"), pri::ST_SLOT_UNGRANTED);
+  sw.wait_all(kJobBound);
+
+  // Grant moved to ring 3 between jobs
+  h.reg_write(reg::kSlotGrant + 4 * 7, 0x08);
+  expect_model(crt_job(bench, 2, 1024, 7, m, "revoked_ring2"), pri::ST_SLOT_UNGRANTED);
+  sw.wait_all(kJobBound);
+
+  // Clear, then reload with another key
+  h.reg_write(reg::kSlotClear, 1u << 7);
+  expect_model(crt_job(bench, 3, 1024, 7, m, "cleared"), pri::ST_SLOT_EMPTY);
+  sw.wait_all(kJobBound);
+  h.key.gap = 0.0;
+
+  // A clear or a new header during the copy: the job ends with ST_SLOT_EMPTY
+  // and writes nothing, or the copy finished first and the job runs, which is
+  // then aborted in compute. Offsets from the in0 read sweep across the copy.
+  RsaKey big = seeded_rsa_key(h.rng, 2048);
+  std::vector<uint64_t> big_beats = rsa_crt_beats(big, 2048);
+  Bytes big_m = random_below(h.rng, big.n);
+  for (unsigned kind = 0; kind < 2; ++kind) {
+    const char* what = kind == 0 ? "clear" : "reload";
+    std::map<uint8_t, unsigned> outcomes;
+    unsigned copy_hits = 0;
+    for (unsigned offset = 0; offset <= 640; offset += 12) {
+      load_slot(bench, 9, big_beats, 0x08);
+      uint64_t reads = h.mem.read_bursts();
+      Job& job = crt_job(bench, 3, 2048, 9, big_m, format("%s_at_%u", what, offset));
+      job.also = {pri::ST_SLOT_EMPTY, pri::ST_ABORTED};
+      h.wait([&] { return h.mem.read_bursts() >= reads + 2; }, 40000, "in0 read of the copy case");
+      h.step(offset);
+      if (kind == 0) {
+        h.reg_write(reg::kSlotClear, 1u << 9);
+      } else {
+        h.key.load(9, big_beats);
+      }
+      uint64_t acted = h.cycle();
+      h.wait(
+          [&] {
+            if ((h.cycle() & 15) == 0) sw.poll_all();
+            return job.done || h.cycle() - acted > 6000;
+          },
+          8000, "copy case outcome");
+      if (!job.done) {
+        sw.abort(3);
+        sw.wait_jobs({&job}, kJobBound);
+        sw.enable(3);
+      }
+      if (kind == 1) {
+        h.wait([&] { return h.key.idle(); }, 20000, "reload");
+        h.step(8);
+        h.model.key_load(9, big_beats);
+      }
+      ++outcomes[job.status];
+      if (job.status == pri::ST_SLOT_EMPTY) ++copy_hits;
+      std::printf("%s at +%u cycles: %s\n", what, offset, pri::status_name(job.status));
+      if (job.status == pri::ST_ABORTED) break;
+    }
+    TB_CHECK(copy_hits > 0, "no %s after the in0 read ended the job with ST_SLOT_EMPTY", what);
+    TB_CHECK(outcomes[pri::ST_ABORTED] > 0, "no %s came after the copy ended", what);
+    TB_CHECK(h.reg_read(reg::kSlotStatus) == h.model.slot_status(),
+             "SLOT_STATUS %04x after the %s cases, expected %04x", h.reg_read(reg::kSlotStatus),
+             what, h.model.slot_status());
+  }
+
+  // The reloaded slot still works
+  load_slot(bench, 9, big_beats, 0x08);
+  Job& after = crt_job(bench, 3, 2048, 9, big_m, "after_copy_cases");
+  expect_ok(after);
+  sw.wait_all(kJobBound);
+}
+
+// =============================================================================
+// Abort and write error on RSA_CRT while another ring aborts
+// =============================================================================
+
+TOP_TEST(private_abort, 60000000) {
+  Harness& h = bench.h;
+  Software& sw = bench.sw;
+  bring_up(bench);
+  sw.setup_ring(0, 4);
+  sw.setup_ring(1, 4);
+  RsaKey key = seeded_rsa_key(h.rng, 1024);
+  Bytes p = seeded_prime(h.rng, 1024);
+  Bytes x = random_below(h.rng, p);
+  load_slot(bench, 0, rsa_crt_beats(key, 1024), 0x03);
+  load_slot(bench, 1, dh_beats(p, x, 1024), 0x03);
+  Bytes m = random_below(h.rng, key.n);
+
+  // Abort in compute, then in store
+  {
+    uint64_t reads = h.mem.read_bursts();
+    Job& job = crt_job(bench, 0, 1024, 0, m, "crt_abort_in_compute");
+    job.may_abort = true;
+    h.wait([&] { return h.mem.read_bursts() >= reads + 2 && h.mem.reads_outstanding() == 0; },
+           40000, "operand read");
+    h.step(3000);
+    sw.abort(0);
+    sw.wait_jobs({&job}, kJobBound);
+    TB_CHECK(job.status == pri::ST_ABORTED, "RSA_CRT aborted in compute ended with %s",
+             pri::status_name(job.status));
+    sw.enable(0);
+
+    Job& stored = crt_job(bench, 0, 1024, 0, m, "crt_abort_in_store");
+    h.mem.hold_b(stored.fields.result_addr, stored.fields.result_addr + 128);
+    h.wait([&] { return h.mem.b_held_waiting(); }, kJobBound, "result write of the store case");
+    sw.abort(0);
+    h.step(300);
+    h.mem.release_b(h.cycle() + 1);
+    sw.wait_jobs({&stored}, kJobBound);
+    TB_CHECK(stored.status == pri::ST_OK, "RSA_CRT in store when aborted ended with %s",
+             pri::status_name(stored.status));
+    sw.enable(0);
+  }
+
+  // Write error in the middle of the signature write while ring 1 aborts
+  Job& failing = crt_job(bench, 0, 1024, 0, m, "crt_write_error_during_abort",
+                         JobOptions().straddled());
+  uint64_t base = failing.fields.result_addr;
+  uint64_t page = (base | 0xfff) + 1;
+  h.mem.add_write_error(page, page + 16);
+  failing.expected = h.model.predict(0, failing.index, failing.desc.data(), h);
+  expect_model(failing, pri::ST_AXI_WRITE);
+  Job& victim = dh_job(bench, 1, 1024, 1, random_below(h.rng, p), "dh_aborted_ring1");
+  victim.may_abort = true;
+  h.wait([&] { return h.mem.written(base, page); }, kJobBound, "first signature burst");
+  sw.abort(1);
+  sw.wait_jobs({&failing, &victim}, kJobBound);
+  h.mem.clear_errors();
+  TB_CHECK(failing.status == pri::ST_AXI_WRITE, "failing write ended with %s",
+           pri::status_name(failing.status));
+  TB_CHECK(victim.status == pri::ST_ABORTED, "ring 1's DH job ended with %s",
+           pri::status_name(victim.status));
+
+  // Both rings go on
+  sw.enable(1);
+  Job& next0 = crt_job(bench, 0, 1024, 0, m, "crt_after");
+  Job& next1 = dh_job(bench, 1, 1024, 1, from_u64(5), "dh_after");
+  check_against_openssl(bench, next0, key, m);
+  check_dh(bench, next1, p, x, from_u64(5));
+  sw.wait_jobs({&next0, &next1}, kJobBound);
+}
+
+// =============================================================================
+// Zero cycle-count spread
+// =============================================================================
+
+namespace {
+
+// `count` keys and inputs of one size over two rings, keys loaded eight at a
+// time. Every compute cycle count of one opcode must be the same.
+void run_spread(Bench& bench, unsigned bits, unsigned count, bool loading_beside) {
+  Harness& h = bench.h;
+  Software& sw = bench.sw;
+  sw.setup_ring(0, 4);
+  sw.setup_ring(1, 4);
+  // The pool is emptied by DH jobs on a zero prime, which take a random word
+  // each and fail at their first compute check. Words then arrive about
+  // once in 20,000 cycles, so a job of the other ring waits for its words and
+  // loads at a random point of the computing job.
+  if (loading_beside) {
+    h.ent.enabled = false;
+    Bytes p = seeded_prime(h.rng, 1024);
+    std::vector<uint64_t> zero_p = dh_beats(p, from_u64(3), 1024);
+    std::fill(zero_p.begin() + 1, zero_p.begin() + 17, 0);
+    load_slot(bench, 15, zero_p, 0x04);
+    sw.setup_ring(2, 6);
+    for (unsigned i = 0; i < pri::kPoolWords; ++i) {
+      expect_model(dh_job(bench, 2, 1024, 15, from_u64(2), format("drain_%u", i)),
+                   pri::ST_ZERO_MODULUS);
+    }
+    sw.wait_all(kJobBound);
+    h.ent.enabled = true;
+    h.ent.stall = 1.0 - 1.0 / 20000;
+    h.mem.config.latency_min = 20;
+    h.mem.config.latency_max = 600;
+  }
+  std::map<uint8_t, std::set<uint32_t>> cycles;
+  unsigned done = 0;
+  while (done < count) {
+    std::vector<Job*> batch;
+    for (unsigned slot = 0; slot < 8 && done + slot < count; ++slot) {
+      RsaKey key = seeded_rsa_key(h.rng, bits);
+      load_slot(bench, slot, rsa_crt_beats(key, uint16_t(bits)), 0x03);
+      Bytes m = h.rng.chance(0.1) ? minus_one(key.n) : random_below(h.rng, key.n);
+      Job& job = crt_job(bench, slot % 2, bits, slot, m, format("spread%u_%u", bits, done + slot));
+      expect_ok(job);
+      check_against_openssl(bench, job, key, m);
+      batch.push_back(&job);
+    }
+    sw.wait_jobs(batch, kJobBound);
+    for (Job* job : batch) {
+      TB_CHECK(job->status == pri::ST_OK, "job %s ended with %s", job->name.c_str(),
+               pri::status_name(job->status));
+      cycles[job->fields.opcode].insert(job->cycles);
+    }
+    done += unsigned(batch.size());
+  }
+  std::string seen;
+  for (uint32_t value : cycles[pri::OP_RSA_CRT]) seen += format(" %u", value);
+  std::printf("RSA_CRT-%u compute cycles over %u jobs:%s\n", bits, count, seen.c_str());
+  measure(format("crt%u_spread_jobs", bits), count);
+  measure(format("crt%u_spread_distinct_counts", bits), cycles[pri::OP_RSA_CRT].size());
+  TB_CHECK(cycles[pri::OP_RSA_CRT].size() == 1, "RSA_CRT-%u took %zu different cycle counts:%s",
+           bits, cycles[pri::OP_RSA_CRT].size(), seen.c_str());
+}
+
+}  // namespace
+
+TOP_TEST(crt_spread, 100000000) {
+  bring_up(bench);
+  run_spread(bench, 1024, 8, false);
+}
+
+TOP_TEST(crt_spread_50, 400000000) {
+  bring_up(bench);
+  run_spread(bench, 1024, 50, false);
+}
+
+// 1,152 bits: nine-word primes, with a job of the other ring loading while
+// entropy arrives at random times
+TOP_TEST(crt_spread_odd, 100000000) {
+  bring_up(bench);
+  run_spread(bench, 1152, 6, true);
+}
+
+TOP_TEST(crt_spread_odd_20, 400000000) {
+  bring_up(bench);
+  run_spread(bench, 1152, 20, true);
+}
+
+// =============================================================================
+// RSA-2048 CRT signature at 100-cycle host latency
+// =============================================================================
+
+TOP_TEST(perf_crt2048, 20000000) {
+  Harness& h = bench.h;
+  bring_up(bench);
+  h.mem.config.latency_min = h.mem.config.latency_max = 100;
+  bench.sw.setup_ring(0, 2);
+  RsaKey key = seeded_rsa_key(h.rng, 2048);
+  load_slot(bench, 0, rsa_crt_beats(key, 2048), 0x01);
+  Bytes m = random_below(h.rng, key.n);
+  Job& job = crt_job(bench, 0, 2048, 0, m, "crt2048");
+  expect_ok(job);
+  check_against_openssl(bench, job, key, m);
+  bench.sw.wait_all(kJobBound);
+  TB_CHECK(job.status == pri::ST_OK, "RSA-2048 CRT ended with %s", pri::status_name(job.status));
+  uint64_t latency = job.record_cycle - job.doorbell_cycle;
+  measure("rsa2048_crt_compute_cycles", job.cycles);
+  measure("rsa2048_crt_doorbell_to_completion", latency);
+  std::printf("target: RSA-2048 CRT signature in at most 220000 cycles\n");
+  TB_CHECK(latency <= 220000, "RSA-2048 CRT took %llu cycles from doorbell to record, target 220000",
+           (unsigned long long)latency);
+}
+
+}  // namespace tb
