@@ -179,7 +179,12 @@ class EntropySource {
 
   void drive(EntropyPins& pins);
   void sample(bool ready, uint64_t cycle);
-  void reset() { presenting_ = false; }
+  // A word drawn before the reset is dropped, so the next one follows the
+  // settings of the time
+  void reset() {
+    presenting_ = false;
+    prepared_ = false;
+  }
 
  private:
   void prepare();

@@ -751,7 +751,7 @@ TOP_TEST(perf_crt2048, 20000000) {
   uint64_t latency = job.record_cycle - job.doorbell_cycle;
   measure("rsa2048_crt_compute_cycles", job.cycles);
   measure("rsa2048_crt_doorbell_to_completion", latency);
-  std::printf("target: RSA-2048 CRT signature in at most 220000 cycles\n");
+  measure("rsa2048_crt_target", 220000);
   TB_CHECK(latency <= 220000, "RSA-2048 CRT took %llu cycles from doorbell to record, target 220000",
            (unsigned long long)latency);
 }

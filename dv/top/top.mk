@@ -23,20 +23,53 @@ TOP_RTL_DEPS := $(TOP_RTL_PKGS) $(filter-out $(TOP_RTL_PKGS),$(wildcard $(ROOT)/
 TOP_RTL_ARGS := +incdir+$(ROOT)/rtl $(TOP_RTL_DEPS)
 endif
 
-# Regression list, a few minutes in all
+# Regression list, the CI share, longest first so that the side-by-side
+# runs end together
 TOP_REGRESSION := \
-  smoke registers rsa_pub rsa_pub_keys raw_ops corners validation input_checks \
-  axi_errors record_error abort watchdog rings backpressure reset_traffic irq_race \
-  key_port perf_rsa2048 corpus
+  corpus_1 corpus_2 rings private_sizes private_corners reset_traffic watchdog raw_ops \
+  private_keyload private_carry crt_spread_odd crt_spread private_checks corpus_private \
+  backpressure rsa_pub abort axi_errors corners private_abort key_port perf_crt2048 \
+  private_write_error private_entropy irq_race record_error validation input_checks \
+  rsa_pub_keys perf_rsa2048 smoke registers
+
+# Fault injection in the CI share, from its own build
+TOP_FAULT_REGRESSION := fault_smoke
 
 # Longer sweeps, run on their own
-TOP_EXTENDED := rsa_pub_sweep raw_sweep widths backpressure_long corpus_full
+TOP_EXTENDED := rsa_pub_sweep raw_sweep widths backpressure_long corpus corpus_full
+TOP_LONG := private_sizes_long crt_spread_50 crt_spread_odd_20
+TOP_FAULT_LONG := fault_crt_300 fault_dh
 
-.PHONY: test-top test-top-extended top-build
+# Top-level tests run side by side, each one process
+TOP_PARALLEL ?= 2
+
+.PHONY: test-top test-top-extended test-top-long top-build top-fault-build
 
 UNIT_TESTS += test-top
 
 top-build: $(TOP_BIN)
+
+# =============================================================================
+# Fault-injection build
+# =============================================================================
+
+# The registers under the array and the operand-memory data path are made
+# writable from C++ by a configuration file. Assertions stay out of this
+# build because an injected bit may break an invariant on purpose.
+TOP_FAULT_OBJ := $(TOP_BUILD)/fault
+TOP_FAULT_BIN := $(TOP_FAULT_OBJ)/Vprimrose_pka
+TOP_FAULT_SOURCES := $(TOP_SOURCES) $(sort $(wildcard $(TOP_DIR)/fault/*.cpp))
+
+top-fault-build: $(TOP_FAULT_BIN)
+
+$(TOP_FAULT_BIN): $(TOP_FAULT_SOURCES) $(TOP_HEADERS) $(TOP_MODEL) $(wildcard $(ROOT)/dv/model/*.h) \
+    $(TOP_RTL_DEPS) $(TOP_DIR)/fault/fault.vlt
+	mkdir -p $(TOP_BUILD)
+	cd $(ROOT) && $(VERILATOR) --cc --exe --build --vpi -j $(JOBS) --x-assign unique --x-initial unique \
+	  -Wno-fatal --top-module primrose_pka $(TOP_DIR)/fault/fault.vlt $(TOP_RTL_ARGS) \
+	  -Mdir $(TOP_FAULT_OBJ) \
+	  -CFLAGS "-std=c++17 -O2 -DTOP_FAULT -I$(TOP_DIR) -I$(ROOT)/dv/model" -LDFLAGS -lcrypto \
+	  $(TOP_FAULT_SOURCES) $(TOP_MODEL) -o Vprimrose_pka
 
 $(TOP_BIN): $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_MODEL) $(wildcard $(ROOT)/dv/model/*.h) $(TOP_RTL_DEPS)
 	mkdir -p $(TOP_BUILD)
@@ -45,11 +78,19 @@ $(TOP_BIN): $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_MODEL) $(wildcard $(ROOT)/dv/mod
 	  -CFLAGS "-std=c++17 -O2 -I$(TOP_DIR) -I$(ROOT)/dv/model" -LDFLAGS -lcrypto \
 	  $(TOP_SOURCES) $(TOP_MODEL) -o Vprimrose_pka
 
-test-top: $(TOP_BIN)
-	$(TOP_DIR)/run_top.sh $(TOP_BIN) $(TOP_BUILD) $(TOP_SEED) "$(TOP_RUNARGS)" $(TOP_REGRESSION)
+TOP_RUN = TOP_PARALLEL=$(TOP_PARALLEL) $(TOP_DIR)/run_top.sh $(TOP_BUILD) $(TOP_SEED) "$(TOP_RUNARGS)"
+
+test-top: $(TOP_BIN) $(TOP_FAULT_BIN)
+	$(TOP_RUN) $(TOP_BIN) $(TOP_REGRESSION) -- $(TOP_FAULT_BIN) $(TOP_FAULT_REGRESSION)
 
 test-top-extended: $(TOP_BIN)
-	$(TOP_DIR)/run_top.sh $(TOP_BIN) $(TOP_BUILD) $(TOP_SEED) "$(TOP_RUNARGS)" $(TOP_EXTENDED)
+	$(TOP_RUN) $(TOP_BIN) $(TOP_EXTENDED)
+
+test-top-long: $(TOP_BIN) $(TOP_FAULT_BIN)
+	$(TOP_RUN) $(TOP_BIN) $(TOP_LONG) -- $(TOP_FAULT_BIN) $(TOP_FAULT_LONG)
+
+test-top-fault_%: $(TOP_FAULT_BIN)
+	cd $(TOP_BUILD) && $(TOP_FAULT_BIN) +test=fault_$* +seed=$(TOP_SEED) $(TOP_RUNARGS)
 
 test-top-%: $(TOP_BIN)
 	cd $(TOP_BUILD) && $(TOP_BIN) +test=$* +seed=$(TOP_SEED) $(TOP_RUNARGS)

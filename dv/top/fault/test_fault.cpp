@@ -1,0 +1,277 @@
+// =============================================================================
+// test_fault.cpp : single-bit faults in the array and operand memory
+// =============================================================================
+
+#include <algorithm>
+#include <cstring>
+#include <map>
+
+#include "bench.h"
+#include "verilated.h"
+#include "verilated_syms.h"
+
+namespace tb {
+namespace {
+
+constexpr uint64_t kJobBound = 3000000;
+
+// =============================================================================
+// Fault targets
+// =============================================================================
+
+// One variable made public by the configuration file of this build
+struct Target {
+  std::string name;
+  uint8_t* data = nullptr;
+  uint32_t bits = 0;     // per entry
+  uint32_t bytes = 0;    // storage per entry
+  uint32_t entries = 1;  // unpacked elements
+};
+
+enum Group { GROUP_ARRAY, GROUP_WINDOW, GROUP_DATAPATH };
+const char* const kGroupNames[] = {"array", "window", "datapath"};
+
+struct Targets {
+  std::vector<Target> array;     // registers under u_mont
+  std::vector<Target> memory;    // storage arrays under u_opmem
+  std::vector<Target> datapath;  // registers under u_opmem
+};
+
+Targets find_targets(Harness& h) {
+  Targets found;
+  for (const auto& [scope_name, scope] : *h.context()->scopeNameMap()) {
+    std::string scope_text = scope_name;
+    bool in_array = scope_text.find(".u_mont") != std::string::npos;
+    bool in_opmem = scope_text.find(".u_opmem") != std::string::npos;
+    if ((!in_array && !in_opmem) || !scope->varsp()) continue;
+    for (auto& [var_name, var] : *scope->varsp()) {
+      if (!var.isPublicRW() || var.entBits() == 0) continue;
+      Target target;
+      target.name = scope_text + "." + var_name;
+      target.data = static_cast<uint8_t*>(var.datap());
+      target.bits = var.entBits();
+      target.entries = 1;
+      for (const auto& range : var.unpackedRanges()) target.entries *= range.elements();
+      target.bytes = uint32_t(var.totalSize() / target.entries);
+      std::string name = var_name;
+      bool reg = name.size() > 2 && name.compare(name.size() - 2, 2, "_q") == 0;
+      if (in_array && reg) {
+        found.array.push_back(target);
+      } else if (in_opmem && target.entries >= 64) {
+        found.memory.push_back(target);
+      } else if (in_opmem && reg) {
+        found.datapath.push_back(target);
+      }
+    }
+  }
+  return found;
+}
+
+bool entry_nonzero(const Target& target, uint32_t entry) {
+  const uint8_t* base = target.data + size_t(entry) * target.bytes;
+  for (uint32_t bit = 0; bit < target.bits; bit += 8) {
+    uint8_t mask = target.bits - bit >= 8 ? 0xff : uint8_t((1u << (target.bits - bit)) - 1);
+    if (base[bit / 8] & mask) return true;
+  }
+  return false;
+}
+
+struct Flip {
+  Group group = GROUP_ARRAY;
+  std::string where;
+};
+
+// A random bit of a register, drawn by width, or of a nonzero storage word.
+// Words of the idle window are zero after its job, so a nonzero word is a
+// word of the computing job's window.
+Flip flip_bit(Rng& rng, const Targets& targets, Group group) {
+  const std::vector<Target>& pool = group == GROUP_ARRAY    ? targets.array
+                                    : group == GROUP_WINDOW ? targets.memory
+                                                            : targets.datapath;
+  TB_CHECK(!pool.empty(), "no %s variables are public in the fault build", kGroupNames[group]);
+  const Target* chosen = nullptr;
+  uint32_t entry = 0;
+  if (group == GROUP_WINDOW) {
+    std::vector<std::pair<const Target*, uint32_t>> live;
+    for (const Target& target : pool)
+      for (uint32_t i = 0; i < target.entries; ++i)
+        if (entry_nonzero(target, i)) live.push_back({&target, i});
+    TB_CHECK(!live.empty(), "no nonzero operand-memory word at the flip");
+    auto pick = live[rng.range(0, live.size() - 1)];
+    chosen = pick.first;
+    entry = pick.second;
+  } else {
+    uint64_t total = 0;
+    for (const Target& target : pool) total += uint64_t(target.bits) * target.entries;
+    uint64_t draw = rng.range(0, total - 1);
+    for (const Target& target : pool) {
+      uint64_t size = uint64_t(target.bits) * target.entries;
+      if (draw < size) {
+        chosen = &target;
+        entry = uint32_t(draw / target.bits);
+        break;
+      }
+      draw -= size;
+    }
+  }
+  uint32_t bit = uint32_t(rng.range(0, chosen->bits - 1));
+  chosen->data[size_t(entry) * chosen->bytes + bit / 8] ^= uint8_t(1u << (bit % 8));
+  Flip flip;
+  flip.group = group;
+  flip.where = chosen->entries > 1 ? format("%s[%u] bit %u", chosen->name.c_str(), entry, bit)
+                                   : format("%s bit %u", chosen->name.c_str(), bit);
+  return flip;
+}
+
+// =============================================================================
+// Runs
+// =============================================================================
+
+struct Score {
+  unsigned runs = 0;
+  unsigned detected = 0;
+  unsigned harmless = 0;
+  unsigned missed = 0;
+  std::map<std::string, unsigned> codes;
+};
+
+// One private-key job of `opcode` on a fresh block, with an optional flip
+// at `offset` cycles after its doorbell
+struct Runner {
+  Bench& bench;
+  uint8_t opcode;
+  std::vector<uint64_t> beats;
+  Bytes input;
+  unsigned bits;
+  uint32_t watchdog = 0;
+
+  Job& run(const std::function<void()>& at_offset, uint64_t offset) {
+    Harness& h = bench.h;
+    Software& sw = bench.sw;
+    bring_up(bench);
+    sw.forget();
+    sw.setup_ring(0, 2);
+    TB_CHECK(h.key_load(0, beats), "fault run key refused");
+    h.reg_write(reg::kSlotGrant, 0x01);
+    h.reg_write(reg::kWatchdog, watchdog);
+    Job& job = submit_op(bench, 0, opcode, uint16_t(bits), {input}, "fault_job",
+                         JobOptions().key_slot(0));
+    job.scored = bool(at_offset);
+    if (at_offset) {
+      while (h.cycle() < job.doorbell_cycle + offset && !job.done) {
+        h.step(8);
+        sw.poll_all();
+      }
+      if (!job.done) at_offset();
+    }
+    sw.wait_jobs({&job}, kJobBound);
+    return job;
+  }
+};
+
+void run_faults(Bench& bench, uint8_t opcode, unsigned flips, bool must_not_miss) {
+  Harness& h = bench.h;
+  const unsigned bits = 1024;
+  Runner runner{bench, opcode, {}, {}, bits};
+  Bytes key_p;
+  if (opcode == pri::OP_RSA_CRT) {
+    RsaKey key = seeded_rsa_key(h.rng, bits);
+    runner.beats = rsa_crt_beats(key, bits);
+    runner.input = random_below(h.rng, key.n);
+  } else {
+    Bytes p = seeded_prime(h.rng, bits);
+    runner.beats = dh_beats(p, random_below(h.rng, p), bits);
+    runner.input = random_below(h.rng, p);
+  }
+  const char* op = opcode == pri::OP_RSA_CRT ? "RSA_CRT" : "DH";
+
+  // Fault-free reference: result, compute cycles, and the first result write
+  Job& reference = runner.run(nullptr, 0);
+  TB_CHECK(reference.status == pri::ST_OK, "fault-free %s-1024 ended with %s", op,
+           pri::status_name(reference.status));
+  Bytes expected = h.mem.peek(reference.fields.result_addr, result_bytes(bits));
+  uint64_t first_write = 0;
+  for (const auto& burst : h.mem.write_log()) {
+    if (burst.addr >= reference.fields.result_addr && burst.accept_cycle > reference.doorbell_cycle) {
+      first_write = burst.accept_cycle - reference.doorbell_cycle;
+      break;
+    }
+  }
+  TB_CHECK(first_write > reference.cycles, "no result write after the compute stage");
+  uint64_t compute_start = first_write - reference.cycles;
+  runner.watchdog = uint32_t(3 * (reference.record_cycle - reference.doorbell_cycle));
+  std::printf("%s-1024 reference: %u compute cycles from about +%llu\n", op, reference.cycles,
+              (unsigned long long)compute_start);
+
+  Targets targets = find_targets(h);
+  std::printf("targets: %zu array registers, %zu storage arrays, %zu data-path registers\n",
+              targets.array.size(), targets.memory.size(), targets.datapath.size());
+
+  Score score;
+  for (unsigned run = 0; run < flips; ++run) {
+    uint64_t low = compute_start + reference.cycles / 20;
+    uint64_t high = compute_start + reference.cycles * 17 / 20;
+    uint64_t offset = h.rng.range(low, high);
+    unsigned draw = unsigned(h.rng.range(0, 19));
+    Group group = draw < 10 ? GROUP_ARRAY : draw < 17 ? GROUP_WINDOW : GROUP_DATAPATH;
+    Flip flip;
+    bool flipped = false;
+    Job& job = runner.run(
+        [&] {
+          flip = flip_bit(h.rng, targets, group);
+          flipped = true;
+        },
+        offset);
+    TB_CHECK(flipped, "run %u: the job ended before its flip at +%llu", run,
+             (unsigned long long)offset);
+    Bytes seen = h.mem.peek(job.fields.result_addr, result_bytes(bits));
+    std::string outcome;
+    if (job.status != pri::ST_OK) {
+      ++score.detected;
+      ++score.codes[pri::status_name(job.status)];
+      outcome = format("detected (%s)", pri::status_name(job.status));
+    } else if (seen == expected) {
+      ++score.harmless;
+      outcome = "harmless";
+    } else {
+      ++score.missed;
+      outcome = "MISSED, wrong result released";
+      std::printf("MISS %s run %u: %s %s at +%llu: result %s, expected %s\n", op, run,
+                  kGroupNames[group], flip.where.c_str(), (unsigned long long)offset,
+                  hex(seen).c_str(), hex(expected).c_str());
+    }
+    ++score.runs;
+    std::printf("flip %u: %s %s at +%llu: %s\n", run, kGroupNames[group], flip.where.c_str(),
+                (unsigned long long)offset, outcome.c_str());
+  }
+
+  std::string codes;
+  for (const auto& [name, count] : score.codes) codes += format(" %s %u", name.c_str(), count);
+  std::printf("%s-1024 faults: %u runs, %u detected, %u harmless, %u missed; codes:%s\n", op,
+              score.runs, score.detected, score.harmless, score.missed, codes.c_str());
+  std::string label = opcode == pri::OP_RSA_CRT ? "crt" : "dh";
+  measure("fault_" + label + "_runs", score.runs);
+  measure("fault_" + label + "_detected", score.detected);
+  measure("fault_" + label + "_harmless", score.harmless);
+  measure("fault_" + label + "_missed", score.missed);
+  if (must_not_miss) {
+    TB_CHECK(score.missed == 0, "%u of %u faulted %s jobs released a wrong result", score.missed,
+             score.runs, op);
+  }
+}
+
+}  // namespace
+
+// Fault injection in the CI share: a few flips of each private-key opcode
+TOP_TEST(fault_smoke, 40000000) {
+  run_faults(bench, pri::OP_RSA_CRT, 4, true);
+  run_faults(bench, pri::OP_DH, 2, false);
+}
+
+// 300 RSA-1024 CRT signatures, each with one flipped bit
+TOP_TEST(fault_crt_300, 2000000000) { run_faults(bench, pri::OP_RSA_CRT, 300, true); }
+
+// 60 DH-1024 jobs, each with one flipped bit; misses are printed and counted
+TOP_TEST(fault_dh, 400000000) { run_faults(bench, pri::OP_DH, 60, false); }
+
+}  // namespace tb
