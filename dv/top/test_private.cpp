@@ -327,15 +327,23 @@ TOP_TEST(private_checks, 80000000) {
   // The read errors are faults, so JOB_FAULT is cleared before the input errors
   TB_CHECK(h.reg_read(reg::kIrqStatus) & reg::kIrqJobFault, "ST_AXI_READ did not set JOB_FAULT");
   h.reg_write(reg::kIrqStatus, reg::kIrqJobFault);
+  auto no_fault = [&](const std::string& phase) {
+    if (h.reg_read(reg::kIrqStatus) & reg::kIrqJobFault) {
+      h.defer_failure("job fault " + phase, "JOB_FAULT set by the input errors of " + phase);
+      h.reg_write(reg::kIrqStatus, reg::kIrqJobFault);
+    }
+  };
   {
     Bytes long_value = random_bits(h.rng, bits + 1);
     Job& job = crt_job(bench, 0, bits, 0, long_value, "crt_in0_too_long");
     expect_model(job, pri::ST_OPERAND_LONG);
     Job& dh = dh_job(bench, 0, bits, 1, random_bits(h.rng, bits + 5), "dh_in0_too_long");
     expect_model(dh, pri::ST_OPERAND_LONG);
+    sw.wait_all(kJobBound);
+    no_fault("over-long inputs");
   }
 
-  // Compute input checks from spoilt keys in slots 5 to 15
+  // Compute input checks from spoilt keys, one job at a time
   auto spoilt = [](std::vector<uint64_t> beats, unsigned offset, unsigned words,
                    const std::function<void(std::vector<uint64_t>&)>& change) {
     std::vector<uint64_t> part(beats.begin() + 1 + offset, beats.begin() + 1 + offset + words);
@@ -375,18 +383,13 @@ TOP_TEST(private_checks, 80000000) {
       {"dh_p_even_x_zero", pri::OP_DH, spoilt(spoilt(dh_good, 0, sn, even), sn, sn, zero),
        pri::ST_EVEN_MODULUS},
   };
-  for (size_t first = 0; first < cases.size(); first += 11) {
-    std::vector<Job*> batch;
-    for (size_t i = first; i < std::min(cases.size(), first + 11); ++i) {
-      unsigned slot = unsigned(5 + i - first);
-      load_slot(bench, slot, cases[i].beats, 0x01);
-      Job& job = submit_op(bench, 0, cases[i].opcode, bits,
-                           {cases[i].opcode == pri::OP_RSA_CRT ? m : g}, cases[i].name,
-                           JobOptions().key_slot(slot));
-      expect_model(job, cases[i].code);
-      batch.push_back(&job);
-    }
-    sw.wait_jobs(batch, kJobBound);
+  for (const KeyCase& entry : cases) {
+    load_slot(bench, 5, entry.beats, 0x01);
+    Job& job = submit_op(bench, 0, entry.opcode, bits, {entry.opcode == pri::OP_RSA_CRT ? m : g},
+                         entry.name, JobOptions().key_slot(5));
+    expect_model(job, entry.code);
+    sw.wait_jobs({&job}, kJobBound);
+    no_fault(entry.name);
   }
 
   // Operand range against the slot's N and p
@@ -394,8 +397,7 @@ TOP_TEST(private_checks, 80000000) {
   expect_model(crt_job(bench, 0, bits, 0, all_ones(bits), "crt_m_all_ones"), pri::ST_OPERAND_RANGE);
   expect_model(dh_job(bench, 0, bits, 1, dh_p, "dh_g_equals_p"), pri::ST_OPERAND_RANGE);
   sw.wait_all(kJobBound);
-  TB_CHECK((h.reg_read(reg::kIrqStatus) & reg::kIrqJobFault) == 0,
-           "JOB_FAULT set by input errors of private-key jobs");
+  no_fault("operands not below the modulus");
 
   // Release: inconsistent keys fail their verify and write nothing
   load_slot(bench, 5, spoilt(good, 4 * sp, sp, bump), 0x01);
