@@ -10,9 +10,10 @@ Primrose-PKA Private-Key Test Plan
 ==============
 
 The RSA_CRT and DH cases below run in the top-level testbench. Each one
-names its test, which ``make test-top-NAME`` runs alone. The tests of
-``make test-top`` form the CI share, and the longer sweeps run with ``make
-test-top-long``. Expected values come from the reference model, which its
+names its test, which ``make test-top-NAME`` runs alone. The CI share
+(``make test-top``) runs private_checks, private_sizes, private_entropy,
+private_write_error, crt_spread, perf_crt2048 and fault_smoke, and ``make
+test-top-long`` runs the others. Expected values come from the reference model, which its
 self-test (``make test-model``) checks against the RSA private-key operation
 of OpenSSL and against BN_mod_exp.
 

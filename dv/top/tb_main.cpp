@@ -164,20 +164,29 @@ int main(int argc, char** argv) {
 
   std::setvbuf(stdout, nullptr, _IOLBF, 0);
   std::printf("seed %llu\n", (unsigned long long)seed);
+  uint64_t cycles = 0;
+  auto start = std::chrono::steady_clock::now();
+  auto speed = [&] {
+    double seconds =
+        std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+    std::printf("SPEED %s %llu cycles %.2f s %.0f cycles/s\n", name.c_str(),
+                (unsigned long long)cycles, seconds, seconds > 0 ? double(cycles) / seconds : 0.0);
+  };
   try {
     tb::Harness harness(argc, argv, seed);
     tb::Software software(harness);
     tb::Bench bench{harness, software, seed};
     harness.set_cycle_limit(selected->cycle_limit);
-    auto start = std::chrono::steady_clock::now();
-    selected->run(bench);
-    double seconds =
-        std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+    try {
+      selected->run(bench);
+    } catch (...) {
+      cycles = harness.cycle();
+      throw;
+    }
+    cycles = harness.cycle();
     std::printf("cycles %llu, RSA_PUB results checked by OpenSSL %u, RSA_CRT signatures %u\n",
                 (unsigned long long)harness.cycle(), software.rsa_checked, software.crt_checked);
-    std::printf("SPEED %s %llu cycles %.2f s %.0f cycles/s\n", name.c_str(),
-                (unsigned long long)harness.cycle(), seconds,
-                seconds > 0 ? double(harness.cycle()) / seconds : 0.0);
+    speed();
     if (!harness.deferred().empty()) {
       std::string reasons;
       size_t shown = std::min<size_t>(harness.deferred().size(), 4);
@@ -189,9 +198,11 @@ int main(int argc, char** argv) {
       return 1;
     }
   } catch (const tb::TestFailure& failure) {
+    speed();
     std::printf("FAIL %s: %s\n", label.c_str(), failure.what());
     return 1;
   } catch (const std::exception& error) {
+    speed();
     std::printf("FAIL %s: exception %s\n", label.c_str(), error.what());
     return 1;
   }

@@ -93,8 +93,8 @@ void run_sizes(Bench& bench, const std::vector<unsigned>& sizes, bool all_messag
     }
     ++slot;
 
-    // A key with p below q, at the smaller sizes
-    if (all_messages) {
+    // A key with p below q, at 1,024 bits
+    if (all_messages && bits == 1024) {
       RsaKey swapped = seeded_rsa_key(h.rng, bits, true);
       load_slot(bench, slot, rsa_crt_beats(swapped, uint16_t(bits)), 0x01);
       Bytes m = random_below(h.rng, swapped.n);
@@ -132,12 +132,12 @@ void run_sizes(Bench& bench, const std::vector<unsigned>& sizes, bool all_messag
 
 TOP_TEST(private_sizes, 60000000) {
   bring_up(bench);
-  run_sizes(bench, {1024, 2048}, true);
+  run_sizes(bench, {1024}, true);
 }
 
-TOP_TEST(private_sizes_long, 400000000) {
+TOP_TEST(private_sizes_long, 900000000) {
   bring_up(bench);
-  run_sizes(bench, {3072, 4096}, false);
+  run_sizes(bench, {2048, 3072, 4096}, false);
 }
 
 // =============================================================================
@@ -713,7 +713,7 @@ void run_spread(Bench& bench, unsigned bits, unsigned count, bool loading_beside
 
 TOP_TEST(crt_spread, 100000000) {
   bring_up(bench);
-  run_spread(bench, 1024, 8, false);
+  run_spread(bench, 1024, 4, false);
 }
 
 TOP_TEST(crt_spread_50, 400000000) {

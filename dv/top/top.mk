@@ -26,18 +26,19 @@ endif
 # Regression list, the CI share, longest first so that the side-by-side
 # runs end together
 TOP_REGRESSION := \
-  corpus_1 corpus_2 rings private_sizes private_corners reset_traffic watchdog raw_ops \
-  private_keyload private_carry crt_spread_odd crt_spread private_checks corpus_private \
-  backpressure rsa_pub abort axi_errors corners private_abort key_port perf_crt2048 \
-  private_write_error private_entropy irq_race record_error validation input_checks \
-  rsa_pub_keys perf_rsa2048 smoke registers
+  corpus_1 corpus_2 rings private_checks private_sizes crt_spread perf_crt2048 \
+  reset_traffic watchdog raw_ops backpressure rsa_pub abort axi_errors corners \
+  private_write_error key_port private_entropy irq_race record_error validation \
+  input_checks rsa_pub_keys perf_rsa2048 smoke registers
 
 # Fault injection in the CI share, from its own build
 TOP_FAULT_REGRESSION := fault_smoke
 
 # Longer sweeps, run on their own
 TOP_EXTENDED := rsa_pub_sweep raw_sweep widths backpressure_long corpus corpus_full
-TOP_LONG := private_sizes_long crt_spread_50 crt_spread_odd_20
+TOP_LONG := \
+  private_sizes_long crt_spread_50 crt_spread_odd_20 private_corners \
+  private_carry private_keyload private_abort corpus_private
 TOP_FAULT_LONG := fault_crt_300 fault_dh
 
 # Top-level tests run side by side, each one process

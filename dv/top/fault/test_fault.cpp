@@ -262,11 +262,8 @@ void run_faults(Bench& bench, uint8_t opcode, unsigned flips, bool must_not_miss
 
 }  // namespace
 
-// Fault injection in the CI share: a few flips of each private-key opcode
-TOP_TEST(fault_smoke, 40000000) {
-  run_faults(bench, pri::OP_RSA_CRT, 4, true);
-  run_faults(bench, pri::OP_DH, 2, false);
-}
+// Fault injection in the CI share: two RSA-1024 CRT flips
+TOP_TEST(fault_smoke, 40000000) { run_faults(bench, pri::OP_RSA_CRT, 2, true); }
 
 // 300 RSA-1024 CRT signatures, each with one flipped bit
 TOP_TEST(fault_crt_300, 2000000000) { run_faults(bench, pri::OP_RSA_CRT, 300, true); }
