@@ -43,6 +43,10 @@ Harness::Harness(int argc, char** argv, uint64_t seed)
   context_ = std::make_unique<VerilatedContext>();
   context_->commandArgs(argc, argv);
   context_->fatalOnError(false);
+#ifdef TOP_FAULT
+  // A flipped bit may break an RTL invariant on purpose
+  context_->assertOn(false);
+#endif
   dut_ = std::make_unique<Vprimrose_pka>(context_.get(), "primrose_pka");
   // Start with reset released so that the first assertion is a falling edge,
   // which the asynchronous reset of every register needs to act
