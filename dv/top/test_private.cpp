@@ -337,10 +337,12 @@ TOP_TEST(private_checks, 80000000) {
     Bytes long_value = random_bits(h.rng, bits + 1);
     Job& job = crt_job(bench, 0, bits, 0, long_value, "crt_in0_too_long");
     expect_model(job, pri::ST_OPERAND_LONG);
+    sw.wait_all(kJobBound);
+    no_fault("crt_in0_too_long");
     Job& dh = dh_job(bench, 0, bits, 1, random_bits(h.rng, bits + 5), "dh_in0_too_long");
     expect_model(dh, pri::ST_OPERAND_LONG);
     sw.wait_all(kJobBound);
-    no_fault("over-long inputs");
+    no_fault("dh_in0_too_long");
   }
 
   // Compute input checks from spoilt keys, one job at a time
