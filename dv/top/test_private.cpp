@@ -70,8 +70,10 @@ void check_dh(Bench& bench, Job& job, const Bytes& p, const Bytes& x, const Byte
   };
 }
 
-// RSA_CRT and DH jobs of one size with chosen inputs
-void run_sizes(Bench& bench, const std::vector<unsigned>& sizes, bool all_messages) {
+// RSA_CRT and DH jobs of one size with chosen inputs. The CI share runs the
+// small RSA_CRT inputs and one DH job, and the long run the rest at 1,024 bits.
+void run_sizes(Bench& bench, const std::vector<unsigned>& sizes, bool all_messages,
+               bool extra_1024) {
   Harness& h = bench.h;
   Software& sw = bench.sw;
   sw.setup_ring(0, 5);
@@ -82,7 +84,7 @@ void run_sizes(Bench& bench, const std::vector<unsigned>& sizes, bool all_messag
     load_slot(bench, slot, rsa_crt_beats(key, uint16_t(bits)), 0x01);
     std::vector<std::pair<std::string, Bytes>> messages = {
         {"random", random_below(h.rng, key.n)}, {"n_minus_1", minus_one(key.n)}};
-    if (all_messages && bits == sizes.front()) {
+    if (all_messages && bits == 1024) {
       messages.push_back({"zero", Bytes{}});
       messages.push_back({"one", from_u64(1)});
     }
@@ -94,7 +96,7 @@ void run_sizes(Bench& bench, const std::vector<unsigned>& sizes, bool all_messag
     ++slot;
 
     // A key with p below q, at 1,024 bits
-    if (all_messages && bits == 1024) {
+    if (extra_1024 && bits == 1024) {
       RsaKey swapped = seeded_rsa_key(h.rng, bits, true);
       load_slot(bench, slot, rsa_crt_beats(swapped, uint16_t(bits)), 0x01);
       Bytes m = random_below(h.rng, swapped.n);
@@ -107,9 +109,9 @@ void run_sizes(Bench& bench, const std::vector<unsigned>& sizes, bool all_messag
     Bytes p = seeded_prime(h.rng, bits);
     Bytes x = random_below(h.rng, p);
     load_slot(bench, slot, dh_beats(p, x, uint16_t(bits)), 0x08);
-    std::vector<std::pair<std::string, Bytes>> bases = {{"random", random_below(h.rng, p)},
-                                                        {"p_minus_1", minus_one(p)}};
-    if (all_messages && bits == sizes.front()) {
+    std::vector<std::pair<std::string, Bytes>> bases = {{"random", random_below(h.rng, p)}};
+    if (bits != 1024 || extra_1024) bases.push_back({"p_minus_1", minus_one(p)});
+    if (extra_1024 && bits == 1024) {
       bases.push_back({"zero", Bytes(16, 0)});
       bases.push_back({"one", from_u64(1)});
       bases.push_back({"two", from_u64(2)});
@@ -132,12 +134,12 @@ void run_sizes(Bench& bench, const std::vector<unsigned>& sizes, bool all_messag
 
 TOP_TEST(private_sizes, 60000000) {
   bring_up(bench);
-  run_sizes(bench, {1024}, true);
+  run_sizes(bench, {1024}, true, false);
 }
 
 TOP_TEST(private_sizes_long, 900000000) {
   bring_up(bench);
-  run_sizes(bench, {2048, 3072, 4096}, false);
+  run_sizes(bench, {1024, 2048, 3072, 4096}, false, true);
 }
 
 // =============================================================================

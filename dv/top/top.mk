@@ -26,7 +26,7 @@ endif
 # Regression list, the CI share, longest first so that the side-by-side
 # runs end together
 TOP_REGRESSION := \
-  corpus_1 corpus_2 rings private_checks private_sizes crt_spread perf_crt2048 \
+  corpus_1 rings private_checks private_sizes crt_spread perf_crt2048 \
   reset_traffic watchdog raw_ops backpressure rsa_pub abort axi_errors corners \
   private_write_error key_port private_entropy irq_race record_error validation \
   input_checks rsa_pub_keys perf_rsa2048 smoke registers
@@ -38,7 +38,7 @@ TOP_FAULT_REGRESSION := fault_smoke
 TOP_EXTENDED := rsa_pub_sweep raw_sweep widths backpressure_long corpus corpus_full
 TOP_LONG := \
   private_sizes_long crt_spread_50 crt_spread_odd_20 private_corners \
-  private_carry private_keyload private_abort corpus_private
+  private_carry private_keyload private_abort corpus_private corpus_2
 TOP_FAULT_LONG := fault_crt_300 fault_dh
 
 # Top-level tests run side by side, each one process
