@@ -3,6 +3,7 @@
 // =============================================================================
 
 #include <algorithm>
+#include <chrono>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -46,6 +47,7 @@ Job& submit_op(Bench& bench, unsigned ring, uint8_t opcode, uint16_t size_bits,
                const JobOptions& options) {
   Harness& h = bench.h;
   pri::Descriptor fields = make_descriptor(opcode, size_bits, uint32_t(h.rng.next()));
+  fields.slot = options.slot;
   uint64_t* addr[3] = {&fields.in0_addr, &fields.in1_addr, &fields.in2_addr};
   uint32_t* len[3] = {&fields.in0_len, &fields.in1_len, &fields.in2_len};
   for (size_t i = 0; i < inputs.size() && i < 3; ++i) {
@@ -162,14 +164,29 @@ int main(int argc, char** argv) {
 
   std::setvbuf(stdout, nullptr, _IOLBF, 0);
   std::printf("seed %llu\n", (unsigned long long)seed);
+  uint64_t cycles = 0;
+  auto start = std::chrono::steady_clock::now();
+  auto speed = [&] {
+    double seconds =
+        std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+    std::printf("SPEED %s %llu cycles %.2f s %.0f cycles/s\n", name.c_str(),
+                (unsigned long long)cycles, seconds, seconds > 0 ? double(cycles) / seconds : 0.0);
+  };
   try {
     tb::Harness harness(argc, argv, seed);
     tb::Software software(harness);
     tb::Bench bench{harness, software, seed};
     harness.set_cycle_limit(selected->cycle_limit);
-    selected->run(bench);
-    std::printf("cycles %llu, RSA_PUB results checked by OpenSSL %u\n",
-                (unsigned long long)harness.cycle(), software.rsa_checked);
+    try {
+      selected->run(bench);
+    } catch (...) {
+      cycles = harness.cycle();
+      throw;
+    }
+    cycles = harness.cycle();
+    std::printf("cycles %llu, RSA_PUB results checked by OpenSSL %u, RSA_CRT signatures %u\n",
+                (unsigned long long)harness.cycle(), software.rsa_checked, software.crt_checked);
+    speed();
     if (!harness.deferred().empty()) {
       std::string reasons;
       size_t shown = std::min<size_t>(harness.deferred().size(), 4);
@@ -181,9 +198,11 @@ int main(int argc, char** argv) {
       return 1;
     }
   } catch (const tb::TestFailure& failure) {
+    speed();
     std::printf("FAIL %s: %s\n", label.c_str(), failure.what());
     return 1;
   } catch (const std::exception& error) {
+    speed();
     std::printf("FAIL %s: exception %s\n", label.c_str(), error.what());
     return 1;
   }
