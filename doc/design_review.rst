@@ -45,7 +45,10 @@ has not yet run on the design.
        to 16 words, and a PAIR on one context with p then q above 16 words.
        Each half takes products of up to 64 words, which replaced the
        full-array mode (section 2, AR-12).
-     - Pending (secret ladder not built). Array modes: pri_mont unit test.
+     - RSA_CRT and DH at 1,024 bits in ``make test-pri_compute`` and at 2,048
+       bits in ``make test-pri_compute-long``. Top-level sizes in
+       ``make test-top`` (1,024 bits) and ``make test-top-long``. Array
+       modes: pri_mont unit test.
    * - DR-03
      - An RSA-1024 CRT job computes while a P-521 signing job loads. The
        random-word copy for the loading job shares a compute-priority
@@ -55,7 +58,8 @@ has not yet run on the design.
      - The random-word fill is a load-side requester of its own. The compute
        side of pri_recode touches only the computing window.
      - Fill port: pri_recode unit test. Zero-spread test with a loading job
-       that waits on entropy: pending.
+       that waits on entropy: top-level ``crt_spread_odd`` in
+       ``make test-top-long``, not run on the final design.
    * - DR-04
      - Ring 0 queues P-521 signing jobs while the entropy port is idle. Its job
        waits in the single load stage, and ring 1's RSA_PUB jobs stall until
@@ -113,7 +117,8 @@ has not yet run on the design.
      - Block size is a parameter. The proof runs at block size 2 with three
        digits, and a bounded proof at block size 4 with five digits states its
        depth. Directed all-ones moduli at 5, 6, 9 and 17 words.
-     - All-ones moduli: pri_mont unit test. Proofs: pending.
+     - All-ones moduli: pri_mont unit test. Proofs: both bounded runs time
+       out before the product completes (``make formal``).
    * - DR-11
      - The budgets of 30 cycles per product and 6 per ALU command at four
        words ignore operand reads through one-port banks, the ALU's modulus
@@ -140,14 +145,16 @@ has not yet run on the design.
      - medium
      - Every modular result is compared below its modulus before release.
      - Result-range gate: pri_guard unit test and top-level tests. Fault
-       injection: pending.
+       injection: ``fault_smoke`` and 300 RSA-1024 flips in
+       ``make test-top-long``, not run on the final design.
    * - DR-14
      - Fault-injection scoring was undefined, and most uniformly drawn flips
        land in dead state.
      - medium
      - Each flip is scored against a fault-free run as detected, harmless or
        missed. Caught means detected or harmless, and every miss is printed.
-     - Pending (fault-injection run).
+     - The fault-injection build of the top-level harness
+       (``make top-fault-build``) and its runs in ``make test-top-long``.
    * - DR-15
      - A P-256 signing job passes its slot check and the key copy stalls after
        the low word. The slot is then cleared, the remaining words read as
@@ -165,8 +172,9 @@ has not yet run on the design.
      - high
      - Every region starts on a four-word boundary and is a multiple of four
        words long, so word i of every region is in bank i mod 4.
-     - By construction in the window layout of the package. Zero-spread tests
-       at P-384, P-521 and an odd prime word count: pending.
+     - By construction in the window layout of the package. Odd prime word
+       count: ``crt_spread_odd`` in ``make test-top-long``. P-384 and P-521:
+       pending (point sequencer not built).
    * - DR-17
      - The watchdog counted waiting time. A job queued behind another ring's
        long job (for example a second 4,096-bit DH job) expired although it
@@ -200,8 +208,9 @@ has not yet run on the design.
      - medium
      - The ladder ends with R0 = g^x and R1 = g^(x+1). The release gate
        requires R1 = g R0 mod p, which costs one product and a compare.
-     - Pending (secret ladder not built). The rule stands in the
-       specification.
+     - DH release check in the pri_guard unit test. A ladder fault that the
+       check catches: ``fault_dh`` in ``make test-top-long``, run only in
+       part.
 
 
 2. Concurrent Array Review

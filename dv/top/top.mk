@@ -31,15 +31,13 @@ TOP_REGRESSION := \
   private_write_error key_port private_entropy irq_race record_error validation \
   input_checks rsa_pub_keys perf_rsa2048 smoke registers
 
-# Fault injection in the CI share, from its own build
-TOP_FAULT_REGRESSION := fault_smoke
-
 # Longer sweeps, run on their own
 TOP_EXTENDED := rsa_pub_sweep raw_sweep widths backpressure_long corpus corpus_full
 TOP_LONG := \
   private_sizes_long crt_spread_50 crt_spread_odd_20 private_corners \
   private_carry private_keyload private_abort corpus_private corpus_2
-TOP_FAULT_LONG := fault_crt_300 fault_dh
+# Fault injection needs a build of its own, so it stays out of the CI share
+TOP_FAULT_LONG := fault_smoke fault_crt_300 fault_dh
 
 # Top-level tests run side by side, each one process
 TOP_PARALLEL ?= 2
@@ -81,8 +79,8 @@ $(TOP_BIN): $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_MODEL) $(wildcard $(ROOT)/dv/mod
 
 TOP_RUN = TOP_PARALLEL=$(TOP_PARALLEL) $(TOP_DIR)/run_top.sh $(TOP_BUILD) $(TOP_SEED) "$(TOP_RUNARGS)"
 
-test-top: $(TOP_BIN) $(TOP_FAULT_BIN)
-	$(TOP_RUN) $(TOP_BIN) $(TOP_REGRESSION) -- $(TOP_FAULT_BIN) $(TOP_FAULT_REGRESSION)
+test-top: $(TOP_BIN)
+	$(TOP_RUN) $(TOP_BIN) $(TOP_REGRESSION)
 
 test-top-extended: $(TOP_BIN)
 	$(TOP_RUN) $(TOP_BIN) $(TOP_EXTENDED)

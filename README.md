@@ -21,9 +21,11 @@ against the architecture and the tests that cover them are in
                                  |        |         v
  key port ---> pri_key ----------+--------+---> pri_opmem (4 banks, 2 windows of 1,024 words)
  entropy ----> pri_recode -------+                 ^        ^        ^
-                                 v                 |        |        |
+               (pool, blinding)  v                 |        |        |
                              pri_mexp ---cmds---> pri_mont  pri_malu  pri_recode (scan)
-                                 |
+                  (public, ladder, Garner)        |
+                                 |                +-- half 0: 8 lanes, contexts 0 and 1
+                                 |                +-- half 1: 8 lanes, contexts 0 and 1
                              pri_guard: release gate, state compare, fault path
 ```
 
@@ -49,6 +51,20 @@ connected at the top level (see the known issues).
   to 4,096 bits (1,024 to 4,096 for RSA_PUB), with R^2 mod N computed on chip,
   sliding windows over constant-length-nonzero partitions of the exponent and
   a compare of every result below its modulus before release.
+- RSA_CRT and DH from 1,024 to 4,096 bits with the key taken from a granted
+  slot: exponents blinded by a 64-bit random multiple of p - 1, a Montgomery
+  ladder of a fixed length whose every step is one paired product sharing its
+  multiplicand (the p and q ladders side by side on the two contexts up to
+  16 words), Garner recombination, verify-after-sign with the slot's public
+  exponent in a fixed number of products, and the R1 = g R0 release check of
+  DH. Compute cycles depend only on the opcode and the size.
+- Montgomery array of two halves of eight lanes, each half an engine with two
+  contexts, so four products run at once. A pair of products shares one read
+  of its multiplicand, every result lands in a tagged buffer from which the
+  next command can take it, and the final subtraction is always computed
+  (Primrose-PKA Montgomery Array specification).
+- Modular ALU that buffers one group of four words, with its modulus copies
+  behind the RAM wrapper.
 - Key store of sixteen 225-word slots with word parity, clear on command, on
   parity error and on reset, and an atomic transfer into operand memory that
   a clear or reload of the slot cancels.
@@ -76,125 +92,119 @@ vendor tools are kept in `tools/`, whose README lists their versions and
 which tool runs each step.
 
 `make test` runs one target per core (`JOBS`, which `.ci/run` sets to the
-number of cores), the longest first, so that the single-threaded top-level run
-overlaps the unit builds. Each Verilator build compiles with two jobs and no
-simulation threads. The runner prints every target's build and run time in
-wall seconds, its CPU seconds, and the totals. `make test-long` runs the long
-sweeps outside CI: every defined target named `test-*-sweep`, `test-*-long` or
-`test-*-extended`. It fails when no top-level sweep (`test-top-extended` or
-`test-top-long`) or no `test-pri_mont-sweep` is defined.
-
-The CPU seconds of each test target, built and run alone (`make <target>`),
-are given in the following table, with the wall time they give on two idle
-cores. A build is counted at half its CPU time, because its compile runs two
-jobs, and a run at its full CPU time. The figures were taken on a shared
-machine whose load average stood between 17 and 36 on eight cores, so its
-wall times are not given.
-
-| Target | Build CPU (s) | Run CPU (s) | Two idle cores (s) |
-|---|---|---|---|
-| `test-top` | 680 (a) | 666 | 1,006 |
-| `mutants-ci` | about 2,200 with the runs (b) |  | about 1,100 |
-| `test-pri_compute` | 279 | 234 | 374 |
-| `test-pri_ring` | 686 | 2 | 345 |
-| `test-pri_ecc` | 318 | 50 | 209 |
-| `test-pri_mont` | 336 | 42 | 210 |
-| `test-pri_key` | 126 | 0 | 63 |
-| `test-pri_csr` | 61 | 0 | 31 |
-| `test-pri_opmem` | 53 | 0 | 27 |
-| `test-pri_malu` | 42 | 11 | 32 |
-| `test-pri_recode` | 30 | 14 | 29 |
-| `test-pri_dma` | 30 | 4 | 19 |
-| `test-pri_guard` | 25 | 0 | 13 |
-| `test-model` | 18 | 9 | 18 |
-
-(a) Built alone. The same build took 1,158 CPU seconds inside the CI run on
-the loaded machine, so the CPU figures carry that spread.
-
-(b) The 3,637 CPU seconds measured with the compiler cache of the mutant
-copies, less the two runs cut since (section 7 of the mutant results). `make
-lint` takes 26 CPU seconds and `make elab` two.
-
-With one target per core, the top-level test fills one core for about 17
-minutes and the other targets the other core. Without the mutants, `make lint
-test elab` is expected to take about 31 minutes on two cores, the sum of all
-CPU seconds halved. The mutant share, about 18 minutes, is the largest part
-after the top level and brings the total to about 50 minutes, above the
-45-minute budget of a two-core CI run (see the known issues).
+number of cores), the longest first, and prints every target's build and run
+time and the totals. `make test-long` runs the long sweeps outside CI: every
+defined target named `test-*-sweep`, `test-*-long` or `test-*-extended`
+(among them `test-top-long`, `test-pri_mont-sweep` and
+`test-pri_compute-long`), and fails when the top-level or array sweep is
+missing. The CPU seconds of each target, measured on a loaded machine, give an
+estimate of about 31 minutes for `make lint test elab` on two cores without
+the mutants and about 50 with them. The two-core figures of a whole CI run are
+given with each landing.
 
 The top-level harness (`dv/top/`) drives `primrose_pka` under Verilator with
 bus models of host memory, the register port, the key-load port and a seeded
 entropy source. Every completion is predicted by the reference model in
-`dv/model/` (OpenSSL BIGNUM), and RSA_PUB results are also checked with
-OpenSSL's own RSA code. OpenSSL headers come from Debian's `libssl-dev`,
+`dv/model/` (OpenSSL BIGNUM), and RSA_PUB and RSA_CRT results are also
+checked with OpenSSL's own RSA code. A second build of the harness
+(`make top-fault-build`) flips single bits in the array and the operand
+window for the fault-injection runs. OpenSSL headers come from Debian's `libssl-dev`,
 which `.ci/run` installs.
 
 ## Measured results
 
-Each figure names the target that measured it.
+Each figure names the target that measured it. A figure that misses its
+requirement or budget is also listed in the known issues.
 
 | Figure | Measured | Requirement or budget | Target |
 |---|---|---|---|
-| RSA-2048 public operation, e = 65537, compute cycles | 11,714 | none stated | `make test-top` |
-| RSA-2048 public operation, doorbell to completion, 100-cycle host latency | 12,151 | none stated | `make test-top` |
-| Montgomery product at s = 4, one operand forwarded (L_m) | 51 | 32 (budget) | `make test-pri_mont` |
-| Extra cycles per four-word block (s = 8 minus s = 4) | 31 | 21 (quotient-loop budget) | `make test-pri_mont` |
-| PAIR at s = 16 on context 0 then context 1 | 428 | 150 for both (budget) | `make test-pri_mont` |
-| Montgomery product at s = 16, 32 and 64 | 150, 318 and 870 | | `make test-pri_mont` |
+| RSA-2048 CRT signature with blinding and verify-after-sign, compute cycles | 296,498, the same for all 8 keys and inputs | 220,000 | `make test-pri_compute-long` |
+| RSA-2048 CRT, doorbell to completion, 100-cycle host latency | 296,894 | 220,000 | `make test-top` |
+| RSA-1024 CRT, compute cycles over 4 random keys and inputs | 80,455 for all 4 | zero spread | `make test-top` |
+| DH-2048, compute cycles, the same for both inputs | 955,399 | none stated | `make test-pri_compute-long` |
+| RSA-2048 public operation, e = 65537, compute cycles | 16,141 (11,714 on the former array and ALU) | none stated | `make test-top` |
+| Montgomery product at s = 4, one operand forwarded (L_m) | 54 | 32 (budget) | `make test-pri_mont` |
+| Extra cycles per four-word block (s = 8 minus s = 4) | 36 | 21 (quotient-loop budget) | `make test-pri_mont` |
+| PAIR at s = 16 on context 0 and on context 1, both done | 227 | 150 (budget) | `make test-pri_mont` |
+| MOD_LOAD at s = 4 and s = 64 | 95 and 95 | 100 (budget) | `make test-pri_mont` |
+| Montgomery product alone at s = 16, 32 and 64 | 174, 438 and 1,366 | | `make test-pri_mont` |
+| Lane issue share with four s = 16 products in flight, computed from the products' issue cycles | 0.61 | | `make test-pri_mont` |
 | ALU command at s = 4 (L_a), fused forms | 7 | 7 (budget) | `make test-pri_malu` |
-| ALU command at s = 4, other forms | 5 to 6 | 7 (budget) | `make test-pri_malu` |
 | DMA throughput | one 16-byte beat per cycle each way | one beat per cycle | `make test-pri_dma` |
-| Slot sweep after reset | 226 cycles | | `make test-pri_key` |
-| Window sweep after reset | 512 cycles | | `make test-pri_opmem` |
-| Whole-design worst setup slack, slow corner, 2,083 ps | -111 ps | 0 ps | `make synth` |
-| Whole design after synthesis | 672,490 cells, 153,778 registers, 48 SRAM macros | | `make synth` |
+| Top-level simulation speed | about 9,400 to 13,000 cycles a second per process | | `make test-top` |
+| Whole-design setup slack at the slow corner, 2,083 ps, by the synthesis estimate of the layout | +48 ps | 0 ps | `make synth-design` |
+| Whole-design setup slack with ideal clocks and unbuffered nets | -97.1 ps, 28 endpoints below zero | 0 ps | `make synth-design` |
+| Whole design after synthesis | 664,651 cells, 136,481 registers, 56 SRAM macros | | `make synth-design` |
 
 ## Known issues
 
 Each line gives the issue and its reason.
 
-- RSA_CRT, DH, ECDSA_SIGN, ECDSA_VERIFY, ECDH and X25519 are not built. They
-  answer ST_BAD_OPCODE. The secret-exponent ladder, exponent and scalar
-  blinding, Garner recombination and verify-after-sign are not written yet.
-  The rules they must keep are in the specification (section 9) and their
-  planned cases in `doc/test_plan.rst`.
-- `pri_ecc` (micro-engine, ROM programs for validation, Jacobian doubling and
-  addition for a = -3 and general a, affine conversion, curve table and
-  constant writer) passes its own testbench but is not connected in
-  `primrose_pka`: the ring does not yet request curve constants, the command
-  ports of the two sequencers are not merged, and the co-Z ladder, Shamir's
-  loop and the X25519 ladder are not written.
-- The requirements' targets for RSA-2048 CRT (220,000 cycles), ECDSA P-256
-  signing and verification (90,000 and 110,000), zero cycle-count spread and
-  fault injection are not measured, because those operations are not built.
-- The array misses its cycle budgets (L_m 51 against 32, 31 cycles a block
-  against 21, a PAIR step at s = 16 in 428 against 150) because the two
-  halves never run two commands at once: one 16-lane engine runs one command
-  at a time, and halves and contexts exist only as slot storage. Operands of
-  up to eight words are not copied across a half's lanes, and the final step
-  takes five cycles, not two.
-- Timing is not met: `make synth` reports -111 ps worst setup slack on the
-  whole design at the slow corner, on 64-bit add-and-select paths in the
-  Montgomery array's column adders; the ALU, key store, ring and DMA units
-  have paths with negative slack under ideal clocks. No layout has been run.
-- `pri_malu` keeps its candidate buffer and two modulus copies (about
-  32 Kbit) in flip-flops, so it is about 140,000 cells; it should move these
-  arrays behind the RAM wrapper.
-- Mutants: every unit's rows run in CI (`make mutants-ci`). M05 and M19 are
-  proved equivalent, and M06 and M18 are waived because their proofs did not
-  finish (both are equivalent by argument). M03, M13 and M14 (lines gone)
-  and M33 (does not build) leave the table at the next `make mutants-redraw`.
-  The mutant share of the CI time, about 18 minutes on two cores, is above
-  its aim of ten. Results are in `dv/mutants/results.rst`.
+- ECDSA_SIGN, ECDSA_VERIFY, ECDH and X25519 are not built and answer
+  ST_BAD_OPCODE. `pri_ecc` (micro-engine, ROM programs for validation,
+  Jacobian doubling and addition for a = -3 and general a, affine conversion,
+  curve table and constant writer) passes its own testbench but is not
+  connected in `primrose_pka`: the ring does not yet request curve constants,
+  the command ports of the two sequencers are not merged, and the co-Z
+  ladder, Shamir's loop and the X25519 ladder are not written. The
+  requirements' targets for P-256 signing and verification and the ECC fault
+  injection are therefore not measured.
+- RSA-2048 CRT misses its target: 296,498 compute cycles against 220,000
+  (`make test-pri_compute-long`, `test-top-perf_crt2048` in the known
+  failures). Each ladder step waits for a PAIR of two 16-word products on
+  each half, which takes about 227 cycles against a budget of 150.
+- The array misses its cycle budgets: L_m 54 against 32, 36 cycles a block
+  against 21 and the PAIR step 227 against 150. The review of the array
+  specification had recomputed at least 33, 29 and 167 from its latencies.
+  The engine issues the next block's A pass only after the M*N columns it
+  needs are written, and about three cycles a pass retire only the top
+  columns.
+- A single product above 32 words runs on one half, so a 4,096-bit product
+  takes 1,366 cycles and RSA_PUB-2048 and MOD_EXP take longer than on the
+  former full-array mode (accepted in the review, row AR-12).
+- `test-top-private_checks` fails: an RSA_CRT job that ends with
+  ST_OPERAND_LONG (input 0 longer than size_bits) sets IRQ_STATUS.JOB_FAULT,
+  which only faults may set. The same case on DH does not. The cause is not
+  yet found.
+- Timing: the synthesis estimate of the layout meets 2,083 ps on the whole
+  design (+48 ps), but with ideal clocks 28 endpoints are below zero, the
+  worst -97.1 ps from `u_guard.state_q` to the key-copy queue and -86.7 ps in
+  the quotient column adders of the array. `pri_dma` alone misses by
+  -102.3 ps with ideal clocks. No layout has been run.
+- The secret-exponent sequencer added about 290,000 cells to the whole
+  design (376,509 cells before it was merged, 664,651 after), and 15,432
+  register bits of the array are found constant by synthesis. Neither has
+  been examined.
+- `pri_malu.sv` (about 750 lines of logic), `pri_mexp.sv` (711) and
+  `pri_mexp_priv.sv` (649) are past the 600-line split point, and
+  `pri_mont_half.sv` and `pri_mont_half_seq.sv` are at about 650 lines.
+- The ALU now rereads the operands of a modular command longer than four
+  words, so RSA_PUB-2048 and MOD_MUL-4096 take more compute cycles than
+  before (12,145 against 11,712 and 12,655 against 10,758 in
+  `make test-pri_compute`).
+- Mutants (`make mutants-ci`, in the known failures): rows M04, M05 and M19
+  are proved equivalent and M18 is waived, but M35, M37, M40 and M42 survive
+  with no test or proof yet, M31's old text now stands on four lines so it is
+  not applied, and M34 was not run because the mutant runner's copy of
+  `test-pri_csr` did not pass unmodified although `make test-pri_csr` passes.
+  Rows M43 to M45, drawn last, have not been run. Results are in
+  `dv/mutants/results.rst`.
+- Zero cycle-count spread is shown for 4 RSA-1024 CRT keys in CI and for 8
+  RSA-2048 CRT keys in `make test-pri_compute-long`. The 50-key run
+  (`crt_spread_50`), the odd-word-count run with a loading job that waits on
+  entropy, and the 300-flip RSA-1024 fault-injection run are in
+  `make test-top-long` and were not run on the final design. P-256 signing
+  and X25519 spread and fault injection are not built.
+- The reference model ignores blinding, so its predictions hold only for
+  prime p and q, which every test key has.
+- The test targets' CI share is about 50 minutes on two cores by their CPU
+  seconds, above the 45-minute size; the measured run time is given with
+  the landing.
 - Formal proofs (`make formal`, outside CI) are incomplete: the ring proof
-  is bounded at depth 20 (the first completion after reset), the Montgomery
-  core at block size 4 is bounded at depth 105 without reaching the product,
-  and the block-size-2 proof is undecided at step 84, which counts as a
-  failure.
+  is bounded at depth 20 (the first completion after reset), and both bounded
+  runs of the array's half engine (block sizes 2 and 4) time out before the
+  product completes, which counts as a failure.
 - Line and branch coverage (`make coverage`) is not yet collected for the
   whole design; `make coverage-pri_dma` exists for one unit.
-- The top level simulates at about 2,500 cycles a second, so the regression
-  takes about ten minutes and the full test run longer than the ten-minute
-  aim.
 - The second simulator runs the unit testbenches by hand only; no make target
   in CI uses it.
