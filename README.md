@@ -120,7 +120,7 @@ requirement or budget is also listed in the known issues.
 |---|---|---|---|
 | RSA-2048 CRT signature with blinding and verify-after-sign, compute cycles | 296,498, the same for all 8 keys and inputs | 220,000 | `make test-pri_compute-long` |
 | RSA-2048 CRT, doorbell to completion, 100-cycle host latency | 296,894 | 220,000 | `make test-top` |
-| RSA-1024 CRT, compute cycles over 4 random keys and inputs | 80,455 for all 4 | zero spread | `make test-top` |
+| RSA-1024 CRT, compute cycles over 50 random keys and inputs | 80,455 for all 50 | zero spread | `make test-top-long` (`crt_spread_50`) |
 | DH-2048, compute cycles, the same for both inputs | 955,399 | none stated | `make test-pri_compute-long` |
 | RSA-2048 public operation, e = 65537, compute cycles | 16,141 (11,714 on the former array and ALU) | none stated | `make test-top` |
 | Montgomery product at s = 4, one operand forwarded (L_m) | 54 | 32 (budget) | `make test-pri_mont` |
@@ -187,14 +187,16 @@ Each line gives the issue and its reason.
   with no test or proof yet, M31's old text now stands on four lines so it is
   not applied, and M34 was not run because the mutant runner's copy of
   `test-pri_csr` did not pass unmodified although `make test-pri_csr` passes.
-  Rows M43 to M45, drawn last, have not been run. Results are in
+  Of the rows drawn last, M45 is killed and M43 and M44 do not build, so they
+  leave the table at the next `make mutants-redraw`. Results are in
   `dv/mutants/results.rst`.
-- Zero cycle-count spread is shown for 4 RSA-1024 CRT keys in CI and for 8
-  RSA-2048 CRT keys in `make test-pri_compute-long`. The 50-key run
-  (`crt_spread_50`), the odd-word-count run with a loading job that waits on
-  entropy, and the 300-flip RSA-1024 fault-injection run are in
-  `make test-top-long` and were not run on the final design. P-256 signing
-  and X25519 spread and fault injection are not built.
+- Zero cycle-count spread is shown for 4 RSA-1024 CRT keys in CI, for 50
+  (`crt_spread_50` in `make test-top-long`, 80,455 cycles for all) and for
+  8 RSA-2048 CRT keys in `make test-pri_compute-long`. The odd-word-count run
+  beside a loading job that waits on entropy and the 300-flip RSA-1024
+  fault-injection run are in `make test-top-long` and were not run on the
+  final design. P-256 signing and X25519 spread and fault injection are not
+  built.
 - The reference model ignores blinding, so its predictions hold only for
   prime p and q, which every test key has.
 - The test targets' CI share is about 50 minutes on two cores by their CPU
