@@ -97,10 +97,9 @@ time and the totals. `make test-long` runs the long sweeps outside CI: every
 defined target named `test-*-sweep`, `test-*-long` or `test-*-extended`
 (among them `test-top-long`, `test-pri_mont-sweep` and
 `test-pri_compute-long`), and fails when the top-level or array sweep is
-missing. The CPU seconds of each target, measured on a loaded machine, give an
-estimate of about 31 minutes for `make lint test elab` on two cores without
-the mutants and about 50 with them. The two-core figures of a whole CI run are
-given with each landing.
+missing. A whole `.ci/run` on six cores took 1,127 seconds, in which the
+test targets used 5,578 CPU seconds, so two cores need at least 47 minutes
+(known issues).
 
 The top-level harness (`dv/top/`) drives `primrose_pka` under Verilator with
 bus models of host memory, the register port, the key-load port and a seeded
@@ -120,7 +119,7 @@ requirement or budget is also listed in the known issues.
 |---|---|---|---|
 | RSA-2048 CRT signature with blinding and verify-after-sign, compute cycles | 296,498, the same for all 8 keys and inputs | 220,000 | `make test-pri_compute-long` |
 | RSA-2048 CRT, doorbell to completion, 100-cycle host latency | 296,894 | 220,000 | `make test-top` |
-| RSA-1024 CRT, compute cycles over 50 random keys and inputs | 80,455 for all 50 | zero spread | `make test-top-long` (`crt_spread_50`) |
+| RSA-1024 CRT, compute cycles over 50 random keys and inputs | 80,455 for all 50 | zero spread | `make test-top-crt_spread_50`, part of `make test-top-long` |
 | DH-2048, compute cycles, the same for both inputs | 955,399 | none stated | `make test-pri_compute-long` |
 | RSA-2048 public operation, e = 65537, compute cycles | 16,141 (11,714 on the former array and ALU) | none stated | `make test-top` |
 | Montgomery product at s = 4, one operand forwarded (L_m) | 54 | 32 (budget) | `make test-pri_mont` |
@@ -191,7 +190,7 @@ Each line gives the issue and its reason.
   leave the table at the next `make mutants-redraw`. Results are in
   `dv/mutants/results.rst`.
 - Zero cycle-count spread is shown for 4 RSA-1024 CRT keys in CI, for 50
-  (`crt_spread_50` in `make test-top-long`, 80,455 cycles for all) and for
+  (`make test-top-crt_spread_50`, 80,455 cycles for all) and for
   8 RSA-2048 CRT keys in `make test-pri_compute-long`. The odd-word-count run
   beside a loading job that waits on entropy and the 300-flip RSA-1024
   fault-injection run are in `make test-top-long` and were not run on the
@@ -199,9 +198,11 @@ Each line gives the issue and its reason.
   built.
 - The reference model ignores blinding, so its predictions hold only for
   prime p and q, which every test key has.
-- The test targets' CI share is about 50 minutes on two cores by their CPU
-  seconds, above the 45-minute size; the measured run time is given with
-  the landing.
+- CI does not fit its 45-minute size on two cores: the test targets take
+  5,578 CPU seconds, at least 47 minutes on two cores, the largest being the
+  mutants (2,110), the top level (1,115) and the builds of the ring and
+  compute-cluster testbenches. A two-core `.ci/run` under `taskset -c 0,1`
+  had finished lint, the mutants and `test-pri_compute` after 34 minutes.
 - Formal proofs (`make formal`, outside CI) are incomplete: the ring proof
   is bounded at depth 20 (the first completion after reset), and both bounded
   runs of the array's half engine (block sizes 2 and 4) time out before the
