@@ -196,6 +196,12 @@ Each line gives the issue and its reason.
   fault-injection run are in `make test-top-long` and were not run on the
   final design. P-256 signing and X25519 spread and fault injection are not
   built.
+- `make test-top-private_sizes_long` (RSA_CRT and DH at 1,024 to 4,096
+  bits) fails on its harness bound: no job completed within 3,000,000
+  cycles while the 4,096-bit RSA_CRT and DH jobs were pending, after 16.3
+  million cycles of smaller jobs. A DH-4096 job needs about 4,161 ladder
+  steps of about 1,400 cycles each on one half per product, so it likely
+  holds the compute stage past the bound, but a hang has not been ruled out.
 - The reference model ignores blinding, so its predictions hold only for
   prime p and q, which every test key has.
 - CI does not fit its 45-minute size on two cores: the test targets take
