@@ -56,30 +56,6 @@ module pri_mont_half_issue
   localparam issue_tag_t IdleTag = '0;
   localparam int unsigned FirstProducts = (Products < Lanes) ? Products : Lanes;
 
-  function automatic int unsigned pair_a(int unsigned index);
-    int unsigned count;
-    count = 0;
-    for (int unsigned a = 0; a < K; a++) begin
-      for (int unsigned b = 0; b < K - a; b++) begin
-        if (count == index) return a;
-        count++;
-      end
-    end
-    return 0;
-  endfunction
-
-  function automatic int unsigned pair_b(int unsigned index);
-    int unsigned count;
-    count = 0;
-    for (int unsigned a = 0; a < K; a++) begin
-      for (int unsigned b = 0; b < K - a; b++) begin
-        if (count == index) return b;
-        count++;
-      end
-    end
-    return 0;
-  endfunction
-
   // ===========================================================================
   // Arbiter
   // ===========================================================================
@@ -160,8 +136,8 @@ module pri_mont_half_issue
       IK_Q1, IK_Q2: begin
         for (int unsigned l = 0; l < Lanes; l++) begin
           if (first + l < Products) begin
-            lane_x_d[l] = x_digits[pair_a(first+l)];
-            lane_y_d[l] = y_digits[pair_b(first+l)];
+            lane_x_d[l] = x_digits[pair_a(K, first+l)];
+            lane_y_d[l] = y_digits[pair_b(K, first+l)];
           end
         end
       end

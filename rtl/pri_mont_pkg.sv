@@ -82,4 +82,31 @@ package pri_mont_pkg;
     return ((stages == 0) ? 1 : stages) + 1;
   endfunction
 
+  // Partial product l of a truncated block product multiplies digit
+  // pair_a(l) of one factor by digit pair_b(l) of the other. The quotient
+  // issue and the quotient sum must agree on this order.
+  function automatic int unsigned pair_a(int unsigned digits, int unsigned index);
+    int unsigned count;
+    count = 0;
+    for (int unsigned a = 0; a < digits; a++) begin
+      for (int unsigned b = 0; b < digits - a; b++) begin
+        if (count == index) return a;
+        count++;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic int unsigned pair_b(int unsigned digits, int unsigned index);
+    int unsigned count;
+    count = 0;
+    for (int unsigned a = 0; a < digits; a++) begin
+      for (int unsigned b = 0; b < digits - a; b++) begin
+        if (count == index) return b;
+        count++;
+      end
+    end
+    return 0;
+  endfunction
+
 endpackage

@@ -33,31 +33,6 @@ module pri_mont_quotient
   localparam int unsigned AddLat = 2;
   localparam int unsigned ColumnLat = column_latency(ColumnTerms, StageLevels);
 
-  // Partial product l multiplies digit pair_a(l) of a by digit pair_b(l) of b
-  function automatic int unsigned pair_a(int unsigned index);
-    int unsigned count;
-    count = 0;
-    for (int unsigned a = 0; a < BlockDigits; a++) begin
-      for (int unsigned b = 0; b < BlockDigits - a; b++) begin
-        if (count == index) return a;
-        count++;
-      end
-    end
-    return 0;
-  endfunction
-
-  function automatic int unsigned pair_b(int unsigned index);
-    int unsigned count;
-    count = 0;
-    for (int unsigned a = 0; a < BlockDigits; a++) begin
-      for (int unsigned b = 0; b < BlockDigits - a; b++) begin
-        if (count == index) return b;
-        count++;
-      end
-    end
-    return 0;
-  endfunction
-
   // ===========================================================================
   // Low block of the running sum
   // ===========================================================================
@@ -109,11 +84,11 @@ module pri_mont_quotient
       column_terms[d][slot] = VecW'(addend_i[DigitW*d+:DigitW]);
       slot++;
       for (int unsigned l = 0; l < Products; l++) begin
-        if (pair_a(l) + pair_b(l) == d) begin
+        if (pair_a(BlockDigits, l) + pair_b(BlockDigits, l) == d) begin
           column_terms[d][slot] = VecW'(prod_i[l][DigitW-1:0]);
           slot++;
         end
-        if (pair_a(l) + pair_b(l) + 1 == d) begin
+        if (pair_a(BlockDigits, l) + pair_b(BlockDigits, l) + 1 == d) begin
           column_terms[d][slot] = VecW'(prod_i[l][2*DigitW-1:DigitW]);
           slot++;
         end
