@@ -316,10 +316,12 @@ module pri_mexp_ladder
   assign read_valid_o = read_valid_q && !halt_i;
   assign read_req_o = '{
           op: BL_READ,
+          scalar: 1'b0,
           words: '0,
           exponent: cfg_q[read_owner_q].exponent + opmem_addr_t'(fetch_index_q[read_owner_q]),
           modulus: '0,
           random: '0,
+          constant: '0,
           dest: '0
       };
   assign done_o = done_q;

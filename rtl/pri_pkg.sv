@@ -454,10 +454,11 @@ package pri_pkg;
     SC_MALU   = 3'd3,
     SC_RECODE = 3'd4,
     SC_KEY    = 3'd5,
-    SC_DMA    = 3'd6
+    SC_DMA    = 3'd6,
+    SC_ECC    = 3'd7
   } state_source_e;
 
-  localparam int unsigned NumStateChk = 7;
+  localparam int unsigned NumStateChk = 8;
 
   // ===========================================================================
   // Interface: pri_mont commands
@@ -578,12 +579,17 @@ package pri_pkg;
     BL_READ  = 1'b1
   } blind_op_e;
 
+  // A scalar request blinds a secret scalar instead: dest = exponent +
+  // (random + constant) * modulus, with the two-word constant c read at
+  // constant, over words + 3 words.
   typedef struct packed {
     blind_op_e   op;
+    logic        scalar;
     word_count_t words;
     opmem_addr_t exponent;
     opmem_addr_t modulus;
     opmem_addr_t random;
+    opmem_addr_t constant;
     opmem_addr_t dest;
   } blind_req_t;
 
@@ -591,6 +597,84 @@ package pri_pkg;
     logic  valid;
     word_t data;
   } blind_done_t;
+
+  // ===========================================================================
+  // Interface: inversion service of pri_mexp for pri_ecc
+  // ===========================================================================
+
+  // SV_INV: dest = src^(m - 2) mod m in the Montgomery domain, so a source
+  //   x R mod m gives x^-1 R mod m. one holds R mod m. The exponent is taken
+  //   from the modulus, so it is public. scratch is the first of
+  //   SvcScratchRegs registers of pad4(words) words that the service may
+  //   overwrite. The service runs on the array slots that the ownership map
+  //   gives pri_mexp, with modulus identifier mod_id, and on ALU context 0.
+  typedef enum logic [0:0] {SV_INV = 1'b0} svc_op_e;
+
+  localparam int unsigned SvcScratchRegs = 4;
+
+  typedef struct packed {
+    svc_op_e     op;
+    logic [1:0]  mod_id;
+    word_count_t words;
+    opmem_addr_t src;
+    opmem_addr_t dest;
+    opmem_addr_t modulus;
+    opmem_addr_t one;
+    opmem_addr_t scratch;
+  } svc_req_t;
+
+  typedef struct packed {
+    logic    valid;
+    status_e status;
+  } svc_done_t;
+
+  // ===========================================================================
+  // Curve facts
+  // ===========================================================================
+
+  // Words of p, octets of a field element (L) and of one half of a pair
+  // input or result (F, L rounded up to 16 octets)
+  function automatic word_count_t curve_words(curve_e curve);
+    unique case (curve)
+      CURVE_P384: return word_count_t'(6);
+      CURVE_P521: return word_count_t'(9);
+      default:    return word_count_t'(4);
+    endcase
+  endfunction
+
+  function automatic logic [7:0] curve_octets(curve_e curve);
+    unique case (curve)
+      CURVE_P384: return 8'd48;
+      CURVE_P521: return 8'd66;
+      default:    return 8'd32;
+    endcase
+  endfunction
+
+  function automatic logic [7:0] pair_octets(curve_e curve);
+    unique case (curve)
+      CURVE_P384: return 8'd48;
+      CURVE_P521: return 8'd80;
+      default:    return 8'd32;
+    endcase
+  endfunction
+
+  // Significant bits of p and of n (n is not used for Curve25519)
+  function automatic field_bits_t curve_p_bits(curve_e curve);
+    unique case (curve)
+      CURVE_P384:   return field_bits_t'(384);
+      CURVE_P521:   return field_bits_t'(521);
+      CURVE_X25519: return field_bits_t'(255);
+      default:      return field_bits_t'(256);
+    endcase
+  endfunction
+
+  function automatic field_bits_t curve_n_bits(curve_e curve);
+    unique case (curve)
+      CURVE_P384: return field_bits_t'(384);
+      CURVE_P521: return field_bits_t'(521);
+      default:    return field_bits_t'(256);
+    endcase
+  endfunction
 
   // ===========================================================================
   // Interface: pri_key

@@ -55,7 +55,10 @@ module pri_recode_blind
 
   blind_state_e             state_q;
   blind_state_e             state_d;
+  // Scalar requests are not taken yet, so their fields are unread
+  /* verilator lint_off UNUSEDSIGNAL */
   blind_req_t               req_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   word_count_t              index_q;
   word_count_t              index_d;
   logic         [WaitW-1:0] wait_q;

@@ -245,6 +245,7 @@ module primrose_pka
 
   // The curve-constant writer joins with the point sequencer
   assign opmem_req[RQ_CURVE] = '0;
+  assign state_chk[SC_ECC]   = '{value: '0, value_n: '1};
 
   // Products slots belong to the exponentiation sequencer in this build
   assign owner_map           = {4{OWN_MEXP}};
