@@ -20,11 +20,11 @@ stages (load, compute, store). One job computes while the next one loads,
 and completions of one ring are written in submission order.
 
 This configuration builds RSA_PUB, RSA_CRT, DH, MOD_MUL, MOD_EXP, MOD_INV
-and MOD_RED. The curve opcodes are defined but answer ST_BAD_OPCODE
-(section 9).
+and MOD_RED (section 7) and the curve operations ECDSA_SIGN, ECDSA_VERIFY,
+ECDH and X25519 (section 9).
 
 All multi-byte fields in host memory are little-endian unless the text says
-otherwise. Operands and results are big-endian octet strings as in PKCS #1.
+otherwise. Operands and results are big-endian octet strings as in PKCS #1 and SEC 1.
 
 2 Ports
 =======
@@ -413,7 +413,7 @@ cycle the compute stage reports its status.
 The public operations built in this configuration are listed below. All
 take a modulus N in input 0, use no key slot and no curve, and write one
 result of ceil(size_bits / 8) bytes. The private-key operations RSA_CRT and
-DH are described in section 7.6.
+DH are described in section 7.6 and the curve operations in section 9.
 
 ==========  ======  =============  ===========  ===============  ==================
 Opcode      Code    Sizes (bits)   Input 1      Input 2          Result
@@ -631,25 +631,28 @@ For a 4,096-bit key the layout ends at word 836.
 
 The status codes are listed below. Codes 0x10 to 0x3F are input errors and
 codes 0x40 to 0x7F are faults. Only faults raise JOB_FAULT and the error
-interrupt.
+interrupt. Codes 0x01 and 0x02 are outcomes of a job that ran correctly and
+write no result.
 
 ==================  =====  ======================================================
 Status              Code   Raised when
 ==================  =====  ======================================================
 ST_OK               0x00   The job completed and its result was written.
-ST_SIG_INVALID      0x01   ECDSA_VERIFY found the signature wrong (not built).
+ST_SIG_INVALID      0x01   ECDSA_VERIFY found the signature wrong.
+ST_SIGN_RETRY       0x02   ECDSA_SIGN drew k = 0 or computed r = 0 or s = 0.
 ST_ZERO_MODULUS     0x10   A modulus is zero (N, or p, q or N of an RSA_CRT
                            key, or p of a DH key).
 ST_EVEN_MODULUS     0x11   A modulus is even and nonzero.
 ST_SIZE_RANGE       0x12   size_bits is outside the opcode's range.
-ST_OPERAND_RANGE    0x13   An operand that must be below its modulus is not.
+ST_OPERAND_RANGE    0x13   An operand that must be below its modulus is not,
+                           or a coordinate of Q is not below p.
 ST_ZERO_EXPONENT    0x14   An exponent is zero (e of RSA_PUB or MOD_EXP, dp,
                            dq or e of an RSA_CRT key, x of a DH key).
-ST_SCALAR_RANGE     0x15   An ECC scalar is 0 or not below n (not built).
-ST_SIG_RANGE        0x16   r or s is outside 1 to n-1 (not built).
-ST_POINT_OFF_CURVE  0x17   An input point is not on the curve (not built).
-ST_POINT_INFINITY   0x18   An input point is at infinity (not built).
-ST_X25519_ZERO      0x19   The X25519 output is all zero (not built).
+ST_SCALAR_RANGE     0x15   d of an ECC slot is 0 or not below n.
+ST_SIG_RANGE        0x16   r or s is outside 1 to n-1.
+ST_POINT_OFF_CURVE  0x17   An input point is not on the curve.
+ST_POINT_INFINITY   0x18   An input point is (0, 0), the point at infinity.
+ST_X25519_ZERO      0x19   The X25519 output is zero.
 ST_SLOT_EMPTY       0x1A   The slot is not loaded, or was cleared or reloaded
                            before its copy into the window finished.
 ST_SLOT_UNGRANTED   0x1B   SLOT_GRANT of the slot does not include the ring.
@@ -663,7 +666,7 @@ ST_MODULUS_LENGTH   0x22   N, or p of a DH key, does not have exactly
                            size_bits significant bits.
 ST_NOT_INVERTIBLE   0x23   MOD_INV of zero.
 ST_BAD_CURVE        0x24   The curve field names a curve the opcode does not
-                           take (not built).
+                           take.
 ST_AXI_READ         0x40   A descriptor or operand read answered SLVERR or
                            DECERR.
 ST_AXI_WRITE        0x41   A result write answered SLVERR or DECERR.
@@ -676,7 +679,7 @@ ST_ABORTED          0x45   The ring was aborted while the job was in its load
                            or compute stage.
 ST_WATCHDOG         0x46   The job reached the WATCHDOG limit (section 12).
 ST_VERIFY_FAIL      0x47   A private-key result failed its verify check
-                           (section 7.6).
+                           (sections 7.6 and 9.4).
 ST_RESULT_RANGE     0x48   A result was not below its modulus.
 ST_CURVE_RECHECK    0x49   An output point failed its on-curve recheck.
 ST_STATE_MISMATCH   0x4A   A control state and its complement copy differed.
@@ -706,12 +709,15 @@ Validation, at the start of the load stage:
    writes no result.
 2. ST_BAD_OPCODE: the opcode is not built.
 3. ST_BAD_CURVE: the opcode takes a curve and the curve field names another.
-4. ST_SIZE_RANGE: size_bits outside the range of section 7.1.
+4. ST_SIZE_RANGE: size_bits outside the range of section 7.1, or nonzero
+   for a curve operation.
 5. ST_MISALIGNED: bits 3:0 of the address of any input the opcode reads, or
    of result_addr, are nonzero. Zero-length inputs are included.
 6. ST_OPERAND_LONG: the length of an input the opcode reads is above its
-   limit in section 7.2.
-7. ST_RESULT_LENGTH: result_len is below ceil(size_bits / 8).
+   limit in section 7.2 or 9.2, or a pair input is not exactly 2F octets
+   long.
+7. ST_RESULT_LENGTH: result_len is below ceil(size_bits / 8), or for a
+   curve operation below the length given in section 9.2.
 8. ST_SLOT_EMPTY, then ST_SLOT_UNGRANTED, then ST_SLOT_TYPE, for opcodes that
    use a slot.
 
@@ -719,8 +725,10 @@ Load:
 
 9. Inputs in the order in0, in1, in2. For each input, ST_AXI_READ when any
    beat of it answered SLVERR or DECERR, otherwise ST_OPERAND_LONG when its
-   value has more significant bits than its field. The first input that
-   fails gives the status, although the later inputs may still be read.
+   value has more significant bits than its field (either value of a
+   pair). The first input that fails gives the status, although the later
+   inputs may still be read. The curve constants of a curve operation are
+   copied during the load stage as well, and that copy cannot fail.
 10. Key copy: ST_SLOT_EMPTY or ST_KEY_PARITY.
 11. Random words: ST_ENTROPY.
 
@@ -738,10 +746,26 @@ DH.
     RSA_CRT key is zero, or x of a DH key is zero.
 17. ST_NOT_INVERTIBLE: a of MOD_INV is zero.
 
+The curve operations take the compute checks below in place of steps 12 to
+17, in this order. X25519 has none.
+
+* ST_SCALAR_RANGE: d of the slot is zero or not below n (ECDSA_SIGN, ECDH).
+* ST_SIG_RANGE: r or s is zero or not below n (ECDSA_VERIFY).
+* ST_OPERAND_RANGE: x or y of Q is not below p (ECDSA_VERIFY, ECDH).
+* ST_POINT_INFINITY: Q is (0, 0) (ECDSA_VERIFY, ECDH).
+* ST_POINT_OFF_CURVE: Q is not on the curve (ECDSA_VERIFY, ECDH).
+
 Release, after the arithmetic:
 
 18. ST_RESULT_RANGE: the result is not below N, or p for DH.
 19. ST_VERIFY_FAIL: the verify check of RSA_CRT or DH failed (section 7.6).
+
+The curve operations end their arithmetic with the outcomes and release
+checks of section 9.4 in place of steps 18 and 19: ST_SIGN_RETRY and then
+ST_CURVE_RECHECK, ST_RESULT_RANGE and ST_VERIFY_FAIL for ECDSA_SIGN,
+ST_SIG_INVALID or ST_OK for ECDSA_VERIFY, ST_CURVE_RECHECK and
+ST_RESULT_RANGE for ECDH, and ST_RESULT_RANGE, ST_VERIFY_FAIL and
+ST_X25519_ZERO for X25519.
 
 Store:
 
@@ -770,41 +794,200 @@ those responses and then writes the record. The zero rewrite covers the
 same bytes as the result write. Every failed job still writes its
 completion record, and its operand window is zeroized.
 
-9 Operations not built
-======================
+9 Curve operations
+==================
 
-The curve opcodes are defined for later configurations. In this
-configuration each answers ST_BAD_OPCODE. For these opcodes step 1 of the
-check order covers only word 0 bits 31:29 and word 7. The planned inputs are
-listed below.
+9.1 Operations
+--------------
 
-===============  ======  ===========  ==============  ===============================
-Opcode           Code    Key slot     Inputs          Result
-===============  ======  ===========  ==============  ===============================
-ECDSA_SIGN       0x10    ECC          digest          r and s
-ECDSA_VERIFY     0x11    none         Q, digest,      status only (ST_OK or
-                                      r and s         ST_SIG_INVALID)
-ECDH             0x12    ECC          peer point Q    x coordinate of dQ
-X25519           0x13    X25519       u               u coordinate of kU
-===============  ======  ===========  ==============  ===============================
+The curve operations take the curve from the descriptor's curve field and
+need size_bits zero. ECDSA_SIGN, ECDSA_VERIFY and ECDH take curve 0 (P-256),
+1 (P-384) or 2 (P-521), with the domain parameters of SEC 2. X25519 takes
+curve 3 (Curve25519, RFC 7748). Any other curve fails validation with
+ST_BAD_CURVE. The operations are listed below.
 
-The curve operations will take curve 0 (P-256), 1 (P-384), 2 (P-521) or,
-for X25519 only, 3 (Curve25519), with size_bits zero.
+=============  ======  =======  ===================  ==============  ===========================
+Opcode         Code    Slot     Inputs               Random words    Result
+=============  ======  =======  ===================  ==============  ===========================
+ECDSA_SIGN     0x10    ECC      in0 digest           sn + 2          pair (r, s)
+ECDSA_VERIFY   0x11    none     in0 pair Q,          0               none, status ST_OK or
+                                in1 digest,                          ST_SIG_INVALID
+                                in2 pair (r, s)
+ECDH           0x12    ECC      in0 pair Q           1               x of d Q, L octets
+X25519         0x13    X25519   in0 u                4               u of k U, 32 octets
+=============  ======  =======  ===================  ==============  ===========================
 
-The rules below are fixed for these operations now, so that the designs and
-tests that add them keep to them.
+The sizes of each curve are given below. sn is the word count of p and of n,
+L the octet length of a field element, and F the octet length of one half
+of a pair, L rounded up to a multiple of 16.
 
-* A job of these opcodes checks that its key slot is loaded, granted to the
-  ring and of the right type, and copies the key into its window as one
-  step. A clear of the slot, or a header beat of a new load into it, before
-  the copy has ended fails the job with ST_SLOT_EMPTY before compute starts.
-  RSA_CRT and DH follow the same rule.
-* Every window region used by a private-key program starts on a four-word
-  boundary and is a whole number of four-word groups long, so word i of every
-  register sits in bank i mod 4 whatever its size.
-* ECDH carries the projective Z coordinate through its ladder, so a valid
-  peer point with x = 0 (such as (0, sqrt(b)) on P-256) completes with ST_OK
-  and the correct shared secret.
+==========  ==========  ==========  ====  ====  ====
+Curve       bitlen(p)   bitlen(n)   sn    L     F
+==========  ==========  ==========  ====  ====  ====
+P-256       256         256         4     32    32
+P-384       384         384         6     48    48
+P-521       521         521         9     66    80
+Curve25519  255         (unused)    4     32    32
+==========  ==========  ==========  ====  ====  ====
+
+An input or input field that the table does not list must be zero, as must
+result_addr and result_len of ECDSA_VERIFY (section 8.2, step 1). The slot
+must be loaded, granted to the ring and of the type in the table. An ECC
+slot must also hold a key of the descriptor's curve. Otherwise validation
+fails with ST_SLOT_EMPTY, ST_SLOT_UNGRANTED or ST_SLOT_TYPE.
+
+9.2 Inputs and results
+----------------------
+
+A pair holds two values, each written as a big-endian octet string of
+exactly F octets, the first value at the lower address. A pair input must be
+exactly 2F octets long. A point Q is the pair (x, y) in affine
+coordinates, and a signature is the pair (r, s). The value (0, 0) stands for
+the point at infinity. The limits of each input are listed below.
+
+===================  ===================  ======================================
+Input                Length in octets     Significant bits at most
+===================  ===================  ======================================
+digest               0 to 64              8 times the octets read (below)
+pair Q               exactly 2F           bitlen(p) for x and for y
+pair (r, s)          exactly 2F           bitlen(n) for r and for s
+u of X25519          0 to 32              256
+===================  ===================  ======================================
+
+A length outside its limit fails validation with ST_OPERAND_LONG, and a value
+with more significant bits than its limit fails the load with
+ST_OPERAND_LONG. The digest gives e as in SEC 1: when the digest is longer
+than L octets only its first L octets are read, and e is their value.
+Otherwise e is the value of the whole digest. bitlen(n) is a multiple of
+eight for P-256 and P-384, and a P-521 digest of at most 64 octets is never
+truncated, so this is the leftmost bitlen(n) bits of the digest in every
+case. e is not required to be below n.
+
+ECDSA_SIGN writes I2OSP(r, F) at result_addr and I2OSP(s, F) at
+result_addr + F, and needs result_len of at least 2F. ECDH writes
+I2OSP(x, L) and needs result_len of at least L. X25519 writes I2OSP(u, 32)
+and needs result_len of at least 32. A shorter result_len fails validation
+with ST_RESULT_LENGTH. ECDSA_VERIFY writes no result.
+
+X25519 strings are big-endian like every other operand, so software reverses
+the little-endian strings of RFC 7748 in both directions. The engine clears
+bit 255 of u and reduces u modulo p. It clamps the scalar k of the slot as
+RFC 7748 decodes it: bits 0, 1, 2 and 255 cleared and bit 254 set.
+
+9.3 Random words and blinding
+-----------------------------
+
+The random words are copied into the window during the load stage
+(section 7.7 gives their place) and are read as unsigned 64-bit integers,
+word 0 first. Their use is listed below.
+
+============  ===================  ==================================================
+Opcode        Words                Use
+============  ===================  ==================================================
+ECDSA_SIGN    0 to sn              nonce value v, least significant word first;
+                                   k = v mod n
+ECDSA_SIGN    sn + 1               r_k, blinds the nonce
+ECDH          0                    r_d, blinds d
+X25519        0 to 3               projective factor lambda, least significant word
+                                   first, with bit 255 cleared and bit 0 set
+============  ===================  ==================================================
+
+A secret scalar a (k of ECDSA_SIGN, d of ECDH) is blinded as
+a' = a + (r_a + c) n, with c = ceil(2^(t + 65) / n) and t = bitlen(n). For
+every a below n and every r_a below 2^64, a' has its top bit at position
+t + 65, and the point ladder runs exactly t + 65 steps (321 for P-256, 449
+for P-384, 586 for P-521), one for each bit of a' below the top one. The
+result does not depend on r_a, because n Q is the point at infinity for
+every point Q of the group.
+
+X25519 is not blinded by a multiple of the group order, because the result
+would change for points on the twist. Its ladder runs exactly 255 steps, for
+bits 254 down to 0 of the clamped k, and starts from the projective pair
+(1 : 0), (lambda u : lambda). The result does not depend on lambda.
+
+9.4 Computation and release checks
+----------------------------------
+
+All arithmetic is modulo p for coordinates and modulo n for scalars. An
+ECDSA_SIGN job computes the following.
+
+1. k = v mod n, and the affine point (x1, y1) = k' G with the blinded k'.
+2. r = x1 mod n and s = k^-1 (e + r d) mod n, where k^-1 is computed by
+   Fermat's method as k^(n-2) mod n.
+3. When k, r or s is zero the job ends with ST_SIGN_RETRY and writes no
+   result. It is neither an input error nor a fault, so it raises no error
+   interrupt. Software submits the job again, and new random words give a
+   new nonce.
+4. Release checks, in this order: (x1, y1) must be on the curve, otherwise
+   ST_CURVE_RECHECK. r and s must be below n, otherwise ST_RESULT_RANGE.
+   s k must equal e + r d modulo n, otherwise ST_VERIFY_FAIL.
+
+An ECDSA_VERIFY job computes w = s^-1 mod n, u1 = e w mod n and
+u2 = r w mod n, then X = u1 G + u2 Q. It ends with ST_SIG_INVALID when X is
+the point at infinity or when the affine x of X, reduced modulo n, differs
+from r, and with ST_OK otherwise. ST_SIG_INVALID is neither an input error
+nor a fault: it sets no JOB_FAULT and raises no error interrupt. The double
+scalar multiplication recodes u1 and u2 to canonical signed digits and
+partitions them into windows of constant length nonzero (section 7.4 gives
+the width register). Each job takes its width as the WIDTH register clamped
+to 2 to 6 and then to the curve's limit below, which keeps the two tables of
+odd multiples of G and Q inside the window. Results do not depend on the
+width.
+
+======  =================
+Curve   Largest width
+======  =================
+P-256   6
+P-384   5
+P-521   4
+======  =================
+
+An ECDH job computes the point d' Q with the blinded d'. The ladder carries
+the projective Z coordinate, so that a valid Q with x = 0, such as
+(0, sqrt(b)) on P-256, completes with ST_OK and the right shared secret.
+Release checks, in this order: the result point must be on the curve and not
+at infinity, otherwise ST_CURVE_RECHECK. Its affine x must be below p,
+otherwise ST_RESULT_RANGE. The result is x.
+
+An X25519 job runs the Montgomery ladder of RFC 7748 over the clamped k and
+the masked u, ending with the projective points (X2 : Z2) = k U and
+(X3 : Z3) = (k + 1) U. The result is u' = X2 Z2^(p-2) mod p. Release
+checks, in this order: u' must be below p, otherwise ST_RESULT_RANGE. The
+two points must lie on the Kummer line of their difference U, that is
+(X2 Z3 - X3 Z2)^2 u^2 - 2 ((X2 X3 + Z2 Z3)(X2 Z3 + X3 Z2) + 2 A X2 X3 Z2 Z3) u
++ (X2 X3 - Z2 Z3)^2 = 0 mod p, with A = 486662 and u the masked and
+reduced input, otherwise ST_VERIFY_FAIL. When u' is zero the job ends with
+ST_X25519_ZERO and writes no result.
+
+The compute cycle count of ECDSA_SIGN, ECDH and X25519 depends only on the
+opcode and the curve for every job that passes its input checks
+(section 14). ECDSA_VERIFY handles no secret, and its cycle count depends
+on u1, u2 and the width.
+
+9.5 Window registers
+--------------------
+
+The curve operations divide the window into registers of pad4(sn) words.
+Register k starts at word k pad4(sn) of the window. The registers that the
+load and store stages use are listed below. The others hold working values,
+the blinded scalar and, from register 32 upward, the tables of ECDSA_VERIFY.
+
+========  =====================================================
+Register  Contents
+========  =====================================================
+0, 1      in0: the digest of ECDSA_SIGN in register 0, u of X25519
+          in register 0, or the pair Q (x in 0, y in 1)
+2         in1: the digest of ECDSA_VERIFY
+3, 4      in2: the pair (r, s) of ECDSA_VERIFY
+3, 4      results: r and s of ECDSA_SIGN, x of ECDH and u of X25519 in 3
+5         key: d of an ECC slot or k of an X25519 slot
+15 to 25  curve constants, placed by the load stage
+========  =====================================================
+
+The random words lie at word 992 of the window, as for every opcode. Every
+register starts on a four-word boundary and is a whole number of four-word
+groups long, so word i of every register is in bank i mod 4 whatever the
+curve (Primrose-PKA Design Review Findings, DR-16).
 
 10 Key slots
 ============
