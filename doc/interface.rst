@@ -981,7 +981,7 @@ Register  Contents
 3, 4      in2: the pair (r, s) of ECDSA_VERIFY
 3, 4      results: r and s of ECDSA_SIGN, x of ECDH and u of X25519 in 3
 5         key: d of an ECC slot or k of an X25519 slot
-15 to 25  curve constants, placed by the load stage
+15 to 27  curve constants, placed by the load stage
 ========  =====================================================
 
 The random words lie at word 992 of the window, as for every opcode. Every

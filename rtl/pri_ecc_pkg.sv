@@ -108,10 +108,14 @@ package pri_ecc_pkg;
   // ===========================================================================
 
   typedef enum logic [2:0] {
-    EP_VALIDATE = 3'd0,  // affine (R0, R1): range, infinity, on-curve checks
-    EP_DOUBLE   = 3'd1,  // Jacobian (R0, R1, R2) doubled in place
-    EP_ADD      = 3'd2,  // (R0, R1, R2) + (R3, R4, R5) into (R0, R1, R2)
-    EP_AFFINE   = 3'd3   // Jacobian (R0, R1, R2) to affine (R0, R1)
+    EP_VALIDATE     = 3'd0,  // affine (R0, R1): range, infinity, on-curve checks
+    EP_DOUBLE       = 3'd1,  // Jacobian (R0, R1, R2) doubled in place
+    EP_ADD          = 3'd2,  // (R0, R1, R2) + (R3, R4, R5) into (R0, R1, R2)
+    EP_AFFINE       = 3'd3,  // Jacobian (R0, R1, R2) to affine (R0, R1)
+    EP_ECDSA_SIGN   = 3'd4,  // the job programs, one per curve opcode
+    EP_ECDSA_VERIFY = 3'd5,
+    EP_ECDH         = 3'd6,
+    EP_X25519       = 3'd7
   } ecc_entry_e;
 
   // ===========================================================================

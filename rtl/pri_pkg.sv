@@ -603,11 +603,13 @@ package pri_pkg;
   // ===========================================================================
 
   // SV_INV: dest = src^(m - 2) mod m in the Montgomery domain, so a source
-  //   x R mod m gives x^-1 R mod m. one holds R mod m. The exponent is taken
-  //   from the modulus, so it is public. scratch is the first of
+  //   x R mod m gives x^-1 R mod m. one holds R mod m and exponent holds
+  //   m - 2 as a plain integer of words words, both placed by the curve
+  //   constant writer, so the exponent is public. scratch is the first of
   //   SvcScratchRegs registers of pad4(words) words that the service may
   //   overwrite. The service runs on the array slots that the ownership map
-  //   gives pri_mexp, with modulus identifier mod_id, and on ALU context 0.
+  //   gives pri_mexp, with modulus identifier mod_id, and may use the
+  //   exponent scan and ALU context 0.
   typedef enum logic [0:0] {SV_INV = 1'b0} svc_op_e;
 
   localparam int unsigned SvcScratchRegs = 4;
@@ -620,6 +622,7 @@ package pri_pkg;
     opmem_addr_t dest;
     opmem_addr_t modulus;
     opmem_addr_t one;
+    opmem_addr_t exponent;
     opmem_addr_t scratch;
   } svc_req_t;
 
