@@ -81,8 +81,10 @@ has not yet run on the design.
      - P-521 verification at width 6 needs 1,134 words for its two point
        tables.
      - medium
-     - The same clamp limits P-521 verification to width 5.
-     - Pending (point sequencer not built).
+     - The same clamp limits P-521 verification to width 5. Corrected by
+       CR-02: with the table layout of the specification, section 9.4, the
+       limits are 6, 5 and 4 for P-256, P-384 and P-521.
+     - Pending: ECDSA_VERIFY on P-521 with WIDTH 6 at the top level.
    * - DR-07
      - An RSA_PUB-4096 result is written as two bursts, then the watchdog
        expires or a result word has bad parity. The failed job leaves result
@@ -188,8 +190,8 @@ has not yet run on the design.
        the co-Z ladder divide 0 by 0, so the recheck fails a valid job as a
        fault.
      - medium
-     - ECDH carries Z through the ladder on the array slot that has no nonce
-       inversion to run, so no recovery division is needed.
+     - ECDH carries Z through the ladder on the slots of the point sequencer
+       (1 to 3, CR-11), so no recovery division is needed.
      - Pending (point sequencer not built). The rule stands in the
        specification.
    * - DR-19
@@ -355,3 +357,122 @@ The array microarchitecture of the Primrose-PKA Montgomery Array specification r
      - MC_CLEAR is accepted only with owner OWN_MEXP, and any other owner is a
        fault.
      - pri_mont unit test (CLEAR with the other owner).
+
+3. Curve Operations Review
+==========================
+
+The curve operations of the Primrose-PKA interface specification, section 9,
+and the rules that divide their work between the point sequencer, the
+exponentiation sequencer with its inversion service, the recoder and the top
+level were reviewed before their RTL. Each curve opcode was worked from
+descriptor to completion record on each curve, together with the nonce
+inversion beside the ladder, the shared ALU and recoder ports, halts in
+mid-operation, the outcomes of zero values and small-order points, and the
+budgets. The claims that the blinded scalar's top bit lies at t + 65, that
+the digest truncation gives the leftmost bitlen(n) bits, that the random
+words fit the pool and that the Kummer-line relation holds for small-order
+points were recomputed and hold. The table below records each failing case,
+its fix and the test or run that covers it.
+
+.. list-table:: Curve operations review findings
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CR-01
+     - The package held nine curve constants and 24 five-bit register
+       numbers. The nonce inversion reads n - 2 from a register that the
+       constant writer never fills, so every signature fails its s k check,
+       and the verify tables from register 32 cannot be named.
+     - high
+     - Thirteen constants (R^2 mod n, R mod n, p - 2 and n - 2 added), a
+       wider register number, a scalar-bit select source and a random-word
+       count that takes the curve.
+     - Pending: every curve opcode on every curve at the top level.
+   * - CR-02
+     - P-384 verification at width 5 with three coordinates per entry and
+       2^(w-1) entries crosses word 992, and the package's clamp gives width 6
+       for every curve job because size_bits is zero.
+     - medium
+     - The specification states the entry count (odd multiples up to the
+       largest window value of w canonical digits) and the rule, which gives
+       6, 5 and 4. The ring latches the width with a curve width function.
+     - Pending: ECDSA_VERIFY on P-384 and P-521 with WIDTH 6.
+   * - CR-03
+     - A ladder selects operand addresses by a secret bit. A forwarded source
+       is copied from a result buffer only when its tag matches, so whether
+       the banks are read, and the cycles left to other requesters, follow
+       the bit.
+     - high
+     - An operand whose address depends on a secret bit is always read from
+       operand memory (specification, section 14).
+     - Pending: zero-spread runs of P-256 signing and X25519.
+   * - CR-04
+     - The blind port was given to the exponentiation sequencer whenever its
+       service ran. A scalar-word read of the point sequencer issued beside
+       the nonce inversion request is answered to the wrong unit, and the
+       job waits until the watchdog.
+     - medium
+     - The blind port is routed by opcode. Every answer of the ALU, scan and
+       blind ports returns to its issuer, with an assertion.
+     - Pending: top-level ECDSA_SIGN and its cycle count.
+   * - CR-05
+     - An abort during the nonce inversion leaves the service running, and
+       its done pulse later completes another ring's request. A halt that
+       leaves the ALU issuer queue full routes the next RSA_PUB's ALU done
+       to the point sequencer, and every later job expires.
+     - high
+     - A halt reaches both sequencers, the service, the array, the ALU and
+       the issuer queue in one cycle. The queue and any outstanding service
+       request are flushed, no done pulse is delivered after the halt, and
+       compute ends only when both sequencers are idle.
+     - Pending: aborts and parity errors at swept cycles of ECDSA_SIGN, each
+       followed by jobs on other rings.
+   * - CR-06
+     - One scan stream cannot feed Shamir's loop. Run one after the other,
+       u1 G and u2 Q cost about 256 more doublings, about 137,000 cycles for
+       P-256 verification against 110,000.
+     - medium
+     - The tokens of u1 and u2 are delivered together by bit position.
+     - Pending: P-256 verify cycle count in ``make test-top``.
+   * - CR-07
+     - A valid signature made with Q = G and e = r gives u1 = u2, so a loop
+       addition meets two equal points, returns Z = 0 and the job ends with
+       ST_SIG_INVALID.
+     - medium
+     - The loop's additions handle equal points, opposite points and an
+       operand at infinity (specification, section 9.4).
+     - Pending: directed verify with Q = G and e = r.
+   * - CR-08
+     - Random words that make the X25519 factor lambda equal to p start the
+       ladder from (0 : 0), and a valid input ends with ST_X25519_ZERO.
+     - low
+     - Bit 254 of lambda is also cleared.
+     - Pending: directed X25519 with those random words.
+   * - CR-09
+     - The Kummer-line check holds for any scalar, and the ECDSA release
+       checks hold for a point from a changed nonce, so a flipped scalar bit
+       releases a wrong result.
+     - medium
+     - The scalar word, bit counter and swap bit are in the complement state
+       copy, and the blinded nonce is checked against k modulo n. The
+       specification states what the Kummer-line check covers.
+     - Pending: harness flips of the scalar path, scored and listed.
+   * - CR-10
+     - The inversion service given the job's width of 6 builds a table of 32
+       entries from its scratch register and overwrites the ladder's
+       registers.
+     - medium
+     - The service uses width 3 in its four scratch registers, and dest, src
+       and scratch must not overlap, with an assertion.
+     - Pending: ECDSA_SIGN and ECDSA_VERIFY at WIDTH 2 and 6.
+   * - CR-11
+     - DR-18's fix carries ECDH's Z on slot 0, which belongs to the inversion
+       service, so the products fault on ownership.
+     - low
+     - Z is carried on the point sequencer's slots 1 to 3 (DR-18 reworded).
+     - Pending: top-level ECDH with Q = (0, sqrt(b)).

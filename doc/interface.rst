@@ -889,7 +889,8 @@ ECDSA_SIGN    0 to sn              nonce value v, least significant word first;
 ECDSA_SIGN    sn + 1               r_k, blinds the nonce
 ECDH          0                    r_d, blinds d
 X25519        0 to 3               projective factor lambda, least significant word
-                                   first, with bit 255 cleared and bit 0 set
+                                   first, with bits 255 and 254 cleared and bit 0
+                                   set, so that lambda is never 0 modulo p
 ============  ===================  ==================================================
 
 A secret scalar a (k of ECDSA_SIGN, d of ECDH) is blinded as
@@ -929,9 +930,14 @@ from r, and with ST_OK otherwise. ST_SIG_INVALID is neither an input error
 nor a fault: it sets no JOB_FAULT and raises no error interrupt. The double
 scalar multiplication recodes u1 and u2 to canonical signed digits and
 partitions them into windows of constant length nonzero (section 7.4 gives
-the width register). Each job takes its width as the WIDTH register clamped
-to 2 to 6 and then to the curve's limit below, which keeps the two tables of
-odd multiples of G and Q inside the window. Results do not depend on the
+the width register). A window of w signed digits starts at a nonzero digit,
+so its value is odd and its magnitude is at most M(w) = 1, 5, 9, 21 or 41
+for w = 2 to 6. The job keeps a table of the odd multiples 1 to M(w) of G
+and one of Q, each entry three registers (X, Y, Z), from register 32
+upward, and negates Y for a negative digit. Each job takes its width as the
+WIDTH register clamped to 2 to 6 and then to the largest w for which
+(32 + 3 (M(w) + 1)) pad4(sn) <= 992, which keeps both tables below the
+random words. The limits are listed below. Results do not depend on the
 width.
 
 ======  =================
@@ -942,6 +948,13 @@ P-384   5
 P-521   4
 ======  =================
 
+The additions of the double scalar loop handle their exceptional cases,
+because their operands are public: an addition of two equal points is done
+as a doubling, an addition of a point and its negative gives the point at
+infinity, and an operand at infinity is passed through. So a valid signature
+with u1 G = u2 Q at some step, such as one made with Q = G and e = r, ends
+with ST_OK.
+
 An ECDH job computes the point d' Q with the blinded d'. The ladder carries
 the projective Z coordinate, so that a valid Q with x = 0, such as
 (0, sqrt(b)) on P-256, completes with ST_OK and the right shared secret.
@@ -951,7 +964,12 @@ otherwise ST_RESULT_RANGE. The result is x.
 
 An X25519 job runs the Montgomery ladder of RFC 7748 over the clamped k and
 the masked u, ending with the projective points (X2 : Z2) = k U and
-(X3 : Z3) = (k + 1) U. The result is u' = X2 Z2^(p-2) mod p. Release
+(X3 : Z3) = (k + 1) U. The result is u' = X2 Z2^(p-2) mod p. The
+Kummer-line check below holds for the pair of any scalar, so it catches
+faults in the ladder's arithmetic but not a changed scalar bit. The scalar
+bits are protected by the complement copies of the control state instead
+(ST_STATE_MISMATCH), which cover the sequencer's scalar word, bit counter
+and swap bit. Release
 checks, in this order: u' must be below p, otherwise ST_RESULT_RANGE. The
 two points must lie on the Kummer line of their difference U, that is
 (X2 Z3 - X3 Z2)^2 u^2 - 2 ((X2 X3 + Z2 Z3)(X2 Z3 + X3 Z2) + 2 A X2 X3 Z2 Z3) u
@@ -1152,7 +1170,10 @@ not on the key, the operands or the random words. For RSA_CRT this includes
 the public exponent e of the slot, so the verify-after-sign takes the same
 number of products for every e of up to 64 bits. The ladders issue the same
 commands in the same order for both values of every exponent bit, and only
-the operand addresses depend on the bit. The compute stage of such
+the operand addresses depend on the bit. An operand whose address
+depends on a secret bit is always read from operand memory, never taken from
+the array's result buffers, so that the bank traffic is the same for both
+values of the bit. The compute stage of such
 a job takes the same number of cycles whatever the other window is doing,
 because the compute side has priority on operand memory. The load and store
 stages depend on host memory timing in every operation.
