@@ -171,8 +171,13 @@ Accepted words enter a pool of 32 words together with their health flag.
 ``ent_ready_o`` is high when the engine is out of reset, STATUS.READY is set
 and the pool is not full. A job that uses random words takes them from the
 pool during its load stage and fails with ST_ENTROPY if any of them carried
-the health flag. RSA_CRT takes two words and DH one (section 7.6). The
-other built operations take none.
+the health flag. RSA_CRT takes two words and DH one (section 7.6), and the
+curve operations take the counts of section 9.3. The other built operations
+take none. The pool hands out words in the order they were accepted, so word
+0 of a job is the oldest word in the pool. A job that passes validation
+takes its words at the start of its load stage, whatever happens later in
+the load, and a job that fails validation takes none. A job aborted in the
+first cycles of its load stage may or may not have taken its words.
 
 2.6 Handshake rules
 -------------------
@@ -861,7 +866,9 @@ than L octets only its first L octets are read, and e is their value.
 Otherwise e is the value of the whole digest. bitlen(n) is a multiple of
 eight for P-256 and P-384, and a P-521 digest of at most 64 octets is never
 truncated, so this is the leftmost bitlen(n) bits of the digest in every
-case. e is not required to be below n.
+case. e is not required to be below n. Only the beats that hold the octets
+read are requested, so a read error in a later beat of a longer digest is
+not seen.
 
 ECDSA_SIGN writes I2OSP(r, F) at result_addr and I2OSP(s, F) at
 result_addr + F, and needs result_len of at least 2F. ECDH writes
