@@ -33,72 +33,91 @@ module pri_recode_blind
   localparam int unsigned MulWait = 6;
   localparam int unsigned WaitW = 3;
 
+  // Scalar accumulator: the high part collects up to three product halves
+  // and carries, so it needs two bits above a word
+  localparam int unsigned AccHighW = WordW + 2;
+  localparam logic [1:0] LastTerm = 2'd2;
+
   typedef enum logic [3:0] {
-    BD_IDLE        = 4'd0,
-    BD_READ        = 4'd1,
-    BD_READ_WAIT   = 4'd2,
-    BD_RANDOM      = 4'd3,
-    BD_RANDOM_RSP  = 4'd4,
-    BD_MODULUS     = 4'd5,
-    BD_MODULUS_RSP = 4'd6,
-    BD_DIGIT       = 4'd7,
-    BD_DIGIT_RSP   = 4'd8,
-    BD_MULTIPLY    = 4'd9,
-    BD_ADD_LOW     = 4'd10,
-    BD_ADD_HIGH    = 4'd11,
-    BD_WRITE       = 4'd12
+    BD_IDLE         = 4'd0,
+    BD_READ         = 4'd1,
+    BD_READ_WAIT    = 4'd2,
+    BD_RANDOM       = 4'd3,
+    BD_RANDOM_RSP   = 4'd4,
+    BD_MODULUS      = 4'd5,
+    BD_MODULUS_RSP  = 4'd6,
+    BD_DIGIT        = 4'd7,
+    BD_DIGIT_RSP    = 4'd8,
+    BD_MULTIPLY     = 4'd9,
+    BD_ADD_LOW      = 4'd10,
+    BD_ADD_HIGH     = 4'd11,
+    BD_WRITE        = 4'd12,
+    BD_CONSTANT     = 4'd13,
+    BD_CONSTANT_RSP = 4'd14
   } blind_state_e;
 
   // ===========================================================================
   // Registers
   // ===========================================================================
 
-  blind_state_e             state_q;
-  blind_state_e             state_d;
-  // Scalar requests are not taken yet, so their fields are unread
-  /* verilator lint_off UNUSEDSIGNAL */
-  blind_req_t               req_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  word_count_t              index_q;
-  word_count_t              index_d;
-  logic         [WaitW-1:0] wait_q;
-  logic         [WaitW-1:0] wait_d;
-  word_t                    random_q;
-  word_t                    modulus_q;
-  word_t                    digit_q;
-  word_t                    high_q;
-  logic         [      1:0] carry_q;
-  logic         [  WordW:0] low_sum_q;
-  word_t                    out_q;
-  blind_done_t              done_q;
-  blind_done_t              done_d;
+  blind_state_e                state_q;
+  blind_state_e                state_d;
+  blind_req_t                  req_q;
+  word_count_t                 index_q;
+  word_count_t                 index_d;
+  logic         [   WaitW-1:0] wait_q;
+  logic         [   WaitW-1:0] wait_d;
+  word_t                       random_q;
+  word_t                       modulus_q;
+  word_t                       digit_q;
+  word_t                       high_q;
+  logic         [         1:0] carry_q;
+  logic         [     WordW:0] low_sum_q;
+  word_t                       out_q;
+  blind_done_t                 done_q;
+  blind_done_t                 done_d;
+
+  // Scalar blinding: the multiplier t = random + c in three words, the two
+  // modulus words below the current one, the column accumulator and the
+  // term of the column in progress
+  word_t                       term0_q;
+  word_t                       term1_q;
+  logic                        term2_q;
+  word_t                       modulus_prev_q;
+  word_t                       modulus_prev2_q;
+  word_t                       acc_low_q;
+  logic         [AccHighW-1:0] acc_high_q;
+  logic         [         1:0] low_carry_q;
+  logic         [         1:0] term_q;
+  logic         [         1:0] term_d;
 
   // ===========================================================================
   // Operand memory
   // ===========================================================================
 
-  opmem_addr_t              addr;
-  logic                     reading;
-  logic                     writing;
-  logic                     granted;
-  logic                     returned;
-  logic                     in_range;
+  opmem_addr_t                 addr;
+  logic                        reading;
+  logic                        writing;
+  logic                        granted;
+  logic                        returned;
+  logic                        in_range;
 
   assign in_range = (index_q < req_q.words);
 
   always_comb begin
     addr = req_q.exponent;
     unique case (state_q)
-      BD_RANDOM:  addr = req_q.random;
-      BD_MODULUS: addr = req_q.modulus + opmem_addr_t'(index_q);
-      BD_DIGIT:   addr = req_q.exponent + opmem_addr_t'(index_q);
-      BD_WRITE:   addr = req_q.dest + opmem_addr_t'(index_q);
-      default:    addr = req_q.exponent;
+      BD_RANDOM:   addr = req_q.random;
+      BD_CONSTANT: addr = req_q.constant + opmem_addr_t'(term_q);
+      BD_MODULUS:  addr = req_q.modulus + opmem_addr_t'(index_q);
+      BD_DIGIT:    addr = req_q.exponent + opmem_addr_t'(index_q);
+      BD_WRITE:    addr = req_q.dest + opmem_addr_t'(index_q);
+      default:     addr = req_q.exponent;
     endcase
   end
 
   // Words above the exponent are zero and are not read
-  assign reading = (state_q inside {BD_READ, BD_RANDOM}) ||
+  assign reading = (state_q inside {BD_READ, BD_RANDOM, BD_CONSTANT}) ||
                    ((state_q inside {BD_MODULUS, BD_DIGIT}) && in_range);
   assign writing = (state_q == BD_WRITE);
   assign granted = (reading || writing) && opmem_gnt_i[addr[1:0]];
@@ -121,15 +140,36 @@ module pri_recode_blind
   // Multiply and add
   // ===========================================================================
 
+  word_t               mul_a;
   word_t               mul_b;
   logic  [2*WordW-1:0] product;
 
-  // p - 1 differs from p only in bit 0 because p is odd
-  assign mul_b = (index_q == '0) ? {modulus_q[WordW-1:1], 1'b0} : modulus_q;
+  // p - 1 differs from p only in bit 0 because p is odd. A scalar column k
+  // takes t0 n[k], t1 n[k-1] and t2 n[k-2] in turn.
+  always_comb begin
+    mul_a = random_q;
+    mul_b = (index_q == '0) ? {modulus_q[WordW-1:1], 1'b0} : modulus_q;
+    if (req_q.scalar) begin
+      unique case (term_q)
+        2'd1: begin
+          mul_a = term1_q;
+          mul_b = modulus_prev_q;
+        end
+        2'd2: begin
+          mul_a = word_t'(term2_q);
+          mul_b = modulus_prev2_q;
+        end
+        default: begin
+          mul_a = term0_q;
+          mul_b = modulus_q;
+        end
+      endcase
+    end
+  end
 
   pri_mul64 u_mul (
       .clk_i(clk_i),
-      .a_i  (random_q),
+      .a_i  (mul_a),
       .b_i  (mul_b),
       .p_o  (product)
   );
@@ -165,10 +205,41 @@ module pri_recode_blind
     if (state_q == BD_ADD_LOW) begin
       low_sum_q <= {1'b0, digit_q} + {1'b0, product[WordW-1:0]} + (WordW + 1)'(carry_q);
     end
-    if (state_q == BD_ADD_HIGH) begin
+    if ((state_q == BD_ADD_HIGH) && !req_q.scalar) begin
       out_q   <= high_sum[WordW-1:0];
       carry_q <= 2'(low_sum_q[WordW]) + 2'(high_sum[WordW]);
       high_q  <= product[2*WordW-1:WordW];
+    end
+
+    // Scalar: t = random + c, then one column of t * n + exponent per word
+    if (state_q == BD_RANDOM_RSP) begin
+      modulus_prev_q  <= '0;
+      modulus_prev2_q <= '0;
+      acc_low_q       <= '0;
+      acc_high_q      <= '0;
+    end
+    if ((state_q == BD_CONSTANT_RSP) && returned) begin
+      if (term_q == '0) begin
+        {term2_q, term0_q} <= {1'b0, random_q} + {1'b0, rsp_data};
+      end else begin
+        {term2_q, term1_q} <= {1'b0, rsp_data} + (WordW + 1)'(term2_q);
+      end
+    end
+    if ((state_q == BD_ADD_LOW) && req_q.scalar) begin
+      {low_carry_q, acc_low_q} <= {2'b0, acc_low_q} + {2'b0, product[WordW-1:0]} +
+          {2'b0, (term_q == '0) ? digit_q : word_t'(0)};
+    end
+    if ((state_q == BD_ADD_HIGH) && req_q.scalar) begin
+      acc_high_q <= acc_high_q + AccHighW'(product[2*WordW-1:WordW]) + AccHighW'(low_carry_q);
+      if (term_q == LastTerm) begin
+        out_q <= acc_low_q;
+      end
+    end
+    if ((state_q == BD_WRITE) && granted && req_q.scalar) begin
+      acc_low_q       <= acc_high_q[WordW-1:0];
+      acc_high_q      <= AccHighW'(acc_high_q[AccHighW-1:WordW]);
+      modulus_prev_q  <= modulus_q;
+      modulus_prev2_q <= modulus_prev_q;
     end
     if (state_q == BD_READ_WAIT && returned) begin
       out_q <= rsp_data;
@@ -181,10 +252,16 @@ module pri_recode_blind
 
   assign blind_ready_o = (state_q == BD_IDLE) && !halt_i;
 
+  // Exponent blinding writes words + 2 words, scalar blinding words + 3
+  word_count_t last_index;
+
+  assign last_index = req_q.words + (req_q.scalar ? word_count_t'(2) : word_count_t'(1));
+
   always_comb begin
     state_d = state_q;
     index_d = index_q;
     wait_d  = wait_q;
+    term_d  = term_q;
     done_d  = '0;
 
     unique case (state_q)
@@ -203,7 +280,17 @@ module pri_recode_blind
         end
       end
       BD_RANDOM:      if (granted) state_d = BD_RANDOM_RSP;
-      BD_RANDOM_RSP:  if (returned) state_d = BD_MODULUS;
+      BD_RANDOM_RSP: begin
+        term_d = '0;
+        if (returned) state_d = req_q.scalar ? BD_CONSTANT : BD_MODULUS;
+      end
+      BD_CONSTANT:    if (granted) state_d = BD_CONSTANT_RSP;
+      BD_CONSTANT_RSP: begin
+        if (returned) begin
+          term_d  = (term_q == '0) ? 2'd1 : 2'd0;
+          state_d = (term_q == '0) ? BD_CONSTANT : BD_MODULUS;
+        end
+      end
       BD_MODULUS: begin
         if (!in_range) state_d = BD_DIGIT;
         else if (granted) state_d = BD_MODULUS_RSP;
@@ -223,12 +310,22 @@ module pri_recode_blind
         if (wait_q == WaitW'(MulWait)) state_d = BD_ADD_LOW;
       end
       BD_ADD_LOW:     state_d = BD_ADD_HIGH;
-      BD_ADD_HIGH:    state_d = BD_WRITE;
+      BD_ADD_HIGH: begin
+        state_d = BD_WRITE;
+        if (req_q.scalar) begin
+          term_d = '0;
+          if (term_q != LastTerm) begin
+            term_d  = term_q + 2'd1;
+            wait_d  = '0;
+            state_d = BD_MULTIPLY;
+          end
+        end
+      end
       BD_WRITE: begin
         if (granted) begin
           index_d = index_q + word_count_t'(1);
           state_d = BD_MODULUS;
-          if (index_q == req_q.words + word_count_t'(1)) begin
+          if (index_q == last_index) begin
             done_d.valid = 1'b1;
             state_d      = BD_IDLE;
           end
@@ -239,6 +336,7 @@ module pri_recode_blind
 
     if (halt_i) begin
       state_d = BD_IDLE;
+      term_d  = '0;
       done_d  = '0;
     end
   end
@@ -248,11 +346,13 @@ module pri_recode_blind
       state_q <= BD_IDLE;
       index_q <= '0;
       wait_q  <= '0;
+      term_q  <= '0;
       done_q  <= '0;
     end else begin
       state_q <= state_d;
       index_q <= index_d;
       wait_q  <= wait_d;
+      term_q  <= term_d;
       done_q  <= done_d;
     end
   end
@@ -275,7 +375,11 @@ module pri_recode_blind
   `PRI_ASSERT(blind_words_fit, (state_q != BD_IDLE) |-> (req_q.words <= word_count_t'(MaxWords)))
   `PRI_ASSERT(
       blind_top_word_zero,
-      (state_q == BD_WRITE) && (index_q == req_q.words + word_count_t'(1)) |-> (out_q == '0))
+      (state_q == BD_WRITE) && !req_q.scalar && (index_q == req_q.words + word_count_t'(1)) |-> (out_q == '0))
   `PRI_ASSERT_KNOWN(blind_done_known, blind_done_o.valid)
+  `PRI_ASSERT(scalar_term_range, term_q <= LastTerm)
+  `PRI_ASSERT(
+      scalar_accumulator_empty,
+      (state_q == BD_WRITE) && req_q.scalar && (index_q == last_index) |-> (acc_high_q == '0))
 
 endmodule

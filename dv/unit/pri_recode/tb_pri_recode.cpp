@@ -3,6 +3,8 @@
 // =============================================================================
 
 #include <openssl/bn.h>
+#include <openssl/ec.h>
+#include <openssl/obj_mac.h>
 
 #include <array>
 #include <cstdarg>
@@ -895,17 +897,19 @@ void bn_random_words(Bench& bench, BIGNUM* value, unsigned words, bool top, bool
   }
 }
 
-// Blind request fields, low bits first: dest, random, modulus, exponent
-// (11 bits each), words (7), operation (1)
+// Blind request fields, low bits first: dest, constant, random, modulus,
+// exponent (11 bits each), words (7), scalar (1), operation (1)
 uint64_t blind_request(unsigned op, unsigned words, unsigned exponent, unsigned modulus,
-                       unsigned random, unsigned dest) {
-  return uint64_t(dest) | (uint64_t(random) << 11) | (uint64_t(modulus) << 22) |
-         (uint64_t(exponent) << 33) | (uint64_t(words) << 44) | (uint64_t(op) << 51);
+                       unsigned random, unsigned dest, bool scalar = false,
+                       unsigned constant = 0) {
+  return uint64_t(dest) | (uint64_t(constant) << 11) | (uint64_t(random) << 22) |
+         (uint64_t(modulus) << 33) | (uint64_t(exponent) << 44) | (uint64_t(words) << 55) |
+         (uint64_t(scalar) << 62) | (uint64_t(op) << 63);
 }
 
 // Runs one request with the port refusing grants at random, and returns the
 // word a read answers
-uint64_t run_blind(Bench& bench, uint64_t request, unsigned limit) {
+uint64_t run_blind(Bench& bench, uint64_t request, unsigned limit, uint64_t* cycles = nullptr) {
   auto& dut = bench.dut();
   bench.blind_active = true;
   dut.blind_req_i = request;
@@ -926,6 +930,7 @@ uint64_t run_blind(Bench& bench, uint64_t request, unsigned limit) {
     }
     CHECK(bench.cycle() - start < limit, "blinding request not done within %u cycles", limit);
   }
+  if (cycles) *cycles = bench.cycle() - start;
   bench.step();
   CHECK(!(dut.blind_done_o[2] & 1), "blind done pulsed twice");
   bench.blind_active = false;
@@ -996,6 +1001,107 @@ void test_blind(Bench& bench, BN_CTX* ctx) {
   }
   bench.scan_grant = 1.0;
   std::printf("blinding: %u exponents of 3 to 64 words and their word reads\n", cases);
+
+  // Cycle count of exponent blinding with every grant given
+  for (unsigned words : {16u, 32u}) {
+    bench.opmem()[997] = bench.rng()();
+    uint64_t cycles = 0;
+    run_blind(bench, blind_request(0, words, 0, 80, 997, 160), 40 * (words + 4), &cycles);
+    std::printf("MEASURE blind_cycles_%u %llu\n", words, (unsigned long long)cycles);
+  }
+}
+
+// =============================================================================
+// Scalar blinding
+// =============================================================================
+
+// a' = a + (r + c) n over words + 3 words, with c = ceil(2^(t + 65) / n)
+void test_scalar_blind(Bench& bench, BN_CTX* ctx) {
+  const int curves[] = {NID_X9_62_prime256v1, NID_secp384r1, NID_secp521r1};
+  unsigned cases = 0;
+  const unsigned exponent = 0, modulus = 80, rand_addr = 997, constant = 300, dest = 160;
+  for (int nid : curves) {
+    EC_GROUP* group = EC_GROUP_new_by_curve_name(nid);
+    BIGNUM* n = BN_dup(EC_GROUP_get0_order(group));
+    EC_GROUP_free(group);
+    unsigned t = unsigned(BN_num_bits(n));
+    unsigned words = (t + 63) / 64;
+    BIGNUM* c = BN_new();
+    BIGNUM* rem = BN_new();
+    BIGNUM* limit = BN_new();
+    BN_zero(limit);
+    BN_set_bit(limit, int(t + 65));
+    BN_div(c, rem, limit, n, ctx);
+    if (!BN_is_zero(rem)) BN_add_word(c, 1);
+    CHECK(BN_num_bits(c) <= 128, "c does not fit two words");
+
+    std::vector<uint64_t> cycle_counts;
+    for (unsigned trial = 0; trial < 7; ++trial) {
+      bench.scan_grant = trial < 4 ? 1.0 : 0.6;
+      BIGNUM* a = BN_new();
+      if (trial == 0 || trial == 1 || trial == 5) {
+        BN_copy(a, n);
+        BN_sub_word(a, 1);
+      } else if (trial == 2) {
+        BN_zero(a);
+      } else {
+        bn_random_words(bench, a, words, false, false);
+        BN_nnmod(a, a, n, ctx);
+      }
+      uint64_t random = trial == 0 ? 0 : (trial == 1 || trial == 2) ? ~0ull : bench.rng()();
+      for (unsigned i = 0; i < words; ++i) {
+        bench.opmem()[exponent + i] = bn_word(a, i);
+        bench.opmem()[modulus + i] = bn_word(n, i);
+      }
+      // Words above the operands must not be read as part of them
+      for (unsigned i = words; i < words + 4; ++i) {
+        bench.opmem()[exponent + i] = bench.rng()();
+        bench.opmem()[modulus + i] = bench.rng()();
+      }
+      for (unsigned i = 0; i < words + 4; ++i) bench.opmem()[dest + i] = bench.rng()();
+      uint64_t guard = bench.opmem()[dest + words + 3];
+      bench.opmem()[rand_addr] = random;
+      bench.opmem()[constant] = bn_word(c, 0);
+      bench.opmem()[constant + 1] = bn_word(c, 1);
+      uint64_t cycles = 0;
+      run_blind(bench,
+                blind_request(0, words, exponent, modulus, rand_addr, dest, true, constant),
+                200 * (words + 6), &cycles);
+      if (bench.scan_grant >= 1.0) cycle_counts.push_back(cycles);
+
+      BIGNUM* expected = BN_new();
+      BIGNUM* factor = BN_new();
+      BN_set_word(factor, random);
+      BN_add(factor, factor, c);
+      BN_mul(expected, factor, n, ctx);
+      BN_add(expected, expected, a);
+      CHECK(unsigned(BN_num_bits(expected)) == t + 66,
+            "reference a' has its top bit at %d, not t + 65", BN_num_bits(expected) - 1);
+      for (unsigned i = 0; i < words + 3; ++i) {
+        CHECK(bench.opmem()[dest + i] == bn_word(expected, i),
+              "scalar blinded word %u of %u: %016llx, expected %016llx (r %016llx)", i, words + 3,
+              (unsigned long long)bench.opmem()[dest + i],
+              (unsigned long long)bn_word(expected, i), (unsigned long long)random);
+      }
+      CHECK(bench.opmem()[dest + words + 3] == guard, "scalar blinding wrote past words + 3");
+      BN_free(a);
+      BN_free(expected);
+      BN_free(factor);
+      ++cases;
+    }
+    for (uint64_t count : cycle_counts) {
+      CHECK(count == cycle_counts.front(), "scalar blinding at %u words took %llu and %llu cycles",
+            words, (unsigned long long)cycle_counts.front(), (unsigned long long)count);
+    }
+    std::printf("MEASURE scalar_blind_cycles_%u %llu\n", words,
+                (unsigned long long)cycle_counts.front());
+    BN_free(n);
+    BN_free(c);
+    BN_free(rem);
+    BN_free(limit);
+  }
+  bench.scan_grant = 1.0;
+  std::printf("scalar blinding: %u scalars on the P-256, P-384 and P-521 orders\n", cases);
 }
 
 void test_concurrent(Bench& bench, BN_CTX* ctx) {
@@ -1090,6 +1196,7 @@ int main(int argc, char** argv) {
     test_fill(bench);
     test_concurrent(bench, ctx);
     test_blind(bench, ctx);
+    test_scalar_blind(bench, ctx);
     std::printf("cycles %llu\n", (unsigned long long)bench.cycle());
     std::printf("PASS pri_recode\n");
   } catch (const std::exception& error) {
