@@ -34,6 +34,10 @@ module pri_mexp
     input  logic                blind_ready_i,
     output blind_req_t          blind_req_o,
     input  blind_done_t         blind_done_i,
+    input  logic                svc_valid_i,
+    output logic                svc_ready_o,
+    input  svc_req_t            svc_req_i,
+    output svc_done_t           svc_done_o,
     output state_chk_t          state_chk_o
 );
 
@@ -44,6 +48,10 @@ module pri_mexp
   // ===========================================================================
 
   localparam int unsigned StateW = StateChkW;
+
+  // Service windows of three bits whatever the WIDTH register holds, so
+  // x^2, x^3, x^5 and x^7 fill the four scratch registers
+  localparam logic [2:0] SvcWidth = 3'd3;
 
   // RSA_CRT and DH run in pri_mexp_priv, which calls this sequencer back
   // for the verify-after-sign exponentiation
@@ -57,6 +65,25 @@ module pri_mexp
 
   assign private_job  = job_i.opcode inside {OP_RSA_CRT, OP_DH};
   assign public_start = start_i && !private_job;
+
+  // Inversion service for the point sequencer. It reuses the MOD_EXP table
+  // and token phases on slot 0 and never touches the ALU.
+  logic              svc_take;
+  logic              svc_q;
+  logic              svc_d;
+  logic        [1:0] svc_mod_id_q;
+  opmem_addr_t       svc_stride;
+  opmem_addr_t       svc_next_q;
+
+  assign svc_take   = svc_valid_i && svc_ready_o;
+  assign svc_stride = opmem_addr_t'(pad4(svc_req_i.words));
+
+  // Two operand-memory ranges that do not overlap
+  function automatic logic apart(opmem_addr_t first, opmem_addr_t second, opmem_addr_t first_words,
+                                 opmem_addr_t second_words);
+    return ({1'b0, first} + {1'b0, first_words} <= {1'b0, second}) ||
+        ({1'b0, second} + {1'b0, second_words} <= {1'b0, first});
+  endfunction
 
   // ===========================================================================
   // Job registers
@@ -113,6 +140,12 @@ module pri_mexp
       words_q  <= verify_cfg.words;
       width_q  <= VerifyWidth;
       stride_q <= opmem_addr_t'(pad4(verify_cfg.words));
+    end else if (svc_take) begin
+      opcode_q     <= OP_MOD_EXP;
+      words_q      <= svc_req_i.words;
+      width_q      <= SvcWidth;
+      stride_q     <= svc_stride;
+      svc_mod_id_q <= svc_req_i.mod_id;
     end
   end
 
@@ -164,11 +197,26 @@ module pri_mexp
       // only when s is a multiple of four
       addr_high  <= region_base(job_i.window, int'(RG_A), job_i.words) + opmem_addr_t'(job_i.words);
     end
+
+    // Service: src is table entry x and is only read, x^2 goes to the first
+    // scratch register and x^3, x^5 and x^7 to the next three
+    if (svc_take) begin
+      addr_n     <= svc_req_i.modulus;
+      addr_a     <= svc_req_i.src;
+      addr_b     <= svc_req_i.exponent;
+      addr_r2    <= svc_req_i.one;
+      addr_one   <= svc_req_i.one;
+      addr_res   <= svc_req_i.dest;
+      addr_table <= svc_req_i.src;
+      addr_acc   <= svc_req_i.dest;
+      addr_tmp   <= svc_req_i.scratch;
+    end
   end
 
   // Squarings and products alternate between RG_ACC and RG_TMP so that no
-  // product writes a region it reads
-  assign acc_other = acc_in_acc_q ? addr_tmp : addr_acc;
+  // product writes a region it reads. The service accumulates in dest, which
+  // the array allows because every result word waits for all operand words.
+  assign acc_other = svc_q ? addr_res : (acc_in_acc_q ? addr_tmp : addr_acc);
 
   // ===========================================================================
   // Commands
@@ -248,6 +296,12 @@ module pri_mexp
     if (prepare_q) begin
       malu_cmd_q <= alu_cmd;
       mont_cmd_q <= mul_cmd;
+      if (svc_q) begin
+        mont_cmd_q.mod_id <= svc_mod_id_q;
+      end
+      if (svc_q && (phase_q == PH_TABLE_NEXT)) begin
+        mont_cmd_q.dest_a <= svc_next_q;
+      end
     end
   end
 
@@ -284,15 +338,25 @@ module pri_mexp
   table_index_t token_index;
   opmem_addr_t  token_addr;
 
-  assign scan_valid_o = scan_q && !halt_i;
+  assign scan_valid_o    = scan_q && !halt_i;
   assign scan_req_o.addr = addr_b;
-  assign scan_req_o.bits = (opcode_q inside {OP_MOD_INV, OP_RSA_CRT}) ? exp_bits_q : in2_bits_q;
-  assign scan_req_o.width = width_q;
+  // The service scans every word of m - 2. The scanner gives the first
+  // window a shift of zero, so leading zero bits cost no squaring.
+  always_comb begin
+    scan_req_o.bits = in2_bits_q;
+    if (svc_q) begin
+      scan_req_o.bits = size_bits_t'({words_q, 6'd0});
+    end else if (opcode_q inside {OP_MOD_INV, OP_RSA_CRT}) begin
+      scan_req_o.bits = exp_bits_q;
+    end
+  end
+
+  assign scan_req_o.width         = width_q;
   assign scan_req_o.signed_digits = 1'b0;
 
-  assign token_ready_o = (phase_q == PH_TOKEN) && !halt_i;
-  assign token_take = token_valid_i && token_ready_o;
-  assign token_index = table_index_t'(token_i.digit >> 1);
+  assign token_ready_o            = (phase_q == PH_TOKEN) && !halt_i;
+  assign token_take               = token_valid_i && token_ready_o;
+  assign token_index              = table_index_t'(token_i.digit >> 1);
 
   // Table entry x^d sits at RG_TABLE + (d - 1) / 2 strides. The entry
   // addresses are kept as the table is built so a token needs no multiply.
@@ -314,8 +378,8 @@ module pri_mexp
   // The verify pads the exponent loop with dummy squarings to a fixed
   // product count, so its length does not depend on e
   assign exit_now = (verify_q && (pad_count_q != PadCountW'(PadProducts))) ? PH_PAD : PH_EXIT;
-  assign exit_next = (verify_q && (pad_count_q + PadCountW'(1) != PadCountW'(PadProducts))) ?
-      PH_PAD : PH_EXIT;
+  assign exit_next = svc_q ? PH_DONE :
+      (verify_q && (pad_count_q + PadCountW'(1) != PadCountW'(PadProducts))) ? PH_PAD : PH_EXIT;
 
   assign accepted = (pub_malu_valid && malu_cmd_ready_i) || (pub_mont_valid && mont_cmd_ready_i);
   assign table_last = 6'((7'd1 << (width_q - 3'd1)) - 7'd1);
@@ -365,6 +429,14 @@ module pri_mexp
             status_d = ST_BAD_OPCODE;
             phase_d  = PH_DONE;
           end
+        end
+        if (svc_take) begin
+          status_d  = ST_OK;
+          first_d   = 1'b1;
+          last_d    = 1'b0;
+          prepare_d = 1'b1;
+          wait_d    = 1'b0;
+          phase_d   = PH_LOAD_MONT;
         end
       end
 
@@ -456,7 +528,16 @@ module pri_mexp
               end
             end
             PH_LOAD_ALU:     phase_d = PH_LOAD_MONT;
-            PH_LOAD_MONT:    phase_d = (opcode_q == OP_MOD_INV) ? PH_INV_TWO : PH_SEED;
+            PH_LOAD_MONT: begin
+              // The service starts its scan with the table, as MOD_EXP does
+              // after PH_ONE
+              scan_d = svc_q;
+              if (svc_q) begin
+                phase_d = PH_TABLE_SQUARE;
+              end else begin
+                phase_d = (opcode_q == OP_MOD_INV) ? PH_INV_TWO : PH_SEED;
+              end
+            end
             PH_INV_TWO:      phase_d = PH_INV_ZERO;
             PH_INV_ZERO:     phase_d = PH_INV_EXPONENT;
             PH_INV_EXPONENT: phase_d = PH_INV_TOP;
@@ -542,7 +623,7 @@ module pri_mexp
               pad_count_d = pad_count_q + PadCountW'(1);
               phase_d     = exit_next;
             end
-            PH_EXIT:         phase_d = PH_RANGE;
+            PH_EXIT:         phase_d = svc_q ? PH_DONE : PH_RANGE;
             PH_RANGE: begin
               range_ok_d = malu_done_i.less;
               prepare_d  = 1'b0;
@@ -580,14 +661,18 @@ module pri_mexp
     end
   end
 
-  // Verify mode and its compare
+  assign svc_d = !halt_i && (phase_q != PH_DONE) && (svc_q || svc_take);
+
+  // Verify mode and its compare, and service mode
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       verify_q    <= 1'b0;
       equal_q     <= 1'b0;
+      svc_q       <= 1'b0;
       pad_count_q <= '0;
     end else begin
       pad_count_q <= halt_i ? '0 : pad_count_d;
+      svc_q       <= svc_d;
       if (halt_i || (phase_q == PH_DONE)) begin
         verify_q <= 1'b0;
       end else if (verify_start && (phase_q == PH_IDLE)) begin
@@ -600,13 +685,22 @@ module pri_mexp
   end
 
   // Table and accumulator addresses
+  opmem_addr_t next_entry;
+
+  assign next_entry = svc_q ? svc_next_q : table_addr_q + stride_q;
+
   always_ff @(posedge clk_i) begin
     if ((phase_q == PH_TABLE_SQUARE) && wait_q && unit_done) begin
       table_addr_q    <= addr_table;
       entry_addr_q[0] <= addr_table;
     end else if ((phase_q == PH_TABLE_NEXT) && wait_q && unit_done) begin
-      table_addr_q                                            <= table_addr_q + stride_q;
-      entry_addr_q[table_index_t'(count_q)+table_index_t'(1)] <= table_addr_q + stride_q;
+      table_addr_q                                            <= next_entry;
+      entry_addr_q[table_index_t'(count_q)+table_index_t'(1)] <= next_entry;
+    end
+    if (svc_take) begin
+      svc_next_q <= svc_req_i.scratch + svc_stride;
+    end else if ((phase_q == PH_TABLE_NEXT) && wait_q && unit_done) begin
+      svc_next_q <= svc_next_q + stride_q;
     end
     if (token_take) begin
       digit_addr_q <= token_addr;
@@ -658,7 +752,7 @@ module pri_mexp
 
   always_comb begin
     public_done               = '0;
-    public_done.valid         = (phase_q == PH_DONE) && !verify_q && !halt_i;
+    public_done.valid         = (phase_q == PH_DONE) && !verify_q && !svc_q && !halt_i;
     public_done.status        = status_q;
     public_done.range_checked = (status_q == ST_OK);
     public_done.range_ok      = (status_q == ST_OK) && range_ok_q;
@@ -666,6 +760,10 @@ module pri_mexp
 
   assign verify_done.valid = (phase_q == PH_DONE) && verify_q && !halt_i;
   assign verify_done.equal = equal_q;
+
+  assign svc_ready_o       = public_idle && private_idle && ladder_idle && !halt_i;
+  assign svc_done_o.valid  = (phase_q == PH_DONE) && svc_q && !halt_i;
+  assign svc_done_o.status = status_q;
 
   assign done_o            = private_done.valid ? private_done : public_done;
   assign public_idle       = (phase_q == PH_IDLE);
@@ -675,7 +773,7 @@ module pri_mexp
   logic unused_inputs;
   assign unused_inputs = ^{job_i.ring, job_i.index, job_i.tag, job_i.curve, job_i.slot,
                            job_i.in1_bits, job_i.in0_bits[SizeBitsW], job_i.in2_bits[SizeBitsW],
-                           token_i.negative};
+                           token_i.negative, svc_req_i.op};
 
 
   // ===========================================================================
@@ -787,7 +885,8 @@ module pri_mexp
     last_q,
     multiply_q,
     acc_in_acc_q,
-    status_q[3:0]
+    status_q[3:1],
+    status_q[0] ^ svc_q
   };
   assign state_d = {
     phase_d,
@@ -801,7 +900,8 @@ module pri_mexp
     last_d,
     multiply_d,
     acc_in_acc_d,
-    status_d[3:0]
+    status_d[3:1],
+    status_d[0] ^ svc_d
   };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -841,5 +941,23 @@ module pri_mexp
   `PRI_ASSERT(first_token_digit,
               token_take && first_q |-> (token_i.digit != '0) && (token_i.shift == '0))
   `PRI_ASSERT(state_copy_matches, state_copy_n_q == ~state_q)
+
+  // Service requests
+  `PRI_ASSERT_HANDSHAKE(svc_handshake, svc_valid_i, svc_ready_o, svc_req_i, clk_i,
+                        (rst_ni && !halt_i))
+  `PRI_ASSERT(svc_no_job, svc_valid_i |-> private_idle && ladder_idle && (public_idle || svc_q))
+  `PRI_ASSERT(svc_inversion, svc_valid_i |-> (svc_req_i.op == SV_INV))
+  `PRI_ASSERT(
+      svc_words_range,
+      svc_valid_i |-> (svc_req_i.words >= word_count_t'(MinWords)) && (svc_req_i.words <= word_count_t'(MaxWords)))
+  `PRI_ASSERT(svc_no_alu, svc_q |-> !pub_malu_valid)
+  `PRI_ASSERT(svc_no_overlap,
+              svc_valid_i |-> apart(svc_req_i.src, svc_req_i.dest, svc_stride, svc_stride
+              ) && apart(svc_req_i.src, svc_req_i.scratch, svc_stride, svc_stride << 2) && apart(
+              svc_req_i.dest, svc_req_i.scratch, svc_stride, svc_stride << 2))
+  `PRI_ASSERT(
+      svc_writes_own,
+      svc_q && pub_mont_valid && (mont_cmd_q.op == MC_MUL) |-> (mont_cmd_q.dest_a == addr_res) || ((mont_cmd_q.dest_a >= addr_tmp) && (mont_cmd_q.dest_a < addr_tmp + (stride_q << 2))))
+  `PRI_ASSERT(svc_slot_zero, svc_q && pub_mont_valid |-> (mont_cmd_q.slot == MontSlot))
 
 endmodule
