@@ -410,6 +410,13 @@ module primrose_pka
       .state_chk_o      (state_chk[SC_RECODE])
   );
 
+  // Inversion service, idle until the point sequencer is placed
+  logic      svc_ready;
+  svc_done_t svc_done;
+  logic      unused_svc;
+
+  assign unused_svc = ^{svc_ready, svc_done};
+
   pri_mexp u_mexp (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -436,6 +443,10 @@ module primrose_pka
       .blind_ready_i   (blind_ready),
       .blind_req_o     (blind_req),
       .blind_done_i    (blind_done),
+      .svc_valid_i     (1'b0),
+      .svc_ready_o     (svc_ready),
+      .svc_req_i       ('0),
+      .svc_done_o      (svc_done),
       .state_chk_o     (state_chk[SC_MEXP])
   );
 
