@@ -224,6 +224,9 @@ struct Bench {
     top->halt_i = 0;
     top->compute_active_i = 0;
     top->dma_valid_i = 0;
+    top->svc_valid_i = 0;
+    top->other_cmd_valid_i = 0;
+    top->owner_map_i = 0;
     for (int i = 0; i < 4; i++) step();
     top->rst_ni = 1;
     uint64_t start = cycle;
@@ -1212,6 +1215,8 @@ void halt_job(Bench &bench) {
   }
 }
 
+#include "tb_compute_svc.h"
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1286,6 +1291,10 @@ int main(int argc, char **argv) {
   step("RSA_CRT 1024", [&] { crt_size(bench, 1024, false, long_run); });
   step("DH 1024", [&] { dh_size(bench, 1024, long_run); });
   step("Private-key input errors", [&] { private_errors(bench); });
+  step("Inversion service", [&] {
+    svc_inversions(bench, long_run);
+    svc_halt(bench);
+  });
   if (long_run) {
     step("RSA_CRT 2048", [&] { crt_size(bench, 2048, true, true); });
     step("DH 2048", [&] { dh_size(bench, 2048, true); });

@@ -31,6 +31,18 @@ module tb_compute
     output logic                  fault_o,
     output logic                  state_ok_o,
 
+    // Inversion service and a second array issuer on slots 1 to 3
+    input  logic            svc_valid_i,
+    output logic            svc_ready_o,
+    input  svc_req_t        svc_req_i,
+    output logic            svc_done_valid_o,
+    output logic [     7:0] svc_done_status_o,
+    input  logic [     3:0] owner_map_i,
+    input  logic            other_cmd_valid_i,
+    output logic            other_cmd_ready_o,
+    input  mont_cmd_t       other_cmd_i,
+    output logic [     3:0] mont_done_o,
+
     // Load-side port of the testbench
     input  logic [NumBanks-1:0]                 dma_valid_i,
     input  logic [NumBanks-1:0]                 dma_write_i,
@@ -81,6 +93,10 @@ module tb_compute
   logic                                ent_ready;
   logic            [   PoolLevelW-1:0] pool_level;
   logic                                zeroize_done;
+  logic                                mexp_cmd_valid;
+  logic                                mexp_cmd_ready;
+  mont_cmd_t                           mexp_cmd;
+  svc_done_t                           svc_done;
 
   always_comb begin
     job           = '0;
@@ -160,9 +176,9 @@ module tb_compute
       .done_o          (done),
       .halt_i          (halt_i),
       .idle_o          (idle_o[0]),
-      .mont_cmd_valid_o(mont_cmd_valid),
-      .mont_cmd_ready_i(mont_cmd_ready),
-      .mont_cmd_o      (mont_cmd),
+      .mont_cmd_valid_o(mexp_cmd_valid),
+      .mont_cmd_ready_i(mexp_cmd_ready),
+      .mont_cmd_o      (mexp_cmd),
       .mont_done_i     (mont_done),
       .malu_cmd_valid_o(malu_cmd_valid),
       .malu_cmd_ready_i(malu_cmd_ready),
@@ -178,6 +194,10 @@ module tb_compute
       .blind_ready_i   (blind_ready),
       .blind_req_o     (blind_req),
       .blind_done_i    (blind_done),
+      .svc_valid_i     (svc_valid_i),
+      .svc_ready_o     (svc_ready_o),
+      .svc_req_i       (svc_req_i),
+      .svc_done_o      (svc_done),
       .state_chk_o     (state_chk[0])
   );
 
@@ -188,7 +208,7 @@ module tb_compute
       .cmd_ready_o(mont_cmd_ready),
       .cmd_i      (mont_cmd),
       .done_o     (mont_done),
-      .owner_map_i({4{OWN_MEXP}}),
+      .owner_map_i(owner_map_i),
       .halt_i     (halt_i),
       .idle_o     (idle_o[1]),
       .opmem_req_o(mont_req),
@@ -247,6 +267,40 @@ module tb_compute
       .idle_o           (idle_o[3]),
       .state_chk_o      (state_chk[3])
   );
+
+  // Array command arbiter
+  // Round-robin between pri_mexp and the second issuer, holding a refused
+  // command so that the array port sees a stable request.
+  logic other_turn_q;
+  logic hold_q;
+  logic hold_other_q;
+  logic pick_other;
+
+  always_comb begin
+    pick_other = other_cmd_valid_i && (!mexp_cmd_valid || other_turn_q);
+    if (hold_q) pick_other = hold_other_q;
+  end
+
+  assign mont_cmd_valid    = pick_other ? other_cmd_valid_i : mexp_cmd_valid;
+  assign mont_cmd          = pick_other ? other_cmd_i : mexp_cmd;
+  assign mexp_cmd_ready    = mont_cmd_ready && !pick_other;
+  assign other_cmd_ready_o = mont_cmd_ready && pick_other;
+  assign mont_done_o       = mont_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      other_turn_q <= 1'b0;
+      hold_q       <= 1'b0;
+      hold_other_q <= 1'b0;
+    end else begin
+      hold_q       <= mont_cmd_valid && !mont_cmd_ready && !halt_i;
+      hold_other_q <= pick_other;
+      if (mont_cmd_valid && mont_cmd_ready) other_turn_q <= !pick_other;
+    end
+  end
+
+  assign svc_done_valid_o  = svc_done.valid;
+  assign svc_done_status_o = svc_done.status;
 
   // ===========================================================================
   // Command trace, with +trace

@@ -16,7 +16,7 @@ $(COMPUTE_BUILD)/compute.f: $(COMPUTE_LISTS)
 	awk '!seen[$$0]++' $(COMPUTE_LISTS) > $@
 
 $(COMPUTE_BUILD)/obj/Vtb_compute: $(COMPUTE_BUILD)/compute.f $(wildcard $(ROOT)/rtl/*.sv) \
-	$(COMPUTE_DIR)/tb_compute.sv $(COMPUTE_DIR)/tb_compute.cpp
+	$(COMPUTE_DIR)/tb_compute.sv $(COMPUTE_DIR)/tb_compute.cpp $(COMPUTE_DIR)/tb_compute_svc.h
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 -Wno-fatal \
 	  -f $(COMPUTE_BUILD)/compute.f dv/unit/pri_compute/tb_compute.sv \
 	  $(COMPUTE_DIR)/tb_compute.cpp --top-module tb_compute -Mdir $(COMPUTE_BUILD)/obj \
@@ -26,7 +26,8 @@ test-pri_compute: $(COMPUTE_BUILD)/obj/Vtb_compute
 	cd $(COMPUTE_BUILD) && ./obj/Vtb_compute +verilator+rand+reset+2 \
 	  +verilator+seed+$(COMPUTE_SEED)
 
-# RSA_CRT and DH at 2,048 bits and the full corner set at 1,024, outside CI
+# RSA_CRT and DH at 2,048 bits, the full corner set at 1,024 and the
+# inversion service on every curve modulus, outside CI
 .PHONY: test-pri_compute-long
 test-pri_compute-long: $(COMPUTE_BUILD)/obj/Vtb_compute
 	cd $(COMPUTE_BUILD) && ./obj/Vtb_compute +verilator+rand+reset+2 \
