@@ -174,8 +174,8 @@ Each line gives the issue and its reason.
   design (376,509 cells before it was merged, 664,651 after), and 15,432
   register bits of the array are found constant by synthesis. Neither has
   been examined.
-- `pri_malu.sv` (about 750 lines of logic), `pri_mexp.sv` (711) and
-  `pri_mexp_priv.sv` (649) are past the 600-line split point, and
+- `pri_malu.sv` (about 750 lines of logic) and `pri_mexp_priv.sv` (649)
+  are past the 600-line split point, and
   `pri_mont_half.sv` and `pri_mont_half_seq.sv` are at about 650 lines.
 - The ALU now rereads the operands of a modular command longer than four
   words, so RSA_PUB-2048 and MOD_MUL-4096 take more compute cycles than
