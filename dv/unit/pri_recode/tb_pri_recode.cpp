@@ -1101,7 +1101,51 @@ void test_scalar_blind(Bench& bench, BN_CTX* ctx) {
     BN_free(limit);
   }
   bench.scan_grant = 1.0;
-  std::printf("scalar blinding: %u scalars on the P-256, P-384 and P-521 orders\n", cases);
+
+  // A constant of two full words carries t = r + c into its third word, which
+  // the curve constants never do
+  for (unsigned words : {4u, 6u, 9u}) {
+    BIGNUM* n = BN_new();
+    BIGNUM* a = BN_new();
+    BIGNUM* c = BN_new();
+    bn_random_words(bench, n, words, true, true);
+    bn_random_words(bench, a, words, false, false);
+    BN_nnmod(a, a, n, ctx);
+    BN_zero(c);
+    BN_set_bit(c, 128);
+    BN_sub_word(c, 1 + (bench.rng()() & 0xffff));
+    uint64_t random = ~0ull - (bench.rng()() & 0xff);
+    for (unsigned i = 0; i < words; ++i) {
+      bench.opmem()[exponent + i] = bn_word(a, i);
+      bench.opmem()[modulus + i] = bn_word(n, i);
+    }
+    for (unsigned i = 0; i < words + 4; ++i) bench.opmem()[dest + i] = bench.rng()();
+    bench.opmem()[rand_addr] = random;
+    bench.opmem()[constant] = bn_word(c, 0);
+    bench.opmem()[constant + 1] = bn_word(c, 1);
+    run_blind(bench, blind_request(0, words, exponent, modulus, rand_addr, dest, true, constant),
+              200 * (words + 6));
+    BIGNUM* expected = BN_new();
+    BN_set_word(expected, random);
+    BN_add(expected, expected, c);
+    CHECK(BN_num_bits(expected) == 129, "r + c does not reach its third word");
+    BN_mul(expected, expected, n, ctx);
+    BN_add(expected, expected, a);
+    for (unsigned i = 0; i < words + 3; ++i) {
+      CHECK(bench.opmem()[dest + i] == bn_word(expected, i),
+            "blinded word %u of %u with a full constant: %016llx, expected %016llx", i, words + 3,
+            (unsigned long long)bench.opmem()[dest + i],
+            (unsigned long long)bn_word(expected, i));
+    }
+    BN_free(n);
+    BN_free(a);
+    BN_free(c);
+    BN_free(expected);
+    ++cases;
+  }
+  std::printf("scalar blinding: %u scalars on the P-256, P-384 and P-521 orders and on random "
+              "moduli with a full constant\n",
+              cases);
 }
 
 void test_concurrent(Bench& bench, BN_CTX* ctx) {
