@@ -29,7 +29,8 @@ module pri_recode_blind
 );
 
   // The multiplier inputs are held for the whole wait, so the product is
-  // read once this many cycles have passed, whatever the exact pipe depth
+  // read once this many cycles have passed. The operand register and the
+  // five multiplier stages fit within it.
   localparam int unsigned MulWait = 6;
   localparam int unsigned WaitW = 3;
 
@@ -167,10 +168,19 @@ module pri_recode_blind
     end
   end
 
+  // Operand register, so the tiles start at flops
+  word_t mul_a_q;
+  word_t mul_b_q;
+
+  always_ff @(posedge clk_i) begin
+    mul_a_q <= mul_a;
+    mul_b_q <= mul_b;
+  end
+
   pri_mul64 u_mul (
       .clk_i(clk_i),
-      .a_i  (mul_a),
-      .b_i  (mul_b),
+      .a_i  (mul_a_q),
+      .b_i  (mul_b_q),
       .p_o  (product)
   );
 
