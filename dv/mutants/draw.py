@@ -15,6 +15,9 @@ import subprocess
 import sys
 import tempfile
 
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import run  # noqa: E402
+
 # =============================================================================
 # Units
 # =============================================================================
@@ -458,25 +461,6 @@ def read_table(path):
 # =============================================================================
 
 
-def unit_lists(root):
-    lists = {}
-    for unit in UNITS:
-        with open(os.path.join(root, "rtl", unit + ".f"), encoding="utf-8") as listing:
-            lists[unit] = set(listing.read().split())
-    return lists
-
-
-def line_present(root, lists, row):
-    """The row's old text is still a line of a file that its unit builds."""
-    if row["file"] not in lists.get(row["unit"], set()):
-        return False
-    path = os.path.join(root, row["file"])
-    if not os.path.exists(path):
-        return False
-    with open(path, encoding="utf-8") as source:
-        return any(line.strip() == row["old"] for line in source)
-
-
 def read_verdicts(path):
     verdicts = {}
     if path and os.path.exists(path):
@@ -491,7 +475,6 @@ def read_verdicts(path):
 def retire(root, table_path, results_path):
     """Turns the rows whose line is gone, or which did not build in the last
     run, into "# left" lines. Returns the ids that left."""
-    lists = unit_lists(root)
     verdicts = read_verdicts(results_path)
     with open(table_path, encoding="utf-8") as table:
         lines = table.read().splitlines()
@@ -504,7 +487,10 @@ def retire(root, table_path, results_path):
             continue
         row = dict(zip(COLUMNS, fields))
         reason = None
-        if not line_present(root, lists, row):
+        _, problem = run.locate_row(root, table_path, row)
+        if problem and problem.startswith("row not found"):
+            sys.exit(f"{row['id']} is not committed: commit the table before a redraw")
+        if problem:
             reason = "line gone"
         elif verdicts.get(row["id"]) == "no build":
             reason = "no build"

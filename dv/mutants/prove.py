@@ -40,10 +40,10 @@ def read_lines(path):
     return listed
 
 
-def prove(root, build, row, depth, eqy_timeout, timeout):
+def prove(root, table, build, row, depth, eqy_timeout, timeout):
     folder = os.path.join(build, "prove-" + row["id"])
     run.make_copy(root, folder)
-    _, problem = run.apply_row(folder, row)
+    _, problem = run.apply_row(root, table, folder, row)
     if problem:
         return False, problem
     with open(os.path.join(root, row["file"]), encoding="utf-8") as source:
@@ -134,7 +134,7 @@ def main():
             print(f"FAIL mutants-prove: {row_id} is not in the table")
             failed += 1
             continue
-        passed, detail = prove(root, os.path.abspath(args.build), rows[row_id], args.depth,
+        passed, detail = prove(root, args.table, os.path.abspath(args.build), rows[row_id], args.depth,
                                args.eqy_timeout, args.timeout)
         print(f"{row_id} {'proved equivalent' if passed else 'not proved'}: {detail}")
         failed += not passed

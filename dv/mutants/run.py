@@ -14,6 +14,7 @@ run."""
 import argparse
 import concurrent.futures
 import os
+import re
 import shutil
 import signal
 import subprocess
@@ -60,32 +61,114 @@ def make_copy(root, copy):
     if os.path.exists(copy):
         shutil.rmtree(copy)
     os.makedirs(copy)
-    for folder in ("rtl", "dv"):
+    # The register header in sw/ is compiled by the register test
+    for folder in ("rtl", "dv", "sw"):
         shutil.copytree(os.path.join(root, folder), os.path.join(copy, folder),
                         ignore=shutil.ignore_patterns("__pycache__"))
 
 
-def apply_row(copy, row):
-    """Replaces the row's line in the copy. Returns (line used, problem)."""
-    path = os.path.join(copy, row["file"])
+def git(root, *words):
+    result = subprocess.run(["git", "-C", root] + list(words), capture_output=True, text=True)
+    return result.stdout if result.returncode == 0 else None
+
+
+def drawn_commit(root, table, row):
+    """The commit that added the row to the table. A row that leaves keeps its
+    fields on its "# left" line, so the search finds only the draw."""
+    needle = "\t".join(row[column] for column in COLUMNS[:4]) + "\t"
+    found = git(root, "log", "--reverse", "--format=%H", "-S", needle, "--",
+                os.path.relpath(os.path.abspath(table), root))
+    return found.split()[0] if found and found.split() else None
+
+
+def follow_line(root, commit, path, number):
+    """Follows line `number` of `path` in `commit` through the changes made
+    since, to the working tree. Returns None when that line was changed or
+    removed."""
+    diff = git(root, "diff", "-U0", "--no-color", "--no-ext-diff", commit, "--", path)
+    if diff is None:
+        return None
+    shift = 0
+    for text in diff.splitlines():
+        hunk = re.match(r"@@ -(\d+)(?:,(\d+))? \+(\d+)(?:,(\d+))? @@", text)
+        if not hunk:
+            continue
+        old_start = int(hunk[1])
+        old_count = 1 if hunk[2] is None else int(hunk[2])
+        new_count = 1 if hunk[4] is None else int(hunk[4])
+        # A hunk of no old lines inserts after old_start
+        if old_count == 0:
+            if old_start >= number:
+                break
+        elif number < old_start:
+            break
+        elif number < old_start + old_count:
+            return None
+        shift += new_count - old_count
+    return number + shift
+
+
+def locate_row(root, table, row):
+    """The row's line in the working tree of root. Returns (line, problem).
+
+    The row names the line it was drawn on. That line is followed from the
+    commit that added the row to the table through every later change of the
+    file, so a row is applied where it was drawn even when its old text now
+    stands on several lines. A row that is not yet committed is not applied,
+    because the table must be committed before its rows run."""
+    path = os.path.join(root, row["file"])
     if not os.path.exists(path):
         return None, "file gone"
-    listing = os.path.join(copy, "rtl", row["unit"] + ".f")
+    listing = os.path.join(root, "rtl", row["unit"] + ".f")
     if os.path.exists(listing):
         with open(listing, encoding="utf-8") as entries:
             if row["file"] not in entries.read().split():
                 return None, "line gone, its file is no longer in the unit's list"
+    commit = drawn_commit(root, table, row)
+    if commit is None:
+        return None, "row not found in a commit of the table"
+    # The first draw was made on RTL that was committed after the table. Its
+    # rows start at the first later commit whose file holds the old text on
+    # the row's line, or else on one line only.
+    later = git(root, "log", "--reverse", "--format=%H", f"{commit}..HEAD", "--", row["file"])
+    number = int(row["line"])
+    origin = None
+    single = None
+    for candidate in [commit] + (later or "").split():
+        drawn = git(root, "show", f"{candidate}:{row['file']}")
+        if drawn is None:
+            continue
+        then = [text.strip() for text in drawn.split("\n")]
+        if 0 < number <= len(then) and then[number - 1] == row["old"]:
+            origin = candidate
+            break
+        if single is None and then.count(row["old"]) == 1:
+            single = (candidate, then.index(row["old"]) + 1)
+    if origin is None and single:
+        origin, number = single
+    if origin is None:
+        return None, f"the old text never stood on one known line of {row['file']}"
+    current = follow_line(root, origin, row["file"], number)
+    if current is None:
+        return None, "line gone"
     with open(path, encoding="utf-8") as source:
         lines = source.read().split("\n")
-    number = int(row["line"])
-    if not (0 < number <= len(lines) and lines[number - 1].strip() == row["old"]):
-        found = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
-        if not found:
-            return None, "line gone"
-        if len(found) > 1:
-            return None, f"old text on {len(found)} lines"
-        number = found[0]
+    if not (0 < current <= len(lines) and lines[current - 1].strip() == row["old"]):
+        return None, "line gone"
+    return current, None
+
+
+def apply_row(root, table, copy, row):
+    """Replaces the row's line in the copy. Returns (line used, problem)."""
+    number, problem = locate_row(root, table, row)
+    if problem:
+        return None, problem
+    path = os.path.join(copy, row["file"])
+    with open(path, encoding="utf-8") as source:
+        lines = source.read().split("\n")
     text = lines[number - 1]
+    if text.strip() != row["old"]:
+        return None, "the copy differs from the working tree"
     indent = text[:len(text) - len(text.lstrip())]
     lines[number - 1] = indent + row["new"]
     with open(path, "w", encoding="utf-8") as source:
@@ -321,7 +404,7 @@ def main():
             return row, "not run", f"{row['test']} does not pass unmodified", None, 0, 0, 0
         copy = os.path.join(build, row["id"])
         make_copy(root, copy)
-        line, problem = apply_row(copy, row)
+        line, problem = apply_row(root, args.table, copy, row)
         if problem:
             return row, "not applied", problem, None, 0, 0, 0
         verdict, detail, build_seconds, run_seconds = build_and_test(copy, row["test"], args)
