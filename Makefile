@@ -13,7 +13,21 @@ JOBS      ?= 2
 # two jobs, so builds overlap the single-threaded runs of the other targets.
 TEST_PARALLEL ?= $(JOBS)
 
-VFLAGS_COMMON := --assert --x-assign unique --x-initial unique
+# Model files are compiled one by one rather than in groups, so that a mutant
+# copy recompiles only the files that its fault changes
+VFLAGS_COMMON := --assert --x-assign unique --x-initial unique --output-groups 0
+
+# Compiler cache in the build folder
+# Every C++ compile of a Verilator build goes through it, so targets and
+# mutant copies that compile the same model code share the object files. The
+# base folder makes paths inside the repository relative, and the mutant
+# copies repeat the repository's layout below it.
+OBJCACHE := $(if $(shell command -v ccache 2>/dev/null),ccache)
+export OBJCACHE
+export CCACHE_DIR        := $(BUILD)/ccache
+export CCACHE_BASEDIR    := $(ROOT)
+export CCACHE_NOHASHDIR  := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
 TOP       := primrose_pka
 TOP_LIST  := $(ROOT)/rtl/primrose_pka.f

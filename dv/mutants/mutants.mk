@@ -5,20 +5,18 @@
 MUTANTS_DIR    := $(ROOT)/dv/mutants
 MUTANTS_BUILD  := $(BUILD)/mutants
 MUTANTS_JOBS   ?= $(JOBS)
-MUTANTS_CFLAGS ?= -O1
+MUTANTS_CFLAGS ?=
 MUTANTS_ARGS   ?=
 
-# Copies of these targets build without optimisation, because their runs
-# take seconds and their builds minutes
-MUTANTS_UNOPTIMISED ?= test-pri_key test-pri_opmem test-pri_guard test-pri_ring-mutant
+# Each copy builds with its unit fragment's own options, so that the
+# unmodified copy of a target shares every object file with the unit test's
+# build through the compiler cache of the top Makefile, and a mutant copy
+# recompiles only the model code that its fault changes. MUTANTS_CFLAGS adds
+# C++ options to every copy, and MUTANTS_UNOPTIMISED names targets whose
+# copies are built at -O0 instead.
+MUTANTS_UNOPTIMISED ?=
 
-# Copies of one target differ in one file, so they share the object files of
-# the others through the compiler cache. The cache sits in the build folder.
-MUTANTS_CCACHE := $(if $(shell command -v ccache 2>/dev/null),ccache)
-MUTANTS_ENV    := OBJCACHE=$(MUTANTS_CCACHE) CCACHE_DIR=$(MUTANTS_BUILD)/ccache \
-  CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
-
-MUTANTS_RUN := $(MUTANTS_ENV) python3 $(MUTANTS_DIR)/run.py --root $(ROOT) --table $(MUTANTS_DIR)/mutants.tsv \
+MUTANTS_RUN := python3 $(MUTANTS_DIR)/run.py --root $(ROOT) --table $(MUTANTS_DIR)/mutants.tsv \
   --build $(MUTANTS_BUILD) --jobs $(MUTANTS_JOBS) --verilator $(VERILATOR) \
   --vflags "$(VFLAGS_COMMON)" --cflags="$(MUTANTS_CFLAGS)" \
   $(foreach target,$(MUTANTS_UNOPTIMISED),--cflags-target=$(target)=-O0) \

@@ -20,7 +20,7 @@ $(COMPUTE_BUILD)/obj/Vtb_compute: $(COMPUTE_BUILD)/compute.f $(wildcard $(ROOT)/
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 -Wno-fatal \
 	  -f $(COMPUTE_BUILD)/compute.f dv/unit/pri_compute/tb_compute.sv \
 	  $(COMPUTE_DIR)/tb_compute.cpp --top-module tb_compute -Mdir $(COMPUTE_BUILD)/obj \
-	  -CFLAGS -std=c++17 -CFLAGS -O1 -LDFLAGS -lcrypto
+	  -CFLAGS -std=c++17 -MAKEFLAGS OPT_FAST=-O1 -LDFLAGS -lcrypto
 
 test-pri_compute: $(COMPUTE_BUILD)/obj/Vtb_compute
 	cd $(COMPUTE_BUILD) && ./obj/Vtb_compute +verilator+rand+reset+2 \

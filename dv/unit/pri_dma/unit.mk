@@ -7,7 +7,7 @@ PRI_DMA_BUILD   := $(BUILD)/pri_dma
 PRI_DMA_SEEDS   ?= 1 2 3
 PRI_DMA_RTL     := $(addprefix $(ROOT)/,$(filter rtl/%,$(shell cat $(ROOT)/rtl/pri_dma.f)))
 PRI_DMA_TB      := $(PRI_DMA_DIR)/pri_dma_tb.sv $(PRI_DMA_DIR)/tb_pri_dma.cpp
-PRI_DMA_CFLAGS  := -CFLAGS "-std=c++17 -O1" -LDFLAGS -lcrypto
+PRI_DMA_CFLAGS  := -CFLAGS -std=c++17 -MAKEFLAGS OPT_FAST=-O1 -LDFLAGS -lcrypto
 PRI_DMA_VFLAGS  := --cc --exe --build -j 2 --top-module pri_dma_tb -o Vpri_dma_tb \
                    -f rtl/pri_dma.f dv/unit/pri_dma/pri_dma_tb.sv dv/unit/pri_dma/tb_pri_dma.cpp
 

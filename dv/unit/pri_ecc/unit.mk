@@ -21,7 +21,7 @@ $(ECC_BUILD)/obj/Vtb_ecc: $(ECC_BUILD)/ecc.f $(wildcard $(ROOT)/rtl/*.sv) $(ECC_
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 -Wno-fatal \
 	  -f $(ECC_BUILD)/ecc.f dv/unit/pri_ecc/tb_ecc_table.sv dv/unit/pri_ecc/tb_ecc.sv \
 	  $(ECC_DIR)/tb_ecc.cpp --top-module tb_ecc -Mdir $(ECC_BUILD)/obj \
-	  -CFLAGS -std=c++17 -CFLAGS -O2 -LDFLAGS -lcrypto
+	  -CFLAGS -std=c++17 -MAKEFLAGS OPT_FAST=-O2 -LDFLAGS -lcrypto
 
 test-pri_ecc: $(ECC_BUILD)/obj/Vtb_ecc
 	cd $(ECC_BUILD) && ./obj/Vtb_ecc +verilator+rand+reset+2 +verilator+seed+$(ECC_SEED) \

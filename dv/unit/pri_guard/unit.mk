@@ -14,7 +14,7 @@ $(GUARD_BUILD)/obj/Vpri_guard: $(GUARD_TB) \
 	mkdir -p $(GUARD_BUILD)
 	cd $(ROOT) && $(VERILATOR) --cc --exe --build -j 2 $(VFLAGS_COMMON) \
 	  --top-module pri_guard -f rtl/pri_guard.f --Mdir $(GUARD_BUILD)/obj \
-	  -CFLAGS "-std=c++17 -O2" $(GUARD_TB)
+	  -CFLAGS -std=c++17 -MAKEFLAGS OPT_FAST=-O0 $(GUARD_TB)
 
 test-pri_guard: $(GUARD_BUILD)/obj/Vpri_guard
 	cd $(GUARD_BUILD) && ./obj/Vpri_guard +verilator+rand+reset+2 \

@@ -20,7 +20,7 @@ $(KEY_BUILD)/obj/Vtb_pri_key: $(KEY_SOURCES) $(ROOT)/rtl/pri_key.f \
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) --binary --timing -j 2 -Wno-fatal \
 	  +define+PRI_USE_MACROS -f rtl/pri_key.f -f dv/ram_models/ram_models.f \
 	  dv/unit/pri_key/tb_pri_key.sv dv/unit/pri_key/tb_pri_key_wipe.sv --top-module tb_pri_key \
-	  -Mdir $(KEY_BUILD)/obj -CFLAGS -O1
+	  -Mdir $(KEY_BUILD)/obj -MAKEFLAGS OPT_FAST=-O0
 
 test-pri_key: $(KEY_BUILD)/obj/Vtb_pri_key
 	cd $(KEY_BUILD) && ./obj/Vtb_pri_key +verilator+rand+reset+2 \

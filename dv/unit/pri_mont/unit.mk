@@ -7,7 +7,7 @@ MONT_BUILD    := $(BUILD)/pri_mont
 MONT_SEED     ?= 5
 MONT_COMMANDS ?= 1000
 MONT_RTL      := $(shell sed -n 's|^rtl/|$(ROOT)/rtl/|p' $(ROOT)/rtl/pri_mont.f)
-MONT_CFLAGS   := -CFLAGS -std=c++17 -CFLAGS -O1 -LDFLAGS -lcrypto
+MONT_CFLAGS   := -CFLAGS -std=c++17 -MAKEFLAGS OPT_FAST=-O1 -LDFLAGS -lcrypto
 MONT_BIN      := $(MONT_BUILD)/tb/Vtb_mont
 
 .PHONY: test-pri_mont test-pri_mont-sweep test-pri_mont-mutants

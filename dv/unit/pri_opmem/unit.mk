@@ -19,7 +19,7 @@ $(OPMEM_BUILD)/obj/Vtb_pri_opmem: $(OPMEM_SOURCES) $(ROOT)/rtl/pri_opmem.f \
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) --binary --timing -j 2 -Wno-fatal \
 	  +define+PRI_USE_MACROS -f rtl/pri_opmem.f -f dv/ram_models/ram_models.f \
 	  dv/unit/pri_opmem/tb_pri_opmem.sv --top-module tb_pri_opmem \
-	  -Mdir $(OPMEM_BUILD)/obj -CFLAGS -O1
+	  -Mdir $(OPMEM_BUILD)/obj -MAKEFLAGS OPT_FAST=-O0
 
 test-pri_opmem: $(OPMEM_BUILD)/obj/Vtb_pri_opmem
 	cd $(OPMEM_BUILD) && ./obj/Vtb_pri_opmem +verilator+rand+reset+2 \

@@ -15,7 +15,7 @@ $(RECODE_BUILD)/obj/Vpri_recode: $(RECODE_TB) $(RECODE_DIR)/recode_ref.h \
 	mkdir -p $(RECODE_BUILD)
 	cd $(ROOT) && $(VERILATOR) --cc --exe --build -j 2 $(VFLAGS_COMMON) \
 	  --top-module pri_recode -f rtl/pri_recode.f --Mdir $(RECODE_BUILD)/obj \
-	  -CFLAGS "-std=c++17 -O2 -I$(RECODE_DIR)" -LDFLAGS -lcrypto $(RECODE_TB)
+	  -CFLAGS "-std=c++17 -I$(RECODE_DIR)" -MAKEFLAGS OPT_FAST=-O2 -LDFLAGS -lcrypto $(RECODE_TB)
 
 test-pri_recode: $(RECODE_BUILD)/obj/Vpri_recode
 	cd $(RECODE_BUILD) && ./obj/Vpri_recode +verilator+rand+reset+2 \

@@ -22,7 +22,7 @@ $(RING_BUILD)/ring/Vtb_pri_ring: $(RING_RTL) $(ROOT)/rtl/pri_ring.f $(ROOT)/rtl/
 	mkdir -p $(RING_BUILD)
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) --binary --timing -j 2 -Wno-fatal \
 	  -f rtl/pri_ring.f dv/unit/pri_ring/tb_pri_ring.sv --top-module tb_pri_ring \
-	  -Mdir $(RING_BUILD)/ring -CFLAGS -O1
+	  -Mdir $(RING_BUILD)/ring -MAKEFLAGS OPT_FAST=-O0
 
 # The same ring built with a package in which RSA_CRT and DH are built. The
 # edit must add two lines and change two, or the build stops.
@@ -36,7 +36,7 @@ $(RING_BUILD)/full/Vtb_pri_ring: $(RING_BUILD)/full/pri_pkg.sv $(RING_RTL) \
   $(ROOT)/rtl/pri_assert.svh $(RING_DIR)/tb_pri_ring.sv
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) --binary --timing -j 2 -Wno-fatal \
 	  -f $(RING_BUILD)/full/pri_ring.f dv/unit/pri_ring/tb_pri_ring.sv --top-module tb_pri_ring \
-	  -Mdir $(RING_BUILD)/full -CFLAGS -O1
+	  -Mdir $(RING_BUILD)/full -MAKEFLAGS OPT_FAST=-O0
 
 # Every test runs on both builds, and the target fails if any of them does
 test-pri_ring: $(RING_BUILD)/ring/Vtb_pri_ring $(RING_BUILD)/full/Vtb_pri_ring
@@ -55,7 +55,7 @@ $(RING_BUILD)/csr/Vtb_pri_csr: $(CSR_RTL) $(ROOT)/rtl/pri_csr.f $(ROOT)/rtl/pri_
 	mkdir -p $(RING_BUILD)
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) --binary --timing -j 2 -Wno-fatal \
 	  -f rtl/pri_csr.f dv/unit/pri_ring/tb_pri_csr.sv --top-module tb_pri_csr \
-	  -Mdir $(RING_BUILD)/csr -CFLAGS -O1
+	  -Mdir $(RING_BUILD)/csr -MAKEFLAGS OPT_FAST=-O0
 
 # The register header's layouts are checked at compile time
 test-pri_csr: $(RING_BUILD)/csr/Vtb_pri_csr
