@@ -70,11 +70,13 @@ $(TOP_FAULT_BIN): $(TOP_FAULT_SOURCES) $(TOP_HEADERS) $(TOP_MODEL) $(wildcard $(
 	  -CFLAGS "-std=c++17 -O2 -DTOP_FAULT -I$(TOP_DIR) -I$(ROOT)/dv/model" -LDFLAGS -lcrypto \
 	  $(TOP_FAULT_SOURCES) $(TOP_MODEL) -o Vprimrose_pka
 
+# Fast model code at -O1 and the model's set-up code unoptimised, which
+# keeps the whole-design build short
 $(TOP_BIN): $(TOP_SOURCES) $(TOP_HEADERS) $(TOP_MODEL) $(wildcard $(ROOT)/dv/model/*.h) $(TOP_RTL_DEPS)
 	mkdir -p $(TOP_BUILD)
 	cd $(ROOT) && $(VERILATOR) --cc --exe --build -j $(JOBS) $(VFLAGS_COMMON) -Wno-fatal \
-	  --top-module primrose_pka $(TOP_RTL_ARGS) -Mdir $(TOP_OBJ) \
-	  -CFLAGS "-std=c++17 -O2 -I$(TOP_DIR) -I$(ROOT)/dv/model" -LDFLAGS -lcrypto \
+	  --top-module primrose_pka $(TOP_RTL_ARGS) -Mdir $(TOP_OBJ) -MAKEFLAGS OPT_FAST=-O1 \
+	  -CFLAGS "-std=c++17 -I$(TOP_DIR) -I$(ROOT)/dv/model" -LDFLAGS -lcrypto \
 	  $(TOP_SOURCES) $(TOP_MODEL) -o Vprimrose_pka
 
 TOP_RUN = TOP_PARALLEL=$(TOP_PARALLEL) $(TOP_DIR)/run_top.sh $(TOP_BUILD) $(TOP_SEED) "$(TOP_RUNARGS)"
