@@ -181,14 +181,14 @@ Each line gives the issue and its reason.
   words, so RSA_PUB-2048 and MOD_MUL-4096 take more compute cycles than
   before (12,145 against 11,712 and 12,655 against 10,758 in
   `make test-pri_compute`).
-- Mutants (`make mutants-ci`, in the known failures): rows M04, M05 and M19
-  are proved equivalent and M18 is waived, but M35, M37, M40 and M42 survive
-  with no test or proof yet, M31's old text now stands on four lines so it is
-  not applied, and M34 was not run because the mutant runner's copy of
-  `test-pri_csr` did not pass unmodified although `make test-pri_csr` passes.
-  Of the rows drawn last, M45 is killed and M43 and M44 do not build, so they
-  leave the table at the next `make mutants-redraw`. Results are in
-  `dv/mutants/results.rst`.
+- Two of the 30 mutant rows are waived, not killed or proved (`make
+  mutants-ci`, `dv/mutants/waived.txt`). M18 (the default of the ALU's read
+  lanes) is equivalent by argument, but neither eqy nor the miter from reset
+  finished on the ALU. M42 moves the verify-after-sign table from T4 to T5,
+  which changes no result, but the sequencer's addresses differ, so no
+  module-level proof can pass, and the compute cluster is too large for the
+  miter. `test-pri_compute-mutant` does not run RSA_CRT at all. Results are
+  in `dv/mutants/results.rst`.
 - Zero cycle-count spread is shown for 4 RSA-1024 CRT keys in CI, for 50
   (`make test-top-crt_spread_50`, 80,455 cycles for all) and for
   8 RSA-2048 CRT keys in `make test-pri_compute-long`. The odd-word-count run
