@@ -97,9 +97,30 @@ time and the totals. `make test-long` runs the long sweeps outside CI: every
 defined target named `test-*-sweep`, `test-*-long` or `test-*-extended`
 (among them `test-top-long`, `test-pri_mont-sweep` and
 `test-pri_compute-long`), and fails when the top-level or array sweep is
-missing. A whole `.ci/run` on six cores took 1,127 seconds, in which the
-test targets used 5,578 CPU seconds, so two cores need at least 47 minutes
-(known issues).
+missing.
+
+Every Verilator build compiles through ccache, with its cache in
+`build/ccache`, so the unmodified mutant copies and the unit tests share the
+object files of the testbenches they have in common, and a mutant copy
+recompiles only the model files that its fault changes. Verilator keeps the
+model files apart (`--output-groups 0`) for this reason. The fast model code
+of the top level is compiled at `-O1` and the model's set-up code at `-O0`.
+The key store, operand memory, guard and ring testbenches, whose runs take
+seconds, are compiled at `-O0`.
+
+A two-core `.ci/run` (a clean clone, an empty HOME and `taskset -c 0,1`)
+took 2,731 seconds. Its test targets used 4,150 CPU seconds, against 5,578
+in the six-core run before these changes. The CPU seconds of the largest
+targets are given in the following table.
+
+| Target | CPU seconds, build and run | Wall seconds, build / run, two targets at a time |
+|---|---|---|
+| `mutants-ci` | 1,650 | 1,270 (builds inside) |
+| `test-top` | 905 (build 255) | 396 / 956 |
+| `test-pri_compute` | 421 | 367 / 462 |
+| `test-pri_ecc` | 301 | 380 / 49 |
+| `test-pri_mont`, `test-pri_ring`, `test-pri_mont_half` | 181, 180, 167 | |
+| the other eight targets | 345 | |
 
 The top-level harness (`dv/top/`) drives `primrose_pka` under Verilator with
 bus models of host memory, the register port, the key-load port and a seeded
@@ -204,11 +225,14 @@ Each line gives the issue and its reason.
   holds the compute stage past the bound, but a hang has not been ruled out.
 - The reference model ignores blinding, so its predictions hold only for
   prime p and q, which every test key has.
-- CI does not fit its 45-minute size on two cores: the test targets take
-  5,578 CPU seconds, at least 47 minutes on two cores, the largest being the
-  mutants (2,110), the top level (1,115) and the builds of the ring and
-  compute-cluster testbenches. A two-core `.ci/run` under `taskset -c 0,1`
-  had finished lint, the mutants and `test-pri_compute` after 34 minutes.
+- CI does not fit its 45-minute size on two cores with room for the curve
+  tests: the two-core `.ci/run` took 2,731 s (45.5 minutes), and the curve
+  operations will add about 5 minutes of top-level run. The machine it ran on
+  was shared, with a load of 25 to 33 on its eight cores, so the two cores
+  were not the run's alone. Its 4,150 CPU seconds of test targets would take
+  about 35 minutes on two free cores, which was not measured. The run before
+  the compiler cache and build changes was stopped after 37.5 minutes, with
+  the top-level build still compiling after 38 minutes.
 - Formal proofs (`make formal`, outside CI) are incomplete: the ring proof
   is bounded at depth 20 (the first completion after reset), and both bounded
   runs of the array's half engine (block sizes 2 and 4) time out before the
