@@ -103,14 +103,17 @@ Every Verilator build compiles through ccache, with its cache in
 `build/ccache`, so the unmodified mutant copies and the unit tests share the
 object files of the testbenches they have in common, and a mutant copy
 recompiles only the model files that its fault changes. Verilator keeps the
-model files apart (`--output-groups 0`) for this reason. The fast model code
+model files apart (`--output-groups 0`) for this reason, and compiles them
+without its precompiled header, whose bytes differ between build folders, so
+that the copies find the unit builds' object files. The fast model code
 of the top level is compiled at `-O1` and the model's set-up code at `-O0`.
 The key store, operand memory, guard and ring testbenches, whose runs take
 seconds, are compiled at `-O0`.
 
 A two-core `.ci/run` (a clean clone, an empty HOME and `taskset -c 0,1`)
-took 2,731 seconds. Its test targets used 4,150 CPU seconds, against 5,578
-in the six-core run before these changes. The CPU seconds of the largest
+took 2,731 seconds, before the precompiled header was turned off. Its test
+targets used 4,150 CPU seconds, against 5,578 in the six-core run before
+these changes. The CPU seconds of the largest
 targets are given in the following table.
 
 | Target | CPU seconds, build and run | Wall seconds, build / run, two targets at a time |
