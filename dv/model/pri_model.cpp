@@ -171,10 +171,35 @@ struct Outcome {
   const char* note = "ok";
 };
 
-// Checks and arithmetic of RSA_CRT from the slot words. The result is the
-// Garner recombination reduced modulo N, released only when s^e mod N = m.
+// Blinded exponent k + r (m - 1) of a component of `words` words. It must be
+// below 2^(64 words + 64) and so fit the ladder of 64 words + 65 steps.
+Bn blind(const BIGNUM* exponent, const BIGNUM* modulus, uint64_t r, unsigned words,
+         BN_CTX* ctx) {
+  Bn multiple(BN_dup(modulus));
+  Bn factor = new_bn();
+  Bn blinded = new_bn();
+  check(multiple != nullptr && BN_sub_word(multiple.get(), 1), "m - 1");
+  check(BN_set_word(factor.get(), r), "r");
+  check(BN_mul(multiple.get(), multiple.get(), factor.get(), ctx), "r (m - 1)");
+  check(BN_add(blinded.get(), exponent, multiple.get()), "k + r (m - 1)");
+  unsigned bits = unsigned(BN_num_bits(blinded.get()));
+  unsigned steps = 64 * words + 65;
+  if (bits > 64 * words + 64 || bits > steps)
+    throw std::runtime_error("blinded exponent of " + std::to_string(bits) +
+                             " bits does not fit its ladder of " + std::to_string(steps) +
+                             " steps");
+  return blinded;
+}
+
+uint64_t random_word(const std::vector<uint64_t>& words, unsigned index) {
+  return index < words.size() ? words[index] : 0;
+}
+
+// Checks and arithmetic of RSA_CRT from the slot words and the job's random
+// words. The result is the Garner recombination of the blinded exponentiations
+// reduced modulo N, released only when s^e mod N = m.
 Outcome rsa_crt(const std::vector<uint64_t>& key, unsigned size_bits, const BIGNUM* message,
-                BIGNUM* result) {
+                const std::vector<uint64_t>& random, BIGNUM* result) {
   unsigned sn = (size_bits + 63) / 64;
   unsigned sp = ((size_bits + 1) / 2 + 63) / 64;
   Bn p = slot_value(key, 0, sp);
@@ -196,13 +221,15 @@ Outcome rsa_crt(const std::vector<uint64_t>& key, unsigned size_bits, const BIGN
 
   Ctx ctx(BN_CTX_new());
   check(ctx != nullptr, "context allocation");
+  Bn dp_blinded = blind(dp.get(), p.get(), random_word(random, 0), sp, ctx.get());
+  Bn dq_blinded = blind(dq.get(), q.get(), random_word(random, 1), sp, ctx.get());
   Bn reduced = new_bn();
   Bn mp = new_bn();
   Bn mq = new_bn();
   check(BN_nnmod(reduced.get(), message, p.get(), ctx.get()), "m mod p");
-  check(BN_mod_exp(mp.get(), reduced.get(), dp.get(), p.get(), ctx.get()), "m^dp mod p");
+  check(BN_mod_exp(mp.get(), reduced.get(), dp_blinded.get(), p.get(), ctx.get()), "m^dp' mod p");
   check(BN_nnmod(reduced.get(), message, q.get(), ctx.get()), "m mod q");
-  check(BN_mod_exp(mq.get(), reduced.get(), dq.get(), q.get(), ctx.get()), "m^dq mod q");
+  check(BN_mod_exp(mq.get(), reduced.get(), dq_blinded.get(), q.get(), ctx.get()), "m^dq' mod q");
 
   Bn h = new_bn();
   check(BN_mod_sub(h.get(), mp.get(), mq.get(), p.get(), ctx.get()), "mp - mq");
@@ -219,7 +246,7 @@ Outcome rsa_crt(const std::vector<uint64_t>& key, unsigned size_bits, const BIGN
 }
 
 Outcome dh(const std::vector<uint64_t>& key, unsigned size_bits, const BIGNUM* base,
-           BIGNUM* result) {
+           const std::vector<uint64_t>& random, BIGNUM* result) {
   unsigned sn = (size_bits + 63) / 64;
   Bn p = slot_value(key, 0, sn);
   Bn x = slot_value(key, sn, sn);
@@ -232,7 +259,8 @@ Outcome dh(const std::vector<uint64_t>& key, unsigned size_bits, const BIGNUM* b
 
   Ctx ctx(BN_CTX_new());
   check(ctx != nullptr, "context allocation");
-  check(BN_mod_exp(result, base, x.get(), p.get(), ctx.get()), "g^x mod p");
+  Bn x_blinded = blind(x.get(), p.get(), random_word(random, 0), sn, ctx.get());
+  check(BN_mod_exp(result, base, x_blinded.get(), p.get(), ctx.get()), "g^x' mod p");
   return {};
 }
 
@@ -594,8 +622,10 @@ Expected Model::predict(unsigned ring, uint16_t index, const uint8_t desc[64],
   if (info.uses_slot) {
     const Slot& slot = slots_[fields.slot & 15];
     Outcome outcome = fields.opcode == OP_RSA_CRT
-                          ? rsa_crt(slot.data, fields.size_bits, operand[0].value.get(), value.get())
-                          : dh(slot.data, fields.size_bits, operand[0].value.get(), value.get());
+                          ? rsa_crt(slot.data, fields.size_bits, operand[0].value.get(),
+                                    random_words_, value.get())
+                          : dh(slot.data, fields.size_bits, operand[0].value.get(), random_words_,
+                               value.get());
     if (outcome.status != ST_OK) return finish(outcome.status, outcome.note);
     return store(expected, fields, value.get(), host);
   }

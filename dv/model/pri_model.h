@@ -208,6 +208,14 @@ class Model {
   void set_entropy_fail(bool fail) { entropy_fail_ = fail; }
   bool entropy_fail() const { return entropy_fail_; }
 
+  // Random words that the next RSA_CRT and DH predictions blind with, in the
+  // order the job takes them (r_p then r_q, or r). Missing words count as
+  // zero, which gives the unblinded result, the same as the engine's only
+  // when the moduli are prime.
+  void set_random_words(const std::vector<uint64_t>& words) { random_words_ = words; }
+  void clear_random_words() { random_words_.clear(); }
+  const std::vector<uint64_t>& random_words() const { return random_words_; }
+
   // Effective exponent window width for a size in bits
   unsigned effective_width(uint16_t size_bits) const;
 
@@ -232,6 +240,7 @@ class Model {
                         const HostView& host);
 
   bool entropy_fail_ = false;
+  std::vector<uint64_t> random_words_;
   uint32_t width_ = 4;
   uint32_t watchdog_ = 0;
   std::array<uint8_t, kNumSlots> grant_{};

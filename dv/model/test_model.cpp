@@ -1441,6 +1441,136 @@ void test_private_checks(BN_CTX* ctx) {
   expect(run(model, with_curve).status == pri::ST_RESERVED_BITS, "curve on DH");
 }
 
+// Blinded predictions from given random words: unchanged results for prime
+// moduli, k + r (m - 1) worked by plain arithmetic for a composite DH p, and
+// a composite RSA_CRT prime that passes its verify only unblinded
+void test_private_blinding(BN_CTX* ctx) {
+  unsigned checked = 0;
+  auto blinded = [&](const BIGNUM* exponent, const BIGNUM* modulus, uint64_t r) {
+    Bn value = bn_copy(modulus);
+    Bn factor = bn_new();
+    BN_sub_word(value.get(), 1);
+    BN_set_word(factor.get(), r);
+    BN_mul(value.get(), value.get(), factor.get(), ctx);
+    BN_add(value.get(), value.get(), exponent);
+    return value;
+  };
+
+  // Prime moduli: every set of words gives the unblinded result
+  for (unsigned size : {1024u, 1152u}) {
+    CrtKey key = make_crt_key(size, ctx, false);
+    pri::Model model;
+    model.key_load(3, crt_beats(key));
+    model.write_reg(0x040 + 4 * 3, 0x01);
+    Bn message = random_below(key.n.get());
+    Bytes want;
+    expect(openssl_rsa_private(key, to_bytes(message.get(), (size + 7) / 8), want),
+           "OpenSSL RSA private operation for blinding");
+    for (const std::vector<uint64_t>& words :
+         {std::vector<uint64_t>{~0ull, ~0ull}, std::vector<uint64_t>{g_random(), g_random()}}) {
+      model.set_random_words(words);
+      pri::Expected got =
+          run(model, make_private_job(pri::OP_RSA_CRT, size, 3, minimal_bytes(message.get())));
+      expect(got.status == pri::ST_OK && got.result == want,
+             "blinded RSA_CRT " + std::to_string(size) + " differs from OpenSSL");
+      ++checked;
+    }
+  }
+
+  // Composite DH p: the result follows the random word, and a secret chosen
+  // against the word carries the blinded exponent through its low sn words
+  {
+    const unsigned size = 1024;
+    const unsigned sn = 16;
+    Bn p = bn_new();
+    do {
+      Bn a = seeded_prime(512, ctx);
+      Bn b = seeded_prime(512, ctx);
+      BN_mul(p.get(), a.get(), b.get(), ctx);
+    } while (unsigned(BN_num_bits(p.get())) != size);
+    Bn base = random_below(p.get());
+    Bn secret = random_below(p.get());
+    uint64_t r = g_random();
+    Bn low = blinded(bn_word(0).get(), p.get(), r);
+    BN_mask_bits(low.get(), 64 * sn);
+    Bn carried = bn_new();
+    BN_set_bit(carried.get(), 64 * sn);
+    BN_sub(carried.get(), carried.get(), low.get());
+
+    for (const BIGNUM* x : {secret.get(), carried.get()}) {
+      pri::Model model;
+      model.key_load(9, dh_key_beats(size, p.get(), x));
+      model.write_reg(0x040 + 4 * 9, 0x01);
+      Job job = make_private_job(pri::OP_DH, size, 9, minimal_bytes(base.get()));
+      Bn unblinded = schoolbook_exp(base.get(), x, p.get(), ctx);
+      expect(same_value(run(model, job), unblinded.get(), size), "DH without words");
+      model.set_random_words({r});
+      Bn exponent = blinded(x, p.get(), r);
+      Bn want = schoolbook_exp(base.get(), exponent.get(), p.get(), ctx);
+      expect(BN_cmp(want.get(), unblinded.get()) != 0, "composite p hides the blinding");
+      expect(same_value(run(model, job), want.get(), size), "blinded DH on a composite p");
+      checked += 2;
+    }
+    Bn top = blinded(carried.get(), p.get(), r);
+    Bn low_words = bn_copy(top.get());
+    BN_mask_bits(low_words.get(), 64 * sn);
+    expect(BN_is_zero(low_words.get()) && BN_num_bits(top.get()) > int(64 * sn),
+           "carried secret does not carry into word sn");
+  }
+
+  // Composite p of an RSA_CRT key with dp reduced by lcm(a - 1, b - 1): the
+  // verify passes with zero words and fails with a nonzero r_p
+  {
+    const unsigned size = 1024;
+    CrtKey key;
+    key.size = size;
+    Bn a, b, lambda_p = bn_new(), lambda = bn_new(), gcd = bn_new();
+    do {
+      a = seeded_prime(256, ctx);
+      b = seeded_prime(256, ctx);
+      key.p = bn_new();
+      BN_mul(key.p.get(), a.get(), b.get(), ctx);
+      key.q = seeded_prime(512, ctx);
+      key.n = bn_new();
+      BN_mul(key.n.get(), key.p.get(), key.q.get(), ctx);
+    } while (unsigned(BN_num_bits(key.n.get())) != size || BN_cmp(key.p.get(), key.q.get()) < 0);
+    auto lcm = [&](BIGNUM* out, const BIGNUM* x, const BIGNUM* y) {
+      BN_gcd(gcd.get(), x, y, ctx);
+      BN_mul(out, x, y, ctx);
+      BN_div(out, nullptr, out, gcd.get(), ctx);
+    };
+    Bn a1 = bn_copy(a.get()), b1 = bn_copy(b.get()), q1 = bn_copy(key.q.get());
+    BN_sub_word(a1.get(), 1);
+    BN_sub_word(b1.get(), 1);
+    BN_sub_word(q1.get(), 1);
+    lcm(lambda_p.get(), a1.get(), b1.get());
+    lcm(lambda.get(), lambda_p.get(), q1.get());
+    key.e = bn_word(65537);
+    key.d = Bn(BN_mod_inverse(nullptr, key.e.get(), lambda.get(), ctx));
+    key.dp = bn_new();
+    key.dq = bn_new();
+    BN_nnmod(key.dp.get(), key.d.get(), lambda_p.get(), ctx);
+    BN_nnmod(key.dq.get(), key.d.get(), q1.get(), ctx);
+    key.qinv = Bn(BN_mod_inverse(nullptr, key.q.get(), key.p.get(), ctx));
+    expect(key.d && key.qinv, "composite-prime RSA key");
+
+    pri::Model model;
+    model.key_load(4, crt_beats(key));
+    model.write_reg(0x040 + 4 * 4, 0x01);
+    Bn message = random_below(key.n.get());
+    Job job = make_private_job(pri::OP_RSA_CRT, size, 4, minimal_bytes(message.get()));
+    Bn want = schoolbook_exp(message.get(), key.d.get(), key.n.get(), ctx);
+    model.set_random_words({0, 0});
+    expect(same_value(run(model, job), want.get(), size), "composite p with zero words");
+    model.set_random_words({g_random() | 1, 0});
+    pri::Expected got = run(model, job);
+    expect(got.status == pri::ST_VERIFY_FAIL && !got.result_written,
+           std::string("composite p with a nonzero r_p gives ") + pri::status_name(got.status));
+    checked += 2;
+  }
+  std::printf("private-key blinding: %u predictions checked\n", checked);
+}
+
 }  // namespace
 
 int main() {
@@ -1457,6 +1587,7 @@ int main() {
     test_rsa_pub(ctx.get());
     test_private_results(ctx.get());
     test_private_checks(ctx.get());
+    test_private_blinding(ctx.get());
   } catch (const std::exception& error) {
     std::printf("FAIL test-model: exception %s\n", error.what());
     return 1;
