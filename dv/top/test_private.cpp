@@ -2,8 +2,11 @@
 // test_private.cpp : RSA_CRT and DH results, checks and key handling
 // =============================================================================
 
+#include <openssl/bn.h>
+
 #include <algorithm>
 #include <map>
+#include <memory>
 #include <set>
 
 #include "bench.h"
@@ -11,10 +14,48 @@
 namespace tb {
 namespace {
 
-constexpr uint64_t kJobBound = 3000000;
-
 unsigned prime_words(unsigned bits) { return ((bits + 1) / 2 + 63) / 64; }
 unsigned modulus_words(unsigned bits) { return (bits + 63) / 64; }
+
+// =============================================================================
+// Job bounds
+// =============================================================================
+
+// Issue cycles of one product of s words on one half with no overlap: per
+// four-word block an A pass, two Q cycles, an M*N pass and the review's
+// 29-cycle quotient loop, then the final select
+uint64_t product_cycles(unsigned words) {
+  uint64_t blocks = (words + 3) / 4;
+  return blocks * ((words + 6) / 2 + 2 + (words + 1) / 2 + 29) + 64;
+}
+
+// Worked cycles of one RSA_CRT or DH job, whichever is larger at this size.
+// Every ladder step is counted as two products for each prime one after the
+// other, which is twice the paired issue, and 512 products of the modulus
+// cover R^2, Garner, the verify and the range checks.
+uint64_t private_job_cycles(unsigned bits) {
+  unsigned sp = prime_words(bits);
+  unsigned sn = modulus_words(bits);
+  uint64_t crt = 2 * (64 * sp + 65) * 2 * product_cycles(sp);
+  uint64_t dh = (64 * sn + 65) * 2 * product_cycles(sn);
+  return std::max(crt, dh) + 512 * product_cycles(sn);
+}
+
+// Descriptor, operand and record transfers at up to 600 cycles of host
+// latency, the key copy and two random words at the slowest entropy rate
+constexpr uint64_t kTransferCycles = 100000;
+
+// Cycles without a completion before the harness gives up. A job is worked
+// on in every cycle once it is the oldest in the pipeline, so the next
+// completion comes within one job's worked cycles.
+uint64_t job_bound(unsigned bits) { return private_job_cycles(bits) + kTransferCycles; }
+
+// The same limit in WATCHDOG, so a job that stalls ends with ST_WATCHDOG and
+// its compute cycles instead of holding the ring
+uint64_t guard_jobs(Bench& bench, unsigned bits) {
+  bench.h.reg_write(reg::kWatchdog, uint32_t(private_job_cycles(bits) + kTransferCycles / 2));
+  return job_bound(bits);
+}
 
 // Key through the key-load port, then the slot's grant register
 void load_slot(Bench& bench, unsigned slot, const std::vector<uint64_t>& beats, uint8_t grant) {
@@ -31,6 +72,16 @@ Job& crt_job(Bench& bench, unsigned ring, unsigned bits, unsigned slot, const By
 Job& dh_job(Bench& bench, unsigned ring, unsigned bits, unsigned slot, const Bytes& g,
             const std::string& name, JobOptions options = {}) {
   return submit_op(bench, ring, pri::OP_DH, uint16_t(bits), {g}, name, options.key_slot(slot));
+}
+
+// A record reaches host memory one host latency before its write response,
+// and CQ_TAIL, the interrupt bits and the error log follow the response
+void wait_records(Bench& bench, unsigned ring) {
+  Harness& h = bench.h;
+  const Software::Ring& state = bench.sw.rings[ring];
+  uint32_t tail = state.cq_head & ((1u << state.size_log2) - 1);
+  h.wait([&] { return h.reg_read(reg::ring(ring, reg::kCqTail)) == tail; }, 20000,
+         format("CQ_TAIL of ring %u", ring));
 }
 
 void expect_ok(const Job& job) {
@@ -80,6 +131,7 @@ void run_sizes(Bench& bench, const std::vector<unsigned>& sizes, bool all_messag
   sw.setup_ring(3, 5);
   unsigned slot = 0;
   for (unsigned bits : sizes) {
+    uint64_t bound = guard_jobs(bench, bits);
     RsaKey key = seeded_rsa_key(h.rng, bits);
     load_slot(bench, slot, rsa_crt_beats(key, uint16_t(bits)), 0x01);
     std::vector<std::pair<std::string, Bytes>> messages = {
@@ -122,7 +174,7 @@ void run_sizes(Bench& bench, const std::vector<unsigned>& sizes, bool all_messag
       check_dh(bench, job, p, x, g);
     }
     ++slot;
-    sw.wait_all(kJobBound);
+    sw.wait_all(bound);
   }
 }
 
@@ -139,7 +191,14 @@ TOP_TEST(private_sizes, 60000000) {
 
 TOP_TEST(private_sizes_long, 900000000) {
   bring_up(bench);
-  run_sizes(bench, {1024, 2048, 3072, 4096}, false, true);
+  run_sizes(bench, {1024, 2048, 3072}, false, true);
+}
+
+// The 4,096-bit jobs in a process of their own, so that the long target runs
+// them beside the smaller sizes
+TOP_TEST(private_sizes_4096, 900000000) {
+  bring_up(bench);
+  run_sizes(bench, {4096}, false, false);
 }
 
 // =============================================================================
@@ -196,7 +255,7 @@ TOP_TEST(private_corners, 80000000) {
   load_slot(bench, slot, dh_beats(p, x, 1088), 0x02);
   Bytes g = random_below(h.rng, p);
   check_dh(bench, dh_job(bench, 1, 1088, slot, g, "dh1088_odd_words"), p, x, g);
-  sw.wait_all(kJobBound);
+  sw.wait_all(job_bound(1152));
 }
 
 // =============================================================================
@@ -232,7 +291,7 @@ TOP_TEST(private_carry, 80000000) {
     check_against_openssl(bench, crt, key, m);
     check_against_openssl(bench, top, key, minus_one(key.n));
     check_dh(bench, dh, p, x, g);
-    sw.wait_jobs({&crt, &top, &dh}, kJobBound);
+    sw.wait_jobs({&crt, &top, &dh}, job_bound(1024));
     if (mode && *mode) {
       uint64_t seen = 0;
       for (const auto& word : h.ent.accepted()) seen |= ~word.data;
@@ -240,6 +299,210 @@ TOP_TEST(private_carry, 80000000) {
     }
   }
   h.ent.constant.reset();
+}
+
+// =============================================================================
+// Blinding with seeded random words
+// =============================================================================
+
+namespace {
+
+struct BnFree {
+  void operator()(BIGNUM* bn) const { BN_free(bn); }
+};
+struct CtxFree {
+  void operator()(BN_CTX* ctx) const { BN_CTX_free(ctx); }
+};
+using Bn = std::unique_ptr<BIGNUM, BnFree>;
+
+Bn to_bn(const Bytes& bytes) { return Bn(BN_bin2bn(bytes.data(), int(bytes.size()), nullptr)); }
+
+Bytes from_bn(const BIGNUM* value) {
+  Bytes out(size_t(BN_num_bytes(value)));
+  BN_bn2bin(value, out.data());
+  return out;
+}
+
+// k + r (m - 1)
+Bytes blinded(const Bytes& exponent, const Bytes& modulus, uint64_t r) {
+  std::unique_ptr<BN_CTX, CtxFree> ctx(BN_CTX_new());
+  Bn value = to_bn(modulus), factor(BN_new());
+  BN_sub_word(value.get(), 1);
+  BN_set_word(factor.get(), r);
+  BN_mul(value.get(), value.get(), factor.get(), ctx.get());
+  Bn k = to_bn(exponent);
+  BN_add(value.get(), value.get(), k.get());
+  return from_bn(value.get());
+}
+
+// The addition k + r (m - 1) carries out of its low `words` words
+bool carries(const Bytes& exponent, const Bytes& modulus, uint64_t r, unsigned words) {
+  Bn low = to_bn(blinded(Bytes{0}, modulus, r));
+  BN_mask_bits(low.get(), int(64 * words));
+  Bn k = to_bn(exponent);
+  BN_add(low.get(), low.get(), k.get());
+  return BN_num_bits(low.get()) > int(64 * words);
+}
+
+// The secret that brings the low `words` words of k + r (m - 1) to zero, so
+// the carry runs through every one of them
+Bytes carrying_secret(const Bytes& modulus, uint64_t r, unsigned words) {
+  Bn low = to_bn(blinded(Bytes{0}, modulus, r));
+  BN_mask_bits(low.get(), int(64 * words));
+  Bn secret(BN_new());
+  BN_set_bit(secret.get(), int(64 * words));
+  BN_sub(secret.get(), secret.get(), low.get());
+  return from_bn(secret.get());
+}
+
+// Odd composite of exactly `bits` bits, the product of two seeded primes
+Bytes seeded_composite(Rng& rng, unsigned bits) {
+  std::unique_ptr<BN_CTX, CtxFree> ctx(BN_CTX_new());
+  for (;;) {
+    Bn a = to_bn(seeded_prime(rng, bits / 2)), b = to_bn(seeded_prime(rng, bits - bits / 2));
+    Bn product(BN_new());
+    BN_mul(product.get(), a.get(), b.get(), ctx.get());
+    if (unsigned(BN_num_bits(product.get())) == bits) return from_bn(product.get());
+  }
+}
+
+// RSA_CRT key whose p is the product of two primes. dp is d reduced modulo
+// lcm(a - 1, b - 1), so the CRT result is m^d only when r_p is zero.
+RsaKey composite_p_key(Rng& rng, unsigned bits) {
+  std::unique_ptr<BN_CTX, CtxFree> ctx(BN_CTX_new());
+  BN_CTX* c = ctx.get();
+  auto lcm = [c](const BIGNUM* x, const BIGNUM* y) {
+    Bn gcd(BN_new()), out(BN_new());
+    BN_gcd(gcd.get(), x, y, c);
+    BN_mul(out.get(), x, y, c);
+    BN_div(out.get(), nullptr, out.get(), gcd.get(), c);
+    return out;
+  };
+  for (;;) {
+    Bn a = to_bn(seeded_prime(rng, bits / 4)), b = to_bn(seeded_prime(rng, bits / 4));
+    Bn q = to_bn(seeded_prime(rng, bits / 2));
+    Bn p(BN_new()), n(BN_new());
+    BN_mul(p.get(), a.get(), b.get(), c);
+    BN_mul(n.get(), p.get(), q.get(), c);
+    if (unsigned(BN_num_bits(n.get())) != bits || BN_cmp(p.get(), q.get()) <= 0) continue;
+    BN_sub_word(a.get(), 1);
+    BN_sub_word(b.get(), 1);
+    Bn q1(BN_dup(q.get()));
+    BN_sub_word(q1.get(), 1);
+    Bn lambda_p = lcm(a.get(), b.get());
+    Bn lambda = lcm(lambda_p.get(), q1.get());
+    Bn e(BN_new());
+    BN_set_word(e.get(), 65537);
+    Bn d(BN_mod_inverse(nullptr, e.get(), lambda.get(), c));
+    Bn qinv(BN_mod_inverse(nullptr, q.get(), p.get(), c));
+    if (!d || !qinv) continue;
+    Bn dp(BN_new()), dq(BN_new());
+    BN_nnmod(dp.get(), d.get(), lambda_p.get(), c);
+    BN_nnmod(dq.get(), d.get(), q1.get(), c);
+    RsaKey key;
+    key.p = from_bn(p.get());
+    key.q = from_bn(q.get());
+    key.n = from_bn(n.get());
+    key.e = from_bn(e.get());
+    key.d = from_bn(d.get());
+    key.dp = from_bn(dp.get());
+    key.dq = from_bn(dq.get());
+    key.qinv = from_bn(qinv.get());
+    return key;
+  }
+}
+
+// The result equals g^(x + r (p - 1)) mod p by BN_mod_exp
+void check_dh_blinded(Bench& bench, Job& job, const Bytes& p, const Bytes& exponent,
+                      const Bytes& g) {
+  Harness& h = bench.h;
+  job.check = [&h, p, exponent, g](const Job& done) {
+    if (done.status != pri::ST_OK) return;
+    unsigned bytes = result_bytes(done.fields.size_bits);
+    Bytes seen = h.mem.peek(done.fields.result_addr, bytes);
+    Bytes want = openssl_mod_exp(g, exponent, p, bytes);
+    TB_CHECK(seen == want, "job %s: DH result %s, BN_mod_exp with the blinded exponent gives %s",
+             done.name.c_str(), hex(seen).c_str(), hex(want).c_str());
+  };
+}
+
+}  // namespace
+
+// The pool is full before the first job, so the jobs of one ring take the
+// first accepted words in arrival order, which the specification leaves
+// open. Composite moduli make the results depend on the words, and secrets
+// and keys chosen against the words make each blinded exponent carry out of
+// its low words.
+TOP_TEST(private_blinding, 60000000) {
+  Harness& h = bench.h;
+  Software& sw = bench.sw;
+  bring_up(bench);
+  h.wait([&] { return !h.ent_ready(); }, 20000, "entropy pool full");
+  TB_CHECK(h.ent.accepted().size() == pri::kPoolWords, "pool full after %zu words",
+           h.ent.accepted().size());
+  std::vector<uint64_t> words;
+  for (const auto& word : h.ent.accepted()) words.push_back(word.data);
+  sw.setup_ring(0, 4);
+  uint64_t bound = guard_jobs(bench, 1024);
+  const unsigned sn = modulus_words(1024);
+  const unsigned sp = prime_words(1024);
+  unsigned next = 0;
+  auto take = [&](unsigned count) {
+    std::vector<uint64_t> taken(words.begin() + next, words.begin() + next + count);
+    next += count;
+    h.model.set_random_words(taken);
+    return taken;
+  };
+
+  // DH on a composite p, with a random secret and with one that carries
+  Bytes composite = seeded_composite(h.rng, 1024);
+  Bytes g = random_below(h.rng, composite);
+  Bytes secrets[2] = {random_below(h.rng, composite), carrying_secret(composite, words[1], sn)};
+  for (unsigned i = 0; i < 2; ++i) {
+    load_slot(bench, 1 + i, dh_beats(composite, secrets[i], 1024), 0x01);
+    uint64_t r = take(1)[0];
+    Job& job = dh_job(bench, 0, 1024, 1 + i, g, i ? "dh_composite_carry" : "dh_composite");
+    expect_ok(job);
+    check_dh_blinded(bench, job, composite, blinded(secrets[i], composite, r), g);
+  }
+  TB_CHECK(carries(secrets[1], composite, words[1], sn), "the DH secret does not carry");
+
+  // DH on a prime p with a carrying secret
+  Bytes prime = seeded_prime(h.rng, 1024);
+  Bytes secret = carrying_secret(prime, words[2], sn);
+  load_slot(bench, 3, dh_beats(prime, secret, 1024), 0x01);
+  take(1);
+  Bytes base = random_below(h.rng, prime);
+  Job& dh_prime = dh_job(bench, 0, 1024, 3, base, "dh_prime_carry");
+  expect_ok(dh_prime);
+  check_dh(bench, dh_prime, prime, secret, base);
+
+  // RSA_CRT whose e is chosen so that both blinded exponents carry
+  RsaKey key = seeded_rsa_key(h.rng, 1024);
+  uint64_t e = 65537;
+  while (!complete_rsa_key(key, e) || !carries(key.dp, key.p, words[3], sp) ||
+         !carries(key.dq, key.q, words[4], sp)) {
+    e += 2;
+  }
+  std::printf("RSA_CRT key with e = %llu carries both blinded exponents\n",
+              (unsigned long long)e);
+  load_slot(bench, 4, rsa_crt_beats(key, 1024), 0x01);
+  take(2);
+  Bytes m = random_below(h.rng, key.n);
+  Job& crt = crt_job(bench, 0, 1024, 4, m, "crt_seeded_carry");
+  expect_ok(crt);
+  check_against_openssl(bench, crt, key, m);
+
+  // A composite p opens only unblinded, so a nonzero r_p fails the verify
+  RsaKey spoilt = composite_p_key(h.rng, 1024);
+  load_slot(bench, 5, rsa_crt_beats(spoilt, 1024), 0x01);
+  std::vector<uint64_t> taken = take(2);
+  TB_CHECK(taken[0] != 0, "r_p is zero");
+  expect_model(crt_job(bench, 0, 1024, 5, random_below(h.rng, spoilt.n), "crt_composite_p"),
+               pri::ST_VERIFY_FAIL);
+  h.model.clear_random_words();
+
+  sw.wait_all(bound);
 }
 
 // =============================================================================
@@ -323,13 +586,15 @@ TOP_TEST(private_checks, 80000000) {
       h.mem.add_read_error(f.in0_addr, f.in0_addr + 1, kRespDecerr);
     });
   }
-  sw.wait_all(kJobBound);
+  sw.wait_all(job_bound(1024));
   h.mem.clear_errors();
+  wait_records(bench, 0);
 
   // The read errors are faults, so JOB_FAULT is cleared before the input errors
   TB_CHECK(h.reg_read(reg::kIrqStatus) & reg::kIrqJobFault, "ST_AXI_READ did not set JOB_FAULT");
   h.reg_write(reg::kIrqStatus, reg::kIrqJobFault);
   auto no_fault = [&](const std::string& phase) {
+    wait_records(bench, 0);
     if (h.reg_read(reg::kIrqStatus) & reg::kIrqJobFault) {
       h.defer_failure("job fault " + phase, "JOB_FAULT set by the input errors of " + phase);
       h.reg_write(reg::kIrqStatus, reg::kIrqJobFault);
@@ -339,11 +604,11 @@ TOP_TEST(private_checks, 80000000) {
     Bytes long_value = random_bits(h.rng, bits + 1);
     Job& job = crt_job(bench, 0, bits, 0, long_value, "crt_in0_too_long");
     expect_model(job, pri::ST_OPERAND_LONG);
-    sw.wait_all(kJobBound);
+    sw.wait_all(job_bound(1024));
     no_fault("crt_in0_too_long");
     Job& dh = dh_job(bench, 0, bits, 1, random_bits(h.rng, bits + 5), "dh_in0_too_long");
     expect_model(dh, pri::ST_OPERAND_LONG);
-    sw.wait_all(kJobBound);
+    sw.wait_all(job_bound(1024));
     no_fault("dh_in0_too_long");
   }
 
@@ -392,7 +657,7 @@ TOP_TEST(private_checks, 80000000) {
     Job& job = submit_op(bench, 0, entry.opcode, bits, {entry.opcode == pri::OP_RSA_CRT ? m : g},
                          entry.name, JobOptions().key_slot(5));
     expect_model(job, entry.code);
-    sw.wait_jobs({&job}, kJobBound);
+    sw.wait_jobs({&job}, job_bound(1024));
     no_fault(entry.name);
   }
 
@@ -400,7 +665,7 @@ TOP_TEST(private_checks, 80000000) {
   expect_model(crt_job(bench, 0, bits, 0, key.n, "crt_m_equals_n"), pri::ST_OPERAND_RANGE);
   expect_model(crt_job(bench, 0, bits, 0, all_ones(bits), "crt_m_all_ones"), pri::ST_OPERAND_RANGE);
   expect_model(dh_job(bench, 0, bits, 1, dh_p, "dh_g_equals_p"), pri::ST_OPERAND_RANGE);
-  sw.wait_all(kJobBound);
+  sw.wait_all(job_bound(1024));
   no_fault("operands not below the modulus");
 
   // Release: inconsistent keys fail their verify and write nothing
@@ -410,7 +675,7 @@ TOP_TEST(private_checks, 80000000) {
   expect_model(crt_job(bench, 0, bits, 6, m, "crt_n_not_pq"), pri::ST_VERIFY_FAIL);
   expect_model(crt_job(bench, 0, bits, 5, from_u64(1), "crt_qinv_wrong_m_one"), pri::ST_OK);
 
-  sw.wait_all(kJobBound);
+  sw.wait_all(job_bound(1024));
   h.wait([&] { return h.irq_error(); }, 1000, "irq_error_o after a verify failure");
   h.reg_write(reg::kIrqStatus, reg::kIrqJobFault);
 
@@ -420,11 +685,71 @@ TOP_TEST(private_checks, 80000000) {
   Job& other_ring = crt_job(bench, 1, bits, 2, m, "crt_ring1_granted");
   check_against_openssl(bench, good_crt, key, m);
   check_dh(bench, good_dh, dh_p, dh_x, g);
-  sw.wait_jobs({&good_crt, &good_dh, &other_ring}, kJobBound);
+  sw.wait_jobs({&good_crt, &good_dh, &other_ring}, job_bound(1024));
   for (Job* job : {&good_crt, &good_dh, &other_ring}) {
     TB_CHECK(job->status == pri::ST_OK, "job %s after the errors: %s", job->name.c_str(),
              pri::status_name(job->status));
   }
+}
+
+// Input 0 with more significant bits than size_bits is an input error, so the
+// record, ERR_INFO and ERR_COUNT log it and JOB_FAULT stays clear
+TOP_TEST(private_operand_long, 8000000) {
+  Harness& h = bench.h;
+  Software& sw = bench.sw;
+  bring_up(bench);
+  sw.setup_ring(0, 3);
+  h.reg_write(reg::kIrqEnable, reg::kIrqJobFault);
+  RsaKey key = seeded_rsa_key(h.rng, 1024);
+  Bytes p = seeded_prime(h.rng, 1024);
+  Bytes x = random_below(h.rng, p);
+  load_slot(bench, 0, rsa_crt_beats(key, 1024), 0x01);
+  load_slot(bench, 1, dh_beats(p, x, 1024), 0x01);
+
+  struct Case {
+    const char* name;
+    uint8_t opcode;
+    Bytes input;
+  };
+  const Case cases[] = {
+      {"crt_1025_bits", pri::OP_RSA_CRT, random_bits(h.rng, 1025)},
+      {"crt_4096_bits", pri::OP_RSA_CRT, random_bits(h.rng, 4096)},
+      {"dh_1025_bits", pri::OP_DH, random_bits(h.rng, 1025)},
+  };
+  for (const Case& entry : cases) {
+    h.reg_write(reg::kIrqStatus, 0x7ff);
+    h.reg_write(reg::kErrCount, 0);
+    Job& job = entry.opcode == pri::OP_RSA_CRT ? crt_job(bench, 0, 1024, 0, entry.input, entry.name)
+                                               : dh_job(bench, 0, 1024, 1, entry.input, entry.name);
+    expect_model(job, pri::ST_OPERAND_LONG);
+    sw.wait_jobs({&job}, 200000);
+    wait_records(bench, 0);
+
+    uint32_t irq = h.reg_read(reg::kIrqStatus);
+    uint32_t info = h.reg_read(reg::kErrInfo);
+    uint32_t count = h.reg_read(reg::kErrCount);
+    bool line = h.irq_error();
+    uint32_t want_info = 0x80000000u | (uint32_t(job.index) << 16) | pri::ST_OPERAND_LONG;
+    std::printf("%s: record %s cycles %u, IRQ_STATUS %03x, ERR_INFO %08x, ERR_COUNT %u, "
+                "irq_error_o %u\n",
+                entry.name, pri::status_name(job.status), job.cycles, irq, info, count,
+                unsigned(line));
+    if (irq != 0x001 || line || info != want_info || count != 1) {
+      h.defer_failure(format("operand long %s", entry.name),
+                      format("%s: IRQ_STATUS %03x (expected 001), irq_error_o %u, ERR_INFO %08x "
+                             "(expected %08x), ERR_COUNT %u (expected 1)",
+                             entry.name, irq, unsigned(line), info, want_info, count));
+    }
+  }
+
+  // The next job of the ring
+  h.reg_write(reg::kIrqStatus, 0x7ff);
+  Bytes m = random_below(h.rng, key.n);
+  Job& good = crt_job(bench, 0, 1024, 0, m, "crt_after_long_input");
+  expect_ok(good);
+  check_against_openssl(bench, good, key, m);
+  sw.wait_jobs({&good}, job_bound(1024));
+  TB_CHECK(!(h.reg_read(reg::kIrqStatus) & reg::kIrqJobFault), "JOB_FAULT after a good job");
 }
 
 // Write error on the result of an RSA_CRT job: the bytes are rewritten with zeros
@@ -442,7 +767,7 @@ TOP_TEST(private_write_error, 20000000) {
   h.mem.add_write_error(page, page + 16, kRespSlverr);
   job.expected = h.model.predict(0, job.index, job.desc.data(), h);
   expect_model(job, pri::ST_AXI_WRITE);
-  sw.wait_all(kJobBound);
+  sw.wait_all(job_bound(1024));
   h.mem.clear_errors();
   TB_CHECK(h.mem.written(base, page), "the burst before the failing one was not written");
 }
@@ -481,7 +806,7 @@ TOP_TEST(private_entropy, 20000000) {
   Job& pub = submit_op(bench, 0, pri::OP_RSA_PUB, 1024, {n, random_below(h.rng, n), from_u64(3)},
                        "rsa_pub_beside_flagged_pool");
   expect_ok(pub);
-  sw.wait_all(kJobBound);
+  sw.wait_all(job_bound(1024));
   h.mem.clear_errors();
   TB_CHECK(h.reg_read(reg::kIrqStatus) & reg::kIrqJobFault, "ST_ENTROPY did not set JOB_FAULT");
 }
@@ -507,17 +832,17 @@ TOP_TEST(private_keyload, 60000000) {
   expect_ok(granted);
   check_against_openssl(bench, granted, key, m);
   expect_model(crt_job(bench, 3, 1024, 7, m, "ungranted_ring3"), pri::ST_SLOT_UNGRANTED);
-  sw.wait_all(kJobBound);
+  sw.wait_all(job_bound(2048));
 
   // Grant moved to ring 3 between jobs
   h.reg_write(reg::kSlotGrant + 4 * 7, 0x08);
   expect_model(crt_job(bench, 2, 1024, 7, m, "revoked_ring2"), pri::ST_SLOT_UNGRANTED);
-  sw.wait_all(kJobBound);
+  sw.wait_all(job_bound(2048));
 
   // Clear, then reload with another key
   h.reg_write(reg::kSlotClear, 1u << 7);
   expect_model(crt_job(bench, 3, 1024, 7, m, "cleared"), pri::ST_SLOT_EMPTY);
-  sw.wait_all(kJobBound);
+  sw.wait_all(job_bound(2048));
   h.key.gap = 0.0;
 
   // A clear or a new header during the copy: the job ends with ST_SLOT_EMPTY
@@ -551,7 +876,7 @@ TOP_TEST(private_keyload, 60000000) {
           8000, "copy case outcome");
       if (!job.done) {
         sw.abort(3);
-        sw.wait_jobs({&job}, kJobBound);
+        sw.wait_jobs({&job}, job_bound(2048));
         sw.enable(3);
       }
       if (kind == 1) {
@@ -575,7 +900,7 @@ TOP_TEST(private_keyload, 60000000) {
   load_slot(bench, 9, big_beats, 0x08);
   Job& after = crt_job(bench, 3, 2048, 9, big_m, "after_copy_cases");
   expect_ok(after);
-  sw.wait_all(kJobBound);
+  sw.wait_all(job_bound(2048));
 }
 
 // =============================================================================
@@ -604,18 +929,18 @@ TOP_TEST(private_abort, 60000000) {
            40000, "operand read");
     h.step(3000);
     sw.abort(0);
-    sw.wait_jobs({&job}, kJobBound);
+    sw.wait_jobs({&job}, job_bound(1024));
     TB_CHECK(job.status == pri::ST_ABORTED, "RSA_CRT aborted in compute ended with %s",
              pri::status_name(job.status));
     sw.enable(0);
 
     Job& stored = crt_job(bench, 0, 1024, 0, m, "crt_abort_in_store");
     h.mem.hold_b(stored.fields.result_addr, stored.fields.result_addr + 128);
-    h.wait([&] { return h.mem.b_held_waiting(); }, kJobBound, "result write of the store case");
+    h.wait([&] { return h.mem.b_held_waiting(); }, job_bound(1024), "result write of the store case");
     sw.abort(0);
     h.step(300);
     h.mem.release_b(h.cycle() + 1);
-    sw.wait_jobs({&stored}, kJobBound);
+    sw.wait_jobs({&stored}, job_bound(1024));
     TB_CHECK(stored.status == pri::ST_OK, "RSA_CRT in store when aborted ended with %s",
              pri::status_name(stored.status));
     sw.enable(0);
@@ -631,9 +956,9 @@ TOP_TEST(private_abort, 60000000) {
   expect_model(failing, pri::ST_AXI_WRITE);
   Job& victim = dh_job(bench, 1, 1024, 1, random_below(h.rng, p), "dh_aborted_ring1");
   victim.may_abort = true;
-  h.wait([&] { return h.mem.written(base, page); }, kJobBound, "first signature burst");
+  h.wait([&] { return h.mem.written(base, page); }, job_bound(1024), "first signature burst");
   sw.abort(1);
-  sw.wait_jobs({&failing, &victim}, kJobBound);
+  sw.wait_jobs({&failing, &victim}, job_bound(1024));
   h.mem.clear_errors();
   TB_CHECK(failing.status == pri::ST_AXI_WRITE, "failing write ended with %s",
            pri::status_name(failing.status));
@@ -646,7 +971,7 @@ TOP_TEST(private_abort, 60000000) {
   Job& next1 = dh_job(bench, 1, 1024, 1, from_u64(5), "dh_after");
   check_against_openssl(bench, next0, key, m);
   check_dh(bench, next1, p, x, from_u64(5));
-  sw.wait_jobs({&next0, &next1}, kJobBound);
+  sw.wait_jobs({&next0, &next1}, job_bound(1024));
 }
 
 // =============================================================================
@@ -677,7 +1002,7 @@ void run_spread(Bench& bench, unsigned bits, unsigned count, bool loading_beside
       expect_model(dh_job(bench, 2, 1024, 15, from_u64(2), format("drain_%u", i)),
                    pri::ST_ZERO_MODULUS);
     }
-    sw.wait_all(kJobBound);
+    sw.wait_all(job_bound(bits));
     h.ent.enabled = true;
     h.ent.stall = 1.0 - 1.0 / 20000;
     h.mem.config.latency_min = 20;
@@ -696,7 +1021,7 @@ void run_spread(Bench& bench, unsigned bits, unsigned count, bool loading_beside
       check_against_openssl(bench, job, key, m);
       batch.push_back(&job);
     }
-    sw.wait_jobs(batch, kJobBound);
+    sw.wait_jobs(batch, job_bound(bits));
     for (Job* job : batch) {
       TB_CHECK(job->status == pri::ST_OK, "job %s ended with %s", job->name.c_str(),
                pri::status_name(job->status));
@@ -752,7 +1077,7 @@ TOP_TEST(perf_crt2048, 20000000) {
   Job& job = crt_job(bench, 0, 2048, 0, m, "crt2048");
   expect_ok(job);
   check_against_openssl(bench, job, key, m);
-  bench.sw.wait_all(kJobBound);
+  bench.sw.wait_all(job_bound(2048));
   TB_CHECK(job.status == pri::ST_OK, "RSA-2048 CRT ended with %s", pri::status_name(job.status));
   uint64_t latency = job.record_cycle - job.doorbell_cycle;
   measure("rsa2048_crt_compute_cycles", job.cycles);
