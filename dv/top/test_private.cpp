@@ -103,6 +103,7 @@ void check_against_openssl(Bench& bench, Job& job, const RsaKey& key, const Byte
     Bytes seen = h.mem.peek(done.fields.result_addr, bytes);
     Bytes want = openssl_rsa_decrypt(key, m);
     while (want.size() < bytes) want.insert(want.begin(), 0);
+    std::printf("job %s: %u compute cycles\n", done.name.c_str(), done.cycles);
     TB_CHECK(seen == want, "job %s: signature %s, OpenSSL RSA gives %s", done.name.c_str(),
              hex(seen).c_str(), hex(want).c_str());
   };
@@ -116,6 +117,7 @@ void check_dh(Bench& bench, Job& job, const Bytes& p, const Bytes& x, const Byte
     unsigned bytes = result_bytes(done.fields.size_bits);
     Bytes seen = h.mem.peek(done.fields.result_addr, bytes);
     Bytes want = openssl_mod_exp(g.empty() ? Bytes{0} : g, x, p, bytes);
+    std::printf("job %s: %u compute cycles\n", done.name.c_str(), done.cycles);
     TB_CHECK(seen == want, "job %s: DH result %s, BN_mod_exp gives %s", done.name.c_str(),
              hex(seen).c_str(), hex(want).c_str());
   };
@@ -123,8 +125,10 @@ void check_dh(Bench& bench, Job& job, const Bytes& p, const Bytes& x, const Byte
 
 // RSA_CRT and DH jobs of one size with chosen inputs. The CI share runs the
 // small RSA_CRT inputs and one DH job, and the long run the rest at 1,024 bits.
+// Keys are drawn whatever `only` selects, so a job whose name starts with it
+// runs on the same key as in the unfiltered run.
 void run_sizes(Bench& bench, const std::vector<unsigned>& sizes, bool all_messages,
-               bool extra_1024) {
+               bool extra_1024, const std::string& only = "") {
   Harness& h = bench.h;
   Software& sw = bench.sw;
   sw.setup_ring(0, 5);
@@ -141,6 +145,7 @@ void run_sizes(Bench& bench, const std::vector<unsigned>& sizes, bool all_messag
       messages.push_back({"one", from_u64(1)});
     }
     for (const auto& [label, m] : messages) {
+      if (format("crt%u_%s", bits, label.c_str()).find(only) != 0) continue;
       Job& job = crt_job(bench, 0, bits, slot, m, format("crt%u_%s", bits, label.c_str()));
       expect_ok(job);
       check_against_openssl(bench, job, key, m);
@@ -169,6 +174,7 @@ void run_sizes(Bench& bench, const std::vector<unsigned>& sizes, bool all_messag
       bases.push_back({"two", from_u64(2)});
     }
     for (const auto& [label, g] : bases) {
+      if (format("dh%u_%s", bits, label.c_str()).find(only) != 0) continue;
       Job& job = dh_job(bench, 3, bits, slot, g, format("dh%u_%s", bits, label.c_str()));
       expect_ok(job);
       check_dh(bench, job, p, x, g);
@@ -194,11 +200,20 @@ TOP_TEST(private_sizes_long, 900000000) {
   run_sizes(bench, {1024, 2048, 3072}, false, true);
 }
 
-// The 4,096-bit jobs in a process of their own, so that the long target runs
-// them beside the smaller sizes
-TOP_TEST(private_sizes_4096, 900000000) {
+// The 4,096-bit jobs in three processes, so that they run side by side
+TOP_TEST(private_sizes_4096_crt, 400000000) {
   bring_up(bench);
-  run_sizes(bench, {4096}, false, false);
+  run_sizes(bench, {4096}, false, false, "crt");
+}
+
+TOP_TEST(private_sizes_4096_dh, 400000000) {
+  bring_up(bench);
+  run_sizes(bench, {4096}, false, false, "dh4096_random");
+}
+
+TOP_TEST(private_sizes_4096_dh_top, 400000000) {
+  bring_up(bench);
+  run_sizes(bench, {4096}, false, false, "dh4096_p_minus_1");
 }
 
 // =============================================================================
@@ -477,13 +492,20 @@ TOP_TEST(private_blinding, 60000000) {
   expect_ok(dh_prime);
   check_dh(bench, dh_prime, prime, secret, base);
 
-  // RSA_CRT whose e is chosen so that both blinded exponents carry
-  RsaKey key = seeded_rsa_key(h.rng, 1024);
-  uint64_t e = 65537;
-  while (!complete_rsa_key(key, e) || !carries(key.dp, key.p, words[3], sp) ||
-         !carries(key.dq, key.q, words[4], sp)) {
-    e += 2;
+  // RSA_CRT whose e is chosen so that both blinded exponents carry. The low
+  // words of r (p - 1) are fixed by the key, and a key whose p - 1 lies below
+  // the distance to the carry can never carry, so keys are drawn until one
+  // of 64 values of e gives both carries.
+  RsaKey key;
+  uint64_t e = 0;
+  for (bool found = false; !found;) {
+    key = seeded_rsa_key(h.rng, 1024);
+    for (e = 65537; e < 65537 + 128 && !found; e += 2) {
+      found = complete_rsa_key(key, e) && carries(key.dp, key.p, words[3], sp) &&
+              carries(key.dq, key.q, words[4], sp);
+    }
   }
+  e -= 2;
   std::printf("RSA_CRT key with e = %llu carries both blinded exponents\n",
               (unsigned long long)e);
   load_slot(bench, 4, rsa_crt_beats(key, 1024), 0x01);

@@ -34,9 +34,9 @@ TOP_REGRESSION := \
 # Longer sweeps, run on their own
 TOP_EXTENDED := rsa_pub_sweep raw_sweep widths backpressure_long corpus corpus_full
 TOP_LONG := \
-  private_sizes_4096 private_sizes_long crt_spread_50 crt_spread_odd_20 private_corners \
-  private_carry private_keyload private_abort corpus_private corpus_2 private_blinding \
-  private_operand_long
+  private_sizes_4096_dh private_sizes_4096_dh_top private_sizes_4096_crt private_sizes_long \
+  crt_spread_50 crt_spread_odd_20 private_corners private_carry private_keyload private_abort \
+  corpus_private corpus_2 private_blinding private_operand_long
 # Fault injection needs a build of its own, so it stays out of the CI share
 TOP_FAULT_LONG := fault_smoke fault_crt_300 fault_dh
 
