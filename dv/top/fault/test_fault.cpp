@@ -3,6 +3,7 @@
 // =============================================================================
 
 #include <algorithm>
+#include <cstdlib>
 #include <cstring>
 #include <map>
 
@@ -169,6 +170,21 @@ struct Runner {
   }
 };
 
+// Runs +fault_first=N to N + +fault_runs=M - 1 of the test. Every run draws
+// from its own seed, so shards of one test run side by side and together
+// give the runs of the whole test.
+std::pair<unsigned, unsigned> run_range(Harness& h, unsigned flips) {
+  auto value = [&](const char* name, unsigned fallback) {
+    std::string arg = h.context()->commandArgsPlusMatch(name);
+    size_t equals = arg.find('=');
+    return equals == std::string::npos ? fallback
+                                       : unsigned(std::strtoul(arg.c_str() + equals + 1, nullptr, 0));
+  };
+  unsigned first = std::min(value("fault_first=", 0), flips);
+  unsigned count = value("fault_runs=", flips);
+  return {first, first + std::min(count, flips - first)};
+}
+
 void run_faults(Bench& bench, uint8_t opcode, unsigned flips, bool must_not_miss) {
   Harness& h = bench.h;
   const unsigned bits = 1024;
@@ -208,17 +224,19 @@ void run_faults(Bench& bench, uint8_t opcode, unsigned flips, bool must_not_miss
               targets.array.size(), targets.memory.size(), targets.datapath.size());
 
   Score score;
-  for (unsigned run = 0; run < flips; ++run) {
+  auto [first, last] = run_range(h, flips);
+  for (unsigned run = first; run < last; ++run) {
+    Rng draws(bench.seed * 0x9e3779b97f4a7c15ULL + run + 1);
     uint64_t low = compute_start + reference.cycles / 20;
     uint64_t high = compute_start + reference.cycles * 17 / 20;
-    uint64_t offset = h.rng.range(low, high);
-    unsigned draw = unsigned(h.rng.range(0, 19));
+    uint64_t offset = draws.range(low, high);
+    unsigned draw = unsigned(draws.range(0, 19));
     Group group = draw < 10 ? GROUP_ARRAY : draw < 17 ? GROUP_WINDOW : GROUP_DATAPATH;
     Flip flip;
     bool flipped = false;
     Job& job = runner.run(
         [&] {
-          flip = flip_bit(h.rng, targets, group);
+          flip = flip_bit(draws, targets, group);
           flipped = true;
         },
         offset);
