@@ -10,6 +10,7 @@
 #include <set>
 
 #include "bench.h"
+#include "verilated.h"
 
 namespace tb {
 namespace {
@@ -125,12 +126,14 @@ void check_dh(Bench& bench, Job& job, const Bytes& p, const Bytes& x, const Byte
 
 // RSA_CRT and DH jobs of one size with chosen inputs. The CI share runs the
 // small RSA_CRT inputs and one DH job, and the long run the rest at 1,024 bits.
-// Keys are drawn whatever `only` selects, so a job whose name starts with it
-// runs on the same key as in the unfiltered run.
+// Keys are drawn whatever `only` (or +only=) selects, so a job whose name
+// starts with it runs on the same key as in the unfiltered run.
 void run_sizes(Bench& bench, const std::vector<unsigned>& sizes, bool all_messages,
                bool extra_1024, const std::string& only = "") {
   Harness& h = bench.h;
   Software& sw = bench.sw;
+  std::string picked = h.context()->commandArgsPlusMatch("only=");
+  std::string prefix = picked.empty() ? only : picked.substr(picked.find('=') + 1);
   sw.setup_ring(0, 5);
   sw.setup_ring(3, 5);
   unsigned slot = 0;
@@ -145,7 +148,7 @@ void run_sizes(Bench& bench, const std::vector<unsigned>& sizes, bool all_messag
       messages.push_back({"one", from_u64(1)});
     }
     for (const auto& [label, m] : messages) {
-      if (format("crt%u_%s", bits, label.c_str()).find(only) != 0) continue;
+      if (format("crt%u_%s", bits, label.c_str()).find(prefix) != 0) continue;
       Job& job = crt_job(bench, 0, bits, slot, m, format("crt%u_%s", bits, label.c_str()));
       expect_ok(job);
       check_against_openssl(bench, job, key, m);
@@ -174,7 +177,7 @@ void run_sizes(Bench& bench, const std::vector<unsigned>& sizes, bool all_messag
       bases.push_back({"two", from_u64(2)});
     }
     for (const auto& [label, g] : bases) {
-      if (format("dh%u_%s", bits, label.c_str()).find(only) != 0) continue;
+      if (format("dh%u_%s", bits, label.c_str()).find(prefix) != 0) continue;
       Job& job = dh_job(bench, 3, bits, slot, g, format("dh%u_%s", bits, label.c_str()));
       expect_ok(job);
       check_dh(bench, job, p, x, g);
