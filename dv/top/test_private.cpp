@@ -160,9 +160,12 @@ void run_sizes(Bench& bench, const std::vector<unsigned>& sizes, bool all_messag
       RsaKey swapped = seeded_rsa_key(h.rng, bits, true);
       load_slot(bench, slot, rsa_crt_beats(swapped, uint16_t(bits)), 0x01);
       Bytes m = random_below(h.rng, swapped.n);
-      Job& job = crt_job(bench, 0, bits, slot, m, format("crt%u_p_below_q", bits));
-      expect_ok(job);
-      check_against_openssl(bench, job, swapped, m);
+      std::string name = format("crt%u_p_below_q", bits);
+      if (name.find(prefix) == 0) {
+        Job& job = crt_job(bench, 0, bits, slot, m, name);
+        expect_ok(job);
+        check_against_openssl(bench, job, swapped, m);
+      }
       ++slot;
     }
 
