@@ -50,8 +50,24 @@ module pri_mont_half_accum
   localparam int unsigned SumBase1 = SumEntries / 2;
   localparam issue_tag_t IdleTag = '0;
   localparam int unsigned DigitIdxW = (K > 1) ? $clog2(K) : 1;
+  localparam int unsigned CycleW = $bits(IdleTag.cycle);
+  // Port 0 serves the issued rows, port 1 + c the tail rows of context c
+  localparam int unsigned SumPorts = 3;
 
-  typedef logic [2*DigitW-1:0] row_t[Lanes];
+  typedef logic [Lanes-1:0][2*DigitW-1:0] row_t;
+  typedef logic [Terms-1:0][VecW-1:0] column_terms_t;
+
+  typedef struct packed {
+    logic              keep;
+    logic [7:0]        index;
+    logic [CarryW-1:0] carry;
+  } kept_t;
+
+  typedef struct packed {
+    kept_t [Groups-1:0] column;
+    logic [CarryW-1:0]  carry;
+    logic               nonzero;
+  } retired_t;
 
   // Row offset and group of the word that lane t adds to column j
   function automatic int unsigned back_of(int signed offset);
@@ -62,15 +78,95 @@ module pri_mont_half_accum
     return 32'(offset + int'(back_of(offset) * Groups));
   endfunction
 
+  // The functions below read only some fields of a tag
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [CycleW-1:0] operand_cycles(logic [WordsW-1:0] size);
+    return CycleW'((32'(size) + Groups - 1) / Groups);
+  endfunction
+
+  function automatic logic [CycleW-1:0] pass_cycles(logic [WordsW-1:0] size);
+    return CycleW'((32'(size) + K + Groups) / Groups);
+  endfunction
+
+  // Last operand cycle of a pass whose top columns retire on the tail adders
+  function automatic logic tail_follows(issue_tag_t row, logic [WordsW-1:0] size);
+    return row.valid && (row.kind == IK_A || (row.kind == IK_MN && !row.last)) &&
+        row.cycle == operand_cycles(size) - 1'b1;
+  endfunction
+
+  // Old word and carry of column j of a row, then the product halves of the
+  // row and of the rows before it that fall on the column
+  function automatic column_terms_t row_terms(issue_tag_t row, logic [WordsW-1:0] size,
+                                              int unsigned j, logic [VecW-1:0] old, row_t current,
+                                              row_t [History-1:0] past);
+    column_terms_t       terms;
+    logic          [7:0] index;
+    logic                old_valid;
+    index     = 8'(Groups * 32'(row.cycle) + j);
+    // After an M*N pass nothing above word s is set, and older entries there are stale.
+    old_valid = (row.kind == IK_MN) || (!row.first && 32'(index) <= 32'(size));
+    terms[0]  = old_valid ? VecW'(old[DigitW-1:0]) : '0;
+    terms[1]  = old_valid ? VecW'(old[VecW-1:DigitW]) : '0;
+    for (int unsigned t = 0; t < K; t++) begin
+      for (int unsigned half = 0; half < 2; half++) begin
+        int signed                  offset;
+        int unsigned                back;
+        logic        [2*DigitW-1:0] product;
+        offset  = int'(j) - int'(t) - int'(half);
+        back    = back_of(offset);
+        product = '0;
+        if (back == 0) begin
+          product = current[group_of(offset)*K+t];
+        end else if (32'(row.cycle) >= back) begin
+          product = past[back-1][group_of(offset)*K+t];
+        end
+        terms[2+2*t+half] = VecW'(product[half*DigitW+:DigitW]);
+      end
+    end
+    return terms;
+  endfunction
+
+  // Columns dropped by an M*N pass sum to 0 or to exactly the weight of the
+  // block, so the new column 0 takes one more carry when any of their size or
+  // carries is nonzero.
+  function automatic retired_t retire_row(issue_tag_t row, logic [CarryW-1:0] carry_first,
+                                          logic nonzero_first, logic [Groups-1:0][DigitW-1:0] word,
+                                          logic [Groups-1:0][CarryW-1:0] carry);
+    retired_t              result;
+    logic     [CarryW-1:0] carry_in;
+    logic                  nonzero_in;
+    carry_in   = carry_first;
+    nonzero_in = nonzero_first;
+    for (int unsigned j = 0; j < Groups; j++) begin
+      int signed index;
+      index                  = int'(Groups * 32'(row.cycle) + j) - int'(row.shift);
+      result.column[j].index = 8'(index);
+      result.column[j].keep  = row.valid && index >= 0;
+      result.column[j].carry = carry_in;
+      if (index == 0) begin
+        result.column[j].carry = carry_in + CarryW'(nonzero_in);
+      end
+      if (index < 0) begin
+        nonzero_in = nonzero_in | (|word[j]) | (|carry_in);
+      end
+      carry_in = carry[j];
+    end
+    result.carry   = carry_in;
+    result.nonzero = nonzero_in;
+    return result;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ===========================================================================
   // Running sum files, one entry holds a word and its carry in
   // ===========================================================================
 
-  logic              sum_write_valid[Groups][1];
-  logic [EntryW-1:0] sum_write_entry[Groups][1];
-  logic [  VecW-1:0] sum_write_data [Groups][1];
-  logic [EntryW-1:0] sum_read_entry [Groups][1];
-  logic [  VecW-1:0] sum_read_data  [Groups][1];
+  logic              sum_write_valid[Groups][SumPorts];
+  logic [EntryW-1:0] sum_write_entry[Groups][SumPorts];
+  logic [  VecW-1:0] sum_write_data [Groups][SumPorts];
+  logic [EntryW-1:0] sum_read_entry [Groups][SumPorts];
+  logic [  VecW-1:0] sum_read_data  [Groups][SumPorts];
 
   for (genvar g = 0; g < Groups; g++) begin : g_sum
     logic [EntryW-1:0] pair_entry_unused;
@@ -81,8 +177,8 @@ module pri_mont_half_accum
     pri_mont_half_file #(
         .Width     (VecW),
         .Entries   (SumEntries),
-        .WritePorts(1),
-        .ReadPorts (1)
+        .WritePorts(SumPorts),
+        .ReadPorts (SumPorts)
     ) u_file (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
@@ -114,14 +210,19 @@ module pri_mont_half_accum
   logic pass_valid;
   assign pass_valid = arrive_i.valid && (arrive_i.kind == IK_A || arrive_i.kind == IK_MN);
 
-  row_t            history_q[     2][History];
-  logic [VecW-1:0] terms    [Groups][  Terms];
+  row_t               products;
+  row_t [History-1:0] history_q[     2];
+  logic [   VecW-1:0] terms    [Groups] [Terms];
+
+  always_comb begin
+    for (int unsigned l = 0; l < Lanes; l++) products[l] = products_i[l];
+  end
 
   always_ff @(posedge clk_i) begin
     if (wipe_i) begin
       history_q <= '{default: '0};
     end else if (pass_valid) begin
-      history_q[arrive_i.context_id][0] <= products_i;
+      history_q[arrive_i.context_id][0] <= products;
       for (int unsigned h = 1; h < History; h++) begin
         history_q[arrive_i.context_id][h] <= history_q[arrive_i.context_id][h-1];
       end
@@ -129,40 +230,22 @@ module pri_mont_half_accum
   end
 
   always_comb begin
-    logic [WordsW-1:0] words;
-    logic              old_valid;
-    words = words_i[arrive_i.context_id];
     for (int unsigned j = 0; j < Groups; j++) begin
-      logic [7:0] index;
-      index       = 8'(Groups * 32'(arrive_i.cycle) + j);
-      // After an M*N pass nothing above word s is set, and older entries there are stale.
-      old_valid   = (arrive_i.kind == IK_MN) || (!arrive_i.first && 32'(index) <= 32'(words));
-      terms[j][0] = old_valid ? VecW'(sum_read_data[j][0][DigitW-1:0]) : '0;
-      terms[j][1] = old_valid ? VecW'(sum_read_data[j][0][VecW-1:DigitW]) : '0;
-      for (int unsigned t = 0; t < K; t++) begin
-        for (int unsigned half = 0; half < 2; half++) begin
-          int signed                  offset;
-          int unsigned                back;
-          logic        [2*DigitW-1:0] product;
-          offset  = int'(j) - int'(t) - int'(half);
-          back    = back_of(offset);
-          product = '0;
-          if (back == 0) begin
-            product = products_i[group_of(offset)*K+t];
-          end else if (32'(arrive_i.cycle) >= back) begin
-            product = history_q[arrive_i.context_id][back-1][group_of(offset)*K+t];
-          end
-          terms[j][2+2*t+half] = VecW'(product[half*DigitW+:DigitW]);
-        end
-      end
-      if (!pass_valid) begin
-        terms[j] = '{default: '0};
-      end
+      column_terms_t column;
+      column = row_terms(
+        arrive_i,
+        words_i[arrive_i.context_id],
+        j,
+        sum_read_data[j][0],
+        products,
+        history_q[arrive_i.context_id]
+      );
+      for (int unsigned i = 0; i < Terms; i++) terms[j][i] = pass_valid ? column[i] : '0;
     end
   end
 
-  logic [DigitW-1:0] column_word [Groups];
-  logic [CarryW-1:0] column_carry[Groups];
+  logic [Groups-1:0][DigitW-1:0] column_word;
+  logic [Groups-1:0][CarryW-1:0] column_carry;
 
   for (genvar j = 0; j < Groups; j++) begin : g_column
     pri_mont_column #(
@@ -198,38 +281,26 @@ module pri_mont_half_accum
   // Retire: shift, carry chain, dropped columns
   // ===========================================================================
 
-  // Columns dropped by an M*N pass sum to 0 or to exactly the weight of the
-  // block, so the new column 0 takes one more carry when any of their words or
-  // carries is nonzero.
-  logic [CarryW-1:0] pending_q     [     2];
-  logic              nonzero_q     [     2];
-  logic [CarryW-1:0] keep_carry    [Groups];
-  logic              keep          [Groups];
-  logic [       7:0] keep_index    [Groups];
-  logic [CarryW-1:0] chain_carry;
-  logic              chain_nonzero;
+  logic     [CarryW-1:0] pending_q [     2];
+  logic                  nonzero_q [     2];
+  retired_t              retired;
+  logic     [CarryW-1:0] keep_carry[Groups];
+  logic                  keep      [Groups];
+  logic     [       7:0] keep_index[Groups];
 
   always_comb begin
-    logic [CarryW-1:0] carry_in;
-    logic              nonzero_in;
-    carry_in   = (retire.cycle == '0) ? '0 : pending_q[retire.context_id];
-    nonzero_in = (retire.cycle == '0) ? 1'b0 : nonzero_q[retire.context_id];
+    retired = retire_row(
+      retire,
+      (retire.cycle == '0) ? '0 : pending_q[retire.context_id],
+      (retire.cycle == '0) ? 1'b0 : nonzero_q[retire.context_id],
+      column_word,
+      column_carry
+    );
     for (int unsigned j = 0; j < Groups; j++) begin
-      int signed index;
-      index         = int'(Groups * 32'(retire.cycle) + j) - int'(retire.shift);
-      keep_index[j] = 8'(index);
-      keep[j]       = retire.valid && index >= 0;
-      keep_carry[j] = carry_in;
-      if (index == 0) begin
-        keep_carry[j] = carry_in + CarryW'(nonzero_in);
-      end
-      if (index < 0) begin
-        nonzero_in = nonzero_in | (|column_word[j]) | (|carry_in);
-      end
-      carry_in = column_carry[j];
+      keep[j]       = retired.column[j].keep;
+      keep_index[j] = retired.column[j].index;
+      keep_carry[j] = retired.column[j].carry;
     end
-    chain_carry   = carry_in;
-    chain_nonzero = nonzero_in;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -240,8 +311,8 @@ module pri_mont_half_accum
       pending_q <= '{default: '0};
       nonzero_q <= '{default: '0};
     end else if (retire.valid) begin
-      pending_q[retire.context_id] <= chain_carry;
-      nonzero_q[retire.context_id] <= chain_nonzero;
+      pending_q[retire.context_id] <= retired.carry;
+      nonzero_q[retire.context_id] <= retired.nonzero;
     end
   end
 
@@ -261,6 +332,166 @@ module pri_mont_half_accum
         end
       end
     end
+  end
+
+  // ===========================================================================
+  // Tail rows
+  // ===========================================================================
+
+  // The top columns of a pass carry no lane operands. Each context retires
+  // them on its own column adders, in the cycles after its last operand
+  // cycle as if they had been issued, while the lanes serve other work. The
+  // tail keeps the last rows of products and the carry of the pass.
+  retired_t   tail_retired[2];
+  issue_tag_t tail_retire [2];
+
+  for (genvar c = 0; c < 2; c++) begin : g_tail
+    issue_tag_t                           read_q;
+    logic       [ CycleW-1:0]             left_q;
+    issue_tag_t                           arrive_q;
+    row_t       [History-1:0]             past_q;
+    logic       [   VecW-1:0]             tail_terms     [   Groups] [Terms];
+    logic       [ Groups-1:0][DigitW-1:0] word;
+    logic       [ Groups-1:0][CarryW-1:0] carry;
+    issue_tag_t                           tag_q          [ColumnLat];
+    logic                                 lead;
+    logic       [ CarryW-1:0]             pending_tail_q;
+    logic                                 nonzero_tail_q;
+    logic                                 start;
+    logic                                 capture;
+
+    assign start   = read_tag_i.context_id == c && tail_follows(read_tag_i, words_i[c]);
+    assign capture = pass_valid && arrive_i.context_id == c && tail_follows(arrive_i, words_i[c]);
+
+    // Row read one cycle ahead of its terms, like an issued row
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_q   <= IdleTag;
+        left_q   <= '0;
+        arrive_q <= IdleTag;
+      end else if (wipe_i) begin
+        read_q   <= IdleTag;
+        left_q   <= '0;
+        arrive_q <= IdleTag;
+      end else begin
+        arrive_q <= read_q;
+        if (start) begin
+          read_q       <= read_tag_i;
+          read_q.cycle <= read_tag_i.cycle + 1'b1;
+          left_q       <= pass_cycles(words_i[c]) - operand_cycles(words_i[c]) - 1'b1;
+        end else if (read_q.valid) begin
+          if (left_q == '0) begin
+            read_q <= IdleTag;
+          end else begin
+            read_q.cycle <= read_q.cycle + 1'b1;
+            left_q       <= left_q - 1'b1;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      for (int unsigned g = 0; g < Groups; g++) begin
+        sum_read_entry[g][1+c] = sum_entry(c[0], 32'(read_q.cycle));
+      end
+    end
+
+    // Products of the last operand cycle and the one before, then zero rows
+    always_ff @(posedge clk_i) begin
+      if (wipe_i) begin
+        past_q <= '0;
+      end else if (capture) begin
+        past_q[0] <= products;
+        for (int unsigned h = 1; h < History; h++) past_q[h] <= history_q[c][h-1];
+      end else if (arrive_q.valid) begin
+        past_q[0] <= '0;
+        for (int unsigned h = 1; h < History; h++) past_q[h] <= past_q[h-1];
+      end
+    end
+
+    always_comb begin
+      for (int unsigned j = 0; j < Groups; j++) begin
+        column_terms_t column;
+        column = row_terms(arrive_q, words_i[c], j, sum_read_data[j][1+c], '0, past_q);
+        for (int unsigned i = 0; i < Terms; i++) tail_terms[j][i] = arrive_q.valid ? column[i] : '0;
+      end
+    end
+
+    for (genvar j = 0; j < Groups; j++) begin : g_column
+      pri_mont_column #(
+          .Terms      (Terms),
+          .DigitW     (DigitW),
+          .CarryW     (CarryW),
+          .StageLevels(3)
+      ) u_column (
+          .clk_i  (clk_i),
+          .terms_i(tail_terms[j]),
+          .word_o (word[j]),
+          .carry_o(carry[j])
+      );
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tag_q <= '{default: IdleTag};
+      end else begin
+        tag_q[0] <= wipe_i ? IdleTag : arrive_q;
+        for (int unsigned i = 1; i < ColumnLat; i++) begin
+          tag_q[i] <= wipe_i ? IdleTag : tag_q[i-1];
+        end
+      end
+    end
+
+    // The first tail row takes the carry of the last operand row, retired in
+    // the cycle before
+    always_comb begin
+      tail_retire[c] = tag_q[ColumnLat-1];
+      lead = tail_retire[c].cycle == operand_cycles(words_i[c]);
+      tail_retired[c] = retire_row(
+        tail_retire[c],
+        lead ? pending_q[c] : pending_tail_q,
+        lead ? nonzero_q[c] : nonzero_tail_q,
+        word,
+        carry
+      );
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pending_tail_q <= '0;
+        nonzero_tail_q <= 1'b0;
+      end else if (wipe_i) begin
+        pending_tail_q <= '0;
+        nonzero_tail_q <= 1'b0;
+      end else if (tail_retire[c].valid) begin
+        pending_tail_q <= tail_retired[c].carry;
+        nonzero_tail_q <= tail_retired[c].nonzero;
+      end
+    end
+
+    always_comb begin
+      for (int unsigned g = 0; g < Groups; g++) begin
+        sum_write_valid[g][1+c] = 1'b0;
+        sum_write_entry[g][1+c] = '0;
+        sum_write_data[g][1+c]  = '0;
+      end
+      for (int unsigned j = 0; j < Groups; j++) begin
+        kept_t column;
+        column = tail_retired[c].column[j];
+        for (int unsigned g = 0; g < Groups; g++) begin
+          if (column.keep && 32'(column.index) % Groups == g) begin
+            sum_write_valid[g][1+c] = 1'b1;
+            sum_write_entry[g][1+c] = sum_entry(c[0], 32'(column.index) / Groups);
+            sum_write_data[g][1+c]  = {column.carry, word[j]};
+          end
+        end
+      end
+    end
+
+    `PRI_ASSERT(AccumTailIdle, !start || (!read_q.valid && !arrive_q.valid))
+    `PRI_ASSERT(AccumTailAbove,
+                !tail_retire[c].valid || tail_retire[c].kind == IK_MN ||
+                32'(tail_retired[c].column[0].index) >= K)
   end
 
   // ===========================================================================
@@ -315,7 +546,7 @@ module pri_mont_half_accum
   assign next = column_tag_q[ColumnLat-2];
 
   logic unused_tags;
-  assign unused_tags = ^{read_tag_i, retire.first, retire.newton, retire.addend, retire.last, next.first,
+  assign unused_tags = ^{retire.first, retire.newton, retire.addend, retire.last, next.first,
                          next.newton, next.addend};
   assign low_context_o = retire.context_id;
 

@@ -130,12 +130,21 @@ module pri_mont_half_seq
   logic [BlockIdxW-1:0] blocks;
   logic                 last_block;
   logic [          2:0] last_shift;
+  logic [   CycleW-1:0] operand_cycles;
+  logic [   CycleW-1:0] issue_cycles;
+  logic                 tail_apart;
 
+  // A pass issues its operand cycles only, and the accumulator retires its
+  // top columns on its own tail adders, except in the M*N pass of the last
+  // block, whose columns feed the final subtraction in order.
   always_comb begin
-    pass_cycles = CycleW'((32'(words_q) + K + Groups) / Groups);
-    blocks      = BlockIdxW'((32'(words_q) + K - 1) / K);
-    last_block  = (block_q == blocks - 1'b1);
-    last_shift  = 3'(32'(words_q) - K * (32'(blocks) - 1));
+    pass_cycles    = CycleW'((32'(words_q) + K + Groups) / Groups);
+    operand_cycles = CycleW'((32'(words_q) + Groups - 1) / Groups);
+    blocks         = BlockIdxW'((32'(words_q) + K - 1) / K);
+    last_block     = (block_q == blocks - 1'b1);
+    last_shift     = 3'(32'(words_q) - K * (32'(blocks) - 1));
+    tail_apart     = (state_q == HS_A) || !last_block;
+    issue_cycles   = tail_apart ? operand_cycles : pass_cycles;
   end
 
   // ===========================================================================
@@ -234,7 +243,7 @@ module pri_mont_half_seq
   end
 
   logic a_last_grant;
-  assign a_last_grant = grant_i && state_q == HS_A && cycle_q == pass_cycles - 1'b1;
+  assign a_last_grant = grant_i && state_q == HS_A && cycle_q == issue_cycles - 1'b1;
   assign b_start      = (state_q == HS_IDLE && start_i && start_op_i == CO_PRODUCT) ||
       (a_last_grant && !last_block);
 
@@ -292,9 +301,33 @@ module pri_mont_half_seq
   logic [  CycleW-1:0] mn_written_q;
   logic                a_grant;
   logic                mn_grant;
+  logic                pass_last_grant;
+  logic [  CycleW-1:0] tail_left_q;
+  logic                tail_mn_q;
+  logic                a_tail;
+  logic                mn_tail;
 
-  assign a_grant  = grant_i && state_q == HS_A;
-  assign mn_grant = grant_i && (state_q == HS_MN || state_q == HS_M_WAIT);
+  assign a_grant         = grant_i && state_q == HS_A;
+  assign mn_grant        = grant_i && (state_q == HS_MN || state_q == HS_M_WAIT);
+  assign pass_last_grant = (a_grant || mn_grant) && cycle_q == issue_cycles - 1'b1;
+  assign a_tail          = tail_left_q != '0 && !tail_mn_q;
+  assign mn_tail         = tail_left_q != '0 && tail_mn_q;
+
+  // Tail cycles follow the last operand cycle back to back, as if issued
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_left_q <= '0;
+      tail_mn_q   <= 1'b0;
+    end else if (wipe_i) begin
+      tail_left_q <= '0;
+      tail_mn_q   <= 1'b0;
+    end else if (pass_last_grant && tail_apart) begin
+      tail_left_q <= pass_cycles - operand_cycles;
+      tail_mn_q   <= mn_grant;
+    end else if (tail_left_q != '0) begin
+      tail_left_q <= tail_left_q - 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -308,8 +341,8 @@ module pri_mont_half_seq
       a_written_q  <= '0;
       mn_written_q <= '0;
     end else begin
-      a_pulse_q  <= {a_pulse_q[ReadyLat-3:0], a_grant};
-      mn_pulse_q <= {mn_pulse_q[ReadyLat-3:0], mn_grant};
+      a_pulse_q  <= {a_pulse_q[ReadyLat-3:0], a_grant || a_tail};
+      mn_pulse_q <= {mn_pulse_q[ReadyLat-3:0], mn_grant || mn_tail};
       if (a_grant && cycle_q == '0) begin
         a_written_q <= '0;
       end else if (a_pulse_q[ReadyLat-2]) begin
@@ -480,7 +513,7 @@ module pri_mont_half_seq
         if (grant_i) state_d = HS_MN;
       end
       HS_MN: begin
-        if (grant_i && cycle_q == pass_cycles - 1'b1) state_d = last_block ? HS_FINAL : HS_A;
+        if (grant_i && cycle_q == issue_cycles - 1'b1) state_d = last_block ? HS_FINAL : HS_A;
       end
       HS_FINAL: begin
         if (final_valid_i) state_d = HS_OUT;
@@ -527,8 +560,8 @@ module pri_mont_half_seq
           step_q      <= 1'b0;
         end
         if (a_grant || mn_grant) begin
-          cycle_q <= (cycle_q == pass_cycles - 1'b1) ? '0 : cycle_q + 1'b1;
-          if (state_q == HS_MN && cycle_q == pass_cycles - 1'b1) block_q <= block_q + 1'b1;
+          cycle_q <= pass_last_grant ? '0 : cycle_q + 1'b1;
+          if (state_q == HS_MN && pass_last_grant) block_q <= block_q + 1'b1;
         end
         if (state_q == HS_LOW && grant_i) begin
           low_ready_q <= 1'b0;
