@@ -281,6 +281,22 @@ module tb_compute
     end
   end
 
+  // First lane issue of each product, with +trace
+  for (genvar h = 0; h < 2; h++) begin : g_issue_trace
+    for (genvar c = 0; c < 2; c++) begin : g_context
+      logic first_issue;
+      assign first_issue = u_mont.g_half[h].u_half.g_context[c].u_seq.a_grant &&
+          u_mont.g_half[h].u_half.g_context[c].u_seq.block_q == '0 &&
+          u_mont.g_half[h].u_half.g_context[c].u_seq.cycle_q == '0;
+
+      always_ff @(posedge clk_i) begin
+        if (trace && rst_ni && first_issue) begin
+          $display("%t mont issue half %0d context %0d", $time, h, c);
+        end
+      end
+    end
+  end
+
   // Unused outputs of the load side
   logic unused_outputs;
   assign unused_outputs = ^{fill_ready, fill_done, ent_ready, pool_level, zeroize_done};

@@ -1853,6 +1853,24 @@ void group_measure(Harness& h) {
   uint64_t last = 0;
   for (int k = 0; k < kSlots; ++k) last = std::max(last, h.last_done(k));
   report("PAIR s=16 on context 0 and on context 1, both done", last - first, 150);
+  for (int k = 0; k < kSlots; ++k) {
+    std::printf("MEASURE PAIR s=16 slot %d done %llu cycles after the first acceptance\n", k,
+                static_cast<unsigned long long>(h.last_done(k) - first));
+  }
+
+  // Ladder steps: each context takes its next PAIR once its slots are free
+  const int steps = 16;
+  first = st.pair_random(0);
+  st.pair_random(1);
+  for (int i = 1; i < steps; ++i) {
+    st.pair_random(0);
+    st.pair_random(1);
+  }
+  h.drain();
+  last = 0;
+  for (int k = 0; k < kSlots; ++k) last = std::max(last, h.last_done(k));
+  std::printf("MEASURE PAIR s=16 ladder of %d steps on both contexts: %.1f cycles a step\n", steps,
+              static_cast<double>(last - first) / steps);
 
   // MOD_LOAD without contention
   for (int s : {4, 64}) {
