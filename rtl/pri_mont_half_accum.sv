@@ -80,6 +80,12 @@ module pri_mont_half_accum
 
   // The functions below read only some fields of a tag
   /* verilator lint_off UNUSEDSIGNAL */
+  // The A pass of the next block may issue between the M*N cycles of a
+  // context, so each pass keeps its own product rows and carry
+  function automatic logic pass_of(issue_tag_t row);
+    return row.kind == IK_MN;
+  endfunction
+
   function automatic logic [CycleW-1:0] operand_cycles(logic [WordsW-1:0] size);
     return CycleW'((32'(size) + Groups - 1) / Groups);
   endfunction
@@ -203,6 +209,56 @@ module pri_mont_half_accum
     end
   end
 
+  // Writes of this cycle and of the last one go around the files, so a row
+  // can take columns that retire in the cycle of its own terms.
+  logic              write_valid_q[Groups][SumPorts];
+  logic [EntryW-1:0] write_entry_q[Groups][SumPorts];
+  logic [  VecW-1:0] write_data_q [Groups][SumPorts];
+  logic [EntryW-1:0] read_entry_q [Groups][SumPorts];
+  logic [  VecW-1:0] sum_old      [Groups][SumPorts];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q <= '{default: '0};
+    end else begin
+      for (int unsigned g = 0; g < Groups; g++) begin
+        for (int unsigned w = 0; w < SumPorts; w++) begin
+          write_valid_q[g][w] <= !wipe_i && sum_write_valid[g][w];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wipe_i) begin
+      write_entry_q <= '{default: '0};
+      write_data_q  <= '{default: '0};
+      read_entry_q  <= '{default: '0};
+    end else begin
+      write_entry_q <= sum_write_entry;
+      write_data_q  <= sum_write_data;
+      read_entry_q  <= sum_read_entry;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned g = 0; g < Groups; g++) begin
+      for (int unsigned p = 0; p < SumPorts; p++) begin
+        sum_old[g][p] = sum_read_data[g][p];
+        for (int unsigned w = 0; w < SumPorts; w++) begin
+          if (write_valid_q[g][w] && write_entry_q[g][w] == read_entry_q[g][p]) begin
+            sum_old[g][p] = write_data_q[g][w];
+          end
+        end
+        for (int unsigned w = 0; w < SumPorts; w++) begin
+          if (sum_write_valid[g][w] && sum_write_entry[g][w] == read_entry_q[g][p]) begin
+            sum_old[g][p] = sum_write_data[g][w];
+          end
+        end
+      end
+    end
+  end
+
   // ===========================================================================
   // Column terms
   // ===========================================================================
@@ -211,8 +267,8 @@ module pri_mont_half_accum
   assign pass_valid = arrive_i.valid && (arrive_i.kind == IK_A || arrive_i.kind == IK_MN);
 
   row_t               products;
-  row_t [History-1:0] history_q[     2];
-  logic [   VecW-1:0] terms    [Groups] [Terms];
+  row_t [History-1:0] history_q[     2][    2];
+  logic [   VecW-1:0] terms    [Groups][Terms];
 
   always_comb begin
     for (int unsigned l = 0; l < Lanes; l++) products[l] = products_i[l];
@@ -222,9 +278,10 @@ module pri_mont_half_accum
     if (wipe_i) begin
       history_q <= '{default: '0};
     end else if (pass_valid) begin
-      history_q[arrive_i.context_id][0] <= products;
+      history_q[arrive_i.context_id][pass_of(arrive_i)][0] <= products;
       for (int unsigned h = 1; h < History; h++) begin
-        history_q[arrive_i.context_id][h] <= history_q[arrive_i.context_id][h-1];
+        history_q[arrive_i.context_id][pass_of(arrive_i)][h] <=
+            history_q[arrive_i.context_id][pass_of(arrive_i)][h-1];
       end
     end
   end
@@ -236,9 +293,10 @@ module pri_mont_half_accum
         arrive_i,
         words_i[arrive_i.context_id],
         j,
-        sum_read_data[j][0],
+        sum_old[j][0],
         products,
-        history_q[arrive_i.context_id]
+        history_q[arrive_i.context_id][pass_of(
+          arrive_i)]
       );
       for (int unsigned i = 0; i < Terms; i++) terms[j][i] = pass_valid ? column[i] : '0;
     end
@@ -281,8 +339,8 @@ module pri_mont_half_accum
   // Retire: shift, carry chain, dropped columns
   // ===========================================================================
 
-  logic     [CarryW-1:0] pending_q [     2];
-  logic                  nonzero_q [     2];
+  logic     [CarryW-1:0] pending_q [     2] [2];
+  logic                  nonzero_q [     2] [2];
   retired_t              retired;
   logic     [CarryW-1:0] keep_carry[Groups];
   logic                  keep      [Groups];
@@ -291,8 +349,12 @@ module pri_mont_half_accum
   always_comb begin
     retired = retire_row(
       retire,
-      (retire.cycle == '0) ? '0 : pending_q[retire.context_id],
-      (retire.cycle == '0) ? 1'b0 : nonzero_q[retire.context_id],
+      (retire.cycle == '0) ? '0 : pending_q[retire.context_id][pass_of(
+        retire
+      )],
+      (retire.cycle == '0) ? 1'b0 : nonzero_q[retire.context_id][pass_of(
+        retire
+      )],
       column_word,
       column_carry
     );
@@ -311,8 +373,8 @@ module pri_mont_half_accum
       pending_q <= '{default: '0};
       nonzero_q <= '{default: '0};
     end else if (retire.valid) begin
-      pending_q[retire.context_id] <= retired.carry;
-      nonzero_q[retire.context_id] <= retired.nonzero;
+      pending_q[retire.context_id][pass_of(retire)] <= retired.carry;
+      nonzero_q[retire.context_id][pass_of(retire)] <= retired.nonzero;
     end
   end
 
@@ -402,7 +464,9 @@ module pri_mont_half_accum
         past_q <= '0;
       end else if (capture) begin
         past_q[0] <= products;
-        for (int unsigned h = 1; h < History; h++) past_q[h] <= history_q[c][h-1];
+        for (int unsigned h = 1; h < History; h++) begin
+          past_q[h] <= history_q[c][pass_of(arrive_i)][h-1];
+        end
       end else if (arrive_q.valid) begin
         past_q[0] <= '0;
         for (int unsigned h = 1; h < History; h++) past_q[h] <= past_q[h-1];
@@ -412,7 +476,7 @@ module pri_mont_half_accum
     always_comb begin
       for (int unsigned j = 0; j < Groups; j++) begin
         column_terms_t column;
-        column = row_terms(arrive_q, words_i[c], j, sum_read_data[j][1+c], '0, past_q);
+        column = row_terms(arrive_q, words_i[c], j, sum_old[j][1+c], '0, past_q);
         for (int unsigned i = 0; i < Terms; i++) tail_terms[j][i] = arrive_q.valid ? column[i] : '0;
       end
     end
@@ -449,8 +513,12 @@ module pri_mont_half_accum
       lead = tail_retire[c].cycle == operand_cycles(words_i[c]);
       tail_retired[c] = retire_row(
         tail_retire[c],
-        lead ? pending_q[c] : pending_tail_q,
-        lead ? nonzero_q[c] : nonzero_tail_q,
+        lead ? pending_q[c][pass_of(
+          tail_retire[c]
+        )] : pending_tail_q,
+        lead ? nonzero_q[c][pass_of(
+          tail_retire[c]
+        )] : nonzero_tail_q,
         word,
         carry
       );
@@ -488,7 +556,7 @@ module pri_mont_half_accum
       end
     end
 
-    `PRI_ASSERT(AccumTailIdle, !start || (!read_q.valid && !arrive_q.valid))
+    `PRI_ASSERT(AccumTailIdle, !start || !read_q.valid)
     `PRI_ASSERT(AccumTailAbove,
                 !tail_retire[c].valid || tail_retire[c].kind == IK_MN ||
                 32'(tail_retired[c].column[0].index) >= K)

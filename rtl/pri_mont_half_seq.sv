@@ -64,7 +64,9 @@ module pri_mont_half_seq
   localparam int unsigned K = BlockDigits;
   localparam int unsigned Products = K * (K + 1) / 2;
   localparam bit TwoQ = Products > Lanes;
-  localparam int unsigned ReadyLat = column_latency(2 * K + 2, 3) + 2;
+  // A pass cycle can read the columns of a cycle issued this many cycles
+  // before it, through the write bypass of the running sum
+  localparam int unsigned ReadyLat = column_latency(2 * K + 2, 3);
   localparam int unsigned CountW = $clog2(MaxDigits / Ports + 1);
   localparam int unsigned CycleW = 7;
   localparam int unsigned BlockIdxW = $clog2(MaxDigits / K + 1);
@@ -197,18 +199,24 @@ module pri_mont_half_seq
     end
   end
 
-  logic a_ready;
-  logic n_low_ready;
-  logic n_all_ready;
+  logic              a_ready;
+  logic              ahead_a_ready;
+  logic              n_low_ready;
+  logic              n_all_ready;
+  logic [CycleW-1:0] ahead_q;
 
   always_comb begin
-    a_ready     = 1'b1;
-    n_low_ready = 1'b1;
-    n_all_ready = 1'b1;
+    a_ready       = 1'b1;
+    ahead_a_ready = 1'b1;
+    n_low_ready   = 1'b1;
+    n_all_ready   = 1'b1;
     for (int unsigned g = 0; g < Groups; g++) begin
       int unsigned index;
-      index = Groups * 32'(cycle_q) + g;
+      int unsigned ahead_index;
+      index       = Groups * 32'(cycle_q) + g;
+      ahead_index = Groups * 32'(ahead_q) + g;
       if (index < 32'(words_q) && !arrived(0, index)) a_ready = 1'b0;
+      if (ahead_index < 32'(words_q) && !arrived(0, ahead_index)) ahead_a_ready = 1'b0;
     end
     for (int unsigned k = 0; k < K; k++) begin
       if (k < 32'(words_q) && !arrived(2, k)) n_low_ready = 1'b0;
@@ -240,10 +248,19 @@ module pri_mont_half_seq
       if (index < 32'(words_q) && !arrived(1, index)) b_read_ok = 1'b0;
     end
     b_entry_o = EntryW'(EntryBase + ReadsPerBlock * 32'(b_block_q) + 32'(b_read_q));
-  end
+  end  // The quotient of a block issues as soon as its low sum is ready, also
+  // while the last cycles of its A pass still wait for their columns
+  logic [1:0] early_q_q;
+  logic       early_q1;
+  logic       early_q2;
+  logic       low_ready_q;
+  logic       a_row_grant;
+  logic       a_last_grant;
 
-  logic a_last_grant;
-  assign a_last_grant = grant_i && state_q == HS_A && cycle_q == issue_cycles - 1'b1;
+  assign early_q2 = state_q == HS_A && early_q_q == 2'd1;
+  assign early_q1 = state_q == HS_A && early_q_q == 2'd0 && (low_ready_q || low_valid_i);
+  assign a_row_grant = grant_i && state_q == HS_A && !early_q1 && !early_q2;
+  assign a_last_grant = a_row_grant && cycle_q == issue_cycles - 1'b1;
   assign b_start      = (state_q == HS_IDLE && start_i && start_op_i == CO_PRODUCT) ||
       (a_last_grant && !last_block);
 
@@ -301,15 +318,20 @@ module pri_mont_half_seq
   logic [  CycleW-1:0] mn_written_q;
   logic                a_grant;
   logic                mn_grant;
+  logic                ahead_ok;
+  logic                ahead_grant;
+  logic [  CycleW-1:0] a_cycle;
   logic                pass_last_grant;
   logic [  CycleW-1:0] tail_left_q;
   logic                tail_mn_q;
   logic                a_tail;
   logic                mn_tail;
 
-  assign a_grant         = grant_i && state_q == HS_A;
-  assign mn_grant        = grant_i && (state_q == HS_MN || state_q == HS_M_WAIT);
-  assign pass_last_grant = (a_grant || mn_grant) && cycle_q == issue_cycles - 1'b1;
+  assign ahead_grant     = grant_i && ahead_ok;
+  assign a_grant         = a_row_grant || ahead_grant;
+  assign mn_grant        = grant_i && (state_q == HS_MN || state_q == HS_M_WAIT) && !ahead_ok;
+  assign a_cycle         = ahead_ok ? ahead_q : cycle_q;
+  assign pass_last_grant = (a_row_grant || mn_grant) && cycle_q == issue_cycles - 1'b1;
   assign a_tail          = tail_left_q != '0 && !tail_mn_q;
   assign mn_tail         = tail_left_q != '0 && tail_mn_q;
 
@@ -341,9 +363,9 @@ module pri_mont_half_seq
       a_written_q  <= '0;
       mn_written_q <= '0;
     end else begin
-      a_pulse_q  <= {a_pulse_q[ReadyLat-3:0], a_grant || a_tail};
-      mn_pulse_q <= {mn_pulse_q[ReadyLat-3:0], mn_grant || mn_tail};
-      if (a_grant && cycle_q == '0) begin
+      a_pulse_q  <= (ReadyLat - 1)'({a_pulse_q, a_grant || a_tail});
+      mn_pulse_q <= (ReadyLat - 1)'({mn_pulse_q, mn_grant || mn_tail});
+      if (a_grant && a_cycle == '0) begin
         a_written_q <= '0;
       end else if (a_pulse_q[ReadyLat-2]) begin
         a_written_q <= a_written_q + 1'b1;
@@ -364,11 +386,25 @@ module pri_mont_half_seq
     logic [CycleW:0] need;
     need = (CycleW + 1)'(32'(cycle_q) + ReadsPerBlock + 1);
     if (need > (CycleW + 1)'(pass_cycles)) need = (CycleW + 1)'(pass_cycles);
+    // Once the next A pass has begun, every A cycle of this block is written
     if (state_q == HS_MN || state_q == HS_M_WAIT) begin
-      columns_ready = a_written_q > cycle_q;
+      columns_ready = a_written_q > cycle_q || ahead_q != '0;
     end else begin
       columns_ready = (block_q == '0) || (CycleW + 1)'(mn_written_q) >= need;
     end
+  end
+
+  // The next block's A cycles that give its low columns issue during the M*N
+  // pass as soon as the columns they read are written, so that its quotient
+  // starts before the M*N pass ends. They go ahead of the M*N cycles of their
+  // own context, and the rest of the A pass follows the M*N pass.
+  always_comb begin
+    logic [CycleW:0] need;
+    need = (CycleW + 1)'(32'(ahead_q) + ReadsPerBlock + 1);
+    if (need > (CycleW + 1)'(pass_cycles)) need = (CycleW + 1)'(pass_cycles);
+    ahead_ok = state_q == HS_MN && !last_block && b_ready_q && ahead_a_ready &&
+        32'(ahead_q) <= (K - 1) / Groups && ahead_q < operand_cycles &&
+        (CycleW + 1)'(mn_written_q) >= need;
   end
 
   // ===========================================================================
@@ -376,7 +412,6 @@ module pri_mont_half_seq
   // ===========================================================================
 
   logic [BlockW-1:0] low_q;
-  logic              low_ready_q;
   logic [BlockW-1:0] m_q;
   logic              m_ready_q;
   logic [BlockW-1:0] nprime_q;
@@ -501,7 +536,7 @@ module pri_mont_half_seq
         if (n_all_ready) state_d = HS_DONE;
       end
       HS_A: begin
-        if (a_last_grant) state_d = HS_LOW;
+        if (a_last_grant) state_d = (early_q_q == 2'd2) ? HS_M_WAIT : HS_LOW;
       end
       HS_LOW: begin
         if (grant_i) state_d = TwoQ ? HS_Q2 : HS_M_WAIT;
@@ -513,7 +548,7 @@ module pri_mont_half_seq
         if (grant_i) state_d = HS_MN;
       end
       HS_MN: begin
-        if (grant_i && cycle_q == issue_cycles - 1'b1) state_d = last_block ? HS_FINAL : HS_A;
+        if (pass_last_grant) state_d = last_block ? HS_FINAL : HS_A;
       end
       HS_FINAL: begin
         if (final_valid_i) state_d = HS_OUT;
@@ -534,6 +569,8 @@ module pri_mont_half_seq
       words_q     <= '0;
       block_q     <= '0;
       cycle_q     <= '0;
+      ahead_q     <= '0;
+      early_q_q   <= 2'd0;
       low_ready_q <= 1'b0;
       m_ready_q   <= 1'b0;
       iter_q      <= '0;
@@ -545,6 +582,8 @@ module pri_mont_half_seq
         words_q     <= '0;
         block_q     <= '0;
         cycle_q     <= '0;
+        ahead_q     <= '0;
+        early_q_q   <= 2'd0;
         low_ready_q <= 1'b0;
         m_ready_q   <= 1'b0;
         iter_q      <= '0;
@@ -554,23 +593,33 @@ module pri_mont_half_seq
           words_q     <= start_words_i;
           block_q     <= '0;
           cycle_q     <= '0;
+          ahead_q     <= '0;
+          early_q_q   <= 2'd0;
           low_ready_q <= 1'b0;
           m_ready_q   <= 1'b0;
           iter_q      <= '0;
           step_q      <= 1'b0;
         end
-        if (a_grant || mn_grant) begin
+        if (ahead_grant) ahead_q <= ahead_q + 1'b1;
+        if (a_row_grant || mn_grant) begin
           cycle_q <= pass_last_grant ? '0 : cycle_q + 1'b1;
-          if (state_q == HS_MN && pass_last_grant) block_q <= block_q + 1'b1;
+          if (state_q == HS_MN && pass_last_grant) begin
+            block_q <= block_q + 1'b1;
+            cycle_q <= ahead_q;
+            ahead_q <= '0;
+          end
         end
-        if (state_q == HS_LOW && grant_i) begin
+        if ((state_q == HS_LOW || early_q1) && grant_i) begin
           low_ready_q <= 1'b0;
         end else if (low_valid_i) begin
           low_ready_q <= 1'b1;
         end
+        if (early_q1 && grant_i) early_q_q <= TwoQ ? 2'd1 : 2'd2;
+        if (early_q2 && grant_i) early_q_q <= 2'd2;
         if (state_q == HS_M_WAIT && grant_i) begin
           m_ready_q <= 1'b0;
-        end else if (block_valid_i && state_q == HS_M_WAIT) begin
+          early_q_q <= 2'd0;
+        end else if (block_valid_i && (state_q == HS_M_WAIT || state_q == HS_A)) begin
           m_ready_q <= 1'b1;
         end
         if (state_q == HS_NP_WAIT && newton_result) begin
@@ -590,7 +639,7 @@ module pri_mont_half_seq
       newton_t_q <= '0;
     end else begin
       if (low_valid_i) low_q <= low_i;
-      if (block_valid_i && state_q == HS_M_WAIT) m_q <= block_i & digit_mask;
+      if (block_valid_i && (state_q == HS_M_WAIT || state_q == HS_A)) m_q <= block_i & digit_mask;
       if (state_q == HS_SEED && seed_done) newton_y_q <= seed_value();
       if (state_q == HS_NP_WAIT && newton_result) begin
         if (step_q) newton_y_q <= newton_value;
@@ -619,6 +668,14 @@ module pri_mont_half_seq
       HS_A: begin
         request_o  = b_ready_q && a_ready && columns_ready;
         tag_o.kind = IK_A;
+        if (early_q2) begin
+          request_o  = 1'b1;
+          lock_o     = 1'b1;
+          tag_o.kind = IK_Q2;
+        end else if (early_q1) begin
+          request_o  = 1'b1;
+          tag_o.kind = IK_Q1;
+        end
       end
       HS_LOW: begin
         request_o  = low_ready_q || low_valid_i;
@@ -635,6 +692,15 @@ module pri_mont_half_seq
         tag_o.shift = last_block ? last_shift : 3'(K);
         for (int unsigned k = 0; k < K; k++) begin
           digits_o[k] = (state_q == HS_MN) ? m_q[DigitW*k+:DigitW] : m_now[DigitW*k+:DigitW];
+        end
+        if (ahead_ok) begin
+          request_o   = 1'b1;
+          tag_o.kind  = IK_A;
+          tag_o.cycle = ahead_q;
+          tag_o.first = 1'b0;
+          tag_o.last  = (block_q + 1'b1 == blocks - 1'b1);
+          tag_o.shift = '0;
+          digits_o    = b_digits_q;
         end
       end
       HS_NP_MUL, HS_NP_MUL2: begin
@@ -675,9 +741,12 @@ module pri_mont_half_seq
   `PRI_ASSERT(SeqGrantRequested, !grant_i || request_o)
   `PRI_ASSERT(SeqWordsInRange,
               !start_i || (32'(start_words_i) >= 3 && 32'(start_words_i) <= MaxDigits))
-  `PRI_ASSERT(
-      SeqPassStartDrained,
-      !(grant_i && cycle_q == '0 && (state_q == HS_A || state_q == HS_MN)) || (state_q == HS_A ? a_pulse_q == '0 : mn_pulse_q == '0))
+  `PRI_ASSERT(SeqPassStartDrained, !(a_grant && a_cycle == '0) || a_pulse_q == '0)
+  `PRI_ASSERT(SeqMnStartDrained,
+              !(mn_grant && state_q == HS_MN && cycle_q == '0) || mn_pulse_q == '0)
+  // The M*N cycles stop checking the A columns once the next A pass begins
+  `PRI_ASSERT(SeqAheadWritten, !(ahead_grant && ahead_q == '0) || a_written_q == pass_cycles)
+  `PRI_ASSERT(SeqAheadNotLast, !ahead_grant || ahead_q != operand_cycles - 1'b1)
   // Words of a running operation only for the product just started
   `PRI_ASSERT(
       SeqLoadWhileRunning,
