@@ -40,7 +40,7 @@ constexpr uint64_t kWatchdog = 20000;  // cycles from start to done
 constexpr uint64_t kWipeLimit = 32;
 constexpr int kOpNprime = 0, kOpProduct = 1;
 constexpr int kSelA = 0, kSelB = 1, kSelN = 3;
-constexpr int kStateLow = 8;  // HS_LOW, entered when an A pass has issued
+constexpr int kStateMWait = 10;  // HS_M_WAIT, entered once a block after its quotient issued
 
 constexpr int index_width() {
   int w = 0;
@@ -398,7 +398,7 @@ class Harness {
     }
     for (int c = 0; c < 2; ++c) {
       int state = (dut_->state_o >> (4 * c)) & 0xf;
-      if (state == kStateLow && last_state_[c] != kStateLow) low_entries[c].push_back(cycles_);
+      if (state == kStateMWait && last_state_[c] != kStateMWait) low_entries[c].push_back(cycles_);
       last_state_[c] = state;
     }
     if (dut_->result_valid_o && dut_->result_ready_i) {
