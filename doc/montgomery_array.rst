@@ -176,7 +176,7 @@ product has read both operands by then.
 4.2 Passes and blocks
 ---------------------
 
-Each block of a product takes three kinds of issue cycle, in this order:
+Each block of a product takes three kinds of issue cycle:
 
 1. A pass: one cycle for every two words of A, lane (g, t) taking A word
    2c + g and digit t of B for group cycle c. The products are added into S.
@@ -198,18 +198,34 @@ or carries is nonzero. The low-sum unit adds that carry into the new column
 
 A block starts its A pass as soon as the columns it reads have been written
 by the M*N pass of the previous block. A block therefore depends on the
-previous one through the quotient and the M*N columns (the quotient loop),
-and within a pass every cycle issues. Issuing the next A pass before M is
-known would shorten the loop and is not done in this version.
+previous one through the quotient and the M*N columns (the quotient loop).
+The A cycles of the next block do not wait for the end of the M*N pass. Each
+one issues between the M*N cycles of its context once the columns it reads
+are written, and it goes ahead of the M*N cycles of its own context, so the
+next low sum and quotient start while the M*N pass is still issuing. Each
+pass keeps its own rows of products and its own carry for this. The two Q
+cycles of a block issue as soon as its low sum is ready, between A cycles of
+the same block that still wait for their columns.
 
-A pass issues ceil((s + 5) / 2) cycles. Its last cycles carry no lane
-operands and only retire the top columns, which take products of the two
-previous cycles of the same context. The column sums therefore keep the last
-two rows of products of each context, so the contexts can alternate cycle by
-cycle. Cycle c of an M*N pass waits until the columns of cycle c of the A
-pass are written, and cycle c of the next A pass waits for the columns of
-cycle c + 2 of the M*N pass. A pass cycle may issue five cycles after the
-issue cycle whose columns it reads.
+A pass covers ceil((s + 5) / 2) column cycles, of which only the first
+ceil(s / 2) carry lane operands. Only those are issued. The last two or three
+cycles retire the top columns, which take products of the two previous
+cycles of the same pass. They run on a pair of tail column adders that each
+context has of its own, in the cycles right after the last operand cycle,
+while the lanes serve other work. The M*N pass of the last block is the
+exception. It issues its top cycles on the lanes, because its columns feed
+the final subtraction (section 4.5) in order. The column sums keep the last
+two rows of products of each pass of each context, so the contexts can
+alternate cycle by cycle.
+
+Cycle c of an M*N pass waits until the columns of cycle c of the A pass are
+written, and cycle c of the next A pass waits for the columns of cycle c + 2
+of the M*N pass. Column words that retire in the cycle in which a pass cycle
+takes its old sum, or in the cycle before, go around the running-sum files,
+so a pass cycle may issue three cycles after the issue cycle whose columns
+it reads. The running-sum files of a group have three read and three write
+ports, one for the issued cycles and one for the tail adders of each
+context.
 
 4.3 Two contexts
 ----------------
@@ -432,19 +448,24 @@ The budgets below are those of Primrose-PKA Architecture, section 11, with
 the figures measured by ``make test-pri_mont``. Cycles count from the
 accepting clock edge to the done pulse, with no grant refused.
 
-=========================================================  ========
-Item                                                       Budget
-=========================================================  ========
-L_m, s = 4, one half, one operand forwarded                32
-Quotient loop per block                                    21
-PAIR at s = 16 on context 0 and on context 1, both done    150
-MOD_LOAD at any s                                          100
-=========================================================  ========
+=========================================================  ========  ========
+Item                                                       Budget    Measured
+=========================================================  ========  ========
+L_m, s = 4, one half, one operand forwarded                32        54
+Quotient loop per block (product at s = 8 less s = 4)      21        34
+PAIR at s = 16 on context 0 and on context 1, both done    150       192
+PAIR at s = 16, sixteen steps on both contexts, per step             183.6
+MOD_LOAD at any s (s = 4 and s = 64)                       100       95
+=========================================================  ========  ========
+
+A single product on one context takes 156 cycles at s = 16, 313 at s = 32
+and 1,097 at s = 64 in the same run.
 
 The review of this specification (Primrose-PKA Design Review Findings,
 section 2) recomputed the first three items from the latencies above: at
 least 33 cycles for L_m, 29 for the quotient loop at s of 8 or more, and
 about 167 for the PAIR step, because each half issues 144 lane cycles for
 it. The budgets stand. A measured miss is listed in the known issues with
-its figure, and an RSA-2048 CRT job still fits the 220,000-cycle target at
-about 210,000.
+its figure. An RSA-2048 CRT job, which runs 1,089 ladder steps of one PAIR on
+each context, takes 240,219 compute cycles in
+``make test-pri_compute-long`` against its target of 220,000.
