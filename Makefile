@@ -14,12 +14,8 @@ JOBS      ?= 2
 TEST_PARALLEL ?= $(JOBS)
 
 # Model files are compiled one by one rather than in groups, so that a mutant
-# copy recompiles only the files that its fault changes. They are compiled
-# without the precompiled header, which every model file also includes as
-# text, because its bytes differ between build folders and so no object file
-# would be shared between a mutant copy and the unit test.
-VFLAGS_COMMON := --assert --x-assign unique --x-initial unique --output-groups 0 \
-  -MAKEFLAGS VK_PCH_I_FAST= -MAKEFLAGS VK_PCH_I_SLOW=
+# copy recompiles only the files that its fault changes
+VFLAGS_COMMON := --assert --x-assign unique --x-initial unique --output-groups 0
 
 # Compiler cache in the build folder
 # Every C++ compile of a Verilator build goes through it, so targets and
