@@ -103,15 +103,13 @@ Every Verilator build compiles through ccache, with its cache in
 `build/ccache`, so the unmodified mutant copies and the unit tests share the
 object files of the testbenches they have in common, and a mutant copy
 recompiles only the model files that its fault changes. Verilator keeps the
-model files apart (`--output-groups 0`) for this reason, and compiles them
-without its precompiled header, whose bytes differ between build folders, so
-that the copies find the unit builds' object files. The fast model code
+model files apart (`--output-groups 0`) for this reason. The fast model code
 of the top level is compiled at `-O1` and the model's set-up code at `-O0`.
 The key store, operand memory, guard and ring testbenches, whose runs take
 seconds, are compiled at `-O0`.
 
 A two-core `.ci/run` (a clean clone, an empty HOME and `taskset -c 0,1`)
-took 2,731 seconds, before the precompiled header was turned off. Its test
+took 2,731 seconds. Its test
 targets used 4,150 CPU seconds, against 5,578 in the six-core run before
 these changes. The CPU seconds of the largest
 targets are given in the following table.
@@ -236,6 +234,12 @@ Each line gives the issue and its reason.
   about 35 minutes on two free cores, which was not measured. The run before
   the compiler cache and build changes was stopped after 37.5 minutes, with
   the top-level build still compiling after 38 minutes.
+- The compiler cache shares less than it could between a mutant copy and the
+  unit test: the bytes of Verilator's precompiled header differ between build
+  folders, so every model file compiled with it misses the cache in the
+  other folder. Compiling without it made the cache work for the key store,
+  but the top-level build then took 439 CPU seconds instead of 255, so it is
+  still used.
 - Formal proofs (`make formal`, outside CI) are incomplete: the ring proof
   is bounded at depth 20 (the first completion after reset), and both bounded
   runs of the array's half engine (block sizes 2 and 4) time out before the
