@@ -29,6 +29,14 @@ module pri_ecc
     input  logic                  token_valid_i,
     output logic                  token_ready_o,
     input  scan_token_t           token_i,
+    output logic                  blind_valid_o,
+    input  logic                  blind_ready_i,
+    output blind_req_t            blind_req_o,
+    input  blind_done_t           blind_done_i,
+    output logic                  svc_valid_o,
+    input  logic                  svc_ready_i,
+    output svc_req_t              svc_req_o,
+    input  svc_done_t             svc_done_i,
     input  logic                  const_valid_i,
     output logic                  const_ready_o,
     input  const_req_t            const_req_i,
@@ -41,8 +49,6 @@ module pri_ecc
 
   curve_e                     engine_curve;
   curve_info_t                engine_info;
-  exp_index_t                 exp_index;
-  logic                       exp_bit;
   curve_e                     writer_curve;
   curve_info_t                writer_info;
   const_e                     writer_const;
@@ -52,8 +58,6 @@ module pri_ecc
   pri_ecc_curves u_curves (
       .info_curve_i(engine_curve),
       .info_o      (engine_info),
-      .exp_index_i (exp_index),
-      .exp_bit_o   (exp_bit),
       .row_curve_i (writer_curve),
       .row_info_o  (writer_info),
       .row_const_i (writer_const),
@@ -85,10 +89,16 @@ module pri_ecc
       .token_valid_i   (token_valid_i),
       .token_ready_o   (token_ready_o),
       .token_i         (token_i),
+      .blind_valid_o   (blind_valid_o),
+      .blind_ready_i   (blind_ready_i),
+      .blind_req_o     (blind_req_o),
+      .blind_done_i    (blind_done_i),
+      .svc_valid_o     (svc_valid_o),
+      .svc_ready_i     (svc_ready_i),
+      .svc_req_o       (svc_req_o),
+      .svc_done_i      (svc_done_i),
       .curve_o         (engine_curve),
       .curve_info_i    (engine_info),
-      .exp_index_o     (exp_index),
-      .exp_bit_i       (exp_bit),
       .state_chk_o     (state_chk_o)
   );
 

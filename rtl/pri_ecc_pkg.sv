@@ -10,84 +10,153 @@ package pri_ecc_pkg;
   // Sizes
   // ===========================================================================
 
-  localparam int unsigned EccRegs = 24;
-  localparam int unsigned EccRegW = 5;
-  localparam int unsigned RomAddrW = 8;
-  localparam int unsigned ExpIndexW = 10;  // bit index into p - 2, up to 520
+  localparam int unsigned EccRegs = 82;  // 82 registers of 12 words below word 992
+  localparam int unsigned EccRegW = 7;
+  localparam int unsigned RomAddrW = 10;  // upper half: the verify bank
+  localparam int unsigned RomBankW = RomAddrW - 1;
+  localparam int unsigned BitIndexW = 10;  // ladder bit index, up to 767
   localparam int unsigned StackDepth = 4;
   localparam int unsigned StackPtrW = 3;
   localparam int unsigned AluSlots = 4;  // ALU commands in flight
   localparam int unsigned AluCountW = 3;
-  localparam int unsigned NumConsts = 9;
+  localparam int unsigned NumConsts = 13;
   localparam int unsigned ConstW = 4;
   localparam int unsigned RowW = 2;  // four-word rows of one constant, up to 3
+  localparam int unsigned ImmIndexW = 4;
 
-  // The array and ALU contexts that hold p
-  localparam logic [1:0] EccModId = 2'd2;
+  // Array modulus identifiers and the ALU context of the point sequencer
+  localparam logic [1:0] EccModIdP = 2'd2;
+  localparam logic [1:0] EccModIdN = 2'd3;
   localparam logic EccAluContext = 1'b1;
+
+  // ECDSA_SIGN outcome for k, r or s zero (status code 0x02)
+  localparam status_e StSignRetry = status_e'(8'h02);
 
   typedef logic [EccRegW-1:0] ecc_reg_t;
   typedef logic [EccRegs-1:0] reg_mask_t;
   typedef logic [RomAddrW-1:0] rom_addr_t;
-  typedef logic [ExpIndexW-1:0] exp_index_t;
+  typedef logic [RomBankW-1:0] rom_bank_addr_t;
+  typedef logic [BitIndexW-1:0] bit_index_t;
 
   // ===========================================================================
   // Window registers
   // ===========================================================================
 
-  // Register k starts at region_base(window, k, s), so the load stage's
-  // RG_N, RG_A and RG_B are registers 0, 1 and 2. The whole map is kept here
-  // for the ring and the later programs, so some names have no reader yet.
+  // Register k starts at region_base(window, k, s). Operand codes from
+  // RegRandom name single words of the random area at window word 992:
+  // RegRandom + i is word i, RegRandomHigh + i is word s + i. RegScalarHigh
+  // is word s of RegScalar.
   /* verilator lint_off UNUSEDPARAM */
-  localparam ecc_reg_t RegIo0 = 5'd0;
-  localparam ecc_reg_t RegIo1 = 5'd1;
-  localparam ecc_reg_t RegIo2 = 5'd2;
-  localparam ecc_reg_t RegIo3 = 5'd3;
-  localparam ecc_reg_t RegIo4 = 5'd4;
-  localparam ecc_reg_t RegIo5 = 5'd5;
+  localparam ecc_reg_t RegIo0 = 7'd0;
+  localparam ecc_reg_t RegIo1 = 7'd1;
+  localparam ecc_reg_t RegIo2 = 7'd2;
+  localparam ecc_reg_t RegIo3 = 7'd3;
+  localparam ecc_reg_t RegIo4 = 7'd4;
+  localparam ecc_reg_t RegIo5 = 7'd5;
 
-  // Point accumulator (Montgomery domain, Jacobian)
-  localparam ecc_reg_t RegX = 5'd6;
-  localparam ecc_reg_t RegY = 5'd7;
-  localparam ecc_reg_t RegZ = 5'd8;
+  // Ladder pairs. An instruction with swap set addresses X0/X1 and Y0/Y1
+  // (Z0/Z1 in the X25519 ladder) through the scalar bit: index ^ bit.
+  localparam ecc_reg_t RegX = 7'd6;
+  localparam ecc_reg_t RegX1 = 7'd7;
+  localparam ecc_reg_t RegY = 7'd8;
+  localparam ecc_reg_t RegY1 = 7'd9;
+  localparam ecc_reg_t RegZ = 7'd10;
+  localparam ecc_reg_t RegSwapLow = 7'd6;
+  localparam ecc_reg_t RegSwapHigh = 7'd9;
 
   // Scratch
-  localparam ecc_reg_t RegW0 = 5'd9;
-  localparam ecc_reg_t RegW1 = 5'd10;
-  localparam ecc_reg_t RegW2 = 5'd11;
-  localparam ecc_reg_t RegW3 = 5'd12;
-  localparam ecc_reg_t RegW4 = 5'd13;
-  localparam ecc_reg_t RegW5 = 5'd14;
+  localparam ecc_reg_t RegW0 = 7'd11;
+  localparam ecc_reg_t RegW1 = 7'd12;
+  localparam ecc_reg_t RegW2 = 7'd13;
+  localparam ecc_reg_t RegW3 = 7'd14;
 
   // Curve constants, placed by the constant writer
-  localparam ecc_reg_t RegConst = 5'd15;
-  localparam ecc_reg_t RegP = 5'd15;
-  localparam ecc_reg_t RegN = 5'd16;
-  localparam ecc_reg_t RegA = 5'd17;
-  localparam ecc_reg_t RegB = 5'd18;
-  localparam ecc_reg_t RegGx = 5'd19;
-  localparam ecc_reg_t RegGy = 5'd20;
-  localparam ecc_reg_t RegC = 5'd21;
-  localparam ecc_reg_t RegR2 = 5'd22;
-  localparam ecc_reg_t RegOne = 5'd23;
+  localparam ecc_reg_t RegConst = 7'd15;
+  localparam ecc_reg_t RegP = 7'd15;
+  localparam ecc_reg_t RegN = 7'd16;
+  localparam ecc_reg_t RegA = 7'd17;
+  localparam ecc_reg_t RegB = 7'd18;
+  localparam ecc_reg_t RegGx = 7'd19;
+  localparam ecc_reg_t RegGy = 7'd20;
+  localparam ecc_reg_t RegC = 7'd21;
+  localparam ecc_reg_t RegR2 = 7'd22;
+  localparam ecc_reg_t RegOne = 7'd23;
+  localparam ecc_reg_t RegR2N = 7'd24;
+  localparam ecc_reg_t RegOneN = 7'd25;
+  localparam ecc_reg_t RegPm2 = 7'd26;
+  localparam ecc_reg_t RegNm2 = 7'd27;
+
+  // Blinded scalar (two registers) and the service's four scratch registers
+  localparam ecc_reg_t RegScalar = 7'd28;
+  localparam ecc_reg_t RegSvcScratch = 7'd30;
+  localparam ecc_reg_t RegSvcScratch2 = 7'd34;
+
+  // Further scratch
+  localparam ecc_reg_t RegW4 = 7'd38;
+  localparam ecc_reg_t RegW5 = 7'd39;
+  localparam ecc_reg_t RegW6 = 7'd40;
+  localparam ecc_reg_t RegW7 = 7'd41;
+  localparam ecc_reg_t RegW8 = 7'd42;
+  localparam ecc_reg_t RegW9 = 7'd43;
+  localparam ecc_reg_t RegW10 = 7'd44;
+  localparam ecc_reg_t RegW11 = 7'd45;
+  localparam ecc_reg_t RegW12 = 7'd46;
+  localparam ecc_reg_t RegW13 = 7'd47;
+  localparam ecc_reg_t RegW14 = 7'd48;
+  localparam ecc_reg_t RegW15 = 7'd49;
+  localparam ecc_reg_t RegW16 = 7'd50;
+  localparam ecc_reg_t RegW17 = 7'd51;
+
+  // Scalar values of ECDSA_SIGN, Montgomery form modulo n
+  localparam ecc_reg_t RegK = 7'd52;
+  localparam ecc_reg_t RegKInv = 7'd53;
+  localparam ecc_reg_t RegE = 7'd54;
+  localparam ecc_reg_t RegD = 7'd55;
+  localparam ecc_reg_t RegR = 7'd56;
+  localparam ecc_reg_t RegS = 7'd57;
+  localparam ecc_reg_t RegSum = 7'd58;
+
+  // Second co-Z Z register and the masked u of X25519
+  localparam ecc_reg_t RegZ2 = 7'd59;
+  localparam ecc_reg_t RegU = 7'd60;
+
+  // Co-Z sum of XYCZ-ADDC and the scratch of XYCZ-ADD
+  localparam ecc_reg_t RegSx = 7'd61;
+  localparam ecc_reg_t RegSy = 7'd62;
+  localparam ecc_reg_t RegV0 = 7'd63;
+  localparam ecc_reg_t RegV1 = 7'd64;
+  localparam ecc_reg_t RegV2 = 7'd65;
+  localparam ecc_reg_t RegV3 = 7'd66;
+  localparam ecc_reg_t RegV4 = 7'd67;
+  localparam ecc_reg_t RegV5 = 7'd68;
+  localparam ecc_reg_t RegV6 = 7'd69;
+
+  localparam ecc_reg_t RegLast = 7'd81;
+  localparam ecc_reg_t RegScalarHigh = 7'd95;  // word s of the blinded scalar
+  localparam ecc_reg_t RegRandom = 7'd96;
+  localparam ecc_reg_t RegRandomHigh = 7'd112;
   /* verilator lint_on UNUSEDPARAM */
 
   // ===========================================================================
   // Curve table
   // ===========================================================================
 
-  // Constants in window order from RegConst. Curve25519 keeps a24 in the
-  // a slot and the base u in the Gx slot.
+  // Constants in window order from RegConst. Curve25519 keeps a24 R in the
+  // a slot, the base u in the Gx slot and zero in the n slots.
   typedef enum logic [ConstW-1:0] {
-    K_P   = 4'd0,  // p
-    K_N   = 4'd1,  // n
-    K_A   = 4'd2,  // a R mod p
-    K_B   = 4'd3,  // b R mod p
-    K_GX  = 4'd4,  // Gx R mod p
-    K_GY  = 4'd5,  // Gy R mod p
-    K_C   = 4'd6,  // ceil(2^(t+65) / n), t = bitlen(n)
-    K_R2  = 4'd7,  // R^2 mod p
-    K_ONE = 4'd8   // R mod p
+    K_P    = 4'd0,   // p
+    K_N    = 4'd1,   // n
+    K_A    = 4'd2,   // a R mod p
+    K_B    = 4'd3,   // b R mod p
+    K_GX   = 4'd4,   // Gx R mod p
+    K_GY   = 4'd5,   // Gy R mod p
+    K_C    = 4'd6,   // ceil(2^(t+65) / n), t = bitlen(n)
+    K_R2   = 4'd7,   // R^2 mod p
+    K_ONE  = 4'd8,   // R mod p
+    K_R2N  = 4'd9,   // R^2 mod n
+    K_ONEN = 4'd10,  // R mod n
+    K_PM2  = 4'd11,  // p - 2
+    K_NM2  = 4'd12   // n - 2
   } const_e;
 
   typedef struct packed {
@@ -95,7 +164,7 @@ package pri_ecc_pkg;
     logic        weierstrass;  // short Weierstrass form
     logic        a_minus3;     // a = p - 3
     word_count_t words;
-    exp_index_t  exp_top;      // index of the top bit of p - 2
+    bit_index_t  ladder_top;   // first ladder bit: t + 64, or 254 for X25519
   } curve_info_t;
 
   typedef struct packed {
@@ -122,50 +191,81 @@ package pri_ecc_pkg;
   // Micro-instructions
   // ===========================================================================
 
-  typedef enum logic [3:0] {
-    UO_MUL    = 4'd0,  // dest = a * b * R^-1 mod p on a free array slot
-    UO_ALU    = 4'd1,  // ALU command alu_op
-    UO_MODL   = 4'd2,  // load p into array slot `slot` when the slot is ours
-    UO_JUMP   = 4'd3,
-    UO_CALL   = 4'd4,
-    UO_RET    = 4'd5,
-    UO_BRANCH = 4'd6,  // on cond, after every command has finished
-    UO_SETC   = 4'd7,  // counter = exp_top
-    UO_LOOP   = 4'd8,  // counter != 0: counter - 1 and jump
-    UO_END    = 4'd9   // finish with status, after every command
+  typedef enum logic [4:0] {
+    UO_MUL    = 5'd0,   // dest = a * b * R^-1 mod p (or n) on a free array slot
+    UO_ALU    = 5'd1,   // ALU command alu_op
+    UO_MODL   = 5'd2,   // load p (or n) into array slot `slot` when the slot is ours
+    UO_JUMP   = 5'd3,
+    UO_CALL   = 5'd4,
+    UO_RET    = 5'd5,
+    UO_BRANCH = 5'd6,   // on cond, after every command has finished
+    UO_SETC   = 5'd7,   // counter = first ladder bit of the curve
+    UO_LOOP   = 5'd8,   // counter != 0: counter - 1 and jump
+    UO_END    = 5'd9,   // finish with status, after every command
+    UO_BLIND  = 5'd10,  // BL_BLIND of src_a by n: dest, dest + 1
+    UO_READ   = 5'd11,  // BL_READ of word imm_index of src_a into the read word
+    UO_BIT    = 5'd12,  // ladder bit = bit `counter` of the scalar at src_a
+    UO_SVC    = 5'd13,  // service call: dest = src_a^-1 mod p (or n), scratch src_b
+    UO_SVCW   = 5'd14,  // wait for the service, end the job on its failure
+    UO_SYNC   = 5'd15   // wait until every command has finished
   } uop_e;
 
-  typedef enum logic [2:0] {
-    CD_ZERO      = 3'd0,
-    CD_NONZERO   = 3'd1,
-    CD_LESS      = 3'd2,
-    CD_NOT_LESS  = 3'd3,
-    CD_EQUAL     = 3'd4,
-    CD_NOT_EQUAL = 3'd5,
-    CD_A_MINUS3  = 3'd6
+  typedef enum logic [3:0] {
+    CD_ZERO      = 4'd0,
+    CD_NONZERO   = 4'd1,
+    CD_LESS      = 4'd2,
+    CD_NOT_LESS  = 4'd3,
+    CD_EQUAL     = 4'd4,
+    CD_NOT_EQUAL = 4'd5,
+    CD_A_MINUS3  = 4'd6
   } cond_e;
+
+  // Sticky outcome of MA_ZERO and MA_CMP commands
+  typedef enum logic [2:0] {
+    CK_NONE   = 3'd0,
+    CK_RANGE  = 3'd1,  // MA_CMP: a must be below b
+    CK_CURVE  = 3'd2,  // MA_CMP: a must equal b, MA_ZERO: a must be nonzero
+    CK_VERIFY = 3'd3,  // MA_CMP: a must equal b
+    CK_RETRY  = 3'd4,  // MA_ZERO: a zero asks for a new nonce
+    CK_ZERO   = 3'd5   // MA_ZERO: a zero X25519 output
+  } check_e;
 
   // Select bit of MA_SELECT
   typedef enum logic [1:0] {
     SL_ZERO = 2'd0,
     SL_ONE  = 2'd1,
-    SL_EXP  = 2'd2   // bit `counter` of p - 2
+    SL_BIT  = 2'd2,  // ladder bit
+    SL_READ = 2'd3   // bit 63 of the read word
   } select_src_e;
 
+  // Value of MA_IMM, written at word imm_index
+  typedef enum logic [1:0] {
+    IM_ZERO = 2'd0,
+    IM_ONE  = 2'd1,
+    IM_TOP  = 2'd2,  // 2^63
+    IM_READ = 2'd3   // the read word
+  } imm_src_e;
+
   typedef struct packed {
-    uop_e        op;
-    malu_op_e    alu_op;
-    ecc_reg_t    dest;
-    ecc_reg_t    src_a;
-    ecc_reg_t    src_b;
-    ecc_reg_t    src_c;
-    select_src_e select;
-    logic        imm_one;  // MA_IMM writes 1, else 0
-    logic        range;    // MA_CMP is a result range check against p
-    cond_e       cond;
-    logic [1:0]  slot;
-    status_e     status;
-    rom_addr_t   target;
+    uop_e                 op;
+    malu_op_e             alu_op;
+    ecc_reg_t             dest;
+    ecc_reg_t             src_a;
+    ecc_reg_t             src_b;
+    ecc_reg_t             src_c;
+    select_src_e          select;
+    imm_src_e             imm;
+    logic [ImmIndexW-1:0] imm_index;
+    logic                 imm_set_low;    // IM_READ: bit 0 set
+    logic                 imm_clear_top;  // IM_READ: bits 63 and 62 cleared
+    check_e               check;
+    logic                 swap;           // ladder pairs addressed through the bit
+    logic                 modn;           // modulus n, else p
+    logic                 from_checks;    // UO_END: the check flags choose the status
+    cond_e                cond;
+    logic [1:0]           slot;
+    status_e              status;
+    rom_addr_t            target;
   } uinstr_t;
 
   // ===========================================================================
@@ -187,6 +287,14 @@ package pri_ecc_pkg;
     instr.dest  = dest;
     instr.src_a = src_a;
     instr.src_b = src_b;
+    return instr;
+  endfunction
+
+  // Product modulo n
+  function automatic uinstr_t u_muln(ecc_reg_t dest, ecc_reg_t src_a, ecc_reg_t src_b);
+    uinstr_t instr;
+    instr      = u_mul(dest, src_a, src_b);
+    instr.modn = 1'b1;
     return instr;
   endfunction
 
@@ -217,14 +325,41 @@ package pri_ecc_pkg;
     return u_alu(MA_SUB_SUB, dest, src_a, src_b, src_c);
   endfunction
 
+  // dest = a + b - c
+  function automatic uinstr_t u_addsub(ecc_reg_t dest, ecc_reg_t src_a, ecc_reg_t src_b,
+                                       ecc_reg_t src_c);
+    return u_alu(MA_ADD_SUB, dest, src_a, src_b, src_c);
+  endfunction
+
   function automatic uinstr_t u_copy(ecc_reg_t dest, ecc_reg_t src_a);
     return u_alu(MA_COPY, dest, src_a, src_a, src_a);
   endfunction
 
   function automatic uinstr_t u_imm(ecc_reg_t dest, logic one);
     uinstr_t instr;
-    instr         = u_alu(MA_IMM, dest, dest, dest, dest);
-    instr.imm_one = one;
+    instr     = u_alu(MA_IMM, dest, dest, dest, dest);
+    instr.imm = one ? IM_ONE : IM_ZERO;
+    return instr;
+  endfunction
+
+  // dest = value at word index, other words zero
+  function automatic uinstr_t u_imm_word(ecc_reg_t dest, imm_src_e value,
+                                         logic [ImmIndexW-1:0] index);
+    uinstr_t instr;
+    instr           = u_alu(MA_IMM, dest, dest, dest, dest);
+    instr.imm       = value;
+    instr.imm_index = index;
+    return instr;
+  endfunction
+
+  // dest = the read word at word index, bit 0 set or bits 63 and 62 cleared
+  // on request
+  function automatic uinstr_t u_imm_read(ecc_reg_t dest, logic [ImmIndexW-1:0] index, logic set_low,
+                                         logic clear_top);
+    uinstr_t instr;
+    instr               = u_imm_word(dest, IM_READ, index);
+    instr.imm_set_low   = set_low;
+    instr.imm_clear_top = clear_top;
     return instr;
   endfunction
 
@@ -237,29 +372,45 @@ package pri_ecc_pkg;
     return instr;
   endfunction
 
-  function automatic uinstr_t u_cmp(ecc_reg_t src_a, ecc_reg_t src_b, logic range);
+  function automatic uinstr_t u_cmp(ecc_reg_t src_a, ecc_reg_t src_b, check_e check);
     uinstr_t instr;
     instr       = u_alu(MA_CMP, src_a, src_a, src_b, src_b);
-    instr.range = range;
+    instr.check = check;
     return instr;
   endfunction
 
-  function automatic uinstr_t u_zero(ecc_reg_t src_a);
-    return u_alu(MA_ZERO, src_a, src_a, src_a, src_a);
+  function automatic uinstr_t u_zero(ecc_reg_t src_a, check_e check);
+    uinstr_t instr;
+    instr       = u_alu(MA_ZERO, src_a, src_a, src_a, src_a);
+    instr.check = check;
+    return instr;
   endfunction
 
-  function automatic uinstr_t u_load_alu();
-    return u_alu(MA_LOAD_MOD, RegP, RegP, RegP, RegP);
+  // ALU context 1 takes p, or n with modn
+  function automatic uinstr_t u_load_alu(logic modn);
+    uinstr_t instr;
+    instr      = u_alu(MA_LOAD_MOD, RegP, modn ? RegN : RegP, RegP, RegP);
+    instr.modn = modn;
+    return instr;
   endfunction
 
-  function automatic uinstr_t u_load_mont(logic [1:0] slot);
+  function automatic uinstr_t u_load_mont(logic [1:0] slot, logic modn);
     uinstr_t instr;
     instr       = u_nop();
     instr.op    = UO_MODL;
     instr.dest  = RegP;
-    instr.src_a = RegP;
-    instr.src_b = RegP;
+    instr.src_a = modn ? RegN : RegP;
+    instr.src_b = instr.src_a;
     instr.slot  = slot;
+    instr.modn  = modn;
+    return instr;
+  endfunction
+
+  // Ladder form: the pair registers follow the scalar bit
+  function automatic uinstr_t u_swap(uinstr_t base);
+    uinstr_t instr;
+    instr      = base;
+    instr.swap = 1'b1;
     return instr;
   endfunction
 
@@ -283,6 +434,65 @@ package pri_ecc_pkg;
     instr        = u_nop();
     instr.op     = UO_END;
     instr.status = status;
+    return instr;
+  endfunction
+
+  // End of a job program: the first failed check in the order retry, curve
+  // recheck, range, verify, zero output gives the status, otherwise ST_OK.
+  // One instruction for every outcome keeps the cycle count the same.
+  function automatic uinstr_t u_end_release();
+    uinstr_t instr;
+    instr             = u_end(ST_OK);
+    instr.from_checks = 1'b1;
+    return instr;
+  endfunction
+
+  // Scalar src by n with the random word at random, into dest and dest + 1
+  function automatic uinstr_t u_blind(ecc_reg_t dest, ecc_reg_t src_a, ecc_reg_t random);
+    uinstr_t instr;
+    instr       = u_nop();
+    instr.op    = UO_BLIND;
+    instr.dest  = dest;
+    instr.src_a = src_a;
+    instr.src_b = RegN;
+    instr.src_c = random;
+    return instr;
+  endfunction
+
+  // Ladder bit from the scalar at src_a
+  function automatic uinstr_t u_bit(ecc_reg_t src_a);
+    uinstr_t instr;
+    instr       = u_nop();
+    instr.op    = UO_BIT;
+    instr.src_a = src_a;
+    return instr;
+  endfunction
+
+  function automatic uinstr_t u_read(ecc_reg_t src_a, logic [ImmIndexW-1:0] index);
+    uinstr_t instr;
+    instr           = u_nop();
+    instr.op        = UO_READ;
+    instr.src_a     = src_a;
+    instr.imm_index = index;
+    return instr;
+  endfunction
+
+  function automatic uinstr_t u_op(uop_e op);
+    uinstr_t instr;
+    instr    = u_nop();
+    instr.op = op;
+    return instr;
+  endfunction
+
+  // dest = src^-1 R mod p (or n) on the inversion service
+  function automatic uinstr_t u_svc(ecc_reg_t dest, ecc_reg_t src_a, ecc_reg_t scratch, logic modn);
+    uinstr_t instr;
+    instr       = u_nop();
+    instr.op    = UO_SVC;
+    instr.dest  = dest;
+    instr.src_a = src_a;
+    instr.src_b = scratch;
+    instr.modn  = modn;
     return instr;
   endfunction
 

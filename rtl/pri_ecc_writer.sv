@@ -157,7 +157,7 @@ module pri_ecc_writer
   assign done_o.status = status_q;
 
   logic unused_info;
-  assign unused_info = ^{table_info_i.weierstrass, table_info_i.a_minus3, table_info_i.exp_top};
+  assign unused_info = ^{table_info_i.weierstrass, table_info_i.a_minus3, table_info_i.ladder_top};
 
   // ===========================================================================
   // Assertions

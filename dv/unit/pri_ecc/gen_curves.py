@@ -11,10 +11,10 @@ table is written: G on the curve and n G at infinity for the NIST curves.
 
 import sys
 
-CONST_NAMES = ["K_P", "K_N", "K_A", "K_B", "K_GX", "K_GY", "K_C", "K_R2", "K_ONE"]
+CONST_NAMES = ["K_P", "K_N", "K_A", "K_B", "K_GX", "K_GY", "K_C", "K_R2", "K_ONE", "K_R2N",
+               "K_ONEN", "K_PM2", "K_NM2"]
 ROW_WORDS = 4
 MAX_WORDS = 12  # pad4 of the largest field, 9 words
-EXP_BITS = 521
 
 # -----------------------------------------------------------------------------
 # Domain parameters
@@ -115,17 +115,18 @@ def weierstrass_row(curve):
     t = n.bit_length()
     c = -((-(1 << (t + 65))) // n)
     values = [p, n, (p - 3) * r % p, curve["b"] * r % p, curve["gx"] * r % p,
-              curve["gy"] * r % p, c, r * r % p, r % p]
-    return dict(name=curve["name"], words=words, a_minus3=1, weierstrass=1, p=p,
-                values=values)
+              curve["gy"] * r % p, c, r * r % p, r % p, r * r % n, r % n, p - 2, n - 2]
+    return dict(name=curve["name"], words=words, a_minus3=1, weierstrass=1,
+                ladder_top=t + 64, values=values)
 
 
 def x25519_row():
     p = X25519_P
     words = words_of(p.bit_length())
     r = 1 << (64 * words)
-    values = [p, 0, X25519_A24 * r % p, 0, X25519_U * r % p, 0, 0, r * r % p, r % p]
-    return dict(name="CURVE_X25519", words=words, a_minus3=0, weierstrass=0, p=p,
+    values = [p, 0, X25519_A24 * r % p, 0, X25519_U * r % p, 0, 0, r * r % p, r % p, 0, 0,
+              p - 2, 0]
+    return dict(name="CURVE_X25519", words=words, a_minus3=0, weierstrass=0, ladder_top=254,
                 values=values)
 
 
@@ -150,8 +151,6 @@ def emit(rows, out):
     w("(\n")
     w("    input  curve_e                     info_curve_i,\n")
     w("    output curve_info_t                info_o,\n")
-    w("    input  exp_index_t                 exp_index_i,\n")
-    w("    output logic                       exp_bit_o,\n")
     w("    input  curve_e                     row_curve_i,\n")
     w("    output curve_info_t                row_info_o,\n")
     w("    input  const_e                     row_const_i,\n")
@@ -159,7 +158,6 @@ def emit(rows, out):
     w("    output word_t       [NumBanks-1:0] row_o\n")
     w(");\n\n")
     w(f"  localparam int unsigned ConstBits = {const_bits};\n")
-    w(f"  localparam int unsigned ExpBits = {EXP_BITS};\n")
     w("  localparam int unsigned RowBits = NumBanks * WordW;\n\n")
     w("  typedef logic [ConstBits-1:0] constant_t;\n\n")
 
@@ -176,21 +174,11 @@ def emit(rows, out):
         w(f"        result.weierstrass = 1'b{row['weierstrass']};\n")
         w(f"        result.a_minus3    = 1'b{row['a_minus3']};\n")
         w(f"        result.words       = word_count_t'({row['words']});\n")
-        w(f"        result.exp_top     = exp_index_t'({(row['p'] - 2).bit_length() - 1});\n")
+        w(f"        result.ladder_top  = bit_index_t'({row['ladder_top']});\n")
         w("      end\n")
     w("      default: result = '0;\n")
     w("    endcase\n")
     w("    return result;\n")
-    w("  endfunction\n\n")
-
-    w("  // p - 2, the exponent of the Fermat inversion\n")
-    w("  function automatic logic [ExpBits-1:0] p_minus_2(curve_e curve);\n")
-    w("    unique case (curve)\n")
-    for row in rows:
-        w(f"      {row['name']}:\n")
-        w(f"      return {hex_literal(EXP_BITS, row['p'] - 2)};\n")
-    w("      default: return '0;\n")
-    w("    endcase\n")
     w("  endfunction\n\n")
 
     w("  // ===========================================================================\n")
@@ -215,11 +203,8 @@ def emit(rows, out):
     w("    endcase\n")
     w("  endfunction\n\n")
 
-    w("  constant_t               row_constant;\n")
-    w("  logic      [ExpBits-1:0] exponent;\n\n")
+    w("  constant_t row_constant;\n\n")
     w("  assign info_o       = info(info_curve_i);\n")
-    w("  assign exponent     = p_minus_2(info_curve_i);\n")
-    w("  assign exp_bit_o    = exponent[exp_index_i];\n")
     w("  assign row_info_o   = info(row_curve_i);\n")
     w("  assign row_constant = constant(row_curve_i, row_const_i);\n")
     w("  assign row_o        = row_constant[row_index_i*RowBits+:RowBits];\n\n")

@@ -22,6 +22,8 @@ module tb_ecc
     output logic [           7:0] done_status_o,
     output logic                  done_range_checked_o,
     output logic                  done_range_ok_o,
+    output logic                  done_verify_checked_o,
+    output logic                  done_verify_ok_o,
     output logic [           2:0] idle_o,
     output logic                  sweep_done_o,
     output logic                  fault_o,
@@ -29,6 +31,34 @@ module tb_ecc
     output logic                  mont_issue_o,
     output logic                  malu_issue_o,
     input  logic                  trace_i,
+
+    // Blind port, answered by the testbench
+    output logic                  blind_valid_o,
+    input  logic                  blind_ready_i,
+    output logic                  blind_op_o,
+    output logic                  blind_scalar_o,
+    output logic [WordCountW-1:0] blind_words_o,
+    output logic [OpmemAddrW-1:0] blind_exponent_o,
+    output logic [OpmemAddrW-1:0] blind_modulus_o,
+    output logic [OpmemAddrW-1:0] blind_random_o,
+    output logic [OpmemAddrW-1:0] blind_constant_o,
+    output logic [OpmemAddrW-1:0] blind_dest_o,
+    input  logic                  blind_done_valid_i,
+    input  logic [     WordW-1:0] blind_done_data_i,
+
+    // Inversion service, answered by the testbench
+    output logic                  svc_valid_o,
+    input  logic                  svc_ready_i,
+    output logic [           1:0] svc_mod_id_o,
+    output logic [WordCountW-1:0] svc_words_o,
+    output logic [OpmemAddrW-1:0] svc_src_o,
+    output logic [OpmemAddrW-1:0] svc_dest_o,
+    output logic [OpmemAddrW-1:0] svc_modulus_o,
+    output logic [OpmemAddrW-1:0] svc_one_o,
+    output logic [OpmemAddrW-1:0] svc_exponent_o,
+    output logic [OpmemAddrW-1:0] svc_scratch_o,
+    input  logic                  svc_done_valid_i,
+    input  logic [           7:0] svc_done_status_i,
 
     // Curve table: 0 the shipped table, 1 the testbench contents
     input logic        table_select_i,
@@ -47,14 +77,12 @@ module tb_ecc
     input  logic [           3:0]       check_curve_i,
     input  logic [           3:0]       check_const_i,
     input  logic [      RowW-1:0]       check_row_i,
-    input  logic [ ExpIndexW-1:0]       check_exp_index_i,
     output logic [  NumBanks-1:0][63:0] check_row_o,
-    output logic                        check_exp_bit_o,
     output logic                        check_known_o,
     output logic                        check_weierstrass_o,
     output logic                        check_a_minus3_o,
     output logic [WordCountW-1:0]       check_words_o,
-    output logic [ ExpIndexW-1:0]       check_exp_top_o,
+    output logic [ BitIndexW-1:0]       check_ladder_top_o,
 
     // Load-side port of the testbench
     input  logic [NumBanks-1:0]                 dma_valid_i,
@@ -77,6 +105,7 @@ module tb_ecc
   logic                                mont_cmd_ready;
   mont_cmd_t                           mont_cmd;
   logic            [              3:0] mont_done;
+  logic            [              3:0] mont_slot_busy;
   fault_t                              mont_fault;
   logic                                malu_cmd_valid;
   logic                                malu_cmd_ready;
@@ -96,6 +125,33 @@ module tb_ecc
   logic                                zeroize_done;
   const_req_t                          const_req;
   unit_done_t                          const_done;
+  blind_req_t                          blind_req;
+  blind_done_t                         blind_done;
+  svc_req_t                            svc_req;
+  svc_done_t                           svc_done;
+
+  assign blind_op_o            = blind_req.op;
+  assign blind_scalar_o        = blind_req.scalar;
+  assign blind_words_o         = blind_req.words;
+  assign blind_exponent_o      = blind_req.exponent;
+  assign blind_modulus_o       = blind_req.modulus;
+  assign blind_random_o        = blind_req.random;
+  assign blind_constant_o      = blind_req.constant;
+  assign blind_dest_o          = blind_req.dest;
+  assign blind_done.valid      = blind_done_valid_i;
+  assign blind_done.data       = blind_done_data_i;
+  assign svc_mod_id_o          = svc_req.mod_id;
+  assign svc_words_o           = svc_req.words;
+  assign svc_src_o             = svc_req.src;
+  assign svc_dest_o            = svc_req.dest;
+  assign svc_modulus_o         = svc_req.modulus;
+  assign svc_one_o             = svc_req.one;
+  assign svc_exponent_o        = svc_req.exponent;
+  assign svc_scratch_o         = svc_req.scratch;
+  assign svc_done.valid        = svc_done_valid_i;
+  assign svc_done.status       = status_e'(svc_done_status_i);
+  assign done_verify_checked_o = done.verify_checked;
+  assign done_verify_ok_o      = done.verify_ok;
 
   always_comb begin
     job        = '0;
@@ -151,8 +207,6 @@ module tb_ecc
 
   curve_e                     engine_curve;
   curve_info_t                engine_info;
-  exp_index_t                 exp_index;
-  logic                       exp_bit;
   curve_e                     writer_curve;
   curve_info_t                writer_info;
   const_e                     writer_const;
@@ -160,19 +214,15 @@ module tb_ecc
   word_t       [NumBanks-1:0] writer_data;
 
   curve_info_t                shipped_info;
-  logic                       shipped_exp_bit;
   curve_info_t                shipped_row_info;
   word_t       [NumBanks-1:0] shipped_data;
   curve_info_t                bench_info;
-  logic                       bench_exp_bit;
   curve_info_t                bench_row_info;
   word_t       [NumBanks-1:0] bench_data;
 
   pri_ecc_curves u_shipped (
       .info_curve_i(engine_curve),
       .info_o      (shipped_info),
-      .exp_index_i (exp_index),
-      .exp_bit_o   (shipped_exp_bit),
       .row_curve_i (writer_curve),
       .row_info_o  (shipped_row_info),
       .row_const_i (writer_const),
@@ -184,8 +234,6 @@ module tb_ecc
       .epoch_i     (table_epoch_i),
       .info_curve_i(engine_curve),
       .info_o      (bench_info),
-      .exp_index_i (exp_index),
-      .exp_bit_o   (bench_exp_bit),
       .row_curve_i (writer_curve),
       .row_info_o  (bench_row_info),
       .row_const_i (writer_const),
@@ -194,7 +242,6 @@ module tb_ecc
   );
 
   assign engine_info = table_select_i ? bench_info : shipped_info;
-  assign exp_bit     = table_select_i ? bench_exp_bit : shipped_exp_bit;
   assign writer_info = table_select_i ? bench_row_info : shipped_row_info;
   assign writer_data = table_select_i ? bench_data : shipped_data;
 
@@ -204,8 +251,6 @@ module tb_ecc
   pri_ecc_curves u_check (
       .info_curve_i(curve_e'(check_curve_i)),
       .info_o      (check_info),
-      .exp_index_i (check_exp_index_i),
-      .exp_bit_o   (check_exp_bit_o),
       .row_curve_i (curve_e'(check_curve_i)),
       .row_info_o  (check_row_info),
       .row_const_i (const_e'(check_const_i)),
@@ -217,7 +262,7 @@ module tb_ecc
   assign check_weierstrass_o = check_info.weierstrass;
   assign check_a_minus3_o    = check_info.a_minus3;
   assign check_words_o       = check_info.words;
-  assign check_exp_top_o     = check_info.exp_top;
+  assign check_ladder_top_o  = check_info.ladder_top;
 
   // ===========================================================================
   // Units
@@ -262,10 +307,16 @@ module tb_ecc
       .token_valid_i   (1'b0),
       .token_ready_o   (token_ready),
       .token_i         ('0),
+      .blind_valid_o   (blind_valid_o),
+      .blind_ready_i   (blind_ready_i),
+      .blind_req_o     (blind_req),
+      .blind_done_i    (blind_done),
+      .svc_valid_o     (svc_valid_o),
+      .svc_ready_i     (svc_ready_i),
+      .svc_req_o       (svc_req),
+      .svc_done_i      (svc_done),
       .curve_o         (engine_curve),
       .curve_info_i    (engine_info),
-      .exp_index_o     (exp_index),
-      .exp_bit_i       (exp_bit),
       .state_chk_o     (state_chk[0])
   );
 
@@ -293,6 +344,7 @@ module tb_ecc
       .cmd_ready_o(mont_cmd_ready),
       .cmd_i      (mont_cmd),
       .done_o     (mont_done),
+      .slot_busy_o(mont_slot_busy),
       .owner_map_i(owner_map),
       .halt_i     (halt_i),
       .idle_o     (idle_o[1]),
@@ -343,6 +395,7 @@ module tb_ecc
   end
 
   logic unused_outputs;
-  assign unused_outputs = ^{scan_valid, scan_req, token_ready, zeroize_done, check_row_info};
+  assign unused_outputs = ^{scan_valid, scan_req, token_ready, zeroize_done, check_row_info,
+                            svc_req.op, mont_slot_busy};
 
 endmodule

@@ -9,8 +9,6 @@ module tb_ecc_table
     input  logic        [        31:0] epoch_i,
     input  curve_e                     info_curve_i,
     output curve_info_t                info_o,
-    input  exp_index_t                 exp_index_i,
-    output logic                       exp_bit_o,
     input  curve_e                     row_curve_i,
     output curve_info_t                row_info_o,
     input  const_e                     row_const_i,
@@ -23,11 +21,6 @@ module tb_ecc_table
   import "DPI-C" pure function int tb_table_info(
     input int curve,
     input int field,
-    input int epoch
-  );
-  import "DPI-C" pure function int tb_table_exp_bit(
-    input int curve,
-    input int index,
     input int epoch
   );
   import "DPI-C" pure function longint unsigned tb_table_word(
@@ -43,14 +36,13 @@ module tb_ecc_table
     info.weierstrass = tb_table_info(int'(curve), 1, epoch) != 0;
     info.a_minus3    = tb_table_info(int'(curve), 2, epoch) != 0;
     info.words       = word_count_t'(tb_table_info(int'(curve), 3, epoch));
-    info.exp_top     = exp_index_t'(tb_table_info(int'(curve), 4, epoch));
+    info.ladder_top  = bit_index_t'(tb_table_info(int'(curve), 4, epoch));
     return info;
   endfunction
 
   always_comb begin
     info_o     = read_info(info_curve_i, epoch_i);
     row_info_o = read_info(row_curve_i, epoch_i);
-    exp_bit_o  = tb_table_exp_bit(int'(info_curve_i), int'(exp_index_i), epoch_i) != 0;
     for (int unsigned lane = 0; lane < NumBanks; lane++) begin
       row_o[lane] = tb_table_word(int'(row_curve_i), int'(row_const_i),
                                   int'(row_index_i) * NumBanks + lane, epoch_i);

@@ -7,7 +7,7 @@ ECC_BUILD := $(BUILD)/pri_ecc
 ECC_SEED  ?= 13
 ECC_LISTS := $(addprefix $(ROOT)/rtl/,pri_opmem.f pri_mont.f pri_malu.f pri_ecc.f)
 
-.PHONY: test-pri_ecc test-pri_ecc-halt check-pri_ecc-curves
+.PHONY: test-pri_ecc test-pri_ecc-halt test-pri_ecc-long check-pri_ecc-curves
 # The halt run shares the build, so the regression runs it inside test-pri_ecc
 UNIT_TESTS += test-pri_ecc
 
@@ -33,6 +33,11 @@ test-pri_ecc: $(ECC_BUILD)/obj/Vtb_ecc
 test-pri_ecc-halt: $(ECC_BUILD)/obj/Vtb_ecc
 	cd $(ECC_BUILD) && ./obj/Vtb_ecc +verilator+rand+reset+2 +verilator+seed+$(ECC_SEED) \
 	  +seed=$(ECC_SEED) +halt
+
+# More random keys and every job case on every curve
+test-pri_ecc-long: $(ECC_BUILD)/obj/Vtb_ecc
+	cd $(ECC_BUILD) && ./obj/Vtb_ecc +verilator+rand+reset+2 +verilator+seed+$(ECC_SEED) \
+	  +seed=$(ECC_SEED) +cases=$(ROOT)/dv/tests/cases +jobs +keys=8 +wide_keys=4
 
 # The committed table must equal the generator's output
 check-pri_ecc-curves:

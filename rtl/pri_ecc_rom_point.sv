@@ -1,0 +1,508 @@
+// =============================================================================
+// pri_ecc_rom_point.sv : point and job programs, ROM addresses 0 to 511
+// =============================================================================
+
+module pri_ecc_rom_point
+  import pri_pkg::*;
+  import pri_ecc_pkg::*;
+(
+    input  rom_bank_addr_t addr_i,
+    output uinstr_t        instr_o,
+    input  ecc_entry_e     entry_i,
+    output rom_addr_t      entry_addr_o
+);
+
+  // ===========================================================================
+  // Labels
+  // ===========================================================================
+
+  localparam rom_addr_t LbEntryValidate = 10'd0;
+  localparam rom_addr_t LbEntryDouble = 10'd3;
+  localparam rom_addr_t LbEntryAdd = 10'd7;
+  localparam rom_addr_t LbEntryAffine = 10'd14;
+  localparam rom_addr_t LbExitPoint = 10'd27;
+  localparam rom_addr_t LbSetup = 10'd35;
+  localparam rom_addr_t LbSetupN = 10'd42;
+  localparam rom_addr_t LbEnterPoint = 10'd49;
+  localparam rom_addr_t LbValidate = 10'd53;
+  localparam rom_addr_t LbCheckQ = 10'd58;
+  localparam rom_addr_t LbValidateZero = 10'd62;
+  localparam rom_addr_t LbValidateNonzero = 10'd67;
+  localparam rom_addr_t LbValidateJump = 10'd69;
+  localparam rom_addr_t LbValidateCurve = 10'd70;
+  localparam rom_addr_t LbOffCurve = 10'd80;
+  localparam rom_addr_t LbPointInfinity = 10'd81;
+  localparam rom_addr_t LbOperandRange = 10'd82;
+  localparam rom_addr_t LbScalarRange = 10'd83;
+  localparam rom_addr_t LbDouble = 10'd84;
+  localparam rom_addr_t LbDoubleMinus3 = 10'd109;
+  localparam rom_addr_t LbAdd = 10'd131;
+  localparam rom_addr_t LbAddReturn = 10'd153;
+  localparam rom_addr_t LbAddTakeQ = 10'd154;
+  localparam rom_addr_t LbAddGeneral = 10'd158;
+  localparam rom_addr_t LbAffine = 10'd170;
+  localparam rom_addr_t LbEcdh = 10'd177;
+  localparam rom_addr_t LbCheckScalar = 10'd190;
+  localparam rom_addr_t LbCheckBlind = 10'd195;
+  localparam rom_addr_t LbLadder = 10'd206;
+  localparam rom_addr_t LbLadderStep = 10'd228;
+  localparam rom_addr_t LbFinish = 10'd263;
+  localparam rom_addr_t LbSign = 10'd275;
+  localparam rom_addr_t LbX25519 = 10'd312;
+  localparam rom_addr_t LbX25519Step = 10'd337;
+
+  always_comb begin
+    unique case (entry_i)
+      EP_VALIDATE:   entry_addr_o = LbEntryValidate;
+      EP_DOUBLE:     entry_addr_o = LbEntryDouble;
+      EP_ADD:        entry_addr_o = LbEntryAdd;
+      EP_AFFINE:     entry_addr_o = LbEntryAffine;
+      EP_ECDSA_SIGN: entry_addr_o = LbSign;
+      EP_ECDH:       entry_addr_o = LbEcdh;
+      EP_X25519:     entry_addr_o = LbX25519;
+      default:       entry_addr_o = LbOperandRange;
+    endcase
+  end
+
+  // ===========================================================================
+  // Programs
+  // ===========================================================================
+
+  // Products never write a register they read, to avoid relying on the order
+  // of the array's operand reads and result writes. ALU commands may work in
+  // place. Every job program issues the same commands for every key, input
+  // and random word once its input checks have passed.
+  always_comb begin
+    unique case (rom_addr_t'(addr_i))
+      // Entry: validate the affine point (R0, R1)
+      10'd0:   instr_o = u_flow(UO_CALL, LbSetup);
+      10'd1:   instr_o = u_flow(UO_CALL, LbValidate);
+      10'd2:   instr_o = u_end(ST_OK);
+      // Entry: double (R0, R1, R2)
+      10'd3:   instr_o = u_flow(UO_CALL, LbSetup);
+      10'd4:   instr_o = u_flow(UO_CALL, LbEnterPoint);
+      10'd5:   instr_o = u_flow(UO_CALL, LbDouble);
+      10'd6:   instr_o = u_flow(UO_JUMP, LbExitPoint);
+      // Entry: add (R3, R4, R5) to (R0, R1, R2)
+      10'd7:   instr_o = u_flow(UO_CALL, LbSetup);
+      10'd8:   instr_o = u_flow(UO_CALL, LbEnterPoint);
+      10'd9:   instr_o = u_mul(RegIo0, RegIo3, RegR2);
+      10'd10:  instr_o = u_mul(RegIo1, RegIo4, RegR2);
+      10'd11:  instr_o = u_mul(RegIo2, RegIo5, RegR2);
+      10'd12:  instr_o = u_flow(UO_CALL, LbAdd);
+      10'd13:  instr_o = u_flow(UO_JUMP, LbExitPoint);
+      // Entry: affine form of (R0, R1, R2)
+      10'd14:  instr_o = u_flow(UO_CALL, LbSetup);
+      10'd15:  instr_o = u_flow(UO_CALL, LbEnterPoint);
+      10'd16:  instr_o = u_svc(RegW0, RegZ, RegSvcScratch, 1'b0);
+      10'd17:  instr_o = u_op(UO_SVCW);
+      10'd18:  instr_o = u_flow(UO_CALL, LbAffine);
+      10'd19:  instr_o = u_imm(RegW5, 1'b1);
+      10'd20:  instr_o = u_mul(RegIo0, RegX, RegW5);
+      10'd21:  instr_o = u_mul(RegIo1, RegY, RegW5);
+      10'd22:  instr_o = u_cmp(RegIo0, RegP, CK_RANGE);
+      10'd23:  instr_o = u_cmp(RegIo1, RegP, CK_RANGE);
+      10'd24:  instr_o = u_zero(RegZ, CK_NONE);
+      10'd25:  instr_o = u_branch(CD_ZERO, LbPointInfinity);
+      10'd26:  instr_o = u_end(ST_OK);
+      // Leave the Montgomery domain into (R0, R1, R2)
+      10'd27:  instr_o = u_imm(RegW5, 1'b1);
+      10'd28:  instr_o = u_mul(RegIo0, RegX, RegW5);
+      10'd29:  instr_o = u_mul(RegIo1, RegY, RegW5);
+      10'd30:  instr_o = u_mul(RegIo2, RegZ, RegW5);
+      10'd31:  instr_o = u_cmp(RegIo0, RegP, CK_RANGE);
+      10'd32:  instr_o = u_cmp(RegIo1, RegP, CK_RANGE);
+      10'd33:  instr_o = u_cmp(RegIo2, RegP, CK_RANGE);
+      10'd34:  instr_o = u_end(ST_OK);
+      // Load p, or n from LbSetupN, into the ALU and every owned array slot
+      10'd35:  instr_o = u_op(UO_SYNC);
+      10'd36:  instr_o = u_load_alu(1'b0);
+      10'd37:  instr_o = u_load_mont(2'd0, 1'b0);
+      10'd38:  instr_o = u_load_mont(2'd1, 1'b0);
+      10'd39:  instr_o = u_load_mont(2'd2, 1'b0);
+      10'd40:  instr_o = u_load_mont(2'd3, 1'b0);
+      10'd41:  instr_o = u_flow(UO_RET, '0);
+      10'd42:  instr_o = u_op(UO_SYNC);
+      10'd43:  instr_o = u_load_alu(1'b1);
+      10'd44:  instr_o = u_load_mont(2'd0, 1'b1);
+      10'd45:  instr_o = u_load_mont(2'd1, 1'b1);
+      10'd46:  instr_o = u_load_mont(2'd2, 1'b1);
+      10'd47:  instr_o = u_load_mont(2'd3, 1'b1);
+      10'd48:  instr_o = u_flow(UO_RET, '0);
+      // Enter the Montgomery domain from (R0, R1, R2)
+      10'd49:  instr_o = u_mul(RegX, RegIo0, RegR2);
+      10'd50:  instr_o = u_mul(RegY, RegIo1, RegR2);
+      10'd51:  instr_o = u_mul(RegZ, RegIo2, RegR2);
+      10'd52:  instr_o = u_flow(UO_RET, '0);
+      // Validation: range, infinity, then y^2 = (x^2 + a) x + b. LbCheckQ
+      // gives ST_OPERAND_RANGE for a coordinate not below p instead.
+      10'd53:  instr_o = u_cmp(RegIo0, RegP, CK_NONE);
+      10'd54:  instr_o = u_branch(CD_NOT_LESS, LbOffCurve);
+      10'd55:  instr_o = u_cmp(RegIo1, RegP, CK_NONE);
+      10'd56:  instr_o = u_branch(CD_NOT_LESS, LbOffCurve);
+      10'd57:  instr_o = u_flow(UO_JUMP, LbValidateZero);
+      10'd58:  instr_o = u_cmp(RegIo0, RegP, CK_NONE);
+      10'd59:  instr_o = u_branch(CD_NOT_LESS, LbOperandRange);
+      10'd60:  instr_o = u_cmp(RegIo1, RegP, CK_NONE);
+      10'd61:  instr_o = u_branch(CD_NOT_LESS, LbOperandRange);
+      // Both paths into the curve check issue the same commands
+      10'd62:  instr_o = u_zero(RegIo0, CK_NONE);
+      10'd63:  instr_o = u_branch(CD_NONZERO, LbValidateNonzero);
+      10'd64:  instr_o = u_zero(RegIo1, CK_NONE);
+      10'd65:  instr_o = u_branch(CD_ZERO, LbPointInfinity);
+      10'd66:  instr_o = u_flow(UO_JUMP, LbValidateCurve);
+      10'd67:  instr_o = u_zero(RegIo1, CK_NONE);
+      10'd68:  instr_o = u_branch(CD_ZERO, LbValidateJump);
+      10'd69:  instr_o = u_flow(UO_JUMP, LbValidateCurve);
+      10'd70:  instr_o = u_mul(RegX, RegIo0, RegR2);
+      10'd71:  instr_o = u_mul(RegY, RegIo1, RegR2);
+      10'd72:  instr_o = u_mul(RegW0, RegY, RegY);
+      10'd73:  instr_o = u_mul(RegW1, RegX, RegX);
+      10'd74:  instr_o = u_add(RegW1, RegW1, RegA);
+      10'd75:  instr_o = u_mul(RegW2, RegW1, RegX);
+      10'd76:  instr_o = u_add(RegW2, RegW2, RegB);
+      10'd77:  instr_o = u_cmp(RegW0, RegW2, CK_NONE);
+      10'd78:  instr_o = u_branch(CD_NOT_EQUAL, LbOffCurve);
+      10'd79:  instr_o = u_flow(UO_RET, '0);
+      // Job endings
+      10'd80:  instr_o = u_end(ST_POINT_OFF_CURVE);
+      10'd81:  instr_o = u_end(ST_POINT_INFINITY);
+      10'd82:  instr_o = u_end(ST_OPERAND_RANGE);
+      10'd83:  instr_o = u_end(ST_SCALAR_RANGE);
+      // Doubling, general a
+      10'd84:  instr_o = u_branch(CD_A_MINUS3, LbDoubleMinus3);
+      10'd85:  instr_o = u_mul(RegW0, RegX, RegX);
+      10'd86:  instr_o = u_add(RegW3, RegY, RegZ);
+      10'd87:  instr_o = u_mul(RegW1, RegY, RegY);
+      10'd88:  instr_o = u_mul(RegW2, RegZ, RegZ);
+      10'd89:  instr_o = u_mul(RegW4, RegW3, RegW3);
+      10'd90:  instr_o = u_add(RegW5, RegX, RegW1);
+      10'd91:  instr_o = u_mul(RegW3, RegW5, RegW5);
+      10'd92:  instr_o = u_sub2(RegZ, RegW4, RegW1, RegW2);
+      10'd93:  instr_o = u_mul(RegW4, RegW1, RegW1);
+      10'd94:  instr_o = u_mul(RegW5, RegW2, RegW2);
+      10'd95:  instr_o = u_mul(RegW2, RegW5, RegA);
+      10'd96:  instr_o = u_sub2(RegW3, RegW3, RegW0, RegW4);
+      10'd97:  instr_o = u_add(RegW3, RegW3, RegW3);
+      10'd98:  instr_o = u_add(RegW1, RegW0, RegW0);
+      10'd99:  instr_o = u_add(RegW1, RegW1, RegW0);
+      10'd100: instr_o = u_add(RegW1, RegW1, RegW2);
+      10'd101: instr_o = u_mul(RegW5, RegW1, RegW1);
+      10'd102: instr_o = u_sub2(RegX, RegW5, RegW3, RegW3);
+      10'd103: instr_o = u_sub(RegW0, RegW3, RegX);
+      10'd104: instr_o = u_mul(RegW5, RegW1, RegW0);
+      10'd105: instr_o = u_add(RegW4, RegW4, RegW4);
+      10'd106: instr_o = u_add(RegW4, RegW4, RegW4);
+      10'd107: instr_o = u_sub2(RegY, RegW5, RegW4, RegW4);
+      10'd108: instr_o = u_flow(UO_RET, '0);
+      // Doubling, a = -3
+      10'd109: instr_o = u_mul(RegW0, RegZ, RegZ);
+      10'd110: instr_o = u_add(RegW3, RegY, RegZ);
+      10'd111: instr_o = u_mul(RegW1, RegY, RegY);
+      10'd112: instr_o = u_sub(RegW4, RegX, RegW0);
+      10'd113: instr_o = u_add(RegW5, RegX, RegW0);
+      10'd114: instr_o = u_mul(RegZ, RegW3, RegW3);
+      10'd115: instr_o = u_mul(RegW2, RegX, RegW1);
+      10'd116: instr_o = u_mul(RegW3, RegW4, RegW5);
+      10'd117: instr_o = u_sub2(RegZ, RegZ, RegW1, RegW0);
+      10'd118: instr_o = u_add(RegW4, RegW3, RegW3);
+      10'd119: instr_o = u_add(RegW4, RegW4, RegW3);
+      10'd120: instr_o = u_add(RegW2, RegW2, RegW2);
+      10'd121: instr_o = u_add(RegW2, RegW2, RegW2);
+      10'd122: instr_o = u_mul(RegW5, RegW4, RegW4);
+      10'd123: instr_o = u_mul(RegW0, RegW1, RegW1);
+      10'd124: instr_o = u_sub2(RegX, RegW5, RegW2, RegW2);
+      10'd125: instr_o = u_sub(RegW3, RegW2, RegX);
+      10'd126: instr_o = u_mul(RegW5, RegW4, RegW3);
+      10'd127: instr_o = u_add(RegW0, RegW0, RegW0);
+      10'd128: instr_o = u_add(RegW0, RegW0, RegW0);
+      10'd129: instr_o = u_sub2(RegY, RegW5, RegW0, RegW0);
+      10'd130: instr_o = u_flow(UO_RET, '0);
+      // Addition of (R0, R1, R2) to the accumulator. The branches read only
+      // public points.
+      10'd131: instr_o = u_zero(RegZ, CK_NONE);
+      10'd132: instr_o = u_branch(CD_ZERO, LbAddTakeQ);
+      10'd133: instr_o = u_zero(RegIo2, CK_NONE);
+      10'd134: instr_o = u_branch(CD_ZERO, LbAddReturn);
+      10'd135: instr_o = u_mul(RegW0, RegZ, RegZ);
+      10'd136: instr_o = u_mul(RegW1, RegIo2, RegIo2);
+      10'd137: instr_o = u_mul(RegW2, RegX, RegW1);
+      10'd138: instr_o = u_mul(RegW3, RegIo0, RegW0);
+      10'd139: instr_o = u_mul(RegW4, RegIo2, RegW1);
+      10'd140: instr_o = u_mul(RegW5, RegZ, RegW0);
+      10'd141: instr_o = u_mul(RegW1, RegY, RegW4);
+      10'd142: instr_o = u_mul(RegW0, RegIo1, RegW5);
+      10'd143: instr_o = u_mul(RegIo0, RegZ, RegIo2);
+      10'd144: instr_o = u_sub(RegW3, RegW3, RegW2);
+      10'd145: instr_o = u_sub(RegW0, RegW0, RegW1);
+      10'd146: instr_o = u_zero(RegW3, CK_NONE);
+      10'd147: instr_o = u_branch(CD_NONZERO, LbAddGeneral);
+      10'd148: instr_o = u_zero(RegW0, CK_NONE);
+      10'd149: instr_o = u_branch(CD_ZERO, LbDouble);
+      10'd150: instr_o = u_imm(RegZ, 1'b0);
+      10'd151: instr_o = u_copy(RegX, RegOne);
+      10'd152: instr_o = u_copy(RegY, RegOne);
+      10'd153: instr_o = u_flow(UO_RET, '0);
+      10'd154: instr_o = u_copy(RegX, RegIo0);
+      10'd155: instr_o = u_copy(RegY, RegIo1);
+      10'd156: instr_o = u_copy(RegZ, RegIo2);
+      10'd157: instr_o = u_flow(UO_RET, '0);
+      10'd158: instr_o = u_mul(RegW4, RegW3, RegW3);
+      10'd159: instr_o = u_mul(RegZ, RegIo0, RegW3);
+      10'd160: instr_o = u_mul(RegW5, RegW4, RegW3);
+      10'd161: instr_o = u_mul(RegIo1, RegW2, RegW4);
+      10'd162: instr_o = u_mul(RegIo2, RegW0, RegW0);
+      10'd163: instr_o = u_mul(RegW2, RegW1, RegW5);
+      10'd164: instr_o = u_sub2(RegX, RegIo2, RegW5, RegIo1);
+      10'd165: instr_o = u_sub(RegX, RegX, RegIo1);
+      10'd166: instr_o = u_sub(RegW4, RegIo1, RegX);
+      10'd167: instr_o = u_mul(RegIo2, RegW0, RegW4);
+      10'd168: instr_o = u_sub(RegY, RegIo2, RegW2);
+      10'd169: instr_o = u_flow(UO_RET, '0);
+      // Affine form with W0 = Z^-1: X Z^-2 and Y Z^-3
+      10'd170: instr_o = u_mul(RegW1, RegW0, RegW0);
+      10'd171: instr_o = u_mul(RegW2, RegW1, RegW0);
+      10'd172: instr_o = u_mul(RegW3, RegX, RegW1);
+      10'd173: instr_o = u_mul(RegW4, RegY, RegW2);
+      10'd174: instr_o = u_copy(RegX, RegW3);
+      10'd175: instr_o = u_copy(RegY, RegW4);
+      10'd176: instr_o = u_flow(UO_RET, '0);
+      // ECDH: checks of d and Q, blinding of d, ladder from Q
+      10'd177: instr_o = u_flow(UO_CALL, LbSetupN);
+      10'd178: instr_o = u_flow(UO_CALL, LbCheckScalar);
+      10'd179: instr_o = u_muln(RegK, RegIo5, RegR2N);
+      10'd180: instr_o = u_blind(RegScalar, RegIo5, RegRandom);
+      10'd181: instr_o = u_flow(UO_CALL, LbCheckBlind);
+      10'd182: instr_o = u_flow(UO_CALL, LbSetup);
+      10'd183: instr_o = u_flow(UO_CALL, LbCheckQ);
+      10'd184: instr_o = u_flow(UO_CALL, LbLadder);
+      10'd185: instr_o = u_svc(RegW0, RegZ, RegSvcScratch, 1'b0);
+      10'd186: instr_o = u_flow(UO_CALL, LbFinish);
+      10'd187: instr_o = u_copy(RegIo3, RegW9);
+      10'd188: instr_o = u_cmp(RegW9, RegP, CK_RANGE);
+      10'd189: instr_o = u_end_release();
+      // d in 1 to n - 1, with n in the ALU
+      10'd190: instr_o = u_zero(RegIo5, CK_NONE);
+      10'd191: instr_o = u_branch(CD_ZERO, LbScalarRange);
+      10'd192: instr_o = u_cmp(RegIo5, RegN, CK_NONE);
+      10'd193: instr_o = u_branch(CD_NOT_LESS, LbScalarRange);
+      10'd194: instr_o = u_flow(UO_RET, '0);
+      // k' mod n must equal the scalar, K in Montgomery form. The high part
+      // of k' is at most two words.
+      10'd195: instr_o = u_read(RegScalarHigh, 4'd0);
+      10'd196: instr_o = u_imm_read(RegW6, 4'd0, 1'b0, 1'b0);
+      10'd197: instr_o = u_read(RegScalarHigh, 4'd1);
+      10'd198: instr_o = u_imm_read(RegW7, 4'd1, 1'b0, 1'b0);
+      10'd199: instr_o = u_add(RegW6, RegW6, RegW7);
+      10'd200: instr_o = u_muln(RegW7, RegScalar, RegR2N);
+      10'd201: instr_o = u_muln(RegW8, RegW6, RegR2N);
+      10'd202: instr_o = u_muln(RegW9, RegW8, RegR2N);
+      10'd203: instr_o = u_add(RegW10, RegW7, RegW9);
+      10'd204: instr_o = u_cmp(RegW10, RegK, CK_VERIFY);
+      10'd205: instr_o = u_flow(UO_RET, '0);
+      // Co-Z ladder from the affine point (X, Y), Montgomery form. XYCZ-IDBL
+      // gives R1 = 2P and R0 = P on Z = 2y.
+      10'd206: instr_o = u_mul(RegW0, RegX, RegX);
+      10'd207: instr_o = u_mul(RegW1, RegY, RegY);
+      10'd208: instr_o = u_add(RegW2, RegX, RegW1);
+      10'd209: instr_o = u_mul(RegW3, RegW1, RegW1);
+      10'd210: instr_o = u_mul(RegW4, RegW2, RegW2);
+      10'd211: instr_o = u_add(RegW5, RegW0, RegW0);
+      10'd212: instr_o = u_add(RegW5, RegW5, RegW0);
+      10'd213: instr_o = u_add(RegW5, RegW5, RegA);
+      10'd214: instr_o = u_add(RegZ, RegY, RegY);
+      10'd215: instr_o = u_sub2(RegW6, RegW4, RegW0, RegW3);
+      10'd216: instr_o = u_add(RegW6, RegW6, RegW6);
+      10'd217: instr_o = u_mul(RegW7, RegW5, RegW5);
+      10'd218: instr_o = u_add(RegW8, RegW3, RegW3);
+      10'd219: instr_o = u_add(RegW8, RegW8, RegW8);
+      10'd220: instr_o = u_add(RegW8, RegW8, RegW8);
+      10'd221: instr_o = u_sub2(RegX1, RegW7, RegW6, RegW6);
+      10'd222: instr_o = u_sub(RegW9, RegW6, RegX1);
+      10'd223: instr_o = u_mul(RegW10, RegW5, RegW9);
+      10'd224: instr_o = u_sub(RegY1, RegW10, RegW8);
+      10'd225: instr_o = u_copy(RegX, RegW6);
+      10'd226: instr_o = u_copy(RegY, RegW8);
+      10'd227: instr_o = u_flow(UO_SETC, '0);
+      // One step per bit. X, Y name R_b and X1, Y1 name R_1-b. XYCZ-ADDC
+      // puts R_b - R_1-b into R_b and the sum into (Sx, Sy), with Z in Z2.
+      10'd228: instr_o = u_bit(RegScalar);
+      10'd229: instr_o = u_swap(u_sub(RegW0, RegX1, RegX));
+      10'd230: instr_o = u_swap(u_sub(RegW4, RegY1, RegY));
+      10'd231: instr_o = u_swap(u_add(RegW5, RegY, RegY1));
+      10'd232: instr_o = u_mul(RegW1, RegW0, RegW0);
+      10'd233: instr_o = u_mul(RegW6, RegW4, RegW4);
+      10'd234: instr_o = u_mul(RegW7, RegW5, RegW5);
+      10'd235: instr_o = u_swap(u_mul(RegW2, RegX, RegW1));
+      10'd236: instr_o = u_swap(u_mul(RegW3, RegX1, RegW1));
+      10'd237: instr_o = u_mul(RegZ2, RegZ, RegW0);
+      10'd238: instr_o = u_sub(RegW8, RegW3, RegW2);
+      10'd239: instr_o = u_sub2(RegSx, RegW6, RegW2, RegW3);
+      10'd240: instr_o = u_swap(u_sub2(RegX, RegW7, RegW2, RegW3));
+      10'd241: instr_o = u_swap(u_mul(RegW9, RegY, RegW8));
+      10'd242: instr_o = u_sub(RegW11, RegW2, RegSx);
+      10'd243: instr_o = u_swap(u_sub(RegW12, RegX, RegW2));
+      // XYCZ-ADD starts on the new x coordinates: 2 R_b into R_b and the
+      // sum, on the new Z, into R_1-b
+      10'd244: instr_o = u_swap(u_sub(RegV0, RegX, RegSx));
+      10'd245: instr_o = u_mul(RegV1, RegV0, RegV0);
+      10'd246: instr_o = u_mul(RegW13, RegW4, RegW11);
+      10'd247: instr_o = u_mul(RegW14, RegW5, RegW12);
+      10'd248: instr_o = u_sub(RegSy, RegW13, RegW9);
+      10'd249: instr_o = u_swap(u_sub(RegY, RegW14, RegW9));
+      10'd250: instr_o = u_swap(u_mul(RegX1, RegSx, RegV1));
+      10'd251: instr_o = u_swap(u_mul(RegV2, RegX, RegV1));
+      10'd252: instr_o = u_swap(u_sub(RegV3, RegY, RegSy));
+      10'd253: instr_o = u_mul(RegV4, RegV3, RegV3);
+      10'd254: instr_o = u_mul(RegZ, RegZ2, RegV0);
+      10'd255: instr_o = u_swap(u_sub(RegV5, RegV2, RegX1));
+      10'd256: instr_o = u_swap(u_mul(RegY1, RegSy, RegV5));
+      10'd257: instr_o = u_swap(u_sub2(RegX, RegV4, RegX1, RegV2));
+      10'd258: instr_o = u_swap(u_sub(RegV6, RegX1, RegX));
+      10'd259: instr_o = u_mul(RegW10, RegV3, RegV6);
+      10'd260: instr_o = u_swap(u_sub(RegY, RegW10, RegY1));
+      10'd261: instr_o = u_flow(UO_LOOP, LbLadderStep);
+      10'd262: instr_o = u_flow(UO_RET, '0);
+      // Affine (x, y) of R0 with W0 = Z^-1 from the service, the on-curve
+      // recheck, and x in plain form in W9
+      10'd263: instr_o = u_op(UO_SVCW);
+      10'd264: instr_o = u_zero(RegZ, CK_CURVE);
+      10'd265: instr_o = u_flow(UO_CALL, LbAffine);
+      10'd266: instr_o = u_mul(RegW5, RegY, RegY);
+      10'd267: instr_o = u_mul(RegW6, RegX, RegX);
+      10'd268: instr_o = u_add(RegW6, RegW6, RegA);
+      10'd269: instr_o = u_mul(RegW7, RegW6, RegX);
+      10'd270: instr_o = u_add(RegW7, RegW7, RegB);
+      10'd271: instr_o = u_cmp(RegW5, RegW7, CK_CURVE);
+      10'd272: instr_o = u_imm(RegW8, 1'b1);
+      10'd273: instr_o = u_mul(RegW9, RegX, RegW8);
+      10'd274: instr_o = u_flow(UO_RET, '0);
+      // ECDSA_SIGN: check d, k = v mod n with v = v_low + v_high R
+      10'd275: instr_o = u_flow(UO_CALL, LbSetupN);
+      10'd276: instr_o = u_flow(UO_CALL, LbCheckScalar);
+      10'd277: instr_o = u_read(RegRandomHigh, 4'd0);
+      10'd278: instr_o = u_imm_word(RegW0, IM_READ, 4'd0);
+      10'd279: instr_o = u_muln(RegW1, RegRandom, RegR2N);
+      10'd280: instr_o = u_muln(RegW2, RegW0, RegR2N);
+      10'd281: instr_o = u_muln(RegW3, RegW2, RegR2N);
+      10'd282: instr_o = u_add(RegK, RegW1, RegW3);
+      10'd283: instr_o = u_imm(RegW4, 1'b1);
+      10'd284: instr_o = u_muln(RegW5, RegK, RegW4);
+      10'd285: instr_o = u_zero(RegW5, CK_RETRY);
+      10'd286: instr_o = u_blind(RegScalar, RegW5, RegRandomHigh + 7'd1);
+      10'd287: instr_o = u_flow(UO_CALL, LbCheckBlind);
+      // Nonce inversion on the service beside the ladder
+      10'd288: instr_o = u_svc(RegKInv, RegK, RegSvcScratch2, 1'b1);
+      10'd289: instr_o = u_muln(RegE, RegIo0, RegR2N);
+      10'd290: instr_o = u_muln(RegD, RegIo5, RegR2N);
+      10'd291: instr_o = u_flow(UO_CALL, LbSetup);
+      10'd292: instr_o = u_copy(RegX, RegGx);
+      10'd293: instr_o = u_copy(RegY, RegGy);
+      10'd294: instr_o = u_flow(UO_CALL, LbLadder);
+      10'd295: instr_o = u_op(UO_SVCW);
+      10'd296: instr_o = u_svc(RegW0, RegZ, RegSvcScratch, 1'b0);
+      10'd297: instr_o = u_flow(UO_CALL, LbFinish);
+      // r = x1 mod n and s = k^-1 (e + r d), Montgomery form modulo n
+      10'd298: instr_o = u_flow(UO_CALL, LbSetupN);
+      10'd299: instr_o = u_muln(RegR, RegW9, RegR2N);
+      10'd300: instr_o = u_muln(RegW10, RegR, RegD);
+      10'd301: instr_o = u_add(RegSum, RegE, RegW10);
+      10'd302: instr_o = u_muln(RegS, RegKInv, RegSum);
+      10'd303: instr_o = u_muln(RegIo3, RegR, RegW8);
+      10'd304: instr_o = u_muln(RegIo4, RegS, RegW8);
+      10'd305: instr_o = u_muln(RegW11, RegS, RegK);
+      10'd306: instr_o = u_zero(RegIo3, CK_RETRY);
+      10'd307: instr_o = u_zero(RegIo4, CK_RETRY);
+      10'd308: instr_o = u_cmp(RegIo3, RegN, CK_RANGE);
+      10'd309: instr_o = u_cmp(RegIo4, RegN, CK_RANGE);
+      10'd310: instr_o = u_cmp(RegW11, RegSum, CK_VERIFY);
+      10'd311: instr_o = u_end_release();
+      // X25519: clamped k, u with bit 255 cleared and reduced, lambda with
+      // bits 255 and 254 cleared and bit 0 set. 2^255 R mod p is 19 R.
+      10'd312: instr_o = u_flow(UO_CALL, LbSetup);
+      10'd313: instr_o = u_read(RegIo0, 4'd3);
+      10'd314: instr_o = u_mul(RegW0, RegIo0, RegR2);
+      10'd315: instr_o = u_imm_word(RegW1, IM_TOP, 4'd3);
+      10'd316: instr_o = u_mul(RegW2, RegW1, RegR2);
+      10'd317: instr_o = u_imm(RegW3, 1'b0);
+      10'd318: instr_o = u_select(RegW4, RegW3, RegW2, SL_READ);
+      10'd319: instr_o = u_sub(RegU, RegW0, RegW4);
+      10'd320: instr_o = u_read(RegRandom, 4'd0);
+      10'd321: instr_o = u_imm_read(RegW6, 4'd0, 1'b1, 1'b0);
+      10'd322: instr_o = u_read(RegRandom, 4'd1);
+      10'd323: instr_o = u_imm_read(RegW7, 4'd1, 1'b0, 1'b0);
+      10'd324: instr_o = u_add(RegW6, RegW6, RegW7);
+      10'd325: instr_o = u_read(RegRandom, 4'd2);
+      10'd326: instr_o = u_imm_read(RegW7, 4'd2, 1'b0, 1'b0);
+      10'd327: instr_o = u_add(RegW6, RegW6, RegW7);
+      10'd328: instr_o = u_read(RegRandom, 4'd3);
+      10'd329: instr_o = u_imm_read(RegW7, 4'd3, 1'b0, 1'b1);
+      10'd330: instr_o = u_add(RegW6, RegW6, RegW7);
+      10'd331: instr_o = u_mul(RegW8, RegW6, RegR2);
+      // (X, Z) = (1 : 0) in X, Y and (lambda u : lambda) in X1, Y1
+      10'd332: instr_o = u_copy(RegX, RegOne);
+      10'd333: instr_o = u_imm(RegY, 1'b0);
+      10'd334: instr_o = u_mul(RegX1, RegW8, RegU);
+      10'd335: instr_o = u_copy(RegY1, RegW8);
+      10'd336: instr_o = u_flow(UO_SETC, '0);
+      // RFC 7748 step: R_b doubled, R_1-b the differential sum
+      10'd337: instr_o = u_bit(RegIo5);
+      10'd338: instr_o = u_swap(u_add(RegW0, RegX, RegY));
+      10'd339: instr_o = u_swap(u_sub(RegW1, RegX, RegY));
+      10'd340: instr_o = u_swap(u_add(RegW2, RegX1, RegY1));
+      10'd341: instr_o = u_swap(u_sub(RegW3, RegX1, RegY1));
+      10'd342: instr_o = u_mul(RegW4, RegW0, RegW0);
+      10'd343: instr_o = u_mul(RegW5, RegW1, RegW1);
+      10'd344: instr_o = u_mul(RegW6, RegW3, RegW0);
+      10'd345: instr_o = u_mul(RegW7, RegW2, RegW1);
+      10'd346: instr_o = u_swap(u_mul(RegX, RegW4, RegW5));
+      10'd347: instr_o = u_sub(RegW8, RegW4, RegW5);
+      10'd348: instr_o = u_mul(RegW9, RegW8, RegA);
+      10'd349: instr_o = u_add(RegW10, RegW6, RegW7);
+      10'd350: instr_o = u_sub(RegW11, RegW6, RegW7);
+      10'd351: instr_o = u_swap(u_mul(RegX1, RegW10, RegW10));
+      10'd352: instr_o = u_mul(RegW13, RegW11, RegW11);
+      10'd353: instr_o = u_add(RegW12, RegW4, RegW9);
+      10'd354: instr_o = u_swap(u_mul(RegY, RegW8, RegW12));
+      10'd355: instr_o = u_swap(u_mul(RegY1, RegW13, RegU));
+      10'd356: instr_o = u_flow(UO_LOOP, LbX25519Step);
+      // Z2^-1 on the service while the Kummer-line check runs
+      10'd357: instr_o = u_svc(RegW0, RegY, RegSvcScratch, 1'b0);
+      10'd358: instr_o = u_mul(RegW1, RegX, RegY1);
+      10'd359: instr_o = u_mul(RegW2, RegX1, RegY);
+      10'd360: instr_o = u_mul(RegW3, RegX, RegX1);
+      10'd361: instr_o = u_mul(RegW4, RegY, RegY1);
+      10'd362: instr_o = u_sub(RegW5, RegW1, RegW2);
+      10'd363: instr_o = u_mul(RegW6, RegW5, RegW5);
+      10'd364: instr_o = u_mul(RegW7, RegU, RegU);
+      10'd365: instr_o = u_mul(RegW8, RegW6, RegW7);
+      10'd366: instr_o = u_add(RegW9, RegW3, RegW4);
+      10'd367: instr_o = u_add(RegW10, RegW1, RegW2);
+      10'd368: instr_o = u_mul(RegW11, RegW9, RegW10);
+      10'd369: instr_o = u_mul(RegW12, RegW3, RegW4);
+      10'd370: instr_o = u_add(RegW13, RegA, RegA);
+      10'd371: instr_o = u_add(RegW13, RegW13, RegW13);
+      10'd372: instr_o = u_add(RegW13, RegW13, RegOne);
+      10'd373: instr_o = u_add(RegW13, RegW13, RegOne);
+      10'd374: instr_o = u_mul(RegW14, RegW13, RegW12);
+      10'd375: instr_o = u_add(RegW14, RegW14, RegW14);
+      10'd376: instr_o = u_add(RegW15, RegW11, RegW14);
+      10'd377: instr_o = u_mul(RegW16, RegW15, RegU);
+      10'd378: instr_o = u_add(RegW16, RegW16, RegW16);
+      10'd379: instr_o = u_sub(RegW5, RegW3, RegW4);
+      10'd380: instr_o = u_mul(RegW6, RegW5, RegW5);
+      10'd381: instr_o = u_add(RegW8, RegW8, RegW6);
+      10'd382: instr_o = u_cmp(RegW8, RegW16, CK_VERIFY);
+      // u' = X2 Z2^-1 in plain form
+      10'd383: instr_o = u_op(UO_SVCW);
+      10'd384: instr_o = u_mul(RegW1, RegX, RegW0);
+      10'd385: instr_o = u_imm(RegW2, 1'b1);
+      10'd386: instr_o = u_mul(RegIo3, RegW1, RegW2);
+      10'd387: instr_o = u_cmp(RegIo3, RegP, CK_RANGE);
+      10'd388: instr_o = u_zero(RegIo3, CK_ZERO);
+      10'd389: instr_o = u_end_release();
+      default: instr_o = u_end(ST_BAD_OPCODE);
+    endcase
+  end
+
+endmodule
