@@ -60,15 +60,6 @@ module pri_ecc_engine
     ES_DONE = 2'd2
   } engine_state_e;
 
-  typedef struct packed {
-    reg_mask_t reads;
-    reg_mask_t writes;
-    logic      flags;    // MA_CMP or MA_ZERO
-    logic      zero_op;  // MA_ZERO
-    check_e    check;
-  } alu_entry_t;
-
-  typedef logic [$clog2(AluSlots)-1:0] alu_ptr_t;
 
   // ===========================================================================
   // Job registers
@@ -165,15 +156,12 @@ module pri_ecc_engine
   // Decode
   // ===========================================================================
 
-  logic      ladder_bit_q;
-  logic      ladder_bit_d;
-  ecc_reg_t  dest;
-  ecc_reg_t  src_a;
-  ecc_reg_t  src_b;
-  ecc_reg_t  src_c;
-  reg_mask_t read_mask;
-  reg_mask_t write_mask;
-  logic      alu_flags;
+  logic     ladder_bit_q;
+  logic     ladder_bit_d;
+  ecc_reg_t dest;
+  ecc_reg_t src_a;
+  ecc_reg_t src_b;
+  ecc_reg_t src_c;
 
   // Only operand addresses depend on the scalar bit
   function automatic ecc_reg_t swapped(ecc_reg_t index, logic swap, logic bit_value);
@@ -183,161 +171,34 @@ module pri_ecc_engine
     return index;
   endfunction
 
-  function automatic reg_mask_t onehot(ecc_reg_t index);
-    if (index > RegLast) begin
-      return '0;
-    end
-    return reg_mask_t'(1) << index;
-  endfunction
-
-  // Registers index to index + 3
-  function automatic reg_mask_t four(ecc_reg_t index);
-    return onehot(index) | onehot(index + 7'd1) | onehot(index + 7'd2) | onehot(index + 7'd3);
-  endfunction
-
   assign dest  = swapped(ir_q.dest, ir_q.swap, ladder_bit_q);
   assign src_a = swapped(ir_q.src_a, ir_q.swap, ladder_bit_q);
   assign src_b = swapped(ir_q.src_b, ir_q.swap, ladder_bit_q);
   assign src_c = swapped(ir_q.src_c, ir_q.swap, ladder_bit_q);
 
-  always_comb begin
-    read_mask  = '0;
-    write_mask = '0;
-    alu_flags  = 1'b0;
-    unique case (ir_q.op)
-      UO_MUL: begin
-        read_mask  = onehot(src_a) | onehot(src_b);
-        write_mask = onehot(dest);
-      end
-      UO_MODL: begin
-        read_mask = onehot(src_a);
-      end
-      UO_ALU: begin
-        unique case (ir_q.alu_op)
-          MA_LOAD_MOD, MA_ZERO: read_mask = onehot(src_a);
-          MA_CMP:               read_mask = onehot(src_a) | onehot(src_b);
-          MA_ADD, MA_SUB, MA_SELECT: begin
-            read_mask  = onehot(src_a) | onehot(src_b);
-            write_mask = onehot(dest);
-          end
-          MA_ADD_SUB, MA_SUB_SUB: begin
-            read_mask  = onehot(src_a) | onehot(src_b) | onehot(src_c);
-            write_mask = onehot(dest);
-          end
-          MA_HALVE, MA_COPY: begin
-            read_mask  = onehot(src_a);
-            write_mask = onehot(dest);
-          end
-          MA_IMM:               write_mask = onehot(dest);
-          default: begin
-            read_mask  = '0;
-            write_mask = '0;
-          end
-        endcase
-        alu_flags = (ir_q.alu_op == MA_CMP) || (ir_q.alu_op == MA_ZERO);
-      end
-      UO_BLIND: begin
-        read_mask  = onehot(src_a) | onehot(src_b) | onehot(src_c) | onehot(RegC);
-        write_mask = onehot(dest) | onehot(dest + 7'd1);
-      end
-      UO_READ, UO_BIT: begin
-        read_mask = onehot(src_a);
-      end
-      UO_SVC: begin
-        read_mask = onehot(src_a) | (ir_q.modn ? (onehot(RegN) | onehot(RegOneN) | onehot(RegNm2)) :
-                                     (onehot(RegP) | onehot(RegOne) | onehot(RegPm2)));
-        write_mask = onehot(dest) | four(src_b);
-      end
-      default: begin
-        read_mask  = '0;
-        write_mask = '0;
-      end
-    endcase
-  end
 
   // ===========================================================================
   // Scoreboard
   // ===========================================================================
 
-  // A register is busy from the issue of a command that reads or writes it
-  // until that command's done pulse. The ALU returns dones in issue order,
-  // so its entries form a queue. The array has one entry per slot.
-  logic       [NumMontSlots-1:0] slot_busy_q;
-  logic       [NumMontSlots-1:0] slot_busy_d;
-  logic       [NumMontSlots-1:0] slot_loaded_q;
-  logic       [NumMontSlots-1:0] slot_loaded_d;
-  logic       [NumMontSlots-1:0] slot_modn_q;
-  logic       [NumMontSlots-1:0] slot_modn_d;
-  logic                          svc_busy_q;
-  logic                          svc_busy_d;
-  reg_mask_t                     svc_reads_q;
-  reg_mask_t                     svc_writes_q;
-  reg_mask_t                     slot_reads_q  [NumMontSlots];
-  reg_mask_t                     slot_writes_q [NumMontSlots];
-  alu_entry_t                    alu_entry_q   [    AluSlots];
-  alu_ptr_t                      alu_head_q;
-  alu_ptr_t                      alu_head_d;
-  alu_ptr_t                      alu_tail_q;
-  alu_ptr_t                      alu_tail_d;
-  logic       [   AluCountW-1:0] alu_count_q;
-  logic       [   AluCountW-1:0] alu_count_d;
-  logic       [    AluSlots-1:0] alu_live_q;
-  logic       [    AluSlots-1:0] alu_live_d;
+  logic                    hazard;
+  logic                    pair_busy;
+  logic [NumMontSlots-1:0] slot_owned;
+  logic [NumMontSlots-1:0] slot_free;
+  logic [             1:0] free_slot;
+  logic [NumMontSlots-1:0] slot_busy_q;
+  logic [   AluCountW-1:0] alu_count_q;
+  logic [   AluCountW-1:0] alu_count_d;
+  logic                    svc_busy_q;
+  logic                    svc_busy_d;
+  logic                    drained;
 
-  reg_mask_t                     busy_reads;
-  reg_mask_t                     busy_writes;
-  logic                          hazard;
-  logic       [NumMontSlots-1:0] slot_owned;
-  logic       [NumMontSlots-1:0] slot_free;
-  logic       [             1:0] free_slot;
-  logic                          drained;
-
-  always_comb begin
-    busy_reads  = '0;
-    busy_writes = '0;
-    for (int unsigned slot = 0; slot < NumMontSlots; slot++) begin
-      if (slot_busy_q[slot]) begin
-        busy_reads  = busy_reads | slot_reads_q[slot];
-        busy_writes = busy_writes | slot_writes_q[slot];
-      end
-    end
-    for (int unsigned entry = 0; entry < AluSlots; entry++) begin
-      if (alu_live_q[entry]) begin
-        busy_reads  = busy_reads | alu_entry_q[entry].reads;
-        busy_writes = busy_writes | alu_entry_q[entry].writes;
-      end
-    end
-    if (svc_busy_q) begin
-      busy_reads  = busy_reads | svc_reads_q;
-      busy_writes = busy_writes | svc_writes_q;
-    end
-  end
-
-  assign hazard = |(read_mask & busy_writes) || |(write_mask & (busy_writes | busy_reads));
-
-  localparam reg_mask_t PairMask = reg_mask_t'(4'hf) << RegSwapLow;
-
-  logic pair_busy;
-  assign pair_busy = |((busy_reads | busy_writes) & PairMask);
-
-  always_comb begin
-    free_slot = '0;
-    for (int slot = NumMontSlots - 1; slot >= 0; slot--) begin
-      slot_owned[slot] = (owner_map_i[slot] == OWN_ECC);
-      slot_free[slot]  = slot_owned[slot] && slot_loaded_q[slot] && !slot_busy_q[slot] &&
-          (slot_modn_q[slot] == ir_q.modn);
-      if (slot_free[slot]) begin
-        free_slot = 2'(slot);
-      end
-    end
-  end
-
-  logic mont_valid_q;
-  logic mont_valid_d;
-  logic malu_valid_q;
-  logic malu_valid_d;
-  logic mont_room;
-  logic malu_room;
+  logic                    mont_valid_q;
+  logic                    mont_valid_d;
+  logic                    malu_valid_q;
+  logic                    malu_valid_d;
+  logic                    mont_room;
+  logic                    malu_room;
 
   assign mont_room = !mont_valid_q || mont_cmd_ready_i;
   assign malu_room = (!malu_valid_q || malu_cmd_ready_i) && (alu_count_q < AluCountW'(AluSlots));
@@ -354,10 +215,7 @@ module pri_ecc_engine
   logic                       range_checked_q;
   logic                       range_ok_q;
   logic                       verify_checked_q;
-  logic                       curve_fail_q;
-  logic                       verify_fail_q;
-  logic                       retry_q;
-  logic                       zero_out_q;
+  logic                       verify_ok;
   status_e                    release_status;
   status_e                    status_q;
   status_e                    status_d;
@@ -392,21 +250,6 @@ module pri_ecc_engine
     endcase
   end
 
-  always_comb begin
-    if (retry_q) begin
-      release_status = StSignRetry;
-    end else if (curve_fail_q) begin
-      release_status = ST_CURVE_RECHECK;
-    end else if (range_checked_q && !range_ok_q) begin
-      release_status = ST_RESULT_RANGE;
-    end else if (verify_fail_q) begin
-      release_status = ST_VERIFY_FAIL;
-    end else if (zero_out_q) begin
-      release_status = ST_X25519_ZERO;
-    end else begin
-      release_status = ir_q.status;
-    end
-  end
 
   always_comb begin
     state_d      = state_q;
@@ -762,168 +605,47 @@ module pri_ecc_engine
   assign svc_req_o        = svc_req_q;
 
   // ===========================================================================
-  // Scoreboard update
+  // Scoreboard and check flags
   // ===========================================================================
 
-  logic alu_pop;
-
-  assign alu_pop = malu_done_i.valid && (alu_count_q != '0);
-
-  always_comb begin
-    slot_busy_d   = slot_busy_q & ~mont_done_i;
-    slot_loaded_d = slot_loaded_q;
-    slot_modn_d   = slot_modn_q;
-    svc_busy_d    = (svc_busy_q && !svc_done_i.valid) || issue_svc;
-    alu_head_d    = alu_head_q + alu_ptr_t'(alu_pop);
-    alu_tail_d    = alu_tail_q + alu_ptr_t'(issue_alu);
-    alu_count_d   = alu_count_q + AluCountW'(issue_alu) - AluCountW'(alu_pop);
-    alu_live_d    = alu_live_q;
-    if (alu_pop) begin
-      alu_live_d[alu_head_q] = 1'b0;
-    end
-    if (issue_alu) begin
-      alu_live_d[alu_tail_q] = 1'b1;
-    end
-    if (issue_mont) begin
-      slot_busy_d[issue_slot] = 1'b1;
-      if (ir_q.op == UO_MODL) begin
-        slot_loaded_d[issue_slot] = 1'b1;
-        slot_modn_d[issue_slot]   = ir_q.modn;
-      end
-    end
-    if (halt_i || (state_q == ES_IDLE)) begin
-      slot_busy_d   = '0;
-      slot_loaded_d = '0;
-      slot_modn_d   = '0;
-      svc_busy_d    = 1'b0;
-      alu_head_d    = '0;
-      alu_tail_d    = '0;
-      alu_count_d   = '0;
-      alu_live_d    = '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_busy_q   <= '0;
-      slot_loaded_q <= '0;
-      slot_modn_q   <= '0;
-      svc_busy_q    <= 1'b0;
-      alu_head_q    <= '0;
-      alu_tail_q    <= '0;
-      alu_count_q   <= '0;
-      alu_live_q    <= '0;
-    end else begin
-      slot_busy_q   <= slot_busy_d;
-      slot_loaded_q <= slot_loaded_d;
-      slot_modn_q   <= slot_modn_d;
-      svc_busy_q    <= svc_busy_d;
-      alu_head_q    <= alu_head_d;
-      alu_tail_q    <= alu_tail_d;
-      alu_count_q   <= alu_count_d;
-      alu_live_q    <= alu_live_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (issue_mont) begin
-      slot_reads_q[issue_slot]  <= read_mask;
-      slot_writes_q[issue_slot] <= write_mask;
-    end
-    if (issue_svc) begin
-      svc_reads_q  <= read_mask;
-      svc_writes_q <= write_mask;
-    end
-    if (issue_alu) begin
-      alu_entry_q[alu_tail_q] <= '{
-          reads: read_mask,
-          writes: write_mask,
-          flags: alu_flags,
-          zero_op: (ir_q.alu_op == MA_ZERO),
-          check: ir_q.check
-      };
-    end
-  end
-
-  // ===========================================================================
-  // Flags and release checks
-  // ===========================================================================
-
-  logic   head_flags;
-  logic   head_zero_op;
-  check_e head_check;
-
-  assign head_flags   = alu_entry_q[alu_head_q].flags;
-  assign head_zero_op = alu_entry_q[alu_head_q].zero_op;
-  assign head_check   = alu_entry_q[alu_head_q].check;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      zero_q           <= 1'b0;
-      less_q           <= 1'b0;
-      equal_q          <= 1'b0;
-      range_checked_q  <= 1'b0;
-      range_ok_q       <= 1'b0;
-      verify_checked_q <= 1'b0;
-      curve_fail_q     <= 1'b0;
-      verify_fail_q    <= 1'b0;
-      retry_q          <= 1'b0;
-      zero_out_q       <= 1'b0;
-      svc_status_q     <= ST_OK;
-    end else if ((state_q == ES_IDLE) && start_i) begin
-      zero_q           <= 1'b0;
-      less_q           <= 1'b0;
-      equal_q          <= 1'b0;
-      range_checked_q  <= 1'b0;
-      range_ok_q       <= 1'b1;
-      verify_checked_q <= 1'b0;
-      curve_fail_q     <= 1'b0;
-      verify_fail_q    <= 1'b0;
-      retry_q          <= 1'b0;
-      zero_out_q       <= 1'b0;
-      svc_status_q     <= ST_OK;
-    end else begin
-      if (svc_done_i.valid && svc_busy_q) begin
-        svc_status_q <= svc_done_i.status;
-      end
-      if (alu_pop) begin
-        if (head_flags) begin
-          zero_q  <= malu_done_i.zero;
-          less_q  <= malu_done_i.less;
-          equal_q <= malu_done_i.equal;
-        end
-        unique case (head_check)
-          CK_RANGE: begin
-            range_checked_q <= 1'b1;
-            range_ok_q      <= range_ok_q && malu_done_i.less;
-          end
-          CK_CURVE: begin
-            verify_checked_q <= 1'b1;
-            if (head_zero_op ? malu_done_i.zero : !malu_done_i.equal) begin
-              curve_fail_q <= 1'b1;
-            end
-          end
-          CK_VERIFY: begin
-            verify_checked_q <= 1'b1;
-            if (!malu_done_i.equal) begin
-              verify_fail_q <= 1'b1;
-            end
-          end
-          CK_RETRY: begin
-            if (malu_done_i.zero) begin
-              retry_q <= 1'b1;
-            end
-          end
-          CK_ZERO: begin
-            if (malu_done_i.zero) begin
-              zero_out_q <= 1'b1;
-            end
-          end
-          default: ;
-        endcase
-      end
-    end
-  end
+  pri_ecc_board u_board (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (halt_i || (state_q == ES_IDLE)),
+      .start_i         ((state_q == ES_IDLE) && start_i),
+      .owner_map_i     (owner_map_i),
+      .instr_i         (ir_q),
+      .dest_i          (dest),
+      .src_a_i         (src_a),
+      .src_b_i         (src_b),
+      .src_c_i         (src_c),
+      .issue_mont_i    (issue_mont),
+      .issue_slot_i    (issue_slot),
+      .issue_alu_i     (issue_alu),
+      .issue_svc_i     (issue_svc),
+      .mont_done_i     (mont_done_i),
+      .malu_done_i     (malu_done_i),
+      .svc_done_i      (svc_done_i),
+      .hazard_o        (hazard),
+      .pair_busy_o     (pair_busy),
+      .slot_owned_o    (slot_owned),
+      .slot_free_o     (slot_free),
+      .free_slot_o     (free_slot),
+      .slot_busy_o     (slot_busy_q),
+      .alu_count_o     (alu_count_q),
+      .alu_count_d_o   (alu_count_d),
+      .svc_busy_o      (svc_busy_q),
+      .svc_busy_d_o    (svc_busy_d),
+      .svc_status_o    (svc_status_q),
+      .zero_o          (zero_q),
+      .less_o          (less_q),
+      .equal_o         (equal_q),
+      .range_checked_o (range_checked_q),
+      .range_ok_o      (range_ok_q),
+      .verify_checked_o(verify_checked_q),
+      .verify_ok_o     (verify_ok),
+      .release_status_o(release_status)
+  );
 
   // ===========================================================================
   // Completion
@@ -936,7 +658,7 @@ module pri_ecc_engine
     done_o.range_checked  = range_checked_q;
     done_o.range_ok       = range_checked_q && range_ok_q;
     done_o.verify_checked = verify_checked_q;
-    done_o.verify_ok      = verify_checked_q && !curve_fail_q && !verify_fail_q;
+    done_o.verify_ok      = verify_checked_q && verify_ok;
   end
 
   assign idle_o        = (state_q == ES_IDLE);
@@ -949,7 +671,7 @@ module pri_ecc_engine
   logic unused_inputs;
   assign unused_inputs = ^{job_i.ring, job_i.index, job_i.tag, job_i.opcode, job_i.slot,
                            job_i.size_bits, job_i.width, job_i.in0_bits, job_i.in1_bits,
-                           job_i.in2_bits, malu_done_i.odd, scan_ready_i, token_valid_i,
+                           job_i.in2_bits, scan_ready_i, token_valid_i,
                            token_i, info_q.known, info_q.words, curve_q};
 
   // ===========================================================================
@@ -1036,8 +758,6 @@ module pri_ecc_engine
   `PRI_ASSERT(start_when_idle, start_i |-> idle_o)
   `PRI_ASSERT(job_words_match, start_i && curve_info_i.known |-> job_i.words == curve_info_i.words)
   `PRI_ASSERT(stack_bounds, (state_q == ES_RUN) |-> sp_q <= StackPtrW'(StackDepth))
-  `PRI_ASSERT(alu_done_expected, malu_done_i.valid && (state_q != ES_IDLE) |-> alu_count_q != '0)
-  `PRI_ASSERT(svc_done_expected, svc_done_i.valid && (state_q != ES_IDLE) |-> svc_busy_q)
   `PRI_ASSERT(mont_done_expected,
               (state_q != ES_IDLE) |-> (mont_done_i & slot_owned & ~slot_busy_q) == '0)
   `PRI_ASSERT(owns_a_slot, (state_q == ES_RUN) |-> slot_owned != '0)
@@ -1045,7 +765,6 @@ module pri_ecc_engine
   `PRI_ASSERT(
       no_product_in_place,
       mont_cmd_valid_o && (mont_cmd_o.op == MC_MUL) |-> (mont_cmd_o.dest_a != mont_cmd_o.src_a.addr) && (mont_cmd_o.dest_a != mont_cmd_o.src_b.addr))
-  `PRI_ASSERT(alu_queue_count, $countones(alu_live_q) == int'(alu_count_q))
   `PRI_ASSERT(state_copy_matches, state_copy_n_q == ~state_bits_q)
   `PRI_ASSERT(no_forwarding,
               mont_cmd_valid_o |-> !mont_cmd_o.src_a.forward && !mont_cmd_o.src_b.forward)

@@ -1139,13 +1139,9 @@ void run_config(Harness &h, Config &config, uint32_t epoch, uint64_t *double_cyc
 // =============================================================================
 
 // Cycle counts of the jobs of each program and curve that pass their input
-// checks. The first job of a label runs after reset or after another program
-// and is only printed, because the units keep state between jobs that shifts
-// it by a few cycles. Every later job must take exactly the cycles of the
-// second.
+// checks. Every job must take exactly the cycles of the first.
 struct CycleRecord {
   std::string label;
-  uint64_t first = 0;
   uint64_t reference = 0;
   int jobs = 0;
 };
@@ -1153,22 +1149,16 @@ struct CycleRecord {
 std::vector<CycleRecord> g_job_cycles;
 
 void record_cycles(const std::string &label, uint64_t cycles) {
-  CycleRecord *record = nullptr;
   for (auto &entry : g_job_cycles) {
-    if (entry.label == label) record = &entry;
+    if (entry.label == label) {
+      entry.jobs++;
+      check(entry.reference == cycles, label + ": " + std::to_string(cycles) +
+                                           " cycles, the first job took " +
+                                           std::to_string(entry.reference));
+      return;
+    }
   }
-  if (!record) {
-    g_job_cycles.push_back({label, cycles, 0, 1});
-    return;
-  }
-  record->jobs++;
-  if (record->jobs == 2) {
-    record->reference = cycles;
-    return;
-  }
-  check(record->reference == cycles, label + ": " + std::to_string(cycles) +
-                                         " cycles, the second job took " +
-                                         std::to_string(record->reference));
+  g_job_cycles.push_back({label, cycles, 1});
 }
 
 bool write_random(Harness &h, const Config &config, const Words &words) {
@@ -1686,15 +1676,13 @@ int main(int argc, char **argv) {
     std::printf("cycles P-256 addition entry: %llu\n", (unsigned long long)add_cycles);
   }
   for (const auto &entry : g_job_cycles) {
-    if (entry.jobs < 3) {
-      std::printf("compute cycles %s: %llu, spread not checked with %d job%s\n",
-                  entry.label.c_str(), (unsigned long long)entry.first, entry.jobs,
-                  entry.jobs == 1 ? "" : "s");
+    if (entry.jobs < 2) {
+      std::printf("compute cycles %s: %llu, spread not checked with one job\n",
+                  entry.label.c_str(), (unsigned long long)entry.reference);
       continue;
     }
-    std::printf("compute cycles %s: %llu in each of %d jobs (first job %llu)\n",
-                entry.label.c_str(), (unsigned long long)entry.reference, entry.jobs - 1,
-                (unsigned long long)entry.first);
+    std::printf("compute cycles %s: %llu in each of %d jobs\n", entry.label.c_str(),
+                (unsigned long long)entry.reference, entry.jobs);
   }
   std::printf("blind requests %d, blind reads %d, service requests %d\n", h.blinds(),
               h.blind_reads(), h.services());

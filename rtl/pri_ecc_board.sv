@@ -1,0 +1,437 @@
+// =============================================================================
+// pri_ecc_board.sv : register scoreboard and sticky check flags
+// =============================================================================
+
+module pri_ecc_board
+  import pri_pkg::*;
+  import pri_ecc_pkg::*;
+(
+    input  logic                       clk_i,
+    // Assertions also read the reset in their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                       rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                       clear_i,
+    input  logic                       start_i,
+    input  owner_e     [          3:0] owner_map_i,
+    input  uinstr_t                    instr_i,
+    input  ecc_reg_t                   dest_i,
+    input  ecc_reg_t                   src_a_i,
+    input  ecc_reg_t                   src_b_i,
+    input  ecc_reg_t                   src_c_i,
+    input  logic                       issue_mont_i,
+    input  logic       [          1:0] issue_slot_i,
+    input  logic                       issue_alu_i,
+    input  logic                       issue_svc_i,
+    input  logic       [          3:0] mont_done_i,
+    input  malu_done_t                 malu_done_i,
+    input  svc_done_t                  svc_done_i,
+    output logic                       hazard_o,
+    output logic                       pair_busy_o,
+    output logic       [          3:0] slot_owned_o,
+    output logic       [          3:0] slot_free_o,
+    output logic       [          1:0] free_slot_o,
+    output logic       [          3:0] slot_busy_o,
+    output logic       [AluCountW-1:0] alu_count_o,
+    output logic       [AluCountW-1:0] alu_count_d_o,
+    output logic                       svc_busy_o,
+    output logic                       svc_busy_d_o,
+    output status_e                    svc_status_o,
+    output logic                       zero_o,
+    output logic                       less_o,
+    output logic                       equal_o,
+    output logic                       range_checked_o,
+    output logic                       range_ok_o,
+    output logic                       verify_checked_o,
+    output logic                       verify_ok_o,
+    output status_e                    release_status_o
+);
+
+  `include "pri_assert.svh"
+
+  localparam int unsigned NumMontSlots = 4;
+
+  typedef struct packed {
+    reg_mask_t reads;
+    reg_mask_t writes;
+    logic      flags;    // MA_CMP or MA_ZERO
+    logic      zero_op;  // MA_ZERO
+    check_e    check;
+  } alu_entry_t;
+
+  typedef logic [$clog2(AluSlots)-1:0] alu_ptr_t;
+
+  // ===========================================================================
+  // Operand masks
+  // ===========================================================================
+
+  reg_mask_t read_mask;
+  reg_mask_t write_mask;
+  logic      alu_flags;
+
+  function automatic reg_mask_t onehot(ecc_reg_t index);
+    if (index > RegLast) begin
+      return '0;
+    end
+    return reg_mask_t'(1) << index;
+  endfunction
+
+  // Registers index to index + 3
+  function automatic reg_mask_t four(ecc_reg_t index);
+    return onehot(index) | onehot(index + 7'd1) | onehot(index + 7'd2) | onehot(index + 7'd3);
+  endfunction
+
+
+  always_comb begin
+    read_mask  = '0;
+    write_mask = '0;
+    alu_flags  = 1'b0;
+    unique case (instr_i.op)
+      UO_MUL: begin
+        read_mask  = onehot(src_a_i) | onehot(src_b_i);
+        write_mask = onehot(dest_i);
+      end
+      UO_MODL: begin
+        read_mask = onehot(src_a_i);
+      end
+      UO_ALU: begin
+        unique case (instr_i.alu_op)
+          MA_LOAD_MOD, MA_ZERO: read_mask = onehot(src_a_i);
+          MA_CMP:               read_mask = onehot(src_a_i) | onehot(src_b_i);
+          MA_ADD, MA_SUB, MA_SELECT: begin
+            read_mask  = onehot(src_a_i) | onehot(src_b_i);
+            write_mask = onehot(dest_i);
+          end
+          MA_ADD_SUB, MA_SUB_SUB: begin
+            read_mask  = onehot(src_a_i) | onehot(src_b_i) | onehot(src_c_i);
+            write_mask = onehot(dest_i);
+          end
+          MA_HALVE, MA_COPY: begin
+            read_mask  = onehot(src_a_i);
+            write_mask = onehot(dest_i);
+          end
+          MA_IMM:               write_mask = onehot(dest_i);
+          default: begin
+            read_mask  = '0;
+            write_mask = '0;
+          end
+        endcase
+        alu_flags = (instr_i.alu_op == MA_CMP) || (instr_i.alu_op == MA_ZERO);
+      end
+      UO_BLIND: begin
+        read_mask  = onehot(src_a_i) | onehot(src_b_i) | onehot(src_c_i) | onehot(RegC);
+        write_mask = onehot(dest_i) | onehot(dest_i + 7'd1);
+      end
+      UO_READ, UO_BIT: begin
+        read_mask = onehot(src_a_i);
+      end
+      UO_SVC: begin
+        read_mask = onehot(src_a_i) |
+            (instr_i.modn ? (onehot(RegN) | onehot(RegOneN) | onehot(RegNm2)) :
+             (onehot(RegP) | onehot(RegOne) | onehot(RegPm2)));
+        write_mask = onehot(dest_i) | four(src_b_i);
+      end
+      default: begin
+        read_mask  = '0;
+        write_mask = '0;
+      end
+    endcase
+  end
+
+  // ===========================================================================
+  // Busy registers
+  // ===========================================================================
+
+  // A register is busy from the issue of a command that reads or writes it
+  // until that command's done pulse. The ALU returns dones in issue order,
+  // so its entries form a queue. The array has one entry per slot.
+  logic       [NumMontSlots-1:0] slot_busy_q;
+  logic       [NumMontSlots-1:0] slot_busy_d;
+  logic       [NumMontSlots-1:0] slot_loaded_q;
+  logic       [NumMontSlots-1:0] slot_loaded_d;
+  logic       [NumMontSlots-1:0] slot_modn_q;
+  logic       [NumMontSlots-1:0] slot_modn_d;
+  logic                          svc_busy_q;
+  logic                          svc_busy_d;
+  reg_mask_t                     svc_reads_q;
+  reg_mask_t                     svc_writes_q;
+  reg_mask_t                     slot_reads_q  [NumMontSlots];
+  reg_mask_t                     slot_writes_q [NumMontSlots];
+  alu_entry_t                    alu_entry_q   [    AluSlots];
+  alu_ptr_t                      alu_head_q;
+  alu_ptr_t                      alu_head_d;
+  alu_ptr_t                      alu_tail_q;
+  alu_ptr_t                      alu_tail_d;
+  logic       [   AluCountW-1:0] alu_count_q;
+  logic       [   AluCountW-1:0] alu_count_d;
+  logic       [    AluSlots-1:0] alu_live_q;
+  logic       [    AluSlots-1:0] alu_live_d;
+
+  reg_mask_t                     busy_reads;
+  reg_mask_t                     busy_writes;
+  logic       [NumMontSlots-1:0] slot_owned;
+  logic       [NumMontSlots-1:0] slot_free;
+  logic       [             1:0] free_slot;
+
+  always_comb begin
+    busy_reads  = '0;
+    busy_writes = '0;
+    for (int unsigned slot = 0; slot < NumMontSlots; slot++) begin
+      if (slot_busy_q[slot]) begin
+        busy_reads  = busy_reads | slot_reads_q[slot];
+        busy_writes = busy_writes | slot_writes_q[slot];
+      end
+    end
+    for (int unsigned entry = 0; entry < AluSlots; entry++) begin
+      if (alu_live_q[entry]) begin
+        busy_reads  = busy_reads | alu_entry_q[entry].reads;
+        busy_writes = busy_writes | alu_entry_q[entry].writes;
+      end
+    end
+    if (svc_busy_q) begin
+      busy_reads  = busy_reads | svc_reads_q;
+      busy_writes = busy_writes | svc_writes_q;
+    end
+  end
+
+  assign hazard_o = |(read_mask & busy_writes) || |(write_mask & (busy_writes | busy_reads));
+
+  localparam reg_mask_t PairMask = reg_mask_t'(4'hf) << RegSwapLow;
+
+  assign pair_busy_o = |((busy_reads | busy_writes) & PairMask);
+
+  always_comb begin
+    free_slot = '0;
+    for (int slot = NumMontSlots - 1; slot >= 0; slot--) begin
+      slot_owned[slot] = (owner_map_i[slot] == OWN_ECC);
+      slot_free[slot]  = slot_owned[slot] && slot_loaded_q[slot] && !slot_busy_q[slot] &&
+          (slot_modn_q[slot] == instr_i.modn);
+      if (slot_free[slot]) begin
+        free_slot = 2'(slot);
+      end
+    end
+  end
+
+
+  logic    zero_q;
+  logic    less_q;
+  logic    equal_q;
+  logic    range_checked_q;
+  logic    range_ok_q;
+  logic    verify_checked_q;
+  logic    curve_fail_q;
+  logic    verify_fail_q;
+  logic    retry_q;
+  logic    zero_out_q;
+  status_e svc_status_q;
+
+  // ===========================================================================
+  // Scoreboard update
+  // ===========================================================================
+
+  logic    alu_pop;
+
+  assign alu_pop = malu_done_i.valid && (alu_count_q != '0);
+
+  always_comb begin
+    slot_busy_d   = slot_busy_q & ~mont_done_i;
+    slot_loaded_d = slot_loaded_q;
+    slot_modn_d   = slot_modn_q;
+    svc_busy_d    = (svc_busy_q && !svc_done_i.valid) || issue_svc_i;
+    alu_head_d    = alu_head_q + alu_ptr_t'(alu_pop);
+    alu_tail_d    = alu_tail_q + alu_ptr_t'(issue_alu_i);
+    alu_count_d   = alu_count_q + AluCountW'(issue_alu_i) - AluCountW'(alu_pop);
+    alu_live_d    = alu_live_q;
+    if (alu_pop) begin
+      alu_live_d[alu_head_q] = 1'b0;
+    end
+    if (issue_alu_i) begin
+      alu_live_d[alu_tail_q] = 1'b1;
+    end
+    if (issue_mont_i) begin
+      slot_busy_d[issue_slot_i] = 1'b1;
+      if ((instr_i.op == UO_MODL)) begin
+        slot_loaded_d[issue_slot_i] = 1'b1;
+        slot_modn_d[issue_slot_i]   = instr_i.modn;
+      end
+    end
+    if (clear_i) begin
+      slot_busy_d   = '0;
+      slot_loaded_d = '0;
+      slot_modn_d   = '0;
+      svc_busy_d    = 1'b0;
+      alu_head_d    = '0;
+      alu_tail_d    = '0;
+      alu_count_d   = '0;
+      alu_live_d    = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_busy_q   <= '0;
+      slot_loaded_q <= '0;
+      slot_modn_q   <= '0;
+      svc_busy_q    <= 1'b0;
+      alu_head_q    <= '0;
+      alu_tail_q    <= '0;
+      alu_count_q   <= '0;
+      alu_live_q    <= '0;
+    end else begin
+      slot_busy_q   <= slot_busy_d;
+      slot_loaded_q <= slot_loaded_d;
+      slot_modn_q   <= slot_modn_d;
+      svc_busy_q    <= svc_busy_d;
+      alu_head_q    <= alu_head_d;
+      alu_tail_q    <= alu_tail_d;
+      alu_count_q   <= alu_count_d;
+      alu_live_q    <= alu_live_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_mont_i) begin
+      slot_reads_q[issue_slot_i]  <= read_mask;
+      slot_writes_q[issue_slot_i] <= write_mask;
+    end
+    if (issue_svc_i) begin
+      svc_reads_q  <= read_mask;
+      svc_writes_q <= write_mask;
+    end
+    if (issue_alu_i) begin
+      alu_entry_q[alu_tail_q] <= '{
+          reads: read_mask,
+          writes: write_mask,
+          flags: alu_flags,
+          zero_op: (instr_i.alu_op == MA_ZERO),
+          check: instr_i.check
+      };
+    end
+  end
+
+  // ===========================================================================
+  // Flags and release checks
+  // ===========================================================================
+
+  logic   head_flags;
+  logic   head_zero_op;
+  check_e head_check;
+
+  assign head_flags   = alu_entry_q[alu_head_q].flags;
+  assign head_zero_op = alu_entry_q[alu_head_q].zero_op;
+  assign head_check   = alu_entry_q[alu_head_q].check;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zero_q           <= 1'b0;
+      less_q           <= 1'b0;
+      equal_q          <= 1'b0;
+      range_checked_q  <= 1'b0;
+      range_ok_q       <= 1'b0;
+      verify_checked_q <= 1'b0;
+      curve_fail_q     <= 1'b0;
+      verify_fail_q    <= 1'b0;
+      retry_q          <= 1'b0;
+      zero_out_q       <= 1'b0;
+      svc_status_q     <= ST_OK;
+    end else if (start_i) begin
+      zero_q           <= 1'b0;
+      less_q           <= 1'b0;
+      equal_q          <= 1'b0;
+      range_checked_q  <= 1'b0;
+      range_ok_q       <= 1'b1;
+      verify_checked_q <= 1'b0;
+      curve_fail_q     <= 1'b0;
+      verify_fail_q    <= 1'b0;
+      retry_q          <= 1'b0;
+      zero_out_q       <= 1'b0;
+      svc_status_q     <= ST_OK;
+    end else begin
+      if (svc_done_i.valid && svc_busy_q) begin
+        svc_status_q <= svc_done_i.status;
+      end
+      if (alu_pop) begin
+        if (head_flags) begin
+          zero_q  <= malu_done_i.zero;
+          less_q  <= malu_done_i.less;
+          equal_q <= malu_done_i.equal;
+        end
+        unique case (head_check)
+          CK_RANGE: begin
+            range_checked_q <= 1'b1;
+            range_ok_q      <= range_ok_q && malu_done_i.less;
+          end
+          CK_CURVE: begin
+            verify_checked_q <= 1'b1;
+            if (head_zero_op ? malu_done_i.zero : !malu_done_i.equal) begin
+              curve_fail_q <= 1'b1;
+            end
+          end
+          CK_VERIFY: begin
+            verify_checked_q <= 1'b1;
+            if (!malu_done_i.equal) begin
+              verify_fail_q <= 1'b1;
+            end
+          end
+          CK_RETRY: begin
+            if (malu_done_i.zero) begin
+              retry_q <= 1'b1;
+            end
+          end
+          CK_ZERO: begin
+            if (malu_done_i.zero) begin
+              zero_out_q <= 1'b1;
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  always_comb begin
+    if (retry_q) begin
+      release_status_o = StSignRetry;
+    end else if (curve_fail_q) begin
+      release_status_o = ST_CURVE_RECHECK;
+    end else if (range_checked_q && !range_ok_q) begin
+      release_status_o = ST_RESULT_RANGE;
+    end else if (verify_fail_q) begin
+      release_status_o = ST_VERIFY_FAIL;
+    end else if (zero_out_q) begin
+      release_status_o = ST_X25519_ZERO;
+    end else begin
+      release_status_o = instr_i.status;
+    end
+  end
+
+  assign slot_owned_o     = slot_owned;
+  assign slot_free_o      = slot_free;
+  assign free_slot_o      = free_slot;
+  assign slot_busy_o      = slot_busy_q;
+  assign alu_count_o      = alu_count_q;
+  assign alu_count_d_o    = alu_count_d;
+  assign svc_busy_o       = svc_busy_q;
+  assign svc_busy_d_o     = svc_busy_d;
+  assign svc_status_o     = svc_status_q;
+  assign zero_o           = zero_q;
+  assign less_o           = less_q;
+  assign equal_o          = equal_q;
+  assign range_checked_o  = range_checked_q;
+  assign range_ok_o       = range_ok_q;
+  assign verify_checked_o = verify_checked_q;
+  assign verify_ok_o      = !curve_fail_q && !verify_fail_q;
+
+  logic unused_done;
+  assign unused_done = ^{malu_done_i.odd, instr_i};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  `PRI_ASSERT(alu_done_expected, malu_done_i.valid && !clear_i |-> alu_count_q != '0)
+  `PRI_ASSERT(svc_done_expected, svc_done_i.valid && !clear_i |-> svc_busy_q)
+  `PRI_ASSERT(alu_queue_count, $countones(alu_live_q) == int'(alu_count_q))
+  `PRI_ASSERT(alu_queue_bound, alu_count_q <= AluCountW'(AluSlots))
+
+endmodule
