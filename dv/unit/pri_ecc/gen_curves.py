@@ -14,7 +14,7 @@ import sys
 CONST_NAMES = ["K_P", "K_N", "K_A", "K_B", "K_GX", "K_GY", "K_C", "K_R2", "K_ONE", "K_R2N",
                "K_ONEN", "K_PM2", "K_NM2"]
 ROW_WORDS = 4
-MAX_WORDS = 12  # pad4 of the largest field, 9 words
+MAX_WORDS = 16  # four rows, the range of the row index, so no read passes the end
 
 # -----------------------------------------------------------------------------
 # Domain parameters
