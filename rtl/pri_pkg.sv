@@ -113,6 +113,7 @@ package pri_pkg;
   typedef enum logic [7:0] {
     ST_OK          = 8'h00,
     ST_SIG_INVALID = 8'h01,
+    ST_SIGN_RETRY  = 8'h02,
 
     ST_ZERO_MODULUS    = 8'h10,
     ST_EVEN_MODULUS    = 8'h11,
@@ -256,12 +257,25 @@ package pri_pkg;
     return half[SizeBitsW-1:6] + word_count_t'(|half[5:0]);
   endfunction
 
+  // Curve operations divide the window into registers of pad4(sn) words.
+  // The load stage fills registers 0 to 5 and the constants from register 15
+  // up, and the store stage reads registers 3 and 4.
+  localparam int unsigned CurveResultReg = 3;
+  localparam int unsigned CurveKeyReg = 5;
+  localparam int unsigned CurveConstReg = 15;
+
+  function automatic logic is_curve_op(logic [7:0] opcode);
+    return opcode inside {OP_ECDSA_SIGN, OP_ECDSA_VERIFY, OP_ECDH, OP_X25519};
+  endfunction
+
   // Window offset of the first key component
   function automatic logic [WindowAddrW-1:0] key_offset(logic [7:0] opcode, size_bits_t bits);
     word_count_t words;
     words = pad4(words_of(bits));
     if (opcode inside {OP_RSA_CRT, OP_DH}) begin
       return WindowAddrW'(words);
+    end else if (is_curve_op(opcode)) begin
+      return WindowAddrW'(CurveKeyReg * words);
     end
     return WindowAddrW'(int'(RG_TABLE) * words);
   endfunction
@@ -276,6 +290,8 @@ package pri_pkg;
       return 3 * modulus + 5 * prime + WindowAddrW'(4);
     end else if (opcode == OP_DH) begin
       return 7 * modulus;
+    end else if (is_curve_op(opcode)) begin
+      return WindowAddrW'(CurveResultReg) * modulus;
     end
     return WindowAddrW'(int'(RG_RES)) * modulus;
   endfunction
@@ -307,6 +323,9 @@ package pri_pkg;
     size_bits_t size_max;
     logic [5:0] entropy_words;  // random words copied into the window
     logic       double_in1;     // in1 field is twice the size (MOD_RED x)
+    logic [2:0] pairs;          // inputs read as two values of F octets
+    logic [2:0] digests;        // inputs read as an ECDSA digest
+    logic       result_pair;    // result written as two values of F octets
   } op_info_t;
 
   function automatic op_info_t op_info(logic [7:0] opcode);
@@ -354,6 +373,43 @@ package pri_pkg;
         info.size_min      = 13'd1024;
         info.size_max      = 13'd4096;
         info.entropy_words = 6'd1;
+      end
+      // ECDSA_SIGN takes sn + 2 random words (random_words below)
+      OP_ECDSA_SIGN: begin
+        info.supported   = 1'b1;
+        info.uses_slot   = 1'b1;
+        info.key_type    = KEY_ECC;
+        info.inputs      = 3'b001;
+        info.digests     = 3'b001;
+        info.result      = 1'b1;
+        info.result_pair = 1'b1;
+        info.uses_curve  = 1'b1;
+      end
+      OP_ECDSA_VERIFY: begin
+        info.supported  = 1'b1;
+        info.inputs     = 3'b111;
+        info.pairs      = 3'b101;
+        info.digests    = 3'b010;
+        info.uses_curve = 1'b1;
+      end
+      OP_ECDH: begin
+        info.supported     = 1'b1;
+        info.uses_slot     = 1'b1;
+        info.key_type      = KEY_ECC;
+        info.inputs        = 3'b001;
+        info.pairs         = 3'b001;
+        info.result        = 1'b1;
+        info.uses_curve    = 1'b1;
+        info.entropy_words = 6'd1;
+      end
+      OP_X25519: begin
+        info.supported     = 1'b1;
+        info.uses_slot     = 1'b1;
+        info.key_type      = KEY_X25519;
+        info.inputs        = 3'b001;
+        info.result        = 1'b1;
+        info.uses_curve    = 1'b1;
+        info.entropy_words = 6'd4;
       end
       default: info = '0;
     endcase
@@ -677,6 +733,40 @@ package pri_pkg;
       CURVE_P521: return field_bits_t'(521);
       default:    return field_bits_t'(256);
     endcase
+  endfunction
+
+  // Random words of a job, sn + 2 for ECDSA_SIGN
+  function automatic logic [5:0] random_words(logic [7:0] opcode, curve_e curve);
+    // Only the random-word count of the table is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    op_info_t info;
+    /* verilator lint_on UNUSEDSIGNAL */
+    info = op_info(opcode);
+    if (opcode == OP_ECDSA_SIGN) begin
+      return 6'(curve_words(curve)) + 6'd2;
+    end
+    return info.entropy_words;
+  endfunction
+
+  // Largest window width of ECDSA_VERIFY, so both point tables fit
+  function automatic logic [2:0] curve_max_width(curve_e curve);
+    unique case (curve)
+      CURVE_P384: return 3'd5;
+      CURVE_P521: return 3'd4;
+      default:    return 3'd6;
+    endcase
+  endfunction
+
+  // Result octets of a curve operation: 2F, L or 32
+  function automatic logic [7:0] curve_result_octets(logic [7:0] opcode, curve_e curve);
+    logic [6:0] half;
+    half = 7'(pair_octets(curve));
+    if (opcode == OP_ECDSA_SIGN) begin
+      return {half, 1'b0};
+    end else if (opcode == OP_X25519) begin
+      return 8'd32;
+    end
+    return curve_octets(curve);
   endfunction
 
   // ===========================================================================

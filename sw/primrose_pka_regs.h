@@ -145,6 +145,7 @@
 
 #define PKA_ST_OK          0x00u
 #define PKA_ST_SIG_INVALID 0x01u
+#define PKA_ST_SIGN_RETRY  0x02u
 
 #define PKA_ST_ZERO_MODULUS    0x10u
 #define PKA_ST_EVEN_MODULUS    0x11u
