@@ -7,6 +7,7 @@
 module pri_ring
   import pri_pkg::*;
   import pri_ring_pkg::*;
+  import pri_ecc_pkg::*;
 (
     input logic clk_i,
     // Assertions sample the reset through disable iff
@@ -47,6 +48,13 @@ module pri_ring
     input  unit_done_t                  fill_done_i,
     output logic                        fill_cancel_o,
     input  logic       [PoolLevelW-1:0] pool_level_i,
+
+    // Curve constants
+    output logic       const_valid_o,
+    input  logic       const_ready_i,
+    output const_req_t const_o,
+    input  unit_done_t const_done_i,
+    output logic       const_cancel_o,
 
     // Compute
     output logic          compute_start_o,
@@ -124,6 +132,10 @@ module pri_ring
   fill_req_t     [NumJobs-1:0] job_fill;
   unit_done_t    [NumJobs-1:0] job_fill_done;
   logic          [NumJobs-1:0] job_fill_cancel;
+  logic          [NumJobs-1:0] job_const_valid;
+  const_req_t    [NumJobs-1:0] job_const;
+  unit_done_t    [NumJobs-1:0] job_const_done;
+  logic          [NumJobs-1:0] job_const_cancel;
   logic          [NumJobs-1:0] job_compute_start;
   job_t          [NumJobs-1:0] job_compute;
   logic          [NumJobs-1:0] job_compute_active;
@@ -261,6 +273,8 @@ module pri_ring
       job_key_done[w].valid = key_xfer_done_i.valid && (load_turn_q == ThisWindow);
       job_fill_done[w] = fill_done_i;
       job_fill_done[w].valid = fill_done_i.valid && (load_turn_q == ThisWindow);
+      job_const_done[w] = const_done_i;
+      job_const_done[w].valid = const_done_i.valid && (load_turn_q == ThisWindow);
 
       job_compute_done[w] = compute_done_i;
       job_compute_done[w].valid = compute_done_i.valid && (compute_turn_q == ThisWindow);
@@ -300,6 +314,11 @@ module pri_ring
         .fill_o           (job_fill[w]),
         .fill_done_i      (job_fill_done[w]),
         .fill_cancel_o    (job_fill_cancel[w]),
+        .const_valid_o    (job_const_valid[w]),
+        .const_ready_i    (const_ready_i && (load_turn_q == ThisWindow)),
+        .const_o          (job_const[w]),
+        .const_done_i     (job_const_done[w]),
+        .const_cancel_o   (job_const_cancel[w]),
         .compute_start_o  (job_compute_start[w]),
         .compute_job_o    (job_compute[w]),
         .compute_active_o (job_compute_active[w]),
@@ -353,6 +372,9 @@ module pri_ring
   assign fill_valid_o      = job_fill_valid[load_turn_q];
   assign fill_o            = job_fill[load_turn_q];
   assign fill_cancel_o     = job_fill_cancel[load_turn_q];
+  assign const_valid_o     = job_const_valid[load_turn_q];
+  assign const_o           = job_const[load_turn_q];
+  assign const_cancel_o    = job_const_cancel[load_turn_q];
 
   assign compute_start_o   = job_compute_start[compute_turn_q];
   assign compute_job_o     = job_compute[compute_turn_q];
@@ -611,6 +633,7 @@ module pri_ring
   `PRI_ASSERT_HANDSHAKE(dma_cmd, dma_cmd_valid_o, dma_cmd_ready_i, dma_cmd_o)
   `PRI_ASSERT_HANDSHAKE(key_xfer, key_xfer_valid_o, key_xfer_ready_i, key_xfer_o)
   `PRI_ASSERT_HANDSHAKE(fill, fill_valid_o, fill_ready_i, fill_o)
+  `PRI_ASSERT_HANDSHAKE(const_req, const_valid_o, const_ready_i, const_o)
 
   for (genvar r = 0; r < NumRings; r++) begin : g_ring_assert
     `PRI_ASSERT(start_index_is_head, pop[r] |-> head[r].index == sq_head_q[r])
@@ -632,7 +655,8 @@ module pri_ring
         (job_state[w] inside {JS_VALIDATE, JS_LOAD, JS_DRAIN}) |-> load_turn_q == ThisWindow)
     `PRI_ASSERT(compute_only_in_turn, (job_state[w] == JS_COMPUTE) |-> compute_turn_q == ThisWindow)
     `PRI_ASSERT(store_only_in_turn,
-                (job_state[w] inside {JS_RESULT, JS_RECORD_ADDR, JS_RECORD, JS_ZEROIZE}) |->
+                (job_state[w] inside {JS_RESULT, JS_RESULT_HIGH, JS_WIPE, JS_RECORD_ADDR, JS_RECORD,
+                 JS_ZEROIZE}) |->
                 store_turn_q == ThisWindow)
     `PRI_ASSERT(operand_cmd_for_loading_window,
                 (dma_cmd_valid_o && (dma_cmd_o.kind == DK_OPERAND) && (dma_cmd_o.window == ThisWindow))

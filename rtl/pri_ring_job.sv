@@ -7,6 +7,7 @@
 module pri_ring_job
   import pri_pkg::*;
   import pri_ring_pkg::*;
+  import pri_ecc_pkg::*;
 #(
     parameter logic Window = 1'b0
 ) (
@@ -55,6 +56,13 @@ module pri_ring_job
     output fill_req_t  fill_o,
     input  unit_done_t fill_done_i,
     output logic       fill_cancel_o,
+
+    // Curve constants
+    output logic       const_valid_o,
+    input  logic       const_ready_i,
+    output const_req_t const_o,
+    input  unit_done_t const_done_i,
+    output logic       const_cancel_o,
 
     // Compute
     output logic          compute_start_o,
@@ -106,18 +114,7 @@ module pri_ring_job
   status_e                       status_q;
   status_e                       cause_q;
   logic                          cause_valid_q;
-  field_bits_t [            2:0] in_bits_q;
-  logic        [            2:0] op_issued_q;
-  logic        [            2:0] op_done_q;
-  status_e     [            2:0] op_status_q;
-  logic                          key_raised_q;
-  logic                          key_accepted_q;
-  logic                          key_finished_q;
-  status_e                       key_status_q;
-  logic                          fill_raised_q;
-  logic                          fill_accepted_q;
-  logic                          fill_finished_q;
-  status_e                       fill_status_q;
+  field_bits_t [            2:0] in_bits;
   logic                          start_pulse_q;
   logic                          abort_sent_q;
   logic        [CycleCountW-1:0] cycles_q;
@@ -145,8 +142,11 @@ module pri_ring_job
   logic active;
   logic expired;
 
+  logic result_state;
+
+  assign result_state = (state_q == JS_RESULT) || (state_q == JS_RESULT_HIGH);
   assign active = (state_q == JS_VALIDATE) || (state_q == JS_LOAD) || (state_q == JS_COMPUTE) ||
-                  ((state_q == JS_RESULT) && !rsp_seen_q);
+                  (result_state && !rsp_seen_q);
 
   pri_ring_watchdog u_watchdog (
       .clk_i    (clk_i),
@@ -185,113 +185,92 @@ module pri_ring_job
     if (width_i < 3'(WidthMin)) width_clamped = 3'(WidthMin);
     else if (width_i > 3'(WidthMax)) width_clamped = 3'(WidthMax);
     else width_clamped = width_i;
-    width_limit = max_width(words_q);
+    width_limit = info.uses_curve ? curve_max_width(curve_e'(entry_q.curve)) : max_width(words_q);
   end
 
   // ===========================================================================
-  // Load commands
+  // Load
   // ===========================================================================
 
-  logic     [2:0] op_pending;
-  logic     [2:0] op_todo;
-  logic     [1:0] op_next;
-  logic     [1:0] op_answer;
-  logic           key_need;
-  logic           fill_need;
-  logic           key_outstanding;
-  logic           fill_outstanding;
-  logic           load_complete;
-  logic           drain_complete;
-  status_e        load_status;
-  dma_cmd_t       operand_cmd;
+  logic     load_cmd_valid;
+  dma_cmd_t operand_cmd;
+  logic     load_complete;
+  logic     drain_complete;
+  status_e  load_status;
+  logic     operand_rsp;
 
-  assign op_todo          = info.inputs & ~op_issued_q;
-  assign op_pending       = op_issued_q & ~op_done_q;
-  assign key_need         = info.uses_slot;
-  assign fill_need        = (entry_q.need != '0);
-  assign key_outstanding  = key_raised_q || (key_accepted_q && !key_finished_q);
-  assign fill_outstanding = fill_raised_q || (fill_accepted_q && !fill_finished_q);
+  assign operand_rsp = rsp_i.valid && (rsp_i.kind == DK_OPERAND);
 
-  always_comb begin
-    op_next = 2'd0;
-    if (op_todo[0]) op_next = 2'd0;
-    else if (op_todo[1]) op_next = 2'd1;
-    else op_next = 2'd2;
-
-    op_answer = 2'd0;
-    if (op_pending[0]) op_answer = 2'd0;
-    else if (op_pending[1]) op_answer = 2'd1;
-    else op_answer = 2'd2;
-  end
-
-  always_comb begin
-    operand_cmd             = '0;
-    operand_cmd.kind        = DK_OPERAND;
-    operand_cmd.window      = Window;
-    operand_cmd.ring        = ring_q;
-    operand_cmd.field_bits  = field_bits_t'(bits);
-    operand_cmd.field_words = 8'(words_q);
-    case (op_next)
-      2'd0: begin
-        operand_cmd.host_addr  = entry_q.in0_addr;
-        operand_cmd.byte_len   = entry_q.in0_len;
-        operand_cmd.opmem_addr = region_base(Window, 32'(RG_N), words_q);
-      end
-      2'd1: begin
-        operand_cmd.host_addr  = entry_q.in1_addr;
-        operand_cmd.byte_len   = entry_q.in1_len;
-        operand_cmd.opmem_addr = region_base(Window, 32'(RG_A), words_q);
-        // Twice the field for MOD_RED x
-        if (info.double_in1) begin
-          operand_cmd.field_bits  = {bits, 1'b0};
-          operand_cmd.field_words = {words_q, 1'b0};
-        end
-      end
-      default: begin
-        operand_cmd.host_addr  = entry_q.in2_addr;
-        operand_cmd.byte_len   = entry_q.in2_len;
-        operand_cmd.opmem_addr = region_base(Window, 32'(RG_B), words_q);
-      end
-    endcase
-  end
-
-  assign load_complete = (op_todo == '0) && (op_pending == '0) &&
-                         (!key_need || key_finished_q) && (!fill_need || fill_finished_q);
-  assign drain_complete = (op_pending == '0) && !dma_busy_i && !key_outstanding &&
-                          !fill_outstanding;
-
-  // First failing input, then key, then fill
-  always_comb begin
-    load_status = ST_OK;
-    if (fill_need && (fill_status_q != ST_OK)) load_status = fill_status_q;
-    if (key_need && (key_status_q != ST_OK)) load_status = key_status_q;
-    for (int i = 2; i >= 0; i--) begin
-      if (info.inputs[i] && (op_status_q[i] != ST_OK)) load_status = op_status_q[i];
-    end
-  end
-
-  assign key_valid_o = ((state_q == JS_LOAD) && key_need && !key_accepted_q) ||
-                       ((state_q == JS_DRAIN) && key_raised_q);
-  assign key_o.slot = entry_q.slot;
-  assign key_o.dest = {Window, key_offset(entry_q.opcode, bits)};
-  assign key_cancel_o = (state_q == JS_DRAIN) && key_outstanding;
-
-  // The pool has a single consumer, so the level cannot drop while valid
-  // is held.
-  assign fill_valid_o = ((state_q == JS_LOAD) && fill_need && !fill_accepted_q &&
-                         (entry_q.need <= pool_level_i)) ||
-                        ((state_q == JS_DRAIN) && fill_raised_q);
-  assign fill_o.dest = {Window, FillOffset};
-  assign fill_o.count = entry_q.need;
-  assign fill_cancel_o = (state_q == JS_DRAIN) && fill_outstanding;
+  pri_ring_load #(
+      .Window(Window)
+  ) u_load (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (state_q == JS_IDLE),
+      .prepare_i     (state_q == JS_VALIDATE),
+      .load_i        (state_q == JS_LOAD),
+      .drain_i       (state_q == JS_DRAIN),
+      .ring_i        (ring_q),
+      .entry_i       (entry_q),
+      .info_i        (info),
+      .bits_i        (bits),
+      .words_i       (words_q),
+      .pool_level_i  (pool_level_i),
+      .cmd_valid_o   (load_cmd_valid),
+      .cmd_o         (operand_cmd),
+      .cmd_grant_i   (cmd_grant_i && (state_q == JS_LOAD)),
+      .operand_rsp_i (operand_rsp),
+      .rsp_status_i  (rsp_i.status),
+      .rsp_bits_i    (rsp_i.bits),
+      .dma_busy_i    (dma_busy_i),
+      .key_valid_o   (key_valid_o),
+      .key_ready_i   (key_ready_i),
+      .key_o         (key_o),
+      .key_done_i    (key_done_i),
+      .key_cancel_o  (key_cancel_o),
+      .fill_valid_o  (fill_valid_o),
+      .fill_ready_i  (fill_ready_i),
+      .fill_o        (fill_o),
+      .fill_done_i   (fill_done_i),
+      .fill_cancel_o (fill_cancel_o),
+      .const_valid_o (const_valid_o),
+      .const_ready_i (const_ready_i),
+      .const_o       (const_o),
+      .const_done_i  (const_done_i),
+      .const_cancel_o(const_cancel_o),
+      .complete_o    (load_complete),
+      .drained_o     (drain_complete),
+      .status_o      (load_status),
+      .in_bits_o     (in_bits)
+  );
 
   // ===========================================================================
   // Store commands
   // ===========================================================================
 
-  dma_cmd_t result_cmd;
-  dma_cmd_t record_cmd;
-  record_t  record;
+  dma_cmd_t            result_cmd;
+  dma_cmd_t            record_cmd;
+  record_t             record;
+
+  // A signature is written as r from register 3, then s from register 4 at
+  // result_addr + F. When the second write fails, the first one is written
+  // again from no words at all, which sends F zero octets.
+  logic     [    63:0] result_high_q;
+  logic     [LenW-1:0] result_len;
+
+  assign result_len = info.uses_curve ? LenW'(curve_result_octets(
+      entry_q.opcode, curve_e'(entry_q.curve)
+  )) : bytes_of(
+      bits
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_high_q <= '0;
+    end else if (state_q == JS_VALIDATE) begin
+      result_high_q <= entry_q.result_addr + 64'(pair_octets(curve_e'(entry_q.curve)));
+    end
+  end
 
   always_comb begin
     result_cmd             = '0;
@@ -299,10 +278,19 @@ module pri_ring_job
     result_cmd.window      = Window;
     result_cmd.ring        = ring_q;
     result_cmd.host_addr   = entry_q.result_addr;
-    result_cmd.byte_len    = bytes_of(bits);
+    result_cmd.byte_len    = result_len;
     result_cmd.field_bits  = field_bits_t'(bits);
     result_cmd.field_words = 8'(words_q);
     result_cmd.opmem_addr  = {Window, result_offset(entry_q.opcode, bits)};
+    if (info.result_pair) begin
+      result_cmd.byte_len = LenW'(pair_octets(curve_e'(entry_q.curve)));
+      if (state_q == JS_RESULT_HIGH) begin
+        result_cmd.host_addr  = result_high_q;
+        result_cmd.opmem_addr = result_cmd.opmem_addr + opmem_addr_t'(pad4(words_q));
+      end else if (state_q == JS_WIPE) begin
+        result_cmd.field_words = '0;
+      end
+    end
   end
 
   always_comb begin
@@ -327,9 +315,12 @@ module pri_ring_job
     cmd_valid_o = 1'b0;
     cmd_o       = operand_cmd;
     if (state_q == JS_LOAD) begin
-      cmd_valid_o = (op_todo != '0);
-    end else if (state_q == JS_RESULT) begin
+      cmd_valid_o = load_cmd_valid;
+    end else if ((state_q == JS_RESULT) || (state_q == JS_RESULT_HIGH)) begin
       cmd_valid_o = !sent_q && !expired;
+      cmd_o       = result_cmd;
+    end else if (state_q == JS_WIPE) begin
+      cmd_valid_o = !sent_q;
       cmd_o       = result_cmd;
     end else if (state_q == JS_RECORD) begin
       cmd_valid_o = !sent_q && !record_carry_q && !record_carry_high_q;
@@ -337,7 +328,7 @@ module pri_ring_job
     end
   end
 
-  assign dma_cancel_o = (state_q == JS_DRAIN) || ((state_q == JS_RESULT) && cancel_q);
+  assign dma_cancel_o = (state_q == JS_DRAIN) || (result_state && cancel_q);
 
   // ===========================================================================
   // Job sequence
@@ -345,15 +336,25 @@ module pri_ring_job
 
   logic    stop;
   status_e stop_status;
-  logic    operand_rsp;
   logic    result_rsp;
   logic    record_rsp;
+  logic    result_end;
+  status_e result_status;
 
   assign stop        = abort_i || expired;
   assign stop_status = abort_i ? ST_ABORTED : ST_WATCHDOG;
-  assign operand_rsp = rsp_i.valid && (rsp_i.kind == DK_OPERAND);
   assign result_rsp  = rsp_i.valid && (rsp_i.kind == DK_RESULT);
   assign record_rsp  = rsp_i.valid && (rsp_i.kind == DK_RECORD);
+
+  // Outcome of a result write, once its response is in and a cancelled write
+  // has drained
+  assign result_end  = rsp_seen_q && (!cancel_q || !dma_busy_i);
+
+  always_comb begin
+    if ((rsp_status_q != ST_OK) && (rsp_status_q != ST_ABORTED)) result_status = rsp_status_q;
+    else if (cancel_q) result_status = ST_WATCHDOG;
+    else result_status = rsp_status_q;
+  end
 
   always_comb begin
     state_d        = state_q;
@@ -419,8 +420,18 @@ module pri_ring_job
 
       JS_RESULT: begin
         if (!sent_q && expired) state_d = JS_RECORD_ADDR;
-        else if (rsp_seen_q && (!cancel_q || !dma_busy_i)) state_d = JS_RECORD_ADDR;
+        else if (result_end) begin
+          state_d = (info.result_pair && (result_status == ST_OK)) ? JS_RESULT_HIGH :
+              JS_RECORD_ADDR;
+        end
       end
+
+      JS_RESULT_HIGH: begin
+        if (!sent_q && expired) state_d = JS_WIPE;
+        else if (result_end) state_d = (result_status == ST_OK) ? JS_RECORD_ADDR : JS_WIPE;
+      end
+
+      JS_WIPE: if (rsp_seen_q) state_d = JS_RECORD_ADDR;
 
       JS_RECORD_ADDR: state_d = JS_RECORD;
 
@@ -501,75 +512,14 @@ module pri_ring_job
           end
         end
 
-        JS_RESULT: begin
+        JS_RESULT, JS_RESULT_HIGH: begin
           if (!sent_q && expired) status_q <= ST_WATCHDOG;
-          else if (rsp_seen_q && (!cancel_q || !dma_busy_i)) begin
-            if ((rsp_status_q != ST_OK) && (rsp_status_q != ST_ABORTED)) status_q <= rsp_status_q;
-            else if (cancel_q) status_q <= ST_WATCHDOG;
-            else status_q <= rsp_status_q;
-          end
+          else if (result_end) status_q <= result_status;
         end
 
-        JS_DRAIN, JS_WAIT_STORE, JS_RECORD_ADDR, JS_RECORD, JS_ZEROIZE: ;
-        default:                                                        ;
+        JS_DRAIN, JS_WAIT_STORE, JS_WIPE, JS_RECORD_ADDR, JS_RECORD, JS_ZEROIZE: ;
+        default:                                                                 ;
       endcase
-    end
-  end
-
-  // ===========================================================================
-  // Load progress
-  // ===========================================================================
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_bits_q       <= '0;
-      op_issued_q     <= '0;
-      op_done_q       <= '0;
-      op_status_q     <= '{ST_OK, ST_OK, ST_OK};
-      key_raised_q    <= 1'b0;
-      key_accepted_q  <= 1'b0;
-      key_finished_q  <= 1'b0;
-      key_status_q    <= ST_OK;
-      fill_raised_q   <= 1'b0;
-      fill_accepted_q <= 1'b0;
-      fill_finished_q <= 1'b0;
-      fill_status_q   <= ST_OK;
-    end else if (state_q == JS_IDLE) begin
-      in_bits_q       <= '0;
-      op_issued_q     <= '0;
-      op_done_q       <= '0;
-      op_status_q     <= '{ST_OK, ST_OK, ST_OK};
-      key_raised_q    <= 1'b0;
-      key_accepted_q  <= 1'b0;
-      key_finished_q  <= 1'b0;
-      key_status_q    <= ST_OK;
-      fill_raised_q   <= 1'b0;
-      fill_accepted_q <= 1'b0;
-      fill_finished_q <= 1'b0;
-      fill_status_q   <= ST_OK;
-    end else begin
-      if (cmd_valid_o && cmd_grant_i && (state_q == JS_LOAD)) begin
-        op_issued_q[op_next] <= 1'b1;
-      end
-      if (operand_rsp) begin
-        op_done_q[op_answer]   <= 1'b1;
-        op_status_q[op_answer] <= rsp_i.status;
-        in_bits_q[op_answer]   <= rsp_i.bits;
-      end
-
-      key_raised_q <= key_valid_o && !key_ready_i;
-      if (key_valid_o && key_ready_i) key_accepted_q <= 1'b1;
-      if (key_done_i.valid) begin
-        key_finished_q <= 1'b1;
-        key_status_q   <= key_done_i.status;
-      end
-
-      fill_raised_q <= fill_valid_o && !fill_ready_i;
-      if (fill_valid_o && fill_ready_i) fill_accepted_q <= 1'b1;
-      if (fill_done_i.valid) begin
-        fill_finished_q <= 1'b1;
-        fill_status_q   <= fill_done_i.status;
-      end
     end
   end
 
@@ -616,7 +566,7 @@ module pri_ring_job
       end else begin
         if (cmd_valid_o && cmd_grant_i) sent_q <= 1'b1;
         if (result_rsp || record_rsp) rsp_seen_q <= 1'b1;
-        if ((state_q == JS_RESULT) && sent_q && expired) cancel_q <= 1'b1;
+        if (result_state && sent_q && expired) cancel_q <= 1'b1;
       end
 
       // The status is read only while rsp_seen_q is set, so it is taken on
@@ -667,9 +617,9 @@ module pri_ring_job
     compute_job_o.words     = words_q;
     compute_job_o.width     = width_q;
     compute_job_o.window    = Window;
-    compute_job_o.in0_bits  = in_bits_q[0];
-    compute_job_o.in1_bits  = in_bits_q[1];
-    compute_job_o.in2_bits  = in_bits_q[2];
+    compute_job_o.in0_bits  = in_bits[0];
+    compute_job_o.in1_bits  = in_bits[1];
+    compute_job_o.in2_bits  = in_bits[2];
   end
 
   assign compute_start_o = start_pulse_q;
@@ -695,16 +645,13 @@ module pri_ring_job
   // ===========================================================================
 
   `PRI_ASSERT(start_only_when_idle, start_i |-> state_q == JS_IDLE)
-  `PRI_ASSERT(operand_rsp_expected, operand_rsp |-> (op_pending != '0))
-  `PRI_ASSERT(result_rsp_expected, result_rsp |-> (state_q == JS_RESULT) && sent_q)
+  `PRI_ASSERT(result_rsp_expected, result_rsp |-> (result_state || (state_q == JS_WIPE)) && sent_q)
   `PRI_ASSERT(record_rsp_expected, record_rsp |-> (state_q == JS_RECORD) && sent_q)
   `PRI_ASSERT(done_only_in_compute, compute_done_i.valid |-> state_q == JS_COMPUTE)
-  `PRI_ASSERT(key_done_expected, key_done_i.valid |-> key_accepted_q && !key_finished_q)
-  `PRI_ASSERT(fill_done_expected, fill_done_i.valid |-> fill_accepted_q && !fill_finished_q)
-  `PRI_ASSERT(fill_only_with_words,
-              (fill_valid_o && !fill_raised_q) |-> entry_q.need <= pool_level_i)
   `PRI_ASSERT(no_load_cmd_outside_load,
               (cmd_valid_o && (cmd_o.kind == DK_OPERAND)) |-> state_q == JS_LOAD)
-  `PRI_ASSERT(failed_job_no_result, (state_q == JS_RESULT) |-> status_q == ST_OK)
+  `PRI_ASSERT(failed_job_no_result, result_state |-> status_q == ST_OK)
+  `PRI_ASSERT(wipe_only_after_failure, (state_q == JS_WIPE) |-> status_q != ST_OK)
+  `PRI_ASSERT(no_cancel_during_wipe, (state_q == JS_WIPE) |-> !dma_cancel_o)
 
 endmodule

@@ -47,7 +47,9 @@ package pri_ring_pkg;
     JS_RESULT       = 4'd7,
     JS_RECORD_ADDR  = 4'd8,
     JS_RECORD       = 4'd9,
-    JS_ZEROIZE      = 4'd10
+    JS_ZEROIZE      = 4'd10,
+    JS_RESULT_HIGH  = 4'd11,
+    JS_WIPE         = 4'd12
   } job_state_e;
 
   typedef enum logic [1:0] {
@@ -66,6 +68,8 @@ package pri_ring_pkg;
   localparam logic [WindowAddrW-1:0] FillOffset = WindowAddrW'(RandomOffset);
 
   localparam int unsigned MaxRed = 1024;  // MOD_RED x, bytes
+  localparam int unsigned MaxDigest = 64;  // ECDSA digest, bytes
+  localparam int unsigned MaxCurveScalar = 32;  // u of X25519, bytes
 
   // ===========================================================================
   // Helpers

@@ -16,17 +16,21 @@ module pri_ring_validate
 
   // The key type is checked against the slot later, in the job controller
   /* verilator lint_off UNUSEDSIGNAL */
-  op_info_t         info;
+  op_info_t                        info;
   /* verilator lint_on UNUSEDSIGNAL */
-  size_bits_t       bits;
-  logic       [2:0] used;
+  size_bits_t                      bits;
+  logic       [     2:0]           used;
 
-  logic             reserved_set;
-  logic             curve_bad;
-  logic             size_bad;
-  logic             misaligned;
-  logic             too_long;
-  logic             result_short;
+  logic                            reserved_set;
+  logic                            curve_bad;
+  logic                            size_bad;
+  logic                            misaligned;
+  logic                            too_long;
+  logic                            result_short;
+  logic       [LenW-1:0]           pair_len;
+  logic       [LenW-1:0]           result_bytes;
+  logic       [     2:0][LenW-1:0] lengths;
+  logic       [     2:0][LenW-1:0] limits;
 
   assign info = op_info(desc_i.opcode);
   assign bits = job_bits(info.uses_curve, desc_i.curve, desc_i.size_bits);
@@ -43,7 +47,6 @@ module pri_ring_validate
     if (info.supported) begin
       if (!info.uses_slot && (desc_i.slot != '0)) reserved_set = 1'b1;
       if (!info.uses_curve && (desc_i.curve != '0)) reserved_set = 1'b1;
-      if (info.uses_curve && (desc_i.size_bits != '0)) reserved_set = 1'b1;
       if (!used[0] && ((desc_i.in0_addr != '0) || (desc_i.in0_len != '0))) reserved_set = 1'b1;
       if (!used[1] && ((desc_i.in1_addr != '0) || (desc_i.in1_len != '0))) reserved_set = 1'b1;
       if (!used[2] && ((desc_i.in2_addr != '0) || (desc_i.in2_len != '0))) reserved_set = 1'b1;
@@ -61,20 +64,39 @@ module pri_ring_validate
     end
   end
 
-  assign size_bad = !info.uses_curve && ((desc_i.size_bits < info.size_min) ||
-                                         (desc_i.size_bits > info.size_max));
+  assign size_bad = info.uses_curve ? (desc_i.size_bits != '0) :
+      ((desc_i.size_bits < info.size_min) || (desc_i.size_bits > info.size_max));
 
   assign misaligned = (used[0] && (desc_i.in0_addr[3:0] != '0)) ||
                       (used[1] && (desc_i.in1_addr[3:0] != '0)) ||
                       (used[2] && (desc_i.in2_addr[3:0] != '0)) ||
                       (info.result && (desc_i.result_addr[3:0] != '0));
 
-  assign too_long = (used[0] && (desc_i.in0_len > MaxOperandBytes)) ||
-                    (used[1] && !info.double_in1 && (desc_i.in1_len > MaxOperandBytes)) ||
-                    (used[1] && info.double_in1 && (desc_i.in1_len > MaxRed)) ||
-                    (used[2] && (desc_i.in2_len > MaxOperandBytes));
+  // A pair is exactly 2F octets, a digest at most 64 and u of X25519 at most 32
+  always_comb begin
+    pair_len  = LenW'({pair_octets(curve_e'(desc_i.curve)), 1'b0});
+    lengths   = {desc_i.in2_len, desc_i.in1_len, desc_i.in0_len};
+    limits[0] = LenW'(MaxOperandBytes);
+    limits[1] = info.double_in1 ? LenW'(MaxRed) : LenW'(MaxOperandBytes);
+    limits[2] = LenW'(MaxOperandBytes);
+    too_long  = 1'b0;
+    for (int i = 0; i < 3; i++) begin
+      if (info.uses_curve) begin
+        limits[i] = info.digests[i] ? LenW'(MaxDigest) : LenW'(MaxCurveScalar);
+      end
+      if (used[i]) begin
+        if (info.pairs[i]) too_long = too_long || (lengths[i] != pair_len);
+        else too_long = too_long || (lengths[i] > limits[i]);
+      end
+    end
+  end
 
-  assign result_short = info.result && (desc_i.result_len < bytes_of(bits));
+  assign result_bytes = info.uses_curve ? LenW'(curve_result_octets(
+      desc_i.opcode, curve_e'(desc_i.curve)
+  )) : bytes_of(
+      bits
+  );
+  assign result_short = info.result && (desc_i.result_len < result_bytes);
 
   // ===========================================================================
   // First failure wins
@@ -91,6 +113,6 @@ module pri_ring_validate
     else status_o = ST_OK;
   end
 
-  assign need_o = (status_o == ST_OK) ? info.entropy_words : '0;
+  assign need_o = (status_o == ST_OK) ? random_words(desc_i.opcode, curve_e'(desc_i.curve)) : '0;
 
 endmodule

@@ -5,6 +5,7 @@
 module tb_pri_ring;
   import pri_pkg::*;
   import pri_ring_pkg::*;
+  import pri_ecc_pkg::*;
 
   localparam longint unsigned CycleBound = 400000;
   localparam int unsigned MaxJobs = 1024;
@@ -42,6 +43,11 @@ module tb_pri_ring;
   unit_done_t                     fill_done;
   logic                           fill_cancel;
   logic          [PoolLevelW-1:0] pool_level;
+  logic                           const_valid;
+  logic                           const_ready;
+  const_req_t                     const_req;
+  unit_done_t                     const_done;
+  logic                           const_cancel;
   logic                           compute_start;
   job_t                           compute_job;
   logic                           compute_active;
@@ -85,6 +91,11 @@ module tb_pri_ring;
       .fill_done_i      (fill_done),
       .fill_cancel_o    (fill_cancel),
       .pool_level_i     (pool_level),
+      .const_valid_o    (const_valid),
+      .const_ready_i    (const_ready),
+      .const_o          (const_req),
+      .const_done_i     (const_done),
+      .const_cancel_o   (const_cancel),
       .compute_start_o  (compute_start),
       .compute_job_o    (compute_job),
       .compute_active_o (compute_active),
@@ -136,6 +147,7 @@ module tb_pri_ring;
   int unsigned cmd_ready_percent;
   int unsigned key_latency;
   int unsigned fill_latency;
+  int unsigned const_latency;
   int unsigned unit_ready_percent;
   int unsigned zeroize_latency;
   int unsigned entropy_period;  // cycles per random word, 0 keeps the pool full
@@ -198,6 +210,7 @@ module tb_pri_ring;
   } job_info_t;
 
   job_info_t         jobs              [       $];
+  int                predict_pending   [       $];
   int                ring_jobs         [NumRings]                  [$];
   int                done_count        [NumRings];
   int                cq_position       [NumRings];
@@ -221,12 +234,247 @@ module tb_pri_ring;
     return (1 << ring_cfg[ring].size_log2) - 1;
   endfunction
 
+  // ===========================================================================
+  // Curve operations, from the specification's tables
+  // ===========================================================================
+
+  typedef struct {
+    bit [2:0]  inputs;
+    bit [2:0]  pairs;
+    bit [2:0]  digests;
+    bit        result;
+    bit        slot;
+    key_type_e key_type;
+  } curve_op_t;
+
+  // sn, L, F, bitlen(p), bitlen(n) and largest verify width of curves 0 to 3
+  int unsigned curve_sn   [4] = '{4, 6, 9, 4};
+  int unsigned curve_l    [4] = '{32, 48, 66, 32};
+  int unsigned curve_f    [4] = '{32, 48, 80, 32};
+  int unsigned curve_pbits[4] = '{256, 384, 521, 255};
+  int unsigned curve_nbits[4] = '{256, 384, 521, 0};
+  int unsigned curve_width[4] = '{6, 5, 4, 6};
+
+  function automatic bit is_curve(logic [7:0] opcode);
+    return opcode inside {OP_ECDSA_SIGN, OP_ECDSA_VERIFY, OP_ECDH, OP_X25519};
+  endfunction
+
+  function automatic curve_op_t curve_op(logic [7:0] opcode);
+    curve_op_t op;
+    op.inputs   = 3'b001;
+    op.pairs    = 3'b000;
+    op.digests  = 3'b000;
+    op.result   = 1;
+    op.slot     = 1;
+    op.key_type = KEY_ECC;
+    case (opcode)
+      OP_ECDSA_SIGN: op.digests = 3'b001;
+      OP_ECDSA_VERIFY: begin
+        op.inputs  = 3'b111;
+        op.pairs   = 3'b101;
+        op.digests = 3'b010;
+        op.result  = 0;
+        op.slot    = 0;
+      end
+      OP_ECDH: op.pairs = 3'b001;
+      default: op.key_type = KEY_X25519;
+    endcase
+    return op;
+  endfunction
+
+  function automatic int unsigned reg_words(int curve);
+    return (curve_sn[curve] + 3) / 4 * 4;
+  endfunction
+
+  function automatic int unsigned curve_random_words(logic [7:0] opcode, int curve);
+    case (opcode)
+      OP_ECDSA_SIGN:   return curve_sn[curve] + 2;
+      OP_ECDSA_VERIFY: return 0;
+      OP_ECDH:         return 1;
+      default:         return 4;
+    endcase
+  endfunction
+
+  function automatic int unsigned curve_result_len(logic [7:0] opcode, int curve);
+    case (opcode)
+      OP_ECDSA_SIGN: return 2 * curve_f[curve];
+      OP_ECDH:       return curve_l[curve];
+      default:       return 32;
+    endcase
+  endfunction
+
+  function automatic bit curve_known(logic [7:0] opcode, logic [3:0] curve);
+    return (opcode == OP_X25519) ? (curve == 4'd3) : (curve <= 4'd2);
+  endfunction
+
+  // Operand reads and result writes a curve job must issue, by host address
+  typedef struct {
+    int unsigned len;
+    int unsigned bits;
+    int unsigned register;
+    int unsigned words;
+  } transfer_t;
+
+  transfer_t expect_read [longint unsigned];
+  transfer_t expect_write[longint unsigned];
+  int        reads_seen  [longint unsigned];
+  int        wipes_seen  [longint unsigned];
+
+  // Parts of input i: start address, length, field bits and register
+  function automatic void curve_parts(descriptor_t desc, int i, output longint unsigned addr[$],
+                                      output transfer_t part[$]);
+    curve_op_t       op;
+    int              c;
+    longint unsigned base;
+    int unsigned     len;
+    transfer_t       item;
+    op = curve_op(desc.opcode);
+    c  = int'(desc.curve);
+    addr.delete();
+    part.delete();
+    if (!op.inputs[i]) return;
+    base       = (i == 0) ? desc.in0_addr : (i == 1) ? desc.in1_addr : desc.in2_addr;
+    len        = (i == 0) ? desc.in0_len : (i == 1) ? desc.in1_len : desc.in2_len;
+    item.words = curve_sn[c];
+    if (op.pairs[i]) begin
+      item.len      = curve_f[c];
+      item.bits     = (i == 0) ? curve_pbits[c] : curve_nbits[c];
+      item.register = (i == 0) ? 0 : 3;
+      addr.push_back(base);
+      part.push_back(item);
+      item.register++;
+      addr.push_back(base + 64'(curve_f[c]));
+      part.push_back(item);
+    end else if (op.digests[i]) begin
+      item.len      = (len > curve_l[c]) ? curve_l[c] : len;
+      item.bits     = 8 * curve_l[c];
+      item.register = (i == 0) ? 0 : 2;
+      addr.push_back(base);
+      part.push_back(item);
+    end else begin
+      item.len      = len;
+      item.bits     = 256;
+      item.register = 0;
+      addr.push_back(base);
+      part.push_back(item);
+    end
+  endfunction
+
+  function automatic status_e curve_static_status(descriptor_t desc);
+    curve_op_t   op;
+    bit          reserved;
+    int          c;
+    int unsigned len[3];
+    op       = curve_op(desc.opcode);
+    reserved = (desc.reserved0 != 0) || (desc.reserved7 != 0);
+    if (!op.slot && desc.slot != 0) reserved = 1;
+    if (!op.inputs[1] && (desc.in1_addr != 0 || desc.in1_len != 0)) reserved = 1;
+    if (!op.inputs[2] && (desc.in2_addr != 0 || desc.in2_len != 0)) reserved = 1;
+    if (!op.result && (desc.result_addr != 0 || desc.result_len != 0)) reserved = 1;
+    if (reserved) return ST_RESERVED_BITS;
+    if (!curve_known(desc.opcode, desc.curve)) return ST_BAD_CURVE;
+    if (desc.size_bits != 0) return ST_SIZE_RANGE;
+    if ((desc.in0_addr[3:0] != 0) || (op.inputs[1] && desc.in1_addr[3:0] != 0) ||
+        (op.inputs[2] && desc.in2_addr[3:0] != 0) || (op.result && desc.result_addr[3:0] != 0)) begin
+      return ST_MISALIGNED;
+    end
+    c   = int'(desc.curve);
+    len = '{desc.in0_len, desc.in1_len, desc.in2_len};
+    for (int i = 0; i < 3; i++) begin
+      if (!op.inputs[i]) continue;
+      if (op.pairs[i] && len[i] != 2 * curve_f[c]) return ST_OPERAND_LONG;
+      if (op.digests[i] && len[i] > 64) return ST_OPERAND_LONG;
+      if (!op.pairs[i] && !op.digests[i] && len[i] > 32) return ST_OPERAND_LONG;
+    end
+    if (op.result && desc.result_len < curve_result_len(desc.opcode, c)) return ST_RESULT_LENGTH;
+    return ST_OK;
+  endfunction
+
+  function automatic status_e curve_load_status(descriptor_t desc);
+    longint unsigned addr[$];
+    transfer_t       part[$];
+    bit              long_value;
+    for (int i = 0; i < 3; i++) begin
+      curve_parts(desc, i, addr, part);
+      long_value = 0;
+      foreach (addr[k]) begin
+        if (read_bad.exists(addr[k])) return ST_AXI_READ;
+        if (operand_bits.exists(addr[k]) && operand_bits[addr[k]] > part[k].bits) long_value = 1;
+      end
+      if (long_value) return ST_OPERAND_LONG;
+    end
+    return ST_OK;
+  endfunction
+
+  // Reads and writes that a curve job with this descriptor issues
+  function automatic void curve_expect(descriptor_t desc);
+    longint unsigned addr[$];
+    transfer_t       part[$];
+    transfer_t       item;
+    int              c;
+    if (curve_static_status(desc) != ST_OK) return;
+    c = int'(desc.curve);
+    for (int i = 0; i < 3; i++) begin
+      curve_parts(desc, i, addr, part);
+      foreach (addr[k]) expect_read[addr[k]] = part[k];
+    end
+    item.words    = curve_sn[c];
+    item.bits     = 0;
+    item.register = 3;
+    if (desc.opcode == OP_ECDSA_SIGN) begin
+      item.len = curve_f[c];
+      expect_write[desc.result_addr] = item;
+      item.register = 4;
+      expect_write[desc.result_addr+64'(curve_f[c])] = item;
+    end else if (curve_op(desc.opcode).result) begin
+      item.len = curve_result_len(desc.opcode, c);
+      expect_write[desc.result_addr] = item;
+    end
+  endfunction
+
+  function automatic void check_transfer(dma_cmd_t cmd);
+    transfer_t want;
+    int        reg_size;
+    if (cmd.kind == DK_OPERAND && expect_read.exists(cmd.host_addr)) begin
+      want = expect_read[cmd.host_addr];
+      reads_seen[cmd.host_addr] = reads_seen.exists(cmd.host_addr) ? reads_seen[cmd.host_addr] + 1 : 1;
+    end else if (cmd.kind == DK_RESULT && cmd.field_words == 0) begin
+      if (!result_writes.exists(cmd.host_addr)) error($sformatf("zero write at %h before a result", cmd.host_addr));
+      wipes_seen[cmd.host_addr] = 1;
+      return;
+    end else if (cmd.kind == DK_RESULT && expect_write.exists(cmd.host_addr)) begin
+      want = expect_write[cmd.host_addr];
+    end else begin
+      return;
+    end
+    reg_size = (want.words + 3) / 4 * 4;
+    if (int'(cmd.byte_len) != int'(want.len)) begin
+      error($sformatf("%s at %h of %0d bytes, expected %0d", cmd.kind.name(), cmd.host_addr,
+                      cmd.byte_len, want.len));
+    end
+    if (int'(cmd.field_words) != int'(want.words)) begin
+      error($sformatf("%s at %h over %0d words, expected %0d", cmd.kind.name(), cmd.host_addr,
+                      cmd.field_words, want.words));
+    end
+    if (int'(cmd.opmem_addr[WindowAddrW-1:0]) != int'(want.register) * reg_size ||
+        cmd.opmem_addr[WindowAddrW] != cmd.window) begin
+      error($sformatf("%s at %h to window word %0d, expected register %0d", cmd.kind.name(),
+                      cmd.host_addr, cmd.opmem_addr[WindowAddrW-1:0], want.register));
+    end
+    if (cmd.kind == DK_OPERAND && int'(cmd.field_bits) != int'(want.bits)) begin
+      error($sformatf("operand at %h limited to %0d bits, expected %0d", cmd.host_addr,
+                      cmd.field_bits, want.bits));
+    end
+  endfunction
+
+
   // Static checks, in the check order of the specification
   function automatic status_e static_status(descriptor_t desc);
     op_info_t              info;
     logic            [2:0] used;
     longint unsigned       need_bytes;
     bit                    reserved;
+    if (is_curve(desc.opcode)) return curve_static_status(desc);
     info       = op_info(desc.opcode);
     used       = info.inputs;
     need_bytes = (64'(desc.size_bits) + 7) >> 3;
@@ -256,6 +504,16 @@ module tb_pri_ring;
 
   function automatic status_e slot_status(descriptor_t desc, int ring);
     op_info_t info;
+    if (is_curve(desc.opcode)) begin
+      if (!curve_op(desc.opcode).slot) return ST_OK;
+      if (!slot_info[desc.slot].loaded) return ST_SLOT_EMPTY;
+      if (!global_cfg.grant[desc.slot][ring]) return ST_SLOT_UNGRANTED;
+      if (slot_info[desc.slot].key_type != curve_op(desc.opcode).key_type ||
+          slot_info[desc.slot].curve != curve_e'(desc.curve)) begin
+        return ST_SLOT_TYPE;
+      end
+      return ST_OK;
+    end
     info = op_info(desc.opcode);
     if (!info.uses_slot) return ST_OK;
     if (!slot_info[desc.slot].loaded) return ST_SLOT_EMPTY;
@@ -277,6 +535,14 @@ module tb_pri_ring;
   function automatic status_e load_status(descriptor_t desc, bit fill_fail);
     op_info_t        info;
     longint unsigned addr [3];
+    if (is_curve(desc.opcode)) begin
+      status_e status;
+      status = curve_load_status(desc);
+      if (status != ST_OK) return status;
+      if (curve_op(desc.opcode).slot && key_status[desc.slot] != ST_OK) return key_status[desc.slot];
+      if (curve_random_words(desc.opcode, desc.curve) != 0 && fill_fail) return ST_ENTROPY;
+      return ST_OK;
+    end
     info    = op_info(desc.opcode);
     addr[0] = desc.in0_addr;
     addr[1] = desc.in1_addr;
@@ -311,9 +577,13 @@ module tb_pri_ring;
       job.expect_compute = 1;
       status             = job.compute_status;
     end
+    if (is_curve(job.desc.opcode)) info.result = curve_op(job.desc.opcode).result;
     if (status == ST_OK && info.result) begin
       if (write_bad.exists(job.desc.result_addr)) status = ST_AXI_WRITE;
-      else job.expect_result = 1;
+      else if (job.desc.opcode == OP_ECDSA_SIGN &&
+               write_bad.exists(job.desc.result_addr + 64'(curve_f[job.desc.curve]))) begin
+        status = ST_AXI_WRITE;
+      end else job.expect_result = 1;
     end
     job.expected_status = status;
   endfunction
@@ -355,6 +625,59 @@ module tb_pri_ring;
     return desc;
   endfunction
 
+  // A well-formed curve descriptor: Q with x and y of bitlen(p) bits,
+  // (r, s) of bitlen(n) bits, a digest of L octets (64 for P-521) unless
+  // given
+  function automatic descriptor_t curve_desc(logic [7:0] opcode, int curve, int unsigned slot = 0,
+                                             int digest_len = -1);
+    descriptor_t desc;
+    curve_op_t   op;
+    int unsigned f;
+    int unsigned l;
+    int unsigned len;
+    op          = curve_op(opcode);
+    f           = curve_f[curve];
+    l           = curve_l[curve];
+    len         = (digest_len >= 0) ? digest_len : (l > 64) ? 64 : l;
+    desc        = '0;
+    desc.opcode = opcode;
+    desc.curve  = 4'(curve);
+    desc.slot   = op.slot ? slot_id_t'(slot) : '0;
+    desc.in0_addr = new_buffer();
+    case (opcode)
+      OP_ECDSA_SIGN: begin
+        desc.in0_len                = len;
+        operand_bits[desc.in0_addr] = 8 * ((len > l) ? l : len);
+      end
+      OP_ECDSA_VERIFY: begin
+        desc.in0_len                         = 2 * f;
+        operand_bits[desc.in0_addr]          = curve_pbits[curve];
+        operand_bits[desc.in0_addr+64'(f)]   = curve_pbits[curve] - 1;
+        desc.in1_addr                        = new_buffer();
+        desc.in1_len                         = len;
+        operand_bits[desc.in1_addr]          = (len == 0) ? 0 : 8 * ((len > l) ? l : len) - 3;
+        desc.in2_addr                        = new_buffer();
+        desc.in2_len                         = 2 * f;
+        operand_bits[desc.in2_addr]          = curve_nbits[curve] - 2;
+        operand_bits[desc.in2_addr+64'(f)]   = curve_nbits[curve];
+      end
+      OP_ECDH: begin
+        desc.in0_len                       = 2 * f;
+        operand_bits[desc.in0_addr]        = curve_pbits[curve] - 5;
+        operand_bits[desc.in0_addr+64'(f)] = curve_pbits[curve];
+      end
+      default: begin
+        desc.in0_len                = 32;
+        operand_bits[desc.in0_addr] = 256;
+      end
+    endcase
+    if (op.result) begin
+      desc.result_addr = new_buffer();
+      desc.result_len  = curve_result_len(opcode, curve);
+    end
+    return desc;
+  endfunction
+
   // Queue a job on a ring without ringing the doorbell
   function automatic int queue_job(int ring, descriptor_t desc, int unsigned latency = 40,
                                    status_e compute_status = ST_OK, bit bad_desc = 0,
@@ -379,12 +702,14 @@ module tb_pri_ring;
     job.compute_status  = compute_status;
     job.fill_fail       = fill_fail;
     job.expected_status = ST_OK;
-    predict(job);
+    job.expect_compute  = 0;
+    job.expect_result   = 0;
     addr           = sq_base_of(ring) + 64'(job.index) * 64;
     desc_mem[addr] = desc;
     if (bad_desc) desc_bad[addr] = 1;
     else if (desc_bad.exists(addr)) desc_bad.delete(addr);
     jobs.push_back(job);
+    predict_pending.push_back(jobs.size() - 1);
     ring_jobs[ring].push_back(jobs.size() - 1);
     job_of_tag[job.tag] = jobs.size() - 1;
     sq_tail[ring]       = (sq_tail[ring] + 1) & ring_mask(ring);
@@ -395,6 +720,24 @@ module tb_pri_ring;
                                  status_e compute_status = ST_OK);
     return queue_job(ring, raw_desc(OP_MOD_MUL, 1024), latency, compute_status);
   endfunction
+
+  // Expectations are computed in one place, at the clock edge after a job is
+  // queued, so the simulator does not copy the prediction into every call of
+  // queue_job. A test that sets an expectation itself keeps it.
+
+  always @(posedge clk) begin
+    job_info_t job;
+    int        id;
+    while (predict_pending.size() != 0) begin
+      id  = predict_pending.pop_front();
+      job = jobs[id];
+      if (!job.fixed) begin
+        predict(job);
+        jobs[id] = job;
+      end
+      if (is_curve(job.desc.opcode)) curve_expect(job.desc);
+    end
+  end
 
   task automatic doorbell(int ring);
     @(posedge clk);
@@ -507,6 +850,23 @@ module tb_pri_ring;
     if (!job.expect_compute && job.computed && !job.allow_compute) begin
       error($sformatf("ring %0d index %0d computed although it failed", ring, job.index));
     end
+    if (job.desc.opcode == OP_ECDSA_SIGN &&
+        job.expect_result != result_writes.exists(job.desc.result_addr + 64'(curve_f[job.desc.curve]))) begin
+      error($sformatf("ring %0d index %0d second signature half written %0d, expected %0d", ring,
+                      job.index, !job.expect_result, job.expect_result));
+    end
+    if (is_curve(job.desc.opcode) && job.expect_compute && !job.fixed) begin
+      foreach (expect_read[a]) begin
+        if (a == job.desc.in0_addr || a == job.desc.in1_addr || a == job.desc.in2_addr ||
+            a == job.desc.in0_addr + 64'(curve_f[job.desc.curve]) ||
+            a == job.desc.in2_addr + 64'(curve_f[job.desc.curve])) begin
+          if (!reads_seen.exists(a) || reads_seen[a] != 1) begin
+            error($sformatf("ring %0d index %0d part at %h read %0d times", ring, job.index, a,
+                            reads_seen.exists(a) ? reads_seen[a] : 0));
+          end
+        end
+      end
+    end
     if (job.expect_result != result_writes.exists(job.desc.result_addr)) begin
       error($sformatf(
             "ring %0d index %0d result write %0d, expected %0d",
@@ -517,6 +877,11 @@ module tb_pri_ring;
             ),
             job.expect_result
             ));
+    end
+    if (is_curve(job.desc.opcode) && job.expect_compute && !job.fixed &&
+        (!const_requests.exists(job.tag) || const_requests[job.tag] != 1)) begin
+      error($sformatf("ring %0d index %0d constant requests %0d", ring, job.index,
+                      const_requests.exists(job.tag) ? const_requests[job.tag] : 0));
     end
     jobs[id].completed = 1;
     done_count[ring]++;
@@ -550,7 +915,10 @@ module tb_pri_ring;
       DK_RESULT: begin
         if (write_bad.exists(item.cmd.host_addr)) rsp.status = ST_AXI_WRITE;
         else if (item.aborted) rsp.status = ST_ABORTED;
-        if (rsp.status == ST_OK) result_writes[item.cmd.host_addr] = 1;
+        // A write of no words is the zero rewrite of an earlier result
+        if (rsp.status == ST_OK && item.cmd.field_words == 0) begin
+          result_writes.delete(item.cmd.host_addr);
+        end else if (rsp.status == ST_OK) result_writes[item.cmd.host_addr] = 1;
       end
       default: begin
         if (write_bad.exists(item.cmd.host_addr)) rsp.status = ST_AXI_WRITE;
@@ -584,6 +952,7 @@ module tb_pri_ring;
         if (dma_cmd.kind == DK_OPERAND && zeroizing && zeroize_busy_window == dma_cmd.window) begin
           error($sformatf("operand load into window %0d while it is zeroized", dma_cmd.window));
         end
+        check_transfer(dma_cmd);
         item.cmd     = dma_cmd;
         item.aborted = 0;
         if (dma_cmd.kind inside {DK_DESC, DK_OPERAND}) begin
@@ -659,6 +1028,53 @@ module tb_pri_ring;
 
   bit       key_busy;
   longint   key_due;
+  bit       const_busy;
+  longint   const_due;
+  bit       saw_const_cancel;
+  int       const_requests [logic [31:0]];
+
+  function automatic int job_in_window(int window);
+    logic [31:0] tag;
+    tag = (window == 0) ? dut.g_job[0].u_job.entry_q.tag : dut.g_job[1].u_job.entry_q.tag;
+    return job_of_tag.exists(tag) ? job_of_tag[tag] : -1;
+  endfunction
+
+  // Key copy to register 5, the job's random-word count, and constants of
+  // the job's curve to register 15. kind is 1 key, 2 fill, 3 constants.
+  function automatic void check_load_request(opmem_addr_t dest, int kind, int value);
+    int          id;
+    descriptor_t desc;
+    int          c;
+    id = job_in_window(int'(dest[WindowAddrW]));
+    if (id < 0) begin
+      error("load request from a window without a known job");
+      return;
+    end
+    desc = jobs[id].desc;
+    c    = int'(desc.curve);
+    if (kind == 3) begin
+      if (const_requests.exists(desc.tag)) const_requests[desc.tag]++;
+      else const_requests[desc.tag] = 1;
+    end
+    if (!is_curve(desc.opcode)) begin
+      if (kind == 3) error($sformatf("constant request for opcode %h", desc.opcode));
+      return;
+    end
+    case (kind)
+      1: if (int'(dest[WindowAddrW-1:0]) != 5 * reg_words(c)) begin
+        error($sformatf("key of curve %0d to window word %0d", c, dest[WindowAddrW-1:0]));
+      end
+      2: if (value != int'(curve_random_words(desc.opcode, c))) begin
+        error($sformatf("opcode %h curve %0d takes %0d random words", desc.opcode, c, value));
+      end
+      default: begin
+        if (value != c) error($sformatf("constants of curve %0d for a curve %0d job", value, c));
+        if (int'(dest[WindowAddrW-1:0]) != 15 * reg_words(c)) begin
+          error($sformatf("constants of curve %0d to window word %0d", c, dest[WindowAddrW-1:0]));
+        end
+      end
+    endcase
+  endfunction
   slot_id_t key_slot;
   bit       fill_busy;
   longint   fill_due;
@@ -674,11 +1090,15 @@ module tb_pri_ring;
       fill_busy  <= 0;
       fill_ready <= 1'b0;
       fill_done  <= '0;
+      const_busy  <= 0;
+      const_ready <= 1'b0;
+      const_done  <= '0;
       pool          = PoolWords;
       entropy_timer = 0;
     end else begin
-      key_done  <= '0;
-      fill_done <= '0;
+      key_done   <= '0;
+      fill_done  <= '0;
+      const_done <= '0;
 
       if ((key_valid || fill_valid) && zeroizing) begin
         if ((key_valid && key_req.dest[OpmemAddrW-1] == zeroize_busy_window) ||
@@ -687,6 +1107,7 @@ module tb_pri_ring;
         end
       end
       if (key_valid && key_ready) begin
+        check_load_request(key_req.dest, 1, 0);
         key_busy <= 1;
         key_due  <= longint'(cycle) + key_latency;
         key_slot <= key_req.slot;
@@ -700,6 +1121,7 @@ module tb_pri_ring;
       key_ready <= !key_busy && !(key_valid && key_ready) && (urand(100) < unit_ready_percent);
 
       if (fill_valid && fill_ready) begin
+        check_load_request(fill_req.dest, 2, int'(fill_req.count));
         if (int'(fill_req.count) > pool) begin
           error($sformatf("fill of %0d words with %0d in the pool", fill_req.count, pool));
         end
@@ -710,6 +1132,20 @@ module tb_pri_ring;
         fill_fail_next = 0;
       end
       if (fill_cancel) saw_fill_cancel = 1;
+
+      if (const_valid && const_ready) begin
+        check_load_request(const_req.dest, 3, int'(const_req.curve));
+        const_busy <= 1;
+        const_due  <= longint'(cycle) + const_latency;
+      end
+      if (const_cancel) saw_const_cancel = 1;
+      if (const_busy && (const_cancel || const_due <= longint'(cycle))) begin
+        const_busy        <= 0;
+        const_done.valid  <= 1'b1;
+        const_done.status <= const_cancel ? ST_ABORTED : ST_OK;
+      end
+      const_ready <= !const_busy && !(const_valid && const_ready) &&
+          (urand(100) < unit_ready_percent);
       if (fill_busy && (fill_cancel || fill_due <= longint'(cycle))) begin
         fill_busy        <= 0;
         fill_done.valid  <= 1'b1;
@@ -737,6 +1173,36 @@ module tb_pri_ring;
   int      computing_job;
   longint  zeroize_due;
 
+  // A curve job runs with the curve's sizes and its width limit
+  function automatic void check_curve_fields(int id);
+    job_info_t         job;
+    int                c;
+    logic        [2:0] width;
+    job = jobs[id];
+    c   = int'(job.desc.curve);
+    if (global_cfg.width < 3'(WidthMin)) width = 3'(WidthMin);
+    else if (global_cfg.width > 3'(WidthMax)) width = 3'(WidthMax);
+    else width = global_cfg.width;
+    if (width > 3'(curve_width[c])) width = 3'(curve_width[c]);
+    if (int'(compute_job.ring) != job.ring || int'(compute_job.index) != job.index ||
+        compute_job.opcode != opcode_e'(job.desc.opcode) ||
+        compute_job.curve != curve_e'(job.desc.curve) || compute_job.slot != job.desc.slot) begin
+      error($sformatf("curve compute job fields differ for tag %h", job.tag));
+    end
+    if (int'(compute_job.words) != int'(curve_sn[c]) ||
+        int'(compute_job.size_bits) != int'(curve_pbits[c])) begin
+      error($sformatf("curve %0d job of %0d words and %0d bits", c, compute_job.words,
+                      compute_job.size_bits));
+    end
+    if (compute_job.width != width) begin
+      error($sformatf("curve %0d width %0d, expected %0d", c, compute_job.width, width));
+    end
+    if (compute_job.window != compute_window) error("compute job window differs from port");
+    if (32'(compute_job.in0_bits) != operand_bits[job.desc.in0_addr]) begin
+      error("curve in0 bits not passed to compute");
+    end
+  endfunction
+
   function automatic void check_job_fields(int id);
     job_info_t         job;
     word_count_t       words;
@@ -749,6 +1215,10 @@ module tb_pri_ring;
     else if (global_cfg.width > 3'(WidthMax)) width = 3'(WidthMax);
     else width = global_cfg.width;
     if (width > max_width(words)) width = max_width(words);
+    if (is_curve(job.desc.opcode)) begin
+      check_curve_fields(id);
+      return;
+    end
     if (int'(compute_job.ring) != job.ring || int'(compute_job.index) != job.index) begin
       error($sformatf(
             "compute job ring %0d index %0d, expected %0d %0d",
@@ -1094,7 +1564,7 @@ module tb_pri_ring;
     desc        = raw_desc(OP_MOD_MUL, 1024);
     desc.opcode = 8'h7f;
     void'(queue_job(0, desc));
-    desc = raw_desc(OP_ECDSA_SIGN, 0);
+    desc = raw_desc(8'h14, 0);
     void'(queue_job(0, desc));
     desc = raw_desc(OP_MOD_MUL, 128);
     void'(queue_job(0, desc));
@@ -1382,12 +1852,271 @@ module tb_pri_ring;
     wait_all_done();
   endtask
 
+  // One curve descriptor of the directed list: a well-formed descriptor and
+  // one change to it
+  typedef enum int {
+    CM_NONE,
+    CM_VERIFY_SLOT,
+    CM_VERIFY_RESULT,
+    CM_IN1_AND_CURVE,
+    CM_IN2_ADDR,
+    CM_RESERVED0,
+    CM_CURVE_3,
+    CM_CURVE_0,
+    CM_CURVE_4,
+    CM_CURVE_AND_SIZE,
+    CM_SIZE,
+    CM_MISALIGNED_IN2,
+    CM_MISALIGNED_RESULT,
+    CM_IN0_48,
+    CM_IN0_132,
+    CM_IN2_112,
+    CM_IN0_33,
+    CM_RESULT_159,
+    CM_RESULT_65,
+    CM_RESULT_31,
+    CM_RESULT_4096,
+    CM_IN0_EMPTY,
+    CM_READ_Y,
+    CM_LONG_X,
+    CM_LONG_X_READ_Y,
+    CM_LONG_S,
+    CM_LONG_Y_READ_R,
+    CM_WRITE_HIGH,
+    CM_WRITE_LOW
+  } curve_change_e;
+
+  typedef struct {
+    logic [7:0]    opcode;
+    int            curve;
+    int            slot;
+    int            digest;
+    curve_change_e change;
+    status_e       compute;
+  } curve_case_t;
+
+  function automatic descriptor_t curve_case_desc(curve_case_t item);
+    descriptor_t     desc;
+    longint unsigned f;
+    desc = curve_desc(item.opcode, item.curve, item.slot, item.digest);
+    f    = 64'(curve_f[item.curve]);
+    case (item.change)
+      CM_VERIFY_SLOT:   desc.slot = 4'd1;
+      CM_VERIFY_RESULT: desc.result_len = 96;
+      CM_IN1_AND_CURVE: begin
+        desc.in1_len = 4;
+        desc.curve   = 4'd7;
+      end
+      CM_IN2_ADDR:      desc.in2_addr = 64'h1000;
+      CM_RESERVED0:     desc.reserved0 = 3'b001;
+      CM_CURVE_3:       desc.curve = 4'd3;
+      CM_CURVE_0:       desc.curve = 4'd0;
+      CM_CURVE_4:       desc.curve = 4'd4;
+      CM_CURVE_AND_SIZE: begin
+        desc.curve     = 4'd2;
+        desc.size_bits = 13'd255;
+      end
+      CM_SIZE:          desc.size_bits = 13'd256;
+      CM_MISALIGNED_IN2: begin
+        desc.in2_addr[3] = 1'b1;
+        desc.in0_len     = 7;
+      end
+      CM_MISALIGNED_RESULT: desc.result_addr[0] = 1'b1;
+      CM_IN0_48:        desc.in0_len = 48;
+      CM_IN0_132:       desc.in0_len = 132;
+      CM_IN2_112:       desc.in2_len = 112;
+      CM_IN0_33:        desc.in0_len = 33;
+      CM_RESULT_159:    desc.result_len = 159;
+      CM_RESULT_65:     desc.result_len = 65;
+      CM_RESULT_31:     desc.result_len = 31;
+      CM_RESULT_4096:   desc.result_len = 4096;
+      CM_IN0_EMPTY: begin
+        desc.in0_len                = 0;
+        operand_bits[desc.in0_addr] = 0;
+      end
+      CM_READ_Y:        read_bad[desc.in0_addr+f] = 1;
+      CM_LONG_X:        operand_bits[desc.in0_addr] = curve_pbits[item.curve] + 1;
+      CM_LONG_X_READ_Y: begin
+        operand_bits[desc.in0_addr] = curve_pbits[item.curve] + 1;
+        read_bad[desc.in0_addr+f]   = 1;
+      end
+      CM_LONG_S:        operand_bits[desc.in2_addr+f] = curve_nbits[item.curve] + 1;
+      CM_LONG_Y_READ_R: begin
+        operand_bits[desc.in0_addr+f] = curve_pbits[item.curve] + 1;
+        read_bad[desc.in2_addr]       = 1;
+      end
+      CM_WRITE_HIGH:    write_bad[desc.result_addr+f] = 1;
+      CM_WRITE_LOW:     write_bad[desc.result_addr] = 1;
+      default:          ;
+    endcase
+    return desc;
+  endfunction
+
+  // Curve descriptors: validation codes, pair and digest reads, the key,
+  // constant and random-word requests, width limits and result writes. The
+  // list is built first and queued from one place, which keeps the simulator
+  // from copying the queueing code into every step.
+  task automatic test_curve();
+    curve_case_t cases       [$];
+    int          id;
+    int          sign_bad_high;
+    int          sign_bad_low;
+    int          batch_end   [$];
+    slot_info[0] <= '{loaded: 1'b1, key_type: KEY_ECC, size_bits: '0, curve: CURVE_P256};
+    slot_info[1] <= '{loaded: 1'b1, key_type: KEY_ECC, size_bits: '0, curve: CURVE_P384};
+    slot_info[2] <= '{loaded: 1'b1, key_type: KEY_ECC, size_bits: '0, curve: CURVE_P521};
+    slot_info[3] <= '{loaded: 1'b1, key_type: KEY_X25519, size_bits: '0, curve: CURVE_X25519};
+    slot_info[4] <= '{loaded: 1'b1, key_type: KEY_ECC, size_bits: '0, curve: CURVE_P256};
+    slot_info[5] <= '{loaded: 1'b0, key_type: KEY_NONE, size_bits: '0, curve: CURVE_P256};
+    slot_info[6] <= '{loaded: 1'b1, key_type: KEY_DH, size_bits: 13'd2048, curve: CURVE_P256};
+    slot_info[7] <= '{loaded: 1'b1, key_type: KEY_ECC, size_bits: '0, curve: CURVE_P256};
+    for (int k = 0; k < 8; k++) global_cfg.grant[k] <= (k == 4) ? 8'h00 : 8'h01;
+    global_cfg.width <= 3'd6;
+    key_status[7] = ST_KEY_PARITY;
+    entropy_period = 3;
+    @(posedge clk);
+    @(posedge clk);
+    enable_ring(0, 7);
+
+    // Every opcode on every curve it takes, and the digest lengths
+    for (int c = 0; c < 3; c++) begin
+      cases.push_back('{OP_ECDSA_SIGN, c, c, -1, CM_NONE, ST_OK});
+      cases.push_back('{OP_ECDSA_VERIFY, c, 0, -1, CM_NONE, ST_OK});
+      cases.push_back('{OP_ECDH, c, c, -1, CM_NONE, ST_OK});
+      cases.push_back('{OP_ECDSA_SIGN, c, c, 64, CM_NONE, ST_OK});
+      cases.push_back('{OP_ECDSA_SIGN, c, c, 20, CM_NONE, ST_OK});
+      cases.push_back('{OP_ECDSA_VERIFY, c, 0, 64, CM_NONE, ST_OK});
+      cases.push_back('{OP_ECDSA_VERIFY, c, 0, 0, CM_NONE, ST_OK});
+    end
+    cases.push_back('{OP_X25519, 3, 3, -1, CM_NONE, ST_OK});
+    cases.push_back('{OP_X25519, 3, 3, -1, CM_IN0_EMPTY, ST_OK});
+    cases.push_back('{OP_ECDH, 2, 2, -1, CM_RESULT_4096, ST_OK});
+    batch_end.push_back(cases.size());
+
+    // Validation, in the check order
+    cases.push_back('{OP_ECDSA_VERIFY, 0, 0, -1, CM_VERIFY_SLOT, ST_OK});
+    cases.push_back('{OP_ECDSA_VERIFY, 1, 0, -1, CM_VERIFY_RESULT, ST_OK});
+    cases.push_back('{OP_ECDH, 0, 0, -1, CM_IN1_AND_CURVE, ST_OK});
+    cases.push_back('{OP_X25519, 3, 3, -1, CM_IN2_ADDR, ST_OK});
+    cases.push_back('{OP_ECDSA_SIGN, 0, 0, -1, CM_RESERVED0, ST_OK});
+    cases.push_back('{OP_ECDH, 0, 3, -1, CM_CURVE_3, ST_OK});
+    cases.push_back('{OP_X25519, 3, 3, -1, CM_CURVE_0, ST_OK});
+    cases.push_back('{OP_ECDSA_SIGN, 0, 0, -1, CM_CURVE_4, ST_OK});
+    cases.push_back('{OP_X25519, 3, 3, -1, CM_CURVE_AND_SIZE, ST_OK});
+    cases.push_back('{OP_ECDH, 0, 0, -1, CM_SIZE, ST_OK});
+    cases.push_back('{OP_ECDSA_VERIFY, 1, 0, -1, CM_MISALIGNED_IN2, ST_OK});
+    cases.push_back('{OP_ECDSA_SIGN, 2, 2, -1, CM_MISALIGNED_RESULT, ST_OK});
+    cases.push_back('{OP_ECDH, 0, 0, -1, CM_IN0_48, ST_OK});
+    cases.push_back('{OP_ECDH, 2, 2, -1, CM_IN0_132, ST_OK});
+    cases.push_back('{OP_ECDSA_VERIFY, 1, 0, -1, CM_IN2_112, ST_OK});
+    cases.push_back('{OP_ECDSA_SIGN, 1, 1, 65, CM_NONE, ST_OK});
+    cases.push_back('{OP_ECDSA_VERIFY, 2, 0, 65, CM_NONE, ST_OK});
+    cases.push_back('{OP_X25519, 3, 3, -1, CM_IN0_33, ST_OK});
+    cases.push_back('{OP_ECDSA_SIGN, 2, 2, -1, CM_RESULT_159, ST_OK});
+    cases.push_back('{OP_ECDH, 2, 2, -1, CM_RESULT_65, ST_OK});
+    cases.push_back('{OP_X25519, 3, 3, -1, CM_RESULT_31, ST_OK});
+    cases.push_back('{OP_ECDH, 0, 5, -1, CM_NONE, ST_OK});  // empty
+    cases.push_back('{OP_ECDH, 0, 4, -1, CM_NONE, ST_OK});  // ungranted
+    cases.push_back('{OP_ECDH, 1, 0, -1, CM_NONE, ST_OK});  // P-256 key for P-384
+    cases.push_back('{OP_X25519, 3, 0, -1, CM_NONE, ST_OK});  // ECC key for X25519
+    cases.push_back('{OP_ECDH, 0, 3, -1, CM_NONE, ST_OK});  // X25519 key for ECDH
+    cases.push_back('{OP_ECDSA_SIGN, 0, 6, -1, CM_NONE, ST_OK});  // DH key
+    batch_end.push_back(cases.size());
+
+    // Load: either half of a pair, read errors ahead of long values
+    cases.push_back('{OP_ECDSA_VERIFY, 0, 0, -1, CM_READ_Y, ST_OK});
+    cases.push_back('{OP_ECDSA_VERIFY, 1, 0, -1, CM_LONG_X, ST_OK});
+    cases.push_back('{OP_ECDSA_VERIFY, 2, 0, -1, CM_LONG_X_READ_Y, ST_OK});
+    cases.push_back('{OP_ECDSA_VERIFY, 2, 0, -1, CM_LONG_S, ST_OK});
+    cases.push_back('{OP_ECDSA_VERIFY, 0, 0, -1, CM_LONG_Y_READ_R, ST_OK});
+    cases.push_back('{OP_ECDH, 1, 1, -1, CM_READ_Y, ST_OK});
+    cases.push_back('{OP_ECDH, 0, 7, -1, CM_NONE, ST_OK});  // key parity
+
+    // Compute outcomes that are not faults, and a recheck fault
+    cases.push_back('{OP_ECDSA_VERIFY, 0, 0, -1, CM_NONE, ST_SIG_INVALID});
+    cases.push_back('{OP_ECDSA_SIGN, 1, 1, -1, CM_NONE, ST_SIGN_RETRY});
+    cases.push_back('{OP_X25519, 3, 3, -1, CM_NONE, ST_X25519_ZERO});
+    cases.push_back('{OP_ECDH, 2, 2, -1, CM_NONE, ST_CURVE_RECHECK});
+
+    // Store: a failed second half rewrites the first one with zeros
+    sign_bad_high = cases.size();
+    cases.push_back('{OP_ECDSA_SIGN, 2, 2, -1, CM_WRITE_HIGH, ST_OK});
+    sign_bad_low = cases.size();
+    cases.push_back('{OP_ECDSA_SIGN, 1, 1, -1, CM_WRITE_LOW, ST_OK});
+    cases.push_back('{OP_ECDSA_SIGN, 0, 0, -1, CM_NONE, ST_OK});
+    batch_end.push_back(cases.size());
+
+    foreach (cases[i]) begin
+      id = queue_job(0, curve_case_desc(cases[i]), 60, cases[i].compute);
+      if (i == sign_bad_high) sign_bad_high = id;
+      if (i == sign_bad_low) sign_bad_low = id;
+      if (batch_end.size() != 0 && i + 1 == batch_end[0]) begin
+        void'(batch_end.pop_front());
+        doorbell(0);
+        wait_all_done();
+      end
+    end
+
+    // An entropy failure, alone so the failing fill is known
+    fill_fail_next = 1;
+    void'(queue_job(0, curve_desc(OP_ECDH, 2, 2), 40, ST_OK, 0, 1));
+    doorbell(0);
+    wait_all_done();
+
+    if (!wipes_seen.exists(jobs[sign_bad_high].desc.result_addr)) begin
+      error("signature half written before a failed second half was not rewritten");
+    end
+    foreach (jobs[i]) begin
+      if (jobs[i].desc.opcode == OP_ECDSA_SIGN && i != sign_bad_high &&
+          wipes_seen.exists(jobs[i].desc.result_addr)) begin
+        error($sformatf("zero rewrite of the result of ring %0d index %0d", jobs[i].ring,
+                        jobs[i].index));
+      end
+    end
+    if (result_writes.exists(jobs[sign_bad_low].desc.result_addr + 64'(curve_f[1]))) begin
+      error("second signature half written after the first failed");
+    end
+    $display("  %0d curve jobs, %0d operand reads checked", jobs.size(), reads_seen.size());
+  endtask
+
+  // The same with the built curve jobs: ring 0 keeps P-256 signing jobs of
+  // six random words, ring 1 one P-521 signing job of eleven
+  task automatic test_pool_curve();
+    int big_id;
+    int small_done;
+    slot_info[0] <= '{loaded: 1'b1, key_type: KEY_ECC, size_bits: '0, curve: CURVE_P256};
+    slot_info[1] <= '{loaded: 1'b1, key_type: KEY_ECC, size_bits: '0, curve: CURVE_P521};
+    global_cfg.grant[0] <= 8'h01;
+    global_cfg.grant[1] <= 8'h02;
+    entropy_period = 60;
+    pool           = 0;
+    enable_ring(0);
+    enable_ring(1);
+    for (int i = 0; i < 16; i++) void'(queue_job(0, curve_desc(OP_ECDSA_SIGN, 0, 0), 20));
+    doorbell(0);
+    wait_cycles(700);
+    big_id = queue_job(1, curve_desc(OP_ECDSA_SIGN, 2, 1), 20);
+    doorbell(1);
+    while (!jobs[big_id].completed) begin
+      @(posedge clk);
+      if (cycle > 60000) break;
+    end
+    small_done = done_count[0];
+    $display("  ring 1 completed after %0d ring 0 jobs", small_done);
+    if (!jobs[big_id].completed || small_done >= 6) error("ring needing more words starved");
+    wait_all_done(200000);
+  endtask
+
   // A ring whose job needs more random words than another ring's jobs starts
   task automatic test_pool();
     int       big_id;
     int       small_done;
     op_info_t small_info;
     op_info_t big_info;
+    if (config_name == "product") begin
+      test_pool_curve();
+      return;
+    end
     small_info = op_info(OP_DH);
     big_info   = op_info(OP_RSA_CRT);
     slot_info[0] <= '{loaded: 1'b1, key_type: KEY_DH, size_bits: 13'd2048, curve: CURVE_P256};
@@ -1523,6 +2252,7 @@ module tb_pri_ring;
     cmd_ready_percent  = 100;
     key_latency        = 12;
     fill_latency       = 6;
+    const_latency      = 15;
     unit_ready_percent = 100;
     zeroize_latency    = 20;
     entropy_period     = 0;
@@ -1554,6 +2284,7 @@ module tb_pri_ring;
       "wait_long": test_wait_long();
       "no_stall":  test_no_stall();
       "pool":      test_pool();
+      "curve":     test_curve();
       "order":     test_order();
       "random":    test_random();
       default:     error($sformatf("unknown test %s", test_name));

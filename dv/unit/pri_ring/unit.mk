@@ -5,11 +5,12 @@
 RING_DIR   := $(ROOT)/dv/unit/pri_ring
 RING_BUILD := $(BUILD)/pri_ring
 RING_SEED  ?= 5
-RING_TESTS := weights prefetch doorbell validate abort watchdog wait_long no_stall order random
+RING_TESTS := weights prefetch doorbell validate abort watchdog wait_long no_stall order random \
+  curve pool
 
-# The pool test needs opcodes that take random words, which only the full
-# build has
-RING_FULL_TESTS := $(RING_TESTS) pool
+# The pool test runs curve signing jobs in the product build and the larger
+# random-word needs of the full build's RSA_CRT and DH
+RING_FULL_TESTS := $(RING_TESTS)
 
 RING_RTL := $(shell sed -n 's|^rtl/|$(ROOT)/rtl/|p' $(ROOT)/rtl/pri_ring.f)
 CSR_RTL  := $(shell sed -n 's|^rtl/|$(ROOT)/rtl/|p' $(ROOT)/rtl/pri_csr.f)
