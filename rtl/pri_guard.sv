@@ -7,7 +7,7 @@
 module pri_guard
   import pri_pkg::*;
 #(
-    parameter int unsigned NumUnits = 4
+    parameter int unsigned NumUnits = 5
 ) (
     input logic clk_i,
     // Assertions sample the reset in their disable condition
@@ -106,18 +106,28 @@ module pri_guard
 
   logic    needs_range;
   logic    needs_verify;
+  logic    verify_first;
   status_e verify_status;
   status_e release_status;
+  logic    range_passed;
+  logic    verify_passed;
 
-  // Unknown opcodes need both checks, so they can never be released
+  // The sequencer reports the first failing check itself. The gate holds back
+  // a result whose check flags are missing, with the status of the check that
+  // comes first for the opcode. Unknown opcodes need both checks, so they can
+  // never be released.
   always_comb begin
     needs_range   = 1'b1;
     needs_verify  = 1'b1;
+    verify_first  = 1'b0;
     verify_status = ST_VERIFY_FAIL;
     case (job_i.opcode)
       OP_RSA_PUB, OP_MOD_MUL, OP_MOD_EXP, OP_MOD_INV, OP_MOD_RED: needs_verify = 1'b0;
-      OP_RSA_CRT, OP_DH:                                          verify_status = ST_VERIFY_FAIL;
-      OP_ECDSA_SIGN, OP_ECDH, OP_X25519:                          verify_status = ST_CURVE_RECHECK;
+      OP_RSA_CRT, OP_DH, OP_X25519:                               verify_status = ST_VERIFY_FAIL;
+      OP_ECDSA_SIGN, OP_ECDH: begin
+        verify_first  = 1'b1;
+        verify_status = ST_CURVE_RECHECK;
+      end
       OP_ECDSA_VERIFY: begin
         needs_range  = 1'b0;
         needs_verify = 1'b0;
@@ -126,15 +136,15 @@ module pri_guard
     endcase
   end
 
-  // A result range failure outranks a failed verify
+  assign range_passed  = !needs_range || (seq_done_q.range_checked && seq_done_q.range_ok);
+  assign verify_passed = !needs_verify || (seq_done_q.verify_checked && seq_done_q.verify_ok);
+
   always_comb begin
     release_status = seq_done_q.status;
     if (seq_done_q.status == ST_OK) begin
-      if (needs_range && !(seq_done_q.range_checked && seq_done_q.range_ok)) begin
-        release_status = ST_RESULT_RANGE;
-      end else if (needs_verify && !(seq_done_q.verify_checked && seq_done_q.verify_ok)) begin
-        release_status = verify_status;
-      end
+      if (verify_first && !verify_passed) release_status = verify_status;
+      else if (!range_passed) release_status = ST_RESULT_RANGE;
+      else if (!verify_passed) release_status = verify_status;
     end
   end
 

@@ -22,8 +22,9 @@ namespace {
 // =============================================================================
 
 constexpr uint64_t kDefaultSeed = 20261221;
-constexpr unsigned kStateSources = 7;
-constexpr unsigned kUnits = 4;
+constexpr unsigned kStateSources = 8;
+constexpr unsigned kUnits = 5;
+constexpr unsigned kAllIdle = (1u << kUnits) - 1;
 
 // Bounds in cycles
 constexpr unsigned kDoneLatency = 3;   // seq_done to compute_done
@@ -46,6 +47,7 @@ constexpr unsigned kOpModRed = 0x23;
 // Status codes
 constexpr unsigned kStOk = 0x00;
 constexpr unsigned kStSigInvalid = 0x01;
+constexpr unsigned kStSignRetry = 0x02;
 constexpr unsigned kStZeroModulus = 0x10;
 constexpr unsigned kStOperandRange = 0x13;
 constexpr unsigned kStOpmemParity = 0x42;
@@ -82,11 +84,15 @@ std::string format(const char* fmt, ...) {
 // =============================================================================
 
 // Checks each opcode must pass before its result leaves, from the
-// specification's opcode table. Unknown opcodes need both and cannot pass.
+// specification's opcode table and release check orders. ECDSA_SIGN and ECDH
+// recheck the point on the curve before the range compare, X25519 compares
+// the range before its Kummer-line check. Unknown opcodes need both and
+// cannot pass.
 struct Rule {
   bool range;
   bool verify;
   unsigned verify_status;
+  bool verify_first;
 };
 
 Rule rule_of(unsigned opcode) {
@@ -95,14 +101,14 @@ Rule rule_of(unsigned opcode) {
     case kOpModMul:
     case kOpModExp:
     case kOpModInv:
-    case kOpModRed: return {true, false, 0};
+    case kOpModRed: return {true, false, 0, false};
     case kOpRsaCrt:
-    case kOpDh: return {true, true, kStVerifyFail};
+    case kOpDh:
+    case kOpX25519: return {true, true, kStVerifyFail, false};
     case kOpEcdsaSign:
-    case kOpEcdh:
-    case kOpX25519: return {true, true, kStCurveRecheck};
-    case kOpEcdsaVerify: return {false, false, 0};
-    default: return {true, true, kStVerifyFail};
+    case kOpEcdh: return {true, true, kStCurveRecheck, true};
+    case kOpEcdsaVerify: return {false, false, 0, false};
+    default: return {true, true, kStVerifyFail, false};
   }
 }
 
@@ -117,8 +123,10 @@ struct SeqDone {
 unsigned expected_release(unsigned opcode, const SeqDone& done) {
   if (done.status != kStOk) return done.status;
   Rule rule = rule_of(opcode);
+  bool verify_failed = rule.verify && !(done.verify_checked && done.verify_ok);
+  if (rule.verify_first && verify_failed) return rule.verify_status;
   if (rule.range && !(done.range_checked && done.range_ok)) return kStResultRange;
-  if (rule.verify && !(done.verify_checked && done.verify_ok)) return rule.verify_status;
+  if (verify_failed) return rule.verify_status;
   return kStOk;
 }
 
@@ -163,7 +171,7 @@ class Bench {
     dut_->seq_done_i = 0;
     dut_->mont_fault_i = 0;
     dut_->opmem_fault_i = 0;
-    dut_->units_idle_i = 0xf;
+    dut_->units_idle_i = kAllIdle;
     drive_state();
     dut_->eval();
     for (int i = 0; i < 3; ++i) {
@@ -266,7 +274,8 @@ void test_gate(Bench& bench) {
                               kOpEcdsaVerify, kOpEcdh,   kOpX25519, kOpModMul,
                               kOpModExp,   kOpModInv, kOpModRed, 0x00,
                               0x7f};
-  const unsigned statuses[] = {kStOk, kStSigInvalid, kStZeroModulus, kStOperandRange};
+  const unsigned statuses[] = {kStOk, kStSigInvalid, kStSignRetry, kStZeroModulus,
+                               kStOperandRange};
   unsigned jobs = 0;
   for (unsigned opcode : opcodes) {
     for (unsigned status : statuses) {
@@ -299,7 +308,7 @@ void test_gate(Bench& bench) {
               "opcode %02x status %02x checks %x released %02x, expected %02x", opcode, status,
               checks, seen.status, expected);
         CHECK(seen.checks == checks, "check flags %x passed as %x", checks, seen.checks);
-        dut.units_idle_i = 0xf;
+        dut.units_idle_i = kAllIdle;
         end_job(bench);
         ++jobs;
       }
@@ -370,7 +379,7 @@ void run_fault_job(Bench& bench, const FaultCase& fault, bool send_late_done) {
 
   // Units drop their work in a random order, one every few cycles
   unsigned idle = 0;
-  std::vector<unsigned> order = {0, 1, 2, 3};
+  std::vector<unsigned> order = {0, 1, 2, 3, 4};
   std::shuffle(order.begin(), order.end(), bench.rng());
   for (unsigned unit : order) {
     unsigned busy = unsigned(bench.rng()() % 8);
@@ -444,7 +453,7 @@ void test_other_window(Bench& bench) {
     for (int i = 0; i < 5; ++i) bench.step();
     CHECK(bench.dones().size() == 1 && bench.dones().front().second.status == kStOk,
           "job with faults only on the other window did not complete OK");
-    dut.units_idle_i = 0xf;
+    dut.units_idle_i = kAllIdle;
     end_job(bench);
   }
   std::printf("other window: parity and window faults of the loading window ignored\n");
@@ -467,7 +476,7 @@ void test_first_fault(Bench& bench) {
   bench.corrupt_source = 3;
   bench.corrupt_mask = 1;
   bench.step();
-  dut.units_idle_i = 0xf;
+  dut.units_idle_i = kAllIdle;
   for (int i = 0; i < 8; ++i) bench.step();
   CHECK(bench.dones().size() == 1 && bench.dones().front().second.status == kStAborted,
         "successive faults: expected the first (aborted)");
@@ -499,7 +508,7 @@ void test_first_fault(Bench& bench) {
     if (item.abort) dut.compute_abort_i = (1u << 8) | kStAborted;
     bench.pulse_seq_done({kStOk, true, true, true, true});
     bench.step();
-    dut.units_idle_i = 0xf;
+    dut.units_idle_i = kAllIdle;
     for (int i = 0; i < 8; ++i) bench.step();
     CHECK(bench.dones().size() == 1 && bench.dones().front().second.status == item.expected,
           "same-cycle faults: expected %02x, got %02x", item.expected,
@@ -514,7 +523,7 @@ void test_outside_compute(Bench& bench) {
   auto& dut = bench.dut();
   bench.dones().clear();
   dut.compute_active_i = 0;
-  dut.units_idle_i = 0xf;
+  dut.units_idle_i = kAllIdle;
   dut.mont_fault_i = (1u << 8) | kStSlotOwner;
   bench.step();
   dut.compute_abort_i = (1u << 8) | kStAborted;
@@ -554,7 +563,7 @@ void test_halt_minimum(Bench& bench) {
   auto& dut = bench.dut();
   bench.set_job(kOpX25519, 0);
   bench.dones().clear();
-  dut.units_idle_i = 0xf;
+  dut.units_idle_i = kAllIdle;
   dut.compute_active_i = 1;
   bench.step();
   dut.compute_abort_i = (1u << 8) | kStWatchdog;
