@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/pri_pkg.sv
+rtl/pri_ecc_pkg.sv
 rtl/pri_csr_axil.sv
 rtl/pri_csr.sv
 rtl/pri_dma_pkg.sv
@@ -48,12 +49,19 @@ rtl/pri_recode_fill.sv
 rtl/pri_recode_scan.sv
 rtl/pri_recode_blind.sv
 rtl/pri_recode.sv
+rtl/pri_ecc_curves.sv
+rtl/pri_ecc_rom.sv
+rtl/pri_ecc_engine.sv
+rtl/pri_ecc_writer.sv
+rtl/pri_ecc.sv
+rtl/pri_cmd_arb.sv
 rtl/pri_guard.sv
 rtl/pri_ring_pkg.sv
 rtl/pri_ring_validate.sv
 rtl/pri_ring_watchdog.sv
 rtl/pri_ring_fetch.sv
 rtl/pri_ring_sched.sv
+rtl/pri_ring_load.sv
 rtl/pri_ring_job.sv
 rtl/pri_ring.sv
 rtl/primrose_pka.sv

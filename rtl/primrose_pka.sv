@@ -4,6 +4,7 @@
 
 module primrose_pka
   import pri_pkg::*;
+  import pri_ecc_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -188,6 +189,13 @@ module primrose_pka
   logic                                fill_cancel;
   logic            [   PoolLevelW-1:0] pool_level;
 
+  // Curve constants
+  logic                                const_valid;
+  logic                                const_ready;
+  const_req_t                          const_req;
+  unit_done_t                          const_done;
+  logic                                const_cancel;
+
   // Compute control
   logic                                compute_start;
   job_t                                compute_job;
@@ -195,9 +203,12 @@ module primrose_pka
   logic                                compute_window;
   fault_t                              compute_abort;
   compute_done_t                       seq_done;
+  compute_done_t                       mexp_done;
+  compute_done_t                       ecc_done;
   compute_done_t                       compute_done;
   logic                                halt;
   logic                                mexp_idle;
+  logic                                ecc_idle;
   logic                                blind_valid;
   logic                                blind_ready;
   blind_req_t                          blind_req;
@@ -212,7 +223,14 @@ module primrose_pka
   logic                                zeroize_window;
   logic                                zeroize_done;
 
-  // Array and ALU commands
+  // Array and ALU commands, indexed by issuer (0 pri_mexp, 1 pri_ecc)
+  logic            [              1:0] mont_issue_valid;
+  logic            [              1:0] mont_issue_ready;
+  mont_cmd_t       [              1:0] mont_issue;
+  logic            [              1:0] malu_issue_valid;
+  logic            [              1:0] malu_issue_ready;
+  malu_cmd_t       [              1:0] malu_issue;
+  malu_done_t      [              1:0] malu_issue_done;
   logic                                mont_cmd_valid;
   logic                                mont_cmd_ready;
   mont_cmd_t                           mont_cmd;
@@ -222,9 +240,15 @@ module primrose_pka
   logic                                malu_cmd_valid;
   logic                                malu_cmd_ready;
   malu_cmd_t                           malu_cmd;
+  logic                                malu_owner;
   malu_done_t                          malu_done;
 
-  // Exponent scan
+  // Exponent scan, indexed by issuer
+  logic            [              1:0] scan_issue_valid;
+  logic            [              1:0] scan_issue_ready;
+  scan_req_t       [              1:0] scan_issue;
+  logic            [              1:0] token_issue_valid;
+  logic            [              1:0] token_issue_ready;
   logic                                scan_valid;
   logic                                scan_ready;
   scan_req_t                           scan_req;
@@ -241,14 +265,7 @@ module primrose_pka
   // Guard
   state_chk_t      [  NumStateChk-1:0] state_chk;
 
-  assign engine_ready        = opmem_sweep_done && key_sweep_done;
-
-  // The curve-constant writer joins with the point sequencer
-  assign opmem_req[RQ_CURVE] = '0;
-  assign state_chk[SC_ECC]   = '{value: '0, value_n: '1};
-
-  // Products slots belong to the exponentiation sequencer in this build
-  assign owner_map           = {4{OWN_MEXP}};
+  assign engine_ready = opmem_sweep_done && key_sweep_done;
 
   // ===========================================================================
   // Host side
@@ -303,6 +320,11 @@ module primrose_pka
       .fill_done_i      (fill_done),
       .fill_cancel_o    (fill_cancel),
       .pool_level_i     (pool_level),
+      .const_valid_o    (const_valid),
+      .const_ready_i    (const_ready),
+      .const_o          (const_req),
+      .const_done_i     (const_done),
+      .const_cancel_o   (const_cancel),
       .compute_start_o  (compute_start),
       .compute_job_o    (compute_job),
       .compute_active_o (compute_active),
@@ -410,27 +432,89 @@ module primrose_pka
       .state_chk_o      (state_chk[SC_RECODE])
   );
 
+  // ===========================================================================
+  // Sequencer selection
+  // ===========================================================================
+
+  // The ring's compute start goes to the sequencer of the opcode, which also
+  // owns the job's done. Slot 0 stays with pri_mexp during a curve job for
+  // its inversion service, and slots 1 to 3 go to pri_ecc.
+  logic             curve_job;
+  logic             ecc_job_q;
+  owner_e     [3:0] owner_map_q;
+  ecc_entry_e       ecc_entry;
+
+  assign curve_job = is_curve_op(compute_job.opcode);
+
+  always_comb begin
+    unique case (compute_job.opcode)
+      OP_ECDSA_SIGN:   ecc_entry = EP_ECDSA_SIGN;
+      OP_ECDSA_VERIFY: ecc_entry = EP_ECDSA_VERIFY;
+      OP_ECDH:         ecc_entry = EP_ECDH;
+      default:         ecc_entry = EP_X25519;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_job_q   <= 1'b0;
+      owner_map_q <= {4{OWN_MEXP}};
+    end else if (compute_start) begin
+      ecc_job_q   <= curve_job;
+      owner_map_q <= curve_job ? {OWN_ECC, OWN_ECC, OWN_ECC, OWN_MEXP} : {4{OWN_MEXP}};
+    end
+  end
+
+  assign owner_map = owner_map_q;
+  assign seq_done  = ecc_job_q ? ecc_done : mexp_done;
+
+  // The scan port serves pri_ecc during a curve job. Tokens go back to the
+  // issuer of the scan, which is kept from its handshake.
+  logic scan_to_ecc;
+  logic scan_owner_q;
+
+  assign scan_to_ecc          = ecc_job_q;
+  assign scan_valid           = scan_issue_valid[scan_to_ecc];
+  assign scan_req             = scan_issue[scan_to_ecc];
+  assign scan_issue_ready[0]  = scan_ready && !scan_to_ecc;
+  assign scan_issue_ready[1]  = scan_ready && scan_to_ecc;
+  assign token_issue_valid[0] = token_valid && !scan_owner_q;
+  assign token_issue_valid[1] = token_valid && scan_owner_q;
+  assign token_ready          = token_issue_ready[scan_owner_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_owner_q <= 1'b0;
+    end else if (scan_valid && scan_ready) begin
+      scan_owner_q <= scan_to_ecc;
+    end
+  end
+
+  // ===========================================================================
+  // Sequencers
+  // ===========================================================================
+
   pri_mexp u_mexp (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .start_i         (compute_start),
+      .start_i         (compute_start && !curve_job),
       .job_i           (compute_job),
-      .done_o          (seq_done),
+      .done_o          (mexp_done),
       .halt_i          (halt),
       .idle_o          (mexp_idle),
-      .mont_cmd_valid_o(mont_cmd_valid),
-      .mont_cmd_ready_i(mont_cmd_ready),
-      .mont_cmd_o      (mont_cmd),
+      .mont_cmd_valid_o(mont_issue_valid[0]),
+      .mont_cmd_ready_i(mont_issue_ready[0]),
+      .mont_cmd_o      (mont_issue[0]),
       .mont_done_i     (mont_done),
-      .malu_cmd_valid_o(malu_cmd_valid),
-      .malu_cmd_ready_i(malu_cmd_ready),
-      .malu_cmd_o      (malu_cmd),
-      .malu_done_i     (malu_done),
-      .scan_valid_o    (scan_valid),
-      .scan_ready_i    (scan_ready),
-      .scan_req_o      (scan_req),
-      .token_valid_i   (token_valid),
-      .token_ready_o   (token_ready),
+      .malu_cmd_valid_o(malu_issue_valid[0]),
+      .malu_cmd_ready_i(malu_issue_ready[0]),
+      .malu_cmd_o      (malu_issue[0]),
+      .malu_done_i     (malu_issue_done[0]),
+      .scan_valid_o    (scan_issue_valid[0]),
+      .scan_ready_i    (scan_issue_ready[0]),
+      .scan_req_o      (scan_issue[0]),
+      .token_valid_i   (token_issue_valid[0]),
+      .token_ready_o   (token_issue_ready[0]),
       .token_i         (token),
       .blind_valid_o   (blind_valid),
       .blind_ready_i   (blind_ready),
@@ -438,6 +522,117 @@ module primrose_pka
       .blind_done_i    (blind_done),
       .state_chk_o     (state_chk[SC_MEXP])
   );
+
+  pri_ecc u_ecc (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .start_i          (compute_start && curve_job),
+      .job_i            (compute_job),
+      .entry_i          (ecc_entry),
+      .done_o           (ecc_done),
+      .halt_i           (halt),
+      .idle_o           (ecc_idle),
+      .owner_map_i      (owner_map),
+      .mont_cmd_valid_o (mont_issue_valid[1]),
+      .mont_cmd_ready_i (mont_issue_ready[1]),
+      .mont_cmd_o       (mont_issue[1]),
+      .mont_done_i      (mont_done),
+      .malu_cmd_valid_o (malu_issue_valid[1]),
+      .malu_cmd_ready_i (malu_issue_ready[1]),
+      .malu_cmd_o       (malu_issue[1]),
+      .malu_done_i      (malu_issue_done[1]),
+      .scan_valid_o     (scan_issue_valid[1]),
+      .scan_ready_i     (scan_issue_ready[1]),
+      .scan_req_o       (scan_issue[1]),
+      .token_valid_i    (token_issue_valid[1]),
+      .token_ready_o    (token_issue_ready[1]),
+      .token_i          (token),
+      .const_valid_i    (const_valid),
+      .const_ready_o    (const_ready),
+      .const_req_i      (const_req),
+      .const_cancel_i   (const_cancel),
+      .const_done_o     (const_done),
+      .curve_opmem_req_o(opmem_req[RQ_CURVE]),
+      .curve_opmem_gnt_i(opmem_gnt[RQ_CURVE]),
+      .state_chk_o      (state_chk[SC_ECC])
+  );
+
+  // ===========================================================================
+  // Command merge
+  // ===========================================================================
+
+  // Each slot's done pulse goes to both sequencers, which know their own
+  // slots. ALU done pulses come back in command order, so a queue of issuers
+  // routes each one to the sequencer that issued the command.
+  pri_cmd_arb #(
+      .Width($bits(mont_cmd_t))
+  ) u_mont_arb (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(mont_issue_valid),
+      .ready_o(mont_issue_ready),
+      .cmd_i  (mont_issue),
+      .flush_i(halt),
+      .valid_o(mont_cmd_valid),
+      .ready_i(mont_cmd_ready),
+      .cmd_o  (mont_cmd),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Slot done pulses need no issuer
+      .owner_o()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  pri_cmd_arb #(
+      .Width($bits(malu_cmd_t))
+  ) u_malu_arb (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(malu_issue_valid),
+      .ready_o(malu_issue_ready),
+      .cmd_i  (malu_issue),
+      .flush_i(halt),
+      .valid_o(malu_cmd_valid),
+      .ready_i(malu_cmd_ready),
+      .cmd_o  (malu_cmd),
+      .owner_o(malu_owner)
+  );
+
+  // pri_malu holds at most two commands and a done in flight
+  localparam int unsigned IssuerDepth = 4;
+
+  logic malu_issuer;
+  logic malu_issuer_empty;
+
+  pri_fifo #(
+      .Width(1),
+      .Depth(IssuerDepth)
+  ) u_malu_issuers (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(halt),
+      .push_i (malu_cmd_valid && malu_cmd_ready),
+      .data_i (malu_owner),
+      .pop_i  (malu_done.valid),
+      .data_o (malu_issuer),
+      .empty_o(malu_issuer_empty),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // pri_malu cannot hold more commands than the queue
+      .full_o (),
+      .count_o()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // A done in the first cycle of a halt belongs to a dropped job
+  always_comb begin
+    malu_issue_done[0]       = malu_done;
+    malu_issue_done[1]       = malu_done;
+    malu_issue_done[0].valid = malu_done.valid && !malu_issuer && !halt;
+    malu_issue_done[1].valid = malu_done.valid && malu_issuer && !halt;
+  end
+
+  // ===========================================================================
+  // Array and ALU
+  // ===========================================================================
 
   pri_mont u_mont (
       .clk_i      (clk_i),
@@ -476,7 +671,9 @@ module primrose_pka
   // Guard
   // ===========================================================================
 
-  pri_guard u_guard (
+  pri_guard #(
+      .NumUnits(5)
+  ) u_guard (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .job_i           (compute_job),
@@ -486,7 +683,7 @@ module primrose_pka
       .mont_fault_i    (mont_fault),
       .opmem_fault_i   (opmem_fault),
       .state_chk_i     (state_chk),
-      .units_idle_i    ({recode_idle, malu_idle, mont_idle, mexp_idle}),
+      .units_idle_i    ({ecc_idle, recode_idle, malu_idle, mont_idle, mexp_idle}),
       .halt_o          (halt),
       .compute_done_o  (compute_done),
       .alarm_o         (guard_alarm)
@@ -503,6 +700,19 @@ module primrose_pka
   ready_low_in_reset_ent :
   assert property (@(posedge clk_i) !rst_ni |-> !ent_ready_o)
   else $error("entropy port ready during reset");
+  malu_done_has_issuer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (malu_done.valid && !halt) |-> !malu_issuer_empty)
+  else $error("ALU done without an issued command");
+  token_to_scan_issuer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) token_valid |-> scan_owner_q == scan_to_ecc)
+  else $error("scan tokens while the port serves another sequencer");
+  mexp_done_in_its_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mexp_done.valid |-> !ecc_job_q)
+  else $error("pri_mexp done during a curve job");
+  ecc_done_in_its_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ecc_done.valid |-> ecc_job_q)
+  else $error("pri_ecc done outside a curve job");
 `endif
 
 endmodule
