@@ -494,6 +494,13 @@ module primrose_pka
   // Sequencers
   // ===========================================================================
 
+  // Inversion service, idle until pri_ecc drives its request
+  logic      svc_ready;
+  svc_done_t svc_done;
+  logic      unused_svc;
+
+  assign unused_svc = ^{svc_ready, svc_done};
+
   pri_mexp u_mexp (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -520,6 +527,10 @@ module primrose_pka
       .blind_ready_i   (blind_ready),
       .blind_req_o     (blind_req),
       .blind_done_i    (blind_done),
+      .svc_valid_i     (1'b0),
+      .svc_ready_o     (svc_ready),
+      .svc_req_i       ('0),
+      .svc_done_o      (svc_done),
       .state_chk_o     (state_chk[SC_MEXP])
   );
 
