@@ -52,7 +52,9 @@ rtl/pri_recode_scan.sv
 rtl/pri_recode_blind.sv
 rtl/pri_recode.sv
 rtl/pri_ecc_curves.sv
+rtl/pri_ecc_rom_point.sv
 rtl/pri_ecc_rom.sv
+rtl/pri_ecc_scalar.sv
 rtl/pri_ecc_engine.sv
 rtl/pri_ecc_writer.sv
 rtl/pri_ecc.sv

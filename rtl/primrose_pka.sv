@@ -213,6 +213,10 @@ module primrose_pka
   logic                                blind_ready;
   blind_req_t                          blind_req;
   blind_done_t                         blind_done;
+  logic            [              1:0] blind_issue_valid;
+  logic            [              1:0] blind_issue_ready;
+  blind_req_t      [              1:0] blind_issue;
+  blind_done_t     [              1:0] blind_issue_done;
   logic                                mont_idle;
   logic                                malu_idle;
   logic                                recode_idle;
@@ -468,12 +472,39 @@ module primrose_pka
   assign owner_map = owner_map_q;
   assign seq_done  = ecc_job_q ? ecc_done : mexp_done;
 
-  // The scan port serves pri_ecc during a curve job. Tokens go back to the
-  // issuer of the scan, which is kept from its handshake.
+  // The inversion service of pri_mexp runs beside pri_ecc's own work. Its
+  // done is dropped in a halt, with the service itself.
+  logic      svc_valid;
+  logic      svc_ready;
+  svc_req_t  svc_req;
+  svc_done_t svc_done;
+  svc_done_t ecc_svc_done;
+  logic      svc_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      svc_busy_q <= 1'b0;
+    end else if (halt) begin
+      svc_busy_q <= 1'b0;
+    end else if (svc_valid && svc_ready) begin
+      svc_busy_q <= 1'b1;
+    end else if (svc_done.valid) begin
+      svc_busy_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    ecc_svc_done       = svc_done;
+    ecc_svc_done.valid = svc_done.valid && !halt;
+  end
+
+  // The scan port serves pri_ecc during a curve job unless the service holds
+  // it. Tokens go back to the issuer of the scan, which is kept from its
+  // handshake.
   logic scan_to_ecc;
   logic scan_owner_q;
 
-  assign scan_to_ecc          = ecc_job_q;
+  assign scan_to_ecc          = ecc_job_q && !svc_busy_q;
   assign scan_valid           = scan_issue_valid[scan_to_ecc];
   assign scan_req             = scan_issue[scan_to_ecc];
   assign scan_issue_ready[0]  = scan_ready && !scan_to_ecc;
@@ -490,16 +521,35 @@ module primrose_pka
     end
   end
 
+  // The blind port serves pri_mexp for RSA_CRT and DH and pri_ecc for the
+  // curve opcodes, and its done goes back to the issuer.
+  logic blind_to_ecc;
+  logic blind_owner_q;
+
+  assign blind_to_ecc         = ecc_job_q;
+  assign blind_valid          = blind_issue_valid[blind_to_ecc];
+  assign blind_req            = blind_issue[blind_to_ecc];
+  assign blind_issue_ready[0] = blind_ready && !blind_to_ecc;
+  assign blind_issue_ready[1] = blind_ready && blind_to_ecc;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blind_owner_q <= 1'b0;
+    end else if (blind_valid && blind_ready) begin
+      blind_owner_q <= blind_to_ecc;
+    end
+  end
+
+  always_comb begin
+    blind_issue_done[0]       = blind_done;
+    blind_issue_done[1]       = blind_done;
+    blind_issue_done[0].valid = blind_done.valid && !blind_owner_q && !halt;
+    blind_issue_done[1].valid = blind_done.valid && blind_owner_q && !halt;
+  end
+
   // ===========================================================================
   // Sequencers
   // ===========================================================================
-
-  // Inversion service, idle until pri_ecc drives its request
-  logic      svc_ready;
-  svc_done_t svc_done;
-  logic      unused_svc;
-
-  assign unused_svc = ^{svc_ready, svc_done};
 
   pri_mexp u_mexp (
       .clk_i           (clk_i),
@@ -523,13 +573,13 @@ module primrose_pka
       .token_valid_i   (token_issue_valid[0]),
       .token_ready_o   (token_issue_ready[0]),
       .token_i         (token),
-      .blind_valid_o   (blind_valid),
-      .blind_ready_i   (blind_ready),
-      .blind_req_o     (blind_req),
-      .blind_done_i    (blind_done),
-      .svc_valid_i     (1'b0),
+      .blind_valid_o   (blind_issue_valid[0]),
+      .blind_ready_i   (blind_issue_ready[0]),
+      .blind_req_o     (blind_issue[0]),
+      .blind_done_i    (blind_issue_done[0]),
+      .svc_valid_i     (svc_valid),
       .svc_ready_o     (svc_ready),
-      .svc_req_i       ('0),
+      .svc_req_i       (svc_req),
       .svc_done_o      (svc_done),
       .state_chk_o     (state_chk[SC_MEXP])
   );
@@ -558,6 +608,14 @@ module primrose_pka
       .token_valid_i    (token_issue_valid[1]),
       .token_ready_o    (token_issue_ready[1]),
       .token_i          (token),
+      .blind_valid_o    (blind_issue_valid[1]),
+      .blind_ready_i    (blind_issue_ready[1]),
+      .blind_req_o      (blind_issue[1]),
+      .blind_done_i     (blind_issue_done[1]),
+      .svc_valid_o      (svc_valid),
+      .svc_ready_i      (svc_ready),
+      .svc_req_o        (svc_req),
+      .svc_done_i       (ecc_svc_done),
       .const_valid_i    (const_valid),
       .const_ready_o    (const_ready),
       .const_req_i      (const_req),
@@ -715,6 +773,16 @@ module primrose_pka
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (malu_done.valid && !halt) |-> !malu_issuer_empty)
   else $error("ALU done without an issued command");
+  blind_done_to_issuer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   blind_done.valid |-> blind_owner_q == blind_to_ecc)
+  else $error("blind done while the port serves another sequencer");
+  no_ecc_scan_beside_service :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scan_issue_valid[1] |-> !svc_busy_q)
+  else $error("pri_ecc scans while the inversion service is outstanding");
+  service_only_in_curve_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) svc_valid |-> ecc_job_q)
+  else $error("service request outside a curve job");
   token_to_scan_issuer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) token_valid |-> scan_owner_q == scan_to_ecc)
   else $error("scan tokens while the port serves another sequencer");
