@@ -55,6 +55,7 @@ rtl/pri_ecc_curves.sv
 rtl/pri_ecc_rom_point.sv
 rtl/pri_ecc_rom.sv
 rtl/pri_ecc_scalar.sv
+rtl/pri_ecc_board.sv
 rtl/pri_ecc_engine.sv
 rtl/pri_ecc_writer.sv
 rtl/pri_ecc.sv
