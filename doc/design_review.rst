@@ -201,9 +201,8 @@ has not yet run on the design.
      - When the round-robin pointer reaches a ring that lacks only random
        words, the pool is reserved for it until its job starts or the ring is
        aborted or disabled. Jobs that need no random words go on.
-     - pri_ring unit test (``ring_full_pool``), run on a test copy of the
-       package that marks RSA_CRT and DH as built, because no built opcode
-       needs random words.
+     - pri_ring unit test (``pool``: ring 1's P-521 signing job starts after
+       two of ring 0's P-256 signing jobs while the entropy source is slow).
    * - DR-20
      - A DH result is checked only for its range, so a flipped bit in a ladder
        product releases a wrong result computed from the secret exponent.
