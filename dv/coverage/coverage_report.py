@@ -1,0 +1,324 @@
+#!/usr/bin/env python3
+# =============================================================================
+# coverage_report.py : merge coverage data and check it
+# =============================================================================
+
+import argparse
+import fnmatch
+import re
+import subprocess
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+REQUIRED_PERCENT = 90.0
+KEY_SEPARATOR = "\x01"
+VALUE_SEPARATOR = "\x02"
+
+
+# -----------------------------------------------------------------------------
+# Inputs
+# -----------------------------------------------------------------------------
+
+def read_exclusions(path, problems):
+    """Rows of file pattern, point type, source text pattern and reason."""
+    rows = []
+    if not path.is_file():
+        problems.append(f"exclusion list {path.name} is missing")
+        return rows
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        if not text.strip() or text.lstrip().startswith("#"):
+            continue
+        fields = text.split(None, 3)
+        if len(fields) < 4 or not fields[3].strip():
+            problems.append(f"exclusion on line {number} has no reason")
+            continue
+        file_pattern, kind, source_pattern, reason = fields
+        if kind not in ("line", "branch", "any"):
+            problems.append(f"exclusion on line {number} names point type '{kind}'")
+            continue
+        try:
+            regex = re.compile(source_pattern)
+        except re.error as error:
+            problems.append(f"exclusion on line {number} does not parse: {error}")
+            continue
+        rows.append({"line": number, "file": file_pattern, "kind": kind, "regex": regex,
+                     "reason": reason.strip(), "used": 0})
+    return rows
+
+
+def parse_key(key):
+    fields = {}
+    for part in key.split(KEY_SEPARATOR):
+        if not part:
+            continue
+        name, separator, value = part.partition(VALUE_SEPARATOR)
+        if not separator:
+            raise ValueError(f"field without value: {part!r}")
+        fields[name] = value
+    return fields
+
+
+def read_points(path, root, problems):
+    """Coverage points of one data file, as (fields, count) pairs."""
+    points = []
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    for number, text in enumerate(path.read_text(errors="replace").splitlines(), 1):
+        if number == 1 and text.startswith("# SystemC::Coverage"):
+            continue
+        match = pattern.match(text)
+        if not match:
+            problems.append(f"{path.name} line {number} does not parse")
+            continue
+        try:
+            fields = parse_key(match.group(1))
+        except ValueError as error:
+            problems.append(f"{path.name} line {number}: {error}")
+            continue
+        name = fields.get("f", "")
+        if name.startswith(root + "/"):
+            name = name[len(root) + 1:]
+        fields["f"] = name
+        points.append((fields, int(match.group(2))))
+    return points
+
+
+def line_ranges(text):
+    lines = set()
+    for part in filter(None, text.split(",")):
+        low, _, high = part.partition("-")
+        lines.update(range(int(low), int(high or low) + 1))
+    return lines
+
+
+def design_files(root):
+    """RTL files of the shipped design, from its file list."""
+    files = []
+    for text in (root / "rtl" / "primrose_pka.f").read_text().splitlines():
+        text = text.strip()
+        if text.startswith("rtl/") and text.endswith(".sv"):
+            files.append(text)
+    return files
+
+
+def plan_tables(path):
+    """List tables of the test plan, each a title and rows of cells."""
+    tables = []
+    table = None
+    for text in path.read_text().splitlines():
+        heading = re.match(r"^\.\. list-table::\s*(.*)$", text)
+        if heading:
+            table = {"title": heading.group(1).strip(), "rows": []}
+            tables.append(table)
+            continue
+        if table is None:
+            continue
+        row = re.match(r"^\s*\* - (.*)$", text)
+        cell = re.match(r"^\s+- (.*)$", text)
+        if row:
+            table["rows"].append([row.group(1).strip()])
+        elif cell and table["rows"]:
+            table["rows"][-1].append(cell.group(1).strip())
+        elif text.strip() and not text.startswith(" "):
+            table = None
+        elif text.strip() and table["rows"] and not text.strip().startswith(":"):
+            table["rows"][-1][-1] += " " + text.strip()
+    return tables
+
+
+# -----------------------------------------------------------------------------
+# Runs
+# -----------------------------------------------------------------------------
+
+def check_runs(build, tests, problems):
+    for test in tests:
+        status_file = build / "logs" / f"{test}.status"
+        status = status_file.read_text().strip() if status_file.is_file() else "missing"
+        if status != "0":
+            problems.append(f"run {test} failed (exit status {status}, log logs/{test}.log)")
+        if not list((build / "data" / test).glob("*.dat")):
+            problems.append(f"run {test} left no coverage data file")
+
+
+def top_results(build, top_tests):
+    """Outcome of each top-level test of the coverage run."""
+    results = {}
+    for name in top_tests:
+        log = build / "top" / "logs" / f"{name}.log"
+        status = build / "top" / "logs" / f"{name}.status"
+        if not log.is_file() or not status.is_file():
+            results[name] = "not run"
+        elif status.read_text().strip() == "0" and f"PASS top-{name}\n" in log.read_text():
+            results[name] = "pass"
+        else:
+            results[name] = "fail"
+    return results
+
+
+# -----------------------------------------------------------------------------
+# Figures
+# -----------------------------------------------------------------------------
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--root", required=True)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--test-plan", required=True)
+    parser.add_argument("--tests", required=True)
+    parser.add_argument("--top-tests", default="")
+    args = parser.parse_args()
+
+    root = Path(args.root).resolve()
+    build = Path(args.build).resolve()
+    tests = args.tests.split()
+    problems = []
+
+    # Runs and merge
+    check_runs(build, tests, problems)
+    data_files = sorted(build.glob("data/*/*.dat"))
+    merged = build / "merged.dat"
+    merged.unlink(missing_ok=True)
+    if data_files:
+        subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(f) for f in data_files],
+                       check=True)
+        subprocess.run(["verilator_coverage", "--annotate-min", "1", "--annotate",
+                        str(build / "annotated"), str(merged)], check=True, cwd=root,
+                       stdout=subprocess.DEVNULL)
+    if not merged.is_file():
+        problems.append("no merged coverage data")
+        points = []
+    else:
+        points = read_points(merged, str(root), problems)
+
+    # Points of the RTL, summed over instances and builds
+    exclusions = read_exclusions(Path(args.exclusions), problems)
+    sources = {}
+    counts = defaultdict(int)
+    spans = {}
+    user_points = defaultdict(int)
+    for fields, count in points:
+        name = fields["f"]
+        if not name.startswith("rtl/"):
+            continue
+        kind = fields.get("t", "")
+        if kind not in ("line", "branch"):
+            user_points[(name, fields.get("o", "?"))] += count
+            continue
+        key = (name, int(fields.get("l", 0)), int(fields.get("n", 0)), kind, fields.get("o", ""))
+        counts[key] += count
+        spans[key] = line_ranges(fields.get("S", ""))
+        if name not in sources:
+            path = root / name
+            sources[name] = path.read_text().splitlines() if path.is_file() else []
+
+    excluded = {}
+    for key in counts:
+        name, line, _, kind, _ = key
+        text = sources[name][line - 1] if 0 < line <= len(sources[name]) else ""
+        for row in exclusions:
+            if (fnmatch.fnmatch(name, row["file"]) and row["kind"] in (kind, "any")
+                    and row["regex"].search(text)):
+                excluded[key] = row
+                row["used"] += 1
+                break
+    for row in exclusions:
+        if not row["used"]:
+            problems.append(f"exclusion on line {row['line']} matches no point")
+
+    # Per file: branches, and lines whose every point was reached
+    branches = defaultdict(lambda: [0, 0])
+    line_hits = defaultdict(dict)
+    excluded_count = defaultdict(int)
+    for key, count in counts.items():
+        name, _, _, kind, _ = key
+        if key in excluded:
+            excluded_count[name] += 1
+            continue
+        if kind == "branch":
+            branches[name][0] += count > 0
+            branches[name][1] += 1
+        for line in spans[key]:
+            line_hits[name][line] = line_hits[name].get(line, True) and count > 0
+
+    files = sorted(set(design_files(root)) | set(counts_file for counts_file, *_ in counts))
+    print(f"{'Module':<24} {'Lines':>13} {'%':>6} {'Branches':>13} {'%':>6} {'Excluded':>8}")
+    total_lines = [0, 0]
+    total_branches = [0, 0]
+    low = []
+    for name in files:
+        module = Path(name).stem
+        lines_hit = sum(line_hits[name].values())
+        lines_all = len(line_hits[name])
+        branch_hit, branch_all = branches[name]
+        if not lines_all and not branch_all and not excluded_count[name]:
+            if name.endswith(".sv") and not name.endswith("_pkg.sv"):
+                problems.append(f"{name} was not measured by any run")
+            continue
+        total_lines[0] += lines_hit
+        total_lines[1] += lines_all
+        total_branches[0] += branch_hit
+        total_branches[1] += branch_all
+        line_percent = percent(lines_hit, lines_all) if lines_all else 100.0
+        branch_percent = percent(branch_hit, branch_all) if branch_all else 100.0
+        mark = ""
+        if line_percent < REQUIRED_PERCENT or branch_percent < REQUIRED_PERCENT:
+            low.append(module)
+            mark = " <"
+        print(f"{module:<24} {lines_hit:>6}/{lines_all:<6} {line_percent:6.1f} "
+              f"{branch_hit:>6}/{branch_all:<6} {branch_percent:6.1f} {excluded_count[name]:>8}{mark}")
+    line_total = percent(*total_lines)
+    branch_total = percent(*total_branches)
+    print(f"{'total':<24} {total_lines[0]:>6}/{total_lines[1]:<6} {line_total:6.1f} "
+          f"{total_branches[0]:>6}/{total_branches[1]:<6} {branch_total:6.1f} "
+          f"{sum(excluded_count.values()):>8}")
+    print(f"MEASURE coverage_lines_percent {line_total:.1f}")
+    print(f"MEASURE coverage_branches_percent {branch_total:.1f}")
+    if line_total < REQUIRED_PERCENT:
+        problems.append(f"line coverage {line_total:.1f}% is below {REQUIRED_PERCENT:.0f}%")
+    if branch_total < REQUIRED_PERCENT:
+        problems.append(f"branch coverage {branch_total:.1f}% is below {REQUIRED_PERCENT:.0f}%")
+    if low:
+        problems.append(f"modules below {REQUIRED_PERCENT:.0f}%: {' '.join(low)}")
+
+    # Assertion cover properties
+    if user_points:
+        print("\nCover properties")
+        for (name, label), count in sorted(user_points.items()):
+            print(f"  {'hit ' if count else 'MISS'} {Path(name).stem}: {label} ({count})")
+
+    # Cover points of the test plan
+    results = top_results(build, args.top_tests.split())
+    print("\nTest plan cases")
+    for table in plan_tables(Path(args.test_plan)):
+        header, *rows = table["rows"] or [[]]
+        column = header.index("Test") if "Test" in header else None
+        for row in rows:
+            case = row[0]
+            if column is None:
+                print(f"  MISS {case}: not built")
+                problems.append(f"test plan case '{case}' is not built")
+                continue
+            names = [name.strip() for name in row[column].split(",") if name.strip()]
+            outcome = {name: results.get(name, "not run") for name in names}
+            hit = any(value == "pass" for value in outcome.values())
+            detail = ", ".join(f"{name} {value}" for name, value in outcome.items())
+            print(f"  {'hit ' if hit else 'MISS'} {case}: {detail}")
+            if not hit:
+                problems.append(f"test plan case '{case}' was not hit")
+
+    print()
+    for problem in problems:
+        print(f"FAIL coverage: {problem}")
+    if problems:
+        return 1
+    print("PASS coverage")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
