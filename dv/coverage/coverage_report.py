@@ -34,7 +34,7 @@ def read_exclusions(path, problems):
             problems.append(f"exclusion on line {number} has no reason")
             continue
         file_pattern, kind, source_pattern, reason = fields
-        if kind not in ("line", "branch", "any"):
+        if kind not in ("line", "branch", "any", "region"):
             problems.append(f"exclusion on line {number} names point type '{kind}'")
             continue
         try:
@@ -88,6 +88,24 @@ def line_ranges(text):
     for part in filter(None, text.split(",")):
         low, _, high = part.partition("-")
         lines.update(range(int(low), int(high or low) + 1))
+    return lines
+
+
+def region_lines(source, regex):
+    """Lines from each conditional-compilation opener that matches up to its endif."""
+    lines = set()
+    depth = 0
+    for number, text in enumerate(source, 1):
+        stripped = text.strip()
+        if depth:
+            lines.add(number)
+            if re.match(r"`(ifdef|ifndef)\b", stripped):
+                depth += 1
+            elif re.match(r"`endif\b", stripped):
+                depth -= 1
+        elif regex.search(text):
+            lines.add(number)
+            depth = 1
     return lines
 
 
@@ -217,12 +235,20 @@ def main():
             sources[name] = path.read_text().splitlines() if path.is_file() else []
 
     excluded = {}
+    regions = {}
     for key in counts:
         name, line, _, kind, _ = key
         text = sources[name][line - 1] if 0 < line <= len(sources[name]) else ""
         for row in exclusions:
-            if (fnmatch.fnmatch(name, row["file"]) and row["kind"] in (kind, "any")
-                    and row["regex"].search(text)):
+            if not fnmatch.fnmatch(name, row["file"]):
+                continue
+            if row["kind"] == "region":
+                if (name, row["line"]) not in regions:
+                    regions[(name, row["line"])] = region_lines(sources[name], row["regex"])
+                matched = line in regions[(name, row["line"])]
+            else:
+                matched = row["kind"] in (kind, "any") and row["regex"].search(text)
+            if matched:
                 excluded[key] = row
                 row["used"] += 1
                 break
