@@ -34,7 +34,7 @@ coverage:
 
 # Each run keeps its log and exit status, so one failure does not stop the rest
 coverage-run-%:
-	mkdir -p $(COVERAGE_DATA)/$*
+	mkdir -p $(COVERAGE_DATA)/$* $(COVERAGE_LOGS)
 	PRI_COVERAGE_DIR=$(COVERAGE_DATA)/$* $(MAKE) --no-print-directory -j 1 BUILD=$(COVERAGE_BUILD) \
 	  JOBS=2 VFLAGS_COMMON="$(COVERAGE_VFLAGS)" $* > $(COVERAGE_LOGS)/$*.log 2>&1; \
 	  echo $$? > $(COVERAGE_LOGS)/$*.status
