@@ -282,7 +282,9 @@ def main():
         lines_all = len(line_hits[name])
         branch_hit, branch_all = branches[name]
         if not lines_all and not branch_all and not excluded_count[name]:
-            if name.endswith(".sv") and not name.endswith("_pkg.sv"):
+            # Continuous assignments alone carry no point
+            source = (root / name).read_text() if (root / name).is_file() else ""
+            if re.search(r"\balways|\?|\bif\b|\bcase\b", re.sub(r"//.*", "", source)):
                 problems.append(f"{name} was not measured by any run")
             continue
         total_lines[0] += lines_hit
