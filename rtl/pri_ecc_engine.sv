@@ -51,7 +51,7 @@ module pri_ecc_engine
   // Local types
   // ===========================================================================
 
-  localparam int unsigned StateBits = 100;
+  localparam int unsigned StateBits = 100 + ShamirStateW;
   localparam int unsigned NumMontSlots = 4;
 
   typedef enum logic [1:0] {
@@ -126,7 +126,17 @@ module pri_ecc_engine
     return {window, offset};
   endfunction
 
+  opmem_addr_t   verify_entry;
+  logic          verify_ready;
+  verify_flags_t verify_flags;
+  logic          verify_idle;
+
+  // Table operands name the entry that pri_ecc_shamir selected
   function automatic opmem_addr_t reg_addr(ecc_reg_t index);
+    if ((index >= RegTabX) && (index <= RegTabZ)) begin
+      return verify_entry +
+          (opmem_addr_t'(index) - opmem_addr_t'(RegTabX)) * opmem_addr_t'(pad4(words_q));
+    end
     return operand_addr(window_q, index, words_q);
   endfunction
 
@@ -242,6 +252,11 @@ module pri_ecc_engine
       end
       UO_READ, UO_BIT: begin
         read_mask = onehot(src_a);
+      end
+      UO_VERIFY: begin
+        if (verify_func_e'(ir_q.imm_index[2:0]) == VF_SCAN) begin
+          read_mask = onehot(src_a) | onehot(src_b);
+        end
       end
       UO_SVC: begin
         read_mask = onehot(src_a) | (ir_q.modn ? (onehot(RegN) | onehot(RegOneN) | onehot(RegNm2)) :
@@ -373,6 +388,7 @@ module pri_ecc_engine
   logic                       issue_alu;
   logic                       issue_svc;
   logic                       issue_scalar;
+  logic                       issue_verify;
   logic                       take_bit;
   logic       [          1:0] issue_slot;
   logic                       condition;
@@ -381,14 +397,19 @@ module pri_ecc_engine
 
   always_comb begin
     unique case (ir_q.cond)
-      CD_ZERO:      condition = zero_q;
-      CD_NONZERO:   condition = !zero_q;
-      CD_LESS:      condition = less_q;
-      CD_NOT_LESS:  condition = !less_q;
-      CD_EQUAL:     condition = equal_q;
-      CD_NOT_EQUAL: condition = !equal_q;
-      CD_A_MINUS3:  condition = info_q.a_minus3;
-      default:      condition = 1'b0;
+      CD_ZERO:        condition = zero_q;
+      CD_NONZERO:     condition = !zero_q;
+      CD_LESS:        condition = less_q;
+      CD_NOT_LESS:    condition = !less_q;
+      CD_EQUAL:       condition = equal_q;
+      CD_NOT_EQUAL:   condition = !equal_q;
+      CD_A_MINUS3:    condition = info_q.a_minus3;
+      CD_VERIFY_G:    condition = verify_flags.add_g;
+      CD_VERIFY_Q:    condition = verify_flags.add_q;
+      CD_VERIFY_NEG:  condition = verify_flags.negative;
+      CD_VERIFY_LAST: condition = verify_flags.last;
+      CD_VERIFY_FULL: condition = verify_flags.full;
+      default:        condition = 1'b0;
     endcase
   end
 
@@ -420,6 +441,7 @@ module pri_ecc_engine
     issue_alu    = 1'b0;
     issue_svc    = 1'b0;
     issue_scalar = 1'b0;
+    issue_verify = 1'b0;
     take_bit     = 1'b0;
     issue_slot   = free_slot;
 
@@ -478,7 +500,7 @@ module pri_ecc_engine
           end
           UO_BRANCH: begin
             // Flag conditions wait until the last flag command has finished
-            if (drained || (ir_q.cond == CD_A_MINUS3)) begin
+            if (drained || (ir_q.cond == CD_A_MINUS3) || (ir_q.cond >= CD_VERIFY_G)) begin
               advance = 1'b1;
               if (condition) begin
                 next_addr = ir_q.target;
@@ -544,6 +566,12 @@ module pri_ecc_engine
           UO_SYNC: begin
             advance = drained;
           end
+          UO_VERIFY: begin
+            if (!hazard) begin
+              issue_verify = 1'b1;
+              advance      = verify_ready;
+            end
+          end
           default: begin
             status_d = ST_BAD_OPCODE;
             state_d  = ES_DONE;
@@ -565,6 +593,7 @@ module pri_ecc_engine
       issue_alu    = 1'b0;
       issue_svc    = 1'b0;
       issue_scalar = 1'b0;
+      issue_verify = 1'b0;
       take_bit     = 1'b0;
       push         = 1'b0;
       sp_d         = '0;
@@ -939,18 +968,46 @@ module pri_ecc_engine
     done_o.verify_ok      = verify_checked_q && !curve_fail_q && !verify_fail_q;
   end
 
-  assign idle_o        = (state_q == ES_IDLE);
+  assign idle_o = (state_q == ES_IDLE) && verify_idle;
 
-  // The signed-digit scan joins with the verify program
-  assign scan_valid_o  = 1'b0;
-  assign scan_req_o    = '0;
-  assign token_ready_o = 1'b0;
+  // ===========================================================================
+  // Double-scalar digits of ECDSA_VERIFY
+  // ===========================================================================
+
+  verify_cmd_t                    verify_cmd;
+  logic        [ShamirStateW-1:0] shamir_state;
+  logic        [ShamirStateW-1:0] shamir_state_d;
+
+  assign verify_cmd.func = verify_func_e'(ir_q.imm_index[2:0]);
+  assign verify_cmd.u1   = reg_addr(src_a);
+  assign verify_cmd.u2   = reg_addr(src_b);
+
+  pri_ecc_shamir u_shamir (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (start_i && (state_q == ES_IDLE)),
+      .job_i        (job_i),
+      .halt_i       (halt_i),
+      .cmd_valid_i  (issue_verify),
+      .cmd_ready_o  (verify_ready),
+      .cmd_i        (verify_cmd),
+      .flags_o      (verify_flags),
+      .entry_o      (verify_entry),
+      .idle_o       (verify_idle),
+      .scan_valid_o (scan_valid_o),
+      .scan_ready_i (scan_ready_i),
+      .scan_req_o   (scan_req_o),
+      .token_valid_i(token_valid_i),
+      .token_ready_o(token_ready_o),
+      .token_i      (token_i),
+      .state_q_o    (shamir_state),
+      .state_d_o    (shamir_state_d)
+  );
 
   logic unused_inputs;
   assign unused_inputs = ^{job_i.ring, job_i.index, job_i.tag, job_i.opcode, job_i.slot,
-                           job_i.size_bits, job_i.width, job_i.in0_bits, job_i.in1_bits,
-                           job_i.in2_bits, malu_done_i.odd, scan_ready_i, token_valid_i,
-                           token_i, info_q.known, info_q.words, curve_q};
+                           job_i.size_bits, job_i.in0_bits, job_i.in1_bits, job_i.in2_bits,
+                           malu_done_i.odd, info_q.known, info_q.words, curve_q};
 
   // ===========================================================================
   // Complement state copy
@@ -981,7 +1038,8 @@ module pri_ecc_engine
     scalar_issued_q,
     scalar_state,
     ladder_bit_q,
-    scalar_word
+    scalar_word,
+    shamir_state
   };
   assign state_bits_d = {
     state_d,
@@ -996,7 +1054,8 @@ module pri_ecc_engine
     scalar_issued_d,
     scalar_state_d,
     ladder_bit_d,
-    scalar_word_d
+    scalar_word_d,
+    shamir_state_d
   };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

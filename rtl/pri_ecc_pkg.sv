@@ -207,17 +207,24 @@ package pri_ecc_pkg;
     UO_BIT    = 5'd12,  // ladder bit = bit `counter` of the scalar at src_a
     UO_SVC    = 5'd13,  // service call: dest = src_a^-1 mod p (or n), scratch src_b
     UO_SVCW   = 5'd14,  // wait for the service, end the job on its failure
-    UO_SYNC   = 5'd15   // wait until every command has finished
+    UO_SYNC   = 5'd15,  // wait until every command has finished
+    UO_VERIFY = 5'd16   // pri_ecc_shamir command, function in imm_index
   } uop_e;
 
   typedef enum logic [3:0] {
-    CD_ZERO      = 4'd0,
-    CD_NONZERO   = 4'd1,
-    CD_LESS      = 4'd2,
-    CD_NOT_LESS  = 4'd3,
-    CD_EQUAL     = 4'd4,
-    CD_NOT_EQUAL = 4'd5,
-    CD_A_MINUS3  = 4'd6
+    CD_ZERO        = 4'd0,
+    CD_NONZERO     = 4'd1,
+    CD_LESS        = 4'd2,
+    CD_NOT_LESS    = 4'd3,
+    CD_EQUAL       = 4'd4,
+    CD_NOT_EQUAL   = 4'd5,
+    CD_A_MINUS3    = 4'd6,
+    // Flags of pri_ecc_shamir, read without waiting for commands in flight
+    CD_VERIFY_G    = 4'd7,
+    CD_VERIFY_Q    = 4'd8,
+    CD_VERIFY_NEG  = 4'd9,
+    CD_VERIFY_LAST = 4'd10,
+    CD_VERIFY_FULL = 4'd11
   } cond_e;
 
   // Sticky outcome of MA_ZERO and MA_CMP commands
@@ -267,6 +274,42 @@ package pri_ecc_pkg;
     status_e              status;
     rom_addr_t            target;
   } uinstr_t;
+
+  // ===========================================================================
+  // Double-scalar loop of ECDSA_VERIFY
+  // ===========================================================================
+
+  localparam int unsigned ShamirStateW = 25;
+
+  // Operand codes of X, Y and Z of the table entry selected in pri_ecc_shamir
+  localparam ecc_reg_t RegTabX = 7'd82;
+  localparam ecc_reg_t RegTabY = 7'd83;
+  localparam ecc_reg_t RegTabZ = 7'd84;
+
+  typedef enum logic [2:0] {
+    VF_SCAN    = 3'd0,  // scan u1 at src_a and u2 at src_b
+    VF_STEP    = 3'd1,  // next bit position of the loop
+    VF_TABLE_G = 3'd2,  // select the G entry of the step
+    VF_TABLE_Q = 3'd3,  // select the Q entry of the step
+    VF_BUILD_G = 3'd4,  // select the G entry of the build index
+    VF_BUILD_Q = 3'd5,
+    VF_FIRST   = 3'd6,  // build index 0
+    VF_NEXT    = 3'd7   // build index + 1
+  } verify_func_e;
+
+  typedef struct packed {
+    verify_func_e func;
+    opmem_addr_t  u1;
+    opmem_addr_t  u2;
+  } verify_cmd_t;
+
+  typedef struct packed {
+    logic add_g;     // the step adds an entry of the G table
+    logic add_q;     // the step adds an entry of the Q table
+    logic negative;  // the selected entry is subtracted
+    logic last;      // the step is at bit 0
+    logic full;      // the build index is the last entry
+  } verify_flags_t;
 
   // ===========================================================================
   // Instruction builders for the ROM
@@ -493,6 +536,16 @@ package pri_ecc_pkg;
     instr.src_a = src_a;
     instr.src_b = scratch;
     instr.modn  = modn;
+    return instr;
+  endfunction
+
+  function automatic uinstr_t u_verify(verify_func_e func, ecc_reg_t src_a, ecc_reg_t src_b);
+    uinstr_t instr;
+    instr           = u_nop();
+    instr.op        = UO_VERIFY;
+    instr.src_a     = src_a;
+    instr.src_b     = src_b;
+    instr.imm_index = ImmIndexW'(func);
     return instr;
   endfunction
 

@@ -27,8 +27,10 @@ module pri_ecc_rom
       .entry_addr_o(point_entry)
   );
 
-  // The verify bank is not yet present
-  assign verify_instr = u_end(ST_BAD_OPCODE);
+  pri_ecc_rom_verify u_verify (
+      .addr_i (addr_i[RomBankW-1:0]),
+      .instr_o(verify_instr)
+  );
 
   assign instr_o      = addr_i[RomBankW] ? verify_instr : point_instr;
   assign entry_addr_o = (entry_i == EP_ECDSA_VERIFY) ? VerifyEntry : point_entry;

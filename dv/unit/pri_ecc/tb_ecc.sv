@@ -15,6 +15,7 @@ module tb_ecc
     input  logic [           3:0] job_curve_i,
     input  logic [WordCountW-1:0] job_words_i,
     input  logic                  job_window_i,
+    input  logic [           2:0] job_width_i,
     input  logic                  compute_active_i,
     input  logic                  halt_i,
     input  logic [           3:0] owner_map_i,
@@ -98,6 +99,8 @@ module tb_ecc
   // Nets
   // ===========================================================================
 
+  localparam int unsigned ScanBits = pri_recode_pkg::ScanStateW;
+
   job_t                                job;
   owner_e          [              3:0] owner_map;
   compute_done_t                       done;
@@ -112,8 +115,15 @@ module tb_ecc
   malu_cmd_t                           malu_cmd;
   malu_done_t                          malu_done;
   logic                                scan_valid;
+  logic                                scan_ready;
   scan_req_t                           scan_req;
+  logic                                token_valid;
   logic                                token_ready;
+  scan_token_t                         token;
+  logic                                scan_idle;
+  logic            [     ScanBits-1:0] scan_state;
+  logic            [     ScanBits-1:0] scan_state_d;
+  opmem_port_req_t                     scan_opmem_req;
   opmem_port_req_t [NumRequesters-1:0] opmem_req;
   opmem_port_req_t                     mont_req;
   opmem_port_req_t                     malu_req;
@@ -158,6 +168,7 @@ module tb_ecc
     job.curve  = curve_e'(job_curve_i);
     job.words  = job_words_i;
     job.window = job_window_i;
+    job.width  = job_width_i;
     job.opcode = OP_ECDH;
     for (int unsigned slot = 0; slot < 4; slot++) begin
       owner_map[slot] = owner_e'(owner_map_i[slot]);
@@ -167,10 +178,11 @@ module tb_ecc
   end
 
   always_comb begin
-    opmem_req           = '0;
-    opmem_req[RQ_MONT]  = mont_req;
-    opmem_req[RQ_MALU]  = malu_req;
-    opmem_req[RQ_CURVE] = curve_req;
+    opmem_req            = '0;
+    opmem_req[RQ_MONT]   = mont_req;
+    opmem_req[RQ_MALU]   = malu_req;
+    opmem_req[RQ_CURVE]  = curve_req;
+    opmem_req[RQ_RECODE] = scan_opmem_req;
     for (int unsigned lane = 0; lane < NumBanks; lane++) begin
       opmem_req[RQ_DMA][lane].valid = dma_valid_i[lane];
       opmem_req[RQ_DMA][lane].write = dma_write_i[lane];
@@ -302,11 +314,11 @@ module tb_ecc
       .malu_cmd_o      (malu_cmd),
       .malu_done_i     (malu_done),
       .scan_valid_o    (scan_valid),
-      .scan_ready_i    (1'b0),
+      .scan_ready_i    (scan_ready),
       .scan_req_o      (scan_req),
-      .token_valid_i   (1'b0),
+      .token_valid_i   (token_valid),
       .token_ready_o   (token_ready),
-      .token_i         ('0),
+      .token_i         (token),
       .blind_valid_o   (blind_valid_o),
       .blind_ready_i   (blind_ready_i),
       .blind_req_o     (blind_req),
@@ -335,6 +347,25 @@ module tb_ecc
       .table_data_i (writer_data),
       .opmem_req_o  (curve_req),
       .opmem_gnt_i  (opmem_gnt[RQ_CURVE])
+  );
+
+  // Signed-digit scan of pri_recode for ECDSA_VERIFY
+  pri_recode_scan u_scan (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .scan_valid_i (scan_valid),
+      .scan_ready_o (scan_ready),
+      .scan_req_i   (scan_req),
+      .token_valid_o(token_valid),
+      .token_ready_i(token_ready),
+      .token_o      (token),
+      .opmem_req_o  (scan_opmem_req),
+      .opmem_gnt_i  (opmem_gnt[RQ_RECODE]),
+      .opmem_rsp_i  (opmem_rsp[RQ_RECODE]),
+      .halt_i       (halt_i),
+      .idle_o       (scan_idle),
+      .state_q_o    (scan_state),
+      .state_d_o    (scan_state_d)
   );
 
   pri_mont u_mont (
@@ -395,7 +426,7 @@ module tb_ecc
   end
 
   logic unused_outputs;
-  assign unused_outputs = ^{scan_valid, scan_req, token_ready, zeroize_done, check_row_info,
+  assign unused_outputs = ^{scan_idle, scan_state, scan_state_d, zeroize_done, check_row_info,
                             svc_req.op, mont_slot_busy};
 
 endmodule

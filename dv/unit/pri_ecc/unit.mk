@@ -5,7 +5,7 @@
 ECC_DIR   := $(ROOT)/dv/unit/pri_ecc
 ECC_BUILD := $(BUILD)/pri_ecc
 ECC_SEED  ?= 13
-ECC_LISTS := $(addprefix $(ROOT)/rtl/,pri_opmem.f pri_mont.f pri_malu.f pri_ecc.f)
+ECC_LISTS := $(addprefix $(ROOT)/rtl/,pri_opmem.f pri_mont.f pri_malu.f pri_recode.f pri_ecc.f)
 
 .PHONY: test-pri_ecc test-pri_ecc-halt test-pri_ecc-long check-pri_ecc-curves
 # The halt run shares the build, so the regression runs it inside test-pri_ecc
