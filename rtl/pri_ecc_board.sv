@@ -125,6 +125,11 @@ module pri_ecc_board
       UO_READ, UO_BIT: begin
         read_mask = onehot(src_a_i);
       end
+      UO_VERIFY: begin
+        if (verify_func_e'(instr_i.imm_index[2:0]) == VF_SCAN) begin
+          read_mask = onehot(src_a_i) | onehot(src_b_i);
+        end
+      end
       UO_SVC: begin
         read_mask = onehot(src_a_i) |
             (instr_i.modn ? (onehot(RegN) | onehot(RegOneN) | onehot(RegNm2)) :

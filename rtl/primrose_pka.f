@@ -53,8 +53,10 @@ rtl/pri_recode_blind.sv
 rtl/pri_recode.sv
 rtl/pri_ecc_curves.sv
 rtl/pri_ecc_rom_point.sv
+rtl/pri_ecc_rom_verify.sv
 rtl/pri_ecc_rom.sv
 rtl/pri_ecc_scalar.sv
+rtl/pri_ecc_shamir.sv
 rtl/pri_ecc_board.sv
 rtl/pri_ecc_engine.sv
 rtl/pri_ecc_writer.sv
