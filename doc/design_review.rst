@@ -58,8 +58,9 @@ has not yet run on the design.
      - The random-word fill is a load-side requester of its own. The compute
        side of pri_recode touches only the computing window.
      - Fill port: pri_recode unit test. Zero-spread test with a loading job
-       that waits on entropy: top-level ``crt_spread_odd`` in
-       ``make test-top-long``, not run on the final design.
+       that waits on entropy: top-level ``crt_spread_odd`` (six jobs) and
+       ``crt_spread_odd_20`` in ``make test-top-long``, one compute cycle
+       count over 20 RSA-1152 CRT jobs.
    * - DR-04
      - Ring 0 queues P-521 signing jobs while the entropy port is idle. Its job
        waits in the single load stage, and ring 1's RSA_PUB jobs stall until
@@ -146,7 +147,8 @@ has not yet run on the design.
      - Every modular result is compared below its modulus before release.
      - Result-range gate: pri_guard unit test and top-level tests. Fault
        injection: ``fault_smoke`` and 300 RSA-1024 flips in
-       ``make test-top-long``, not run on the final design.
+       ``make test-top-long``, of which 95 ran on the final design with no
+       wrong signature released.
    * - DR-14
      - Fault-injection scoring was undefined, and most uniformly drawn flips
        land in dead state.
@@ -173,7 +175,8 @@ has not yet run on the design.
      - Every region starts on a four-word boundary and is a multiple of four
        words long, so word i of every region is in bank i mod 4.
      - By construction in the window layout of the package. Odd prime word
-       count: ``crt_spread_odd`` in ``make test-top-long``. P-384 and P-521:
+       count: ``crt_spread_odd_20`` in ``make test-top-long``, one count over
+       20 RSA-1152 CRT jobs. P-384 and P-521:
        pending (point sequencer not built).
    * - DR-17
      - The watchdog counted waiting time. A job queued behind another ring's
@@ -209,8 +212,8 @@ has not yet run on the design.
      - The ladder ends with R0 = g^x and R1 = g^(x+1). The release gate
        requires R1 = g R0 mod p, which costs one product and a compare.
      - DH release check in the pri_guard unit test. A ladder fault that the
-       check catches: ``fault_dh`` in ``make test-top-long``, run only in
-       part.
+       check catches: ``fault_dh`` in ``make test-top-long``, 9 of its 60
+       runs on the final design, one ending with ST_VERIFY_FAIL.
 
 
 2. Concurrent Array Review

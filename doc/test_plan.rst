@@ -28,7 +28,8 @@ of OpenSSL and against BN_mod_exp.
      - RSA_CRT and DH at 1,024, 2,048, 3,072 and 4,096 bits with seeded keys,
        inputs of 0, 1, random and N-1 (p-1), and p below q. Results equal
        the model, OpenSSL and BN_mod_exp.
-     - private_sizes, private_sizes_long
+     - private_sizes, private_sizes_long, private_sizes_4096_crt,
+       private_sizes_4096_dh, private_sizes_4096_dh_top
    * - All-ones words and odd word counts
      - Primes 2^512 - k for RSA_CRT and 2^1024 - k and 2^1088 - k for DH,
        nine-word primes at 1,152 and 1,100 bits, a 17-word DH prime.
@@ -36,12 +37,15 @@ of OpenSSL and against BN_mod_exp.
    * - Blinding carry
      - Every random word all ones, dp within (p-1)/1024 of p-1 and x = p-2,
        then the same jobs with zero and seeded words. The results do not
-       change.
-     - private_carry
+       change. Seeded words with DH secrets and an RSA e chosen so that the
+       blinded exponents carry, and composite moduli whose results depend on
+       the words, against the model's blinded prediction.
+     - private_carry, private_blinding
    * - Every check code
      - Validation, load, random-word, compute-input, verify and store codes
        of both opcodes in check order, then good jobs.
-     - private_checks, private_entropy, private_write_error
+     - private_checks, private_entropy, private_write_error,
+       private_operand_long
    * - Key load, grants, clear and reload during the key copy
      - Keys through the key-load port with idle beats, grants per ring, and a
        clear or new header swept across the copy of a 2,048-bit key. The job

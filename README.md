@@ -120,6 +120,9 @@ requirement or budget is also listed in the known issues.
 | RSA-2048 CRT signature with blinding and verify-after-sign, compute cycles | 296,498, the same for all 8 keys and inputs | 220,000 | `make test-pri_compute-long` |
 | RSA-2048 CRT, doorbell to completion, 100-cycle host latency | 296,894 | 220,000 | `make test-top` |
 | RSA-1024 CRT, compute cycles over 50 random keys and inputs | 80,455 for all 50 | zero spread | `make test-top-crt_spread_50`, part of `make test-top-long` |
+| RSA-1152 CRT (nine-word primes), compute cycles over 20 keys while the other window loads and waits on entropy | 113,947 for all 20 | zero spread | `make test-top-crt_spread_odd_20`, part of `make test-top-long` |
+| RSA-4096 CRT, compute cycles, m random and N-1 | 2,061,764 for both | none stated | `make test-top-private_sizes_4096_crt`, part of `make test-top-long` |
+| DH-4096, compute cycles, g random and p-1 | 5,783,525 for both | none stated | `make test-top-private_sizes_4096_dh` and `_dh_top`, part of `make test-top-long` |
 | DH-2048, compute cycles, the same for both inputs | 955,399 | none stated | `make test-pri_compute-long` |
 | RSA-2048 public operation, e = 65537, compute cycles | 16,141 (11,714 on the former array and ALU) | none stated | `make test-top` |
 | Montgomery product at s = 4, one operand forwarded (L_m) | 54 | 32 (budget) | `make test-pri_mont` |
@@ -161,10 +164,6 @@ Each line gives the issue and its reason.
 - A single product above 32 words runs on one half, so a 4,096-bit product
   takes 1,366 cycles and RSA_PUB-2048 and MOD_EXP take longer than on the
   former full-array mode (accepted in the review, row AR-12).
-- `test-top-private_checks` fails: an RSA_CRT job that ends with
-  ST_OPERAND_LONG (input 0 longer than size_bits) sets IRQ_STATUS.JOB_FAULT,
-  which only faults may set. The same case on DH does not. The cause is not
-  yet found.
 - Timing: the synthesis estimate of the layout meets 2,083 ps on the whole
   design (+48 ps), but with ideal clocks 28 endpoints are below zero, the
   worst -97.1 ps from `u_guard.state_q` to the key-copy queue and -86.7 ps in
@@ -191,19 +190,19 @@ Each line gives the issue and its reason.
   `dv/mutants/results.rst`.
 - Zero cycle-count spread is shown for 4 RSA-1024 CRT keys in CI, for 50
   (`make test-top-crt_spread_50`, 80,455 cycles for all) and for
-  8 RSA-2048 CRT keys in `make test-pri_compute-long`. The odd-word-count run
-  beside a loading job that waits on entropy and the 300-flip RSA-1024
-  fault-injection run are in `make test-top-long` and were not run on the
-  final design. P-256 signing and X25519 spread and fault injection are not
-  built.
-- `make test-top-private_sizes_long` (RSA_CRT and DH at 1,024 to 4,096
-  bits) fails on its harness bound: no job completed within 3,000,000
-  cycles while the 4,096-bit RSA_CRT and DH jobs were pending, after 16.3
-  million cycles of smaller jobs. A DH-4096 job needs about 4,161 ladder
-  steps of about 1,400 cycles each on one half per product, so it likely
-  holds the compute stage past the bound, but a hang has not been ruled out.
-- The reference model ignores blinding, so its predictions hold only for
-  prime p and q, which every test key has.
+  8 RSA-2048 CRT keys in `make test-pri_compute-long`, and for 20 RSA-1152
+  CRT keys beside a loading job that waits on entropy
+  (`make test-top-crt_spread_odd_20`). P-256 signing and X25519 spread and
+  fault injection are not built.
+- The 300-flip RSA-1024 CRT and the 60-flip DH-1024 fault-injection runs
+  (`make test-top-fault_crt_300`, `make test-top-fault_dh`) have not been run
+  in full on this design. Shards of them ran 95 of the 300 RSA_CRT flips
+  (20 detected, 75 harmless, none missed) and 9 of the 60 DH flips (2
+  detected, 7 harmless, none missed).
+- The interface specification does not say in which order the pool hands
+  out its random words. `private_blinding` takes arrival order, and the
+  model's blinded predictions for the other tests use zero words, which hold
+  only for prime p and q.
 - CI does not fit its 45-minute size on two cores: the test targets take
   5,578 CPU seconds, at least 47 minutes on two cores, the largest being the
   mutants (2,110), the top level (1,115) and the builds of the ring and
