@@ -147,7 +147,7 @@ has not yet run on the design.
      - Every modular result is compared below its modulus before release.
      - Result-range gate: pri_guard unit test and top-level tests. Fault
        injection: ``fault_smoke`` and 300 RSA-1024 flips in
-       ``make test-top-long``, of which 95 ran on the final design with no
+       ``make test-top-long``, of which 131 ran on the final design with no
        wrong signature released.
    * - DR-14
      - Fault-injection scoring was undefined, and most uniformly drawn flips
@@ -212,7 +212,7 @@ has not yet run on the design.
      - The ladder ends with R0 = g^x and R1 = g^(x+1). The release gate
        requires R1 = g R0 mod p, which costs one product and a compare.
      - DH release check in the pri_guard unit test. A ladder fault that the
-       check catches: ``fault_dh`` in ``make test-top-long``, 9 of its 60
+       check catches: ``fault_dh`` in ``make test-top-long``, 14 of its 60
        runs on the final design, one ending with ST_VERIFY_FAIL.
 
 

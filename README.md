@@ -196,9 +196,9 @@ Each line gives the issue and its reason.
   fault injection are not built.
 - The 300-flip RSA-1024 CRT and the 60-flip DH-1024 fault-injection runs
   (`make test-top-fault_crt_300`, `make test-top-fault_dh`) have not been run
-  in full on this design. Shards of them ran 95 of the 300 RSA_CRT flips
-  (20 detected, 75 harmless, none missed) and 9 of the 60 DH flips (2
-  detected, 7 harmless, none missed).
+  in full on this design. Shards of them ran 131 of the 300 RSA_CRT flips
+  (25 detected, 106 harmless, none missed) and 14 of the 60 DH
+  flips (2 detected, 12 harmless, none missed).
 - The interface specification does not say in which order the pool hands
   out its random words. `private_blinding` takes arrival order, and the
   model's blinded predictions for the other tests use zero words, which hold
