@@ -123,12 +123,12 @@ module pri_ecc_engine
   logic          verify_idle;
 
   // Table operands name the entry that pri_ecc_shamir selected
-  function automatic opmem_addr_t reg_addr(ecc_reg_t index);
+  function automatic opmem_addr_t reg_addr(ecc_reg_t index, opmem_addr_t entry, logic window,
+                                           word_count_t words);
     if ((index >= RegTabX) && (index <= RegTabZ)) begin
-      return verify_entry +
-          (opmem_addr_t'(index) - opmem_addr_t'(RegTabX)) * opmem_addr_t'(pad4(words_q));
+      return entry + (opmem_addr_t'(index) - opmem_addr_t'(RegTabX)) * opmem_addr_t'(pad4(words));
     end
-    return operand_addr(window_q, index, words_q);
+    return operand_addr(window, index, words);
   endfunction
 
   // ===========================================================================
@@ -471,13 +471,13 @@ module pri_ecc_engine
     scalar_req.op = (ir_q.op == UO_BLIND) ? BL_BLIND : BL_READ;
     scalar_req.scalar = (ir_q.op == UO_BLIND);
     scalar_req.words = words_q;
-    scalar_req.exponent = reg_addr(src_a) +
+    scalar_req.exponent = reg_addr(src_a, verify_entry, window_q, words_q) +
         ((ir_q.op == UO_BIT) ? opmem_addr_t'(counter_q[BitIndexW-1:6]) :
          opmem_addr_t'(ir_q.imm_index));
-    scalar_req.modulus = reg_addr(src_b);
-    scalar_req.random = reg_addr(src_c);
-    scalar_req.constant = reg_addr(RegC);
-    scalar_req.dest = reg_addr(dest);
+    scalar_req.modulus = reg_addr(src_b, verify_entry, window_q, words_q);
+    scalar_req.random = reg_addr(src_c, verify_entry, window_q, words_q);
+    scalar_req.constant = reg_addr(RegC, verify_entry, window_q, words_q);
+    scalar_req.dest = reg_addr(dest, verify_entry, window_q, words_q);
   end
 
   assign word_needed     = (counter_q == info_q.ladder_top) || (counter_q[5:0] == 6'h3f);
@@ -536,9 +536,9 @@ module pri_ecc_engine
     mont_cmd.mod_id      = ir_q.modn ? EccModIdN : EccModIdP;
     mont_cmd.both_halves = 1'b0;
     mont_cmd.words       = words_q;
-    mont_cmd.src_a.addr  = reg_addr(src_a);
-    mont_cmd.src_b.addr  = reg_addr(src_b);
-    mont_cmd.dest_a      = reg_addr(dest);
+    mont_cmd.src_a.addr  = reg_addr(src_a, verify_entry, window_q, words_q);
+    mont_cmd.src_b.addr  = reg_addr(src_b, verify_entry, window_q, words_q);
+    mont_cmd.dest_a      = reg_addr(dest, verify_entry, window_q, words_q);
   end
 
   always_comb begin
@@ -546,10 +546,10 @@ module pri_ecc_engine
     malu_cmd.op          = ir_q.alu_op;
     malu_cmd.mod_context = EccAluContext;
     malu_cmd.words       = words_q;
-    malu_cmd.src_a       = reg_addr(src_a);
-    malu_cmd.src_b       = reg_addr(src_b);
-    malu_cmd.src_c       = reg_addr(src_c);
-    malu_cmd.dest        = reg_addr(dest);
+    malu_cmd.src_a       = reg_addr(src_a, verify_entry, window_q, words_q);
+    malu_cmd.src_b       = reg_addr(src_b, verify_entry, window_q, words_q);
+    malu_cmd.src_c       = reg_addr(src_c, verify_entry, window_q, words_q);
+    malu_cmd.dest        = reg_addr(dest, verify_entry, window_q, words_q);
     malu_cmd.imm_index   = 6'(ir_q.imm_index);
     unique case (ir_q.imm)
       IM_ONE:  malu_cmd.imm_value = word_t'(1);
@@ -578,12 +578,12 @@ module pri_ecc_engine
     svc_req.op       = SV_INV;
     svc_req.mod_id   = ir_q.modn ? EccModIdN : EccModIdP;
     svc_req.words    = words_q;
-    svc_req.src      = reg_addr(src_a);
-    svc_req.dest     = reg_addr(dest);
-    svc_req.modulus  = reg_addr(ir_q.modn ? RegN : RegP);
-    svc_req.one      = reg_addr(ir_q.modn ? RegOneN : RegOne);
-    svc_req.exponent = reg_addr(ir_q.modn ? RegNm2 : RegPm2);
-    svc_req.scratch  = reg_addr(src_b);
+    svc_req.src      = reg_addr(src_a, verify_entry, window_q, words_q);
+    svc_req.dest     = reg_addr(dest, verify_entry, window_q, words_q);
+    svc_req.modulus  = reg_addr(ir_q.modn ? RegN : RegP, verify_entry, window_q, words_q);
+    svc_req.one      = reg_addr(ir_q.modn ? RegOneN : RegOne, verify_entry, window_q, words_q);
+    svc_req.exponent = reg_addr(ir_q.modn ? RegNm2 : RegPm2, verify_entry, window_q, words_q);
+    svc_req.scratch  = reg_addr(src_b, verify_entry, window_q, words_q);
   end
 
   always_comb begin
@@ -696,8 +696,8 @@ module pri_ecc_engine
   logic        [ShamirStateW-1:0] shamir_state_d;
 
   assign verify_cmd.func = verify_func_e'(ir_q.imm_index[2:0]);
-  assign verify_cmd.u1   = reg_addr(src_a);
-  assign verify_cmd.u2   = reg_addr(src_b);
+  assign verify_cmd.u1   = reg_addr(src_a, verify_entry, window_q, words_q);
+  assign verify_cmd.u2   = reg_addr(src_b, verify_entry, window_q, words_q);
 
   pri_ecc_shamir u_shamir (
       .clk_i        (clk_i),
@@ -822,7 +822,8 @@ module pri_ecc_engine
   `PRI_ASSERT(state_copy_matches, state_copy_n_q == ~state_bits_q)
   `PRI_ASSERT(no_forwarding,
               mont_cmd_valid_o |-> !mont_cmd_o.src_a.forward && !mont_cmd_o.src_b.forward)
-  `PRI_ASSERT(registers_below_random, (state_q == ES_RUN) |-> reg_addr(RegLast
+  `PRI_ASSERT(registers_below_random, (state_q == ES_RUN) |-> reg_addr(RegLast, verify_entry,
+                                                                       window_q, words_q
                                       ) < {window_q, WindowAddrW'(RandomOffset)})
 
 endmodule
