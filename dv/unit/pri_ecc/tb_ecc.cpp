@@ -1675,12 +1675,6 @@ int main(int argc, char **argv) {
     sign_cases(h, config, random_keys, full);
   }
 
-  // The verify bank is not yet present
-  h.top()->table_select_i = 0;
-  h.top()->owner_map_i = 0xe;
-  result = h.run(kVerify, kP256, 4, 0);
-  check(result.finished && result.status == kBadOpcode, "ECDSA_VERIFY entry not refused");
-
   if (!jobs_only) {
     std::printf("cycles P-256 doubling entry: %llu\n", (unsigned long long)double_cycles);
     std::printf("cycles P-256 addition entry: %llu\n", (unsigned long long)add_cycles);
