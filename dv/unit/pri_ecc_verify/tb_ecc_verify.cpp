@@ -587,21 +587,37 @@ class Harness {
 // Reference
 // =============================================================================
 
+// e_value, when set, is the e given to the job in place of the digest's
+// value. The chosen cases of P-521 need an e of up to 521 bits, above the
+// 64-octet digest limit, and give OpenSSL that e shifted into the leftmost
+// 521 bits of a 66-octet digest, which OpenSSL truncates back to e.
 struct Signature {
   Bn qx, qy;
   std::vector<unsigned char> digest;
   Bn r, s;
+  Bn e_value;
 };
 
 Signature copy_signature(const Signature &from) {
   return {bn_copy(from.qx.get()), bn_copy(from.qy.get()), from.digest, bn_copy(from.r.get()),
-          bn_copy(from.s.get())};
+          bn_copy(from.s.get()), from.e_value ? bn_copy(from.e_value.get()) : Bn()};
 }
 
 // e as the load stage leaves it: the first L octets of a longer digest
-Bn digest_value(const CurveModel &model, const std::vector<unsigned char> &digest) {
-  int used = std::min(int(digest.size()), model.octets);
-  return Bn(BN_bin2bn(digest.data(), used, nullptr));
+Bn digest_value(const CurveModel &model, const Signature &sig) {
+  if (sig.e_value) return bn_copy(sig.e_value.get());
+  int used = std::min(int(sig.digest.size()), model.octets);
+  return Bn(BN_bin2bn(sig.digest.data(), used, nullptr));
+}
+
+// A digest of L octets that OpenSSL reads as e
+void set_digest(const CurveModel &model, const BIGNUM *e, Signature &sig) {
+  int spare = 8 * model.octets - BN_num_bits(model.n.get());
+  Bn shifted = bn_new();
+  BN_lshift(shifted.get(), e, spare);
+  sig.digest.assign(model.octets, 0);
+  BN_bn2binpad(shifted.get(), sig.digest.data(), model.octets);
+  if (spare > 0) sig.e_value = bn_copy(e);
 }
 
 // Expected status: the specified input checks in order, then OpenSSL's
@@ -702,8 +718,7 @@ Signature chosen_signature(const CurveModel &model, const BIGNUM *d, const BIGNU
   Bn u2_inv = mod_inverse(u2, model.n.get());
   sig.s = mod_mul(sig.r.get(), u2_inv.get(), model.n.get());
   Bn e = mod_mul(u1, sig.s.get(), model.n.get());
-  sig.digest.assign(model.octets, 0);
-  BN_bn2binpad(e.get(), sig.digest.data(), model.octets);
+  set_digest(model, e.get(), sig);
   return sig;
 }
 
@@ -790,7 +805,7 @@ uint64_t run_verify(Harness &h, const Config &config, const Signature &sig, int 
   bool ok = h.write_constants(model.number, reg_addr(model, config.window, kRegConst));
   check(ok, what + ": constant writer");
   ok = load_value(h, config, 0, sig.qx.get()) && load_value(h, config, 1, sig.qy.get()) &&
-       load_value(h, config, 2, digest_value(model, sig.digest).get()) &&
+       load_value(h, config, 2, digest_value(model, sig).get()) &&
        load_value(h, config, 3, sig.r.get()) && load_value(h, config, 4, sig.s.get());
   check(ok, what + ": input load");
   Words marker(kWindowWords - kRandomOffset);
@@ -963,9 +978,10 @@ void chosen_scalars(Harness &h, const Config &config, bool full) {
     EC_KEY_set_public_key(key, q.get());
     Signature above;
     set_public(model, q.get(), above);
-    std::vector<unsigned char> small(model.octets, 0);
-    small.back() = 0x2b;
-    ECDSA_SIG *signature = ECDSA_do_sign(small.data(), int(small.size()), key);
+    Bn small_e = bn_word(0x2b);
+    Signature small;
+    set_digest(model, small_e.get(), small);
+    ECDSA_SIG *signature = ECDSA_do_sign(small.digest.data(), int(small.digest.size()), key);
     const BIGNUM *r = nullptr, *s = nullptr;
     ECDSA_SIG_get0(signature, &r, &s);
     above.r = bn_copy(r);
@@ -974,8 +990,7 @@ void chosen_scalars(Harness &h, const Config &config, bool full) {
     EC_KEY_free(key);
     Bn e = bn_word(0x2b);
     BN_add(e.get(), e.get(), model.n.get());
-    above.digest.assign(model.octets, 0);
-    BN_bn2binpad(e.get(), above.digest.data(), model.octets);
+    set_digest(model, e.get(), above);
     if (BN_num_bits(e.get()) <= t) run_verify(h, config, above, width, tag + "e above n");
   }
 
