@@ -292,17 +292,15 @@ const std::vector<DefectClass>& defect_classes() {
        }},
       {"bad-opcode", ST_BAD_OPCODE, kGenericOps,
        [](Draft& draft, Source& source) {
-         static const uint8_t planned[] = {OP_ECDSA_SIGN, OP_ECDSA_VERIFY, OP_ECDH, OP_X25519};
-         if (source.chance(50)) {
-           draft.fields.opcode = planned[source.below(4)];
-         } else {
-           uint8_t opcode;
-           do {
-             opcode = uint8_t(source.word());
-           } while (std::find(kAllOps.begin(), kAllOps.end(), opcode) != kAllOps.end() ||
-                    opcode == OP_RSA_CRT || opcode == OP_DH);
-           draft.fields.opcode = opcode;
-         }
+         static const uint8_t curve_ops[] = {OP_ECDSA_SIGN, OP_ECDSA_VERIFY, OP_ECDH, OP_X25519};
+         uint8_t opcode;
+         do {
+           opcode = uint8_t(source.word());
+         } while (std::find(kAllOps.begin(), kAllOps.end(), opcode) != kAllOps.end() ||
+                  opcode == OP_RSA_CRT || opcode == OP_DH ||
+                  std::find(std::begin(curve_ops), std::end(curve_ops), opcode) !=
+                      std::end(curve_ops));
+         draft.fields.opcode = opcode;
          return true;
        }},
       {"reserved-curve", ST_RESERVED_BITS, kGenericOps,

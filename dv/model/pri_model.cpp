@@ -6,6 +6,8 @@
 
 #include <openssl/bn.h>
 
+#include "pri_curve.h"
+
 #include <algorithm>
 #include <memory>
 #include <stdexcept>
@@ -250,6 +252,7 @@ const char* status_name(uint8_t status) {
   switch (status) {
     case ST_OK: return "OK";
     case ST_SIG_INVALID: return "SIG_INVALID";
+    case ST_SIGN_RETRY: return "SIGN_RETRY";
     case ST_ZERO_MODULUS: return "ZERO_MODULUS";
     case ST_EVEN_MODULUS: return "EVEN_MODULUS";
     case ST_SIZE_RANGE: return "SIZE_RANGE";
@@ -509,6 +512,7 @@ Expected Model::predict_cancelled(unsigned ring, uint16_t index, const uint8_t d
 Expected Model::predict(unsigned ring, uint16_t index, const uint8_t desc[64],
                         const HostView& host) const {
   Descriptor fields = decode(desc);
+  if (is_curve_opcode(fields.opcode)) return predict_curve(*this, ring, index, fields, host);
   OpInfo info = op_info(fields.opcode);
 
   Expected expected;

@@ -36,6 +36,7 @@ enum Opcode : uint8_t {
 enum Status : uint8_t {
   ST_OK              = 0x00,
   ST_SIG_INVALID     = 0x01,
+  ST_SIGN_RETRY      = 0x02,
   ST_ZERO_MODULUS    = 0x10,
   ST_EVEN_MODULUS    = 0x11,
   ST_SIZE_RANGE      = 0x12,
@@ -208,6 +209,10 @@ class Model {
   void set_entropy_fail(bool fail) { entropy_fail_ = fail; }
   bool entropy_fail() const { return entropy_fail_; }
 
+  // Random words of the next curve job, word 0 first
+  void set_random_words(const std::vector<uint64_t>& words) { random_words_ = words; }
+  const std::vector<uint64_t>& random_words() const { return random_words_; }
+
   // Effective exponent window width for a size in bits
   unsigned effective_width(uint16_t size_bits) const;
 
@@ -232,6 +237,7 @@ class Model {
                         const HostView& host);
 
   bool entropy_fail_ = false;
+  std::vector<uint64_t> random_words_;
   uint32_t width_ = 4;
   uint32_t watchdog_ = 0;
   std::array<uint8_t, kNumSlots> grant_{};

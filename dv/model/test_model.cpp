@@ -525,21 +525,22 @@ void test_errors() {
       {pri::OP_MOD_MUL,
        {"DH with in1", pri::ST_RESERVED_BITS, [](Job& job) { job.fields.opcode = pri::OP_DH; }}},
       {pri::OP_MOD_MUL,
-       {"opcode ECDSA_SIGN", pri::ST_BAD_OPCODE,
+       {"ECDSA_SIGN with in1", pri::ST_RESERVED_BITS,
         [](Job& job) { job.fields.opcode = pri::OP_ECDSA_SIGN; }}},
       {pri::OP_MOD_MUL,
-       {"opcode ECDSA_VERIFY", pri::ST_BAD_OPCODE,
+       {"ECDSA_VERIFY with a result", pri::ST_RESERVED_BITS,
         [](Job& job) { job.fields.opcode = pri::OP_ECDSA_VERIFY; }}},
       {pri::OP_MOD_MUL,
-       {"opcode ECDH", pri::ST_BAD_OPCODE, [](Job& job) { job.fields.opcode = pri::OP_ECDH; }}},
+       {"ECDH with in1", pri::ST_RESERVED_BITS, [](Job& job) { job.fields.opcode = pri::OP_ECDH; }}},
       {pri::OP_MOD_MUL,
-       {"opcode X25519", pri::ST_BAD_OPCODE, [](Job& job) { job.fields.opcode = pri::OP_X25519; }}},
+       {"X25519 with in1", pri::ST_RESERVED_BITS,
+        [](Job& job) { job.fields.opcode = pri::OP_X25519; }}},
       {pri::OP_MOD_MUL,
        {"opcode 0xff", pri::ST_BAD_OPCODE, [](Job& job) { job.fields.opcode = 0xff; }}},
       {pri::OP_MOD_MUL,
        {"unbuilt opcode ignores slot", pri::ST_BAD_OPCODE,
         [](Job& job) {
-          job.fields.opcode = pri::OP_ECDSA_SIGN;
+          job.fields.opcode = 0x14;
           job.fields.slot = 5;
         }}},
       {pri::OP_MOD_MUL,

@@ -143,8 +143,9 @@ TOP_TEST(validation, 8000000) {
     expect_code(bench, 0, odd, pri::ST_RESULT_LENGTH, "result_len_128_of_1031");
   }
 
-  // The slot codes of RSA_CRT and DH are in the private_checks test. Reserved
-  // bits come before the slot checks, and curve opcodes are not built.
+  // The slot codes of RSA_CRT and DH are in the private_checks test, and those
+  // of the curve operations in ecc_checks. Reserved bits come before the slot
+  // checks.
   RsaKey key = openssl_rsa_key(1024);
   TB_CHECK(h.key_load(4, rsa_crt_beats(key, 1024)), "model refused the RSA-CRT key");
   TB_CHECK(h.reg_read(reg::kSlotStatus) == h.model.slot_status(), "SLOT_STATUS %04x, expected %04x",
@@ -165,7 +166,9 @@ TOP_TEST(validation, 8000000) {
   pri::Descriptor ecc = keyed(1, 1024, pri::OP_ECDSA_SIGN);
   ecc.curve = 1;
   ecc.size_bits = 0;
-  expect_code(bench, 0, ecc, pri::ST_BAD_OPCODE, "ecdsa_sign_not_built");
+  ecc.in0_len = 32;
+  ecc.result_len = 96;
+  expect_code(bench, 0, ecc, pri::ST_SLOT_EMPTY, "ecdsa_sign_empty_slot");
 
   // The next good job on the ring still completes
   Job& good = sw.submit(0, good_rsa(bench, 1024), "good_after_errors");
