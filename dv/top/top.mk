@@ -10,6 +10,9 @@ TOP_SEED    ?= 1
 TOP_SOURCES := $(sort $(wildcard $(TOP_DIR)/*.cpp))
 TOP_HEADERS := $(sort $(wildcard $(TOP_DIR)/*.h))
 TOP_MODEL   := $(ROOT)/dv/model/pri_model.cpp $(ROOT)/dv/model/corpus.cpp
+# Curve model, curve corpus and the OpenSSL curve checks
+TOP_MODEL   += $(ROOT)/dv/model/pri_curve.cpp $(ROOT)/dv/model/curve_corpus.cpp \
+  $(ROOT)/dv/model/curve_openssl.cpp
 TOP_RUNARGS := +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
 
 # Whole-design file list, or every RTL file while the list is missing
