@@ -389,6 +389,25 @@ void test_verify() {
       ++wrong;
     }
 
+    // Q = G and e = r make u1 = u2, so the double scalar loop meets equal points
+    {
+      Bench bench;
+      Octets k = random_below(params.n);
+      Octets r = mod_op(pri::ec_base_multiply(curve, k).x, {0}, params.n, '+');
+      Octets digest = curve == pri::CURVE_P521 ? pri::strip_octets(r)
+                                                : pri::pad_octets(r, size.field_bytes);
+      pri::Signature sig;
+      bool made = digest.size() <= 64 &&
+                  pri::openssl_ecdsa_sign_nonce(curve, {1}, digest, k, &sig);
+      if (made) {
+        pri::Expected ok = bench.run(verify_job(bench, curve,
+                                                pri::pair_octets(curve, params.gx, params.gy),
+                                                digest, pri::pair_octets(curve, sig.r, sig.s)));
+        expect(ok.status == pri::ST_OK, std::string(pri::curve_name(curve)) +
+                                            " Q = G, e = r: " + code(ok.status));
+      }
+    }
+
     // Truncation: bytes past L change nothing
     if (size.field_bytes < 64) {
       Bench bench;

@@ -42,10 +42,19 @@ TOP_LONG := \
 # Fault injection needs a build of its own, so it stays out of the CI share
 TOP_FAULT_LONG := fault_smoke fault_crt_300 fault_dh
 
+# Curve operations, longest first and ahead of the other tests
+TOP_ECC_REGRESSION := ecc_checks ecc_retry ecc_smoke perf_ecdsa256
+TOP_ECC_LONG       := ecc_spread ecc_curves ecc_pool corpus_curve ecc_points
+TOP_ECC_FAULT_LONG := fault_ecc_300 fault_ecc_smoke
+TOP_REGRESSION     := $(TOP_ECC_REGRESSION) $(TOP_REGRESSION)
+TOP_LONG           := $(TOP_ECC_LONG) $(TOP_LONG)
+TOP_FAULT_LONG     += $(TOP_ECC_FAULT_LONG)
+
 # Top-level tests run side by side, each one process
 TOP_PARALLEL ?= 2
 
-.PHONY: test-top test-top-extended test-top-long top-build top-fault-build
+.PHONY: test-top test-top-extended test-top-long top-build top-fault-build test-top-ecc \
+  test-top-ecc-long
 
 UNIT_TESTS += test-top
 
@@ -90,6 +99,13 @@ test-top-extended: $(TOP_BIN)
 
 test-top-long: $(TOP_BIN) $(TOP_FAULT_BIN)
 	$(TOP_RUN) $(TOP_BIN) $(TOP_LONG) -- $(TOP_FAULT_BIN) $(TOP_FAULT_LONG)
+
+# Curve tests alone
+test-top-ecc: $(TOP_BIN)
+	$(TOP_RUN) $(TOP_BIN) $(TOP_ECC_REGRESSION)
+
+test-top-ecc-long: $(TOP_BIN) $(TOP_FAULT_BIN)
+	$(TOP_RUN) $(TOP_BIN) $(TOP_ECC_LONG) -- $(TOP_FAULT_BIN) $(TOP_ECC_FAULT_LONG)
 
 test-top-fault_%: $(TOP_FAULT_BIN)
 	cd $(TOP_BUILD) && $(TOP_FAULT_BIN) +test=fault_$* +seed=$(TOP_SEED) $(TOP_RUNARGS)
