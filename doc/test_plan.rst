@@ -72,12 +72,85 @@ of OpenSSL and against BN_mod_exp.
        run may release a wrong signature. DH misses are counted.
      - fault_smoke, fault_crt_300, fault_dh
 
-2. Planned Cases
+2. Curve Cases
+==============
+
+The ECDSA_SIGN, ECDSA_VERIFY, ECDH and X25519 cases below run in the same
+testbench. The CI share runs ecc_checks, ecc_retry, ecc_smoke and
+perf_ecdsa256, ``make test-top-long`` runs the others, and ``make
+test-top-ecc`` and ``make test-top-ecc-long`` run the curve tests alone.
+Expected completions come from the curve part of the reference model, which
+takes the nonce of ECDSA_SIGN from the random words the job is given. Its
+self-test (part of ``make test-model``) checks every model signature with
+ECDSA_do_verify and re-signs it with ECDSA_do_sign_ex on the same nonce, and
+compares ECDH with ECDH_compute_key and X25519 with the EVP X25519 code of
+OpenSSL. The testbench repeats these OpenSSL checks on every completed curve
+job.
+
+.. list-table:: Curve cases
+   :header-rows: 1
+   :widths: 24 48 28
+
+   * - Case
+     - Stimulus and expected outcome
+     - Test
+   * - Every opcode on every curve
+     - Random keys on P-256, P-384 and P-521, digests of 0, 20, L and 64
+       octets (truncated to L), OpenSSL signatures good and with one digest
+       bit flipped at widths 2, 4 and 6, ECDH with random peers, X25519 with
+       bit 255 of u set and a 17-octet u.
+     - ecc_smoke, ecc_curves
+   * - Every input check in order
+     - Each validation, load and compute-check code of section 8.2 on P-256
+       and Curve25519, pairs of checks that meet in one job, flagged random
+       words, then good jobs on two rings. Only ST_ENTROPY raises JOB_FAULT,
+       and ERR_COUNT counts the codes from 0x10 up.
+     - ecc_checks
+   * - Tampered signature
+     - ST_SIG_INVALID with no JOB_FAULT, no error interrupt and no error
+       event.
+     - ecc_checks, ecc_curves
+   * - Nonce retry
+     - Random words with v = n (k = 0), a digest with e = -r d mod n for the
+       next nonce (s = 0), then v = n + 1 (r = Gx mod n). ST_SIGN_RETRY twice
+       with no fault, then ST_OK.
+     - ecc_retry
+   * - Special points
+     - ECDH with (0, sqrt(b)) and (0, p - sqrt(b)) on P-256, verify with
+       Q = G and e = r, X25519 with u of 0, 1, p - 1, p, p + 1, an order-8
+       point and these with bit 255 set (ST_X25519_ZERO), P-521 pairs wider
+       than 521 bits, and the compute checks on P-384 and P-521.
+     - ecc_points
+   * - Malformed inputs
+     - 600 curve cases (480 aimed at one code each, 120 combinations) on
+       eight rings over nine prepared slots, then ECDH, X25519 or
+       ECDSA_VERIFY on every ring.
+     - corpus_curve
+   * - Zero cycle-count spread
+     - 50 P-256 signatures, 50 X25519 jobs and 20 signatures each on P-384
+       and P-521, each with its own key and input, while 4,096-bit RSA_PUB
+       jobs load on ring 1 at host latency of 20 to 600 cycles. One compute
+       cycle count per curve.
+     - ecc_spread
+   * - Pool reservation
+     - Ring 0 always holds P-256 signing jobs, ring 1 one P-521 signing job,
+       and a word arrives about once in 20,000 cycles. Ring 1's job
+       completes.
+     - ecc_pool
+   * - P-256 targets
+     - Compute cycles of one signature and one verification at 100-cycle
+       host latency, against 90,000 and 110,000 cycles.
+     - perf_ecdsa256
+   * - Curve fault injection
+     - 300 P-256 signatures with one bit flipped in the array, the window or
+       the operand-memory data path during the ladder. At least 95% are
+       detected or harmless, and every miss is printed.
+     - fault_ecc_smoke, fault_ecc_300
+
+3. Planned Cases
 ================
 
-The tests below belong to operations that are specified but not built in
-this configuration. Each one enters the top-level regression when its
-operation is built.
+The case below is specified but has no test yet.
 
 .. list-table:: Planned top-level cases
    :header-rows: 1
@@ -91,22 +164,3 @@ operation is built.
        while its key is being copied into the window. The job ends with
        ST_SLOT_EMPTY and writes no result bytes.
      - Interface specification, section 9
-   * - Zero cycle-count spread on curve sizes
-     - 50 random keys and inputs each for P-256, P-384 and P-521 signing and
-       for X25519, with another job loading in the other window. Every job
-       of one curve takes the same number of compute cycles.
-     - Interface specification, section 14
-   * - ECDH peer point with x = 0
-     - ECDH on P-256 with the peer point (0, sqrt(b)). The job ends with
-       ST_OK and the shared secret that OpenSSL computes.
-     - Interface specification, section 9
-   * - Curve fault injection
-     - 300 P-256 signatures with one flipped bit each. At least 95% of the
-       flips are detected or harmless.
-     - Interface specification, section 8
-   * - Pool reservation at the top level
-     - Ring 0 always holds P-256 signing jobs, ring 1 holds one P-521 signing
-       job, and the entropy source delivers fewer than ten words per job
-       time. Ring 1's job starts. The pri_ring testbench covers the case on
-       a test copy of the package.
-     - Interface specification, section 4.3
