@@ -119,7 +119,9 @@ job.
      - ECDH with (0, sqrt(b)) and (0, p - sqrt(b)) on P-256, verify with
        Q = G and e = r, X25519 with u of 0, 1, p - 1, p, p + 1, an order-8
        point and these with bit 255 set (ST_X25519_ZERO), P-521 pairs wider
-       than 521 bits, and the compute checks on P-384 and P-521.
+       than 521 bits, the compute checks on P-384 and P-521, and a write
+       error in the result of ECDH and of ECDSA_SIGN (ST_AXI_WRITE with the
+       zero rewrite).
      - ecc_points
    * - Malformed inputs
      - 600 curve cases (480 aimed at one code each, 120 combinations) on

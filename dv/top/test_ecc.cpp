@@ -301,6 +301,8 @@ TOP_TEST(ecc_checks, 8000000) {
       h.model.set_entropy_fail(false);
     }
   }
+  // Ring 1 only after ring 0 has taken its words, so the queue order holds
+  sw.wait_all(kJobBound);
   Job& other = submit_curve(bench, script, 1, sign_fields(bench, curve, 2, digest), "good_ring1");
   expect_model(other, pri::ST_OK);
   sw.wait_all(kJobBound);
@@ -561,6 +563,17 @@ TOP_TEST(ecc_points, 20000000) {
       "ecdh_x_zero_negated");
   expect_model(zero_x_neg, pri::ST_OK);
 
+  // A write error on the second beat of the secret, and of a signature's s
+  {
+    CurveKey peer = make_curve_key(h.rng, pri::CURVE_P256);
+    pri::Descriptor fields = ecdh_fields(bench, pri::CURVE_P256, 0, point_pair(pri::CURVE_P256, peer.pub));
+    h.mem.add_write_error(fields.result_addr + 16, fields.result_addr + 32);
+    expect_model(submit_curve(bench, script, 0, fields, "ecdh_write_error"), pri::ST_AXI_WRITE);
+    fields = sign_fields(bench, pri::CURVE_P256, 0, h.rng.bytes(32));
+    h.mem.add_write_error(fields.result_addr + 48, fields.result_addr + 64);
+    expect_model(submit_curve(bench, script, 0, fields, "sign_write_error"), pri::ST_AXI_WRITE);
+  }
+
   // Q = G with e = r, so u1 = u2 and the double scalar loop adds equal points
   for (uint8_t curve : {pri::CURVE_P256, pri::CURVE_P384}) {
     const pri::CurveParams& params = pri::curve_params(curve);
@@ -678,6 +691,9 @@ TOP_TEST(ecc_points, 20000000) {
     TB_CHECK(job->status == job->expected.status, "job %s ended with %s", job->name.c_str(),
              pri::status_name(job->status));
   }
+  uint32_t irq = h.reg_read(reg::kIrqStatus);
+  TB_CHECK(irq & reg::kIrqJobFault, "the result write errors did not set JOB_FAULT");
+  h.reg_write(reg::kIrqStatus, reg::kIrqJobFault);
   check_no_fault(bench, error_events(sw));
   print_checked();
 }
