@@ -32,8 +32,22 @@ void expect_status(const Job& job, uint8_t code) {
 
 // Neither an input error nor SIG_INVALID or SIGN_RETRY raises JOB_FAULT or
 // the error interrupt, and only codes from 0x10 up count as error events
+// A record reaches memory before its write response returns, and CQ_TAIL,
+// the interrupt bits and the error log follow the response
+void settle(Bench& bench) {
+  Harness& h = bench.h;
+  for (unsigned r = 0; r < 8; ++r) {
+    const Software::Ring& ring = bench.sw.rings[r];
+    if (!ring.configured) continue;
+    uint32_t mask = (1u << ring.size_log2) - 1;
+    h.wait([&] { return (h.reg_read(reg::ring(r, reg::kCqTail)) & mask) == (ring.cq_head & mask); },
+           20000, format("CQ_TAIL of ring %u", r));
+  }
+}
+
 void check_no_fault(Bench& bench, uint32_t error_events) {
   Harness& h = bench.h;
+  settle(bench);
   uint32_t irq = h.reg_read(reg::kIrqStatus);
   TB_CHECK(!(irq & reg::kIrqJobFault), "JOB_FAULT set (IRQ_STATUS %08x)", irq);
   TB_CHECK(!h.irq_error(), "error interrupt raised");
@@ -308,6 +322,7 @@ TOP_TEST(ecc_checks, 8000000) {
   sw.wait_all(kJobBound);
 
   // ST_ENTROPY is a fault, every other code here is not
+  settle(bench);
   uint32_t irq = h.reg_read(reg::kIrqStatus);
   TB_CHECK(irq & reg::kIrqJobFault, "ST_ENTROPY did not set JOB_FAULT (IRQ_STATUS %08x)", irq);
   h.reg_write(reg::kIrqStatus, reg::kIrqJobFault);
@@ -691,6 +706,7 @@ TOP_TEST(ecc_points, 20000000) {
     TB_CHECK(job->status == job->expected.status, "job %s ended with %s", job->name.c_str(),
              pri::status_name(job->status));
   }
+  settle(bench);
   uint32_t irq = h.reg_read(reg::kIrqStatus);
   TB_CHECK(irq & reg::kIrqJobFault, "the result write errors did not set JOB_FAULT");
   h.reg_write(reg::kIrqStatus, reg::kIrqJobFault);
