@@ -321,14 +321,19 @@ TOP_TEST(ecc_checks, 8000000) {
   expect_model(other, pri::ST_OK);
   sw.wait_all(kJobBound);
 
-  // ST_ENTROPY is a fault, every other code here is not
+  // ST_ENTROPY and ST_AXI_READ are faults, every other code here is not
   settle(bench);
   uint32_t irq = h.reg_read(reg::kIrqStatus);
-  TB_CHECK(irq & reg::kIrqJobFault, "ST_ENTROPY did not set JOB_FAULT (IRQ_STATUS %08x)", irq);
+  TB_CHECK(irq & reg::kIrqJobFault, "the fault codes did not set JOB_FAULT (IRQ_STATUS %08x)", irq);
   h.reg_write(reg::kIrqStatus, reg::kIrqJobFault);
   size_t faults = 0;
-  for (const auto& job : sw.jobs) faults += job->status >= 0x40 ? 1 : 0;
-  TB_CHECK(faults == 1, "%zu jobs ended with a fault code", faults);
+  size_t expected_faults = 0;
+  for (const auto& job : sw.jobs) {
+    faults += job->status >= 0x40 ? 1 : 0;
+    expected_faults += job->expected.fault ? 1 : 0;
+  }
+  TB_CHECK(faults == expected_faults, "%zu jobs ended with a fault code, %zu expected", faults,
+           expected_faults);
   check_no_fault(bench, error_events(sw));
   print_checked();
 }
