@@ -105,10 +105,8 @@ TOP_TEST(ecc_smoke, 4000000) {
       &submit_curve(bench, script, 0, x25519_fields(bench, 1, h.rng.bytes(32)), "x25519")};
   for (Job* job : jobs) expect_model(*job, pri::ST_OK);
   sw.wait_jobs(jobs, kJobBound);
-  for (Job* job : jobs) {
-    expect_status(*job, pri::ST_OK);
-    measure("ecc_smoke_" + job->name + "_compute_cycles", job->cycles);
-  }
+  for (Job* job : jobs) measure("ecc_smoke_" + job->name + "_compute_cycles", job->cycles);
+  for (Job* job : jobs) expect_status(*job, pri::ST_OK);
   check_no_fault(bench, 0);
   print_checked();
 }
@@ -370,7 +368,8 @@ TOP_TEST(ecc_retry, 4000000) {
 
   // s = k^-1 (e + r d) is zero for e = -r d mod n. With a zero digest the
   // model's s0 = k^-1 r d, so e = n - s0 k mod n.
-  Octets k = pri::ecdsa_nonce(curve, script.peek(words));
+  std::vector<uint64_t> s_words = script.peek(words);
+  Octets k = pri::ecdsa_nonce(curve, s_words);
   pri::Signature probe;
   TB_CHECK(pri::ecdsa_sign_model(curve, key.scalar, Octets(32, 0), k, &probe) == pri::ST_OK,
            "probe signature with a zero digest");
@@ -389,6 +388,10 @@ TOP_TEST(ecc_retry, 4000000) {
   }
   Job& s_zero = submit_curve(bench, script, 0, sign_fields(bench, curve, 0, e), "s_zero");
   expect_model(s_zero, pri::ST_SIGN_RETRY);
+  std::string word_list;
+  for (uint64_t word : s_words) word_list += format(" %016llx", (unsigned long long)word);
+  std::printf("s_zero: d %s, digest %s, words%s\n", hex(key.scalar, 200).c_str(),
+              hex(e, 200).c_str(), word_list.c_str());
   Job& k_one = submit_curve(bench, script, 0, sign_fields(bench, curve, 0, h.rng.bytes(32)),
                             "k_one");
   expect_model(k_one, pri::ST_OK);
