@@ -434,15 +434,14 @@ TOP_TEST(perf_ecdsa256, 3000000) {
       "verify");
   expect_model(verify, pri::ST_OK);
   sw.wait_all(kJobBound);
-  expect_status(sign, pri::ST_OK);
-  expect_status(verify, pri::ST_OK);
-
   measure("p256_sign_compute_cycles", sign.cycles);
   measure("p256_sign_doorbell_to_completion", sign.record_cycle - sign.doorbell_cycle);
   measure("p256_sign_target", 90000);
   measure("p256_verify_compute_cycles", verify.cycles);
   measure("p256_verify_doorbell_to_completion", verify.record_cycle - verify.doorbell_cycle);
   measure("p256_verify_target", 110000);
+  expect_status(sign, pri::ST_OK);
+  expect_status(verify, pri::ST_OK);
   TB_CHECK(sign.cycles <= 90000 && verify.cycles <= 110000,
            "P-256 sign took %u compute cycles (target 90000), verify %u (target 110000)",
            sign.cycles, verify.cycles);
