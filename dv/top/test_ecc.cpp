@@ -403,7 +403,13 @@ TOP_TEST(ecc_retry, 4000000) {
   check_no_fault(bench, 0);
   measure("ecc_retry_k_zero_compute_cycles", k_zero.cycles);
   measure("ecc_retry_s_zero_compute_cycles", s_zero.cycles);
+  measure("ecc_retry_k_one_compute_cycles", k_one.cycles);
   print_checked();
+
+  // Both retries passed their input checks, so they take a signature's time
+  TB_CHECK(k_zero.cycles == k_one.cycles && s_zero.cycles == k_one.cycles,
+           "retry compute cycles %u (k = 0) and %u (s = 0), signature %u", k_zero.cycles,
+           s_zero.cycles, k_one.cycles);
 }
 
 // =============================================================================
