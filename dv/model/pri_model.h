@@ -36,6 +36,7 @@ enum Opcode : uint8_t {
 enum Status : uint8_t {
   ST_OK              = 0x00,
   ST_SIG_INVALID     = 0x01,
+  ST_SIGN_RETRY      = 0x02,
   ST_ZERO_MODULUS    = 0x10,
   ST_EVEN_MODULUS    = 0x11,
   ST_SIZE_RANGE      = 0x12,
@@ -208,12 +209,17 @@ class Model {
   void set_entropy_fail(bool fail) { entropy_fail_ = fail; }
   bool entropy_fail() const { return entropy_fail_; }
 
+<<<<<<< HEAD
   // Random words that the next RSA_CRT and DH predictions blind with, in the
   // order the job takes them (r_p then r_q, or r). Missing words count as
   // zero, which gives the unblinded result, the same as the engine's only
   // when the moduli are prime.
   void set_random_words(const std::vector<uint64_t>& words) { random_words_ = words; }
   void clear_random_words() { random_words_.clear(); }
+=======
+  // Random words of the next curve job, word 0 first
+  void set_random_words(const std::vector<uint64_t>& words) { random_words_ = words; }
+>>>>>>> eccdv
   const std::vector<uint64_t>& random_words() const { return random_words_; }
 
   // Effective exponent window width for a size in bits
