@@ -209,17 +209,12 @@ class Model {
   void set_entropy_fail(bool fail) { entropy_fail_ = fail; }
   bool entropy_fail() const { return entropy_fail_; }
 
-<<<<<<< HEAD
-  // Random words that the next RSA_CRT and DH predictions blind with, in the
-  // order the job takes them (r_p then r_q, or r). Missing words count as
-  // zero, which gives the unblinded result, the same as the engine's only
-  // when the moduli are prime.
+  // Random words that the next job's prediction takes, in the order the job
+  // takes them (r_p then r_q, or r, for RSA_CRT and DH; word 0 first for a
+  // curve job). Missing RSA_CRT and DH words count as zero, which gives the
+  // unblinded result, the same as the engine's only when the moduli are prime.
   void set_random_words(const std::vector<uint64_t>& words) { random_words_ = words; }
   void clear_random_words() { random_words_.clear(); }
-=======
-  // Random words of the next curve job, word 0 first
-  void set_random_words(const std::vector<uint64_t>& words) { random_words_ = words; }
->>>>>>> eccdv
   const std::vector<uint64_t>& random_words() const { return random_words_; }
 
   // Effective exponent window width for a size in bits
