@@ -945,6 +945,15 @@ TOP_TEST(corpus_curve, 60000000) {
     if (seen[code] == 0) missing += std::string(" ") + pri::status_name(code);
   }
   TB_CHECK(missing.empty(), "no curve corpus case returned%s", missing.c_str());
+
+  // The read errors are faults, every other corpus code is an input error
+  settle(bench);
+  bool any_fault = false;
+  for (const auto& job : sw.jobs) any_fault = any_fault || job->status >= 0x40;
+  uint32_t irq = h.reg_read(reg::kIrqStatus);
+  TB_CHECK(bool(irq & reg::kIrqJobFault) == any_fault, "JOB_FAULT %s with faults %s (IRQ_STATUS %08x)",
+           irq & reg::kIrqJobFault ? "set" : "clear", any_fault ? "present" : "absent", irq);
+  h.reg_write(reg::kIrqStatus, reg::kIrqJobFault);
   check_no_fault(bench, error_events(sw));
   measure("corpus_curve_cases", corpus.size());
   print_checked();
