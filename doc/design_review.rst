@@ -34,8 +34,11 @@ has not yet run on the design.
      - The load stage copies curve constants into the window through a
        load-side curve-constant writer. The ALU writes small immediates.
      - Immediates: top-level RSA_PUB tests (``make test-top``). Curve
-       constants: the constant writer in ``make test-pri_ecc``; top-level
-       curve jobs pending (point sequencer not yet connected).
+       constants: every curve opcode at the top level (``ecc_smoke`` and
+       ``ecc_checks`` in ``make test-top``, P-256 and Curve25519); every curve
+       in ``make test-pri_ecc`` and ``make test-pri_ecc_verify``. The
+       top-level run of P-384 and P-521 (``ecc_curves`` in
+       ``make test-top-ecc-long``) has not been run.
    * - DR-02
      - DH with a 4,096-bit prime cannot use pair mode, which holds at most
        32 words per half. RSA-3072 and RSA-4096 CRT cannot put p and q on two
@@ -85,7 +88,9 @@ has not yet run on the design.
      - The same clamp limits P-521 verification to width 5. Corrected by
        CR-02: with the table layout of the specification, section 9.4, the
        limits are 6, 5 and 4 for P-256, P-384 and P-521.
-     - Pending: ECDSA_VERIFY on P-521 with WIDTH 6 at the top level.
+     - ``make test-pri_ecc_verify`` (P-384 with WIDTH 6 clamped to 5, P-521
+       in the long target) and the ring's curve test (latched widths). The
+       top-level run at WIDTH 6 on P-521 has not been run.
    * - DR-07
      - An RSA_PUB-4096 result is written as two bursts, then the watchdog
        expires or a result word has bad parity. The failed job leaves result
@@ -111,8 +116,9 @@ has not yet run on the design.
        status other than an input error or a fault.
      - medium
      - Status SIG_INVALID: no fault, no error interrupt, no result bytes.
-     - Pending (point sequencer not built). The code is reserved in the
-       package.
+     - ``ecc_checks`` and ``ecc_smoke`` in ``make test-top`` (tampered
+       signatures end with ST_SIG_INVALID, no JOB_FAULT, no error interrupt),
+       and ``make test-pri_ecc_verify``.
    * - DR-10
      - The array proof at three 4-bit digits covers one partial block only, so
        the hand-off from block to block is never proved.
@@ -178,8 +184,9 @@ has not yet run on the design.
        words long, so word i of every region is in bank i mod 4.
      - By construction in the window layout of the package. Odd prime word
        count: ``crt_spread_odd_20`` in ``make test-top-long``, one count over
-       20 RSA-1152 CRT jobs. P-384 and P-521:
-       pending (point sequencer not built).
+       20 RSA-1152 CRT jobs. P-384 and P-521: one count over three jobs of
+       each in the point sequencer's testbench; the top-level spread run
+       (``ecc_spread`` in ``make test-top-ecc-long``) has not been run.
    * - DR-17
      - The watchdog counted waiting time. A job queued behind another ring's
        long job (for example a second 4,096-bit DH job) expired although it
@@ -195,8 +202,8 @@ has not yet run on the design.
      - medium
      - ECDH carries Z through the ladder on the slots of the point sequencer
        (1 to 3, CR-11), so no recovery division is needed.
-     - Pending (point sequencer not built). The rule stands in the
-       specification.
+     - ``ecc_points`` in ``make test-top-ecc-long`` (run once, passes) and
+       ``make test-pri_ecc``.
    * - DR-19
      - A ring whose jobs need many random words is skipped forever while a
        slow entropy source is drained by another ring whose jobs need fewer.
@@ -394,7 +401,8 @@ its fix and the test or run that covers it.
      - Thirteen constants (R^2 mod n, R mod n, p - 2 and n - 2 added), a
        wider register number, a scalar-bit select source and a random-word
        count that takes the curve.
-     - Pending: every curve opcode on every curve at the top level.
+     - Every curve opcode at the top level (``ecc_smoke``), every curve in
+       ``make test-pri_ecc`` and ``make test-pri_ecc_verify``.
    * - CR-02
      - P-384 verification at width 5 with three coordinates per entry and
        2^(w-1) entries crosses word 992, and the package's clamp gives width 6
@@ -403,7 +411,8 @@ its fix and the test or run that covers it.
      - The specification states the entry count (odd multiples up to the
        largest window value of w canonical digits) and the rule, which gives
        6, 5 and 4. The ring latches the width with a curve width function.
-     - Pending: ECDSA_VERIFY on P-384 and P-521 with WIDTH 6.
+     - ``make test-pri_ecc_verify`` (P-384 at WIDTH 6 runs at 5) and the
+       ring's curve test.
    * - CR-03
      - A ladder selects operand addresses by a secret bit. A forwarded source
        is copied from a result buffer only when its tag matches, so whether
@@ -412,7 +421,9 @@ its fix and the test or run that covers it.
      - high
      - An operand whose address depends on a secret bit is always read from
        operand memory (specification, section 14).
-     - Pending: zero-spread runs of P-256 signing and X25519.
+     - The assertion ``no_forwarding`` in pri_ecc. The zero-spread runs
+       (``ecc_spread``) have not been run, and ``ecc_retry`` shows a
+       one-cycle spread of P-256 signing whose cause is not found.
    * - CR-04
      - The blind port was given to the exponentiation sequencer whenever its
        service ran. A scalar-word read of the point sequencer issued beside
@@ -421,7 +432,8 @@ its fix and the test or run that covers it.
      - medium
      - The blind port is routed by opcode. Every answer of the ALU, scan and
        blind ports returns to its issuer, with an assertion.
-     - Pending: top-level ECDSA_SIGN and its cycle count.
+     - Return-to-issuer assertions in ``primrose_pka``; ECDSA_SIGN at the
+       top level (``ecc_smoke``, ``perf_ecdsa256``).
    * - CR-05
      - An abort during the nonce inversion leaves the service running, and
        its done pulse later completes another ring's request. A halt that
@@ -432,15 +444,18 @@ its fix and the test or run that covers it.
        the issuer queue in one cycle. The queue and any outstanding service
        request are flushed, no done pulse is delivered after the halt, and
        compute ends only when both sequencers are idle.
-     - Pending: aborts and parity errors at swept cycles of ECDSA_SIGN, each
-       followed by jobs on other rings.
+     - Halts of the service at three points in ``make test-pri_compute``,
+       the halt run of ``make test-pri_ecc``, and the done-after-halt
+       assertions. Aborts at swept cycles of a top-level ECDSA_SIGN are not
+       tested.
    * - CR-06
      - One scan stream cannot feed Shamir's loop. Run one after the other,
        u1 G and u2 Q cost about 256 more doublings, about 137,000 cycles for
        P-256 verification against 110,000.
      - medium
      - The tokens of u1 and u2 are delivered together by bit position.
-     - Pending: P-256 verify cycle count in ``make test-top``.
+     - ``perf_ecdsa256`` in ``make test-top`` (121,221 cycles) and
+       ``make test-pri_ecc_verify`` (104,530 at width 6).
    * - CR-07
      - A valid signature made with Q = G and e = r gives u1 = u2, so a loop
        addition meets two equal points, returns Z = 0 and the job ends with
@@ -448,13 +463,14 @@ its fix and the test or run that covers it.
      - medium
      - The loop's additions handle equal points, opposite points and an
        operand at infinity (specification, section 9.4).
-     - Pending: directed verify with Q = G and e = r.
+     - ``ecc_points`` (top level) and ``make test-pri_ecc_verify``.
    * - CR-08
      - Random words that make the X25519 factor lambda equal to p start the
        ladder from (0 : 0), and a valid input ends with ST_X25519_ZERO.
      - low
      - Bit 254 of lambda is also cleared.
-     - Pending: directed X25519 with those random words.
+     - By construction in the X25519 program. No directed test with those
+       random words.
    * - CR-09
      - The Kummer-line check holds for any scalar, and the ECDSA release
        checks hold for a point from a changed nonce, so a flipped scalar bit
@@ -463,7 +479,8 @@ its fix and the test or run that covers it.
      - The scalar word, bit counter and swap bit are in the complement state
        copy, and the blinded nonce is checked against k modulo n. The
        specification states what the Kummer-line check covers.
-     - Pending: harness flips of the scalar path, scored and listed.
+     - Not yet tested: the harness flips of the scalar path and the 300
+       P-256 signing flips (``fault_ecc_300``) have not been run.
    * - CR-10
      - The inversion service given the job's width of 6 builds a table of 32
        entries from its scratch register and overwrites the ladder's
@@ -471,10 +488,12 @@ its fix and the test or run that covers it.
      - medium
      - The service uses width 3 in its four scratch registers, and dest, src
        and scratch must not overlap, with an assertion.
-     - Pending: ECDSA_SIGN and ECDSA_VERIFY at WIDTH 2 and 6.
+     - The service's overlap and write assertions, and its tests in
+       ``make test-pri_compute``, which check that src, the constants and a
+       guard region are left untouched.
    * - CR-11
      - DR-18's fix carries ECDH's Z on slot 0, which belongs to the inversion
        service, so the products fault on ownership.
      - low
      - Z is carried on the point sequencer's slots 1 to 3 (DR-18 reworded).
-     - Pending: top-level ECDH with Q = (0, sqrt(b)).
+     - ``ecc_points`` (top level, run once) and ``make test-pri_ecc``.
