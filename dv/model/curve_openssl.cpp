@@ -7,6 +7,7 @@
 #define OPENSSL_SUPPRESS_DEPRECATED
 
 #include "curve_openssl.h"
+#include "openssl_ptr.h"
 
 #include <openssl/bn.h>
 #include <openssl/ec.h>
@@ -22,31 +23,6 @@
 namespace pri {
 
 namespace {
-
-struct BnFree {
-  void operator()(BIGNUM* bn) const { BN_free(bn); }
-};
-struct KeyFree {
-  void operator()(EC_KEY* key) const { EC_KEY_free(key); }
-};
-struct PointFree {
-  void operator()(EC_POINT* point) const { EC_POINT_free(point); }
-};
-struct SigFree {
-  void operator()(ECDSA_SIG* sig) const { ECDSA_SIG_free(sig); }
-};
-struct PkeyFree {
-  void operator()(EVP_PKEY* key) const { EVP_PKEY_free(key); }
-};
-struct PkeyCtxFree {
-  void operator()(EVP_PKEY_CTX* ctx) const { EVP_PKEY_CTX_free(ctx); }
-};
-using Bn = std::unique_ptr<BIGNUM, BnFree>;
-using Key = std::unique_ptr<EC_KEY, KeyFree>;
-using Point = std::unique_ptr<EC_POINT, PointFree>;
-using Sig = std::unique_ptr<ECDSA_SIG, SigFree>;
-using Pkey = std::unique_ptr<EVP_PKEY, PkeyFree>;
-using PkeyCtx = std::unique_ptr<EVP_PKEY_CTX, PkeyCtxFree>;
 
 void check(int ok, const char* what) {
   if (!ok) throw std::runtime_error(std::string("OpenSSL curve check: ") + what);

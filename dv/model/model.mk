@@ -10,7 +10,7 @@ MODEL_LIBS     := -lcrypto
 
 # Sources a harness links to use the model
 MODEL_SOURCES  := $(MODEL_DIR)/pri_model.cpp $(MODEL_DIR)/corpus.cpp
-MODEL_HEADERS  := $(MODEL_DIR)/pri_model.h $(MODEL_DIR)/corpus.h
+MODEL_HEADERS  := $(MODEL_DIR)/pri_model.h $(MODEL_DIR)/corpus.h $(MODEL_DIR)/openssl_ptr.h
 
 .PHONY: test-model
 

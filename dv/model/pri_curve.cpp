@@ -3,6 +3,7 @@
 // =============================================================================
 
 #include "pri_curve.h"
+#include "openssl_ptr.h"
 
 #include <openssl/bn.h>
 #include <openssl/ec.h>
@@ -19,23 +20,6 @@ namespace {
 // =============================================================================
 // BIGNUM helpers
 // =============================================================================
-
-struct BnFree {
-  void operator()(BIGNUM* bn) const { BN_free(bn); }
-};
-struct CtxFree {
-  void operator()(BN_CTX* ctx) const { BN_CTX_free(ctx); }
-};
-struct PointFree {
-  void operator()(EC_POINT* point) const { EC_POINT_free(point); }
-};
-struct GroupFree {
-  void operator()(EC_GROUP* group) const { EC_GROUP_free(group); }
-};
-using Bn = std::unique_ptr<BIGNUM, BnFree>;
-using Ctx = std::unique_ptr<BN_CTX, CtxFree>;
-using Point = std::unique_ptr<EC_POINT, PointFree>;
-using Group = std::unique_ptr<EC_GROUP, GroupFree>;
 
 void check(int ok, const char* what) {
   if (!ok) throw std::runtime_error(std::string("curve model: ") + what);

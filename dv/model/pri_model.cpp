@@ -3,6 +3,7 @@
 // =============================================================================
 
 #include "pri_model.h"
+#include "openssl_ptr.h"
 
 #include <openssl/bn.h>
 
@@ -19,19 +20,6 @@ namespace {
 // =============================================================================
 // BIGNUM helpers
 // =============================================================================
-
-struct BnFree {
-  void operator()(BIGNUM* bn) const { BN_free(bn); }
-};
-struct CtxFree {
-  void operator()(BN_CTX* ctx) const { BN_CTX_free(ctx); }
-};
-struct MontFree {
-  void operator()(BN_MONT_CTX* mont) const { BN_MONT_CTX_free(mont); }
-};
-using Bn = std::unique_ptr<BIGNUM, BnFree>;
-using Ctx = std::unique_ptr<BN_CTX, CtxFree>;
-using Mont = std::unique_ptr<BN_MONT_CTX, MontFree>;
 
 Bn new_bn() {
   Bn bn(BN_new());
