@@ -235,7 +235,7 @@ Field behaviour is as follows.
 * STATUS.READY is set when the reset sweeps of operand memory and the key
   slots have finished (section 13). STATUS.ALARM is set when a state
   mismatch is detected and stays set until reset.
-* WIDTH holds the value written. Its use is described in section 8.4.
+* WIDTH holds the value written. Its use is described in sections 7.4 and 9.4.
 * A write of any value to ERR_COUNT or KEY_STATUS clears it. ERR_COUNT
   stops at 0xFFFFFFFF and KEY_STATUS at 0xFF.
 * ERR_INFO holds the most recent error event and keeps it until the next
