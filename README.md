@@ -8,10 +8,11 @@ back. Private keys enter only through a key-load port into sixteen key slots,
 and random words through an entropy port. The target is ASAP7 at one 480 MHz
 clock.
 
-The ports, registers, descriptor and completion layouts, status codes and
-every ordering rule are specified in `doc/interface.rst`. The review findings
-against the architecture and the tests that cover them are in
-`doc/design_review.rst`.
+The ports, registers, descriptor and completion layouts, operations, status
+codes and every ordering rule are specified in `doc/interface.rst`. The array
+is specified in `doc/montgomery_array.rst`, and the review findings against
+the architecture, the array and the curve operations, with the tests that
+cover them, are in `doc/design_review.rst`.
 
 ## Block diagram
 
@@ -21,16 +22,18 @@ against the architecture and the tests that cover them are in
                                  |        |         v
  key port ---> pri_key ----------+--------+---> pri_opmem (4 banks, 2 windows of 1,024 words)
  entropy ----> pri_recode -------+                 ^        ^        ^
-               (pool, blinding)  v                 |        |        |
-                             pri_mexp ---cmds---> pri_mont  pri_malu  pri_recode (scan)
-                  (public, ladder, Garner)        |
-                                 |                +-- half 0: 8 lanes, contexts 0 and 1
-                                 |                +-- half 1: 8 lanes, contexts 0 and 1
+               (pool, blinding)  |                 |        |        |
+                      +----------+---------+       |        |        |
+                      v                    v       |        |        |
+                 pri_mexp <-- inversion -- pri_ecc |        |        |
+         (public, ladder, Garner)   (points, curve table)   |        |
+                      |                    |       |        |        |
+                      +---> pri_cmd_arb <--+---> pri_mont  pri_malu  pri_recode (scan)
+                                                   |
+                                                   +-- half 0: 8 lanes, contexts 0 and 1
+                                                   +-- half 1: 8 lanes, contexts 0 and 1
                              pri_guard: release gate, state compare, fault path
 ```
-
-`pri_ecc`, the point sequencer, is built and tested on its own but is not yet
-connected at the top level (see the known issues).
 
 ## Features that work
 
@@ -47,10 +50,10 @@ connected at the top level (see the known issues).
 - AXI4 manager with eight reads and four writes outstanding, bursts of up to
   16 beats that never cross 4 KiB, octet strings of any length converted to
   and from little-endian words, leading-zero strip and length checks.
-- Operations RSA_PUB, MOD_MUL, MOD_EXP, MOD_INV (Fermat) and MOD_RED from 129
-  to 4,096 bits (1,024 to 4,096 for RSA_PUB), with R^2 mod N computed on chip,
-  sliding windows over constant-length-nonzero partitions of the exponent and
-  a compare of every result below its modulus before release.
+- RSA_PUB, MOD_MUL, MOD_EXP, MOD_INV (Fermat) and MOD_RED from 129 to 4,096
+  bits (1,024 to 4,096 for RSA_PUB), with R^2 mod N computed on chip, sliding
+  windows over constant-length-nonzero partitions of the exponent and a
+  compare of every result below its modulus before release.
 - RSA_CRT and DH from 1,024 to 4,096 bits with the key taken from a granted
   slot: exponents blinded by a 64-bit random multiple of p - 1, a Montgomery
   ladder of a fixed length whose every step is one paired product sharing its
@@ -58,13 +61,23 @@ connected at the top level (see the known issues).
   16 words), Garner recombination, verify-after-sign with the slot's public
   exponent in a fixed number of products, and the R1 = g R0 release check of
   DH. Compute cycles depend only on the opcode and the size.
+- ECDSA_SIGN, ECDSA_VERIFY and ECDH on P-256, P-384 and P-521, and X25519 on
+  Curve25519, on the microcoded point sequencer `pri_ecc`: curve constants
+  copied into the window during the load stage, point validation, a regular
+  co-Z ladder over t + 65 bits of a scalar blinded as a + (r + c) n with Z
+  carried through the ladder, the X25519 ladder with randomized projective
+  coordinates and its Kummer-line check, Shamir's double-scalar loop over
+  canonical signed digits in constant-length-nonzero windows, the on-curve
+  recheck and the s k = e + r d check before release, and the ST_SIGN_RETRY
+  and ST_SIG_INVALID outcomes. Fermat inversion runs as a service of
+  `pri_mexp` on its own array slot, so the nonce inversion of ECDSA_SIGN runs
+  beside the ladder.
 - Montgomery array of two halves of eight lanes, each half an engine with two
   contexts, so four products run at once. A pair of products shares one read
   of its multiplicand, every result lands in a tagged buffer from which the
-  next command can take it, and the final subtraction is always computed
-  (Primrose-PKA Montgomery Array specification).
-- Modular ALU that buffers one group of four words, with its modulus copies
-  behind the RAM wrapper.
+  next command can take it, and the final subtraction is always computed.
+  The two sequencers share the array and the ALU through a registered
+  arbiter, under a slot ownership map written at compute start.
 - Key store of sixteen 225-word slots with word parity, clear on command, on
   parity error and on reset, and an atomic transfer into operand memory that
   a clear or reload of the slot cancels.
@@ -86,51 +99,33 @@ self-test, the top-level regression and the mutants of the units listed in
 `dv/mutants/ci_units.txt`, and compares the results with
 `dv/known_failures.txt`. `make elab` reads the whole design under the
 synthesis tool's chip rules and refuses latches, loops and undriven or
-multiply driven nets. `make synth`, `make mutants` and `make formal` run
-outside CI. The commands of the synthesis tool, the simulator and the other
-vendor tools are kept in `tools/`, whose README lists their versions and
-which tool runs each step.
+multiply driven nets. The commands of the synthesis tool, the simulator and
+the other vendor tools are kept in `tools/`, whose README lists their
+versions and which tool runs each step.
+
+Outside CI, `make test-long` runs the long sweeps (every defined target named
+`test-*-sweep`, `test-*-long` or `test-*-extended`, among them
+`test-top-long`, `test-top-ecc-long`, `test-pri_mont-sweep`,
+`test-pri_compute-long`, `test-pri_ecc-long` and `test-pri_ecc_verify-long`).
+`make coverage` measures line and branch coverage (`dv/coverage/README.rst`),
+and `make synth`, `make synth-design`, `make mutants` and `make formal` run
+the other sign-off steps.
 
 `make test` runs one target per core (`JOBS`, which `.ci/run` sets to the
 number of cores), the longest first, and prints every target's build and run
-time and the totals. `make test-long` runs the long sweeps outside CI: every
-defined target named `test-*-sweep`, `test-*-long` or `test-*-extended`
-(among them `test-top-long`, `test-pri_mont-sweep` and
-`test-pri_compute-long`), and fails when the top-level or array sweep is
-missing.
-
-Every Verilator build compiles through ccache, with its cache in
-`build/ccache`, so the unmodified mutant copies and the unit tests share the
-object files of the testbenches they have in common, and a mutant copy
-recompiles only the model files that its fault changes. Verilator keeps the
-model files apart (`--output-groups 0`) for this reason. The fast model code
-of the top level is compiled at `-O1` and the model's set-up code at `-O0`.
-The key store, operand memory, guard and ring testbenches, whose runs take
-seconds, are compiled at `-O0`.
-
-A two-core `.ci/run` (a clean clone, an empty HOME and `taskset -c 0,1`)
-took 2,731 seconds. Its test
-targets used 4,150 CPU seconds, against 5,578 in the six-core run before
-these changes. The CPU seconds of the largest
-targets are given in the following table.
-
-| Target | CPU seconds, build and run | Wall seconds, build / run, two targets at a time |
-|---|---|---|
-| `mutants-ci` | 1,650 | 1,270 (builds inside) |
-| `test-top` | 905 (build 255) | 396 / 956 |
-| `test-pri_compute` | 421 | 367 / 462 |
-| `test-pri_ecc` | 301 | 380 / 49 |
-| `test-pri_mont`, `test-pri_ring`, `test-pri_mont_half` | 181, 180, 167 | |
-| the other eight targets | 345 | |
+time and the totals. Every Verilator build compiles through ccache, with its
+cache in `build/ccache`, and model files are kept apart
+(`--output-groups 0`) so that a mutant copy recompiles only the files its
+fault changes.
 
 The top-level harness (`dv/top/`) drives `primrose_pka` under Verilator with
 bus models of host memory, the register port, the key-load port and a seeded
 entropy source. Every completion is predicted by the reference model in
-`dv/model/` (OpenSSL BIGNUM), and RSA_PUB and RSA_CRT results are also
-checked with OpenSSL's own RSA code. A second build of the harness
-(`make top-fault-build`) flips single bits in the array and the operand
-window for the fault-injection runs. OpenSSL headers come from Debian's `libssl-dev`,
-which `.ci/run` installs.
+`dv/model/` (OpenSSL BIGNUM and EC arithmetic), and RSA, ECDSA, ECDH and
+X25519 results are also checked with OpenSSL's own code. A second build of
+the harness (`make top-fault-build`) flips single bits in the array and the
+operand window for the fault-injection runs. OpenSSL headers come from
+Debian's `libssl-dev`, which `.ci/run` installs.
 
 ## Measured results
 
@@ -139,112 +134,102 @@ requirement or budget is also listed in the known issues.
 
 | Figure | Measured | Requirement or budget | Target |
 |---|---|---|---|
-| RSA-2048 CRT signature with blinding and verify-after-sign, compute cycles | 296,498, the same for all 8 keys and inputs | 220,000 | `make test-pri_compute-long` |
-| RSA-2048 CRT, doorbell to completion, 100-cycle host latency | 296,894 | 220,000 | `make test-top` |
-| RSA-1024 CRT, compute cycles over 50 random keys and inputs | 80,455 for all 50 | zero spread | `make test-top-crt_spread_50`, part of `make test-top-long` |
-| DH-2048, compute cycles, the same for both inputs | 955,399 | none stated | `make test-pri_compute-long` |
-| RSA-2048 public operation, e = 65537, compute cycles | 16,141 (11,714 on the former array and ALU) | none stated | `make test-top` |
+| RSA-2048 CRT signature with blinding and verify-after-sign, compute cycles | 245,854 | 220,000 | `make test-top` (`perf_crt2048`) |
+| RSA-2048 CRT, doorbell to completion, 100-cycle host latency | 246,248 | 220,000 | `make test-top` (`perf_crt2048`) |
+| RSA-2048 CRT, compute cycles, the same for all 8 keys and inputs, before the command arbiter | 240,219 | 220,000 | `make test-pri_compute-long` |
+| ECDSA P-256 signature, compute cycles | 152,828 | 90,000 | `make test-top` (`perf_ecdsa256`) |
+| ECDSA P-256 verification, compute cycles, WIDTH 4 (its reset value) | 121,032 | 110,000 | `make test-top` (`perf_ecdsa256`) |
+| ECDSA P-256 verification in the point sequencer's testbench, width 6 | 104,530 | 110,000 | `make test-pri_ecc_verify` |
+| ECDH P-256 and X25519, compute cycles | 152,139 and 84,594 | none stated (X25519 budget 45,000) | `make test-top` (`ecc_smoke`) |
+| Inversion service, P-256 p and n, P-521 p | 17,038, 18,292 and 87,411 | | `make test-pri_compute` |
+| RSA-1024 CRT and DH-1024 compute cycles, the same for every key | 75,018 and 180,011 | zero spread | `make test-pri_compute-long` |
+| DH-2048, compute cycles, the same for every input | 690,024 | none stated | `make test-pri_compute-long` |
 | Montgomery product at s = 4, one operand forwarded (L_m) | 54 | 32 (budget) | `make test-pri_mont` |
-| Extra cycles per four-word block (s = 8 minus s = 4) | 36 | 21 (quotient-loop budget) | `make test-pri_mont` |
-| PAIR at s = 16 on context 0 and on context 1, both done | 227 | 150 (budget) | `make test-pri_mont` |
-| MOD_LOAD at s = 4 and s = 64 | 95 and 95 | 100 (budget) | `make test-pri_mont` |
-| Montgomery product alone at s = 16, 32 and 64 | 174, 438 and 1,366 | | `make test-pri_mont` |
-| Lane issue share with four s = 16 products in flight, computed from the products' issue cycles | 0.61 | | `make test-pri_mont` |
+| Extra cycles per four-word block | 34 | 21 (quotient-loop budget) | `make test-pri_mont` |
+| PAIR at s = 16 on both contexts, both done; per step over a 16-step ladder | 192; 183.6 | 150 (budget) | `make test-pri_mont` |
+| Montgomery product alone at s = 16, 32 and 64 | 156, 313 and 1,097 | | `make test-pri_mont` |
 | ALU command at s = 4 (L_a), fused forms | 7 | 7 (budget) | `make test-pri_malu` |
-| DMA throughput | one 16-byte beat per cycle each way | one beat per cycle | `make test-pri_dma` |
-| Top-level simulation speed | about 9,400 to 13,000 cycles a second per process | | `make test-top` |
-| Whole-design setup slack at the slow corner, 2,083 ps, by the synthesis estimate of the layout | +48 ps | 0 ps | `make synth-design` |
-| Whole-design setup slack with ideal clocks and unbuffered nets | -97.1 ps, 28 endpoints below zero | 0 ps | `make synth-design` |
-| Whole design after synthesis | 664,651 cells, 136,481 registers, 56 SRAM macros | | `make synth-design` |
+| Six-core `.ci/run`, same conditions, `taskset -c 2-7` | 1,267 s; its test targets used 5,961 CPU seconds | | `.ci/run` |
+| Whole design after synthesis, before the point sequencer was connected | 664,651 cells, 136,481 registers, 56 SRAM macros, +48 ps by the layout estimate, -97.1 ps with ideal clocks | 0 ps | `make synth-design` |
+
+Figures measured on the array before its latest timing changes (compute
+cycles, the same for every key and input): RSA-4096 CRT 2,061,764 and
+DH-4096 5,783,525 (`make test-top-private_sizes_4096_crt` and
+`_4096_dh`), and RSA-1152 CRT 113,947 for 20 keys beside a loading job that
+waits on entropy (`make test-top-crt_spread_odd_20`).
 
 ## Known issues
 
 Each line gives the issue and its reason.
 
-- ECDSA_SIGN, ECDSA_VERIFY, ECDH and X25519 are not built and answer
-  ST_BAD_OPCODE. `pri_ecc` (micro-engine, ROM programs for validation,
-  Jacobian doubling and addition for a = -3 and general a, affine conversion,
-  curve table and constant writer) passes its own testbench but is not
-  connected in `primrose_pka`: the ring does not yet request curve constants,
-  the command ports of the two sequencers are not merged, and the co-Z
-  ladder, Shamir's loop and the X25519 ladder are not written. The
-  requirements' targets for P-256 signing and verification and the ECC fault
-  injection are therefore not measured.
-- RSA-2048 CRT misses its target: 296,498 compute cycles against 220,000
-  (`make test-pri_compute-long`, `test-top-perf_crt2048` in the known
-  failures). Each ladder step waits for a PAIR of two 16-word products on
-  each half, which takes about 227 cycles against a budget of 150.
-- The array misses its cycle budgets: L_m 54 against 32, 36 cycles a block
-  against 21 and the PAIR step 227 against 150. The review of the array
-  specification had recomputed at least 33, 29 and 167 from its latencies.
-  The engine issues the next block's A pass only after the M*N columns it
-  needs are written, and about three cycles a pass retire only the top
-  columns.
+- RSA-2048 CRT misses its target of 220,000 cycles (245,854 compute
+  cycles, `test-top-perf_crt2048` in the known failures). Each ladder step
+  takes about 184 cycles for its pair of 16-word products on both contexts,
+  against 150, because the array's product latency and quotient loop miss
+  their budgets (L_m 54 against 32, 34 cycles a block against 21).
+- ECDSA P-256 misses both targets (152,828 cycles to sign against 90,000,
+  121,032 to verify against 110,000; `test-top-perf_ecdsa256` in the known
+  failures). A co-Z ladder step takes about 400 cycles against a budget of
+  200: each of its six dependent products takes 54 cycles, and the point
+  sequencer neither forwards results nor pairs products. X25519 takes 84,594
+  cycles against its budget of 45,000 for the same reason. Verification
+  meets 110,000 at width 6 in the unit testbench (104,530) only; the
+  top-level figure was taken at the reset value of WIDTH (4), and width 6 was
+  not measured at the top level.
+- P-256 ECDSA_SIGN compute cycles vary by one cycle between jobs (152,827
+  or 152,828 in `ecc_retry`, retries included; `test-top-ecc_retry` in the
+  known failures),
+  so the zero-spread requirement is not met for signing. The point
+  sequencer's testbench, whose inversion service is a fixed-latency model,
+  found one count, so the variation arises with the real service running
+  beside the ladder. The cause is not found.
+- The co-Z ladder fails a valid ECDH or ECDSA_SIGN with ST_CURVE_RECHECK when
+  a ladder prefix of the blinded scalar is a multiple of n: always for
+  d = n - 1, and for a small d with a probability of about 2^-bitlen(d)
+  over the blinding word (d = 1 half of the time). No wrong result is
+  released. Random keys and nonces never meet it in practice.
+- The fault-injection runs are incomplete: 131 of the 300 RSA-1024 CRT flips
+  (25 detected, 106 harmless, none missed) and 14 of the 60 DH-1024 flips
+  (2 detected, 12 harmless) ran, on the array before its latest timing
+  changes; the 300 P-256 signing flips (`make test-top-ecc-long`) were not
+  run. Zero spread of 50 P-256 signing and X25519 jobs and of 20 P-384 and
+  P-521 signing jobs (`ecc_spread`), every curve at the top level
+  (`ecc_curves`) and the pool reservation with curve jobs (`ecc_pool`) are in
+  `make test-top-ecc-long` and were not run. The point sequencer's testbench
+  found one count each over 4 P-256 ECDH, 4 signing and 11 X25519 jobs.
+- A slot clear during the key copy of a curve job has no top-level test, and
+  aborts at swept cycles of an ECDSA_SIGN, a watchdog expiry during the
+  second write of a signature and a halt during a running inversion at the
+  top level are not tested.
+- Timing: the whole design has not been synthesized since the point
+  sequencer, the command arbiter and the array's tail column adders and
+  running-sum bypass were added. Before them, the synthesis estimate of the
+  layout met 2,083 ps (+48 ps), but with ideal clocks 28 endpoints were below
+  zero, the worst -97.1 ps from `u_guard.state_q` to the key-copy queue and
+  -86.7 ps in the quotient column adders of the array. No layout has been
+  run. The cell count had grown by about 290,000 with the secret-exponent
+  sequencer, and 15,432 register bits of the array are found constant; neither
+  has been examined.
+- CI does not fit its 45-minute size on two cores: the six-core run's test
+  targets used 5,961 CPU seconds, so two cores need at least 50 minutes
+  (a two-core `.ci/run` on the same commit is reported in the next line once
+  measured).
+- Coverage is not yet in CI and its figures are incomplete: the first
+  `make coverage` run did not finish on the shared machine. The compute
+  cluster's tests alone reach 94.6% of lines and 92.9% of branches, and the
+  ALU's 100% of both (`dv/coverage/README.rst`).
 - A single product above 32 words runs on one half, so a 4,096-bit product
-  takes 1,366 cycles and RSA_PUB-2048 and MOD_EXP take longer than on the
-  former full-array mode (accepted in the review, row AR-12).
-- `test-top-private_checks` fails: an RSA_CRT job that ends with
-  ST_OPERAND_LONG (input 0 longer than size_bits) sets IRQ_STATUS.JOB_FAULT,
-  which only faults may set. The same case on DH does not. The cause is not
-  yet found.
-- Timing: the synthesis estimate of the layout meets 2,083 ps on the whole
-  design (+48 ps), but with ideal clocks 28 endpoints are below zero, the
-  worst -97.1 ps from `u_guard.state_q` to the key-copy queue and -86.7 ps in
-  the quotient column adders of the array. `pri_dma` alone misses by
-  -102.3 ps with ideal clocks. No layout has been run.
-- The secret-exponent sequencer added about 290,000 cells to the whole
-  design (376,509 cells before it was merged, 664,651 after), and 15,432
-  register bits of the array are found constant by synthesis. Neither has
-  been examined.
-- `pri_malu.sv` (about 750 lines of logic) and `pri_mexp_priv.sv` (649)
-  are past the 600-line split point, and
-  `pri_mont_half.sv` and `pri_mont_half_seq.sv` are at about 650 lines.
-- The ALU now rereads the operands of a modular command longer than four
-  words, so RSA_PUB-2048 and MOD_MUL-4096 take more compute cycles than
-  before (12,145 against 11,712 and 12,655 against 10,758 in
-  `make test-pri_compute`).
-- Two of the 30 mutant rows are waived, not killed or proved (`make
-  mutants-ci`, `dv/mutants/waived.txt`). M18 (the default of the ALU's read
-  lanes) is equivalent by argument, but neither eqy nor the miter from reset
-  finished on the ALU. M42 moves the verify-after-sign table from T4 to T5,
-  which changes no result, but the sequencer's addresses differ, so no
-  module-level proof can pass, and the compute cluster is too large for the
-  miter. `test-pri_compute-mutant` does not run RSA_CRT at all. Results are
-  in `dv/mutants/results.rst`.
-- Zero cycle-count spread is shown for 4 RSA-1024 CRT keys in CI, for 50
-  (`make test-top-crt_spread_50`, 80,455 cycles for all) and for
-  8 RSA-2048 CRT keys in `make test-pri_compute-long`. The odd-word-count run
-  beside a loading job that waits on entropy and the 300-flip RSA-1024
-  fault-injection run are in `make test-top-long` and were not run on the
-  final design. P-256 signing and X25519 spread and fault injection are not
-  built.
-- `make test-top-private_sizes_long` (RSA_CRT and DH at 1,024 to 4,096
-  bits) fails on its harness bound: no job completed within 3,000,000
-  cycles while the 4,096-bit RSA_CRT and DH jobs were pending, after 16.3
-  million cycles of smaller jobs. A DH-4096 job needs about 4,161 ladder
-  steps of about 1,400 cycles each on one half per product, so it likely
-  holds the compute stage past the bound, but a hang has not been ruled out.
-- The reference model ignores blinding, so its predictions hold only for
-  prime p and q, which every test key has.
-- CI does not fit its 45-minute size on two cores with room for the curve
-  tests: the two-core `.ci/run` took 2,731 s (45.5 minutes), and the curve
-  operations will add about 5 minutes of top-level run. The machine it ran on
-  was shared, with a load of 25 to 33 on its eight cores, so the two cores
-  were not the run's alone. Its 4,150 CPU seconds of test targets would take
-  about 35 minutes on two free cores, which was not measured. The run before
-  the compiler cache and build changes was stopped after 37.5 minutes, with
-  the top-level build still compiling after 38 minutes.
-- The compiler cache shares less than it could between a mutant copy and the
-  unit test: the bytes of Verilator's precompiled header differ between build
-  folders, so every model file compiled with it misses the cache in the
-  other folder. Compiling without it made the cache work for the key store,
-  but the top-level build then took 439 CPU seconds instead of 255, so it is
-  still used.
-- Formal proofs (`make formal`, outside CI) are incomplete: the ring proof
-  is bounded at depth 20 (the first completion after reset), and both bounded
-  runs of the array's half engine (block sizes 2 and 4) time out before the
-  product completes, which counts as a failure.
-- Line and branch coverage (`make coverage`) is not yet collected for the
-  whole design; `make coverage-pri_dma` exists for one unit.
+  takes 1,097 cycles (accepted in the review, row AR-12).
+- `pri_malu.sv` (about 750 lines of logic), `pri_mexp_priv.sv` (649),
+  `pri_mont_half_seq.sv` (about 730), `pri_ecc_engine.sv` (643) and
+  `pri_mont_half.sv` are at or past the 600-line split point.
+- Two of the 30 mutant rows are waived, not killed or proved (M18 and M42,
+  reasons in `dv/mutants/waived.txt`); the proofs of M04, M05 and M19 come
+  from earlier RTL and were not run again.
+- The unit testbenches of `pri_compute`, `pri_ecc` and `pri_ecc_verify` take
+  longer than four minutes of build and run on two cores.
+- Formal proofs (`make formal`, outside CI) are incomplete: the ring proof is
+  bounded at depth 20, and both bounded runs of the array's half engine time
+  out before the product completes, which counts as a failure.
 - The second simulator runs the unit testbenches by hand only; no make target
   in CI uses it.
