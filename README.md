@@ -149,7 +149,9 @@ requirement or budget is also listed in the known issues.
 | PAIR at s = 16 on both contexts, both done; per step over a 16-step ladder | 192; 183.6 | 150 (budget) | `make test-pri_mont` |
 | Montgomery product alone at s = 16, 32 and 64 | 156, 313 and 1,097 | | `make test-pri_mont` |
 | ALU command at s = 4 (L_a), fused forms | 7 | 7 (budget) | `make test-pri_malu` |
+| Two-core `.ci/run`, clean clone, empty HOME, `taskset -c 0,1` | 2,917 s | 45 minutes (size) | `.ci/run` |
 | Six-core `.ci/run`, same conditions, `taskset -c 2-7` | 1,267 s; its test targets used 5,961 CPU seconds | | `.ci/run` |
+| Fault injection, 300 RSA-1024 CRT signatures with one flipped bit each in the array or the operand window | 68 detected (40 operand parity, 28 verify-after-sign), 232 harmless, none released wrong | no failing signature released | `make test-top-fault_crt_300` (run as six shards of 50) |
 | Whole design after synthesis, before the point sequencer was connected | 664,651 cells, 136,481 registers, 56 SRAM macros, +48 ps by the layout estimate, -97.1 ps with ideal clocks | 0 ps | `make synth-design` |
 
 Figures measured on the array before its latest timing changes (compute
@@ -188,11 +190,10 @@ Each line gives the issue and its reason.
   d = n - 1, and for a small d with a probability of about 2^-bitlen(d)
   over the blinding word (d = 1 half of the time). No wrong result is
   released. Random keys and nonces never meet it in practice.
-- The fault-injection runs are incomplete: 131 of the 300 RSA-1024 CRT flips
-  (25 detected, 106 harmless, none missed) and 14 of the 60 DH-1024 flips
-  (2 detected, 12 harmless) ran, on the array before its latest timing
-  changes; the 300 P-256 signing flips (`make test-top-ecc-long`) were not
-  run. Zero spread of 50 P-256 signing and X25519 jobs and of 20 P-384 and
+- The ECC fault injection is not run: the 300 P-256 signing flips
+  (`fault_ecc_300` in `make test-top-ecc-long`) were not run, so the 95%
+  requirement is not measured. Of the 60 DH-1024 flips only 14 ran (2
+  detected, 12 harmless), on the array before its latest timing changes. Zero spread of 50 P-256 signing and X25519 jobs and of 20 P-384 and
   P-521 signing jobs (`ecc_spread`), every curve at the top level
   (`ecc_curves`) and the pool reservation with curve jobs (`ecc_pool`) are in
   `make test-top-ecc-long` and were not run. The point sequencer's testbench
@@ -211,9 +212,11 @@ Each line gives the issue and its reason.
   sequencer, and 15,432 register bits of the array are found constant; neither
   has been examined.
 - CI does not fit its 45-minute size on two cores: the six-core run's test
-  targets used 5,961 CPU seconds, so two cores need at least 50 minutes
-  (a two-core `.ci/run` on the same commit is reported in the next line once
-  measured).
+  targets used 5,961 CPU seconds, so two cores need at least 50 minutes.
+  A two-core `.ci/run` (clean clone, empty HOME, `taskset -c 0,1`) of the
+  same commit passed in 2,917 seconds (48.6 minutes), inside the 120-minute
+  limit but over the 45-minute size, while the six-core run and a build
+  shared the other cores.
 - Coverage is not yet in CI and its figures are incomplete: the first
   `make coverage` run did not finish on the shared machine. The compute
   cluster's tests alone reach 94.6% of lines and 92.9% of branches, and the
