@@ -6,6 +6,7 @@
 
 #include "curve_openssl.h"
 #include "ecc_bench.h"
+#include "fault_targets.h"
 #include "verilated.h"
 #include "verilated_syms.h"
 
@@ -14,102 +15,6 @@ namespace {
 
 constexpr uint64_t kJobBound = 3000000;
 constexpr uint64_t kWord = 0x5d3a9c61e2b7408full;
-
-// =============================================================================
-// Fault targets
-// =============================================================================
-
-struct Target {
-  std::string name;
-  uint8_t* data = nullptr;
-  uint32_t bits = 0;
-  uint32_t bytes = 0;
-  uint32_t entries = 1;
-};
-
-enum Group { GROUP_ARRAY, GROUP_WINDOW, GROUP_DATAPATH };
-const char* const kGroupNames[] = {"array", "window", "datapath"};
-
-struct Targets {
-  std::vector<Target> array;
-  std::vector<Target> memory;
-  std::vector<Target> datapath;
-};
-
-// The same variables as the RSA fault runs: registers under the array, and
-// the storage and registers of the operand memory
-Targets find_targets(Harness& h) {
-  Targets found;
-  for (const auto& [scope_name, scope] : *h.context()->scopeNameMap()) {
-    std::string scope_text = scope_name;
-    bool in_array = scope_text.find(".u_mont") != std::string::npos;
-    bool in_opmem = scope_text.find(".u_opmem") != std::string::npos;
-    if ((!in_array && !in_opmem) || !scope->varsp()) continue;
-    for (auto& [var_name, var] : *scope->varsp()) {
-      if (!var.isPublicRW() || var.entBits() == 0) continue;
-      Target target;
-      target.name = scope_text + "." + var_name;
-      target.data = static_cast<uint8_t*>(var.datap());
-      target.bits = var.entBits();
-      for (const auto& range : var.unpackedRanges()) target.entries *= range.elements();
-      target.bytes = uint32_t(var.totalSize() / target.entries);
-      std::string name = var_name;
-      bool reg = name.size() > 2 && name.compare(name.size() - 2, 2, "_q") == 0;
-      if (in_array && reg)
-        found.array.push_back(target);
-      else if (in_opmem && target.entries >= 64)
-        found.memory.push_back(target);
-      else if (in_opmem && reg)
-        found.datapath.push_back(target);
-    }
-  }
-  return found;
-}
-
-bool entry_nonzero(const Target& target, uint32_t entry) {
-  const uint8_t* base = target.data + size_t(entry) * target.bytes;
-  for (uint32_t bit = 0; bit < target.bits; bit += 8) {
-    uint8_t mask = target.bits - bit >= 8 ? 0xff : uint8_t((1u << (target.bits - bit)) - 1);
-    if (base[bit / 8] & mask) return true;
-  }
-  return false;
-}
-
-std::string flip_bit(Rng& rng, const Targets& targets, Group group) {
-  const std::vector<Target>& pool = group == GROUP_ARRAY    ? targets.array
-                                    : group == GROUP_WINDOW ? targets.memory
-                                                            : targets.datapath;
-  TB_CHECK(!pool.empty(), "no %s variables are public in the fault build", kGroupNames[group]);
-  const Target* chosen = nullptr;
-  uint32_t entry = 0;
-  if (group == GROUP_WINDOW) {
-    std::vector<std::pair<const Target*, uint32_t>> live;
-    for (const Target& target : pool)
-      for (uint32_t i = 0; i < target.entries; ++i)
-        if (entry_nonzero(target, i)) live.push_back({&target, i});
-    TB_CHECK(!live.empty(), "no nonzero operand-memory word at the flip");
-    auto pick = live[rng.range(0, live.size() - 1)];
-    chosen = pick.first;
-    entry = pick.second;
-  } else {
-    uint64_t total = 0;
-    for (const Target& target : pool) total += uint64_t(target.bits) * target.entries;
-    uint64_t draw = rng.range(0, total - 1);
-    for (const Target& target : pool) {
-      uint64_t size = uint64_t(target.bits) * target.entries;
-      if (draw < size) {
-        chosen = &target;
-        entry = uint32_t(draw / target.bits);
-        break;
-      }
-      draw -= size;
-    }
-  }
-  uint32_t bit = uint32_t(rng.range(0, chosen->bits - 1));
-  chosen->data[size_t(entry) * chosen->bytes + bit / 8] ^= uint8_t(1u << (bit % 8));
-  return chosen->entries > 1 ? format("%s[%u] bit %u", chosen->name.c_str(), entry, bit)
-                             : format("%s bit %u", chosen->name.c_str(), bit);
-}
 
 // =============================================================================
 // Runs
