@@ -900,13 +900,28 @@ X25519        0 to 3               projective factor lambda, least significant w
                                    set, so that lambda is never 0 modulo p
 ============  ===================  ==================================================
 
-A secret scalar a (k of ECDSA_SIGN, d of ECDH) is blinded as
-a' = a + (r_a + c) n, with c = ceil(2^(t + 65) / n) and t = bitlen(n). For
-every a below n and every r_a below 2^64, a' has its top bit at position
-t + 65, and the point ladder runs exactly t + 65 steps (321 for P-256, 449
-for P-384, 586 for P-521), one for each bit of a' below the top one. The
-result does not depend on r_a, because n Q is the point at infinity for
-every point Q of the group.
+A secret scalar a (k of ECDSA_SIGN, d of ECDH) is first folded to
+a_s = min(a, n - a). Both candidates are computed and one is selected in
+constant time. Only the x coordinate of the ladder's result is used, and
+x(a Q) = x((n - a) Q), so the fold does not change any result. The random
+word r_a then has its bit 0 replaced by the inverse of bit 0 of c, so that
+m = r_a + c is odd. The ladder scalar is a' = a_s + m n, with
+c = ceil(2^(t + 65) / n) and t = bitlen(n). For every a from 1 to n - 1 and
+every r_a below 2^64, a' has its top bit at position t + 65, and the point
+ladder runs exactly t + 65 steps (321 for P-256, 449 for P-384, 586 for
+P-521), one for each bit of a' below the top one. The result does not depend
+on r_a, because n Q is the point at infinity for every point Q of the group.
+
+The fold and the odd m keep the co-Z ladder clear of the point at infinity.
+After the step for bit j the ladder holds R0 = p_j Q and R1 = (p_j + 1) Q,
+where p_j is a' shifted right by j bits. For j of t or more, p_j + 1 is
+below n. For j below t, p_j Q is the point at infinity only when a_s equals
+a' mod 2^j, which needs 2^j to divide m. (p_j + 1) Q is the point at
+infinity only when a_s = n - 2^j + (a' mod 2^j), which needs
+a_s >= n - 2^j and 2^j to divide m + 1, and that is impossible for
+a_s <= (n - 1) / 2 because m + 1 is below 2^(t - 1). No intermediate sum
+of the ladder is then the point at infinity either, so every valid scalar,
+n - 1 and 1 included, completes with ST_OK for every r_a.
 
 X25519 is not blinded by a multiple of the group order, because the result
 would change for points on the twist. Its ladder runs exactly 255 steps, for
@@ -919,7 +934,8 @@ bits 254 down to 0 of the clamped k, and starts from the projective pair
 All arithmetic is modulo p for coordinates and modulo n for scalars. An
 ECDSA_SIGN job computes the following.
 
-1. k = v mod n, and the affine point (x1, y1) = k' G with the blinded k'.
+1. k = v mod n, and the affine point (x1, y1) = k' G with the blinded k'
+   (y1 is that of k G or of -k G, and only x1 is used).
 2. r = x1 mod n and s = k^-1 (e + r d) mod n, where k^-1 is computed by
    Fermat's method as k^(n-2) mod n.
 3. When k, r or s is zero the job ends with ST_SIGN_RETRY and writes no
