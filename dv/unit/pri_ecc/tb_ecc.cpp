@@ -20,27 +20,19 @@
 #include <string>
 #include <vector>
 
-#include "Vtb_ecc.h"
-#include "Vtb_ecc__Dpi.h"
-#include "verilated.h"
+#include "tb_ecc_common.h"
 
 namespace {
+
+using namespace ecc_tb;
 
 // =============================================================================
 // Constants
 // =============================================================================
 
-constexpr int kLanes = 4;
-constexpr int kWindowWords = 1024;
-constexpr int kNumConsts = 13;
-constexpr int kRegConst = 15;
-constexpr int kRandomOffset = 992;
-constexpr int kCurveSlots = 16;
-constexpr uint64_t kSweepTimeout = 2000;
-constexpr uint64_t kPortTimeout = 5000;      // cycles for one row of the load port
-constexpr uint64_t kWriterTimeout = 1000;    // constant writer, request to done
-constexpr uint64_t kJobTimeout = 1000000;    // engine, start to done
-constexpr uint64_t kHaltTimeout = 400;       // halt to every unit idle
+constexpr uint64_t kJobTimeout = 1000000;  // engine, start to done
+constexpr uint64_t kHaltTimeout = 400;     // halt to every unit idle
+constexpr unsigned kOwnerMap = 0xf;        // every slot
 constexpr uint64_t kDefaultSeed = 0x65636331;
 
 // Fixed latencies of the testbench's blind port and inversion service, from
@@ -51,240 +43,11 @@ constexpr uint64_t kReadLatency = 40;
 constexpr uint64_t kBlindLatency = 80;
 constexpr uint64_t kServiceCyclesPerBit = 40;
 
-enum Status : uint8_t {
-  kOk = 0x00,
-  kSignRetry = 0x02,
-  kOperandRange = 0x13,
-  kScalarRange = 0x15,
-  kPointOffCurve = 0x17,
-  kPointInfinity = 0x18,
-  kX25519Zero = 0x19,
-  kBadOpcode = 0x1e,
-  kBadCurve = 0x24,
-};
-
-enum Entry : uint8_t {
-  kValidate = 0,
-  kDouble = 1,
-  kAdd = 2,
-  kAffine = 3,
-  kSign = 4,
-  kVerify = 5,
-  kEcdh = 6,
-  kX25519Job = 7
-};
-
-enum Const { kP, kN, kA, kB, kGx, kGy, kC, kR2, kOne, kR2n, kOnen, kPm2, kNm2 };
-
-enum Curve { kP256 = 0, kP384 = 1, kP521 = 2, kX25519 = 3 };
-
-using Words = std::vector<uint64_t>;
-
-// =============================================================================
-// BIGNUM helpers
-// =============================================================================
-
-struct BnDeleter {
-  void operator()(BIGNUM *bn) const { BN_free(bn); }
-};
-struct GroupDeleter {
-  void operator()(EC_GROUP *group) const { EC_GROUP_free(group); }
-};
-struct PointDeleter {
-  void operator()(EC_POINT *point) const { EC_POINT_free(point); }
-};
-struct CtxDeleter {
-  void operator()(BN_CTX *ctx) const { BN_CTX_free(ctx); }
-};
-using Bn = std::unique_ptr<BIGNUM, BnDeleter>;
-using Group = std::unique_ptr<EC_GROUP, GroupDeleter>;
-using Point = std::unique_ptr<EC_POINT, PointDeleter>;
-
-std::unique_ptr<BN_CTX, CtxDeleter> g_ctx(BN_CTX_new());
-
-Bn bn_new() { return Bn(BN_new()); }
-Bn bn_copy(const BIGNUM *bn) { return Bn(BN_dup(bn)); }
-Bn bn_word(uint64_t value) {
-  Bn bn = bn_new();
-  BN_set_word(bn.get(), value);
-  return bn;
-}
-
-Bn bn_from_words(const Words &words) {
-  std::vector<unsigned char> bytes(words.size() * 8);
-  for (size_t i = 0; i < words.size(); i++) {
-    for (int b = 0; b < 8; b++) bytes[i * 8 + b] = uint8_t(words[i] >> (8 * b));
-  }
-  return Bn(BN_lebin2bn(bytes.data(), int(bytes.size()), nullptr));
-}
-
-Words bn_to_words(const BIGNUM *bn, int count) {
-  std::vector<unsigned char> bytes(size_t(count) * 8, 0);
-  BN_bn2lebinpad(bn, bytes.data(), int(bytes.size()));
-  Words words(count, 0);
-  for (int i = 0; i < count; i++) {
-    for (int b = 0; b < 8; b++) words[i] |= uint64_t(bytes[i * 8 + b]) << (8 * b);
-  }
-  return words;
-}
-
-Bn bn_from_hex(const char *hex) {
-  BIGNUM *bn = nullptr;
-  BN_hex2bn(&bn, hex);
-  return Bn(bn);
-}
-
-std::string bn_hex(const BIGNUM *bn) {
-  char *text = BN_bn2hex(bn);
-  std::string result(text);
-  OPENSSL_free(text);
-  return result;
-}
-
-Bn mod_mul(const BIGNUM *a, const BIGNUM *b, const BIGNUM *p) {
-  Bn r = bn_new();
-  BN_mod_mul(r.get(), a, b, p, g_ctx.get());
-  return r;
-}
-
-Bn mod_sqr(const BIGNUM *a, const BIGNUM *p) { return mod_mul(a, a, p); }
-
-// Seeded randomness, so every run repeats from its printed seed
-std::mt19937_64 g_rng;
-
-Bn bn_random_below(const BIGNUM *limit) {
-  int bytes = BN_num_bytes(limit) + 8;
-  std::vector<unsigned char> buffer(bytes);
-  for (auto &byte : buffer) byte = uint8_t(g_rng());
-  Bn value(BN_bin2bn(buffer.data(), bytes, nullptr));
-  BN_mod(value.get(), value.get(), limit, g_ctx.get());
-  return value;
-}
-
-Bn bn_random_nonzero_below(const BIGNUM *limit) {
-  Bn bound = bn_copy(limit);
-  BN_sub_word(bound.get(), 1);
-  Bn value = bn_random_below(bound.get());
-  BN_add_word(value.get(), 1);
-  return value;
-}
-
-// =============================================================================
-// Failures
-// =============================================================================
-
-std::vector<std::string> g_failures;
 std::vector<std::string> g_known;
-bool g_trace = false;
-int g_checks = 0;
-
-void check(bool condition, const std::string &what) {
-  g_checks++;
-  if (!condition) {
-    g_failures.push_back(what);
-    std::printf("ERROR %s\n", what.c_str());
-  }
-}
 
 // =============================================================================
 // Curve models
 // =============================================================================
-
-struct CurveModel {
-  std::string name;
-  int number = 0;        // curve field of the job
-  Group group;
-  Bn p, a, b, n, gx, gy;
-  bool has_generator = false;
-  int words = 0;
-  bool a_minus3 = false;  // flag given to the engine
-  std::vector<Words> consts;
-};
-
-int words_of_bits(int bits) { return std::max(3, (bits + 63) / 64); }
-int pad4(int words) { return (words + 3) & ~3; }
-
-// Constants as the window holds them, computed from the group's own values
-void derive_constants(CurveModel &model) {
-  model.words = words_of_bits(BN_num_bits(model.p.get()));
-  Bn r = bn_new();
-  BN_lshift(r.get(), BN_value_one(), 64 * model.words);
-  Bn r_mod = bn_new();
-  BN_mod(r_mod.get(), r.get(), model.p.get(), g_ctx.get());
-  Bn r2 = mod_sqr(r_mod.get(), model.p.get());
-  Bn zero = bn_new();
-  BN_zero(zero.get());
-  Bn c = bn_new();
-  BN_zero(c.get());
-  Bn r2n = bn_new(), r_modn = bn_new(), nm2 = bn_new();
-  BN_zero(r2n.get());
-  BN_zero(r_modn.get());
-  BN_zero(nm2.get());
-  Bn pm2 = bn_copy(model.p.get());
-  BN_sub_word(pm2.get(), 2);
-  if (model.has_generator) {
-    BN_mod(r_modn.get(), r.get(), model.n.get(), g_ctx.get());
-    r2n = mod_sqr(r_modn.get(), model.n.get());
-    BN_copy(nm2.get(), model.n.get());
-    BN_sub_word(nm2.get(), 2);
-    int t = BN_num_bits(model.n.get());
-    Bn top = bn_new();
-    BN_lshift(top.get(), BN_value_one(), t + 65);
-    BN_add(top.get(), top.get(), model.n.get());
-    BN_sub_word(top.get(), 1);
-    BN_div(c.get(), nullptr, top.get(), model.n.get(), g_ctx.get());
-  }
-  const BIGNUM *values[kNumConsts] = {
-      model.p.get(),
-      model.has_generator ? model.n.get() : zero.get(),
-      nullptr,
-      nullptr,
-      nullptr,
-      nullptr,
-      c.get(),
-      r2.get(),
-      r_mod.get(),
-      r2n.get(),
-      r_modn.get(),
-      pm2.get(),
-      nm2.get(),
-  };
-  Bn a_mont = mod_mul(model.a.get(), r_mod.get(), model.p.get());
-  Bn b_mont = mod_mul(model.b.get(), r_mod.get(), model.p.get());
-  Bn gx_mont = model.has_generator ? mod_mul(model.gx.get(), r_mod.get(), model.p.get())
-                                   : bn_copy(zero.get());
-  Bn gy_mont = model.has_generator ? mod_mul(model.gy.get(), r_mod.get(), model.p.get())
-                                   : bn_copy(zero.get());
-  values[kA] = a_mont.get();
-  values[kB] = b_mont.get();
-  values[kGx] = gx_mont.get();
-  values[kGy] = gy_mont.get();
-  model.consts.clear();
-  for (const BIGNUM *value : values) model.consts.push_back(bn_to_words(value, pad4(model.words)));
-}
-
-CurveModel named_curve(const char *name, int nid, int number) {
-  CurveModel model;
-  model.name = name;
-  model.number = number;
-  model.group.reset(EC_GROUP_new_by_curve_name(nid));
-  model.p = bn_new();
-  model.a = bn_new();
-  model.b = bn_new();
-  model.n = bn_new();
-  model.gx = bn_new();
-  model.gy = bn_new();
-  EC_GROUP_get_curve(model.group.get(), model.p.get(), model.a.get(), model.b.get(), g_ctx.get());
-  EC_GROUP_get_order(model.group.get(), model.n.get(), g_ctx.get());
-  EC_POINT_get_affine_coordinates(model.group.get(), EC_GROUP_get0_generator(model.group.get()),
-                                  model.gx.get(), model.gy.get(), g_ctx.get());
-  model.has_generator = true;
-  Bn minus3 = bn_copy(model.p.get());
-  BN_sub_word(minus3.get(), 3);
-  model.a_minus3 = BN_cmp(minus3.get(), model.a.get()) == 0;
-  derive_constants(model);
-  return model;
-}
 
 // Short Weierstrass curve over the P-256 prime with a and b read from a
 // test-case file
@@ -383,95 +146,21 @@ Jacobian jacobian_of(const CurveModel &model, const EC_POINT *point) {
 }
 
 // =============================================================================
-// Testbench table contents
-// =============================================================================
-
-struct TableCurve {
-  bool known = false;
-  bool weierstrass = false;
-  bool a_minus3 = false;
-  int words = 0;
-  int ladder_top = 0;
-  std::vector<Words> consts;
-};
-
-TableCurve g_table[kCurveSlots];
-
-void table_load(const CurveModel &model, bool a_minus3) {
-  for (auto &entry : g_table) entry = TableCurve();
-  TableCurve &entry = g_table[model.number];
-  entry.known = true;
-  entry.weierstrass = true;
-  entry.a_minus3 = a_minus3;
-  entry.words = model.words;
-  entry.ladder_top = model.has_generator ? BN_num_bits(model.n.get()) + 64 : 0;
-  entry.consts = model.consts;
-}
-
-}  // namespace
-
-// DPI reads of the testbench table. The epoch argument only forces the
-// simulator to call again after a reload.
-extern "C" int tb_table_info(int curve, int field, int epoch) {
-  (void)epoch;
-  if (curve < 0 || curve >= kCurveSlots) return 0;
-  const TableCurve &entry = g_table[curve];
-  switch (field) {
-    case 0: return entry.known;
-    case 1: return entry.weierstrass;
-    case 2: return entry.a_minus3;
-    case 3: return entry.words;
-    default: return entry.ladder_top;
-  }
-}
-
-extern "C" unsigned long long tb_table_word(int curve, int index, int word, int epoch) {
-  (void)epoch;
-  if (curve < 0 || curve >= kCurveSlots) return 0;
-  const TableCurve &entry = g_table[curve];
-  if (index < 0 || index >= int(entry.consts.size())) return 0;
-  const Words &value = entry.consts[index];
-  return (word >= 0 && word < int(value.size())) ? value[word] : 0;
-}
-
-namespace {
-
-// =============================================================================
 // Harness
 // =============================================================================
 
-uint64_t wide_get(const VlWide<8> &wide, int lane) {
-  return uint64_t(wide[2 * lane]) | (uint64_t(wide[2 * lane + 1]) << 32);
-}
-
-void wide_set(VlWide<8> &wide, int lane, uint64_t value) {
-  wide[2 * lane] = uint32_t(value);
-  wide[2 * lane + 1] = uint32_t(value >> 32);
-}
-
-struct RunResult {
-  bool finished = false;
-  uint8_t status = 0xff;
-  bool range_checked = false;
-  bool range_ok = false;
-  bool verify_checked = false;
-  bool verify_ok = false;
-  uint64_t cycles = 0;
-  int products = 0;
-  int alu_commands = 0;
-};
-
-class Harness {
+class Harness : public EccHarness {
  public:
-  explicit Harness(VerilatedContext *context) : top_(new Vtb_ecc(context)) {}
+  explicit Harness(VerilatedContext *context) : EccHarness(context, kJobTimeout) {}
 
-  void tick() {
+  // Requests are taken between the edges, and each done pulse is driven at
+  // its scheduled cycle
+  void tick() override {
     top_->blind_done_valid_i = blind_done_at_ == cycle_;
     top_->blind_done_data_i = blind_done_at_ == cycle_ ? blind_data_ : 0;
     top_->svc_done_valid_i = service_done_at_ == cycle_;
     top_->svc_done_status_i = 0;
-    top_->clk_i = 0;
-    top_->eval();
+    settle();
     if (top_->rst_ni && top_->blind_valid_o && top_->blind_ready_i) {
       blind_pending_.push_back({blind_request(), cycle_});
     }
@@ -480,179 +169,34 @@ class Harness {
     }
     if (blind_done_at_ == cycle_) blind_outstanding_ = false;
     if (service_done_at_ == cycle_) service_outstanding_ = false;
-    top_->clk_i = 1;
-    top_->eval();
-    cycle_++;
-    context_time_++;
-    products_ += top_->mont_issue_o;
-    alu_commands_ += top_->malu_issue_o;
+    rise();
     top_->blind_ready_i = !blind_outstanding_ && blind_pending_.empty();
     top_->svc_ready_i = !service_outstanding_ && service_pending_.empty();
-    top_->contextp()->time(context_time_);
-    if (top_->rst_ni) {
-      if (!top_->state_ok_o && !state_reported_) {
-        state_reported_ = true;
-        check(false, "complement state copy differs at cycle " + std::to_string(cycle_));
-      }
-      if (top_->fault_o && !fault_reported_) {
-        fault_reported_ = true;
-        check(false, "array or operand-memory fault at cycle " + std::to_string(cycle_));
-      }
-    }
   }
 
-  void settle() {
-    top_->clk_i = 0;
-    top_->eval();
-  }
+  int blinds() const { return blinds_; }
+  int blind_reads() const { return blind_reads_; }
 
-  bool reset() {
-    top_->rst_ni = 0;
-    top_->start_i = 0;
-    top_->halt_i = 0;
-    top_->compute_active_i = 0;
-    top_->const_valid_i = 0;
-    top_->const_cancel_i = 0;
-    top_->dma_valid_i = 0;
-    top_->table_select_i = 0;
-    top_->table_epoch_i = 0;
-    top_->trace_i = g_trace;
-    top_->owner_map_i = 0xf;
-    top_->blind_ready_i = 1;
-    top_->blind_done_valid_i = 0;
-    top_->svc_ready_i = 1;
-    top_->svc_done_valid_i = 0;
-    for (int i = 0; i < 4; i++) tick();
-    top_->rst_ni = 1;
-    for (uint64_t wait = 0; wait < kSweepTimeout; wait++) {
-      tick();
-      if (top_->sweep_done_o) return true;
-    }
-    return false;
-  }
-
-  Vtb_ecc *top() { return top_.get(); }
-  uint64_t cycle() const { return cycle_; }
-
-  // Load-side writes, one four-word row at a time
-  bool write_words(int addr, const Words &words) {
-    for (size_t row = 0; row < words.size(); row += kLanes) {
-      unsigned pending = 0;
-      for (int lane = 0; lane < kLanes; lane++) {
-        if (row + lane < words.size()) pending |= 1u << lane;
-      }
-      uint64_t wait = 0;
-      while (pending) {
-        set_port(addr + int(row), pending, true, words, row);
-        settle();
-        unsigned granted = top_->dma_gnt_o & pending;
-        tick();
-        pending &= ~granted;
-        if (++wait > kPortTimeout) return false;
-      }
-    }
-    top_->dma_valid_i = 0;
-    return true;
-  }
-
-  bool read_words(int addr, int count, Words &out) {
-    out.assign(count, 0);
-    for (int row = 0; row < count; row += kLanes) {
-      unsigned pending = 0;
-      for (int lane = 0; lane < kLanes; lane++) {
-        if (row + lane < count) pending |= 1u << lane;
-      }
-      unsigned wanted = pending, got = 0;
-      uint64_t wait = 0;
-      while (got != wanted) {
-        set_port(addr + row, pending, false, out, size_t(row));
-        settle();
-        unsigned granted = top_->dma_gnt_o & pending;
-        tick();
-        pending &= ~granted;
-        for (int lane = 0; lane < kLanes; lane++) {
-          if (((top_->dma_rvalid_o >> lane) & 1) && ((wanted >> lane) & 1)) {
-            out[row + lane] = wide_get(top_->dma_rdata_o, lane);
-            got |= 1u << lane;
-          }
-        }
-        if (++wait > kPortTimeout) return false;
-      }
-      top_->dma_valid_i = 0;
-    }
-    return true;
-  }
-
-  // Any address: lane b of the port must address bank b, so whole rows are
-  // read and the words cut out
-  bool read_span(int addr, int count, Words &out) {
-    int base = addr & ~(kLanes - 1);
-    Words rows;
-    bool ok = read_words(base, addr - base + count, rows);
-    out.assign(rows.begin() + (addr - base), rows.end());
-    return ok;
-  }
-
-  bool write_constants(int curve, int dest, uint8_t &status) {
-    top_->const_curve_i = curve;
-    top_->const_dest_i = dest;
-    top_->const_valid_i = 1;
-    settle();
-    uint64_t wait = 0;
-    while (!top_->const_ready_o) {
-      tick();
+  // Holds halt until every unit is idle; reports whether a done pulse leaked
+  bool halt(bool &done_seen) {
+    done_seen = false;
+    top_->halt_i = 1;
+    for (uint64_t wait = 0; wait < kHaltTimeout; wait++) {
       settle();
-      if (++wait > kWriterTimeout) return false;
-    }
-    tick();
-    top_->const_valid_i = 0;
-    for (wait = 0; wait < kWriterTimeout; wait++) {
-      settle();
-      if (top_->const_done_valid_o) {
-        status = top_->const_done_status_o;
+      done_seen |= top_->done_valid_o;
+      tick();
+      if (top_->idle_o == 0x7) {
+        top_->halt_i = 0;
+        top_->compute_active_i = 0;
         tick();
         return true;
       }
-      tick();
     }
+    top_->halt_i = 0;
     return false;
   }
 
-  RunResult run(int entry, int curve, int words, int window, int halt_after = -1) {
-    RunResult result;
-    top_->entry_i = entry;
-    top_->job_curve_i = curve;
-    top_->job_words_i = words;
-    top_->job_window_i = window;
-    top_->compute_active_i = 1;
-    top_->start_i = 1;
-    uint64_t start = cycle_;
-    int products = products_, alu_commands = alu_commands_;
-    tick();
-    top_->start_i = 0;
-    while (cycle_ - start < kJobTimeout) {
-      settle();
-      if (int64_t(cycle_ - start - 1) == halt_after) break;
-      if (top_->done_valid_o) {
-        result.finished = true;
-        result.status = top_->done_status_o;
-        result.range_checked = top_->done_range_checked_o;
-        result.range_ok = top_->done_range_ok_o;
-        result.verify_checked = top_->done_verify_checked_o;
-        result.verify_ok = top_->done_verify_ok_o;
-        result.cycles = cycle_ - start;
-        tick();
-        break;
-      }
-      tick();
-      serve_pending();
-    }
-    result.products = products_ - products;
-    result.alu_commands = alu_commands_ - alu_commands;
-    if (halt_after < 0) top_->compute_active_i = 0;
-    return result;
-  }
-
+ private:
   // The blind port and the inversion service are answered here, with
   // OpenSSL arithmetic on words read and written through the load-side
   // port. Each answer is given after a fixed latency from its request.
@@ -662,25 +206,19 @@ class Harness {
     int words, exponent, modulus, random, constant, dest;
   };
 
-  struct ServiceRequest {
-    int mod_id, words, src, dest, modulus, one, exponent, scratch;
-  };
-
   BlindRequest blind_request() const {
     return {top_->blind_op_o == 1,         top_->blind_scalar_o == 1,  int(top_->blind_words_o),
             int(top_->blind_exponent_o),   int(top_->blind_modulus_o), int(top_->blind_random_o),
             int(top_->blind_constant_o),   int(top_->blind_dest_o)};
   }
 
-  ServiceRequest service_request() const {
-    return {int(top_->svc_mod_id_o),   int(top_->svc_words_o),     int(top_->svc_src_o),
-            int(top_->svc_dest_o),     int(top_->svc_modulus_o),   int(top_->svc_one_o),
-            int(top_->svc_exponent_o), int(top_->svc_scratch_o)};
+  void job_cycle(int) override {
+    tick();
+    serve_pending();
   }
 
-  // Requests are taken in tick() and answered here. The answer's data is
-  // written through the load-side port at once, and the done pulse is
-  // scheduled at the fixed latency from the request.
+  // The answer's data is written through the load-side port at once, and
+  // the done pulse is scheduled at the fixed latency from the request
   void serve_pending() {
     while (!blind_pending_.empty() || !service_pending_.empty()) {
       if (!blind_pending_.empty()) {
@@ -729,88 +267,14 @@ class Harness {
   }
 
   void serve_service(const ServiceRequest &request, uint64_t accepted) {
-    Words src, modulus, one, exponent;
-    read_span(request.src, request.words, src);
-    read_span(request.modulus, request.words, modulus);
-    read_span(request.one, request.words, one);
-    read_span(request.exponent, request.words, exponent);
-    Bn m = bn_from_words(modulus), x = bn_from_words(src);
-    Bn r = bn_new();
-    BN_lshift(r.get(), BN_value_one(), 64 * request.words);
-    BN_mod(r.get(), r.get(), m.get(), g_ctx.get());
-    Bn m_minus_2 = bn_copy(m.get());
-    BN_sub_word(m_minus_2.get(), 2);
-    check(BN_cmp(bn_from_words(one).get(), r.get()) == 0, "service: one is not R mod m");
-    check(BN_cmp(bn_from_words(exponent).get(), m_minus_2.get()) == 0,
-          "service: exponent is not m - 2");
-    check(BN_cmp(x.get(), m.get()) < 0, "service: source not below m");
-    check(request.mod_id == 2 || request.mod_id == 3, "service: modulus identifier");
-    // dest = (x R^-1)^(m-2) R mod m
-    Bn r_inv(BN_mod_inverse(nullptr, r.get(), m.get(), g_ctx.get()));
-    Bn plain = mod_mul(x.get(), r_inv.get(), m.get());
-    Bn power = bn_new();
-    BN_mod_exp(power.get(), plain.get(), m_minus_2.get(), m.get(), g_ctx.get());
-    Bn dest = mod_mul(power.get(), r.get(), m.get());
-    int pad = pad4(request.words);
-    for (int reg = 0; reg < 4; reg++) {
-      Words junk(pad);
-      for (auto &word : junk) word = g_rng();
-      write_words(request.scratch + reg * pad, junk);
-    }
-    check(write_words(request.dest, bn_to_words(dest.get(), request.words)),
-          "service write timed out");
-    uint64_t latency = kServiceCyclesPerBit * uint64_t(BN_num_bits(m.get()));
+    int bits = answer_service(request);
+    uint64_t latency = kServiceCyclesPerBit * uint64_t(bits);
     check(cycle_ < accepted + latency, "service model slower than its latency");
     service_done_at_ = std::max(accepted + latency, cycle_);
-    services_++;
   }
 
-  int blinds() const { return blinds_; }
-  int blind_reads() const { return blind_reads_; }
-  int services() const { return services_; }
-
-  // Holds halt until every unit is idle; reports whether a done pulse leaked
-  bool halt(bool &done_seen) {
-    done_seen = false;
-    top_->halt_i = 1;
-    for (uint64_t wait = 0; wait < kHaltTimeout; wait++) {
-      settle();
-      done_seen |= top_->done_valid_o;
-      tick();
-      if (top_->idle_o == 0x7) {
-        top_->halt_i = 0;
-        top_->compute_active_i = 0;
-        tick();
-        return true;
-      }
-    }
-    top_->halt_i = 0;
-    return false;
-  }
-
- private:
-  void set_port(int addr, unsigned lanes, bool write, const Words &words, size_t row) {
-    top_->dma_valid_i = lanes;
-    top_->dma_write_i = write ? lanes : 0;
-    uint64_t addrs = 0;
-    for (int lane = 0; lane < kLanes; lane++) {
-      addrs |= uint64_t((addr + lane) & 0x7ff) << (11 * lane);
-      uint64_t value = (write && row + lane < words.size()) ? words[row + lane] : 0;
-      wide_set(top_->dma_wdata_i, lane, value);
-    }
-    top_->dma_addr_i = addrs;
-  }
-
-  std::unique_ptr<Vtb_ecc> top_;
-  uint64_t cycle_ = 0;
-  uint64_t context_time_ = 0;
-  bool state_reported_ = false;
-  bool fault_reported_ = false;
-  int products_ = 0;
-  int alu_commands_ = 0;
   int blinds_ = 0;
   int blind_reads_ = 0;
-  int services_ = 0;
   std::vector<std::pair<BlindRequest, uint64_t>> blind_pending_;
   std::vector<std::pair<ServiceRequest, uint64_t>> service_pending_;
   bool blind_outstanding_ = false;
@@ -898,7 +362,7 @@ struct Config {
 };
 
 int reg_addr(const Config &config, int reg) {
-  return config.window * kWindowWords + reg * pad4(config.model->words);
+  return reg_address(config.window, config.model->words, reg);
 }
 
 bool load_reg(Harness &h, const Config &config, int reg, const BIGNUM *value) {
@@ -963,7 +427,7 @@ void compare_coordinates(Harness &h, const Config &config, const std::string &wh
     check(false, config.label + " " + what + ": result at infinity");
     return;
   }
-  Bn z_inv(BN_mod_inverse(nullptr, z.get(), model.p.get(), g_ctx.get()));
+  Bn z_inv = mod_inverse(z.get(), model.p.get());
   Bn z_inv2 = mod_sqr(z_inv.get(), model.p.get());
   Bn z_inv3 = mod_mul(z_inv2.get(), z_inv.get(), model.p.get());
   Bn ax = mod_mul(x.get(), z_inv2.get(), model.p.get());
@@ -1165,25 +629,6 @@ bool write_random(Harness &h, const Config &config, const Words &words) {
   return h.write_words(config.window * kWindowWords + kRandomOffset, words);
 }
 
-Words random_words(int count) {
-  Words words(count);
-  for (auto &word : words) word = g_rng();
-  return words;
-}
-
-bool run_job(Harness &h, const Config &config, int entry, const std::string &what,
-             uint8_t expected_status, RunResult &result) {
-  char text[96];
-  result = h.run(entry, config.model->number, config.model->words, config.window);
-  check(result.finished, config.label + " " + what + ": no done within " +
-                             std::to_string(kJobTimeout) + " cycles");
-  if (!result.finished) return false;
-  std::snprintf(text, sizeof text, ": status 0x%02x, expected 0x%02x", result.status,
-                expected_status);
-  check(result.status == expected_status, config.label + " " + what + text);
-  return result.status == expected_status;
-}
-
 void check_release_flags(const Config &config, const std::string &what, const RunResult &result) {
   check(result.range_checked && result.range_ok, config.label + " " + what + ": range flags");
   check(result.verify_checked && result.verify_ok, config.label + " " + what + ": verify flags");
@@ -1253,7 +698,7 @@ void test_ecdh(Harness &h, const Config &config, const BIGNUM *d, const BIGNUM *
     }
     return;
   }
-  if (!run_job(h, config, kEcdh, what, expected, result) || expected != kOk) return;
+  if (!run_checked(h, config, kEcdh, what, expected, result) || expected != kOk) return;
   check_release_flags(config, what, result);
   Point q(EC_POINT_new(model.group.get()));
   EC_POINT_set_affine_coordinates(model.group.get(), q.get(), qx, qy, g_ctx.get());
@@ -1348,7 +793,7 @@ void test_x25519(Harness &h, const Config &config, const BIGNUM *k, const BIGNUM
   bool zero = false;
   Bn want = reference_x25519(k, u, zero);
   RunResult result;
-  if (!run_job(h, config, kX25519Job, what, zero ? kX25519Zero : kOk, result)) return;
+  if (!run_checked(h, config, kX25519Job, what, zero ? kX25519Zero : kOk, result)) return;
   if (timed) record_cycles(config.label + " X25519", result.cycles);
   if (zero) return;
   check_release_flags(config, what, result);
@@ -1422,7 +867,7 @@ void test_sign(Harness &h, const Config &config, const BIGNUM *d, const BIGNUM *
     EC_POINT_mul(model.group.get(), point.get(), k.get(), nullptr, nullptr, g_ctx.get());
     Affine pa = affine_of(model, point.get());
     BN_mod(r.get(), pa.x.get(), model.n.get(), g_ctx.get());
-    Bn k_inv(BN_mod_inverse(nullptr, k.get(), model.n.get(), g_ctx.get()));
+    Bn k_inv = mod_inverse(k.get(), model.n.get());
     Bn rd = mod_mul(r.get(), d, model.n.get());
     Bn sum = bn_new();
     BN_mod_add(sum.get(), e, rd.get(), model.n.get(), g_ctx.get());
@@ -1430,7 +875,7 @@ void test_sign(Harness &h, const Config &config, const BIGNUM *d, const BIGNUM *
     if (BN_is_zero(r.get()) || BN_is_zero(s.get())) expected = kSignRetry;
   }
   RunResult result;
-  if (!run_job(h, config, kSign, what, expected, result)) return;
+  if (!run_checked(h, config, kSign, what, expected, result)) return;
   if (timed) record_cycles(config.label + " ECDSA_SIGN", result.cycles);
   if (expected != kOk) return;
   check_release_flags(config, what, result);
@@ -1581,7 +1026,7 @@ int main(int argc, char **argv) {
 
   const std::string name = halt_only ? "test-pri_ecc-halt" : "test-pri_ecc";
   Harness h(context.get());
-  if (!h.reset()) {
+  if (!h.reset(kOwnerMap)) {
     std::printf("FAIL %s: operand memory sweep did not finish\n", name.c_str());
     return 1;
   }

@@ -17,7 +17,7 @@ $(ECC_BUILD)/ecc.f: $(ECC_LISTS)
 	awk '!seen[$$0]++' $(ECC_LISTS) > $@
 
 $(ECC_BUILD)/obj/Vtb_ecc: $(ECC_BUILD)/ecc.f $(wildcard $(ROOT)/rtl/*.sv) $(ECC_DIR)/tb_ecc.sv \
-	$(ECC_DIR)/tb_ecc_table.sv $(ECC_DIR)/tb_ecc.cpp
+	$(ECC_DIR)/tb_ecc_table.sv $(ECC_DIR)/tb_ecc.cpp $(ECC_DIR)/tb_ecc_common.h
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 -Wno-fatal \
 	  -f $(ECC_BUILD)/ecc.f dv/unit/pri_ecc/tb_ecc_table.sv dv/unit/pri_ecc/tb_ecc.sv \
 	  $(ECC_DIR)/tb_ecc.cpp --top-module tb_ecc -Mdir $(ECC_BUILD)/obj \
