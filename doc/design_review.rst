@@ -477,8 +477,9 @@ its fix and the test or run that covers it.
        releases a wrong result.
      - medium
      - The scalar word, bit counter and swap bit are in the complement state
-       copy, and the blinded nonce is checked against k modulo n. The
-       specification states what the Kummer-line check covers.
+       copy, and the blinded scalar is checked as (a' mod n)^2 = a^2 mod n
+       (section 4, SR-01). The specification states what the Kummer-line
+       check covers.
      - Not yet tested: the harness flips of the scalar path and the 300
        P-256 signing flips (``fault_ecc_300``) have not been run.
    * - CR-10
@@ -497,3 +498,102 @@ its fix and the test or run that covers it.
      - low
      - Z is carried on the point sequencer's slots 1 to 3 (DR-18 reworded).
      - ``ecc_points`` (top level, run once) and ``make test-pri_ecc``.
+
+4. Scalar Fold Review
+=====================
+
+The co-Z ladder ended valid jobs with ST_CURVE_RECHECK when a ladder value
+met the point at infinity (always for a = n - 1, and for a = 1 whenever
+r_a + c was even). The interface specification, section 9.3, was changed to
+fold a secret scalar to a_s = min(a, n - a) and to make m = r_a + c odd, and
+the change was reviewed before its RTL.
+
+The argument for the change is as follows. After the step for bit j the
+ladder holds R0 = p_j Q and R1 = (p_j + 1) Q, where p_j is a' shifted right
+by j bits, and p_j 2^j = a' - (a' mod 2^j), which is a_s - (a' mod 2^j)
+modulo n. For j of t or more, p_j is at least 1 and p_j + 1 is below 2^67,
+so neither is a multiple of n. For j from 1 to t - 1, R0 is the point at
+infinity only when a_s = a' mod 2^j, which needs 2^j to divide m, and m is
+odd. For j = 0, R0 = a_s Q, and a_s is not zero. R1 is the point at infinity
+only when a_s = n - 2^j + (a' mod 2^j), which needs a_s >= n - 2^j and 2^j
+to divide m + 1. With a_s at most (n - 1) / 2 this needs 2^j above n / 2, so
+j is t - 1 or more, and m + 1 is below 2^(t - 1). The sum computed inside a
+step is (2 p_j + 1) Q, which is R0 or R1 of the next step, so it is covered
+by the same argument.
+
+The reviewer recomputed the claim. For P-256, P-384 and P-521, 38,316
+prefix cases (a = 1, 2, 3, n - 1, n - 2, n - 3, (n - 1) / 2, (n + 1) / 2,
+2^k and n - 2^k, and random a, with r_a = 0, 1, 2^63, 2^64 - 1 and random
+values) had no p_j, p_j + 1 or 2 p_j + 1 divisible by n, and 78 full co-Z
+ladders with Z carried gave OpenSSL's x. Every a and r_a for every prime n
+of 8 to 11 bits, with a 2-bit to 4-bit word in place of r_a, gave no
+failing case in 4,411,400. The old scheme failed a = n - 1 for every r_a
+tried and a = 1 for every even r_a + c, so the check can fail. The top bit
+of a' stays at t + 65, and 42 signatures and 90 ECDH jobs (60 with
+Q = (0, sqrt(b))) computed with the fold matched OpenSSL. The table below
+records the findings.
+
+.. list-table:: Scalar fold review findings
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR-01
+     - CR-09 checks the blinded nonce against k modulo n. After the fold,
+       a' mod n is n - k whenever k is above (n - 1) / 2 (P-256, v = n - 1,
+       r_k = 0 gives a' mod n = 1), so about half of all valid signatures
+       would fail.
+     - high
+     - The check is (a' mod n)^2 = a^2 mod n, which holds for both values
+       the fold can select, with a' read back from the ladder's scalar
+       register, before the ladder starts (section 9.3).
+     - Pending: the edge-scalar tests at the top level and
+       ``make test-pri_ecc``.
+   * - SR-02
+     - Section 14 did not cover the fold. A compare that stops at the first
+       differing word would pass a random-key spread run, because k and
+       n - k almost always differ in the top word.
+     - medium
+     - Section 14 states that n - a is computed, the compare runs over every
+       word and the ALU's select copies into a fixed register.
+     - Pending: a cycle-count test with a = (n - 1) / 2 and (n + 1) / 2
+       against random a.
+   * - SR-03
+     - The rule that n - 1 and 1 complete had no test. Cases that fail the
+       old scheme: d = n - 1, d = 1 with r_d = 0 on P-256, any d below 2^33
+       with r_d = 0 on P-256 (d = 12345).
+     - medium
+     - Directed tests of ECDH and ECDSA_SIGN with these scalars.
+     - Pending: the edge-scalar tests at the top level.
+   * - SR-04
+     - The window did not say where a_s is kept. Written over k, the
+       released s becomes n - s for k above (n - 1) / 2, which verifies and
+       passes the s k check, so only a comparison with a model finds it.
+     - low
+     - a_s goes to a working register and k keeps its own (section 9.3).
+     - Pending: the edge-scalar signatures compared with the model.
+   * - SR-05
+     - The argument for the change sat in the datasheet with gaps (j = 0,
+       j of t - 1 or more, the sums inside a step).
+     - low
+     - The rule stays in section 9.3 and the argument is given in full
+       above.
+     - This section.
+   * - SR-06
+     - The top-bit statement was limited to a from 1 to n - 1, leaving out
+       k = 0, which runs the full ladder before ST_SIGN_RETRY.
+     - low
+     - The statement covers every a below n.
+     - Section 9.3.
+   * - SR-07
+     - "Only x1 is used" ignored the on-curve recheck of y1, ECDH's point
+       is now d Q or -d Q, and the random-word table still described a
+       fully random r_a.
+     - low
+     - Reworded in sections 9.3 and 9.4, and the random-word table gives
+       the replaced bit 0.
+     - Section 9.

@@ -770,7 +770,9 @@ checks of section 9.4 in place of steps 18 and 19: ST_SIGN_RETRY and then
 ST_CURVE_RECHECK, ST_RESULT_RANGE and ST_VERIFY_FAIL for ECDSA_SIGN,
 ST_SIG_INVALID or ST_OK for ECDSA_VERIFY, ST_CURVE_RECHECK and
 ST_RESULT_RANGE for ECDH, and ST_RESULT_RANGE, ST_VERIFY_FAIL and
-ST_X25519_ZERO for X25519.
+ST_X25519_ZERO for X25519. The check of the blinded scalar (section 9.3)
+comes before these, when the scalar is formed, and ends ECDSA_SIGN and ECDH
+with ST_VERIFY_FAIL.
 
 Store:
 
@@ -893,35 +895,34 @@ Opcode        Words                Use
 ============  ===================  ==================================================
 ECDSA_SIGN    0 to sn              nonce value v, least significant word first;
                                    k = v mod n
-ECDSA_SIGN    sn + 1               r_k, blinds the nonce
-ECDH          0                    r_d, blinds d
+ECDSA_SIGN    sn + 1               r_k, blinds the nonce; bit 0 is replaced
+                                   as section 9.3 gives
+ECDH          0                    r_d, blinds d; bit 0 is replaced as
+                                   section 9.3 gives
 X25519        0 to 3               projective factor lambda, least significant word
                                    first, with bits 255 and 254 cleared and bit 0
                                    set, so that lambda is never 0 modulo p
 ============  ===================  ==================================================
 
 A secret scalar a (k of ECDSA_SIGN, d of ECDH) is first folded to
-a_s = min(a, n - a). Both candidates are computed and one is selected in
-constant time. Only the x coordinate of the ladder's result is used, and
-x(a Q) = x((n - a) Q), so the fold does not change any result. The random
-word r_a then has its bit 0 replaced by the inverse of bit 0 of c, so that
-m = r_a + c is odd. The ladder scalar is a' = a_s + m n, with
-c = ceil(2^(t + 65) / n) and t = bitlen(n). For every a from 1 to n - 1 and
-every r_a below 2^64, a' has its top bit at position t + 65, and the point
-ladder runs exactly t + 65 steps (321 for P-256, 449 for P-384, 586 for
-P-521), one for each bit of a' below the top one. The result does not depend
-on r_a, because n Q is the point at infinity for every point Q of the group.
+a_s = min(a, n - a), which is placed in a working register while a keeps its
+own. Only the x coordinate of the ladder's point leaves the engine, and
+x(a Q) = x((n - a) Q), so the fold changes no result. Bit 0 of the random
+word r_a is then replaced by the inverse of bit 0 of c, so that m = r_a + c
+is odd, and the ladder scalar is a' = a_s + m n with c = ceil(2^(t + 65) / n)
+and t = bitlen(n). For every a below n and every r_a below 2^64, a' has its
+top bit at position t + 65, and the point ladder runs exactly t + 65 steps
+(321 for P-256, 449 for P-384, 586 for P-521), one for each bit of a' below
+the top one. The result does not depend on r_a, because n Q is the point at
+infinity for every point Q of the group. With the fold and an odd m, no
+point and no intermediate sum of the co-Z ladder is the point at infinity
+for any a from 1 to n - 1, so n - 1 and 1 complete like every other scalar.
 
-The fold and the odd m keep the co-Z ladder clear of the point at infinity.
-After the step for bit j the ladder holds R0 = p_j Q and R1 = (p_j + 1) Q,
-where p_j is a' shifted right by j bits. For j of t or more, p_j + 1 is
-below n. For j below t, p_j Q is the point at infinity only when a_s equals
-a' mod 2^j, which needs 2^j to divide m. (p_j + 1) Q is the point at
-infinity only when a_s = n - 2^j + (a' mod 2^j), which needs
-a_s >= n - 2^j and 2^j to divide m + 1, and that is impossible for
-a_s <= (n - 1) / 2 because m + 1 is below 2^(t - 1). No intermediate sum
-of the ladder is then the point at infinity either, so every valid scalar,
-n - 1 and 1 included, completes with ST_OK for every r_a.
+The blinded scalar is checked once it is formed, before the ladder starts:
+(a' mod n)^2 must equal a^2 mod n, with a' read back from the ladder's
+scalar register, otherwise the job ends with ST_VERIFY_FAIL. The check holds
+for both values the fold can select, and it catches a changed blinded
+scalar, which the release checks below cannot see.
 
 X25519 is not blinded by a multiple of the group order, because the result
 would change for points on the twist. Its ladder runs exactly 255 steps, for
@@ -934,8 +935,8 @@ bits 254 down to 0 of the clamped k, and starts from the projective pair
 All arithmetic is modulo p for coordinates and modulo n for scalars. An
 ECDSA_SIGN job computes the following.
 
-1. k = v mod n, and the affine point (x1, y1) = k' G with the blinded k'
-   (y1 is that of k G or of -k G, and only x1 is used).
+1. k = v mod n, and the affine point (x1, y1) = k' G with the blinded k'.
+   (x1, y1) is k G or -k G, and y1 is used only by the on-curve recheck.
 2. r = x1 mod n and s = k^-1 (e + r d) mod n, where k^-1 is computed by
    Fermat's method as k^(n-2) mod n.
 3. When k, r or s is zero the job ends with ST_SIGN_RETRY and writes no
@@ -978,7 +979,8 @@ infinity, and an operand at infinity is passed through. So a valid signature
 with u1 G = u2 Q at some step, such as one made with Q = G and e = r, ends
 with ST_OK.
 
-An ECDH job computes the point d' Q with the blinded d'. The ladder carries
+An ECDH job computes the point d' Q with the blinded d', which is d Q or
+-d Q. The ladder carries
 the projective Z coordinate, so that a valid Q with x = 0, such as
 (0, sqrt(b)) on P-256, completes with ST_OK and the right shared secret.
 Release checks, in this order: the result point must be on the curve and not
@@ -1196,7 +1198,10 @@ commands in the same order for both values of every exponent bit, and only
 the operand addresses depend on the bit. An operand whose address
 depends on a secret bit is always read from operand memory, never taken from
 the array's result buffers, so that the bank traffic is the same for both
-values of the bit. The compute stage of such
+values of the bit. The fold of a secret scalar to min(a, n - a) computes
+n - a, compares a with n - a over every word and copies one of the two into
+a fixed register with the ALU's select, so its commands and addresses do not
+depend on a. The compute stage of such
 a job takes the same number of cycles whatever the other window is doing,
 because the compute side has priority on operand memory. The load and store
 stages depend on host memory timing in every operation.
