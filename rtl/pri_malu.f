@@ -5,4 +5,5 @@ rtl/pri_ram_1p.sv
 rtl/pri_malu_pkg.sv
 rtl/pri_malu_word.sv
 rtl/pri_malu_sum.sv
+rtl/pri_malu_arith.sv
 rtl/pri_malu.sv

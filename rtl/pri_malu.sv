@@ -383,7 +383,6 @@ module pri_malu
   mod_addr_t   mod_addr;
   group_data_t mod_wdata;
   group_data_t mod_rdata;
-  logic        mod_top_q;
   logic        halt_q;
   logic        sweep_d;
   mod_addr_t   sweep_row_q;
@@ -437,266 +436,29 @@ module pri_malu
   end
 
   // ===========================================================================
-  // Sum stage
+  // Sum and carry stages
   // ===========================================================================
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Partly used, as in the read stage
-  malu_cmd_t                                             g1_cmd;
-  /* verilator lint_on UNUSEDSIGNAL */
-  decode_t                                               g1_decode;
-  logic                                                  g1_odd;
-  chunk_t    [NumCands-1:0][NumBanks-1:0][NumChunks-1:0] sum0;
-  chunk_t    [NumCands-1:0][NumBanks-1:0][NumChunks-1:0] sum1;
-  logic      [NumCands-1:0][NumBanks-1:0][NumChunks-1:0] carry0;
-  logic      [NumCands-1:0][NumBanks-1:0][NumChunks-1:0] carry1;
-  count_t    [NumCands-1:0][NumBanks-1:0]                spill_count;
-  logic      [NumCands-1:0]                              spill1_out;
-  logic      [NumCands-1:0]                              spill2_out;
-  logic      [NumCands-1:0]                              spill1_q;
-  logic      [NumCands-1:0]                              spill2_q;
-  logic                                                  g2_odd_q;
+  logic   carry_entry;
+  logic   w_push;
+  write_t carry_write;
 
-  assign g1_cmd    = entry_cmd_q[arrival.entry];
-  assign g1_decode = entry_decode_q[arrival.entry];
-  assign g1_odd    = ((arrival.group == '0) && !arrival.flush) ? operand[0][0][0] : g2_odd_q;
-
-  pri_malu_sum u_sum (
-      .decode_i     (g1_decode),
-      .group_i      (arrival.group),
-      .select_i     (g1_cmd.select),
-      .imm_index_i  (g1_cmd.imm_index),
-      .imm_value_i  (g1_cmd.imm_value),
-      .operand_i    (operand),
-      .modulus_i    (mod_rdata),
-      .modulus_top_i(mod_top_q && (arrival.group != '0)),
-      .spill1_i     (spill1_q),
-      .spill2_i     (spill2_q),
-      .sum0_o       (sum0),
-      .sum1_o       (sum1),
-      .carry0_o     (carry0),
-      .carry1_o     (carry1),
-      .spill_count_o(spill_count),
-      .spill1_o     (spill1_out),
-      .spill2_o     (spill2_out)
+  pri_malu_arith u_arith (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .halt_i        (halt_i),
+      .fire_i        (g1_fire),
+      .tag_i         (arrival),
+      .sum_cmd_i     (entry_cmd_q[arrival.entry]),
+      .sum_decode_i  (entry_decode_q[arrival.entry]),
+      .carry_cmd_i   (entry_cmd_q[carry_entry]),
+      .carry_decode_i(entry_decode_q[carry_entry]),
+      .operand_i     (operand),
+      .modulus_i     (mod_rdata),
+      .entry_o       (carry_entry),
+      .push_o        (w_push),
+      .write_o       (carry_write)
   );
-
-  // Sum stage registers
-  logic                                               g2_valid_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The read fields of the tag end here
-  tag_t                                               g2_tag_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  chunk_t [NumCands-1:0][NumBanks-1:0][NumChunks-1:0] g2_sum0_q;
-  chunk_t [NumCands-1:0][NumBanks-1:0][NumChunks-1:0] g2_sum1_q;
-  logic   [NumCands-1:0][NumBanks-1:0][NumChunks-1:0] g2_carry0_q;
-  logic   [NumCands-1:0][NumBanks-1:0][NumChunks-1:0] g2_carry1_q;
-  count_t [NumCands-1:0][NumBanks-1:0]                g2_spill_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      g2_valid_q <= 1'b0;
-    end else begin
-      g2_valid_q <= g1_fire && !halt_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (halt_i) begin
-      g2_tag_q  <= '0;
-      g2_odd_q  <= 1'b0;
-      mod_top_q <= 1'b0;
-      spill1_q  <= '0;
-      spill2_q  <= '0;
-    end else if (g1_fire) begin
-      g2_tag_q  <= arrival;
-      g2_odd_q  <= g1_odd;
-      mod_top_q <= mod_rdata[NumBanks-1][WordW-1];
-      spill1_q  <= spill1_out;
-      spill2_q  <= spill2_out;
-    end
-  end
-
-  // The sums load every cycle and are used only after a complete group, so
-  // no enable or clear sits on the adder outputs
-  always_ff @(posedge clk_i) begin
-    g2_sum0_q   <= sum0;
-    g2_sum1_q   <= sum1;
-    g2_carry0_q <= carry0;
-    g2_carry1_q <= carry1;
-    g2_spill_q  <= spill_count;
-  end
-
-  // ===========================================================================
-  // Carry stage
-  // ===========================================================================
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Partly used, as in the read stage
-  malu_cmd_t                  g2_cmd;
-  decode_t                    g2_decode;
-  /* verilator lint_on UNUSEDSIGNAL */
-  lane_t                      g2_final_lane;
-  logic                       group_in      [NumCands];
-  logic                       chunk_in      [NumCands] [ GroupChunks+1];
-  chunk_bits_t                block_carry   [NumCands] [PrefixLevels+1];
-  chunk_bits_t                block_pass    [NumCands] [PrefixLevels+1];
-  group_data_t [NumCands-1:0] g2_sum;
-  count_t                     g2_exit       [NumSigns];
-  logic        [NumSigns-1:0] g2_nonneg;
-  count_t                     g2_negatives  [NumSigns];
-  logic        [NumCands-1:0] g2_neg_mod;
-  logic        [NumCands-1:0] carry_q;
-  logic                       g2_zero;
-  logic                       zero_q;
-  cand_t                      g2_cand;
-  cand_t                      cand_q;
-  group_data_t                g2_chosen;
-  group_data_t                g2_half;
-  group_data_t                prev_q;
-  logic                       top_q;
-  write_t                     g2_write;
-
-  assign g2_cmd        = entry_cmd_q[g2_tag_q.entry];
-  assign g2_decode     = entry_decode_q[g2_tag_q.entry];
-  assign g2_final_lane = lane_t'(g2_cmd.words - word_count_t'(1));
-
-  // Chunk carries
-  // A block of chunks carries out when its sum with carry-in 0 overflows
-  // (block_carry), or when its sum with carry-in 1 does (block_pass) and a
-  // carry comes in. A prefix tree over the 64 chunks of the group gives every
-  // chunk its carry-in from the group carry-in, which is the carry of the
-  // group below or, in group 0, the +1 of a negated modulus.
-  always_comb begin
-    for (int unsigned cand = 0; cand < NumCands; cand++) begin
-      g2_neg_mod[cand] = (cand_addend(g2_decode.modular, g2_decode.k_low, g2_decode.halve, cand) ==
-                          ADD_NEG_MOD);
-      group_in[cand] = (g2_tag_q.group == '0) ? g2_neg_mod[cand] : carry_q[cand];
-
-      block_carry[cand][0] = g2_carry0_q[cand];
-      block_pass[cand][0] = g2_carry1_q[cand];
-      for (int unsigned level = 0; level < PrefixLevels; level++) begin
-        block_carry[cand][level+1] = block_carry[cand][level] | (block_pass[cand][level] &
-            (block_carry[cand][level] << (1 << level)));
-        block_pass[cand][level+1] = block_pass[cand][level] &
-            ((block_pass[cand][level] << (1 << level)) | ~(chunk_bits_t'('1) << (1 << level)));
-      end
-
-      chunk_in[cand][0] = group_in[cand];
-      for (int unsigned index = 0; index < GroupChunks; index++) begin
-        chunk_in[cand][index+1] = block_carry[cand][PrefixLevels][index] ||
-            (block_pass[cand][PrefixLevels][index] && group_in[cand]);
-      end
-
-      for (int unsigned lane = 0; lane < NumBanks; lane++) begin
-        for (int unsigned chunk = 0; chunk < NumChunks; chunk++) begin
-          g2_sum[cand][lane][chunk*ChunkW+:ChunkW] = chunk_in[cand][lane*NumChunks+chunk] ?
-              g2_sum1_q[cand][lane][chunk] : g2_sum0_q[cand][lane][chunk];
-        end
-      end
-    end
-  end
-
-  // A candidate is not negative when what left its top word covers the
-  // borrows of its negated operands. The last candidate is taken when
-  // neither of the others is, so its sign is never formed.
-  always_comb begin
-    for (int unsigned cand = 0; cand < NumSigns; cand++) begin
-      g2_negatives[cand] = count_t'(g2_decode.use_b && g2_decode.neg_b) +
-          count_t'(g2_decode.use_c) + count_t'(g2_neg_mod[cand]);
-      g2_exit[cand] = g2_spill_q[cand][g2_final_lane] +
-          count_t'(chunk_in[cand][(32'(g2_final_lane)+1)*NumChunks]);
-      g2_nonneg[cand] = (g2_exit[cand] >= g2_negatives[cand]);
-    end
-  end
-
-  // Candidate select
-  always_comb begin
-    g2_cand = 2'd0;
-    if (g2_decode.halve) begin
-      g2_cand = {1'b0, g2_odd_q};
-    end else if (g2_decode.modular) begin
-      if (g2_tag_q.redo) begin
-        g2_cand = cand_q;
-      end else if (g2_nonneg[0]) begin
-        g2_cand = 2'd0;
-      end else if (g2_nonneg[1]) begin
-        g2_cand = 2'd1;
-      end else begin
-        g2_cand = 2'd2;
-      end
-    end
-  end
-
-  always_comb begin
-    case (g2_cand)
-      2'd1:    g2_chosen = g2_sum[1];
-      2'd2:    g2_chosen = g2_sum[2];
-      default: g2_chosen = g2_sum[0];
-    endcase
-  end
-
-  always_comb begin
-    g2_zero = (g2_tag_q.group == '0) || zero_q;
-    for (int unsigned lane = 0; lane < NumBanks; lane++) begin
-      if (g2_tag_q.needed[lane] && (g2_sum[0][lane] != '0)) begin
-        g2_zero = 1'b0;
-      end
-    end
-  end
-
-  // Halving writes the group below, shifted right by one. The top word takes
-  // the bit that left the last group.
-  always_comb begin
-    for (int unsigned lane = 0; lane < NumBanks; lane++) begin
-      logic high;
-      if (g2_tag_q.flush && (lane_t'(lane) == g2_final_lane)) begin
-        high = top_q;
-      end else if (lane == NumBanks - 1) begin
-        high = g2_chosen[0][0];
-      end else begin
-        high = prev_q[lane+1][0];
-      end
-      g2_half[lane] = {high, prev_q[lane][WordW-1:1]};
-    end
-  end
-
-  always_comb begin
-    g2_write       = '0;
-    g2_write.entry = g2_tag_q.entry;
-    g2_write.row   = row_t'(g2_cmd.dest >> LaneW) + row_t'(g2_tag_q.write_group);
-    g2_write.lanes = g2_tag_q.write_lanes;
-    g2_write.done  = g2_tag_q.done;
-    g2_write.data  = g2_decode.halve ? g2_half : g2_chosen;
-    if (g2_decode.flag_cmp) begin
-      g2_write.flags.less  = !g2_nonneg[0];
-      g2_write.flags.equal = g2_zero;
-    end
-    if (g2_decode.flag_zero) begin
-      g2_write.flags.zero = g2_zero;
-      g2_write.flags.odd  = g2_odd_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (halt_i) begin
-      carry_q <= '0;
-      zero_q  <= 1'b0;
-      cand_q  <= '0;
-      prev_q  <= '0;
-      top_q   <= 1'b0;
-    end else if (g2_valid_q && !g2_tag_q.flush) begin
-      zero_q <= g2_zero;
-      prev_q <= g2_chosen;
-      for (int unsigned cand = 0; cand < NumCands; cand++) begin
-        carry_q[cand] <= chunk_in[cand][GroupChunks];
-      end
-      if (g2_tag_q.last) begin
-        cand_q <= g2_cand;
-        top_q  <= g2_odd_q ? g2_exit[1][0] : g2_exit[0][0];
-      end
-    end
-  end
 
   // ===========================================================================
   // Write stage
@@ -705,7 +467,6 @@ module pri_malu
   write_t     w_head;
   logic       w_empty;
   logic       w_full;
-  logic       w_push;
   lanes_t     w_lanes_q;
   lanes_t     w_lanes_d;
   lanes_t     w_granted;
@@ -713,8 +474,6 @@ module pri_malu
   malu_done_t done_q;
   malu_done_t done_d;
   credit_t    w_count;
-
-  assign w_push = g2_valid_q && g2_tag_q.push && !halt_i;
 
   pri_fifo #(
       .Width($bits(write_t)),
@@ -724,7 +483,7 @@ module pri_malu
       .rst_ni (rst_ni),
       .clear_i(halt_i),
       .push_i (w_push),
-      .data_i (g2_write),
+      .data_i (carry_write),
       .pop_i  (w_pop),
       .data_o (w_head),
       .empty_o(w_empty),

@@ -36,6 +36,7 @@ rtl/pri_mont.sv
 rtl/pri_malu_pkg.sv
 rtl/pri_malu_word.sv
 rtl/pri_malu_sum.sv
+rtl/pri_malu_arith.sv
 rtl/pri_malu.sv
 rtl/pri_mexp_pkg.sv
 rtl/pri_mexp_prog_pkg.sv
