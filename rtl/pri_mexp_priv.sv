@@ -102,230 +102,86 @@ module pri_mexp_priv
   end
 
   // ===========================================================================
-  // Region table
-  // ===========================================================================
-
-  // RSA_CRT: m, key from S, R^2 mod N, s, then fifteen prime registers of E
-  // words from PA, with scratch registers of S words over the first ones.
-  // DH: g, p, x, R^2, one, g R, scratch, result, ladder, x'.
-  function automatic offset_t [NumProgRegions-1:0] layout(logic is_dh, offset_t s, offset_t p,
-                                                          offset_t e, word_count_t prime_words);
-    offset_t [NumProgRegions-1:0] offset;
-    offset_t                      key;
-    offset_t                      area;
-    offset           = '0;
-    offset[PR_RAND0] = offset_t'(RandomOffset);
-    offset[PR_RAND1] = offset_t'(RandomOffset + 1);
-    if (is_dh) begin
-      offset[PR_KP]   = s;
-      offset[PR_KDP]  = 2 * s;
-      offset[PR_R2N]  = 3 * s;
-      offset[PR_ONEP] = 4 * s;
-      offset[PR_T0]   = 5 * s;
-      offset[PR_T1]   = 6 * s;
-      offset[PR_SIG]  = 7 * s;
-      offset[PR_LP0]  = 8 * s;
-      offset[PR_LP1]  = 9 * s;
-      offset[PR_LP2]  = 10 * s;
-      offset[PR_LP3]  = 11 * s;
-      offset[PR_DPB]  = 12 * s;
-    end else begin
-      key              = s;
-      area             = 4 * s + 5 * p + offset_t'(4);
-      offset[PR_KP]    = key;
-      offset[PR_KQ]    = key + p;
-      offset[PR_KDP]   = key + 2 * p;
-      offset[PR_KDQ]   = key + 3 * p;
-      offset[PR_KQINV] = key + 4 * p;
-      offset[PR_KN]    = key + 5 * p;
-      offset[PR_KE]    = 2 * s + 5 * p;
-      offset[PR_R2N]   = 2 * s + 5 * p + offset_t'(4);
-      offset[PR_SIG]   = 3 * s + 5 * p + offset_t'(4);
-      offset[PR_DPB]   = area;
-      offset[PR_DQB]   = area + e;
-      offset[PR_YH]    = area + 2 * e;
-      offset[PR_MH]    = area + 3 * e;
-      offset[PR_LP0]   = area + 4 * e;
-      offset[PR_LP1]   = area + 5 * e;
-      offset[PR_LQ0]   = area + 6 * e;
-      offset[PR_LQ1]   = area + 7 * e;
-      offset[PR_R2P]   = area + 8 * e;
-      offset[PR_ONEP]  = area + 9 * e;
-      offset[PR_R2Q]   = area + 10 * e;
-      offset[PR_LP2]   = area + 11 * e;
-      offset[PR_LP3]   = area + 12 * e;
-      offset[PR_LQ2]   = area + 13 * e;
-      offset[PR_LQ3]   = area + 14 * e;
-      for (int unsigned k = 0; k < 7; k++) begin
-        offset[int'(PR_T0)+k] = area + offset_t'(k) * s;
-      end
-      // High halves of y and m, read by the ALU from any word
-      offset[PR_YHI] = offset[PR_SIG] + offset_t'(prime_words);
-      offset[PR_MHI] = offset_t'(prime_words);
-    end
-    return offset;
-  endfunction
-
-  opmem_addr_t [NumProgRegions-1:0] region_q;
-  offset_t     [NumProgRegions-1:0] offsets;
-
-  assign offsets = layout(is_dh_q, pad_n_q, pad_p_q, pad_e_q, words_p_q);
-
-  // ===========================================================================
   // Sequencer registers
   // ===========================================================================
 
-  priv_state_e              state_q;
-  priv_state_e              state_d;
-  pc_t                      pc_q;
-  pc_t                      pc_d;
-  prog_step_t               step_q;
-  size_bits_t               repeat_q;
-  size_bits_t               repeat_d;
-  logic                     alternate_q;
-  logic                     alternate_d;
-  logic        [       3:0] pending_q;
-  logic        [       3:0] pending_d;
-  logic                     wait_alu_q;
-  logic                     wait_alu_d;
-  status_e                  status_q;
-  status_e                  status_d;
-  logic                     zero_q;
-  logic                     zero_d;
-  logic                     even_q;
-  logic                     even_d;
-  logic                     length_q;
-  logic                     length_d;
-  logic                     range_in_q;
-  logic                     range_in_d;
-  logic                     exponent_q;
-  logic                     exponent_d;
-  logic                     verify_ok_q;
-  logic                     verify_ok_d;
-  logic                     range_ok_q;
-  logic                     range_ok_d;
-  size_bits_t               exp_bits_q;
-  logic        [CycleW-1:0] timer_q;
-  logic        [CycleW-1:0] product_q;
-  logic        [CycleW-1:0] deadline_q;
-  logic                     verify_seen_q;
-  logic                     verify_seen_d;
+  priv_state_e                      state_q;
+  priv_state_e                      state_d;
+  pc_t                              pc_q;
+  pc_t                              pc_d;
+  prog_step_t                       step_q;
+  size_bits_t                       repeat_q;
+  size_bits_t                       repeat_d;
+  logic                             alternate_q;
+  logic                             alternate_d;
+  logic        [               3:0] pending_q;
+  logic        [               3:0] pending_d;
+  logic                             wait_alu_q;
+  logic                             wait_alu_d;
+  status_e                          status_q;
+  status_e                          status_d;
+  logic                             zero_q;
+  logic                             zero_d;
+  logic                             even_q;
+  logic                             even_d;
+  logic                             length_q;
+  logic                             length_d;
+  logic                             range_in_q;
+  logic                             range_in_d;
+  logic                             exponent_q;
+  logic                             exponent_d;
+  logic                             verify_ok_q;
+  logic                             verify_ok_d;
+  logic                             range_ok_q;
+  logic                             range_ok_d;
+  size_bits_t                       exp_bits_q;
+  logic        [        CycleW-1:0] timer_q;
+  logic        [        CycleW-1:0] product_q;
+  logic        [        CycleW-1:0] deadline_q;
+  logic                             verify_seen_q;
+  logic                             verify_seen_d;
 
   // ===========================================================================
-  // Step command
+  // Region addresses and step command
   // ===========================================================================
 
-  prog_step_t               step;
-  logic                     cond_true;
-  word_count_t              step_words;
-  opmem_addr_t              addr_a;
-  opmem_addr_t              addr_b;
-  opmem_addr_t              addr_c;
-  opmem_addr_t              addr_dest;
-  size_bits_t               top_bit;
-  malu_cmd_t                alu_cmd;
-  mont_cmd_t                mul_cmd;
-  blind_req_t               blind_req;
-  logic        [       3:0] mul_targets;
-  logic        [       1:0] mod_id;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Registered in the address unit. The outputs read only the ladder and
+  // verify regions.
+  opmem_addr_t [NumProgRegions-1:0] region_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  prog_step_t                       step;
+  logic                             cond_true;
+  malu_cmd_t                        alu_cmd;
+  mont_cmd_t                        mul_cmd;
+  blind_req_t                       blind_req;
+  logic        [               3:0] mul_targets;
 
-  assign step    = is_dh_q ? dh_step(pc_q) : crt_step(pc_q);
-  assign top_bit = size_bits_q - size_bits_t'(1);
+  assign step = is_dh_q ? dh_step(pc_q) : crt_step(pc_q);
 
-  always_comb begin
-    unique case (step_q.cond)
-      CD_PARTIAL: cond_true = (size_bits_q[5:0] != '0);
-      CD_DUAL:    cond_true = dual_q;
-      CD_SINGLE:  cond_true = !dual_q;
-      default:    cond_true = 1'b1;
-    endcase
-
-    unique case (step_q.size)
-      SZ_P:     step_words = words_p_q;
-      SZ_N_PAD: step_words = word_count_t'(pad_n_q);
-      SZ_FOUR:  step_words = word_count_t'(4);
-      default:  step_words = words_n_q;
-    endcase
-
-    unique case (step_q.modulus)
-      MD_P:    mod_id = ModIdP;
-      MD_Q:    mod_id = ModIdQ;
-      default: mod_id = ModIdN;
-    endcase
-
-    // Squarings alternate between the a and dest regions. The command is
-    // registered as it issues, so it follows the next value.
-    addr_a    = region_q[step_q.a];
-    addr_b    = region_q[step_q.b];
-    addr_c    = region_q[step_q.c];
-    addr_dest = region_q[step_q.dest];
-    if (alternate_d) begin
-      addr_a    = region_q[step_q.dest];
-      addr_b    = region_q[step_q.dest];
-      addr_dest = region_q[step_q.a];
-    end
-  end
-
-  always_comb begin
-    alu_cmd             = '0;
-    alu_cmd.op          = step_q.alu_op;
-    alu_cmd.mod_context = ModContext;
-    alu_cmd.words       = step_words;
-    alu_cmd.src_a       = addr_a;
-    alu_cmd.src_b       = addr_b;
-    alu_cmd.src_c       = addr_c;
-    alu_cmd.dest        = addr_dest;
-    unique case (step_q.imm)
-      IM_ONE:  alu_cmd.imm_value = word_t'(1);
-      IM_TOP: begin
-        alu_cmd.imm_index = 6'(top_bit >> 6);
-        alu_cmd.imm_value = word_t'(1) << top_bit[5:0];
-      end
-      IM_LIMIT: begin
-        alu_cmd.imm_index = 6'(size_bits_q >> 6);
-        alu_cmd.imm_value = word_t'(1) << size_bits_q[5:0];
-      end
-      IM_SEED: begin
-        alu_cmd.imm_index = {4'd0, delta_q, 1'b0};
-        alu_cmd.imm_value = word_t'(1);
-      end
-      default: alu_cmd.imm_value = '0;
-    endcase
-  end
-
-  always_comb begin
-    mul_cmd            = '0;
-    mul_cmd.owner      = OWN_MEXP;
-    mul_cmd.mod_id     = mod_id;
-    mul_cmd.words      = step_words;
-    mul_cmd.src_a.addr = addr_a;
-    mul_cmd.src_b.addr = addr_b;
-    mul_cmd.dest_a     = addr_dest;
-    mul_targets        = 4'b0001;
-    if (step_q.kind == SK_LOAD) begin
-      mul_cmd.op = MC_MOD_LOAD;
-      mul_cmd.slot = {1'b0, step_q.context1};
-      mul_cmd.both_halves = (step_q.modulus != MD_N) ||
-          (step_words > word_count_t'(BothHalvesMaxWords));
-      mul_targets = 4'b0001 << step_q.context1;
-      if (mul_cmd.both_halves && (step_words <= word_count_t'(BothHalvesMaxWords))) begin
-        mul_targets = 4'b0101 << step_q.context1;
-      end
-    end else begin
-      mul_cmd.op   = MC_MUL;
-      mul_cmd.slot = MontSlot;
-    end
-  end
-
-  always_comb begin
-    blind_req          = '0;
-    blind_req.op       = (step_q.kind == SK_READ) ? BL_READ : BL_BLIND;
-    blind_req.words    = step_words;
-    blind_req.exponent = addr_a;
-    blind_req.modulus  = addr_b;
-    blind_req.random   = addr_c;
-    blind_req.dest     = addr_dest;
-  end
+  pri_mexp_priv_addr u_addr (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .load_i       (state_q == PS_LAYOUT),
+      .window_i     (window_q),
+      .is_dh_i      (is_dh_q),
+      .pad_n_i      (pad_n_q),
+      .pad_p_i      (pad_p_q),
+      .pad_e_i      (pad_e_q),
+      .step_i       (step_q),
+      .alternate_i  (alternate_d),
+      .size_bits_i  (size_bits_q),
+      .words_n_i    (words_n_q),
+      .words_p_i    (words_p_q),
+      .dual_i       (dual_q),
+      .delta_i      (delta_q),
+      .region_o     (region_q),
+      .cond_true_o  (cond_true),
+      .alu_cmd_o    (alu_cmd),
+      .mul_cmd_o    (mul_cmd),
+      .mul_targets_o(mul_targets),
+      .blind_req_o  (blind_req)
+  );
 
   // ===========================================================================
   // Command registers
@@ -553,11 +409,6 @@ module pri_mexp_priv
   always_ff @(posedge clk_i) begin
     if (issue) pending_load_q <= mul_targets;
     if (state_q == PS_FETCH) step_q <= step;
-    if (state_q == PS_LAYOUT) begin
-      for (int unsigned k = 0; k < NumProgRegions; k++) begin
-        region_q[k] <= {window_q, offsets[k]};
-      end
-    end
     if ((state_q == PS_WAIT) && (step_q.kind == SK_READ) && blind_done_i.valid) begin
       exp_bits_q <= '0;
       for (int unsigned bit_index = 0; bit_index < WordW; bit_index++) begin
