@@ -641,6 +641,23 @@ void latency(Bench &bench) {
   }
 }
 
+// Holds halt for at least four cycles and until the unit is idle
+void halt_until_idle(Bench &bench) {
+  bench.halting = true;
+  bench.top->halt_i = 1;
+  int waited = 0;
+  while (!bench.top->idle_o || waited < 4) {
+    bench.step();
+    if (++waited > kHaltIdleCycles) {
+      bench.fail("not idle within " + std::to_string(kHaltIdleCycles) + " cycles of halt");
+      break;
+    }
+  }
+  bench.top->halt_i = 0;
+  bench.step();
+  bench.halting = false;
+}
+
 // Halt in the middle of a stream: no done for dropped commands, idle soon
 // after, and the unit works again once the modulus is reloaded
 void halt(Bench &bench) {
@@ -656,20 +673,8 @@ void halt(Bench &bench) {
       Words b = bn_to_words(edges[6].get(), s);
       run_command(bench, slots, kAddSub, 0, s, a, b, a, false);
       for (int i = 0; i < delay; i++) bench.step();
-      bench.halting = true;
-      bench.top->halt_i = 1;
       bench.pending.clear();
-      int waited = 0;
-      while (!bench.top->idle_o || waited < 4) {
-        bench.step();
-        if (++waited > kHaltIdleCycles) {
-          bench.fail("not idle within " + std::to_string(kHaltIdleCycles) + " cycles of halt");
-          break;
-        }
-      }
-      bench.top->halt_i = 0;
-      bench.step();
-      bench.halting = false;
+      halt_until_idle(bench);
       for (int i = 0; i < 4; i++) bench.step();
       load_modulus(bench, 0, n.get(), s);
       run_command(bench, slots, kSub, 0, s, a, b, a, false);
@@ -694,19 +699,7 @@ void zeroize(Bench &bench) {
     odd[s - 1] >>= 1;
     run_command(bench, slots, kHalve, 0, s, odd, odd, odd, false);
     bench.drain();
-    bench.halting = true;
-    bench.top->halt_i = 1;
-    int waited = 0;
-    while (!bench.top->idle_o || waited < 4) {
-      bench.step();
-      if (++waited > kHaltIdleCycles) {
-        bench.fail("not idle within " + std::to_string(kHaltIdleCycles) + " cycles of halt");
-        break;
-      }
-    }
-    bench.top->halt_i = 0;
-    bench.step();
-    bench.halting = false;
+    halt_until_idle(bench);
     for (int context = 0; context < 2; context++) {
       BN_zero(bench.modulus[context].get());
       run_command(bench, slots, kHalve, context, s, odd, odd, odd, false);
