@@ -21,6 +21,10 @@ module pri_cmd_arb #(
     // Drops every held command, for a halt
     input logic flush_i,
 
+    // Compute start and the issuer of the new job
+    input logic start_i,
+    input logic start_grant_i,
+
     output logic             valid_o,
     input  logic             ready_i,
     output logic [Width-1:0] cmd_o,
@@ -44,10 +48,14 @@ module pri_cmd_arb #(
   assign push       = |(valid_i & ready_o);
 
   // The grant moves to a waiting issuer when the holder has nothing to send
-  // or has just been served, so two busy issuers alternate.
+  // or has just been served, so two busy issuers alternate. At compute start
+  // it goes to the issuer of the new job. Otherwise the previous job's last
+  // holder would cost the first command a cycle, and private-key jobs would
+  // take one cycle more after a job of the other sequencer.
   always_comb begin
     grant_d = grant_q;
     if (valid_i[!grant_q] && (!valid_i[grant_q] || push)) grant_d = !grant_q;
+    if (start_i) grant_d = start_grant_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -86,6 +94,7 @@ module pri_cmd_arb #(
   // ===========================================================================
 
   `PRI_ASSERT(one_issuer_served, !(ready_o[0] && ready_o[1]))
+  `PRI_ASSERT(start_when_drained, start_i |-> empty && (valid_i == '0))
   `PRI_ASSERT_HANDSHAKE(issue, valid_o, ready_i, cmd_o, clk_i, (rst_ni && !flush_i))
 
 endmodule

@@ -636,34 +636,38 @@ module primrose_pka
   pri_cmd_arb #(
       .Width($bits(mont_cmd_t))
   ) u_mont_arb (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(mont_issue_valid),
-      .ready_o(mont_issue_ready),
-      .cmd_i  (mont_issue),
-      .flush_i(halt),
-      .valid_o(mont_cmd_valid),
-      .ready_i(mont_cmd_ready),
-      .cmd_o  (mont_cmd),
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (mont_issue_valid),
+      .ready_o      (mont_issue_ready),
+      .cmd_i        (mont_issue),
+      .flush_i      (halt),
+      .start_i      (compute_start),
+      .start_grant_i(curve_job),
+      .valid_o      (mont_cmd_valid),
+      .ready_i      (mont_cmd_ready),
+      .cmd_o        (mont_cmd),
       /* verilator lint_off PINCONNECTEMPTY */
       // Slot done pulses need no issuer
-      .owner_o()
+      .owner_o      ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
   pri_cmd_arb #(
       .Width($bits(malu_cmd_t))
   ) u_malu_arb (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(malu_issue_valid),
-      .ready_o(malu_issue_ready),
-      .cmd_i  (malu_issue),
-      .flush_i(halt),
-      .valid_o(malu_cmd_valid),
-      .ready_i(malu_cmd_ready),
-      .cmd_o  (malu_cmd),
-      .owner_o(malu_owner)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (malu_issue_valid),
+      .ready_o      (malu_issue_ready),
+      .cmd_i        (malu_issue),
+      .flush_i      (halt),
+      .start_i      (compute_start),
+      .start_grant_i(curve_job),
+      .valid_o      (malu_cmd_valid),
+      .ready_i      (malu_cmd_ready),
+      .cmd_o        (malu_cmd),
+      .owner_o      (malu_owner)
   );
 
   // pri_malu holds at most two commands and a done in flight
