@@ -1295,6 +1295,7 @@ int main(int argc, char **argv) {
     svc_inversions(bench, long_run);
     svc_halt(bench);
   });
+  step("Grant at start", [&] { grant_at_start(bench); });
   if (long_run) {
     step("RSA_CRT 2048", [&] { crt_size(bench, 2048, true, true); });
     step("DH 2048", [&] { dh_size(bench, 2048, true); });

@@ -268,36 +268,29 @@ module tb_compute
       .state_chk_o      (state_chk[3])
   );
 
-  // Array command arbiter
-  // Round-robin between pri_mexp and the second issuer, holding a refused
-  // command so that the array port sees a stable request.
-  logic other_turn_q;
-  logic hold_q;
-  logic hold_other_q;
-  logic pick_other;
+  // Array command merge of the top level, pri_mexp as issuer 0 and the
+  // second issuer as issuer 1. Every job of this testbench belongs to
+  // pri_mexp, so the grant goes to issuer 0 at its start.
+  pri_cmd_arb #(
+      .Width($bits(mont_cmd_t))
+  ) u_mont_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      ({other_cmd_valid_i, mexp_cmd_valid}),
+      .ready_o      ({other_cmd_ready_o, mexp_cmd_ready}),
+      .cmd_i        ({other_cmd_i, mexp_cmd}),
+      .flush_i      (halt_i),
+      .start_i      (start_i),
+      .start_grant_i(1'b0),
+      .valid_o      (mont_cmd_valid),
+      .ready_i      (mont_cmd_ready),
+      .cmd_o        (mont_cmd),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .owner_o      ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
-  always_comb begin
-    pick_other = other_cmd_valid_i && (!mexp_cmd_valid || other_turn_q);
-    if (hold_q) pick_other = hold_other_q;
-  end
-
-  assign mont_cmd_valid    = pick_other ? other_cmd_valid_i : mexp_cmd_valid;
-  assign mont_cmd          = pick_other ? other_cmd_i : mexp_cmd;
-  assign mexp_cmd_ready    = mont_cmd_ready && !pick_other;
-  assign other_cmd_ready_o = mont_cmd_ready && pick_other;
-  assign mont_done_o       = mont_done;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      other_turn_q <= 1'b0;
-      hold_q       <= 1'b0;
-      hold_other_q <= 1'b0;
-    end else begin
-      hold_q       <= mont_cmd_valid && !mont_cmd_ready && !halt_i;
-      hold_other_q <= pick_other;
-      if (mont_cmd_valid && mont_cmd_ready) other_turn_q <= !pick_other;
-    end
-  end
+  assign mont_done_o = mont_done;
 
   assign svc_done_valid_o  = svc_done.valid;
   assign svc_done_status_o = svc_done.status;

@@ -497,3 +497,91 @@ void svc_halt(Bench &bench) {
   Bn x = bench.random_below(mod.m.get());
   run_service(bench, mod, x.get(), false, false, "P-256 p after the halts");
 }
+
+// =============================================================================
+// Grant left by the second issuer
+// =============================================================================
+
+// Squaring chains of the second issuer alone in window 0, so that it is the
+// last holder of the array command grant when the next job starts
+void second_issuer_last(Bench &bench) {
+  auto *top = bench.top;
+  top->job_window_i = 0;
+  top->owner_map_i = 0xe;
+  top->compute_active_i = 1;
+  OtherIssuer other;
+  other.setup(bench, 512);
+  for (int i = 0; i < 600; i++) {
+    other.drive(bench);
+    top->clk_i = 0;
+    top->eval();
+    other.accepted(bench);
+    bench.step();
+    other.observe(bench);
+  }
+  other.running = false;
+  for (int i = 0; i < 2000 && !other.quiet(); i++) {
+    other.drive(bench);
+    top->clk_i = 0;
+    top->eval();
+    other.accepted(bench);
+    bench.step();
+    other.observe(bench);
+  }
+  top->other_cmd_valid_i = 0;
+  for (int i = 0; i < 4; i++) bench.step();
+  top->compute_active_i = 0;
+  top->owner_map_i = 0;
+  bench.step();
+  int products = other.check(bench);
+  if (!other.quiet() || products < 3) {
+    bench.fail("second issuer ran " + std::to_string(products) + " products before the job");
+  }
+}
+
+// RSA_CRT and DH with the same inputs, first after a job of pri_mexp and
+// then after the second issuer, must take the same cycles
+void grant_at_start(Bench &bench) {
+  bench.top->owner_map_i = 0;
+  CrtKey key = crt_key(bench, 1024, 65537, false);
+  Bn m = bench.random_below(key.n.get());
+  uint64_t random[2] = {bench.rng(), bench.rng()};
+  auto crt = [&](const std::string &name) {
+    PrivateJob job = crt_job(bench, key, 1024, bn_copy(m.get()), name);
+    job.window = 1;
+    job.random[0] = random[0];
+    job.random[1] = random[1];
+    return run_crt(bench, std::move(job));
+  };
+  PrivateJob dh_first = dh_job(bench, 1024, "DH 1024 after pri_mexp");
+  auto dh = [&](const std::string &name) {
+    PrivateJob job = dh_job(bench, 1024, name);
+    job.window = 1;
+    job.p = bn_copy(dh_first.p.get());
+    job.dp = bn_copy(dh_first.dp.get());
+    job.input = bn_copy(dh_first.input.get());
+    job.random[0] = dh_first.random[0];
+    return run_dh(bench, std::move(job));
+  };
+
+  mod_mul(bench, 256);
+  uint64_t crt_alone = crt(std::string("RSA_CRT 1024 after pri_mexp"));
+  second_issuer_last(bench);
+  uint64_t crt_after = crt(std::string("RSA_CRT 1024 after the second issuer"));
+  uint64_t dh_alone = dh(std::string("DH 1024 after pri_mexp"));
+  second_issuer_last(bench);
+  uint64_t dh_after = dh(std::string("DH 1024 after the second issuer"));
+
+  bench.jobs_run++;
+  if (crt_alone == crt_after && dh_alone == dh_after) {
+    bench.jobs_passed++;
+    printf("  %-44s ok, %llu and %llu cycles\n", "cycles independent of the last issuer",
+           (unsigned long long)crt_alone, (unsigned long long)dh_alone);
+  } else {
+    bench.failed_jobs.push_back("cycle count depends on the previous issuer");
+    printf("  %-44s FAIL RSA_CRT %llu then %llu, DH %llu then %llu\n",
+           "cycles independent of the last issuer", (unsigned long long)crt_alone,
+           (unsigned long long)crt_after, (unsigned long long)dh_alone,
+           (unsigned long long)dh_after);
+  }
+}

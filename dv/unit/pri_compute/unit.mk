@@ -18,7 +18,7 @@ $(COMPUTE_BUILD)/compute.f: $(COMPUTE_LISTS)
 $(COMPUTE_BUILD)/obj/Vtb_compute: $(COMPUTE_BUILD)/compute.f $(wildcard $(ROOT)/rtl/*.sv) \
 	$(COMPUTE_DIR)/tb_compute.sv $(COMPUTE_DIR)/tb_compute.cpp $(COMPUTE_DIR)/tb_compute_svc.h
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 -Wno-fatal \
-	  -f $(COMPUTE_BUILD)/compute.f dv/unit/pri_compute/tb_compute.sv \
+	  -f $(COMPUTE_BUILD)/compute.f rtl/pri_cmd_arb.sv dv/unit/pri_compute/tb_compute.sv \
 	  $(COMPUTE_DIR)/tb_compute.cpp --top-module tb_compute -Mdir $(COMPUTE_BUILD)/obj \
 	  -CFLAGS -std=c++17 -MAKEFLAGS OPT_FAST=-O1 -LDFLAGS -lcrypto
 
