@@ -161,6 +161,7 @@ module pri_guard
   compute_done_t                            done_d;
   compute_done_t                            done_q;
   logic                                     alarm_q;
+  logic                                     halt_q;
   logic                                     in_job;
   logic                                     all_idle;
 
@@ -214,16 +215,19 @@ module pri_guard
       settle_q   <= '0;
       done_q     <= '0;
       alarm_q    <= 1'b0;
+      halt_q     <= 1'b0;
     end else begin
       state_q    <= state_d;
       captured_q <= captured_d;
       settle_q   <= settle_d;
       done_q     <= done_d;
       alarm_q    <= alarm_q || (|mismatch_q);
+      halt_q     <= (state_d == GD_HALT);
     end
   end
 
-  assign halt_o         = (state_q == GD_HALT);
+  // Halt comes straight from a register, because it fans out to every unit
+  assign halt_o         = halt_q;
   assign compute_done_o = done_q;
   assign alarm_o        = alarm_q;
 
@@ -237,6 +241,7 @@ module pri_guard
   `PRI_ASSERT(done_only_in_job, compute_done_o.valid |-> (state_q == GD_DONE))
   `PRI_ASSERT(done_is_single_pulse, compute_done_o.valid |=> !compute_done_o.valid)
   `PRI_ASSERT(halt_ends_with_done, $fell(halt_o) |-> compute_done_o.valid)
+  `PRI_ASSERT(halt_is_state, halt_q == (state_q == GD_HALT))
   `PRI_ASSERT(fault_done_after_idle, $fell(halt_o) |-> $past(all_idle))
 
 endmodule
