@@ -20,6 +20,10 @@ module pri_mont_column
   localparam int unsigned VecW = DigitW + CarryW;
   localparam int unsigned Levels = tree_levels(Terms);
   localparam int unsigned TreeStages = column_latency(Terms, StageLevels) - 1;
+  // The word add is split in chunks of a quarter word, whose sums are taken
+  // in the last tree stage and resolved by a lookahead in the stage after it
+  localparam int unsigned ChunkW = (DigitW % 4 == 0) ? DigitW / 4 : DigitW;
+  localparam int unsigned Chunks = DigitW / ChunkW;
 
   function automatic int unsigned count_at(int unsigned level);
     int unsigned count;
@@ -35,11 +39,15 @@ module pri_mont_column
   // ===========================================================================
 
   // The column sum is below 2^VecW, so every vector is kept modulo 2^VecW.
-  logic [VecW-1:0] stage_q[TreeStages][Terms];
+  // Each stage registers only the vectors that its levels leave.
+  logic [VecW-1:0] stage_out  [TreeStages][Terms];
+  logic [VecW-1:0] last_sum;
+  logic [VecW-1:0] last_carry;
 
   for (genvar stage = 0; stage < TreeStages; stage++) begin : g_stage
     localparam int unsigned First = stage * StageLevels;
     localparam int unsigned Last = (First + StageLevels < Levels) ? First + StageLevels : Levels;
+    localparam int unsigned Outputs = count_at(Last);
 
     logic [VecW-1:0] tree    [Levels+1] [Terms];
     logic [VecW-1:0] stage_in[   Terms];
@@ -47,7 +55,7 @@ module pri_mont_column
     if (stage == 0) begin : g_first
       assign stage_in = terms_i;
     end else begin : g_next
-      assign stage_in = stage_q[stage-1];
+      assign stage_in = stage_out[stage-1];
     end
 
     always_comb begin
@@ -69,32 +77,82 @@ module pri_mont_column
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      stage_q[stage] <= tree[Last];
+    if (stage + 1 < TreeStages) begin : g_register
+      logic [VecW-1:0] vector_q[Outputs];
+
+      always_ff @(posedge clk_i) begin
+        for (int unsigned j = 0; j < Outputs; j++) vector_q[j] <= tree[Last][j];
+      end
+
+      for (genvar j = 0; j < Terms; j++) begin : g_out
+        if (j < Outputs) begin : g_used
+          assign stage_out[stage][j] = vector_q[j];
+        end else begin : g_empty
+          assign stage_out[stage][j] = '0;
+        end
+      end
+    end else begin : g_final
+      // The last stage feeds the chunk sums alone
+      for (genvar j = 0; j < Terms; j++) begin : g_out
+        assign stage_out[stage][j] = '0;
+      end
+      assign last_sum   = tree[Last][0];
+      assign last_carry = (Outputs > 1) ? tree[Last][1] : '0;
     end
   end
 
   // ===========================================================================
-  // Word add, carry bits selected by its carry out
+  // Chunk sums, generate and propagate of the two vectors
   // ===========================================================================
 
-  logic [VecW-1:0] sum;
-  logic [VecW-1:0] carry;
+  logic [ChunkW-1:0] sum0_q  [Chunks];
+  logic [ChunkW-1:0] sum1_q  [Chunks];
+  logic [Chunks-1:0] gen_q;
+  logic [Chunks-1:0] prop_q;
+  logic [CarryW-1:0] high0_q;
+  logic [CarryW-1:0] high1_q;
 
-  assign sum   = stage_q[TreeStages-1][0];
-  assign carry = (count_at(Levels) > 1) ? stage_q[TreeStages-1][1] : '0;
+  always_ff @(posedge clk_i) begin
+    for (int unsigned k = 0; k < Chunks; k++) begin
+      {gen_q[k], sum0_q[k]} <= {1'b0, last_sum[ChunkW*k+:ChunkW]} +
+          {1'b0, last_carry[ChunkW*k+:ChunkW]};
+      {prop_q[k], sum1_q[k]} <= {1'b0, last_sum[ChunkW*k+:ChunkW]} +
+          {1'b0, last_carry[ChunkW*k+:ChunkW]} + (ChunkW + 1)'(1'b1);
+    end
+    high0_q <= last_sum[VecW-1:DigitW] + last_carry[VecW-1:DigitW];
+    high1_q <= last_sum[VecW-1:DigitW] + last_carry[VecW-1:DigitW] + CarryW'(1'b1);
+  end
 
-  logic [  DigitW:0] word_sum;
-  logic [CarryW-1:0] high_sum;
+  // ===========================================================================
+  // Word resolved by lookahead, carry bits selected by its carry out
+  // ===========================================================================
+
+  logic [Chunks-1:0] group_gen;
+  logic [Chunks-1:0] group_prop;
+  logic [DigitW-1:0] word;
+
+  // Kogge-Stone prefix. Prop includes gen, so the OR form is exact.
+  always_comb begin
+    group_gen  = gen_q;
+    group_prop = prop_q;
+    for (int unsigned span = 1; span < Chunks; span = span * 2) begin
+      for (int unsigned k = Chunks - 1; k >= span; k--) begin
+        group_gen[k]  = group_gen[k] | (group_prop[k] & group_gen[k-span]);
+        group_prop[k] = group_prop[k] & group_prop[k-span];
+      end
+    end
+    word[ChunkW-1:0] = sum0_q[0];
+    for (int unsigned k = 1; k < Chunks; k++) begin
+      word[ChunkW*k+:ChunkW] = group_gen[k-1] ? sum1_q[k] : sum0_q[k];
+    end
+  end
+
   logic [DigitW-1:0] word_q;
   logic [CarryW-1:0] carry_out_q;
 
-  assign word_sum = {1'b0, sum[DigitW-1:0]} + {1'b0, carry[DigitW-1:0]};
-  assign high_sum = sum[VecW-1:DigitW] + carry[VecW-1:DigitW];
-
   always_ff @(posedge clk_i) begin
-    word_q      <= word_sum[DigitW-1:0];
-    carry_out_q <= word_sum[DigitW] ? high_sum + 1'b1 : high_sum;
+    word_q      <= word;
+    carry_out_q <= group_gen[Chunks-1] ? high1_q : high0_q;
   end
 
   assign word_o  = word_q;
