@@ -9,6 +9,11 @@ rtl/pri_mont_column.sv
 rtl/pri_mont_wide_add.sv
 rtl/pri_mont_quotient.sv
 rtl/pri_mont_half_file.sv
+rtl/pri_mont_half_operands.sv
+rtl/pri_mont_half_sums.sv
+rtl/pri_mont_half_retire.sv
+rtl/pri_mont_half_arrive.sv
+rtl/pri_mont_half_written.sv
 rtl/pri_mont_half_seq.sv
 rtl/pri_mont_half_issue.sv
 rtl/pri_mont_half_accum.sv

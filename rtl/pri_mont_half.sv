@@ -51,7 +51,6 @@ module pri_mont_half
   localparam int unsigned Products = K * (K + 1) / 2;
   localparam int unsigned CarryW = 4;
   localparam int unsigned Ports = 4;
-  localparam int unsigned LoadPorts = Ports / Groups;
   localparam int unsigned SumLat = 2;
   localparam int unsigned BlockLat = column_latency(2 * K, 3) + 2;
   localparam int unsigned WipeCycles = 16;
@@ -123,148 +122,55 @@ module pri_mont_half
     end
   end
 
-  function automatic logic [EntryW-1:0] operand_entry(logic context_id, logic [IndexW-1:0] index);
-    return EntryW'((context_id ? Entries / 2 : 0) + 32'(index) / Groups);
-  endfunction
-
   // ===========================================================================
   // Operand files: A (and D), B (and T), N
   // ===========================================================================
-
-  localparam int unsigned AWrites = LoadPorts + 1;
-
-  logic              a_write_valid    [Groups] [  AWrites];
-  logic [EntryW-1:0] a_write_entry    [Groups] [  AWrites];
-  logic [DigitW-1:0] a_write_data     [Groups] [  AWrites];
-  logic              b_write_valid    [Groups] [  AWrites];
-  logic [EntryW-1:0] b_write_entry    [Groups] [  AWrites];
-  logic [DigitW-1:0] b_write_data     [Groups] [  AWrites];
-  logic              n_write_valid    [Groups] [LoadPorts];
-  logic [EntryW-1:0] n_write_entry    [Groups] [LoadPorts];
-  logic [DigitW-1:0] n_write_data     [Groups] [LoadPorts];
 
   logic              final_write_valid[Groups];
   logic [EntryW-1:0] final_write_entry[Groups];
   logic [DigitW-1:0] final_sum        [Groups];
   logic [DigitW-1:0] final_difference [Groups];
-
-  always_comb begin
-    for (int unsigned g = 0; g < Groups; g++) begin
-      for (int unsigned port = 0; port < LoadPorts; port++) begin
-        logic [1:0] p;
-        logic       valid;
-        p                      = 2'(port * Groups + g);
-        valid                  = load_valid_q[p];
-        a_write_valid[g][port] = valid && load_operand_q == OS_A;
-        b_write_valid[g][port] = valid && load_operand_q == OS_B;
-        n_write_valid[g][port] = valid && load_operand_q == OS_N;
-        a_write_entry[g][port] = operand_entry(load_context_q, load_index_q[p]);
-        b_write_entry[g][port] = a_write_entry[g][port];
-        n_write_entry[g][port] = a_write_entry[g][port];
-        a_write_data[g][port]  = load_data_q[p];
-        b_write_data[g][port]  = load_data_q[p];
-        n_write_data[g][port]  = load_data_q[p];
-      end
-      a_write_valid[g][LoadPorts] = final_write_valid[g];
-      a_write_entry[g][LoadPorts] = final_write_entry[g];
-      a_write_data[g][LoadPorts]  = final_difference[g];
-      b_write_valid[g][LoadPorts] = final_write_valid[g];
-      b_write_entry[g][LoadPorts] = final_write_entry[g];
-      b_write_data[g][LoadPorts]  = final_sum[g];
-    end
-  end
-
   logic [EntryW-1:0] a_entry;
   logic [EntryW-1:0] n_entry;
-  logic [EntryW-1:0] a_read_entry [Groups] [1];
-  logic [DigitW-1:0] a_read_data  [Groups] [1];
-  logic [EntryW-1:0] b_read_entry [Groups] [2];
-  logic [DigitW-1:0] b_read_data  [Groups] [2];
-  logic [EntryW-1:0] n_read_entry [Groups] [2];
-  logic [DigitW-1:0] n_read_data  [Groups] [2];
-  logic [EntryW-1:0] b_entry      [     2];
-  logic [EntryW-1:0] final_n_entry[Groups];
+  logic [EntryW-1:0] b_entry          [     2];
+  logic [EntryW-1:0] final_n_entry    [Groups];
   logic [EntryW-1:0] pair_entry;
-  logic [DigitW-1:0] a_pair_data  [Groups] [2];
-  logic [DigitW-1:0] b_pair_data  [Groups] [2];
-  logic [DigitW-1:0] n_pair_unused[Groups] [2];
+  logic [DigitW-1:0] a_data           [Groups];
+  logic [DigitW-1:0] n_data           [Groups];
+  logic [DigitW-1:0] final_n          [Groups];
+  logic [DigitW-1:0] b_data           [     2] [Groups];
+  logic [DigitW-1:0] a_pair_data      [Groups] [     2];
+  logic [DigitW-1:0] b_pair_data      [Groups] [     2];
 
-  for (genvar g = 0; g < Groups; g++) begin : g_group
-    assign a_read_entry[g][0] = a_entry;
-    assign b_read_entry[g][0] = b_entry[0];
-    assign b_read_entry[g][1] = b_entry[1];
-    assign n_read_entry[g][0] = n_entry;
-    assign n_read_entry[g][1] = final_n_entry[g];
-
-    pri_mont_half_file #(
-        .Width     (DigitW),
-        .Entries   (Entries),
-        .WritePorts(AWrites),
-        .ReadPorts (1)
-    ) u_a_file (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .wipe_i       (wiping),
-        .write_valid_i(a_write_valid[g]),
-        .write_entry_i(a_write_entry[g]),
-        .write_data_i (a_write_data[g]),
-        .read_entry_i (a_read_entry[g]),
-        .read_data_o  (a_read_data[g]),
-        .pair_entry_i (pair_entry),
-        .pair_data_o  (a_pair_data[g])
-    );
-
-    pri_mont_half_file #(
-        .Width     (DigitW),
-        .Entries   (Entries),
-        .WritePorts(AWrites),
-        .ReadPorts (2)
-    ) u_b_file (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .wipe_i       (wiping),
-        .write_valid_i(b_write_valid[g]),
-        .write_entry_i(b_write_entry[g]),
-        .write_data_i (b_write_data[g]),
-        .read_entry_i (b_read_entry[g]),
-        .read_data_o  (b_read_data[g]),
-        .pair_entry_i (pair_entry),
-        .pair_data_o  (b_pair_data[g])
-    );
-
-    pri_mont_half_file #(
-        .Width     (DigitW),
-        .Entries   (Entries),
-        .WritePorts(LoadPorts),
-        .ReadPorts (2)
-    ) u_n_file (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .wipe_i       (wiping),
-        .write_valid_i(n_write_valid[g]),
-        .write_entry_i(n_write_entry[g]),
-        .write_data_i (n_write_data[g]),
-        .read_entry_i (n_read_entry[g]),
-        .read_data_o  (n_read_data[g]),
-        .pair_entry_i (pair_entry),
-        .pair_data_o  (n_pair_unused[g])
-    );
-  end
-
-  logic [DigitW-1:0] a_data [Groups];
-  logic [DigitW-1:0] n_data [Groups];
-  logic [DigitW-1:0] final_n[Groups];
-  logic [DigitW-1:0] b_data [     2] [Groups];
-
-  always_comb begin
-    for (int unsigned g = 0; g < Groups; g++) begin
-      a_data[g]    = a_read_data[g][0];
-      n_data[g]    = n_read_data[g][0];
-      final_n[g]   = n_read_data[g][1];
-      b_data[0][g] = b_read_data[g][0];
-      b_data[1][g] = b_read_data[g][1];
-    end
-  end
+  pri_mont_half_operands #(
+      .DigitW   (DigitW),
+      .Groups   (Groups),
+      .MaxDigits(MaxDigits)
+  ) u_operands (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .wipe_i            (wiping),
+      .load_valid_i      (load_valid_q),
+      .load_context_i    (load_context_q),
+      .load_operand_i    (load_operand_q),
+      .load_index_i      (load_index_q),
+      .load_data_i       (load_data_q),
+      .final_valid_i     (final_write_valid),
+      .final_entry_i     (final_write_entry),
+      .final_sum_i       (final_sum),
+      .final_difference_i(final_difference),
+      .a_entry_i         (a_entry),
+      .n_entry_i         (n_entry),
+      .b_entry_i         (b_entry),
+      .final_n_entry_i   (final_n_entry),
+      .a_data_o          (a_data),
+      .n_data_o          (n_data),
+      .b_data_o          (b_data),
+      .final_n_o         (final_n),
+      .pair_entry_i      (pair_entry),
+      .a_pair_data_o     (a_pair_data),
+      .b_pair_data_o     (b_pair_data)
+  );
 
   // ===========================================================================
   // Context sequencers

@@ -57,18 +57,6 @@ module pri_mont_half_accum
   typedef logic [Lanes-1:0][2*DigitW-1:0] row_t;
   typedef logic [Terms-1:0][VecW-1:0] column_terms_t;
 
-  typedef struct packed {
-    logic              keep;
-    logic [7:0]        index;
-    logic [CarryW-1:0] carry;
-  } kept_t;
-
-  typedef struct packed {
-    kept_t [Groups-1:0] column;
-    logic [CarryW-1:0]  carry;
-    logic               nonzero;
-  } retired_t;
-
   // Row offset and group of the word that lane t adds to column j
   function automatic int unsigned back_of(int signed offset);
     return (offset >= 0) ? 0 : (-offset + Groups - 1) / Groups;
@@ -132,36 +120,6 @@ module pri_mont_half_accum
     return terms;
   endfunction
 
-  // Columns dropped by an M*N pass sum to 0 or to exactly the weight of the
-  // block, so the new column 0 takes one more carry when any of their size or
-  // carries is nonzero.
-  function automatic retired_t retire_row(issue_tag_t row, logic [CarryW-1:0] carry_first,
-                                          logic nonzero_first, logic [Groups-1:0][DigitW-1:0] word,
-                                          logic [Groups-1:0][CarryW-1:0] carry);
-    retired_t              result;
-    logic     [CarryW-1:0] carry_in;
-    logic                  nonzero_in;
-    carry_in   = carry_first;
-    nonzero_in = nonzero_first;
-    for (int unsigned j = 0; j < Groups; j++) begin
-      int signed index;
-      index                  = int'(Groups * 32'(row.cycle) + j) - int'(row.shift);
-      result.column[j].index = 8'(index);
-      result.column[j].keep  = row.valid && index >= 0;
-      result.column[j].carry = carry_in;
-      if (index == 0) begin
-        result.column[j].carry = carry_in + CarryW'(nonzero_in);
-      end
-      if (index < 0) begin
-        nonzero_in = nonzero_in | (|word[j]) | (|carry_in);
-      end
-      carry_in = carry[j];
-    end
-    result.carry   = carry_in;
-    result.nonzero = nonzero_in;
-    return result;
-  endfunction
-
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -172,32 +130,23 @@ module pri_mont_half_accum
   logic [EntryW-1:0] sum_write_entry[Groups][SumPorts];
   logic [  VecW-1:0] sum_write_data [Groups][SumPorts];
   logic [EntryW-1:0] sum_read_entry [Groups][SumPorts];
-  logic [  VecW-1:0] sum_read_data  [Groups][SumPorts];
+  logic [  VecW-1:0] sum_old        [Groups][SumPorts];
 
-  for (genvar g = 0; g < Groups; g++) begin : g_sum
-    logic [EntryW-1:0] pair_entry_unused;
-    logic [  VecW-1:0] pair_data_unused  [2];
-
-    assign pair_entry_unused = '0;
-
-    pri_mont_half_file #(
-        .Width     (VecW),
-        .Entries   (SumEntries),
-        .WritePorts(SumPorts),
-        .ReadPorts (SumPorts)
-    ) u_file (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .wipe_i       (wipe_i),
-        .write_valid_i(sum_write_valid[g]),
-        .write_entry_i(sum_write_entry[g]),
-        .write_data_i (sum_write_data[g]),
-        .read_entry_i (sum_read_entry[g]),
-        .read_data_o  (sum_read_data[g]),
-        .pair_entry_i (pair_entry_unused),
-        .pair_data_o  (pair_data_unused)
-    );
-  end
+  pri_mont_half_sums #(
+      .Width  (VecW),
+      .Groups (Groups),
+      .Entries(SumEntries),
+      .Ports  (SumPorts)
+  ) u_sums (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .wipe_i       (wipe_i),
+      .write_valid_i(sum_write_valid),
+      .write_entry_i(sum_write_entry),
+      .write_data_i (sum_write_data),
+      .read_entry_i (sum_read_entry),
+      .old_o        (sum_old)
+  );
 
   function automatic logic [EntryW-1:0] sum_entry(logic context_id, int unsigned offset);
     return EntryW'((context_id ? SumBase1 : 0) + offset);
@@ -206,56 +155,6 @@ module pri_mont_half_accum
   always_comb begin
     for (int unsigned g = 0; g < Groups; g++) begin
       sum_read_entry[g][0] = sum_entry(read_tag_i.context_id, 32'(read_tag_i.cycle));
-    end
-  end
-
-  // Writes of this cycle and of the last one go around the files, so a row
-  // can take columns that retire in the cycle of its own terms.
-  logic              write_valid_q[Groups][SumPorts];
-  logic [EntryW-1:0] write_entry_q[Groups][SumPorts];
-  logic [  VecW-1:0] write_data_q [Groups][SumPorts];
-  logic [EntryW-1:0] read_entry_q [Groups][SumPorts];
-  logic [  VecW-1:0] sum_old      [Groups][SumPorts];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_valid_q <= '{default: '0};
-    end else begin
-      for (int unsigned g = 0; g < Groups; g++) begin
-        for (int unsigned w = 0; w < SumPorts; w++) begin
-          write_valid_q[g][w] <= !wipe_i && sum_write_valid[g][w];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (wipe_i) begin
-      write_entry_q <= '{default: '0};
-      write_data_q  <= '{default: '0};
-      read_entry_q  <= '{default: '0};
-    end else begin
-      write_entry_q <= sum_write_entry;
-      write_data_q  <= sum_write_data;
-      read_entry_q  <= sum_read_entry;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned g = 0; g < Groups; g++) begin
-      for (int unsigned p = 0; p < SumPorts; p++) begin
-        sum_old[g][p] = sum_read_data[g][p];
-        for (int unsigned w = 0; w < SumPorts; w++) begin
-          if (write_valid_q[g][w] && write_entry_q[g][w] == read_entry_q[g][p]) begin
-            sum_old[g][p] = write_data_q[g][w];
-          end
-        end
-        for (int unsigned w = 0; w < SumPorts; w++) begin
-          if (sum_write_valid[g][w] && sum_write_entry[g][w] == read_entry_q[g][p]) begin
-            sum_old[g][p] = sum_write_data[g][w];
-          end
-        end
-      end
     end
   end
 
@@ -339,31 +238,41 @@ module pri_mont_half_accum
   // Retire: shift, carry chain, dropped columns
   // ===========================================================================
 
-  logic     [CarryW-1:0] pending_q [     2] [2];
-  logic                  nonzero_q [     2] [2];
-  retired_t              retired;
-  logic     [CarryW-1:0] keep_carry[Groups];
-  logic                  keep      [Groups];
-  logic     [       7:0] keep_index[Groups];
+  logic [CarryW-1:0] pending_q   [     2] [2];
+  logic              nonzero_q   [     2] [2];
+  logic [CarryW-1:0] keep_carry  [Groups];
+  logic              keep        [Groups];
+  logic [       7:0] keep_index  [Groups];
+  logic [CarryW-1:0] row_carry;
+  logic              row_nonzero;
+  logic              sum_valid_0 [Groups];
+  logic [EntryW-1:0] sum_entry_0 [Groups];
+  logic [  VecW-1:0] sum_data_0  [Groups];
 
-  always_comb begin
-    retired = retire_row(
-      retire,
-      (retire.cycle == '0) ? '0 : pending_q[retire.context_id][pass_of(
-        retire
-      )],
-      (retire.cycle == '0) ? 1'b0 : nonzero_q[retire.context_id][pass_of(
-        retire
-      )],
-      column_word,
-      column_carry
-    );
-    for (int unsigned j = 0; j < Groups; j++) begin
-      keep[j]       = retired.column[j].keep;
-      keep_index[j] = retired.column[j].index;
-      keep_carry[j] = retired.column[j].carry;
-    end
-  end
+  pri_mont_half_retire #(
+      .DigitW    (DigitW),
+      .CarryW    (CarryW),
+      .Groups    (Groups),
+      .SumEntries(SumEntries)
+  ) u_retire (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .wipe_i        (wipe_i),
+      .next_i        (column_tag_q[ColumnLat-2]),
+      .retire_i      (retire),
+      .carry_i       ((retire.cycle == '0) ? '0 : pending_q[retire.context_id][pass_of(retire)]),
+      .nonzero_i     ((retire.cycle == '0) ? 1'b0 : nonzero_q[retire.context_id][pass_of(retire)]),
+      .column_word_i (column_word),
+      .column_carry_i(column_carry),
+      .keep_o        (keep),
+      .index_o       (keep_index),
+      .carry_o       (keep_carry),
+      .row_carry_o   (row_carry),
+      .row_nonzero_o (row_nonzero),
+      .write_valid_o (sum_valid_0),
+      .write_entry_o (sum_entry_0),
+      .write_data_o  (sum_data_0)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -373,26 +282,16 @@ module pri_mont_half_accum
       pending_q <= '{default: '0};
       nonzero_q <= '{default: '0};
     end else if (retire.valid) begin
-      pending_q[retire.context_id][pass_of(retire)] <= retired.carry;
-      nonzero_q[retire.context_id][pass_of(retire)] <= retired.nonzero;
+      pending_q[retire.context_id][pass_of(retire)] <= row_carry;
+      nonzero_q[retire.context_id][pass_of(retire)] <= row_nonzero;
     end
   end
 
-  // Sum writes, crossed over when the shift is odd
   always_comb begin
     for (int unsigned g = 0; g < Groups; g++) begin
-      sum_write_valid[g][0] = 1'b0;
-      sum_write_entry[g][0] = '0;
-      sum_write_data[g][0]  = '0;
-    end
-    for (int unsigned j = 0; j < Groups; j++) begin
-      for (int unsigned g = 0; g < Groups; g++) begin
-        if (keep[j] && 32'(keep_index[j]) % Groups == g) begin
-          sum_write_valid[g][0] = 1'b1;
-          sum_write_entry[g][0] = sum_entry(retire.context_id, 32'(keep_index[j]) / Groups);
-          sum_write_data[g][0]  = {keep_carry[j], column_word[j]};
-        end
-      end
+      sum_write_valid[g][0] = sum_valid_0[g];
+      sum_write_entry[g][0] = sum_entry_0[g];
+      sum_write_data[g][0]  = sum_data_0[g];
     end
   end
 
@@ -404,21 +303,28 @@ module pri_mont_half_accum
   // them on its own column adders, in the cycles after its last operand
   // cycle as if they had been issued, while the lanes serve other work. The
   // tail keeps the last rows of products and the carry of the pass.
-  retired_t   tail_retired[2];
-  issue_tag_t tail_retire [2];
+  issue_tag_t tail_retire[2];
 
   for (genvar c = 0; c < 2; c++) begin : g_tail
     issue_tag_t                           read_q;
     logic       [ CycleW-1:0]             left_q;
     issue_tag_t                           arrive_q;
     row_t       [History-1:0]             past_q;
-    logic       [   VecW-1:0]             tail_terms     [   Groups] [Terms];
+    logic       [   VecW-1:0]             tail_terms       [   Groups] [Terms];
     logic       [ Groups-1:0][DigitW-1:0] word;
     logic       [ Groups-1:0][CarryW-1:0] carry;
-    issue_tag_t                           tag_q          [ColumnLat];
+    issue_tag_t                           tag_q            [ColumnLat];
     logic                                 lead;
     logic       [ CarryW-1:0]             pending_tail_q;
     logic                                 nonzero_tail_q;
+    logic                                 tail_keep_unused [   Groups];
+    logic       [        7:0]             tail_index       [   Groups];
+    logic       [ CarryW-1:0]             tail_carry_unused[   Groups];
+    logic       [ CarryW-1:0]             row_carry_tail;
+    logic                                 row_nonzero_tail;
+    logic                                 tail_valid       [   Groups];
+    logic       [ EntryW-1:0]             tail_entry       [   Groups];
+    logic       [   VecW-1:0]             tail_data        [   Groups];
     logic                                 start;
     logic                                 capture;
 
@@ -508,21 +414,33 @@ module pri_mont_half_accum
 
     // The first tail row takes the carry of the last operand row, retired in
     // the cycle before
-    always_comb begin
-      tail_retire[c] = tag_q[ColumnLat-1];
-      lead = tail_retire[c].cycle == operand_cycles(words_i[c]);
-      tail_retired[c] = retire_row(
-        tail_retire[c],
-        lead ? pending_q[c][pass_of(
-          tail_retire[c]
-        )] : pending_tail_q,
-        lead ? nonzero_q[c][pass_of(
-          tail_retire[c]
-        )] : nonzero_tail_q,
-        word,
-        carry
-      );
-    end
+    assign tail_retire[c] = tag_q[ColumnLat-1];
+    assign lead           = tail_retire[c].cycle == operand_cycles(words_i[c]);
+
+    pri_mont_half_retire #(
+        .DigitW    (DigitW),
+        .CarryW    (CarryW),
+        .Groups    (Groups),
+        .SumEntries(SumEntries)
+    ) u_retire (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .wipe_i        (wipe_i),
+        .next_i        (tag_q[ColumnLat-2]),
+        .retire_i      (tail_retire[c]),
+        .carry_i       (lead ? pending_q[c][pass_of(tail_retire[c])] : pending_tail_q),
+        .nonzero_i     (lead ? nonzero_q[c][pass_of(tail_retire[c])] : nonzero_tail_q),
+        .column_word_i (word),
+        .column_carry_i(carry),
+        .keep_o        (tail_keep_unused),
+        .index_o       (tail_index),
+        .carry_o       (tail_carry_unused),
+        .row_carry_o   (row_carry_tail),
+        .row_nonzero_o (row_nonzero_tail),
+        .write_valid_o (tail_valid),
+        .write_entry_o (tail_entry),
+        .write_data_o  (tail_data)
+    );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -532,34 +450,22 @@ module pri_mont_half_accum
         pending_tail_q <= '0;
         nonzero_tail_q <= 1'b0;
       end else if (tail_retire[c].valid) begin
-        pending_tail_q <= tail_retired[c].carry;
-        nonzero_tail_q <= tail_retired[c].nonzero;
+        pending_tail_q <= row_carry_tail;
+        nonzero_tail_q <= row_nonzero_tail;
       end
     end
 
     always_comb begin
       for (int unsigned g = 0; g < Groups; g++) begin
-        sum_write_valid[g][1+c] = 1'b0;
-        sum_write_entry[g][1+c] = '0;
-        sum_write_data[g][1+c]  = '0;
-      end
-      for (int unsigned j = 0; j < Groups; j++) begin
-        kept_t column;
-        column = tail_retired[c].column[j];
-        for (int unsigned g = 0; g < Groups; g++) begin
-          if (column.keep && 32'(column.index) % Groups == g) begin
-            sum_write_valid[g][1+c] = 1'b1;
-            sum_write_entry[g][1+c] = sum_entry(c[0], 32'(column.index) / Groups);
-            sum_write_data[g][1+c]  = {column.carry, word[j]};
-          end
-        end
+        sum_write_valid[g][1+c] = tail_valid[g];
+        sum_write_entry[g][1+c] = tail_entry[g];
+        sum_write_data[g][1+c]  = tail_data[g];
       end
     end
 
     `PRI_ASSERT(AccumTailIdle, !start || !read_q.valid)
     `PRI_ASSERT(AccumTailAbove,
-                !tail_retire[c].valid || tail_retire[c].kind == IK_MN ||
-                32'(tail_retired[c].column[0].index) >= K)
+                !tail_retire[c].valid || tail_retire[c].kind == IK_MN || 32'(tail_index[0]) >= K)
   end
 
   // ===========================================================================

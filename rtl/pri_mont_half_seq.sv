@@ -64,19 +64,11 @@ module pri_mont_half_seq
   localparam int unsigned K = BlockDigits;
   localparam int unsigned Products = K * (K + 1) / 2;
   localparam bit TwoQ = Products > Lanes;
-  // A pass cycle can read the columns of a cycle issued this many cycles
-  // before it, through the write bypass of the running sum
-  localparam int unsigned ReadyLat = column_latency(2 * K + 2, 3);
-  localparam int unsigned CountW = $clog2(MaxDigits / Ports + 1);
   localparam int unsigned CycleW = 7;
   localparam int unsigned BlockIdxW = $clog2(MaxDigits / K + 1);
-  localparam int unsigned EntryBase = ContextId ? Entries / 2 : 0;
   localparam int unsigned ByteW = 8;
-  // Wide digits start Newton from a 16-bit inverse built in two more cycles
+  // Wide digits start Newton from a 16-bit inverse
   localparam int unsigned SeedW = (DigitW >= 16) ? 16 : ByteW;
-  localparam int unsigned SeedBits = (BlockW < SeedW) ? BlockW : SeedW;
-  localparam int unsigned SeedCycles = (SeedW > ByteW) ? 3 : 1;
-  localparam int unsigned ReadsPerBlock = K / Groups;
 
   function automatic int unsigned newton_steps();
     int unsigned bits;
@@ -106,17 +98,6 @@ module pri_mont_half_seq
   localparam int unsigned NewtonSteps = newton_steps();
   localparam int unsigned ShortSteps = short_steps();
   localparam int unsigned IterW = $clog2(NewtonSteps + 2);
-
-  localparam logic [ByteW-1:0] Two = 2;
-  localparam logic [ByteW-1:0] Three = 3;
-
-  // Inverse modulo 2^8 of an odd byte: 5-bit seed, one Newton step
-  function automatic logic [ByteW-1:0] inverse_seed(logic [ByteW-1:0] value);
-    logic [ByteW-1:0] x;
-    x = (value * Three) ^ Two;
-    x = x * (Two - value * x);
-    return x;
-  endfunction
 
   // ===========================================================================
   // Sizes
@@ -150,112 +131,65 @@ module pri_mont_half_seq
   end
 
   // ===========================================================================
-  // Arrival counts, one per port and operand
+  // Operand arrival, B digits and seed
   // ===========================================================================
-
-  logic [CountW-1:0] count_q[3][Ports];
-
-  function automatic logic [1:0] operand_slot(operand_sel_e operand);
-    return (operand == OS_A) ? 2'd0 : (operand == OS_B) ? 2'd1 : 2'd2;
-  endfunction
-
-  function automatic logic arrived(logic [1:0] operand, int unsigned index);
-    return 32'(count_q[operand][index%Ports]) > index / Ports;
-  endfunction
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_q <= '{default: '0};
-    end else if (wipe_i || (start_i && state_q == HS_IDLE)) begin
-      count_q <= '{default: '0};
-      if (!wipe_i) begin
-        for (int unsigned p = 0; p < Ports; p++) begin
-          count_q[operand_slot(load_operand_i)][p] <= CountW'(load_valid_i[p]);
-        end
-      end
-    end else begin
-      for (int unsigned p = 0; p < Ports; p++) begin
-        if (load_valid_i[p]) begin
-          count_q[operand_slot(load_operand_i)][p] <= count_q[operand_slot(load_operand_i)][p] +
-              1'b1;
-        end
-      end
-    end
-  end
-
-  // Low block of N for the Newton steps
-  logic [BlockW-1:0] modulus_low_q;
-
-  always_ff @(posedge clk_i) begin
-    if (wipe_i || (start_i && state_q == HS_IDLE && start_op_i == CO_NPRIME)) begin
-      modulus_low_q <= '0;
-    end
-    if (!wipe_i && load_operand_i == OS_N) begin
-      for (int unsigned p = 0; p < Ports; p++) begin
-        if (load_valid_i[p] && 32'(load_index_i[p]) < K) begin
-          modulus_low_q[DigitW*load_index_i[p][$clog2(K)-1:0]+:DigitW] <= load_data_i[p];
-        end
-      end
-    end
-  end
 
   logic              a_ready;
   logic              ahead_a_ready;
-  logic              n_low_ready;
   logic              n_all_ready;
+  logic [BlockW-1:0] modulus_low;
+  logic [DigitW-1:0] b_digits      [K];
+  logic              b_ready;
+  logic              b_start;
+  logic              seed_done;
+  logic [BlockW-1:0] seed_value;
   logic [CycleW-1:0] ahead_q;
+  logic              a_last_grant;
 
-  always_comb begin
-    a_ready       = 1'b1;
-    ahead_a_ready = 1'b1;
-    n_low_ready   = 1'b1;
-    n_all_ready   = 1'b1;
-    for (int unsigned g = 0; g < Groups; g++) begin
-      int unsigned index;
-      int unsigned ahead_index;
-      index       = Groups * 32'(cycle_q) + g;
-      ahead_index = Groups * 32'(ahead_q) + g;
-      if (index < 32'(words_q) && !arrived(0, index)) a_ready = 1'b0;
-      if (ahead_index < 32'(words_q) && !arrived(0, ahead_index)) ahead_a_ready = 1'b0;
-    end
-    for (int unsigned k = 0; k < K; k++) begin
-      if (k < 32'(words_q) && !arrived(2, k)) n_low_ready = 1'b0;
-    end
-    for (int unsigned p = 0; p < Ports; p++) begin
-      if (32'(count_q[2][p]) < (32'(words_q) + Ports - 1 - p) / Ports) n_all_ready = 1'b0;
-    end
-  end
+  pri_mont_half_arrive #(
+      .DigitW     (DigitW),
+      .BlockDigits(K),
+      .Lanes      (Lanes),
+      .MaxDigits  (MaxDigits),
+      .ContextId  (ContextId),
+      .CycleW     (CycleW)
+  ) u_arrive (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .wipe_i         (wipe_i),
+      .start_i        (start_i && state_q == HS_IDLE),
+      .start_op_i     (start_op_i),
+      .words_i        (words_q),
+      .load_valid_i   (load_valid_i),
+      .load_operand_i (load_operand_i),
+      .load_index_i   (load_index_i),
+      .load_data_i    (load_data_i),
+      .cycle_i        (cycle_q),
+      .ahead_i        (ahead_q),
+      .a_ready_o      (a_ready),
+      .ahead_a_ready_o(ahead_a_ready),
+      .n_all_ready_o  (n_all_ready),
+      .modulus_low_o  (modulus_low),
+      .b_start_i      (b_start),
+      .b_first_i      (state_q == HS_IDLE),
+      .block_i        (block_q),
+      .b_release_i    (a_last_grant),
+      .b_entry_o      (b_entry_o),
+      .b_data_i       (b_data_i),
+      .b_digits_o     (b_digits),
+      .b_ready_o      (b_ready),
+      .seed_i         (state_q == HS_SEED),
+      .seed_done_o    (seed_done),
+      .seed_o         (seed_value)
+  );
 
-  // ===========================================================================
-  // Digits of B, one block ahead
-  // ===========================================================================
-
-  logic [                 DigitW-1:0] b_digits_q       [K];
-  logic                               b_ready_q;
-  logic                               b_fetch_q;
-  logic [              BlockIdxW-1:0] b_block_q;
-  logic [$clog2(ReadsPerBlock+1)-1:0] b_read_q;
-  logic                               b_capture_q;
-  logic [$clog2(ReadsPerBlock+1)-1:0] b_capture_read_q;
-  logic                               b_read_ok;
-  logic                               b_start;
-
-  always_comb begin
-    b_read_ok = b_fetch_q && 32'(b_read_q) < ReadsPerBlock;
-    for (int unsigned g = 0; g < Groups; g++) begin
-      int unsigned index;
-      index = K * 32'(b_block_q) + Groups * 32'(b_read_q) + g;
-      if (index < 32'(words_q) && !arrived(1, index)) b_read_ok = 1'b0;
-    end
-    b_entry_o = EntryW'(EntryBase + ReadsPerBlock * 32'(b_block_q) + 32'(b_read_q));
-  end  // The quotient of a block issues as soon as its low sum is ready, also
+  // The quotient of a block issues as soon as its low sum is ready, also
   // while the last cycles of its A pass still wait for their columns
   logic [1:0] early_q_q;
   logic       early_q1;
   logic       early_q2;
   logic       low_ready_q;
   logic       a_row_grant;
-  logic       a_last_grant;
 
   assign early_q2 = state_q == HS_A && early_q_q == 2'd1;
   assign early_q1 = state_q == HS_A && early_q_q == 2'd0 && (low_ready_q || low_valid_i);
@@ -264,148 +198,49 @@ module pri_mont_half_seq
   assign b_start      = (state_q == HS_IDLE && start_i && start_op_i == CO_PRODUCT) ||
       (a_last_grant && !last_block);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_ready_q        <= 1'b0;
-      b_fetch_q        <= 1'b0;
-      b_block_q        <= '0;
-      b_read_q         <= '0;
-      b_capture_q      <= 1'b0;
-      b_capture_read_q <= '0;
-    end else if (wipe_i) begin
-      b_ready_q        <= 1'b0;
-      b_fetch_q        <= 1'b0;
-      b_block_q        <= '0;
-      b_read_q         <= '0;
-      b_capture_q      <= 1'b0;
-      b_capture_read_q <= '0;
-    end else begin
-      b_capture_q      <= b_read_ok;
-      b_capture_read_q <= b_read_q;
-      if (b_read_ok) b_read_q <= b_read_q + 1'b1;
-      if (b_capture_q && 32'(b_capture_read_q) == ReadsPerBlock - 1) begin
-        b_ready_q <= 1'b1;
-        b_fetch_q <= 1'b0;
-      end
-      if (a_last_grant) b_ready_q <= 1'b0;
-      if (b_start) begin
-        b_fetch_q <= 1'b1;
-        b_read_q  <= '0;
-        b_block_q <= (state_q == HS_IDLE) ? '0 : block_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (wipe_i) begin
-      b_digits_q <= '{default: '0};
-    end else if (b_capture_q) begin
-      for (int unsigned g = 0; g < Groups; g++) begin
-        int unsigned digit;
-        digit = Groups * 32'(b_capture_read_q) + g;
-        b_digits_q[digit%K] <= (K * 32'(b_block_q) + digit < 32'(words_q)) ? b_data_i[g] : '0;
-      end
-    end
-  end
-
   // ===========================================================================
   // Written columns of the last A and M*N passes
   // ===========================================================================
 
-  logic [ReadyLat-2:0] a_pulse_q;
-  logic [ReadyLat-2:0] mn_pulse_q;
-  logic [  CycleW-1:0] a_written_q;
-  logic [  CycleW-1:0] mn_written_q;
-  logic                a_grant;
-  logic                mn_grant;
-  logic                ahead_ok;
-  logic                ahead_grant;
-  logic [  CycleW-1:0] a_cycle;
-  logic                pass_last_grant;
-  logic [  CycleW-1:0] tail_left_q;
-  logic                tail_mn_q;
-  logic                a_tail;
-  logic                mn_tail;
+  logic              a_grant;
+  logic              mn_grant;
+  logic              ahead_ok;
+  logic              ahead_grant;
+  logic [CycleW-1:0] a_cycle;
+  logic              pass_last_grant;
+  logic              columns_ready;
 
   assign ahead_grant     = grant_i && ahead_ok;
   assign a_grant         = a_row_grant || ahead_grant;
   assign mn_grant        = grant_i && (state_q == HS_MN || state_q == HS_M_WAIT) && !ahead_ok;
   assign a_cycle         = ahead_ok ? ahead_q : cycle_q;
   assign pass_last_grant = (a_row_grant || mn_grant) && cycle_q == issue_cycles - 1'b1;
-  assign a_tail          = tail_left_q != '0 && !tail_mn_q;
-  assign mn_tail         = tail_left_q != '0 && tail_mn_q;
 
-  // Tail cycles follow the last operand cycle back to back, as if issued
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tail_left_q <= '0;
-      tail_mn_q   <= 1'b0;
-    end else if (wipe_i) begin
-      tail_left_q <= '0;
-      tail_mn_q   <= 1'b0;
-    end else if (pass_last_grant && tail_apart) begin
-      tail_left_q <= pass_cycles - operand_cycles;
-      tail_mn_q   <= mn_grant;
-    end else if (tail_left_q != '0) begin
-      tail_left_q <= tail_left_q - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      a_pulse_q    <= '0;
-      mn_pulse_q   <= '0;
-      a_written_q  <= '0;
-      mn_written_q <= '0;
-    end else if (wipe_i) begin
-      a_pulse_q    <= '0;
-      mn_pulse_q   <= '0;
-      a_written_q  <= '0;
-      mn_written_q <= '0;
-    end else begin
-      a_pulse_q  <= (ReadyLat - 1)'({a_pulse_q, a_grant || a_tail});
-      mn_pulse_q <= (ReadyLat - 1)'({mn_pulse_q, mn_grant || mn_tail});
-      if (a_grant && a_cycle == '0) begin
-        a_written_q <= '0;
-      end else if (a_pulse_q[ReadyLat-2]) begin
-        a_written_q <= a_written_q + 1'b1;
-      end
-      if (mn_grant && cycle_q == '0) begin
-        mn_written_q <= '0;
-      end else if (mn_pulse_q[ReadyLat-2]) begin
-        mn_written_q <= mn_written_q + 1'b1;
-      end
-    end
-  end
-
-  // The next A pass reads words Groups*c up, which the M*N pass wrote from
-  // its column K more, in cycle c + K/Groups.
-  logic columns_ready;
-
-  always_comb begin
-    logic [CycleW:0] need;
-    need = (CycleW + 1)'(32'(cycle_q) + ReadsPerBlock + 1);
-    if (need > (CycleW + 1)'(pass_cycles)) need = (CycleW + 1)'(pass_cycles);
-    // Once the next A pass has begun, every A cycle of this block is written
-    if (state_q == HS_MN || state_q == HS_M_WAIT) begin
-      columns_ready = a_written_q > cycle_q || ahead_q != '0;
-    end else begin
-      columns_ready = (block_q == '0) || (CycleW + 1)'(mn_written_q) >= need;
-    end
-  end
-
-  // The next block's A cycles that give its low columns issue during the M*N
-  // pass as soon as the columns they read are written, so that its quotient
-  // starts before the M*N pass ends. They go ahead of the M*N cycles of their
-  // own context, and the rest of the A pass follows the M*N pass.
-  always_comb begin
-    logic [CycleW:0] need;
-    need = (CycleW + 1)'(32'(ahead_q) + ReadsPerBlock + 1);
-    if (need > (CycleW + 1)'(pass_cycles)) need = (CycleW + 1)'(pass_cycles);
-    ahead_ok = state_q == HS_MN && !last_block && b_ready_q && ahead_a_ready &&
-        32'(ahead_q) <= (K - 1) / Groups && ahead_q < operand_cycles &&
-        (CycleW + 1)'(mn_written_q) >= need;
-  end
+  pri_mont_half_written #(
+      .BlockDigits(K),
+      .Lanes      (Lanes),
+      .CycleW     (CycleW)
+  ) u_written (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .wipe_i          (wipe_i),
+      .mn_phase_i      (state_q == HS_MN || state_q == HS_M_WAIT),
+      .mn_pass_i       (state_q == HS_MN),
+      .first_block_i   (block_q == '0),
+      .last_block_i    (last_block),
+      .cycle_i         (cycle_q),
+      .ahead_i         (ahead_q),
+      .pass_cycles_i   (pass_cycles),
+      .operand_cycles_i(operand_cycles),
+      .b_ready_i       (b_ready),
+      .ahead_a_ready_i (ahead_a_ready),
+      .a_grant_i       (a_grant),
+      .a_cycle_i       (a_cycle),
+      .mn_grant_i      (mn_grant),
+      .tail_start_i    (pass_last_grant && tail_apart),
+      .ahead_ok_o      (ahead_ok),
+      .columns_ready_o (columns_ready)
+  );
 
   // ===========================================================================
   // Quotient, M and Newton registers
@@ -463,43 +298,6 @@ module pri_mont_half_seq
     m_now       = m_ready_q ? m_q : (block_i & digit_mask);
     m_available = m_ready_q || block_valid_i;
   end
-
-  // ===========================================================================
-  // Seed: inverse of the low byte, then one 16-bit step for wide digits
-  // ===========================================================================
-
-  logic [      1:0] seed_step_q;
-  logic [ByteW-1:0] seed_byte_q;
-  logic [SeedW-1:0] seed_product_q;
-
-  always_ff @(posedge clk_i) begin
-    if (wipe_i || state_q != HS_SEED) begin
-      seed_step_q    <= '0;
-      seed_byte_q    <= '0;
-      seed_product_q <= '0;
-    end else if (n_low_ready) begin
-      seed_step_q    <= seed_step_q + 1'b1;
-      seed_byte_q    <= (seed_step_q == '0) ? inverse_seed(modulus_low_q[ByteW-1:0]) : seed_byte_q;
-      seed_product_q <= SeedW'(modulus_low_q[SeedW-1:0] * SeedW'(seed_byte_q));
-    end
-  end
-
-  logic seed_done;
-  assign seed_done = n_low_ready && 32'(seed_step_q) == SeedCycles - 1;
-
-  function automatic logic [BlockW-1:0] seed_value();
-    logic [BlockW-1:0] seed;
-    logic [ SeedW-1:0] negated;
-    if (SeedW > ByteW) begin
-      // -x16 = x8 * (n * x8 - 2) modulo 2^16
-      negated = SeedW'(SeedW'(seed_byte_q) * (seed_product_q - SeedW'(2)));
-    end else begin
-      negated = SeedW'(-inverse_seed(modulus_low_q[ByteW-1:0]));
-    end
-    seed               = '1;
-    seed[SeedBits-1:0] = negated[SeedBits-1:0];
-    return seed;
-  endfunction
 
   // ===========================================================================
   // Sequencer
@@ -640,7 +438,7 @@ module pri_mont_half_seq
     end else begin
       if (low_valid_i) low_q <= low_i;
       if (block_valid_i && (state_q == HS_M_WAIT || state_q == HS_A)) m_q <= block_i & digit_mask;
-      if (state_q == HS_SEED && seed_done) newton_y_q <= seed_value();
+      if (state_q == HS_SEED && seed_done) newton_y_q <= seed_value;
       if (state_q == HS_NP_WAIT && newton_result) begin
         if (step_q) newton_y_q <= newton_value;
         else newton_t_q <= newton_value;
@@ -660,13 +458,13 @@ module pri_mont_half_seq
     tag_o       = '0;
     factor_x_o  = low_now;
     factor_y_o  = nprime_q;
-    digits_o    = b_digits_q;
+    digits_o    = b_digits;
     tag_o.cycle = cycle_q;
     tag_o.first = (block_q == '0);
     tag_o.last  = last_block;
     unique case (state_q)
       HS_A: begin
-        request_o  = b_ready_q && a_ready && columns_ready;
+        request_o  = b_ready && a_ready && columns_ready;
         tag_o.kind = IK_A;
         if (early_q2) begin
           request_o  = 1'b1;
@@ -700,7 +498,7 @@ module pri_mont_half_seq
           tag_o.first = 1'b0;
           tag_o.last  = (block_q + 1'b1 == blocks - 1'b1);
           tag_o.shift = '0;
-          digits_o    = b_digits_q;
+          digits_o    = b_digits;
         end
       end
       HS_NP_MUL, HS_NP_MUL2: begin
@@ -709,7 +507,7 @@ module pri_mont_half_seq
         tag_o.kind   = short_step ? IK_SHORT : (state_q == HS_NP_MUL2) ? IK_Q2 : IK_Q1;
         tag_o.newton = 1'b1;
         tag_o.addend = !step_q;
-        factor_x_o   = step_q ? newton_y_q : modulus_low_q;
+        factor_x_o   = step_q ? newton_y_q : modulus_low;
         factor_y_o   = step_q ? newton_t_q : newton_y_q;
       end
       HS_NP_WAIT: begin
@@ -718,7 +516,7 @@ module pri_mont_half_seq
         tag_o.kind   = next_short ? IK_SHORT : IK_Q1;
         tag_o.newton = 1'b1;
         tag_o.addend = step_q;
-        factor_x_o   = step_q ? modulus_low_q : newton_y_q;
+        factor_x_o   = step_q ? modulus_low : newton_y_q;
         factor_y_o   = newton_value;
       end
       default: ;
@@ -741,11 +539,6 @@ module pri_mont_half_seq
   `PRI_ASSERT(SeqGrantRequested, !grant_i || request_o)
   `PRI_ASSERT(SeqWordsInRange,
               !start_i || (32'(start_words_i) >= 3 && 32'(start_words_i) <= MaxDigits))
-  `PRI_ASSERT(SeqPassStartDrained, !(a_grant && a_cycle == '0) || a_pulse_q == '0)
-  `PRI_ASSERT(SeqMnStartDrained,
-              !(mn_grant && state_q == HS_MN && cycle_q == '0) || mn_pulse_q == '0)
-  // The M*N cycles stop checking the A columns once the next A pass begins
-  `PRI_ASSERT(SeqAheadWritten, !(ahead_grant && ahead_q == '0) || a_written_q == pass_cycles)
   `PRI_ASSERT(SeqAheadNotLast, !ahead_grant || ahead_q != operand_cycles - 1'b1)
   // Words of a running operation only for the product just started
   `PRI_ASSERT(

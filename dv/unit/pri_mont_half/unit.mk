@@ -8,9 +8,10 @@ HALF_SEED   ?= 3
 HALF_ROUNDS ?= 1
 HALF_FILES  := rtl/pri_pkg.sv rtl/pri_mont_pkg.sv rtl/pri_mul_tile.sv rtl/pri_mul64.sv \
                rtl/pri_mont_lane.sv rtl/pri_mont_column.sv rtl/pri_mont_wide_add.sv \
-               rtl/pri_mont_quotient.sv rtl/pri_mont_half_file.sv rtl/pri_mont_half_seq.sv \
-               rtl/pri_mont_half_issue.sv rtl/pri_mont_half_accum.sv rtl/pri_mont_half_final.sv \
-               rtl/pri_mont_half.sv
+               rtl/pri_mont_quotient.sv rtl/pri_mont_half_file.sv rtl/pri_mont_half_operands.sv \
+               rtl/pri_mont_half_sums.sv rtl/pri_mont_half_retire.sv rtl/pri_mont_half_arrive.sv \
+               rtl/pri_mont_half_written.sv rtl/pri_mont_half_seq.sv rtl/pri_mont_half_issue.sv \
+               rtl/pri_mont_half_accum.sv rtl/pri_mont_half_final.sv rtl/pri_mont_half.sv
 HALF_DEPS   := $(addprefix $(ROOT)/,$(HALF_FILES)) $(ROOT)/rtl/pri_assert.svh \
                $(HALF_DIR)/tb_mont_half.sv $(HALF_DIR)/tb_mont_half.cpp
 HALF_CFLAGS := -CFLAGS -std=c++17 -LDFLAGS -lcrypto -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
