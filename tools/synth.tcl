@@ -93,6 +93,7 @@ report_estimate -path_count 4                           > $out_dir/estimate.txt
 report_checks -path_count 1 -digits 1                   > $out_dir/worst_path.txt
 report_checks -path_count 200 -slack_max 0 -digits 1    > $out_dir/failing_paths.txt
 report_checks -path_count 10000 -slack_max 0 -format end -digits 1 > $out_dir/failing_ends.txt
+report_checks -path_count 20000 -slack_max 100 -format end -digits 1 > $out_dir/near_ends.txt
 report_cell_usage -flat                                 > $out_dir/cells.txt
 report_memories                                         > $out_dir/memories.txt
 report_self_check                                       > $out_dir/self_check.txt

@@ -20,6 +20,8 @@ KEEP_DECL = re.compile(
 MODULE_DECL = re.compile(r"^\s*module\s+(\w+)", re.M)
 STATE_CHECK_PORT = re.compile(r"\boutput\s+state_chk_t\b[^;,]*\bstate_chk_o\b")
 CHECK_HEAD = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+)")
+END_LINE = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+), from (\S+)$")
+NEAR_PS = 100
 CHECK_START = re.compile(r"^Startpoint ([^\s,]+)")
 CHECK_CELL = re.compile(r"\S+/\S+ -> \S+ \((\S+)\)")
 ESTIMATE_HEAD = re.compile(
@@ -260,6 +262,33 @@ def parse_latest(run):
         run.figures["latest"] = (found[1], found[2])
 
 
+def unit_of(pin):
+    """The instance below the top that a pin lies in, or (own) for the top."""
+    first = pin.split(".", 1)[0]
+    return first if "." in pin and first.startswith("u_") else "(own)"
+
+
+def parse_near_ends(run):
+    """The worst endpoint of every unit that has one within NEAR_PS of the
+    clock, by ideal clocks."""
+    text = run.text("near_ends.txt")
+    if text is None:
+        return
+    worst = {}
+    for line in text.splitlines():
+        if not line.startswith("Endpoint"):
+            continue
+        found = END_LINE.match(line)
+        if not found:
+            run.errors.append(f"near_ends.txt line not understood: {line}")
+            continue
+        unit = unit_of(found[1])
+        slack = float(found[2])
+        if unit not in worst or slack < worst[unit]["slack"]:
+            worst[unit] = {"slack": slack, "start": found[3], "end": found[1]}
+    run.figures["near_by_unit"] = worst
+
+
 def count_failing_ends(run):
     text = run.text("failing_ends.txt")
     if text is not None:
@@ -338,6 +367,11 @@ def summary(runs):
             lines.append("  failing paths by the estimate of the layout (slack ps, depth, start, end):")
             for path in paths[:PATHS_SHOWN]:
                 lines.append(f"    {path['slack']:9.1f} {path['depth']:4d}  {path['start']}  ->  {path['end']}")
+        near = run.figures.get("near_by_unit")
+        if near:
+            lines.append(f"  worst endpoint of each unit within {NEAR_PS} ps, ideal clocks (slack ps, start, end):")
+            for unit, path in sorted(near.items(), key=lambda item: item[1]["slack"]):
+                lines.append(f"    {path['slack']:9.1f}  {unit:<12}  {path['start']}  ->  {path['end']}")
         paths = sorted(run.check_paths, key=lambda path: path["slack"])
         if paths:
             lines.append(f"  endpoints below zero with ideal clocks and unbuffered nets: "
@@ -363,6 +397,7 @@ def main():
             parse_checks(run)
             parse_estimate(run)
             parse_latest(run)
+            parse_near_ends(run)
             count_failing_ends(run)
             check_keep(args.root, run)
             if run.figures.get("slack_ps", 0) < 0:
