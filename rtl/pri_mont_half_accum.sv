@@ -232,22 +232,27 @@ module pri_mont_half_accum
     end
   end
 
+  issue_tag_t next;
+
   assign retire = column_tag_q[ColumnLat-1];
+  assign next   = column_tag_q[ColumnLat-2];
 
   // ===========================================================================
   // Retire: shift, carry chain, dropped columns
   // ===========================================================================
 
-  logic [CarryW-1:0] pending_q   [     2] [2];
-  logic              nonzero_q   [     2] [2];
-  logic [CarryW-1:0] keep_carry  [Groups];
-  logic              keep        [Groups];
-  logic [       7:0] keep_index  [Groups];
+  logic [CarryW-1:0] pending_q      [     2] [2];
+  logic              nonzero_q      [     2] [2];
+  logic [CarryW-1:0] keep_carry     [Groups];
+  logic              keep           [Groups];
+  logic [       7:0] keep_index     [Groups];
   logic [CarryW-1:0] row_carry;
   logic              row_nonzero;
-  logic              sum_valid_0 [Groups];
-  logic [EntryW-1:0] sum_entry_0 [Groups];
-  logic [  VecW-1:0] sum_data_0  [Groups];
+  logic [CarryW-1:0] carry_next_q;
+  logic              nonzero_next_q;
+  logic              sum_valid_0    [Groups];
+  logic [EntryW-1:0] sum_entry_0    [Groups];
+  logic [  VecW-1:0] sum_data_0     [Groups];
 
   pri_mont_half_retire #(
       .DigitW    (DigitW),
@@ -260,8 +265,8 @@ module pri_mont_half_accum
       .wipe_i        (wipe_i),
       .next_i        (column_tag_q[ColumnLat-2]),
       .retire_i      (retire),
-      .carry_i       ((retire.cycle == '0) ? '0 : pending_q[retire.context_id][pass_of(retire)]),
-      .nonzero_i     ((retire.cycle == '0) ? 1'b0 : nonzero_q[retire.context_id][pass_of(retire)]),
+      .carry_i       (carry_next_q),
+      .nonzero_i     (nonzero_next_q),
       .column_word_i (column_word),
       .column_carry_i(column_carry),
       .keep_o        (keep),
@@ -284,6 +289,29 @@ module pri_mont_half_accum
     end else if (retire.valid) begin
       pending_q[retire.context_id][pass_of(retire)] <= row_carry;
       nonzero_q[retire.context_id][pass_of(retire)] <= row_nonzero;
+    end
+  end
+
+  // The carry into the next retiring row is chosen a cycle ahead, to keep
+  // the context select off the carry chain. The row retiring now goes around
+  // the pending registers that it writes.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_next_q   <= '0;
+      nonzero_next_q <= 1'b0;
+    end else if (wipe_i || next.cycle == '0) begin
+      carry_next_q   <= '0;
+      nonzero_next_q <= 1'b0;
+    end else if (retire.valid && retire.context_id == next.context_id && pass_of(
+            retire
+        ) == pass_of(
+            next
+        )) begin
+      carry_next_q   <= row_carry;
+      nonzero_next_q <= row_nonzero;
+    end else begin
+      carry_next_q   <= pending_q[next.context_id][pass_of(next)];
+      nonzero_next_q <= nonzero_q[next.context_id][pass_of(next)];
     end
   end
 
@@ -516,8 +544,6 @@ module pri_mont_half_accum
   // Columns of the last M*N pass
   // ===========================================================================
 
-  issue_tag_t next;
-  assign next = column_tag_q[ColumnLat-2];
 
   logic unused_tags;
   assign unused_tags = ^{retire.first, retire.newton, retire.addend, retire.last, next.first,
@@ -547,6 +573,14 @@ module pri_mont_half_accum
   // Assertions
   // ===========================================================================
 
+  // Pending carry as the retiring row would read it
+  logic [CarryW-1:0] carry_read;
+  logic              nonzero_read;
+
+  assign carry_read = (retire.cycle == '0) ? '0 : pending_q[retire.context_id][pass_of(retire)];
+  assign nonzero_read = (retire.cycle == '0) ? 1'b0 : nonzero_q[retire.context_id][pass_of(retire)];
+
+  `PRI_ASSERT(AccumCarryAhead, carry_next_q == carry_read && nonzero_next_q == nonzero_read)
   `PRI_ASSERT(AccumPassOnly, !retire.valid || retire.kind == IK_A || retire.kind == IK_MN)
   `PRI_ASSERT(AccumShiftOnReduce, !retire.valid || retire.kind == IK_MN || retire.shift == '0)
 
