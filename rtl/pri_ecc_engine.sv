@@ -569,6 +569,7 @@ module pri_ecc_engine
       SL_ONE:  malu_cmd.select = 1'b1;
       SL_BIT:  malu_cmd.select = ladder_bit_q;
       SL_READ: malu_cmd.select = read_word[WordW-1];
+      SL_LESS: malu_cmd.select = less_q;
       default: malu_cmd.select = 1'b0;
     endcase
   end

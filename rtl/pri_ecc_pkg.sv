@@ -131,6 +131,9 @@ package pri_ecc_pkg;
   localparam ecc_reg_t RegV5 = 7'd68;
   localparam ecc_reg_t RegV6 = 7'd69;
 
+  // Folded secret scalar min(a, n - a), plain form
+  localparam ecc_reg_t RegKFold = 7'd70;
+
   localparam ecc_reg_t RegLast = 7'd81;
   localparam ecc_reg_t RegScalarHigh = 7'd95;  // word s of the blinded scalar
   localparam ecc_reg_t RegRandom = 7'd96;
@@ -238,11 +241,12 @@ package pri_ecc_pkg;
   } check_e;
 
   // Select bit of MA_SELECT
-  typedef enum logic [1:0] {
-    SL_ZERO = 2'd0,
-    SL_ONE  = 2'd1,
-    SL_BIT  = 2'd2,  // ladder bit
-    SL_READ = 2'd3   // bit 63 of the read word
+  typedef enum logic [2:0] {
+    SL_ZERO = 3'd0,
+    SL_ONE  = 3'd1,
+    SL_BIT  = 3'd2,  // ladder bit
+    SL_READ = 3'd3,  // bit 63 of the read word
+    SL_LESS = 3'd4   // less flag of the last MA_CMP
   } select_src_e;
 
   // Value of MA_IMM, written at word imm_index

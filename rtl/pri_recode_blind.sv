@@ -141,9 +141,15 @@ module pri_recode_blind
   // Multiply and add
   // ===========================================================================
 
-  word_t               mul_a;
-  word_t               mul_b;
-  logic  [2*WordW-1:0] product;
+  word_t mul_a;
+  word_t mul_b;
+  word_t random_odd;
+
+  // Bit 0 of r is replaced by the inverse of bit 0 of c, so that r + c is
+  // odd and the co-Z ladder never meets the point at infinity
+  assign random_odd = {random_q[WordW-1:1], !rsp_data[0]};
+
+  logic [2*WordW-1:0] product;
 
   // p - 1 differs from p only in bit 0 because p is odd. A scalar column k
   // takes t0 n[k], t1 n[k-1] and t2 n[k-2] in turn.
@@ -230,7 +236,7 @@ module pri_recode_blind
     end
     if ((state_q == BD_CONSTANT_RSP) && returned) begin
       if (term_q == '0) begin
-        {term2_q, term0_q} <= {1'b0, random_q} + {1'b0, rsp_data};
+        {term2_q, term0_q} <= {1'b0, random_odd} + {1'b0, rsp_data};
       end else begin
         {term2_q, term1_q} <= {1'b0, rsp_data} + (WordW + 1)'(term2_q);
       end

@@ -1015,6 +1015,14 @@ void test_blind(Bench& bench, BN_CTX* ctx) {
 // Scalar blinding
 // =============================================================================
 
+// Multiplier of the scalar blinding: r with bit 0 replaced by the inverse of
+// bit 0 of c, plus c, which is always odd
+void blind_multiple(BIGNUM* factor, uint64_t random, const BIGNUM* c) {
+  uint64_t low = (random & ~1ull) | (BN_is_odd(c) ? 0ull : 1ull);
+  BN_set_word(factor, low);
+  BN_add(factor, factor, c);
+}
+
 // a' = a + (r + c) n over words + 3 words, with c = ceil(2^(t + 65) / n)
 void test_scalar_blind(Bench& bench, BN_CTX* ctx) {
   const int curves[] = {NID_X9_62_prime256v1, NID_secp384r1, NID_secp521r1};
@@ -1036,7 +1044,8 @@ void test_scalar_blind(Bench& bench, BN_CTX* ctx) {
     CHECK(BN_num_bits(c) <= 128, "c does not fit two words");
 
     std::vector<uint64_t> cycle_counts;
-    for (unsigned trial = 0; trial < 7; ++trial) {
+    unsigned even_sums = 0, odd_sums = 0;
+    for (unsigned trial = 0; trial < 9; ++trial) {
       bench.scan_grant = trial < 4 ? 1.0 : 0.6;
       BIGNUM* a = BN_new();
       if (trial == 0 || trial == 1 || trial == 5) {
@@ -1049,6 +1058,14 @@ void test_scalar_blind(Bench& bench, BN_CTX* ctx) {
         BN_nnmod(a, a, n, ctx);
       }
       uint64_t random = trial == 0 ? 0 : (trial == 1 || trial == 2) ? ~0ull : bench.rng()();
+      // Trials 7 and 8 give r + c even and odd before bit 0 is replaced
+      if (trial == 7) random = (random & ~1ull) | (BN_is_odd(c) ? 1ull : 0ull);
+      if (trial == 8) random = (random & ~1ull) | (BN_is_odd(c) ? 0ull : 1ull);
+      if (((random ^ bn_word(c, 0)) & 1) == 0) {
+        ++even_sums;
+      } else {
+        ++odd_sums;
+      }
       for (unsigned i = 0; i < words; ++i) {
         bench.opmem()[exponent + i] = bn_word(a, i);
         bench.opmem()[modulus + i] = bn_word(n, i);
@@ -1071,8 +1088,8 @@ void test_scalar_blind(Bench& bench, BN_CTX* ctx) {
 
       BIGNUM* expected = BN_new();
       BIGNUM* factor = BN_new();
-      BN_set_word(factor, random);
-      BN_add(factor, factor, c);
+      blind_multiple(factor, random, c);
+      CHECK(BN_is_odd(factor), "reference r + c is even");
       BN_mul(expected, factor, n, ctx);
       BN_add(expected, expected, a);
       CHECK(unsigned(BN_num_bits(expected)) == t + 66,
@@ -1089,6 +1106,8 @@ void test_scalar_blind(Bench& bench, BN_CTX* ctx) {
       BN_free(factor);
       ++cases;
     }
+    CHECK(even_sums > 0 && odd_sums > 0, "scalar blinding at %u words: %u even and %u odd r + c",
+          words, even_sums, odd_sums);
     for (uint64_t count : cycle_counts) {
       CHECK(count == cycle_counts.front(), "scalar blinding at %u words took %llu and %llu cycles",
             words, (unsigned long long)cycle_counts.front(), (unsigned long long)count);
@@ -1126,8 +1145,7 @@ void test_scalar_blind(Bench& bench, BN_CTX* ctx) {
     run_blind(bench, blind_request(0, words, exponent, modulus, rand_addr, dest, true, constant),
               200 * (words + 6));
     BIGNUM* expected = BN_new();
-    BN_set_word(expected, random);
-    BN_add(expected, expected, c);
+    blind_multiple(expected, random, c);
     CHECK(BN_num_bits(expected) == 129, "r + c does not reach its third word");
     BN_mul(expected, expected, n, ctx);
     BN_add(expected, expected, a);
