@@ -37,6 +37,7 @@ module pri_recode_blind
   // Scalar accumulator: the high part collects up to three product halves
   // and carries, so it needs two bits above a word
   localparam int unsigned AccHighW = WordW + 2;
+  localparam int unsigned SplitW = AccHighW / 2;
   localparam logic [1:0] LastTerm = 2'd2;
 
   typedef enum logic [3:0] {
@@ -54,54 +55,57 @@ module pri_recode_blind
     BD_ADD_HIGH     = 4'd11,
     BD_WRITE        = 4'd12,
     BD_CONSTANT     = 4'd13,
-    BD_CONSTANT_RSP = 4'd14
+    BD_CONSTANT_RSP = 4'd14,
+    BD_ADD_CARRY    = 4'd15
   } blind_state_e;
 
   // ===========================================================================
   // Registers
   // ===========================================================================
 
-  blind_state_e                state_q;
-  blind_state_e                state_d;
-  blind_req_t                  req_q;
-  word_count_t                 index_q;
-  word_count_t                 index_d;
-  logic         [   WaitW-1:0] wait_q;
-  logic         [   WaitW-1:0] wait_d;
-  word_t                       random_q;
-  word_t                       modulus_q;
-  word_t                       digit_q;
-  word_t                       high_q;
-  logic         [         1:0] carry_q;
-  logic         [     WordW:0] low_sum_q;
-  word_t                       out_q;
-  blind_done_t                 done_q;
-  blind_done_t                 done_d;
+  blind_state_e                    state_q;
+  blind_state_e                    state_d;
+  blind_req_t                      req_q;
+  word_count_t                     index_q;
+  word_count_t                     index_d;
+  logic         [       WaitW-1:0] wait_q;
+  logic         [       WaitW-1:0] wait_d;
+  word_t                           random_q;
+  word_t                           modulus_q;
+  word_t                           digit_q;
+  word_t                           high_q;
+  logic         [             1:0] carry_q;
+  logic         [         WordW:0] low_sum_q;
+  word_t                           out_q;
+  blind_done_t                     done_q;
+  blind_done_t                     done_d;
 
   // Scalar blinding: the multiplier t = random + c in three words, the two
   // modulus words below the current one, the column accumulator and the
   // term of the column in progress
-  word_t                       term0_q;
-  word_t                       term1_q;
-  logic                        term2_q;
-  word_t                       modulus_prev_q;
-  word_t                       modulus_prev2_q;
-  word_t                       acc_low_q;
-  logic         [AccHighW-1:0] acc_high_q;
-  logic         [         1:0] low_carry_q;
-  logic         [         1:0] term_q;
-  logic         [         1:0] term_d;
+  word_t                           term0_q;
+  word_t                           term1_q;
+  logic                            term2_q;
+  word_t                           modulus_prev_q;
+  word_t                           modulus_prev2_q;
+  word_t                           acc_low_q;
+  logic         [    AccHighW-1:0] acc_high_q;
+  logic         [             1:0] low_carry_q;
+  logic                            mid_carry_q;
+  logic         [WordW-SplitW-1:0] product_top_q;
+  logic         [             1:0] term_q;
+  logic         [             1:0] term_d;
 
   // ===========================================================================
   // Operand memory
   // ===========================================================================
 
-  opmem_addr_t                 addr;
-  logic                        reading;
-  logic                        writing;
-  logic                        granted;
-  logic                        returned;
-  logic                        in_range;
+  opmem_addr_t                     addr;
+  logic                            reading;
+  logic                            writing;
+  logic                            granted;
+  logic                            returned;
+  logic                            in_range;
 
   assign in_range = (index_q < req_q.words);
 
@@ -245,11 +249,19 @@ module pri_recode_blind
       {low_carry_q, acc_low_q} <= {2'b0, acc_low_q} + {2'b0, product[WordW-1:0]} +
           {2'b0, (term_q == '0) ? digit_q : word_t'(0)};
     end
+    // The high accumulate is split over two cycles, so that no carry chain
+    // runs past SplitW bits
     if ((state_q == BD_ADD_HIGH) && req_q.scalar) begin
-      acc_high_q <= acc_high_q + AccHighW'(product[2*WordW-1:WordW]) + AccHighW'(low_carry_q);
+      {mid_carry_q, acc_high_q[SplitW-1:0]} <= {1'b0, acc_high_q[SplitW-1:0]} +
+          (SplitW + 1)'(product[WordW+SplitW-1:WordW]) + (SplitW + 1)'(low_carry_q);
+      product_top_q <= product[2*WordW-1:WordW+SplitW];
       if (term_q == LastTerm) begin
         out_q <= acc_low_q;
       end
+    end
+    if (state_q == BD_ADD_CARRY) begin
+      acc_high_q[AccHighW-1:SplitW] <= acc_high_q[AccHighW-1:SplitW] +
+          (AccHighW - SplitW)'(product_top_q) + (AccHighW - SplitW)'(mid_carry_q);
     end
     if ((state_q == BD_WRITE) && granted && req_q.scalar) begin
       acc_low_q       <= acc_high_q[WordW-1:0];
@@ -326,15 +338,14 @@ module pri_recode_blind
         if (wait_q == WaitW'(MulWait)) state_d = BD_ADD_LOW;
       end
       BD_ADD_LOW:     state_d = BD_ADD_HIGH;
-      BD_ADD_HIGH: begin
+      BD_ADD_HIGH:    state_d = req_q.scalar ? BD_ADD_CARRY : BD_WRITE;
+      BD_ADD_CARRY: begin
         state_d = BD_WRITE;
-        if (req_q.scalar) begin
-          term_d = '0;
-          if (term_q != LastTerm) begin
-            term_d  = term_q + 2'd1;
-            wait_d  = '0;
-            state_d = BD_MULTIPLY;
-          end
+        term_d  = '0;
+        if (term_q != LastTerm) begin
+          term_d  = term_q + 2'd1;
+          wait_d  = '0;
+          state_d = BD_MULTIPLY;
         end
       end
       BD_WRITE: begin
