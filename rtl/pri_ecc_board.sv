@@ -19,6 +19,9 @@ module pri_ecc_board
     input  ecc_reg_t                   src_a_i,
     input  ecc_reg_t                   src_b_i,
     input  ecc_reg_t                   src_c_i,
+    input  logic                       renamed_i,
+    input  logic                       instr_tag_i,
+    input  logic                       step_tag_i,
     input  logic                       issue_mont_i,
     input  logic       [          1:0] issue_slot_i,
     input  logic                       issue_alu_i,
@@ -27,7 +30,7 @@ module pri_ecc_board
     input  malu_done_t                 malu_done_i,
     input  svc_done_t                  svc_done_i,
     output logic                       hazard_o,
-    output logic                       pair_busy_o,
+    output logic                       stale_busy_o,
     output logic       [          3:0] slot_owned_o,
     output logic       [          3:0] slot_free_o,
     output logic       [          1:0] free_slot_o,
@@ -58,6 +61,20 @@ module pri_ecc_board
     logic      zero_op;  // MA_ZERO
     check_e    check;
   } alu_entry_t;
+
+  // Ladder pair registers X, X1, Y and Y1, one bit each
+  localparam int unsigned PairRegs = 4;
+  typedef logic [PairRegs-1:0] pair_mask_t;
+
+  typedef struct packed {
+    logic       live;
+    logic       renamed;
+    logic       tag;
+    pair_mask_t reads;
+    pair_mask_t writes;
+  } pair_entry_t;
+
+  localparam int unsigned PairEntries = NumMontSlots + AluSlots + 1;
 
   typedef logic [$clog2(AluSlots)-1:0] alu_ptr_t;
 
@@ -150,33 +167,41 @@ module pri_ecc_board
   // A register is busy from the issue of a command that reads or writes it
   // until that command's done pulse. The ALU returns dones in issue order,
   // so its entries form a queue. The array has one entry per slot.
-  logic       [NumMontSlots-1:0] slot_busy_q;
-  logic       [NumMontSlots-1:0] slot_busy_d;
-  logic       [NumMontSlots-1:0] slot_loaded_q;
-  logic       [NumMontSlots-1:0] slot_loaded_d;
-  logic       [NumMontSlots-1:0] slot_modn_q;
-  logic       [NumMontSlots-1:0] slot_modn_d;
-  logic                          svc_busy_q;
-  logic                          svc_busy_d;
-  reg_mask_t                     svc_reads_q;
-  reg_mask_t                     svc_writes_q;
-  reg_mask_t                     slot_reads_q  [NumMontSlots];
-  reg_mask_t                     slot_writes_q [NumMontSlots];
-  alu_entry_t                    alu_entry_q   [    AluSlots];
-  alu_ptr_t                      alu_head_q;
-  alu_ptr_t                      alu_head_d;
-  alu_ptr_t                      alu_tail_q;
-  alu_ptr_t                      alu_tail_d;
-  logic       [   AluCountW-1:0] alu_count_q;
-  logic       [   AluCountW-1:0] alu_count_d;
-  logic       [    AluSlots-1:0] alu_live_q;
-  logic       [    AluSlots-1:0] alu_live_d;
+  logic        [NumMontSlots-1:0] slot_busy_q;
+  logic        [NumMontSlots-1:0] slot_busy_d;
+  logic        [NumMontSlots-1:0] slot_loaded_q;
+  logic        [NumMontSlots-1:0] slot_loaded_d;
+  logic        [NumMontSlots-1:0] slot_modn_q;
+  logic        [NumMontSlots-1:0] slot_modn_d;
+  logic                           svc_busy_q;
+  logic                           svc_busy_d;
+  reg_mask_t                      svc_reads_q;
+  reg_mask_t                      svc_writes_q;
+  reg_mask_t                      slot_reads_q   [NumMontSlots];
+  reg_mask_t                      slot_writes_q  [NumMontSlots];
+  alu_entry_t                     alu_entry_q    [    AluSlots];
+  alu_ptr_t                       alu_head_q;
+  alu_ptr_t                       alu_head_d;
+  alu_ptr_t                       alu_tail_q;
+  alu_ptr_t                       alu_tail_d;
+  logic        [   AluCountW-1:0] alu_count_q;
+  logic        [   AluCountW-1:0] alu_count_d;
+  logic        [    AluSlots-1:0] alu_live_q;
+  logic        [    AluSlots-1:0] alu_live_d;
 
-  reg_mask_t                     busy_reads;
-  reg_mask_t                     busy_writes;
-  logic       [NumMontSlots-1:0] slot_owned;
-  logic       [NumMontSlots-1:0] slot_free;
-  logic       [             1:0] free_slot;
+  reg_mask_t                      busy_reads;
+  reg_mask_t                      busy_writes;
+  logic        [NumMontSlots-1:0] slot_renamed_q;
+  logic        [NumMontSlots-1:0] slot_tag_q;
+  logic        [    AluSlots-1:0] alu_renamed_q;
+  logic        [    AluSlots-1:0] alu_tag_q;
+  logic                           svc_renamed_q;
+  logic                           svc_tag_q;
+  pair_entry_t                    pair_entry     [ PairEntries];
+  logic                           pair_hazard;
+  logic        [NumMontSlots-1:0] slot_owned;
+  logic        [NumMontSlots-1:0] slot_free;
+  logic        [             1:0] free_slot;
 
   always_comb begin
     busy_reads  = '0;
@@ -199,11 +224,80 @@ module pri_ecc_board
     end
   end
 
-  assign hazard_o = |(read_mask & busy_writes) || |(write_mask & (busy_writes | busy_reads));
+  // ===========================================================================
+  // Pair hazards
+  // ===========================================================================
 
-  localparam reg_mask_t PairMask = reg_mask_t'(4'hf) << RegSwapLow;
+  // Pair registers are compared by name only between renamed commands of
+  // the same step, and between commands that are not renamed. Otherwise X
+  // stands for X1 and Y for Y1, because the bits of two steps may differ.
+  // Every hazard decision is then the same for both values of every bit.
+  localparam reg_mask_t PairMask = reg_mask_t'({PairRegs{1'b1}}) << RegSwapLow;
 
-  assign pair_busy_o = |((busy_reads | busy_writes) & PairMask);
+  function automatic pair_mask_t merged(pair_mask_t mask);
+    return {{2{mask[3] | mask[2]}}, {2{mask[1] | mask[0]}}};
+  endfunction
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumMontSlots; slot++) begin
+      pair_entry[slot] = '{
+          live: slot_busy_q[slot],
+          renamed: slot_renamed_q[slot],
+          tag: slot_tag_q[slot],
+          reads: slot_reads_q[slot][RegSwapLow+:PairRegs],
+          writes: slot_writes_q[slot][RegSwapLow+:PairRegs]
+      };
+    end
+    for (int unsigned entry = 0; entry < AluSlots; entry++) begin
+      pair_entry[NumMontSlots+entry] = '{
+          live: alu_live_q[entry],
+          renamed: alu_renamed_q[entry],
+          tag: alu_tag_q[entry],
+          reads: alu_entry_q[entry].reads[RegSwapLow+:PairRegs],
+          writes: alu_entry_q[entry].writes[RegSwapLow+:PairRegs]
+      };
+    end
+    pair_entry[PairEntries-1] = '{
+        live: svc_busy_q,
+        renamed: svc_renamed_q,
+        tag: svc_tag_q,
+        reads: svc_reads_q[RegSwapLow+:PairRegs],
+        writes: svc_writes_q[RegSwapLow+:PairRegs]
+    };
+  end
+
+  always_comb begin
+    pair_mask_t new_reads;
+    pair_mask_t new_writes;
+    pair_mask_t old_reads;
+    pair_mask_t old_writes;
+    pair_hazard  = 1'b0;
+    stale_busy_o = 1'b0;
+    for (int unsigned entry = 0; entry < PairEntries; entry++) begin
+      new_reads  = read_mask[RegSwapLow+:PairRegs];
+      new_writes = write_mask[RegSwapLow+:PairRegs];
+      old_reads  = pair_entry[entry].reads;
+      old_writes = pair_entry[entry].writes;
+      if ((pair_entry[entry].renamed != renamed_i) ||
+          (renamed_i && (pair_entry[entry].tag != instr_tag_i))) begin
+        new_reads  = merged(new_reads);
+        new_writes = merged(new_writes);
+        old_reads  = merged(old_reads);
+        old_writes = merged(old_writes);
+      end
+      if (pair_entry[entry].live &&
+          (|(new_reads & old_writes) || |(new_writes & (old_writes | old_reads)))) begin
+        pair_hazard = 1'b1;
+      end
+      if (pair_entry[entry].live && pair_entry[entry].renamed &&
+          (pair_entry[entry].tag != step_tag_i)) begin
+        stale_busy_o = 1'b1;
+      end
+    end
+  end
+
+  assign hazard_o = |(read_mask & busy_writes & ~PairMask) ||
+      |(write_mask & (busy_writes | busy_reads) & ~PairMask) || pair_hazard;
 
   always_comb begin
     free_slot = '0;
@@ -296,12 +390,20 @@ module pri_ecc_board
 
   always_ff @(posedge clk_i) begin
     if (issue_mont_i) begin
-      slot_reads_q[issue_slot_i]  <= read_mask;
-      slot_writes_q[issue_slot_i] <= write_mask;
+      slot_reads_q[issue_slot_i]   <= read_mask;
+      slot_writes_q[issue_slot_i]  <= write_mask;
+      slot_renamed_q[issue_slot_i] <= renamed_i;
+      slot_tag_q[issue_slot_i]     <= instr_tag_i;
     end
     if (issue_svc_i) begin
-      svc_reads_q  <= read_mask;
-      svc_writes_q <= write_mask;
+      svc_reads_q   <= read_mask;
+      svc_writes_q  <= write_mask;
+      svc_renamed_q <= renamed_i;
+      svc_tag_q     <= instr_tag_i;
+    end
+    if (issue_alu_i) begin
+      alu_renamed_q[alu_tail_q] <= renamed_i;
+      alu_tag_q[alu_tail_q]     <= instr_tag_i;
     end
     if (issue_alu_i) begin
       alu_entry_q[alu_tail_q] <= '{

@@ -51,7 +51,7 @@ module pri_ecc_engine
   // Local types
   // ===========================================================================
 
-  localparam int unsigned StateBits = 100 + ShamirStateW;
+  localparam int unsigned StateBits = 103 + ShamirStateW;
   localparam int unsigned NumMontSlots = 4;
 
   typedef enum logic [1:0] {
@@ -168,6 +168,13 @@ module pri_ecc_engine
 
   logic     ladder_bit_q;
   logic     ladder_bit_d;
+  logic     prev_bit_q;
+  logic     prev_bit_d;
+  logic     step_tag_q;
+  logic     step_tag_d;
+  logic     renamed;
+  logic     rename_bit;
+  logic     instr_tag;
   ecc_reg_t dest;
   ecc_reg_t src_a;
   ecc_reg_t src_b;
@@ -181,10 +188,16 @@ module pri_ecc_engine
     return index;
   endfunction
 
-  assign dest  = swapped(ir_q.dest, ir_q.swap, ladder_bit_q);
-  assign src_a = swapped(ir_q.src_a, ir_q.swap, ladder_bit_q);
-  assign src_b = swapped(ir_q.src_b, ir_q.swap, ladder_bit_q);
-  assign src_c = swapped(ir_q.src_c, ir_q.swap, ladder_bit_q);
+  // The step tag toggles at every UO_BIT. A tail instruction of the step
+  // before carries that step's tag.
+  assign renamed    = ir_q.swap || ir_q.swap_prev;
+  assign rename_bit = ir_q.swap_prev ? prev_bit_q : ladder_bit_q;
+  assign instr_tag  = step_tag_q ^ ir_q.swap_prev;
+
+  assign dest       = swapped(ir_q.dest, renamed, rename_bit);
+  assign src_a      = swapped(ir_q.src_a, renamed, rename_bit);
+  assign src_b      = swapped(ir_q.src_b, renamed, rename_bit);
+  assign src_c      = swapped(ir_q.src_c, renamed, rename_bit);
 
 
   // ===========================================================================
@@ -192,7 +205,7 @@ module pri_ecc_engine
   // ===========================================================================
 
   logic                    hazard;
-  logic                    pair_busy;
+  logic                    stale_busy;
   logic [NumMontSlots-1:0] slot_owned;
   logic [NumMontSlots-1:0] slot_free;
   logic [             1:0] free_slot;
@@ -232,7 +245,8 @@ module pri_ecc_engine
   status_e                    svc_status_q;
   bit_index_t                 counter_q;
   bit_index_t                 counter_d;
-  rom_addr_t                  stack_q          [StackDepth];
+  logic                       counter_nonzero_q;
+  rom_addr_t                  stack_q           [StackDepth];
   logic       [StackPtrW-1:0] sp_q;
   logic       [StackPtrW-1:0] sp_d;
   logic                       push;
@@ -351,7 +365,7 @@ module pri_ecc_engine
           end
           UO_LOOP: begin
             advance = 1'b1;
-            if (counter_q != '0) begin
+            if (counter_nonzero_q) begin
               counter_d = counter_q - bit_index_t'(1);
               next_addr = ir_q.target;
             end
@@ -372,11 +386,10 @@ module pri_ecc_engine
               advance = !scalar_busy;
             end
           end
-          // The step starts only when no command reads or writes a ladder
-          // pair register, so its issue times do not depend on whether the
-          // bit repeats the previous one.
+          // The step starts only when no renamed command of the step before
+          // the previous one is in flight, because its tag is reused
           UO_BIT: begin
-            if (pair_busy) begin
+            if (stale_busy) begin
               advance = 1'b0;
             end else if (!word_needed || scalar_issued_q) begin
               advance  = !scalar_busy;
@@ -445,17 +458,21 @@ module pri_ecc_engine
     end
   end
 
+  // The loop reads a registered nonzero flag to keep the counter compare off
+  // the fetch path
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= ES_IDLE;
-      status_q  <= ST_OK;
-      counter_q <= '0;
-      sp_q      <= '0;
+      state_q           <= ES_IDLE;
+      status_q          <= ST_OK;
+      counter_q         <= '0;
+      counter_nonzero_q <= 1'b0;
+      sp_q              <= '0;
     end else begin
-      state_q   <= state_d;
-      status_q  <= status_d;
-      counter_q <= counter_d;
-      sp_q      <= sp_d;
+      state_q           <= state_d;
+      status_q          <= status_d;
+      counter_q         <= counter_d;
+      counter_nonzero_q <= (counter_d != '0);
+      sp_q              <= sp_d;
     end
   end
 
@@ -489,9 +506,13 @@ module pri_ecc_engine
     if (!rst_ni) begin
       scalar_issued_q <= 1'b0;
       ladder_bit_q    <= 1'b0;
+      prev_bit_q      <= 1'b0;
+      step_tag_q      <= 1'b0;
     end else begin
       scalar_issued_q <= scalar_issued_d;
       ladder_bit_q    <= ladder_bit_d;
+      prev_bit_q      <= prev_bit_d;
+      step_tag_q      <= step_tag_d;
     end
   end
 
@@ -644,6 +665,9 @@ module pri_ecc_engine
       .src_a_i         (src_a),
       .src_b_i         (src_b),
       .src_c_i         (src_c),
+      .renamed_i       (renamed),
+      .instr_tag_i     (instr_tag),
+      .step_tag_i      (step_tag_q),
       .issue_mont_i    (issue_mont),
       .issue_slot_i    (issue_slot),
       .issue_alu_i     (issue_alu),
@@ -652,7 +676,7 @@ module pri_ecc_engine
       .malu_done_i     (malu_done_i),
       .svc_done_i      (svc_done_i),
       .hazard_o        (hazard),
-      .pair_busy_o     (pair_busy),
+      .stale_busy_o    (stale_busy),
       .slot_owned_o    (slot_owned),
       .slot_free_o     (slot_free),
       .free_slot_o     (free_slot),
@@ -742,11 +766,14 @@ module pri_ecc_engine
   (* keep *)logic [StateBits-1:0] state_copy_n_q;
 
   assign ladder_bit_d = scalar_clear ? 1'b0 : (take_bit ? scalar_bit : ladder_bit_q);
+  assign prev_bit_d = scalar_clear ? 1'b0 : (take_bit ? ladder_bit_q : prev_bit_q);
+  assign step_tag_d = !scalar_clear && (step_tag_q ^ take_bit);
 
   assign state_bits_q = {
     state_q,
     ir_addr_q,
     counter_q,
+    counter_nonzero_q,
     sp_q,
     mont_valid_q,
     malu_valid_q,
@@ -756,6 +783,8 @@ module pri_ecc_engine
     scalar_issued_q,
     scalar_state,
     ladder_bit_q,
+    prev_bit_q,
+    step_tag_q,
     scalar_word,
     shamir_state
   };
@@ -763,6 +792,7 @@ module pri_ecc_engine
     state_d,
     (((state_q == ES_IDLE) || advance) ? fetch_addr : ir_addr_q),
     counter_d,
+    (counter_d != '0),
     sp_d,
     mont_valid_d,
     malu_valid_d,
@@ -772,6 +802,8 @@ module pri_ecc_engine
     scalar_issued_d,
     scalar_state_d,
     ladder_bit_d,
+    prev_bit_d,
+    step_tag_d,
     scalar_word_d,
     shamir_state_d
   };

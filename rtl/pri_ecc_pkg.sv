@@ -55,7 +55,8 @@ package pri_ecc_pkg;
   localparam ecc_reg_t RegIo5 = 7'd5;
 
   // Ladder pairs. An instruction with swap set addresses X0/X1 and Y0/Y1
-  // (Z0/Z1 in the X25519 ladder) through the scalar bit: index ^ bit.
+  // (Z0/Z1 in the X25519 ladder) through the scalar bit: index ^ bit. With
+  // swap_prev it uses the bit of the step before the last UO_BIT.
   localparam ecc_reg_t RegX = 7'd6;
   localparam ecc_reg_t RegX1 = 7'd7;
   localparam ecc_reg_t RegY = 7'd8;
@@ -271,6 +272,7 @@ package pri_ecc_pkg;
     logic                 imm_clear_top;  // IM_READ: bits 63 and 62 cleared
     check_e               check;
     logic                 swap;           // ladder pairs addressed through the bit
+    logic                 swap_prev;      // through the bit of the step before
     logic                 modn;           // modulus n, else p
     logic                 from_checks;    // UO_END: the check flags choose the status
     cond_e                cond;
@@ -458,6 +460,14 @@ package pri_ecc_pkg;
     uinstr_t instr;
     instr      = base;
     instr.swap = 1'b1;
+    return instr;
+  endfunction
+
+  // Tail of the previous step, issued after the next step's UO_BIT
+  function automatic uinstr_t u_swap_prev(uinstr_t base);
+    uinstr_t instr;
+    instr           = base;
+    instr.swap_prev = 1'b1;
     return instr;
   endfunction
 
