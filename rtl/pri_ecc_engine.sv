@@ -101,47 +101,22 @@ module pri_ecc_engine
   // The table is read with the job's curve in the start cycle
   assign curve_o = (state_q == ES_IDLE) ? job_i.curve : curve_q;
 
-  // Register k at k pad4(s), random word i at window word 992 + i
-  function automatic opmem_addr_t operand_addr(logic window, ecc_reg_t index, word_count_t words);
-    logic [WindowAddrW-1:0] offset;
-    if (index == RegScalarHigh) begin
-      offset = WindowAddrW'(RegScalar) * WindowAddrW'(pad4(words)) + WindowAddrW'(words);
-    end else if (index >= RegRandomHigh) begin
-      offset = WindowAddrW'(RandomOffset) + WindowAddrW'(words) +
-          WindowAddrW'(index - RegRandomHigh);
-    end else if (index >= RegRandom) begin
-      offset = WindowAddrW'(RandomOffset) + WindowAddrW'(index - RegRandom);
-    end else begin
-      offset = WindowAddrW'(index) * WindowAddrW'(pad4(words));
-    end
-    return {window, offset};
-  endfunction
-
   opmem_addr_t   verify_entry;
   logic          verify_ready;
   verify_flags_t verify_flags;
   logic          verify_idle;
 
-  // Table operands name the entry that pri_ecc_shamir selected
-  function automatic opmem_addr_t reg_addr(ecc_reg_t index, opmem_addr_t entry, logic window,
-                                           word_count_t words);
-    if ((index >= RegTabX) && (index <= RegTabZ)) begin
-      return entry + (opmem_addr_t'(index) - opmem_addr_t'(RegTabX)) * opmem_addr_t'(pad4(words));
-    end
-    return operand_addr(window, index, words);
-  endfunction
-
   // ===========================================================================
   // Instruction fetch
   // ===========================================================================
 
-  uinstr_t   ir_q;
-  rom_addr_t ir_addr_q;
-  rom_addr_t fetch_addr;
-  uinstr_t   rom_instr;
-  rom_addr_t entry_addr;
-  logic      advance;
-  rom_addr_t next_addr;
+  uinstr_t       ir_q;
+  rom_addr_t     ir_addr_q;
+  rom_addr_t     fetch_addr;
+  uinstr_t       rom_instr;
+  rom_addr_t     entry_addr;
+  logic          advance;
+  rom_addr_t     next_addr;
 
   pri_ecc_rom u_rom (
       .addr_i      (fetch_addr),
@@ -220,6 +195,8 @@ module pri_ecc_engine
   logic                    mont_valid_d;
   logic                    malu_valid_q;
   logic                    malu_valid_d;
+  logic                    svc_valid_q;
+  logic                    svc_valid_d;
   logic                    mont_room;
   logic                    malu_room;
 
@@ -259,8 +236,6 @@ module pri_ecc_engine
   logic                       take_bit;
   logic       [          1:0] issue_slot;
   logic                       condition;
-  logic                       svc_valid_q;
-  logic                       svc_valid_d;
 
   always_comb begin
     unique case (ir_q.cond)
@@ -483,20 +458,6 @@ module pri_ecc_engine
   // A blind port command holds its instruction until pri_ecc_scalar is idle
   // again, so its data is ready for the next instruction.
 
-  always_comb begin
-    scalar_req = '0;
-    scalar_req.op = (ir_q.op == UO_BLIND) ? BL_BLIND : BL_READ;
-    scalar_req.scalar = (ir_q.op == UO_BLIND);
-    scalar_req.words = words_q;
-    scalar_req.exponent = reg_addr(src_a, verify_entry, window_q, words_q) +
-        ((ir_q.op == UO_BIT) ? opmem_addr_t'(counter_q[BitIndexW-1:6]) :
-         opmem_addr_t'(ir_q.imm_index));
-    scalar_req.modulus = reg_addr(src_b, verify_entry, window_q, words_q);
-    scalar_req.random = reg_addr(src_c, verify_entry, window_q, words_q);
-    scalar_req.constant = reg_addr(RegC, verify_entry, window_q, words_q);
-    scalar_req.dest = reg_addr(dest, verify_entry, window_q, words_q);
-  end
-
   assign word_needed     = (counter_q == info_q.ladder_top) || (counter_q[5:0] == 6'h3f);
 
   assign scalar_clear    = halt_i || (state_q != ES_RUN);
@@ -542,113 +503,48 @@ module pri_ecc_engine
   // Commands
   // ===========================================================================
 
-  mont_cmd_t mont_cmd_q;
-  mont_cmd_t mont_cmd;
-  malu_cmd_t malu_cmd_q;
-  malu_cmd_t malu_cmd;
-  svc_req_t  svc_req_q;
-  svc_req_t  svc_req;
+  verify_cmd_t verify_cmd;
 
-  always_comb begin
-    mont_cmd             = '0;
-    mont_cmd.op          = (ir_q.op == UO_MODL) ? MC_MOD_LOAD : MC_MUL;
-    mont_cmd.owner       = OWN_ECC;
-    mont_cmd.slot        = issue_slot;
-    mont_cmd.mod_id      = ir_q.modn ? EccModIdN : EccModIdP;
-    mont_cmd.both_halves = 1'b0;
-    mont_cmd.words       = words_q;
-    mont_cmd.src_a.addr  = reg_addr(src_a, verify_entry, window_q, words_q);
-    mont_cmd.src_b.addr  = reg_addr(src_b, verify_entry, window_q, words_q);
-    mont_cmd.dest_a      = reg_addr(dest, verify_entry, window_q, words_q);
-  end
-
-  always_comb begin
-    malu_cmd             = '0;
-    malu_cmd.op          = ir_q.alu_op;
-    malu_cmd.mod_context = EccAluContext;
-    malu_cmd.words       = words_q;
-    malu_cmd.src_a       = reg_addr(src_a, verify_entry, window_q, words_q);
-    malu_cmd.src_b       = reg_addr(src_b, verify_entry, window_q, words_q);
-    malu_cmd.src_c       = reg_addr(src_c, verify_entry, window_q, words_q);
-    malu_cmd.dest        = reg_addr(dest, verify_entry, window_q, words_q);
-    malu_cmd.imm_index   = 6'(ir_q.imm_index);
-    unique case (ir_q.imm)
-      IM_ONE:  malu_cmd.imm_value = word_t'(1);
-      IM_TOP:  malu_cmd.imm_value = {1'b1, {(WordW - 1) {1'b0}}};
-      IM_READ: begin
-        malu_cmd.imm_value = read_word;
-        if (ir_q.imm_set_low) begin
-          malu_cmd.imm_value[0] = 1'b1;
-        end
-        if (ir_q.imm_clear_top) begin
-          malu_cmd.imm_value[WordW-1-:2] = 2'b00;
-        end
-      end
-      default: malu_cmd.imm_value = '0;
-    endcase
-    unique case (ir_q.select)
-      SL_ONE:  malu_cmd.select = 1'b1;
-      SL_BIT:  malu_cmd.select = ladder_bit_q;
-      SL_READ: malu_cmd.select = read_word[WordW-1];
-      SL_LESS: malu_cmd.select = less_q;
-      default: malu_cmd.select = 1'b0;
-    endcase
-  end
-
-  always_comb begin
-    svc_req          = '0;
-    svc_req.op       = SV_INV;
-    svc_req.mod_id   = ir_q.modn ? EccModIdN : EccModIdP;
-    svc_req.words    = words_q;
-    svc_req.src      = reg_addr(src_a, verify_entry, window_q, words_q);
-    svc_req.dest     = reg_addr(dest, verify_entry, window_q, words_q);
-    svc_req.modulus  = reg_addr(ir_q.modn ? RegN : RegP, verify_entry, window_q, words_q);
-    svc_req.one      = reg_addr(ir_q.modn ? RegOneN : RegOne, verify_entry, window_q, words_q);
-    svc_req.exponent = reg_addr(ir_q.modn ? RegNm2 : RegPm2, verify_entry, window_q, words_q);
-    svc_req.scratch  = reg_addr(src_b, verify_entry, window_q, words_q);
-  end
-
-  always_comb begin
-    mont_valid_d = (mont_valid_q && !mont_cmd_ready_i) || issue_mont;
-    malu_valid_d = (malu_valid_q && !malu_cmd_ready_i) || issue_alu;
-    svc_valid_d  = (svc_valid_q && !svc_ready_i) || issue_svc;
-    if (halt_i) begin
-      mont_valid_d = 1'b0;
-      malu_valid_d = 1'b0;
-      svc_valid_d  = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mont_valid_q <= 1'b0;
-      malu_valid_q <= 1'b0;
-      svc_valid_q  <= 1'b0;
-    end else begin
-      mont_valid_q <= mont_valid_d;
-      malu_valid_q <= malu_valid_d;
-      svc_valid_q  <= svc_valid_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (issue_mont) begin
-      mont_cmd_q <= mont_cmd;
-    end
-    if (issue_alu) begin
-      malu_cmd_q <= malu_cmd;
-    end
-    if (issue_svc) begin
-      svc_req_q <= svc_req;
-    end
-  end
-
-  assign mont_cmd_valid_o = mont_valid_q && !halt_i;
-  assign mont_cmd_o       = mont_cmd_q;
-  assign malu_cmd_valid_o = malu_valid_q && !halt_i;
-  assign malu_cmd_o       = malu_cmd_q;
-  assign svc_valid_o      = svc_valid_q && !halt_i;
-  assign svc_req_o        = svc_req_q;
+  pri_ecc_issue u_issue (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .halt_i          (halt_i),
+      .running_i       (state_q == ES_RUN),
+      .owner_map_i     (owner_map_i),
+      .instr_i         (ir_q),
+      .dest_i          (dest),
+      .src_a_i         (src_a),
+      .src_b_i         (src_b),
+      .src_c_i         (src_c),
+      .words_i         (words_q),
+      .window_i        (window_q),
+      .entry_i         (verify_entry),
+      .counter_i       (counter_q),
+      .read_word_i     (read_word),
+      .ladder_bit_i    (ladder_bit_q),
+      .less_i          (less_q),
+      .issue_mont_i    (issue_mont),
+      .issue_slot_i    (issue_slot),
+      .issue_alu_i     (issue_alu),
+      .issue_svc_i     (issue_svc),
+      .scalar_req_o    (scalar_req),
+      .verify_cmd_o    (verify_cmd),
+      .mont_valid_o    (mont_valid_q),
+      .mont_valid_d_o  (mont_valid_d),
+      .malu_valid_o    (malu_valid_q),
+      .malu_valid_d_o  (malu_valid_d),
+      .svc_valid_o     (svc_valid_q),
+      .svc_valid_d_o   (svc_valid_d),
+      .mont_cmd_valid_o(mont_cmd_valid_o),
+      .mont_cmd_ready_i(mont_cmd_ready_i),
+      .mont_cmd_o      (mont_cmd_o),
+      .malu_cmd_valid_o(malu_cmd_valid_o),
+      .malu_cmd_ready_i(malu_cmd_ready_i),
+      .malu_cmd_o      (malu_cmd_o),
+      .svc_valid_req_o (svc_valid_o),
+      .svc_ready_i     (svc_ready_i),
+      .svc_req_o       (svc_req_o)
+  );
 
   // ===========================================================================
   // Scoreboard and check flags
@@ -716,13 +612,8 @@ module pri_ecc_engine
   // Double-scalar digits of ECDSA_VERIFY
   // ===========================================================================
 
-  verify_cmd_t                    verify_cmd;
-  logic        [ShamirStateW-1:0] shamir_state;
-  logic        [ShamirStateW-1:0] shamir_state_d;
-
-  assign verify_cmd.func = verify_func_e'(ir_q.imm_index[2:0]);
-  assign verify_cmd.u1   = reg_addr(src_a, verify_entry, window_q, words_q);
-  assign verify_cmd.u2   = reg_addr(src_b, verify_entry, window_q, words_q);
+  logic [ShamirStateW-1:0] shamir_state;
+  logic [ShamirStateW-1:0] shamir_state_d;
 
   pri_ecc_shamir u_shamir (
       .clk_i        (clk_i),
@@ -755,15 +646,8 @@ module pri_ecc_engine
   // Complement state copy
   // ===========================================================================
 
-  // The state, the scalar word and the ladder bit are folded to the 32 bits
-  // of the guard's compare. A flipped bit still changes exactly one folded
-  // bit, and the full copy is compared here by an assertion.
-  localparam int unsigned FoldWords = (StateBits + StateChkW - 1) / StateChkW;
-  localparam int unsigned FoldBits = FoldWords * StateChkW;
-
   logic [StateBits-1:0] state_bits_q;
   logic [StateBits-1:0] state_bits_d;
-  (* keep *)logic [StateBits-1:0] state_copy_n_q;
 
   assign ladder_bit_d = scalar_clear ? 1'b0 : (take_bit ? scalar_bit : ladder_bit_q);
   assign prev_bit_d = scalar_clear ? 1'b0 : (take_bit ? ladder_bit_q : prev_bit_q);
@@ -808,55 +692,25 @@ module pri_ecc_engine
     shamir_state_d
   };
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_copy_n_q <= '1;
-    end else begin
-      state_copy_n_q <= ~state_bits_d;
-    end
-  end
-
-  function automatic logic [StateChkW-1:0] fold(logic [FoldBits-1:0] bits);
-    logic [StateChkW-1:0] folded;
-    folded = '0;
-    for (int unsigned chunk = 0; chunk < FoldWords; chunk++) begin
-      folded = folded ^ bits[chunk*StateChkW+:StateChkW];
-    end
-    return folded;
-  endfunction
-
-  // The copy is padded with ones so that each of its chunks is the
-  // complement of the value's, and an even chunk count needs one inversion.
-  assign state_chk_o.value = fold({{(FoldBits - StateBits) {1'b0}}, state_bits_q});
-  assign state_chk_o.value_n = fold(
-      {{(FoldBits - StateBits) {1'b1}}, state_copy_n_q}
-  ) ^ {StateChkW{FoldWords % 2 == 0}};
+  pri_ecc_copy #(
+      .Bits(StateBits)
+  ) u_copy (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .value_i(state_bits_q),
+      .next_i (state_bits_d),
+      .chk_o  (state_chk_o)
+  );
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
-  `PRI_ASSERT_HANDSHAKE(mont_handshake, mont_cmd_valid_o, mont_cmd_ready_i, mont_cmd_o, clk_i,
-                        (rst_ni && !halt_i))
-  `PRI_ASSERT_HANDSHAKE(malu_handshake, malu_cmd_valid_o, malu_cmd_ready_i, malu_cmd_o, clk_i,
-                        (rst_ni && !halt_i))
-  `PRI_ASSERT_HANDSHAKE(svc_handshake, svc_valid_o, svc_ready_i, svc_req_o, clk_i,
-                        (rst_ni && !halt_i))
   `PRI_ASSERT(start_when_idle, start_i |-> idle_o)
   `PRI_ASSERT(job_words_match, start_i && curve_info_i.known |-> job_i.words == curve_info_i.words)
   `PRI_ASSERT(stack_bounds, (state_q == ES_RUN) |-> sp_q <= StackPtrW'(StackDepth))
   `PRI_ASSERT(mont_done_expected,
               (state_q != ES_IDLE) |-> (mont_done_i & slot_owned & ~slot_busy_q) == '0)
   `PRI_ASSERT(owns_a_slot, (state_q == ES_RUN) |-> slot_owned != '0)
-  `PRI_ASSERT(issue_to_owned_slot, mont_cmd_valid_o |-> owner_map_i[mont_cmd_o.slot] == OWN_ECC)
-  `PRI_ASSERT(
-      no_product_in_place,
-      mont_cmd_valid_o && (mont_cmd_o.op == MC_MUL) |-> (mont_cmd_o.dest_a != mont_cmd_o.src_a.addr) && (mont_cmd_o.dest_a != mont_cmd_o.src_b.addr))
-  `PRI_ASSERT(state_copy_matches, state_copy_n_q == ~state_bits_q)
-  `PRI_ASSERT(no_forwarding,
-              mont_cmd_valid_o |-> !mont_cmd_o.src_a.forward && !mont_cmd_o.src_b.forward)
-  `PRI_ASSERT(registers_below_random, (state_q == ES_RUN) |-> reg_addr(RegLast, verify_entry,
-                                                                       window_q, words_q
-                                      ) < {window_q, WindowAddrW'(RandomOffset)})
 
 endmodule

@@ -58,6 +58,8 @@ rtl/pri_ecc_rom.sv
 rtl/pri_ecc_scalar.sv
 rtl/pri_ecc_shamir.sv
 rtl/pri_ecc_board.sv
+rtl/pri_ecc_issue.sv
+rtl/pri_ecc_copy.sv
 rtl/pri_ecc_engine.sv
 rtl/pri_ecc_writer.sv
 rtl/pri_ecc.sv
