@@ -252,6 +252,14 @@ class Harness : public EccHarness {
       read_span(request.constant, 2, constant);
       Bn a = bn_from_words(exponent), n = bn_from_words(modulus);
       Bn r = bn_from_words(random), c = bn_from_words(constant);
+      // Bit 0 of r is the inverse of bit 0 of c (specification, section 9.3)
+      if (BN_is_odd(c.get()) == BN_is_odd(r.get())) {
+        if (BN_is_odd(r.get())) {
+          BN_sub_word(r.get(), 1);
+        } else {
+          BN_add_word(r.get(), 1);
+        }
+      }
       BN_add(r.get(), r.get(), c.get());
       Bn blinded = bn_new();
       BN_mul(blinded.get(), r.get(), n.get(), g_ctx.get());
@@ -634,48 +642,15 @@ void check_release_flags(const Config &config, const std::string &what, const Ru
   check(result.verify_checked && result.verify_ok, config.label + " " + what + ": verify flags");
 }
 
-// The co-Z ladder cannot add a point to its negative or to infinity. It
-// meets such a case when a prefix m of the blinded scalar k' has m, m + 1 or
-// 2 m + 1 divisible by n, or k' + 1 is. This happens for small scalars (d = 1
-// with r + c even), and the job then ends with ST_CURVE_RECHECK.
-bool coz_exceptional(const BIGNUM *blinded, const BIGNUM *n) {
-  Bn value = bn_new(), rem = bn_new();
-  for (int shift = BN_num_bits(blinded) - 1; shift >= 1; shift--) {
-    BN_rshift(value.get(), blinded, shift);
-    for (int form = 0; form < 3; form++) {
-      Bn term = bn_copy(value.get());
-      if (form == 1) BN_add_word(term.get(), 1);
-      if (form == 2) {
-        BN_lshift1(term.get(), term.get());
-        BN_add_word(term.get(), 1);
-      }
-      BN_mod(rem.get(), term.get(), n, g_ctx.get());
-      if (BN_is_zero(rem.get())) return true;
-    }
-  }
-  Bn last = bn_copy(blinded);
-  BN_add_word(last.get(), 1);
-  BN_mod(rem.get(), last.get(), n, g_ctx.get());
-  return BN_is_zero(rem.get());
-}
-
-Bn blinded_scalar(const CurveModel &model, const BIGNUM *scalar, uint64_t random) {
-  Bn value = bn_word(random);
-  BN_add(value.get(), value.get(), bn_from_words(model.consts[kC]).get());
-  BN_mul(value.get(), value.get(), model.n.get(), g_ctx.get());
-  BN_add(value.get(), value.get(), scalar);
-  return value;
-}
-
 // ECDH: expected status from the specified check order, then x of d Q from
 // OpenSSL
 void test_ecdh(Harness &h, const Config &config, const BIGNUM *d, const BIGNUM *qx,
-               const BIGNUM *qy, const std::string &what, bool timed) {
+               const BIGNUM *qy, const std::string &what, bool timed,
+               const Words &random = random_words(4)) {
   const CurveModel &model = *config.model;
   load_reg(h, config, 0, qx);
   load_reg(h, config, 1, qy);
   load_reg(h, config, 5, d);
-  Words random = random_words(4);
   write_random(h, config, random);
   uint8_t expected = kOk;
   if (BN_is_zero(d) || BN_cmp(d, model.n.get()) >= 0) {
@@ -686,18 +661,6 @@ void test_ecdh(Harness &h, const Config &config, const BIGNUM *d, const BIGNUM *
     expected = reference_validate(model, qx, qy);
   }
   RunResult result;
-  if (expected == kOk &&
-      coz_exceptional(blinded_scalar(model, d, random[0]).get(), model.n.get())) {
-    result = h.run(kEcdh, model.number, model.words, config.window);
-    std::string text = config.label + " " + what + ": exceptional co-Z ladder, status " +
-                       std::to_string(result.status);
-    if (result.finished && result.status == 0x49) {
-      g_known.push_back(text);
-    } else {
-      check(false, text + ", expected 0x49 from the known issue");
-    }
-    return;
-  }
   if (!run_checked(h, config, kEcdh, what, expected, result) || expected != kOk) return;
   check_release_flags(config, what, result);
   Point q(EC_POINT_new(model.group.get()));
@@ -814,6 +777,20 @@ void x25519_cases(Harness &h, const Config &config, int random_keys) {
     Bn k = bn_random_below(limit.get());
     Bn u = bn_random_below(model.p.get());
     test_x25519(h, config, k.get(), u.get(), "X25519 random key " + std::to_string(key), true);
+  }
+  // Bit patterns that keep the ladder bit, change it at every step, or
+  // follow a random key; every job must take the count of the first
+  const char *patterns[] = {
+      "FFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFF",
+      "AAAAAAAAAAAAAAAAAAAAAAAAAAAAAAAAAAAAAAAAAAAAAAAAAAAAAAAAAAAAAAAA",
+      "5555555555555555555555555555555555555555555555555555555555555555",
+      "0000000000000000000000000000000000000000000000000000000000000000",
+  };
+  for (const char *text : patterns) {
+    Bn pattern = bn_from_hex(text);
+    Bn peer = bn_random_below(model.p.get());
+    test_x25519(h, config, pattern.get(), peer.get(), std::string("X25519 k = ") + std::string(text).substr(0, 8) + "...",
+                true);
   }
   Bn k = bn_random_below(limit.get());
   Bn u = bn_random_below(model.p.get());
@@ -955,6 +932,59 @@ void sign_cases(Harness &h, const Config &config, int random_keys, bool full) {
   test_sign(h, config, model.n.get(), e.get(), random_words(sn + 2), "ECDSA_SIGN d = n", false);
 }
 
+// Random word r whose sum with c is even or odd before bit 0 of r is replaced
+uint64_t blinding_word(const CurveModel &model, bool even) {
+  uint64_t c_low = model.consts[kC].empty() ? 0 : model.consts[kC][0];
+  return (g_rng() & ~1ull) | ((c_low & 1) ^ (even ? 0 : 1));
+}
+
+// Scalars at the ends of the fold, each with r + c even and odd before the
+// bit-0 rule, for ECDH (d) and ECDSA_SIGN (k from the nonce words). Without
+// all (+edges), only 1 and n - 1 run.
+void edge_cases(Harness &h, const Config &config, bool all) {
+  const CurveModel &model = *config.model;
+  const BIGNUM *n = model.n.get();
+  int sn = model.words;
+  std::vector<std::pair<std::string, Bn>> scalars;
+  scalars.emplace_back("1", bn_word(1));
+  scalars.emplace_back("n - 1", bn_copy(n));
+  BN_sub_word(scalars.back().second.get(), 1);
+  if (all) {
+    scalars.emplace_back("2", bn_word(2));
+    scalars.emplace_back("3", bn_word(3));
+    scalars.emplace_back("n - 2", bn_copy(n));
+    BN_sub_word(scalars.back().second.get(), 2);
+    scalars.emplace_back("(n - 1) / 2", bn_copy(n));
+    BN_rshift1(scalars.back().second.get(), scalars.back().second.get());
+    scalars.emplace_back("(n + 1) / 2", bn_copy(n));
+    BN_add_word(scalars.back().second.get(), 1);
+    BN_rshift1(scalars.back().second.get(), scalars.back().second.get());
+  }
+  Point q = random_point(model);
+  Affine qa = affine_of(model, q.get());
+  for (const auto &entry : scalars) {
+    for (bool even : {true, false}) {
+      std::string parity = even ? ", r + c even" : ", r + c odd";
+      Words random = random_words(4);
+      random[0] = blinding_word(model, even);
+      test_ecdh(h, config, entry.second.get(), qa.x.get(), qa.y.get(),
+                "ECDH d = " + entry.first + parity, true, random);
+      Words nonce = bn_to_words(entry.second.get(), sn + 1);
+      nonce.push_back(blinding_word(model, even));
+      Bn d = bn_random_nonzero_below(n);
+      Bn e = random_digest(model);
+      test_sign(h, config, d.get(), e.get(), nonce, "ECDSA_SIGN k = " + entry.first + parity,
+                true);
+    }
+  }
+  // r + c = -1 modulo 2^40, which failed d = 2 on the earlier ladder
+  Words random = random_words(4);
+  uint64_t c_low = model.consts[kC].empty() ? 0 : model.consts[kC][0];
+  random[0] = (random[0] & ~((1ull << 40) - 1)) | ((~c_low) & ((1ull << 40) - 1));
+  test_ecdh(h, config, bn_word(2).get(), qa.x.get(), qa.y.get(),
+            "ECDH d = 2, r + c = -1 mod 2^40", true, random);
+}
+
 // Halt in the middle of a doubling, then a clean doubling on the same units
 void test_halt(Harness &h, CurveModel &p256) {
   Config config{&p256, true, true, 0xe, 0, "P-256 halt"};
@@ -1007,6 +1037,7 @@ int main(int argc, char **argv) {
   std::string cases_dir = "cases";
   bool halt_only = false;
   bool jobs_only = false;
+  bool all_edges = false;
   int keys = 2;
   int wide_keys = 1;
   std::string only;
@@ -1016,6 +1047,7 @@ int main(int argc, char **argv) {
     if (arg.rfind("+only=", 0) == 0) only = arg.substr(6);
     if (arg == "+trace") g_trace = true;
     if (arg == "+jobs") jobs_only = true;
+    if (arg == "+edges") all_edges = true;
     if (arg.rfind("+keys=", 0) == 0) keys = std::atoi(arg.c_str() + 6);
     if (arg.rfind("+wide_keys=", 0) == 0) wide_keys = std::atoi(arg.c_str() + 11);
     if (arg.rfind("+seed=", 0) == 0) seed = std::strtoull(arg.c_str() + 6, nullptr, 0);
@@ -1108,6 +1140,7 @@ int main(int argc, char **argv) {
     ecdh_cases(h, config, random_keys, full);
     if (config.model->number == kP256) ecdh_zero_x(h, config);
     sign_cases(h, config, random_keys, full);
+    if (config.model->number == kP256 || all_edges) edge_cases(h, config, all_edges);
   }
 
   if (!jobs_only) {
