@@ -24,6 +24,11 @@ rtl/pri_mont_column.sv
 rtl/pri_mont_wide_add.sv
 rtl/pri_mont_quotient.sv
 rtl/pri_mont_half_file.sv
+rtl/pri_mont_half_operands.sv
+rtl/pri_mont_half_sums.sv
+rtl/pri_mont_half_retire.sv
+rtl/pri_mont_half_arrive.sv
+rtl/pri_mont_half_written.sv
 rtl/pri_mont_half_seq.sv
 rtl/pri_mont_half_issue.sv
 rtl/pri_mont_half_accum.sv
@@ -60,6 +65,8 @@ rtl/pri_ecc_rom.sv
 rtl/pri_ecc_scalar.sv
 rtl/pri_ecc_shamir.sv
 rtl/pri_ecc_board.sv
+rtl/pri_ecc_issue.sv
+rtl/pri_ecc_copy.sv
 rtl/pri_ecc_engine.sv
 rtl/pri_ecc_writer.sv
 rtl/pri_ecc.sv
