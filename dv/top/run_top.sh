@@ -13,15 +13,20 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 known="$root/dv/known_failures.txt"
 logs="$build/logs"
 parallel=${TOP_PARALLEL:-1}
+resume=${TOP_RESUME:-0}
 mkdir -p "$logs"
 
 listed() {
   [ -f "$known" ] && grep -qx "test-top-$1" <(sed -e 's/[[:space:]]*#.*//' -e '/^$/d' "$known")
 }
 
-# Arguments: binary, its tests, then "--" before the next binary and its tests
-binaries=()
-names=()
+# Arguments: binary, its tests, then "--" before the next binary and its
+# tests. NAME/N runs test NAME as N shards, one process each.
+tests=()
+test_shards=()
+runs=()
+run_binary=()
+run_args_extra=()
 binary=""
 for word in "$@"; do
   if [ "$word" = "--" ]; then
@@ -29,48 +34,139 @@ for word in "$@"; do
   elif [ -z "$binary" ]; then
     binary=$word
   else
-    binaries+=("$binary")
-    names+=("$word")
+    name=${word%%/*}
+    shards=1
+    [ "$word" != "$name" ] && shards=${word#*/}
+    tests+=("$name")
+    test_shards+=("$shards")
+    if [ "$shards" -eq 1 ] && [ "$word" = "$name" ]; then
+      runs+=("$name")
+      run_binary+=("$binary")
+      run_args_extra+=("")
+    else
+      for ((k = 0; k < shards; k++)); do
+        runs+=("$name.$k")
+        run_binary+=("$binary")
+        run_args_extra+=("+shards=$shards +shard=$k")
+      done
+    fi
   fi
 done
 
 # Run
+# With TOP_RESUME=1 a shard that passed with the same binary is not run again
 start=$SECONDS
-for i in "${!names[@]}"; do
+for i in "${!runs[@]}"; do
+  run=${runs[$i]}
+  log="$logs/$run.log"
+  if [ "$resume" = 1 ] && [ "$log" -nt "${run_binary[$i]}" ] &&
+    [ "$(cat "$logs/$run.status" 2>/dev/null)" = 0 ]; then
+    echo "  $run passed with this binary, kept"
+    continue
+  fi
   while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do
     wait -n
   done
-  name=${names[$i]}
+  rm -f "$logs/$run.status"
   # shellcheck disable=SC2086
-  (cd "$build" && "${binaries[$i]}" "+test=$name" "+seed=$seed" $run_args >"$logs/$name.log" 2>&1
-   echo $? >"$logs/$name.status") &
+  (cd "$build" && "${run_binary[$i]}" "+test=${run%%.*}" "+seed=$seed" $run_args \
+     ${run_args_extra[$i]} >"$log" 2>&1
+   echo $? >"$logs/$run.status") &
 done
 wait
 
+# =============================================================================
 # Report
+# =============================================================================
+
+# Combines the shard logs of one test: every shard passed and agrees on the
+# unit count, every unit ran exactly once, tallies summed, one value for each
+# ONE name, and every FLOOR met
+combine() {
+  local name=$1 shards=$2
+  shift 2
+  awk -v name="$name" -v shards="$shards" '
+    FNR == 1 { count = split(FILENAME, parts, "."); file_shard = parts[count - 1] }
+    $1 == "SHARD" {
+      if ($2 != file_shard || $3 != shards) problem = problem sprintf(" shard %d of %d printed %s of %s;", file_shard, shards, $2, $3)
+      if (total != "" && total != $5) problem = problem " shards disagree on the unit count;"
+      total = $5
+      announced[file_shard] = 1
+    }
+    $1 == "UNIT" { ran[$2]++ }
+    $1 == "TALLY" { if (!($2 in tally)) order[++names] = $2; tally[$2] += $3 }
+    $1 == "ONE" { key = $2 SUBSEP $3; if (!(key in one)) { one[key] = 1; distinct[$2]++; values[$2] = values[$2] " " $3 } jobs[$2]++ }
+    $1 == "FLOOR" { floor_percent[$2] = $3; floor_total[$2] = $4 }
+    $1 == "MISS" { print "  " $0 }
+    END {
+      for (k = 0; k < shards; k++) if (!(k in announced)) problem = problem sprintf(" shard %d printed no SHARD line;", k)
+      missing = 0; twice = 0
+      for (u = 0; u < total; u++) { if (!(u in ran)) missing++; else if (ran[u] > 1) twice++ }
+      for (u in ran) if (u + 0 < 0 || u + 0 >= total + 0) problem = problem " unit " u " out of range;"
+      if (total == "" ) problem = problem " no unit count;"
+      else if (missing || twice) problem = problem sprintf(" %d of %d units missing, %d run twice;", missing, total, twice)
+      for (i = 1; i <= names; i++) printf "  total %s %d\n", order[i], tally[order[i]]
+      for (n in distinct) {
+        printf "  %s: %d jobs, %d compute cycle count%s:%s\n", n, jobs[n], distinct[n], distinct[n] == 1 ? "" : "s", values[n]
+        if (distinct[n] != 1) problem = problem " " n " has " distinct[n] " cycle counts;"
+      }
+      for (f in floor_percent) {
+        over = floor_total[f]
+        share = tally[over] ? 100.0 * tally[f] / tally[over] : 0
+        printf "  %s %d of %d %s (%.2f%%), at least %d%% required\n", f, tally[f], tally[over], over, share, floor_percent[f]
+        if (tally[f] * 100 < floor_percent[f] * tally[over]) problem = problem " " f " below " floor_percent[f] "%;"
+      }
+      if (problem != "") { print "FAIL top-" name ":" problem; exit 1 }
+    }' "$@"
+}
+
 failed=()
 cycles=0
 seconds=0
-for name in "${names[@]}"; do
-  log="$logs/$name.log"
-  status=$(cat "$logs/$name.status" 2>/dev/null || echo 99)
-  if read -r _ _ test_cycles _ test_seconds _ < <(grep -m1 '^SPEED ' "$log"); then
-    cycles=$((cycles + test_cycles))
-    seconds=$(awk -v a="$seconds" -v b="$test_seconds" 'BEGIN { print a + b }')
-  fi
-  if [ "$status" -eq 0 ] && grep -q "^PASS top-$name\$" "$log"; then
-    grep -E '^(PASS|MEASURE|SPEED) ' "$log"
-    listed "$name" && { echo "  test-top-$name passes but is listed as failing"; failed+=("$name"); }
-  else
-    grep -E '^(MEASURE|SPEED) ' "$log"
-    reason=$(grep -m1 '^FAIL ' "$log" || echo "FAIL top-$name: exit status $status without a result line")
-    if listed "$name"; then
-      echo "  known failure: $reason"
-    else
-      echo "$reason"
-      tail -n 20 "$log" | sed 's/^/    /'
-      failed+=("$name")
+index=0
+for t in "${!tests[@]}"; do
+  name=${tests[$t]}
+  shards=${test_shards[$t]}
+  members=("${runs[@]:$index:$shards}")
+  index=$((index + shards))
+  reason=""
+  shard_logs=()
+  for run in "${members[@]}"; do
+    log="$logs/$run.log"
+    [ -f "$log" ] && shard_logs+=("$log")
+    status=$(cat "$logs/$run.status" 2>/dev/null || echo 99)
+    if read -r _ _ test_cycles _ test_seconds _ < <(grep -m1 '^SPEED ' "$log" 2>/dev/null); then
+      cycles=$((cycles + test_cycles))
+      seconds=$(awk -v a="$seconds" -v b="$test_seconds" 'BEGIN { print a + b }')
     fi
+    grep -E '^(MEASURE|SPEED) ' "$log" 2>/dev/null
+    if [ "$status" -eq 0 ] && grep -q "^PASS top-$name\$" "$log"; then
+      [ "$run" != "$name" ] && echo "  shard $run passed"
+    else
+      line=$(grep -m1 '^FAIL ' "$log" 2>/dev/null || echo "FAIL top-$run: exit status $status without a result line")
+      [ -z "$reason" ] && reason=$line
+      echo "  $line"
+      tail -n 20 "$log" 2>/dev/null | sed 's/^/    /'
+    fi
+  done
+  if [ "${members[0]}" != "$name" ]; then
+    if ! combined=$(combine "$name" "$shards" "${shard_logs[@]}" </dev/null); then
+      [ -z "$reason" ] && reason=$(echo "$combined" | grep '^FAIL ')
+    fi
+    echo "$combined" | grep -v '^FAIL '
+  fi
+  if [ -z "$reason" ]; then
+    if [ "$shards" -gt 1 ] || [ "${members[0]}" != "$name" ]; then
+      echo "PASS top-$name ($shards shards)"
+    else
+      echo "PASS top-$name"
+    fi
+    listed "$name" && { echo "  test-top-$name passes but is listed as failing"; failed+=("$name"); }
+  elif listed "$name"; then
+    echo "  known failure: $reason"
+  else
+    echo "$reason"
+    failed+=("$name")
   fi
 done
 
