@@ -11,6 +11,7 @@
 #include "curve_corpus.h"
 #include "curve_openssl.h"
 #include "ecc_bench.h"
+#include "shards.h"
 
 namespace tb {
 namespace {
@@ -454,83 +455,111 @@ TOP_TEST(perf_ecdsa256, 3000000) {
 }
 
 // =============================================================================
+// Units of the split tests
+// =============================================================================
+
+// A unit starts from reset with a seed of its own for the harness draws and
+// words of its own counted from the reset, so it runs the same keys, inputs
+// and nonces alone in a shard as in the whole test
+void start_unit(Bench& bench, WordScript& script, unsigned unit) {
+  Harness& h = bench.h;
+  uint64_t seed = unit_seed(bench.seed, unit);
+  h.rng = Rng(seed);
+  script.restart();
+  for (uint64_t i = 0; i < 4096; ++i)
+    script.overrides[script.next + i] = unit_seed(seed, unsigned(i));
+  bring_up(bench);
+  bench.sw.forget();
+  enable_error_irqs(h);
+}
+
+// =============================================================================
 // Every opcode on every curve with random keys
 // =============================================================================
 
+// One unit for each NIST curve and window width, and one for X25519. The
+// WIDTH write of a unit comes before its jobs load, so its verifications
+// run at that width.
 TOP_TEST(ecc_curves, 60000000) {
   Harness& h = bench.h;
   Software& sw = bench.sw;
   WordScript script(h, bench.seed);
-  script.restart();
-  bring_up(bench);
-  enable_error_irqs(h);
-  sw.setup_ring(0, 5);
-  sw.setup_ring(2, 5);
+  const std::vector<uint64_t> curve_cost = {3, 8, 20};
+  std::vector<uint64_t> costs;
+  for (uint8_t curve : kNistCurves)
+    for (unsigned trial = 0; trial < 3; ++trial) costs.push_back(curve_cost[curve]);
+  costs.push_back(2);
+  Shard shard = shard_of(h);
 
-  unsigned slot = 0;
-  for (uint8_t curve : kNistCurves) {
-    pri::CurveSize size = pri::curve_size(curve);
-    std::string name = pri::curve_name(curve);
-    CurveKey key = make_curve_key(h.rng, curve);
-    load_curve_key(bench, slot, key, 0x01);
+  std::map<std::string, uint32_t> cycles;
+  for (unsigned unit : shard_units(shard, costs)) {
+    start_unit(bench, script, unit);
+    sw.setup_ring(0, 5);
+    sw.setup_ring(2, 5);
+    std::vector<Job*> jobs;
 
-    // Digests of L octets, 64 (truncated below P-521), none and 20
-    for (unsigned length : {size.field_bytes > 64 ? 64u : size.field_bytes, 64u, 0u, 20u}) {
-      Job& job = submit_curve(bench, script, 0, sign_fields(bench, curve, slot, h.rng.bytes(length)),
-                              format("%s_sign_digest_%u", name.c_str(), length));
-      expect_model(job, pri::ST_OK);
-    }
-
-    // OpenSSL signatures, good and tampered, on ring 2 at window widths 2,
-    // 4 and 6 (clamped to the curve's limit)
-    for (unsigned trial = 0; trial < 3; ++trial) {
+    if (unit < 9) {
+      uint8_t curve = kNistCurves[unit / 3];
+      unsigned trial = unit % 3;
+      pri::CurveSize size = pri::curve_size(curve);
+      std::string name = pri::curve_name(curve);
+      unsigned field_digest = std::min(size.field_bytes, 64u);
+      CurveKey key = make_curve_key(h.rng, curve);
+      load_curve_key(bench, 0, key, 0x01);
       h.reg_write(reg::kWidth, 2 + 2 * trial);
+
+      // Digests of L octets, 64 (truncated below P-521), none and 20
+      std::vector<unsigned> lengths = trial == 0 ? std::vector<unsigned>{field_digest}
+                                      : trial == 1 ? std::vector<unsigned>{64u}
+                                                   : std::vector<unsigned>{0u, 20u};
+      for (unsigned length : lengths) {
+        jobs.push_back(&submit_curve(bench, script, 0, sign_fields(bench, curve, 0, h.rng.bytes(length)),
+                                     format("%s_sign_digest_%u", name.c_str(), length)));
+        expect_model(*jobs.back(), pri::ST_OK);
+      }
+
+      // OpenSSL signatures, good and tampered, on ring 2
       CurveKey signer = make_curve_key(h.rng, curve);
-      Octets digest = h.rng.bytes(trial == 2 ? 64 : size.field_bytes > 64 ? 64 : size.field_bytes);
+      Octets digest = h.rng.bytes(trial == 2 ? 64 : field_digest);
       pri::Signature sig = pri::openssl_ecdsa_sign(curve, signer.scalar, digest);
       Octets pair = pri::pair_octets(curve, sig.r, sig.s);
-      Job& good = submit_curve(bench, script, 2,
-                               verify_fields(bench, curve, point_pair(curve, signer.pub), digest, pair),
-                               format("%s_verify_%u", name.c_str(), trial));
-      expect_model(good, pri::ST_OK);
+      jobs.push_back(&submit_curve(bench, script, 2,
+                                   verify_fields(bench, curve, point_pair(curve, signer.pub), digest, pair),
+                                   format("%s_verify_width_%u", name.c_str(), 2 + 2 * trial)));
+      expect_model(*jobs.back(), pri::ST_OK);
       Octets bad_digest = tampered(digest, h.rng, 0, std::min<size_t>(digest.size(), size.field_bytes));
-      Job& bad = submit_curve(bench, script, 2,
-                              verify_fields(bench, curve, point_pair(curve, signer.pub), bad_digest, pair),
-                              format("%s_verify_tampered_%u", name.c_str(), trial));
-      expect_model(bad, pri::ST_SIG_INVALID);
-    }
+      jobs.push_back(&submit_curve(bench, script, 2,
+                                   verify_fields(bench, curve, point_pair(curve, signer.pub), bad_digest, pair),
+                                   format("%s_verify_tampered_width_%u", name.c_str(), 2 + 2 * trial)));
+      expect_model(*jobs.back(), pri::ST_SIG_INVALID);
 
-    for (unsigned trial = 0; trial < 3; ++trial) {
       CurveKey peer = make_curve_key(h.rng, curve);
-      Job& job = submit_curve(bench, script, 0,
-                              ecdh_fields(bench, curve, slot, point_pair(curve, peer.pub)),
-                              format("%s_ecdh_%u", name.c_str(), trial));
-      expect_model(job, pri::ST_OK);
+      jobs.push_back(&submit_curve(bench, script, 0, ecdh_fields(bench, curve, 0, point_pair(curve, peer.pub)),
+                                   format("%s_ecdh_%u", name.c_str(), trial)));
+      expect_model(*jobs.back(), pri::ST_OK);
+    } else {
+      CurveKey x_key = make_curve_key(h.rng, pri::CURVE_X25519);
+      load_curve_key(bench, 0, x_key, 0x01);
+      for (unsigned trial = 0; trial < 5; ++trial) {
+        Octets u = h.rng.bytes(trial == 4 ? 17 : 32);
+        if (trial % 2 == 1) u[0] |= 0x80;
+        jobs.push_back(&submit_curve(bench, script, 0, x25519_fields(bench, 0, u),
+                                     format("x25519_%u", trial)));
+        expect_model(*jobs.back(), pri::ST_OK);
+      }
     }
-    sw.wait_all(kJobBound);
-    ++slot;
-  }
+    sw.wait_jobs(jobs, kJobBound);
 
-  CurveKey x_key = make_curve_key(h.rng, pri::CURVE_X25519);
-  load_curve_key(bench, slot, x_key, 0x01);
-  for (unsigned trial = 0; trial < 5; ++trial) {
-    Octets u = h.rng.bytes(trial == 4 ? 17 : 32);
-    if (trial % 2 == 1) u[0] |= 0x80;
-    Job& job = submit_curve(bench, script, 0, x25519_fields(bench, slot, u),
-                            format("x25519_%u", trial));
-    expect_model(job, pri::ST_OK);
-  }
-  sw.wait_all(kJobBound);
-
-  for (const auto& job : sw.jobs) {
-    TB_CHECK(job->status == job->expected.status, "job %s ended with %s", job->name.c_str(),
-             pri::status_name(job->status));
-  }
-  check_no_fault(bench, 0);
-  std::map<std::string, uint32_t> cycles;
-  for (const auto& job : sw.jobs) {
-    std::string label = job->name.substr(0, job->name.find('_', 6));
-    if (job->status == pri::ST_OK) cycles[label] = std::max(cycles[label], job->cycles);
+    for (Job* job : jobs) {
+      TB_CHECK(job->status == job->expected.status, "job %s ended with %s", job->name.c_str(),
+               pri::status_name(job->status));
+      std::string label = job->name.substr(0, job->name.find('_', 6));
+      if (job->status == pri::ST_OK) cycles[label] = std::max(cycles[label], job->cycles);
+      std::printf("job %s: %s, %u compute cycles\n", job->name.c_str(),
+                  pri::status_name(job->status), job->cycles);
+    }
+    check_no_fault(bench, 0);
+    std::printf("UNIT %u\n", unit);
   }
   for (const auto& [label, value] : cycles) measure("ecc_curves_" + label + "_compute_cycles", value);
   print_checked();
@@ -735,74 +764,116 @@ struct SpreadPlan {
   uint8_t opcode;
   uint8_t curve;
   unsigned jobs;
+  uint64_t cost;  // relative compute cycles of one job
 };
 
+// Units of four jobs of one opcode and curve on ring 0, with ring 1 kept fed
+// throughout, so that jobs load in the other window during the computes
 void run_spread(Bench& bench, const std::vector<SpreadPlan>& plans) {
   Harness& h = bench.h;
   Software& sw = bench.sw;
   WordScript script(h, bench.seed);
-  script.restart();
-  bring_up(bench);
-  enable_error_irqs(h);
-  h.mem.config.latency_min = 20;
-  h.mem.config.latency_max = 600;
-  sw.setup_ring(0, 3);
-  sw.setup_ring(1, 3);
-
-  // The other ring loads a 4,096-bit RSA_PUB with e = 3, which takes no
-  // random words, so ring 0's words stay in order
-  Bytes n = random_bits(h.rng, 4096, true, true);
-  auto feed_other = [&] {
-    while (sw.free_entries(1) > 4)
-      submit_op(bench, 1, pri::OP_RSA_PUB, 4096, {n, random_below(h.rng, n), from_u64(3)},
-                "other_load");
-  };
-
   const unsigned batch = 4;
-  bool failed = false;
+
+  struct Unit {
+    const SpreadPlan* plan;
+    unsigned first;
+    unsigned jobs;
+  };
+  std::vector<Unit> units;
+  std::vector<uint64_t> costs;
   for (const SpreadPlan& plan : plans) {
+    for (unsigned first = 0; first < plan.jobs; first += batch) {
+      units.push_back({&plan, first, std::min(batch, plan.jobs - first)});
+      costs.push_back(plan.cost * units.back().jobs);
+    }
+  }
+  Shard shard = shard_of(h);
+
+  std::map<std::string, std::set<uint32_t>> counts;
+  std::map<std::string, unsigned> finished;
+  bool failed = false;
+  for (unsigned index : shard_units(shard, costs)) {
+    const Unit& unit = units[index];
+    const SpreadPlan& plan = *unit.plan;
     std::string name = std::string(plan.opcode == pri::OP_X25519 ? "x25519" : "sign") + "_" +
                        pri::curve_name(plan.curve);
-    std::set<uint32_t> counts;
-    std::vector<Job*> measured;
-    for (unsigned done = 0; done < plan.jobs; done += batch) {
-      std::vector<Job*> wave;
-      for (unsigned i = 0; i < batch && done + i < plan.jobs; ++i) {
-        CurveKey key = make_curve_key(h.rng, plan.curve);
-        load_curve_key(bench, i, key, 0x01);
-        unsigned digest_bytes = std::min(pri::curve_size(plan.curve).field_bytes, 64u);
-        pri::Descriptor fields = plan.opcode == pri::OP_X25519
-                                     ? x25519_fields(bench, i, h.rng.bytes(32))
-                                     : sign_fields(bench, plan.curve, i, h.rng.bytes(digest_bytes));
-        wave.push_back(&submit_curve(bench, script, 0, fields, format("%s_%u", name.c_str(), done + i)));
-      }
-      feed_other();
-      sw.wait_jobs(wave, kJobBound);
-      for (Job* job : wave) {
-        if (job->status == pri::ST_OK) counts.insert(job->cycles);
-        measured.push_back(job);
-      }
+    start_unit(bench, script, index);
+    h.mem.config.latency_min = 20;
+    h.mem.config.latency_max = 600;
+    sw.setup_ring(0, 3);
+    sw.setup_ring(1, 3);
+
+    // The other ring loads a 4,096-bit RSA_PUB with e = 3, which takes no
+    // random words, so ring 0's words stay in order
+    Bytes n = random_bits(h.rng, 4096, true, true);
+    auto feed_other = [&] {
+      while (sw.free_entries(1) > 4)
+        submit_op(bench, 1, pri::OP_RSA_PUB, 4096, {n, random_below(h.rng, n), from_u64(3)},
+                  "other_load");
+    };
+
+    std::vector<Job*> wave;
+    for (unsigned i = 0; i < unit.jobs; ++i) {
+      CurveKey key = make_curve_key(h.rng, plan.curve);
+      load_curve_key(bench, i, key, 0x01);
+      unsigned digest_bytes = std::min(pri::curve_size(plan.curve).field_bytes, 64u);
+      pri::Descriptor fields = plan.opcode == pri::OP_X25519
+                                   ? x25519_fields(bench, i, h.rng.bytes(32))
+                                   : sign_fields(bench, plan.curve, i, h.rng.bytes(digest_bytes));
+      wave.push_back(&submit_curve(bench, script, 0, fields,
+                                   format("%s_%u", name.c_str(), unit.first + i)));
+      expect_model(*wave.back(), pri::ST_OK);
     }
-    uint32_t low = counts.empty() ? 0 : *counts.begin();
-    uint32_t high = counts.empty() ? 0 : *counts.rbegin();
-    std::printf("%s: %zu jobs, compute cycles %u to %u, %zu distinct\n", name.c_str(),
-                measured.size(), low, high, counts.size());
-    measure("spread_" + name + "_cycles", high);
-    measure("spread_" + name + "_distinct", counts.size());
-    if (counts.size() != 1) failed = true;
-    for (Job* job : measured)
-      if (job->status != pri::ST_OK) failed = true;
+    uint64_t last_progress = h.cycle();
+    size_t last_done = 0;
+    for (;;) {
+      feed_other();
+      size_t done = 0;
+      for (Job* job : wave) done += job->done ? 1 : 0;
+      if (done == wave.size()) break;
+      if (done != last_done) {
+        last_done = done;
+        last_progress = h.cycle();
+      }
+      TB_CHECK(h.cycle() - last_progress < kJobBound, "watchdog: %s wave from job %u stalled",
+               name.c_str(), unit.first);
+      h.step(64);
+      sw.poll_all();
+    }
+    sw.wait_all(kJobBound);
+
+    for (Job* job : wave) {
+      std::printf("job %s: %s, %u compute cycles\n", job->name.c_str(),
+                  pri::status_name(job->status), job->cycles);
+      if (job->status != pri::ST_OK) {
+        failed = true;
+        continue;
+      }
+      counts[name].insert(job->cycles);
+      ++finished[name];
+      std::printf("ONE %s %u\n", name.c_str(), job->cycles);
+    }
+    std::printf("UNIT %u\n", index);
   }
-  sw.wait_all(kJobBound);
-  TB_CHECK(!failed, "a curve size showed more than one compute cycle count or a failed job");
+
+  for (const auto& [name, seen] : counts) {
+    std::string list;
+    for (uint32_t value : seen) list += format(" %u", value);
+    std::printf("%s: %u jobs, compute cycles%s\n", name.c_str(), finished[name], list.c_str());
+    measure("spread_" + name + "_cycles", *seen.rbegin());
+    measure("spread_" + name + "_distinct", seen.size());
+    if (seen.size() != 1) failed = true;
+  }
+  TB_CHECK(!failed, "a curve showed more than one compute cycle count or a failed job");
   print_checked();
 }
 
 TOP_TEST(ecc_spread, 200000000) {
-  run_spread(bench, {{pri::OP_ECDSA_SIGN, pri::CURVE_P256, 50},
-                     {pri::OP_X25519, pri::CURVE_X25519, 50},
-                     {pri::OP_ECDSA_SIGN, pri::CURVE_P384, 20},
-                     {pri::OP_ECDSA_SIGN, pri::CURVE_P521, 20}});
+  run_spread(bench, {{pri::OP_ECDSA_SIGN, pri::CURVE_P256, 50, 3},
+                     {pri::OP_X25519, pri::CURVE_X25519, 50, 2},
+                     {pri::OP_ECDSA_SIGN, pri::CURVE_P384, 20, 8},
+                     {pri::OP_ECDSA_SIGN, pri::CURVE_P521, 20, 20}});
 }
 
 // =============================================================================
