@@ -10,6 +10,7 @@
 #include <set>
 
 #include "bench.h"
+#include "shards.h"
 #include "verilated.h"
 
 namespace tb {
@@ -1008,87 +1009,93 @@ TOP_TEST(private_abort, 60000000) {
 
 namespace {
 
-// `count` keys and inputs of one size over two rings, keys loaded eight at a
-// time. Every compute cycle count of one opcode must be the same.
+// `count` keys and inputs of one size over two rings, in units of eight jobs
+// that each start from reset with a seed of their own. Every compute cycle
+// count of one opcode must be the same over all units and shards.
 void run_spread(Bench& bench, unsigned bits, unsigned count, bool loading_beside) {
   Harness& h = bench.h;
   Software& sw = bench.sw;
-  sw.setup_ring(0, 4);
-  sw.setup_ring(1, 4);
-  // The pool is emptied by DH jobs on a zero prime, which take a random word
-  // each and fail at their first compute check. Words then arrive about
-  // once in 20,000 cycles, so a job of the other ring waits for its words and
-  // loads at a random point of the computing job.
-  if (loading_beside) {
-    h.ent.enabled = false;
-    Bytes p = seeded_prime(h.rng, 1024);
-    std::vector<uint64_t> zero_p = dh_beats(p, from_u64(3), 1024);
-    std::fill(zero_p.begin() + 1, zero_p.begin() + 17, 0);
-    load_slot(bench, 15, zero_p, 0x04);
-    sw.setup_ring(2, 6);
-    for (unsigned i = 0; i < pri::kPoolWords; ++i) {
-      expect_model(dh_job(bench, 2, 1024, 15, from_u64(2), format("drain_%u", i)),
-                   pri::ST_ZERO_MODULUS);
-    }
-    sw.wait_all(job_bound(bits));
-    h.ent.enabled = true;
-    h.ent.stall = 1.0 - 1.0 / 20000;
-    h.mem.config.latency_min = 20;
-    h.mem.config.latency_max = 600;
-  }
+  const unsigned batch = 8;
+  std::vector<uint64_t> costs;
+  for (unsigned first = 0; first < count; first += batch)
+    costs.push_back(std::min(batch, count - first));
+  Shard shard = shard_of(h);
+
+  const auto memory_config = h.mem.config;
   std::map<uint8_t, std::set<uint32_t>> cycles;
-  unsigned done = 0;
-  while (done < count) {
-    std::vector<Job*> batch;
-    for (unsigned slot = 0; slot < 8 && done + slot < count; ++slot) {
+  unsigned finished = 0;
+  for (unsigned unit : shard_units(shard, costs)) {
+    h.rng = Rng(unit_seed(bench.seed, unit));
+    h.mem.config = memory_config;
+    h.ent.enabled = true;
+    h.ent.stall = 0.0;
+    bring_up(bench);
+    sw.forget();
+    sw.setup_ring(0, 4);
+    sw.setup_ring(1, 4);
+    // The pool is emptied by DH jobs on a zero prime, which take a random
+    // word each and fail at their first compute check. Words then arrive
+    // about once in 20,000 cycles, so a job of the other ring waits for its
+    // words and loads at a random point of the computing job.
+    if (loading_beside) {
+      h.ent.enabled = false;
+      Bytes p = seeded_prime(h.rng, 1024);
+      std::vector<uint64_t> zero_p = dh_beats(p, from_u64(3), 1024);
+      std::fill(zero_p.begin() + 1, zero_p.begin() + 17, 0);
+      load_slot(bench, 15, zero_p, 0x04);
+      sw.setup_ring(2, 6);
+      for (unsigned i = 0; i < pri::kPoolWords; ++i) {
+        expect_model(dh_job(bench, 2, 1024, 15, from_u64(2), format("drain_%u", i)),
+                     pri::ST_ZERO_MODULUS);
+      }
+      sw.wait_all(job_bound(bits));
+      h.ent.enabled = true;
+      h.ent.stall = 1.0 - 1.0 / 20000;
+      h.mem.config.latency_min = 20;
+      h.mem.config.latency_max = 600;
+    }
+
+    std::vector<Job*> jobs;
+    unsigned first = unit * batch;
+    for (unsigned slot = 0; slot < costs[unit]; ++slot) {
       RsaKey key = seeded_rsa_key(h.rng, bits);
       load_slot(bench, slot, rsa_crt_beats(key, uint16_t(bits)), 0x03);
       Bytes m = h.rng.chance(0.1) ? minus_one(key.n) : random_below(h.rng, key.n);
-      Job& job = crt_job(bench, slot % 2, bits, slot, m, format("spread%u_%u", bits, done + slot));
+      Job& job = crt_job(bench, slot % 2, bits, slot, m, format("spread%u_%u", bits, first + slot));
       expect_ok(job);
       check_against_openssl(bench, job, key, m);
-      batch.push_back(&job);
+      jobs.push_back(&job);
     }
-    sw.wait_jobs(batch, job_bound(bits));
-    for (Job* job : batch) {
+    sw.wait_jobs(jobs, job_bound(bits));
+    for (Job* job : jobs) {
       TB_CHECK(job->status == pri::ST_OK, "job %s ended with %s", job->name.c_str(),
                pri::status_name(job->status));
       cycles[job->fields.opcode].insert(job->cycles);
+      std::printf("ONE RSA_CRT-%u %u\n", bits, job->cycles);
     }
-    done += unsigned(batch.size());
+    finished += unsigned(jobs.size());
+    std::printf("UNIT %u\n", unit);
   }
   std::string seen;
   for (uint32_t value : cycles[pri::OP_RSA_CRT]) seen += format(" %u", value);
-  std::printf("RSA_CRT-%u compute cycles over %u jobs:%s\n", bits, count, seen.c_str());
-  measure(format("crt%u_spread_jobs", bits), count);
+  std::printf("RSA_CRT-%u compute cycles over %u jobs:%s\n", bits, finished, seen.c_str());
+  measure(format("crt%u_spread_jobs", bits), finished);
   measure(format("crt%u_spread_distinct_counts", bits), cycles[pri::OP_RSA_CRT].size());
-  TB_CHECK(cycles[pri::OP_RSA_CRT].size() == 1, "RSA_CRT-%u took %zu different cycle counts:%s",
+  TB_CHECK(cycles[pri::OP_RSA_CRT].size() <= 1, "RSA_CRT-%u took %zu different cycle counts:%s",
            bits, cycles[pri::OP_RSA_CRT].size(), seen.c_str());
 }
 
 }  // namespace
 
-TOP_TEST(crt_spread, 100000000) {
-  bring_up(bench);
-  run_spread(bench, 1024, 4, false);
-}
+TOP_TEST(crt_spread, 100000000) { run_spread(bench, 1024, 4, false); }
 
-TOP_TEST(crt_spread_50, 400000000) {
-  bring_up(bench);
-  run_spread(bench, 1024, 50, false);
-}
+TOP_TEST(crt_spread_50, 400000000) { run_spread(bench, 1024, 50, false); }
 
 // 1,152 bits: nine-word primes, with a job of the other ring loading while
 // entropy arrives at random times
-TOP_TEST(crt_spread_odd, 100000000) {
-  bring_up(bench);
-  run_spread(bench, 1152, 6, true);
-}
+TOP_TEST(crt_spread_odd, 100000000) { run_spread(bench, 1152, 6, true); }
 
-TOP_TEST(crt_spread_odd_20, 400000000) {
-  bring_up(bench);
-  run_spread(bench, 1152, 20, true);
-}
+TOP_TEST(crt_spread_odd_20, 400000000) { run_spread(bench, 1152, 20, true); }
 
 // =============================================================================
 // RSA-2048 CRT signature at 100-cycle host latency
