@@ -11,10 +11,11 @@ shift 3
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 known="$root/dv/known_failures.txt"
+mkdir -p "$build/logs"
+build=$(cd "$build" && pwd)
 logs="$build/logs"
 parallel=${TOP_PARALLEL:-1}
 resume=${TOP_RESUME:-0}
-mkdir -p "$logs"
 
 listed() {
   [ -f "$known" ] && grep -qx "test-top-$1" <(sed -e 's/[[:space:]]*#.*//' -e '/^$/d' "$known")

@@ -36,17 +36,25 @@ TOP_REGRESSION := \
 
 # Longer sweeps, run on their own
 TOP_EXTENDED := rsa_pub_sweep raw_sweep widths backpressure_long corpus corpus_full
+
+# Long runs split into shards, one process each, whose logs are combined and
+# checked as one test. NAME/N in a list runs N shards of NAME.
+SHARDS         ?= 6
+SHARD_PARALLEL ?= $(SHARDS)
+TOP_RESUME     ?= 0
+
 TOP_LONG := \
   private_sizes_4096_dh private_sizes_4096_dh_top private_sizes_4096_crt private_sizes_long \
-  crt_spread_50 crt_spread_odd_20 private_corners private_carry private_keyload private_abort \
-  corpus_private corpus_2 private_blinding private_operand_long
+  crt_spread_50/$(SHARDS) crt_spread_odd_20/3 private_corners private_carry private_keyload \
+  private_abort corpus_private corpus_2 private_blinding private_operand_long
 # Fault injection needs a build of its own, so it stays out of the CI share
-TOP_FAULT_LONG := fault_smoke fault_crt_300 fault_dh
+TOP_FAULT_LONG := fault_smoke fault_crt_300/$(SHARDS) fault_dh/$(SHARDS)
 
 # Curve operations, longest first and ahead of the other tests
 TOP_ECC_REGRESSION := ecc_checks ecc_retry ecc_smoke perf_ecdsa256
-TOP_ECC_LONG       := ecc_spread ecc_curves ecc_pool corpus_curve ecc_points
-TOP_ECC_FAULT_LONG := fault_ecc_300 fault_ecc_smoke
+TOP_ECC_LONG       := ecc_spread/$(SHARDS) ecc_curves/$(SHARDS)
+TOP_ECC_LONG       += ecc_pool corpus_curve ecc_points
+TOP_ECC_FAULT_LONG := fault_ecc_300/$(SHARDS) fault_ecc_smoke
 TOP_REGRESSION     := $(TOP_ECC_REGRESSION) $(TOP_REGRESSION)
 TOP_LONG           := $(TOP_ECC_LONG) $(TOP_LONG)
 TOP_FAULT_LONG     += $(TOP_ECC_FAULT_LONG)
@@ -54,8 +62,14 @@ TOP_FAULT_LONG     += $(TOP_ECC_FAULT_LONG)
 # Top-level tests run side by side, each one process
 TOP_PARALLEL ?= 2
 
+# Sharded runs of one test, as test-top-NAME-shards
+TOP_SHARD_TARGETS := $(addprefix test-top-,$(addsuffix -shards, \
+  ecc_spread ecc_curves crt_spread_50 crt_spread_odd_20))
+TOP_FAULT_SHARD_TARGETS := $(addprefix test-top-,$(addsuffix -shards, \
+  fault_ecc_300 fault_crt_300 fault_dh))
+
 .PHONY: test-top test-top-extended test-top-long top-build top-fault-build test-top-ecc \
-  test-top-ecc-long
+  test-top-ecc-long $(TOP_SHARD_TARGETS) $(TOP_FAULT_SHARD_TARGETS)
 
 UNIT_TESTS += test-top
 
@@ -109,6 +123,17 @@ test-top-ecc: $(TOP_BIN)
 
 test-top-ecc-long: $(TOP_BIN) $(TOP_FAULT_BIN)
 	$(TOP_RUN) $(TOP_BIN) $(TOP_ECC_LONG) -- $(TOP_FAULT_BIN) $(TOP_ECC_FAULT_LONG)
+
+# One long run as its shards, SHARD_PARALLEL at a time. TOP_RESUME=1 keeps
+# the shards that passed with the same binary.
+TOP_SHARD_RUN = TOP_PARALLEL=$(SHARD_PARALLEL) TOP_RESUME=$(TOP_RESUME) $(TOP_DIR)/run_top.sh \
+  $(TOP_BUILD) $(TOP_SEED) "$(TOP_RUNARGS)"
+
+$(TOP_SHARD_TARGETS): test-top-%-shards: $(TOP_BIN)
+	$(TOP_SHARD_RUN) $(TOP_BIN) $*/$(SHARDS)
+
+$(TOP_FAULT_SHARD_TARGETS): test-top-%-shards: $(TOP_FAULT_BIN)
+	$(TOP_SHARD_RUN) $(TOP_FAULT_BIN) $*/$(SHARDS)
 
 test-top-fault_%: $(TOP_FAULT_BIN)
 	cd $(TOP_BUILD) && $(TOP_FAULT_BIN) +test=fault_$* +seed=$(TOP_SEED) $(TOP_RUNARGS)

@@ -4,6 +4,13 @@
 
 #include "fault_targets.h"
 
+#include <sys/wait.h>
+#include <unistd.h>
+
+#include <algorithm>
+#include <map>
+
+#include "shards.h"
 #include "verilated.h"
 #include "verilated_syms.h"
 
@@ -92,6 +99,210 @@ std::string flip_bit(Rng& rng, const Targets& targets, Group group) {
   chosen->data[size_t(entry) * chosen->bytes + bit / 8] ^= uint8_t(1u << (bit % 8));
   return chosen->entries > 1 ? format("%s[%u] bit %u", chosen->name.c_str(), entry, bit)
                              : format("%s bit %u", chosen->name.c_str(), bit);
+}
+
+// =============================================================================
+// Campaigns
+// =============================================================================
+
+namespace {
+
+constexpr uint64_t kJobBound = 3000000;
+
+enum Outcome : int32_t { OUTCOME_DETECTED, OUTCOME_HARMLESS, OUTCOME_MISSED, OUTCOME_BROKEN };
+
+struct Report {
+  int32_t outcome = OUTCOME_BROKEN;
+  uint8_t status = 0;
+  uint64_t cycles = 0;  // simulated by the child
+};
+
+struct Plan {
+  uint64_t offset = 0;
+  Group group = GROUP_ARRAY;
+  Rng draws;
+};
+
+// The child flips, finishes the job and writes its score into the pipe. It
+// leaves with _exit, so nothing of the parent's is flushed or destroyed twice.
+Report fork_run(Bench& bench, const Campaign& campaign, const Targets& targets, Job& job,
+                const Bytes& expected, unsigned run, Plan& plan) {
+  Harness& h = bench.h;
+  std::fflush(stdout);
+  int pipe_ends[2];
+  TB_CHECK(pipe(pipe_ends) == 0, "run %u: no pipe for the child", run);
+  pid_t child = fork();
+  TB_CHECK(child >= 0, "run %u: fork failed", run);
+
+  if (child == 0) {
+    close(pipe_ends[0]);
+    Report report;
+    std::string where = "(no flip)";
+    size_t earlier = h.deferred().size();
+    uint64_t forked = h.cycle();
+    try {
+      where = flip_bit(plan.draws, targets, plan.group);
+      job.scored = true;
+      bench.sw.wait_jobs({&job}, kJobBound);
+      Bytes seen = h.mem.peek(job.fields.result_addr, campaign.result_bytes);
+      std::string outcome;
+      report.status = job.status;
+      if (h.deferred().size() > earlier) {
+        outcome = "BROKEN, " + h.deferred()[earlier];
+      } else if (job.status != pri::ST_OK) {
+        report.outcome = OUTCOME_DETECTED;
+        outcome = format("detected (%s)", pri::status_name(job.status));
+      } else if (seen == expected) {
+        report.outcome = OUTCOME_HARMLESS;
+        outcome = "harmless";
+      } else {
+        report.outcome = OUTCOME_MISSED;
+        outcome = "MISSED, wrong result released";
+        std::printf("MISS %s run %u: %s %s at +%llu: result %s, expected %s\n",
+                    campaign.label.c_str(), run, kGroupNames[plan.group], where.c_str(),
+                    (unsigned long long)plan.offset, hex(seen, 200).c_str(),
+                    hex(expected, 200).c_str());
+      }
+      std::printf("flip %u: %s %s at +%llu: %s\n", run, kGroupNames[plan.group], where.c_str(),
+                  (unsigned long long)plan.offset, outcome.c_str());
+    } catch (const std::exception& error) {
+      report.outcome = OUTCOME_BROKEN;
+      std::printf("flip %u: %s %s at +%llu: BROKEN, %s\n", run, kGroupNames[plan.group],
+                  where.c_str(), (unsigned long long)plan.offset, error.what());
+    }
+    report.cycles = h.cycle() - forked;
+    std::fflush(stdout);
+    ssize_t written = write(pipe_ends[1], &report, sizeof report);
+    _exit(written == ssize_t(sizeof report) ? 0 : 1);
+  }
+
+  close(pipe_ends[1]);
+  Report report;
+  ssize_t got = read(pipe_ends[0], &report, sizeof report);
+  close(pipe_ends[0]);
+  int child_status = 0;
+  waitpid(child, &child_status, 0);
+  if (got != ssize_t(sizeof report) || !WIFEXITED(child_status) || WEXITSTATUS(child_status)) {
+    std::printf("flip %u: BROKEN, the child process ended without a score\n", run);
+    report.outcome = OUTCOME_BROKEN;
+  }
+  return report;
+}
+
+}  // namespace
+
+void run_campaign(Bench& bench, const Campaign& campaign) {
+  Harness& h = bench.h;
+  Software& sw = bench.sw;
+  const char* label = campaign.label.c_str();
+
+  // Fault-free reference: result, compute cycles and the first result write
+  Job& reference = campaign.start(0);
+  sw.wait_jobs({&reference}, kJobBound);
+  TB_CHECK(reference.status == pri::ST_OK, "fault-free %s ended with %s", label,
+           pri::status_name(reference.status));
+  Bytes expected = h.mem.peek(reference.fields.result_addr, campaign.result_bytes);
+  uint64_t first_write = 0;
+  for (const auto& burst : h.mem.write_log()) {
+    if (burst.addr >= reference.fields.result_addr && burst.accept_cycle > reference.doorbell_cycle) {
+      first_write = burst.accept_cycle - reference.doorbell_cycle;
+      break;
+    }
+  }
+  TB_CHECK(first_write > reference.cycles, "no result write after the compute stage");
+  uint64_t compute_start = first_write - reference.cycles;
+  uint64_t job_cycles = reference.record_cycle - reference.doorbell_cycle;
+  uint32_t watchdog = uint32_t(3 * job_cycles);
+  std::printf("%s reference: %u compute cycles from about +%llu\n", label, reference.cycles,
+              (unsigned long long)compute_start);
+
+  Targets targets = find_targets(h);
+  std::printf("targets: %zu array registers, %zu storage arrays, %zu data-path registers\n",
+              targets.array.size(), targets.memory.size(), targets.datapath.size());
+
+  // Cycle and group of every run from a seed of its own, in the middle 80%
+  // of the compute stage
+  std::vector<Plan> plans;
+  std::vector<uint64_t> costs;
+  for (unsigned run = 0; run < campaign.runs; ++run) {
+    Plan plan;
+    plan.draws = Rng(bench.seed * 0x9e3779b97f4a7c15ULL + run + 1);
+    plan.offset = plan.draws.range(compute_start + reference.cycles / 20,
+                                   compute_start + reference.cycles * 17 / 20);
+    unsigned draw = unsigned(plan.draws.range(0, 19));
+    plan.group = draw < 10 ? GROUP_ARRAY : draw < 17 ? GROUP_WINDOW : GROUP_DATAPATH;
+    plans.push_back(plan);
+    costs.push_back(job_cycles - plan.offset);
+  }
+  Shard shard = shard_of(h);
+  std::vector<unsigned> mine = shard_units(shard, costs);
+  std::stable_sort(mine.begin(), mine.end(),
+                   [&](unsigned a, unsigned b) { return plans[a].offset < plans[b].offset; });
+
+  // One fault-free job, forked at every flip
+  Job& job = campaign.start(watchdog);
+  unsigned detected = 0, harmless = 0, missed = 0, broken = 0;
+  uint64_t child_cycles = 0;
+  std::map<std::string, unsigned> codes;
+  for (unsigned run : mine) {
+    Plan& plan = plans[run];
+    uint64_t at = job.doorbell_cycle + plan.offset;
+    while (h.cycle() < at && !job.done) {
+      h.step(std::min<uint64_t>(8, at - h.cycle()));
+      sw.poll_all();
+    }
+    TB_CHECK(!job.done, "run %u: the job ended before its flip at +%llu", run,
+             (unsigned long long)plan.offset);
+    Report report = fork_run(bench, campaign, targets, job, expected, run, plan);
+    child_cycles += report.cycles;
+    switch (report.outcome) {
+      case OUTCOME_DETECTED:
+        ++detected;
+        ++codes[pri::status_name(report.status)];
+        break;
+      case OUTCOME_HARMLESS:
+        ++harmless;
+        break;
+      case OUTCOME_MISSED:
+        ++missed;
+        break;
+      default:
+        ++broken;
+        continue;
+    }
+    std::printf("UNIT %u\n", run);
+  }
+  sw.wait_jobs({&job}, kJobBound);
+  TB_CHECK(job.status == pri::ST_OK &&
+               h.mem.peek(job.fields.result_addr, campaign.result_bytes) == expected,
+           "the fault-free job under the flips ended with %s or another result",
+           pri::status_name(job.status));
+
+  // Totals of this shard, and the lines that combine the shards
+  unsigned runs = unsigned(mine.size());
+  unsigned caught = detected + harmless;
+  std::string code_list;
+  for (const auto& [name, count] : codes) code_list += format(" %s %u", name.c_str(), count);
+  std::printf("%s faults: %u runs, %u detected, %u harmless, %u missed, %u broken; codes:%s\n",
+              label, runs, detected, harmless, missed, broken, code_list.c_str());
+  std::printf("%llu cycles simulated by the runs after their flips\n",
+              (unsigned long long)child_cycles);
+  std::printf("TALLY runs %u\nTALLY detected %u\nTALLY harmless %u\nTALLY missed %u\n", runs,
+              detected, harmless, missed);
+  std::printf("TALLY caught %u\n", caught);
+  for (const auto& [name, count] : codes) std::printf("TALLY %s %u\n", name.c_str(), count);
+  if (campaign.floor_percent) std::printf("FLOOR caught %u runs\n", campaign.floor_percent);
+  measure(campaign.measure + "_runs", runs);
+  measure(campaign.measure + "_detected", detected);
+  measure(campaign.measure + "_harmless", harmless);
+  measure(campaign.measure + "_missed", missed);
+
+  TB_CHECK(broken == 0, "%u of %u runs could not be scored", broken, runs);
+  if (campaign.floor_percent && (shard.whole() || campaign.floor_percent == 100)) {
+    TB_CHECK(100 * caught >= campaign.floor_percent * runs,
+             "%u of %u faulted %s jobs were detected or harmless, below %u%%", caught, runs, label,
+             campaign.floor_percent);
+  }
 }
 
 }  // namespace tb

@@ -6,6 +6,7 @@
 #define TB_FAULT_TARGETS_H
 
 #include <cstdint>
+#include <functional>
 #include <string>
 #include <vector>
 
@@ -36,6 +37,26 @@ Targets find_targets(Harness& h);
 // Flips a random bit of a register, drawn by width, or of a nonzero storage
 // word of the group, and returns where it was
 std::string flip_bit(Rng& rng, const Targets& targets, Group group);
+
+// =============================================================================
+// Campaigns
+// =============================================================================
+
+// One job of a private-key operation, run once without a fault for its
+// result and timing, then again with a child process forked at every flip
+// cycle of the shard. Each child flips its bit, runs the job to its record
+// and reports its score, while the parent goes on fault-free to the next flip.
+struct Campaign {
+  std::string label;    // as printed, "RSA_CRT-1024"
+  std::string measure;  // prefix of the MEASURE names
+  unsigned runs = 0;
+  unsigned result_bytes = 0;
+  unsigned floor_percent = 0;  // of runs detected or harmless, 0 for none
+  // Resets the block, loads the key and submits the job with this WATCHDOG
+  std::function<Job&(uint32_t watchdog)> start;
+};
+
+void run_campaign(Bench& bench, const Campaign& campaign);
 
 }  // namespace tb
 
