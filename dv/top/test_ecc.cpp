@@ -788,13 +788,65 @@ void run_spread(Bench& bench, const std::vector<SpreadPlan>& plans) {
       costs.push_back(plan.cost * units.back().jobs);
     }
   }
+  // Two units in strict order: a P-256 signature then two RSA-1024 CRT jobs,
+  // and one RSA_CRT then two signatures. The signatures and the RSA_CRT jobs
+  // join the counts of their opcodes, so a job after the other kind of job
+  // must take the same cycles as one after its own kind.
+  units.push_back({nullptr, 0, 3});
+  costs.push_back(6);
+  units.push_back({nullptr, 1, 3});
+  costs.push_back(8);
   Shard shard = shard_of(h);
 
   std::map<std::string, std::set<uint32_t>> counts;
   std::map<std::string, unsigned> finished;
   bool failed = false;
+  auto score = [&](const Job& job, const std::string& name) {
+    std::printf("job %s: %s, %u compute cycles\n", job.name.c_str(), pri::status_name(job.status),
+                job.cycles);
+    if (job.status != pri::ST_OK) {
+      failed = true;
+      return;
+    }
+    counts[name].insert(job.cycles);
+    ++finished[name];
+    std::printf("ONE %s %u\n", name.c_str(), job.cycles);
+  };
+
   for (unsigned index : shard_units(shard, costs)) {
     const Unit& unit = units[index];
+    if (!unit.plan) {
+      start_unit(bench, script, index);
+      sw.setup_ring(0, 3);
+      CurveKey key = make_curve_key(h.rng, pri::CURVE_P256);
+      load_curve_key(bench, 0, key, 0x01);
+      RsaKey rsa = seeded_rsa_key(h.rng, 1024);
+      TB_CHECK(h.key_load(1, rsa_crt_beats(rsa, 1024)), "the model refused the RSA key");
+      h.reg_write(reg::kSlotGrant + 4, 0x01);
+      for (unsigned step = 0; step < 3; ++step) {
+        bool sign = (step == 0) == (unit.first == 0);
+        std::string name = format("mixed%u_%u", unit.first, step);
+        if (sign) {
+          Job& job = submit_curve(bench, script, 0, sign_fields(bench, pri::CURVE_P256, 0, h.rng.bytes(32)),
+                                  name);
+          expect_model(job, pri::ST_OK);
+          sw.wait_jobs({&job}, kJobBound);
+          score(job, "sign_P-256");
+        } else {
+          // RSA_CRT takes two pool words, which the next signature must skip
+          h.model.set_random_words(script.peek(2));
+          Job& job = submit_op(bench, 0, pri::OP_RSA_CRT, 1024, {random_below(h.rng, rsa.n)}, name,
+                               JobOptions().key_slot(1));
+          expect_model(job, pri::ST_OK);
+          script.advance(2);
+          sw.wait_jobs({&job}, kJobBound);
+          score(job, "RSA_CRT-1024");
+        }
+      }
+      check_no_fault(bench, 0);
+      std::printf("UNIT %u\n", index);
+      continue;
+    }
     const SpreadPlan& plan = *unit.plan;
     std::string name = std::string(plan.opcode == pri::OP_X25519 ? "x25519" : "sign") + "_" +
                        pri::curve_name(plan.curve);
@@ -843,17 +895,7 @@ void run_spread(Bench& bench, const std::vector<SpreadPlan>& plans) {
     }
     sw.wait_all(kJobBound);
 
-    for (Job* job : wave) {
-      std::printf("job %s: %s, %u compute cycles\n", job->name.c_str(),
-                  pri::status_name(job->status), job->cycles);
-      if (job->status != pri::ST_OK) {
-        failed = true;
-        continue;
-      }
-      counts[name].insert(job->cycles);
-      ++finished[name];
-      std::printf("ONE %s %u\n", name.c_str(), job->cycles);
-    }
+    for (Job* job : wave) score(*job, name);
     std::printf("UNIT %u\n", index);
   }
 
@@ -865,7 +907,7 @@ void run_spread(Bench& bench, const std::vector<SpreadPlan>& plans) {
     measure("spread_" + name + "_distinct", seen.size());
     if (seen.size() != 1) failed = true;
   }
-  TB_CHECK(!failed, "a curve showed more than one compute cycle count or a failed job");
+  TB_CHECK(!failed, "an opcode showed more than one compute cycle count or a failed job");
   print_checked();
 }
 
