@@ -8,8 +8,10 @@
 #include <unistd.h>
 
 #include <algorithm>
+#include <cstring>
 #include <map>
 
+#include "Vprimrose_pka__Syms.h"
 #include "shards.h"
 #include "verilated.h"
 #include "verilated_syms.h"
@@ -123,10 +125,129 @@ struct Plan {
   Rng draws;
 };
 
+// =============================================================================
+// Fault-free checkpoints
+// =============================================================================
+
+constexpr uint64_t kCheckpoint = 1024;
+
+// Hashes of the whole simulator state, and of the bench's random draws and
+// traffic counts, at one cycle
+struct State {
+  uint64_t model = 0;
+  uint64_t bench = 0;
+  bool operator==(const State& other) const {
+    return model == other.model && bench == other.bench;
+  }
+};
+
+using Mirror = std::map<uint64_t, State>;
+
+uint64_t hash_bytes(const void* data, size_t bytes, uint64_t hash) {
+  const uint8_t* at = static_cast<const uint8_t*>(data);
+  size_t whole = bytes & ~size_t(7);
+  for (size_t i = 0; i < whole; i += 8) {
+    uint64_t word;
+    std::memcpy(&word, at + i, 8);
+    hash = (hash ^ word) * 0x100000001b3ull;
+    hash ^= hash >> 29;
+  }
+  for (size_t i = whole; i < bytes; ++i) hash = (hash ^ at[i]) * 0x100000001b3ull;
+  return hash;
+}
+
+// The symbol table object holds every module instance of the model, so its
+// bytes are the whole design state
+State capture(Harness& h) {
+  static const Vprimrose_pka__Syms* syms = nullptr;
+  if (!syms) {
+    auto scopes = h.context()->scopeNameMap();
+    TB_CHECK(scopes && !scopes->empty(), "the fault build has no scopes");
+    syms = static_cast<const Vprimrose_pka__Syms*>(scopes->begin()->second->symsp());
+  }
+  State state;
+  state.model = hash_bytes(syms, sizeof(*syms), 0xcbf29ce484222325ull);
+  uint64_t counts[3] = {h.mem.write_log().size(), h.mem.read_bursts(), h.ent.accepted().size()};
+  state.bench = hash_bytes(&h.rng, sizeof(h.rng), hash_bytes(counts, sizeof counts, 1));
+  return state;
+}
+
+// Steps as the job waits do, to `target` or the job's record
+void advance(Bench& bench, const Job& job, uint64_t target) {
+  while (bench.h.cycle() < target && !job.done) {
+    bench.h.step(std::min<uint64_t>(8, target - bench.h.cycle()));
+    bench.sw.poll_all();
+  }
+}
+
+// The first of the two fault-free runs of the job goes to a child, and the
+// parent repeats it from the same state. A faulted run whose state equals
+// this run's at a checkpoint has the fault-free future, so it ends there.
+Mirror mirror_run(Bench& bench, const Campaign& campaign, uint32_t watchdog, const Bytes& expected) {
+  Harness& h = bench.h;
+  std::fflush(stdout);
+  int pipe_ends[2];
+  TB_CHECK(pipe(pipe_ends) == 0, "no pipe for the checkpoint run");
+  pid_t child = fork();
+  TB_CHECK(child >= 0, "fork of the checkpoint run failed");
+
+  if (child == 0) {
+    close(pipe_ends[0]);
+    std::vector<uint64_t> words;
+    try {
+      Job& job = campaign.start(watchdog);
+      while (!job.done) {
+        advance(bench, job, (h.cycle() / kCheckpoint + 1) * kCheckpoint);
+        if (job.done) break;
+        State state = capture(h);
+        words.insert(words.end(), {h.cycle(), state.model, state.bench});
+      }
+      bench.sw.wait_jobs({&job}, kJobBound);
+      bool same = job.status == pri::ST_OK &&
+                  h.mem.peek(job.fields.result_addr, campaign.result_bytes) == expected;
+      if (!same) words.clear();
+    } catch (const std::exception&) {
+      words.clear();
+    }
+    size_t bytes = words.size() * sizeof(uint64_t);
+    const uint8_t* at = reinterpret_cast<const uint8_t*>(words.data());
+    while (bytes) {
+      ssize_t written = write(pipe_ends[1], at, bytes);
+      if (written <= 0) _exit(1);
+      at += written;
+      bytes -= size_t(written);
+    }
+    _exit(0);
+  }
+
+  close(pipe_ends[1]);
+  std::vector<uint64_t> words;
+  uint64_t buffer[3 * 256];
+  size_t carry = 0;
+  for (;;) {
+    ssize_t got = read(pipe_ends[0], reinterpret_cast<uint8_t*>(buffer) + carry,
+                       sizeof buffer - carry);
+    if (got <= 0) break;
+    carry += size_t(got);
+    size_t whole = carry / sizeof(uint64_t);
+    words.insert(words.end(), buffer, buffer + whole);
+    carry -= whole * sizeof(uint64_t);
+    std::memmove(buffer, reinterpret_cast<uint8_t*>(buffer) + whole * sizeof(uint64_t), carry);
+  }
+  close(pipe_ends[0]);
+  int child_status = 0;
+  waitpid(child, &child_status, 0);
+  Mirror mirror;
+  if (WIFEXITED(child_status) && WEXITSTATUS(child_status) == 0) {
+    for (size_t i = 0; i + 2 < words.size(); i += 3) mirror[words[i]] = {words[i + 1], words[i + 2]};
+  }
+  return mirror;
+}
+
 // The child flips, finishes the job and writes its score into the pipe. It
 // leaves with _exit, so nothing of the parent's is flushed or destroyed twice.
 Report fork_run(Bench& bench, const Campaign& campaign, const Targets& targets, Job& job,
-                const Bytes& expected, unsigned run, Plan& plan) {
+                const Bytes& expected, const Mirror& mirror, unsigned run, Plan& plan) {
   Harness& h = bench.h;
   std::fflush(stdout);
   int pipe_ends[2];
@@ -143,11 +264,23 @@ Report fork_run(Bench& bench, const Campaign& campaign, const Targets& targets, 
     try {
       where = flip_bit(plan.draws, targets, plan.group);
       job.scored = true;
-      bench.sw.wait_jobs({&job}, kJobBound);
+      uint64_t rejoined = 0;
+      uint64_t last = mirror.empty() ? 0 : mirror.rbegin()->first;
+      while (!job.done && h.cycle() < last && !rejoined) {
+        advance(bench, job, (h.cycle() / kCheckpoint + 1) * kCheckpoint);
+        auto found = mirror.find(h.cycle());
+        if (!job.done && found != mirror.end() && capture(h) == found->second) rejoined = h.cycle();
+      }
+      if (!rejoined) bench.sw.wait_jobs({&job}, kJobBound);
       Bytes seen = h.mem.peek(job.fields.result_addr, campaign.result_bytes);
       std::string outcome;
       report.status = job.status;
-      if (h.deferred().size() > earlier) {
+      if (rejoined) {
+        report.outcome = OUTCOME_HARMLESS;
+        report.status = pri::ST_OK;
+        outcome = format("harmless, fault-free state again at +%llu",
+                         (unsigned long long)(rejoined - job.doorbell_cycle));
+      } else if (h.deferred().size() > earlier) {
         outcome = "BROKEN, " + h.deferred()[earlier];
       } else if (job.status != pri::ST_OK) {
         report.outcome = OUTCOME_DETECTED;
@@ -239,7 +372,10 @@ void run_campaign(Bench& bench, const Campaign& campaign) {
   std::stable_sort(mine.begin(), mine.end(),
                    [&](unsigned a, unsigned b) { return plans[a].offset < plans[b].offset; });
 
-  // One fault-free job, forked at every flip
+  // Two fault-free jobs from one state: the first in a child for its
+  // checkpoints, the second here, forked at every flip
+  Mirror mirror = mirror_run(bench, campaign, watchdog, expected);
+  std::printf("%zu fault-free checkpoints\n", mirror.size());
   Job& job = campaign.start(watchdog);
   unsigned detected = 0, harmless = 0, missed = 0, broken = 0;
   uint64_t child_cycles = 0;
@@ -248,12 +384,18 @@ void run_campaign(Bench& bench, const Campaign& campaign) {
     Plan& plan = plans[run];
     uint64_t at = job.doorbell_cycle + plan.offset;
     while (h.cycle() < at && !job.done) {
-      h.step(std::min<uint64_t>(8, at - h.cycle()));
-      sw.poll_all();
+      advance(bench, job, std::min(at, (h.cycle() / kCheckpoint + 1) * kCheckpoint));
+      auto found = mirror.find(h.cycle());
+      if (!job.done && found != mirror.end() && !(capture(h) == found->second)) {
+        std::printf("the repeated fault-free job left the first at cycle %llu, so no run ends "
+                    "early from here\n",
+                    (unsigned long long)h.cycle());
+        mirror.clear();
+      }
     }
     TB_CHECK(!job.done, "run %u: the job ended before its flip at +%llu", run,
              (unsigned long long)plan.offset);
-    Report report = fork_run(bench, campaign, targets, job, expected, run, plan);
+    Report report = fork_run(bench, campaign, targets, job, expected, mirror, run, plan);
     child_cycles += report.cycles;
     switch (report.outcome) {
       case OUTCOME_DETECTED:
