@@ -51,9 +51,9 @@ TOP_LONG := \
 TOP_FAULT_LONG := fault_smoke fault_crt_300/$(SHARDS) fault_dh/$(SHARDS)
 
 # Curve operations, longest first and ahead of the other tests
-TOP_ECC_REGRESSION := ecc_checks ecc_retry ecc_smoke perf_ecdsa256
+TOP_ECC_REGRESSION := ecc_retry ecc_checks perf_ecdsa256
 TOP_ECC_LONG       := ecc_spread/$(SHARDS) ecc_curves/$(SHARDS)
-TOP_ECC_LONG       += ecc_pool corpus_curve ecc_points
+TOP_ECC_LONG       += ecc_pool corpus_curve ecc_points ecc_smoke
 TOP_ECC_FAULT_LONG := fault_ecc_300/$(SHARDS) fault_ecc_smoke
 TOP_REGRESSION     := $(TOP_ECC_REGRESSION) $(TOP_REGRESSION)
 TOP_LONG           := $(TOP_ECC_LONG) $(TOP_LONG)
@@ -81,7 +81,9 @@ top-build: $(TOP_BIN)
 
 # The registers under the array and the operand-memory data path are made
 # writable from C++ by a configuration file. Assertions stay out of this
-# build because an injected bit may break an invariant on purpose.
+# build because an injected bit may break an invariant on purpose. Files are
+# compiled one by one with the fast code at -O1, as in the main build, so a
+# design change recompiles only the files it touches.
 TOP_FAULT_OBJ := $(TOP_BUILD)/fault
 TOP_FAULT_BIN := $(TOP_FAULT_OBJ)/Vprimrose_pka
 TOP_FAULT_SOURCES := $(TOP_SOURCES) $(sort $(wildcard $(TOP_DIR)/fault/*.cpp))
@@ -92,9 +94,9 @@ $(TOP_FAULT_BIN): $(TOP_FAULT_SOURCES) $(TOP_HEADERS) $(TOP_MODEL) $(wildcard $(
     $(TOP_RTL_DEPS) $(TOP_DIR)/fault/fault.vlt
 	mkdir -p $(TOP_BUILD)
 	cd $(ROOT) && $(VERILATOR) --cc --exe --build --vpi -j $(JOBS) --x-assign unique --x-initial unique \
-	  -Wno-fatal --top-module primrose_pka $(TOP_DIR)/fault/fault.vlt $(TOP_RTL_ARGS) \
-	  -Mdir $(TOP_FAULT_OBJ) \
-	  -CFLAGS "-std=c++17 -O2 -DTOP_FAULT -I$(TOP_DIR) -I$(ROOT)/dv/model" -LDFLAGS -lcrypto \
+	  --output-groups 0 -Wno-fatal --top-module primrose_pka $(TOP_DIR)/fault/fault.vlt $(TOP_RTL_ARGS) \
+	  -Mdir $(TOP_FAULT_OBJ) -MAKEFLAGS OPT_FAST=-O1 \
+	  -CFLAGS "-std=c++17 -DTOP_FAULT -I$(TOP_DIR) -I$(ROOT)/dv/model" -LDFLAGS -lcrypto \
 	  $(TOP_FAULT_SOURCES) $(TOP_MODEL) -o Vprimrose_pka
 
 # Fast model code at -O1 and the model's set-up code unoptimised, which
