@@ -302,7 +302,6 @@ TOP_TEST(ecc_checks, 8000000) {
   f = verify_fields(bench, curve, q_pair, digest,
                     tampered(sig_pair, h.rng, 0, sig_pair.size()));
   add(f, pri::ST_SIG_INVALID, "tampered_signature");
-  add(sign(), pri::ST_OK, "good_sign");
   add(x25519(), pri::ST_OK, "good_x25519");
 
   for (size_t i = 0; i < cases.size(); ++i) {
@@ -316,7 +315,7 @@ TOP_TEST(ecc_checks, 8000000) {
   }
   // Ring 1 only after ring 0 has taken its words, so the queue order holds
   sw.wait_all(kJobBound);
-  Job& other = submit_curve(bench, script, 1, sign_fields(bench, curve, 2, digest), "good_ring1");
+  Job& other = submit_curve(bench, script, 1, ecdh_fields(bench, curve, 2, peer_pair), "good_ring1");
   expect_model(other, pri::ST_OK);
   sw.wait_all(kJobBound);
 
@@ -338,8 +337,13 @@ TOP_TEST(ecc_checks, 8000000) {
 }
 
 // =============================================================================
-// ST_SIGN_RETRY from k = 0 and from s = 0
+// ST_SIGN_RETRY from k = 0 and from s = 0, between RSA-1024 CRT jobs
 // =============================================================================
+
+// An RSA_CRT job first, then the three signatures, then RSA_CRT again. The
+// first signature follows an RSA_CRT job and the others a signature, and the
+// last RSA_CRT follows a signature, so each opcode must give one count
+// whichever opcode ran before it.
 
 TOP_TEST(ecc_retry, 4000000) {
   Harness& h = bench.h;
@@ -351,17 +355,32 @@ TOP_TEST(ecc_retry, 4000000) {
   WordScript script(h, bench.seed);
   script.restart();
 
-  // First job: v = n, so k = 0. Third job: v = n + 1, so k = 1.
+  const unsigned crt_words = 2;
+
+  // First signature: v = n, so k = 0. Third: v = n + 1, so k = 1.
   std::vector<uint64_t> n_words = pri::scalar_words(params.n, nonce_words);
-  for (unsigned i = 0; i < nonce_words; ++i) script.overrides[script.next + i] = n_words[i];
+  for (unsigned i = 0; i < nonce_words; ++i)
+    script.overrides[script.next + crt_words + i] = n_words[i];
   n_words[0] += 1;
   for (unsigned i = 0; i < nonce_words; ++i)
-    script.overrides[script.next + 2 * words + i] = n_words[i];
+    script.overrides[script.next + crt_words + 2 * words + i] = n_words[i];
   bring_up(bench);
   enable_error_irqs(h);
   sw.setup_ring(0, 3);
   CurveKey key = make_curve_key(h.rng, curve);
   load_curve_key(bench, 0, key, 0x01);
+  RsaKey rsa = seeded_rsa_key(h.rng, 1024);
+  TB_CHECK(h.key_load(1, rsa_crt_beats(rsa, 1024)), "the model refused the RSA key");
+  h.reg_write(reg::kSlotGrant + 4, 0x01);
+  auto crt = [&](const std::string& name) -> Job& {
+    h.model.set_random_words(script.peek(crt_words));
+    Job& job = submit_op(bench, 0, pri::OP_RSA_CRT, 1024, {random_below(h.rng, rsa.n)}, name,
+                         JobOptions().key_slot(1));
+    expect_model(job, pri::ST_OK);
+    script.advance(crt_words);
+    return job;
+  };
+  Job& crt_first = crt("crt_first");
 
   Job& k_zero = submit_curve(bench, script, 0, sign_fields(bench, curve, 0, h.rng.bytes(32)),
                              "k_zero");
@@ -396,8 +415,11 @@ TOP_TEST(ecc_retry, 4000000) {
   Job& k_one = submit_curve(bench, script, 0, sign_fields(bench, curve, 0, h.rng.bytes(32)),
                             "k_one");
   expect_model(k_one, pri::ST_OK);
+  Job& crt_after_sign = crt("crt_after_sign");
   sw.wait_all(kJobBound);
 
+  expect_status(crt_first, pri::ST_OK);
+  expect_status(crt_after_sign, pri::ST_OK);
   expect_status(k_zero, pri::ST_SIGN_RETRY);
   expect_status(s_zero, pri::ST_SIGN_RETRY);
   expect_status(k_one, pri::ST_OK);
@@ -405,12 +427,17 @@ TOP_TEST(ecc_retry, 4000000) {
   measure("ecc_retry_k_zero_compute_cycles", k_zero.cycles);
   measure("ecc_retry_s_zero_compute_cycles", s_zero.cycles);
   measure("ecc_retry_k_one_compute_cycles", k_one.cycles);
+  measure("ecc_retry_crt_first_compute_cycles", crt_first.cycles);
+  measure("ecc_retry_crt_after_sign_compute_cycles", crt_after_sign.cycles);
   print_checked();
 
   // Both retries passed their input checks, so they take a signature's time
   TB_CHECK(k_zero.cycles == k_one.cycles && s_zero.cycles == k_one.cycles,
-           "retry compute cycles %u (k = 0) and %u (s = 0), signature %u", k_zero.cycles,
-           s_zero.cycles, k_one.cycles);
+           "retry compute cycles %u (k = 0, after RSA_CRT) and %u (s = 0), signature %u",
+           k_zero.cycles, s_zero.cycles, k_one.cycles);
+  TB_CHECK(crt_first.cycles == crt_after_sign.cycles,
+           "RSA_CRT compute cycles %u first and %u after a signature", crt_first.cycles,
+           crt_after_sign.cycles);
 }
 
 // =============================================================================
