@@ -55,11 +55,13 @@ for word in "$@"; do
 done
 
 # Run
-# With TOP_RESUME=1 a shard that passed with the same binary is not run again
+# With TOP_RESUME=1 a shard that passed with the same binary is not run
+# again, and with TOP_REPORT=1 nothing runs and the logs there are reported
 start=$SECONDS
 for i in "${!runs[@]}"; do
   run=${runs[$i]}
   log="$logs/$run.log"
+  [ "${TOP_REPORT:-0}" = 1 ] && continue
   if [ "$resume" = 1 ] && [ "$log" -nt "${run_binary[$i]}" ] &&
     [ "$(cat "$logs/$run.status" 2>/dev/null)" = 0 ]; then
     echo "  $run passed with this binary, kept"
