@@ -683,4 +683,62 @@ Expected predict_curve(const Model& model, unsigned ring, uint16_t index, const 
   return finish(ST_OK, "ok");
 }
 
+// =============================================================================
+// Blinded ladder scalar
+// =============================================================================
+
+Octets blinding_constant(uint8_t curve) {
+  Ctx ctx = new_ctx();
+  Bn n = bn_of(curve_params(curve).n);
+  Bn c = new_bn();
+  Bn remainder = new_bn();
+  check(BN_set_bit(c.get(), int(curve_size(curve).n_bits) + 65), "2^(t + 65)");
+  check(BN_div(c.get(), remainder.get(), c.get(), n.get(), ctx.get()), "2^(t + 65) / n");
+  if (!BN_is_zero(remainder.get())) check(BN_add_word(c.get(), 1), "ceil");
+  return octets_of(c.get());
+}
+
+Octets ladder_scalar(uint8_t curve, const Octets& a, uint64_t r_word, BlindingRule rule) {
+  Ctx ctx = new_ctx();
+  Bn n = bn_of(curve_params(curve).n);
+  Bn c = bn_of(blinding_constant(curve));
+  Bn scalar = bn_of(a);
+  if (BN_is_zero(scalar.get()) || BN_cmp(scalar.get(), n.get()) >= 0)
+    throw std::runtime_error("curve model: ladder scalar outside 1 to n - 1");
+
+  if (rule == BLIND_FOLDED) {
+    Bn other = new_bn();
+    check(BN_sub(other.get(), n.get(), scalar.get()), "n - a");
+    if (BN_cmp(other.get(), scalar.get()) < 0) scalar = std::move(other);
+    r_word = (r_word & ~1ull) | (BN_is_bit_set(c.get(), 0) ? 0 : 1);
+  }
+
+  Bn multiple = new_bn();
+  check(BN_set_word(multiple.get(), r_word), "r_a");
+  check(BN_add(multiple.get(), multiple.get(), c.get()), "r_a + c");
+  check(BN_mul(multiple.get(), multiple.get(), n.get(), ctx.get()), "m n");
+  check(BN_add(scalar.get(), scalar.get(), multiple.get()), "a_s + m n");
+  return octets_of(scalar.get());
+}
+
+int ladder_infinity_bit(uint8_t curve, const Octets& scalar) {
+  Ctx ctx = new_ctx();
+  Bn n = bn_of(curve_params(curve).n);
+  Bn value = bn_of(scalar);
+  int top = int(curve_size(curve).n_bits) + 65;
+  if (BN_num_bits(value.get()) != top + 1)
+    throw std::runtime_error("curve model: ladder scalar without its top bit at t + 65");
+
+  Bn prefix = new_bn();
+  Bn residue = new_bn();
+  for (int j = top - 1; j >= 0; --j) {
+    check(BN_rshift(prefix.get(), value.get(), j), "p_j");
+    check(BN_nnmod(residue.get(), prefix.get(), n.get(), ctx.get()), "p_j mod n");
+    if (BN_is_zero(residue.get())) return j;
+    check(BN_add_word(residue.get(), 1), "p_j + 1");
+    if (BN_cmp(residue.get(), n.get()) == 0) return j;
+  }
+  return -1;
+}
+
 }  // namespace pri

@@ -114,6 +114,23 @@ Octets words_octets(const std::vector<uint64_t>& words, unsigned offset, unsigne
 std::vector<uint64_t> curve_key_beats(uint8_t curve, const Octets& scalar);
 
 // =============================================================================
+// Blinded ladder scalar
+// =============================================================================
+
+// Blinding rule of the ladder. The folded rule is the current one, the plain
+// rule (no fold, r_a + c taken as it is) the one it replaced.
+enum BlindingRule : uint8_t { BLIND_FOLDED, BLIND_PLAIN };
+
+// c = ceil(2^(t + 65) / n)
+Octets blinding_constant(uint8_t curve);
+// a' of a scalar from 1 to n - 1 and the random word r_a
+Octets ladder_scalar(uint8_t curve, const Octets& a, uint64_t r_word, BlindingRule rule);
+// Highest bit j of a' after whose ladder step the pair (p_j Q, (p_j + 1) Q)
+// holds the point at infinity, p_j being a' shifted right by j, or -1 when no
+// step does. Throws when the top bit of a' is not at t + 65.
+int ladder_infinity_bit(uint8_t curve, const Octets& scalar);
+
+// =============================================================================
 // Prediction
 // =============================================================================
 

@@ -802,6 +802,73 @@ void test_corpus() {
               aimed);
 }
 
+// =============================================================================
+// Blinded ladder scalar
+// =============================================================================
+
+void test_blinding() {
+  std::mt19937_64 random(kSeed ^ 0x626c696e64ull);
+  BN_CTX* ctx = BN_CTX_new();
+  for (uint8_t curve : kNistCurves) {
+    std::string name = pri::curve_name(curve);
+    const Octets& n_octets = pri::curve_params(curve).n;
+    unsigned t = pri::curve_size(curve).n_bits;
+    BIGNUM* n = BN_bin2bn(n_octets.data(), int(n_octets.size()), nullptr);
+    Octets c_octets = pri::blinding_constant(curve);
+    BIGNUM* c = BN_bin2bn(c_octets.data(), int(c_octets.size()), nullptr);
+    BIGNUM* bound = BN_new();
+    BIGNUM* product = BN_new();
+    BN_set_bit(bound, int(t) + 65);
+    BN_mul(product, c, n, ctx);
+    bool above = BN_cmp(product, bound) >= 0;
+    BN_sub(product, product, n);
+    expect(above && BN_cmp(product, bound) < 0, name + ": c is not ceil(2^(t + 65) / n)");
+
+    auto value = [&](long offset, bool halve) {
+      BIGNUM* v = BN_dup(n);
+      if (offset >= 0) BN_add_word(v, static_cast<BN_ULONG>(offset));
+      if (offset < 0) BN_sub_word(v, static_cast<BN_ULONG>(-offset));
+      if (halve) BN_rshift1(v, v);
+      Octets out(size_t(BN_num_bytes(v)));
+      BN_bn2bin(v, out.data());
+      BN_free(v);
+      return out;
+    };
+    std::vector<Octets> scalars = {{1}, {2}, value(-1, false), value(-2, false), value(-1, true),
+                                   value(1, true)};
+    for (unsigned trial = 0; trial < 20; ++trial) {
+      Octets a(n_octets.size());
+      for (auto& byte : a) byte = uint8_t(random());
+      a[0] &= uint8_t(n_octets[0] >> 1);
+      scalars.push_back(pri::strip_octets(a));
+    }
+
+    // The folded rule never meets infinity, and the top bit sits at t + 65
+    unsigned plain_end = 0;
+    unsigned plain_low = 0;
+    for (size_t i = 0; i < scalars.size(); ++i) {
+      for (unsigned trial = 0; trial < 8; ++trial) {
+        uint64_t word = random();
+        if (trial < 4) word = (word & ~0xffull) | ((0ull - c_octets.back()) & 0xff);
+        Octets folded = pri::ladder_scalar(curve, scalars[i], word, pri::BLIND_FOLDED);
+        expect(pri::ladder_infinity_bit(curve, folded) < 0,
+               name + ": folded ladder scalar meets infinity for case " + std::to_string(i));
+        int plain = pri::ladder_infinity_bit(curve, pri::ladder_scalar(curve, scalars[i], word,
+                                                                        pri::BLIND_PLAIN));
+        if (i == 2 && plain >= 0) ++plain_end;
+        if (i == 0 && trial < 4 && plain >= 8) ++plain_low;
+      }
+    }
+    // Under the plain rule n - 1 always ends with R1 = n Q, and 1 with
+    // r + c divisible by 2^8 meets infinity in its low steps
+    expect(plain_end == 8, name + ": the plain rule does not end n - 1 at infinity");
+    expect(plain_low == 4, name + ": the plain rule does not meet infinity for 1");
+    for (BIGNUM* bn : {n, c, bound, product}) BN_free(bn);
+  }
+  BN_CTX_free(ctx);
+  std::printf("  blinding: folded and plain ladder scalars of the three curves\n");
+}
+
 }  // namespace
 
 int main() {
@@ -816,6 +883,7 @@ int main() {
     test_x25519();
     test_checks();
     test_corpus();
+    test_blinding();
   } catch (const std::exception& error) {
     std::printf("FAIL test-model-curve: exception %s\n", error.what());
     return 1;
