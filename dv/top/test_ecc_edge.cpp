@@ -6,6 +6,7 @@
 
 #include <algorithm>
 #include <map>
+#include <memory>
 #include <set>
 
 #include "curve_openssl.h"
@@ -81,6 +82,19 @@ void resync_words(Harness& h, WordScript& script) {
   script.next = h.ent.accepted().size() - kPoolWords;
 }
 
+// Prints each record as it arrives, mismatched ones included
+void report_records(Harness& h, const std::vector<Job*>& jobs) {
+  auto pending = std::make_shared<std::vector<Job*>>(jobs);
+  h.monitors.push_back([pending](uint64_t) {
+    for (Job*& job : *pending) {
+      if (!job || !job->done) continue;
+      std::printf("record %-28s %-18s cycles %u\n", job->name.c_str(), pri::status_name(job->status),
+                  job->cycles);
+      job = nullptr;
+    }
+  });
+}
+
 void require_status(const Job& job, uint8_t code) {
   TB_CHECK(job.done && job.status == code, "job %s ended with %s, expected %s", job.name.c_str(),
            pri::status_name(job.status), pri::status_name(code));
@@ -124,6 +138,8 @@ void run_edge_scalars(Bench& bench, uint8_t curve) {
   Octets peer_pair = point_pair(curve, peer.pub);
   CurveKey signer = make_curve_key(h.rng, curve);
   Octets digest = digest_for(h.rng, curve);
+  std::printf("peer Q %s\n", hex(peer_pair, 400).c_str());
+  std::printf("digest %s, signing key %s\n", hex(digest, 200).c_str(), hex(signer.scalar, 200).c_str());
   for (size_t i = 0; i < scalars.size(); ++i) {
     CurveKey key{curve, scalars[i].value, pri::openssl_public_key(curve, scalars[i].value)};
     load_curve_key(bench, unsigned(i), key, 0x01);
@@ -143,6 +159,9 @@ void run_edge_scalars(Bench& bench, uint8_t curve) {
     TB_CHECK(folded_bit < 0, "case %s: the folded ladder scalar meets infinity after bit %d",
              name.c_str(), folded_bit);
     entry.plain_bit = pri::ladder_infinity_bit(curve, pri::ladder_scalar(curve, a, word, pri::BLIND_PLAIN));
+    if (name.compare(0, prefix.size(), prefix) == 0)
+      std::printf("case %-26s scalar %s, random word %016llx\n", name.c_str(), hex(a, 200).c_str(),
+                  (unsigned long long)word);
     return entry;
   };
 
@@ -187,6 +206,9 @@ void run_edge_scalars(Bench& bench, uint8_t curve) {
     }
   }
   TB_CHECK(!cases.empty(), "no case starts with %s", prefix.c_str());
+  std::vector<Job*> submitted;
+  for (const EdgeCase& entry : cases) submitted.push_back(entry.job);
+  report_records(h, submitted);
   sw.wait_all(kCurveJobBound);
 
   // Outcome of every case
