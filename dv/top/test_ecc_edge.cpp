@@ -126,32 +126,36 @@ void run_edge_scalars(Bench& bench, uint8_t curve) {
   std::string prefix = selected_prefix(h);
   std::string curve_label = pri::curve_name(curve);
   const unsigned nonce_words = pri::curve_size(curve).words + 1;
-  WordScript script(h, bench.seed);
-  script.restart();
-  bring_up(bench);
-  enable_error_irqs(h);
-  sw.setup_ring(0, 5);
 
-  // Keys and inputs, drawn whatever the prefix selects
+  // Keys, inputs and words, drawn whatever the prefix selects
   std::vector<EdgeScalar> scalars = edge_scalars(curve);
   CurveKey peer = make_curve_key(h.rng, curve);
   Octets peer_pair = point_pair(curve, peer.pub);
   CurveKey signer = make_curve_key(h.rng, curve);
   Octets digest = digest_for(h.rng, curve);
-  std::printf("peer Q %s\n", hex(peer_pair, 400).c_str());
-  std::printf("digest %s, signing key %s\n", hex(digest, 200).c_str(), hex(signer.scalar, 200).c_str());
-  for (size_t i = 0; i < scalars.size(); ++i) {
-    CurveKey key{curve, scalars[i].value, pri::openssl_public_key(curve, scalars[i].value)};
-    load_curve_key(bench, unsigned(i), key, 0x01);
-  }
-  const unsigned signer_slot = unsigned(scalars.size());
-  load_curve_key(bench, signer_slot, signer, 0x01);
   std::vector<uint64_t> trap_words;
   for (size_t i = 0; i < 2 * (scalars.size() + 3); ++i) trap_words.push_back(trap_word(curve, i & 1, h.rng));
-  size_t next_word = 0;
+  std::printf("peer Q %s\n", hex(peer_pair, 400).c_str());
+  std::printf("digest %s, signing key %s\n", hex(digest, 200).c_str(), hex(signer.scalar, 200).c_str());
 
-  std::vector<EdgeCase> cases;
-  auto blind = [&](const std::string& name, const Octets& a, uint64_t word) {
+  // The pool fills as soon as the block is ready, so every chosen word is
+  // placed in the script before reset. Jobs run one ring in order, so job i
+  // takes the words after those of jobs 0 to i - 1.
+  WordScript script(h, bench.seed);
+  script.restart();
+  struct Plan {
+    EdgeCase entry;
+    bool sign;
+    unsigned slot;
+    Octets nonce;
+  };
+  std::vector<Plan> plans;
+  const uint64_t first_ordinal = script.next;
+  uint64_t ordinal = first_ordinal;
+  size_t next_word = 0;
+  auto plan = [&](const std::string& name, const Octets& a, bool sign, unsigned slot) {
+    uint64_t word = trap_words.at(next_word++);
+    if (name.compare(0, prefix.size(), prefix) != 0) return;
     EdgeCase entry;
     entry.name = name;
     Octets folded = pri::ladder_scalar(curve, a, word, pri::BLIND_FOLDED);
@@ -159,57 +163,66 @@ void run_edge_scalars(Bench& bench, uint8_t curve) {
     TB_CHECK(folded_bit < 0, "case %s: the folded ladder scalar meets infinity after bit %d",
              name.c_str(), folded_bit);
     entry.plain_bit = pri::ladder_infinity_bit(curve, pri::ladder_scalar(curve, a, word, pri::BLIND_PLAIN));
-    if (name.compare(0, prefix.size(), prefix) == 0)
-      std::printf("case %-26s scalar %s, random word %016llx\n", name.c_str(), hex(a, 200).c_str(),
-                  (unsigned long long)word);
-    return entry;
+    std::printf("case %-26s scalar %s, random word %llu = %016llx\n", name.c_str(), hex(a, 200).c_str(),
+                (unsigned long long)(ordinal + (sign ? nonce_words : 0)), (unsigned long long)word);
+    if (sign) {
+      std::vector<uint64_t> v = pri::scalar_words(a, nonce_words);
+      for (unsigned w = 0; w < nonce_words; ++w) script.overrides[ordinal++] = v[w];
+    }
+    script.overrides[ordinal++] = word;
+    plans.push_back({entry, sign, slot, sign ? a : Octets()});
   };
+  for (size_t i = 0; i < scalars.size(); ++i)
+    for (bool odd : {false, true})
+      plan(format("ecdh_d_%s_%s", scalars[i].label, odd ? "odd" : "even"), scalars[i].value, false,
+           unsigned(i));
+  const unsigned signer_slot = unsigned(scalars.size());
+  for (size_t i : {0, 3, 5})
+    for (bool odd : {false, true})
+      plan(format("sign_k_%s_%s", scalars[i].label, odd ? "odd" : "even"), scalars[i].value, true,
+           signer_slot);
+  TB_CHECK(!plans.empty(), "no case starts with %s", prefix.c_str());
 
-  // ECDH, one random word r_d
+  bring_up(bench);
+  enable_error_irqs(h);
+  sw.setup_ring(0, 5);
   for (size_t i = 0; i < scalars.size(); ++i) {
-    for (bool odd : {false, true}) {
-      std::string name = format("ecdh_d_%s_%s", scalars[i].label, odd ? "odd" : "even");
-      uint64_t word = trap_words.at(next_word++);
-      EdgeCase entry = blind(name, scalars[i].value, word);
-      if (name.compare(0, prefix.size(), prefix) != 0) continue;
-      script.overrides[script.next] = word;
-      entry.job = &submit_curve(bench, script, 0, ecdh_fields(bench, curve, unsigned(i), peer_pair), name);
-      require_prediction(*entry.job, pri::ST_OK);
-      cases.push_back(entry);
-    }
+    CurveKey key{curve, scalars[i].value, pri::openssl_public_key(curve, scalars[i].value)};
+    load_curve_key(bench, unsigned(i), key, 0x01);
   }
+  load_curve_key(bench, signer_slot, signer, 0x01);
 
-  // ECDSA_SIGN, nonce words v = k and r_k after them
-  const std::vector<EdgeScalar> nonces = {scalars[0], scalars[3], scalars[5]};
-  for (const EdgeScalar& nonce : nonces) {
-    for (bool odd : {false, true}) {
-      std::string name = format("sign_k_%s_%s", nonce.label, odd ? "odd" : "even");
-      uint64_t word = trap_words.at(next_word++);
-      EdgeCase entry = blind(name, nonce.value, word);
-      if (name.compare(0, prefix.size(), prefix) != 0) continue;
-      std::vector<uint64_t> v = pri::scalar_words(nonce.value, nonce_words);
-      for (unsigned w = 0; w < nonce_words; ++w) script.overrides[script.next + w] = v[w];
-      script.overrides[script.next + nonce_words] = word;
-      TB_CHECK(pri::ecdsa_nonce(curve, script.peek(nonce_words)) == nonce.value,
-               "case %s: the nonce words do not give k", name.c_str());
-      entry.job = &submit_curve(bench, script, 0, sign_fields(bench, curve, signer_slot, digest), name);
-      require_prediction(*entry.job, pri::ST_OK);
-
-      // The model's signature must be OpenSSL's for the same nonce
-      pri::Signature reference;
-      TB_CHECK(pri::openssl_ecdsa_sign_nonce(curve, signer.scalar, digest, nonce.value, &reference),
-               "case %s: OpenSSL refuses the nonce", name.c_str());
-      Octets pair = pri::pair_octets(curve, reference.r, reference.s);
-      TB_CHECK(entry.job->expected.result == pair, "case %s: the model signs %s, OpenSSL %s",
-               name.c_str(), hex(entry.job->expected.result, 200).c_str(), hex(pair, 200).c_str());
-      cases.push_back(entry);
+  std::vector<EdgeCase> cases;
+  for (Plan& entry : plans) {
+    const std::string& name = entry.entry.name;
+    if (!entry.sign) {
+      entry.entry.job = &submit_curve(bench, script, 0, ecdh_fields(bench, curve, entry.slot, peer_pair), name);
+      require_prediction(*entry.entry.job, pri::ST_OK);
+      cases.push_back(entry.entry);
+      continue;
     }
+    TB_CHECK(pri::ecdsa_nonce(curve, script.peek(nonce_words)) == entry.nonce,
+             "case %s: the nonce words do not give k", name.c_str());
+    entry.entry.job = &submit_curve(bench, script, 0, sign_fields(bench, curve, entry.slot, digest), name);
+    require_prediction(*entry.entry.job, pri::ST_OK);
+
+    // The model's signature must be OpenSSL's for the same nonce
+    pri::Signature reference;
+    TB_CHECK(pri::openssl_ecdsa_sign_nonce(curve, signer.scalar, digest, entry.nonce, &reference),
+             "case %s: OpenSSL refuses the nonce", name.c_str());
+    Octets pair = pri::pair_octets(curve, reference.r, reference.s);
+    TB_CHECK(entry.entry.job->expected.result == pair, "case %s: the model signs %s, OpenSSL %s",
+             name.c_str(), hex(entry.entry.job->expected.result, 200).c_str(), hex(pair, 200).c_str());
+    cases.push_back(entry.entry);
   }
-  TB_CHECK(!cases.empty(), "no case starts with %s", prefix.c_str());
   std::vector<Job*> submitted;
   for (const EdgeCase& entry : cases) submitted.push_back(entry.job);
   report_records(h, submitted);
   sw.wait_all(kCurveJobBound);
+  for (uint64_t word = first_ordinal; word < ordinal; ++word)
+    TB_CHECK(word < h.ent.accepted().size() && h.ent.accepted()[word].data == script.word(word),
+             "random word %llu entered the pool with another value than the script's",
+             (unsigned long long)word);
 
   // Outcome of every case
   unsigned traps = 0;
