@@ -245,8 +245,15 @@ void run_edge_scalars(Bench& bench, uint8_t curve) {
   std::printf("curve results checked by OpenSSL: %u\n", curve_checked());
   TB_CHECK(failed == 0, "%u of %zu edge-scalar jobs did not complete with ST_OK", failed, cases.size());
   TB_CHECK(prefix.size() || traps > 0, "no case meets infinity under the plain rule, so none aims at it");
-  TB_CHECK(cycles["ecdh"].size() <= 1, "ECDH took %zu different compute cycle counts",
-           cycles["ecdh"].size());
+
+  // Sections 9.4 and 14 allow one compute cycle count per opcode and curve
+  std::string spread;
+  for (const auto& [opcode, counts] : cycles) {
+    if (counts.size() < 2) continue;
+    spread += " " + opcode + ":";
+    for (uint32_t count : counts) spread += format(" %u", count);
+  }
+  TB_CHECK(spread.empty(), "more than one compute cycle count,%s", spread.c_str());
 }
 
 TOP_TEST(ecc_edge_scalars_p256, 10000000) { run_edge_scalars(bench, pri::CURVE_P256); }
