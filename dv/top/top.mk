@@ -51,9 +51,11 @@ TOP_LONG := \
 TOP_FAULT_LONG := fault_smoke fault_crt_300/$(SHARDS) fault_dh/$(SHARDS)
 
 # Curve operations, longest first and ahead of the other tests
-TOP_ECC_REGRESSION := ecc_retry ecc_checks perf_ecdsa256
+TOP_ECC_REGRESSION := ecc_retry ecc_checks perf_ecdsa256 ecc_edge_clear_ecdh
 TOP_ECC_LONG       := ecc_spread/$(SHARDS) ecc_curves/$(SHARDS)
 TOP_ECC_LONG       += ecc_pool corpus_curve ecc_points ecc_smoke
+TOP_ECC_LONG       += ecc_edge_scalars_p521 ecc_edge_scalars_p384 ecc_edge_abort ecc_edge_widths
+TOP_ECC_LONG       += ecc_edge_scalars_p256 ecc_edge_clear_sign ecc_edge_width_p256
 TOP_ECC_FAULT_LONG := fault_ecc_300/$(SHARDS) fault_ecc_smoke
 TOP_REGRESSION     := $(TOP_ECC_REGRESSION) $(TOP_REGRESSION)
 TOP_LONG           := $(TOP_ECC_LONG) $(TOP_LONG)
