@@ -1,5 +1,5 @@
 // =============================================================================
-// pri_cmd_arb.sv : registered two-issuer command port merge
+// pri_cmd_arb.sv : two-issuer command port merge
 // =============================================================================
 
 `include "pri_assert.svh"
@@ -36,16 +36,20 @@ module pri_cmd_arb #(
   // Ready depends only on the grant and the queue count, both registered, so
   // neither the other issuer's valid nor the unit's ready reaches an issuer in
   // the same cycle.
-  logic grant_q;
-  logic grant_d;
-  logic full;
-  logic empty;
-  logic push;
-  logic take;
+  logic             grant_q;
+  logic             grant_d;
+  logic             full;
+  logic             empty;
+  logic             served;
+  logic             push;
+  logic             pop;
+  logic             take;
+  logic             queue_owner;
+  logic [Width-1:0] queue_cmd;
 
   assign ready_o[0] = !grant_q && !full && !flush_i;
   assign ready_o[1] = grant_q && !full && !flush_i;
-  assign push       = |(valid_i & ready_o);
+  assign served     = |(valid_i & ready_o);
 
   // The grant moves to a waiting issuer when the holder has nothing to send
   // or has just been served, so two busy issuers alternate. At compute start
@@ -54,7 +58,7 @@ module pri_cmd_arb #(
   // take one cycle more after a job of the other sequencer.
   always_comb begin
     grant_d = grant_q;
-    if (valid_i[!grant_q] && (!valid_i[grant_q] || push)) grant_d = !grant_q;
+    if (valid_i[!grant_q] && (!valid_i[grant_q] || served)) grant_d = !grant_q;
     if (start_i) grant_d = start_grant_i;
   end
 
@@ -66,7 +70,17 @@ module pri_cmd_arb #(
     end
   end
 
-  assign take = valid_o && ready_i;
+  // Queue bypass
+  // A command served while the queue is empty goes straight to the unit and
+  // is queued only when the unit refuses it. This saves a cycle on every
+  // dependent command, and the unit's inputs gain one multiplexer level
+  // after the issuers' command registers.
+  assign take    = valid_o && ready_i;
+  assign push    = served && !(empty && ready_i);
+  assign pop     = take && !empty;
+  assign valid_o = (!empty || served) && !flush_i;
+  assign cmd_o   = empty ? cmd_i[grant_q] : queue_cmd;
+  assign owner_o = empty ? grant_q : queue_owner;
 
   pri_fifo #(
       .Width(Width + 1),
@@ -77,8 +91,8 @@ module pri_cmd_arb #(
       .clear_i(flush_i),
       .push_i (push),
       .data_i ({grant_q, cmd_i[grant_q]}),
-      .pop_i  (take),
-      .data_o ({owner_o, cmd_o}),
+      .pop_i  (pop),
+      .data_o ({queue_owner, queue_cmd}),
       .empty_o(empty),
       .full_o (full),
       /* verilator lint_off PINCONNECTEMPTY */
@@ -86,8 +100,6 @@ module pri_cmd_arb #(
       .count_o()
       /* verilator lint_on PINCONNECTEMPTY */
   );
-
-  assign valid_o = !empty && !flush_i;
 
   // ===========================================================================
   // Assertions
