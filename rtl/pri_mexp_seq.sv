@@ -270,12 +270,15 @@ module pri_mexp_seq
             phase_d  = PH_DONE;
           end
         end
+        // The service scans m - 2 from the start, so that the first token is
+        // ready when the modulus load and the table are done
         if (svc_take) begin
           status_d  = ST_OK;
           first_d   = 1'b1;
           last_d    = 1'b0;
           prepare_d = 1'b1;
           wait_d    = 1'b0;
+          scan_d    = 1'b1;
           phase_d   = PH_LOAD_MONT;
         end
       end
@@ -369,9 +372,6 @@ module pri_mexp_seq
             end
             PH_LOAD_ALU:     phase_d = PH_LOAD_MONT;
             PH_LOAD_MONT: begin
-              // The service starts its scan with the table, as MOD_EXP does
-              // after PH_ONE
-              scan_d = svc_q;
               if (svc_q) begin
                 phase_d = PH_TABLE_SQUARE;
               end else begin
