@@ -7,6 +7,7 @@
 module fv_ring
   import pri_pkg::*;
   import pri_ring_pkg::*;
+  import pri_ecc_pkg::*;
 (
     input logic clk_i,
     // The assertions also sample the reset synchronously
@@ -26,16 +27,19 @@ module fv_ring
     input logic               read_step_i,
     input logic               write_step_i,
     input status_e            dma_status_i,
-    input size_bits_t         dma_bits_i,
+    input field_bits_t        dma_bits_i,
     input logic       [127:0] beat_data_i,
 
-    // Key, fill, compute and zeroize model choices
+    // Key, fill, constant, compute and zeroize model choices
     input logic                           key_ready_i,
     input logic                           key_step_i,
     input status_e                        key_status_i,
     input logic                           fill_ready_i,
     input logic                           fill_step_i,
     input status_e                        fill_status_i,
+    input logic                           const_ready_i,
+    input logic                           const_step_i,
+    input status_e                        const_status_i,
     input logic          [PoolLevelW-1:0] pool_level_i,
     input logic                           compute_step_i,
     input compute_done_t                  compute_done_i,
@@ -68,6 +72,9 @@ module fv_ring
   logic                         fill_valid;
   logic                         fill_ready;
   unit_done_t                   fill_done;
+  logic                         const_valid;
+  logic                         const_ready;
+  unit_done_t                   const_done;
   logic                         compute_start;
   compute_done_t                compute_done;
   logic                         zeroize_valid;
@@ -83,6 +90,8 @@ module fv_ring
   logic                         key_cancel;
   fill_req_t                    fill_req;
   logic                         fill_cancel;
+  const_req_t                   const_req;
+  logic                         const_cancel;
   job_t                         compute_job;
   logic                         compute_active;
   logic                         compute_window;
@@ -120,6 +129,11 @@ module fv_ring
       .fill_done_i      (fill_done),
       .fill_cancel_o    (fill_cancel),
       .pool_level_i     (pool_level_i),
+      .const_valid_o    (const_valid),
+      .const_ready_i    (const_ready),
+      .const_o          (const_req),
+      .const_done_i     (const_done),
+      .const_cancel_o   (const_cancel),
       .compute_start_o  (compute_start),
       .compute_job_o    (compute_job),
       .compute_active_o (compute_active),
@@ -265,17 +279,19 @@ module fv_ring
   end
 
   // ===========================================================================
-  // Key, fill, compute and zeroize models
+  // Key, fill, constant, compute and zeroize models
   // ===========================================================================
 
   // Each unit takes one request at a time and ends it with one done pulse
   logic key_busy_q;
   logic fill_busy_q;
+  logic const_busy_q;
   logic compute_busy_q;
   logic zeroize_busy_q;
 
   assign key_ready  = key_ready_i && !key_busy_q;
   assign fill_ready = fill_ready_i && !fill_busy_q;
+  assign const_ready = const_ready_i && !const_busy_q;
 
   always_comb begin
     key_done           = '0;
@@ -284,6 +300,9 @@ module fv_ring
     fill_done          = '0;
     fill_done.valid    = fill_busy_q && fill_step_i;
     fill_done.status   = fill_status_i;
+    const_done         = '0;
+    const_done.valid   = const_busy_q && const_step_i;
+    const_done.status  = const_status_i;
     compute_done       = compute_done_i;
     compute_done.valid = compute_busy_q && compute_step_i;
     zeroize_done       = zeroize_busy_q && zeroize_step_i;
@@ -293,6 +312,7 @@ module fv_ring
     if (!rst_ni) begin
       key_busy_q     <= 1'b0;
       fill_busy_q    <= 1'b0;
+      const_busy_q   <= 1'b0;
       compute_busy_q <= 1'b0;
       zeroize_busy_q <= 1'b0;
     end else begin
@@ -300,6 +320,8 @@ module fv_ring
       else if (key_done.valid) key_busy_q <= 1'b0;
       if (fill_valid && fill_ready) fill_busy_q <= 1'b1;
       else if (fill_done.valid) fill_busy_q <= 1'b0;
+      if (const_valid && const_ready) const_busy_q <= 1'b1;
+      else if (const_done.valid) const_busy_q <= 1'b0;
       if (compute_start) compute_busy_q <= 1'b1;
       else if (compute_done.valid) compute_busy_q <= 1'b0;
       if (zeroize_valid) zeroize_busy_q <= 1'b1;

@@ -5,23 +5,16 @@
 [options]
 mode bmc
 depth 20
-timeout 600
+timeout 900
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
-read_slang -D FORMAL -D PRI_NO_ASSERT -I . --top fv_ring pri_pkg.sv pri_ring_pkg.sv pri_ring_validate.sv pri_ring_watchdog.sv pri_ring_fetch.sv pri_ring_sched.sv pri_ring_job.sv pri_ring.sv fv_ring.sv
+read_slang -D FORMAL -D PRI_NO_ASSERT -I . --top fv_ring @RTL_NAMES@ fv_ring.sv
 prep -top fv_ring
 
 [files]
-../../rtl/pri_assert.svh
-../../rtl/pri_pkg.sv
-../../rtl/pri_ring_pkg.sv
-../../rtl/pri_ring_validate.sv
-../../rtl/pri_ring_watchdog.sv
-../../rtl/pri_ring_fetch.sv
-../../rtl/pri_ring_sched.sv
-../../rtl/pri_ring_job.sv
-../../rtl/pri_ring.sv
-fv_ring.sv
+@ROOT@/rtl/pri_assert.svh
+@RTL_FILES@
+@ROOT@/dv/formal/fv_ring.sv
