@@ -17,6 +17,15 @@ TEST_PARALLEL ?= $(JOBS)
 # copy recompiles only the files that its fault changes
 VFLAGS_COMMON := --assert --x-assign unique --x-initial unique --output-groups 0
 
+# Every simulation build counts lines, branches and cover points, so that the
+# runs of make test leave the data that make coverage checks. COVERAGE=0
+# builds without the counters.
+COVERAGE ?= 1
+include $(ROOT)/dv/coverage/coverage.mk
+ifeq ($(COVERAGE),1)
+VFLAGS_COMMON += $(COVERAGE_VFLAGS)
+endif
+
 # Compiler cache in the build folder
 # Every C++ compile of a Verilator build goes through it, so targets and
 # mutant copies that compile the same model code share the object files. The
@@ -37,7 +46,7 @@ UNIT_TESTS :=
 
 .PHONY: all lint lint-verilator lint-slang lint-format format test test-long elab clean
 
-all: lint test elab
+all: lint test coverage formal elab
 
 # =============================================================================
 # Tests
@@ -48,21 +57,26 @@ include $(sort $(wildcard $(ROOT)/dv/unit/*/unit.mk))
 -include $(ROOT)/dv/top/top.mk
 include $(ROOT)/dv/mutants/mutants.mk
 include $(ROOT)/dv/formal/formal.mk
-include $(ROOT)/dv/coverage/coverage.mk
 
 # Mutants of the units whose own tests pass join the test run
 UNIT_TESTS += mutants-ci
 
-# Longest targets start first, so that the top-level run overlaps the rest
-TEST_ORDER := test-top mutants-ci test-pri_compute test-pri_ring test-pri_mont test-pri_key \
-  test-pri_ecc test-pri_csr
+# Longest targets start first, so that the top-level run overlaps the rest.
+# The mutant run builds the unmodified unit testbenches first, which fills the
+# compiler cache for the unit tests, and the ECDSA_VERIFY test comes last to
+# find the model of the point sequencer test in the cache.
+TEST_ORDER := test-top mutants-ci test-pri_ecc test-pri_compute test-pri_ring test-pri_mont \
+  test-pri_key test-pri_csr
+TEST_LAST  := test-pri_ecc_verify
 TEST_LIST  := $(filter $(UNIT_TESTS),$(TEST_ORDER)) \
-  $(sort $(filter-out $(TEST_ORDER),$(UNIT_TESTS)))
+  $(sort $(filter-out $(TEST_ORDER) $(TEST_LAST),$(UNIT_TESTS))) $(filter $(UNIT_TESTS),$(TEST_LAST))
 
 # Every test target runs, expected failures are read from the known-failures
-# list, and only an unexpected result fails the run.
+# list, and only an unexpected result fails the run. Each run but those of
+# COVERAGE_SKIP writes its coverage data to a folder of its own.
 test:
-	TEST_PARALLEL=$(TEST_PARALLEL) $(ROOT)/dv/run_tests.sh $(TEST_LIST)
+	TEST_PARALLEL=$(TEST_PARALLEL) COVERAGE_DATA=$(if $(filter 1,$(COVERAGE)),$(COVERAGE_DATA)) \
+	  COVERAGE_SKIP="$(COVERAGE_SKIP)" $(ROOT)/dv/run_tests.sh $(TEST_LIST)
 
 # Long sweeps, outside CI
 # Every defined target named test-*-sweep, test-*-long or test-*-extended

@@ -8,6 +8,8 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 known="$root/dv/known_failures.txt"
 log_dir="$root/build/test-logs"
 parallel=${TEST_PARALLEL:-1}
+coverage_data=${COVERAGE_DATA:-}
+coverage_skip=" ${COVERAGE_SKIP:-} "
 mkdir -p "$log_dir"
 
 expected_fail() {
@@ -52,8 +54,16 @@ run_target() {
   built=$((SECONDS - start))
   cpu_seconds "$log_dir/$target.times" >"$log_dir/$target.cpu"
   build_cpu=$(cat "$log_dir/$target.cpu")
-  if [ $status -eq 0 ] && make -C "$root" --no-print-directory "$target" >>"$log" 2>&1 \
-      && grep -q '^PASS ' "$log" && ! grep -q '^FAIL ' "$log"; then
+
+  # Coverage data of the run, in a folder of the target's own
+  local coverage=""
+  if [ -n "$coverage_data" ] && [[ $coverage_skip != *" $target "* ]]; then
+    coverage="$coverage_data/$target"
+    rm -rf "$coverage"
+    mkdir -p "$coverage"
+  fi
+  if [ $status -eq 0 ] && PRI_COVERAGE_DIR=$coverage make -C "$root" --no-print-directory "$target" \
+      >>"$log" 2>&1 && grep -q '^PASS ' "$log" && ! grep -q '^FAIL ' "$log"; then
     echo pass >"$log_dir/$target.result"
   else
     echo fail >"$log_dir/$target.result"

@@ -2,44 +2,29 @@
 # coverage.mk : line and branch coverage of the RTL
 # =============================================================================
 
-COVERAGE_DIR      := $(ROOT)/dv/coverage
-COVERAGE_BUILD    := $(BUILD)/coverage
-COVERAGE_DATA     := $(COVERAGE_BUILD)/data
-COVERAGE_LOGS     := $(COVERAGE_BUILD)/logs
-COVERAGE_PARALLEL ?= 2
+COVERAGE_DIR   := $(ROOT)/dv/coverage
+COVERAGE_BUILD := $(BUILD)/coverage
+COVERAGE_DATA  := $(COVERAGE_BUILD)/data
 
-# Every test target of the regression runs again on coverage builds, except
-# the mutant run, which simulates planted faults, and the model self-test,
-# which simulates no RTL
+# The mutant run simulates planted faults and the model self-test simulates
+# no RTL, so neither leaves data
 COVERAGE_SKIP  := mutants-ci test-model
-COVERAGE_TESTS  = $(filter-out $(COVERAGE_SKIP),$(filter $(UNIT_TESTS),$(TEST_ORDER)) \
-                  $(sort $(filter-out $(TEST_ORDER),$(UNIT_TESTS))))
+COVERAGE_TESTS  = $(filter-out $(COVERAGE_SKIP),$(TEST_LIST))
 
-# The unit and top-level builds take these options in place of their usual
-# ones and put their objects under the coverage folder. Every model writes
-# its data when it is destroyed (coverage_dump.cpp).
-COVERAGE_VFLAGS := $(VFLAGS_COMMON) --coverage-line --coverage-user \
+# Simulator options of every build. The testbench sources are not counted.
+# Every model writes its data when it is destroyed (coverage_dump.cpp).
+COVERAGE_VFLAGS := --coverage-line --coverage-user $(COVERAGE_DIR)/coverage.vlt \
                    $(COVERAGE_DIR)/coverage_dump.cpp -LDFLAGS -Wl,--wrap=_ZN13VerilatedSymsD2Ev
 
 .PHONY: coverage coverage-report
 
+# The check of the data that the last make test left, under the
+# known-failures rule
 coverage:
-	rm -rf $(COVERAGE_DATA) $(COVERAGE_LOGS)
-	mkdir -p $(COVERAGE_DATA) $(COVERAGE_LOGS)
-	@echo "coverage runs: $(COVERAGE_TESTS)"
-	start=$$(date +%s); \
-	  $(MAKE) --no-print-directory -j $(COVERAGE_PARALLEL) $(addprefix coverage-run-,$(COVERAGE_TESTS)); \
-	  echo "MEASURE coverage_run_seconds $$(($$(date +%s) - start))"
-	$(MAKE) --no-print-directory coverage-report
-
-# Each run keeps its log and exit status, so one failure does not stop the rest
-coverage-run-%:
-	mkdir -p $(COVERAGE_DATA)/$* $(COVERAGE_LOGS)
-	PRI_COVERAGE_DIR=$(COVERAGE_DATA)/$* $(MAKE) --no-print-directory -j 1 BUILD=$(COVERAGE_BUILD) \
-	  JOBS=2 VFLAGS_COMMON="$(COVERAGE_VFLAGS)" $* > $(COVERAGE_LOGS)/$*.log 2>&1; \
-	  echo $$? > $(COVERAGE_LOGS)/$*.status
+	TEST_PARALLEL=1 $(ROOT)/dv/run_tests.sh coverage-report
 
 coverage-report:
 	python3 $(COVERAGE_DIR)/coverage_report.py --root $(ROOT) --build $(COVERAGE_BUILD) \
-	  --exclusions $(COVERAGE_DIR)/exclusions.txt --test-plan $(ROOT)/doc/test_plan.rst \
-	  --tests "$(COVERAGE_TESTS)" --top-tests "$(TOP_REGRESSION)"
+	  --results $(BUILD)/test-logs --exclusions $(COVERAGE_DIR)/exclusions.txt \
+	  --test-plan $(ROOT)/doc/test_plan.rst --tests "$(COVERAGE_TESTS)" \
+	  --top-logs $(BUILD)/top/logs --top-tests "$(TOP_REGRESSION)"

@@ -148,22 +148,23 @@ def plan_tables(path):
 # Runs
 # -----------------------------------------------------------------------------
 
-def check_runs(build, tests, problems):
+def check_runs(build, results, tests, problems):
+    """Every test target of the last test run passed and left data."""
     for test in tests:
-        status_file = build / "logs" / f"{test}.status"
-        status = status_file.read_text().strip() if status_file.is_file() else "missing"
-        if status != "0":
-            problems.append(f"run {test} failed (exit status {status}, log logs/{test}.log)")
+        result_file = results / f"{test}.result"
+        result = result_file.read_text().strip() if result_file.is_file() else "missing"
+        if result != "pass":
+            problems.append(f"run {test} did not pass ({result}, log test-logs/{test}.log)")
         if not list((build / "data" / test).glob("*.dat")):
             problems.append(f"run {test} left no coverage data file")
 
 
-def top_results(build, top_tests):
-    """Outcome of each top-level test of the coverage run."""
+def top_results(logs, top_tests):
+    """Outcome of each top-level test of the last test run."""
     results = {}
     for name in top_tests:
-        log = build / "top" / "logs" / f"{name}.log"
-        status = build / "top" / "logs" / f"{name}.status"
+        log = logs / f"{name}.log"
+        status = logs / f"{name}.status"
         if not log.is_file() or not status.is_file():
             results[name] = "not run"
         elif status.read_text().strip() == "0" and f"PASS top-{name}\n" in log.read_text():
@@ -184,10 +185,12 @@ def percent(hit, total):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--root", required=True)
-    parser.add_argument("--build", required=True)
+    parser.add_argument("--build", required=True, help="coverage folder, data below it")
+    parser.add_argument("--results", required=True, help="verdicts of the test run")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--test-plan", required=True)
     parser.add_argument("--tests", required=True)
+    parser.add_argument("--top-logs", required=True)
     parser.add_argument("--top-tests", default="")
     args = parser.parse_args()
 
@@ -197,8 +200,8 @@ def main():
     problems = []
 
     # Runs and merge
-    check_runs(build, tests, problems)
-    data_files = sorted(build.glob("data/*/*.dat"))
+    check_runs(build, Path(args.results), tests, problems)
+    data_files = sorted(path for test in tests for path in (build / "data" / test).glob("*.dat"))
     merged = build / "merged.dat"
     merged.unlink(missing_ok=True)
     if data_files:
@@ -320,7 +323,7 @@ def main():
             print(f"  {'hit ' if count else 'MISS'} {Path(name).stem}: {label} ({count})")
 
     # Cover points of the test plan
-    results = top_results(build, args.top_tests.split())
+    results = top_results(Path(args.top_logs), args.top_tests.split())
     print("\nTest plan cases")
     for table in plan_tables(Path(args.test_plan)):
         header, *rows = table["rows"] or [[]]
@@ -339,12 +342,15 @@ def main():
             if not hit:
                 problems.append(f"test plan case '{case}' was not hit")
 
+    # One verdict line, so that the known-failures list can name the figures
     print()
     for problem in problems:
-        print(f"FAIL coverage: {problem}")
+        print(f"  problem: {problem}")
+    figures = f"lines {line_total:.1f}%, branches {branch_total:.1f}%"
     if problems:
+        print(f"FAIL coverage: {len(problems)} problems, {figures}")
         return 1
-    print("PASS coverage")
+    print(f"PASS coverage: {figures}")
     return 0
 
 

@@ -217,7 +217,9 @@ def make_command(copy, wrapper, *words):
 
 def clean_environment():
     environment = dict(os.environ)
-    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES", "MAKEFILES"):
+    # A copy's run must not add its counts to the coverage of the test run
+    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES", "MAKEFILES",
+                 "PRI_COVERAGE_DIR"):
         environment.pop(name, None)
     return environment
 

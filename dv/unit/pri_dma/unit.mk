@@ -28,22 +28,3 @@ test-pri_dma: $(PRI_DMA_BUILD)/sim/Vpri_dma_tb
 	done
 
 UNIT_TESTS += test-pri_dma
-
-# -----------------------------------------------------------------------------
-# Line and branch coverage
-# -----------------------------------------------------------------------------
-
-$(PRI_DMA_BUILD)/cov/Vpri_dma_tb: $(PRI_DMA_RTL) $(ROOT)/rtl/pri_dma.f $(PRI_DMA_TB)
-	mkdir -p $(PRI_DMA_BUILD)
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) --coverage-line --coverage-user $(PRI_DMA_VFLAGS) \
-	    $(PRI_DMA_CFLAGS) -Mdir $(PRI_DMA_BUILD)/cov
-
-.PHONY: coverage-pri_dma
-coverage-pri_dma: $(PRI_DMA_BUILD)/cov/Vpri_dma_tb
-	cd $(PRI_DMA_BUILD) && rm -f cov/*.dat && for seed in $(PRI_DMA_SEEDS); do \
-	    ./cov/Vpri_dma_tb +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
-	        +coverage=cov/seed$$seed.dat || exit 1; \
-	done
-	cd $(ROOT) && verilator_coverage --write $(PRI_DMA_BUILD)/cov/merged.dat \
-	    $(PRI_DMA_BUILD)/cov/seed*.dat && verilator_coverage --annotate-min 1 \
-	    --annotate $(PRI_DMA_BUILD)/cov/annotated $(PRI_DMA_BUILD)/cov/merged.dat
