@@ -6,6 +6,9 @@ ECC_DIR   := $(ROOT)/dv/unit/pri_ecc
 ECC_BUILD := $(BUILD)/pri_ecc
 ECC_SEED  ?= 13
 ECC_LISTS := $(addprefix $(ROOT)/rtl/,pri_opmem.f pri_mont.f pri_malu.f pri_recode.f pri_ecc.f)
+# Shared with the ECDSA_VERIFY test, whose model is the same
+ECC_CFLAGS := -CFLAGS -std=c++17 -CFLAGS -Wno-deprecated-declarations -MAKEFLAGS OPT_FAST=-O2 \
+  -LDFLAGS -lcrypto
 
 .PHONY: test-pri_ecc test-pri_ecc-halt test-pri_ecc-long check-pri_ecc-curves
 # The halt run shares the build, so the regression runs it inside test-pri_ecc
@@ -20,8 +23,7 @@ $(ECC_BUILD)/obj/Vtb_ecc: $(ECC_BUILD)/ecc.f $(wildcard $(ROOT)/rtl/*.sv) $(ECC_
 	$(ECC_DIR)/tb_ecc_table.sv $(ECC_DIR)/tb_ecc.cpp
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 -Wno-fatal \
 	  -f $(ECC_BUILD)/ecc.f dv/unit/pri_ecc/tb_ecc_table.sv dv/unit/pri_ecc/tb_ecc.sv \
-	  $(ECC_DIR)/tb_ecc.cpp --top-module tb_ecc -Mdir $(ECC_BUILD)/obj \
-	  -CFLAGS -std=c++17 -MAKEFLAGS OPT_FAST=-O2 -LDFLAGS -lcrypto
+	  $(ECC_DIR)/tb_ecc.cpp --top-module tb_ecc -Mdir $(ECC_BUILD)/obj $(ECC_CFLAGS)
 
 test-pri_ecc: $(ECC_BUILD)/obj/Vtb_ecc
 	cd $(ECC_BUILD) && ./obj/Vtb_ecc +verilator+rand+reset+2 +verilator+seed+$(ECC_SEED) \
@@ -34,10 +36,11 @@ test-pri_ecc-halt: $(ECC_BUILD)/obj/Vtb_ecc
 	cd $(ECC_BUILD) && ./obj/Vtb_ecc +verilator+rand+reset+2 +verilator+seed+$(ECC_SEED) \
 	  +seed=$(ECC_SEED) +halt
 
-# More random keys and every job case on every curve
+# More random keys, every job case on every curve and the edge scalars on
+# all three curves
 test-pri_ecc-long: $(ECC_BUILD)/obj/Vtb_ecc
 	cd $(ECC_BUILD) && ./obj/Vtb_ecc +verilator+rand+reset+2 +verilator+seed+$(ECC_SEED) \
-	  +seed=$(ECC_SEED) +cases=$(ROOT)/dv/tests/cases +jobs +keys=8 +wide_keys=4
+	  +seed=$(ECC_SEED) +cases=$(ROOT)/dv/tests/cases +jobs +keys=8 +wide_keys=4 +edges
 
 # The committed table must equal the generator's output
 check-pri_ecc-curves:

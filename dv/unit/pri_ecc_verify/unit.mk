@@ -15,13 +15,14 @@ $(VERIFY_BUILD)/verify.f: $(VERIFY_LISTS)
 	mkdir -p $(VERIFY_BUILD)
 	awk '!seen[$$0]++' $(VERIFY_LISTS) > $@
 
-# The SystemVerilog bench is the pri_ecc one, driven by this test's own C++
+# The SystemVerilog bench is the pri_ecc one, driven by this test's own C++.
+# The model is verilated from the same sources with the same options as the
+# pri_ecc build, so its object files come from the compiler cache.
 $(VERIFY_BUILD)/obj/Vtb_ecc: $(VERIFY_BUILD)/verify.f $(wildcard $(ROOT)/rtl/*.sv) $(VERIFY_BENCH) \
 	$(VERIFY_DIR)/tb_ecc_verify.cpp
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 -Wno-fatal \
 	  -f $(VERIFY_BUILD)/verify.f $(VERIFY_BENCH) $(VERIFY_DIR)/tb_ecc_verify.cpp \
-	  --top-module tb_ecc -Mdir $(VERIFY_BUILD)/obj \
-	  -CFLAGS -std=c++17 -CFLAGS -O2 -CFLAGS -Wno-deprecated-declarations -LDFLAGS -lcrypto
+	  --top-module tb_ecc -Mdir $(VERIFY_BUILD)/obj $(ECC_CFLAGS)
 
 test-pri_ecc_verify: $(VERIFY_BUILD)/obj/Vtb_ecc
 	cd $(VERIFY_BUILD) && ./obj/Vtb_ecc +verilator+rand+reset+2 +verilator+seed+$(VERIFY_SEED) \
