@@ -55,7 +55,8 @@ package pri_ecc_pkg;
   localparam ecc_reg_t RegIo5 = 7'd5;
 
   // Ladder pairs. An instruction with swap set addresses X0/X1 and Y0/Y1
-  // (Z0/Z1 in the X25519 ladder) through the scalar bit: index ^ bit.
+  // (Z0/Z1 in the X25519 ladder) through the scalar bit: index ^ bit. With
+  // swap_prev it uses the bit of the step before the last UO_BIT.
   localparam ecc_reg_t RegX = 7'd6;
   localparam ecc_reg_t RegX1 = 7'd7;
   localparam ecc_reg_t RegY = 7'd8;
@@ -130,6 +131,9 @@ package pri_ecc_pkg;
   localparam ecc_reg_t RegV4 = 7'd67;
   localparam ecc_reg_t RegV5 = 7'd68;
   localparam ecc_reg_t RegV6 = 7'd69;
+
+  // Folded secret scalar min(a, n - a), plain form
+  localparam ecc_reg_t RegKFold = 7'd70;
 
   localparam ecc_reg_t RegLast = 7'd81;
   localparam ecc_reg_t RegScalarHigh = 7'd95;  // word s of the blinded scalar
@@ -238,11 +242,12 @@ package pri_ecc_pkg;
   } check_e;
 
   // Select bit of MA_SELECT
-  typedef enum logic [1:0] {
-    SL_ZERO = 2'd0,
-    SL_ONE  = 2'd1,
-    SL_BIT  = 2'd2,  // ladder bit
-    SL_READ = 2'd3   // bit 63 of the read word
+  typedef enum logic [2:0] {
+    SL_ZERO = 3'd0,
+    SL_ONE  = 3'd1,
+    SL_BIT  = 3'd2,  // ladder bit
+    SL_READ = 3'd3,  // bit 63 of the read word
+    SL_LESS = 3'd4   // less flag of the last MA_CMP
   } select_src_e;
 
   // Value of MA_IMM, written at word imm_index
@@ -267,6 +272,7 @@ package pri_ecc_pkg;
     logic                 imm_clear_top;  // IM_READ: bits 63 and 62 cleared
     check_e               check;
     logic                 swap;           // ladder pairs addressed through the bit
+    logic                 swap_prev;      // through the bit of the step before
     logic                 modn;           // modulus n, else p
     logic                 from_checks;    // UO_END: the check flags choose the status
     cond_e                cond;
@@ -454,6 +460,14 @@ package pri_ecc_pkg;
     uinstr_t instr;
     instr      = base;
     instr.swap = 1'b1;
+    return instr;
+  endfunction
+
+  // Tail of the previous step, issued after the next step's UO_BIT
+  function automatic uinstr_t u_swap_prev(uinstr_t base);
+    uinstr_t instr;
+    instr           = base;
+    instr.swap_prev = 1'b1;
     return instr;
   endfunction
 

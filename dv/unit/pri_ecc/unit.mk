@@ -7,8 +7,8 @@ ECC_BUILD := $(BUILD)/pri_ecc
 ECC_SEED  ?= 13
 ECC_LISTS := $(addprefix $(ROOT)/rtl/,pri_opmem.f pri_mont.f pri_malu.f pri_recode.f pri_ecc.f)
 # Shared with the ECDSA_VERIFY test, whose model is the same
-ECC_CFLAGS := -CFLAGS -std=c++17 -CFLAGS -Wno-deprecated-declarations -MAKEFLAGS OPT_FAST=-O2 \
-  -LDFLAGS -lcrypto
+ECC_CFLAGS := -CFLAGS -std=c++17 -CFLAGS -Wno-deprecated-declarations -CFLAGS -I$(ECC_DIR) \
+  -MAKEFLAGS OPT_FAST=-O2 -LDFLAGS -lcrypto
 
 .PHONY: test-pri_ecc test-pri_ecc-halt test-pri_ecc-long check-pri_ecc-curves
 # The halt run shares the build, so the regression runs it inside test-pri_ecc
@@ -20,7 +20,7 @@ $(ECC_BUILD)/ecc.f: $(ECC_LISTS)
 	awk '!seen[$$0]++' $(ECC_LISTS) > $@
 
 $(ECC_BUILD)/obj/Vtb_ecc: $(ECC_BUILD)/ecc.f $(wildcard $(ROOT)/rtl/*.sv) $(ECC_DIR)/tb_ecc.sv \
-	$(ECC_DIR)/tb_ecc_table.sv $(ECC_DIR)/tb_ecc.cpp
+	$(ECC_DIR)/tb_ecc_table.sv $(ECC_DIR)/tb_ecc.cpp $(ECC_DIR)/tb_ecc_common.h
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 -Wno-fatal \
 	  -f $(ECC_BUILD)/ecc.f dv/unit/pri_ecc/tb_ecc_table.sv dv/unit/pri_ecc/tb_ecc.sv \
 	  $(ECC_DIR)/tb_ecc.cpp --top-module tb_ecc -Mdir $(ECC_BUILD)/obj $(ECC_CFLAGS)
