@@ -279,15 +279,21 @@ def main():
     total_lines = [0, 0]
     total_branches = [0, 0]
     low = []
+    packages = []
     for name in files:
         module = Path(name).stem
         lines_hit = sum(line_hits[name].values())
         lines_all = len(line_hits[name])
         branch_hit, branch_all = branches[name]
         if not lines_all and not branch_all and not excluded_count[name]:
-            # Continuous assignments alone carry no point
+            # Continuous assignments alone carry no point, and the simulator
+            # counts no point in the functions of a package
             source = (root / name).read_text() if (root / name).is_file() else ""
-            if re.search(r"\balways|\?|\bif\b|\bcase\b", re.sub(r"//.*", "", source)):
+            source = re.sub(r"//.*", "", source)
+            if re.search(r"^\s*package\b", source, re.M) and \
+                    not re.search(r"^\s*module\b", source, re.M):
+                packages.append(module)
+            elif re.search(r"\balways|\?|\bif\b|\bcase\b", source):
                 problems.append(f"{name} was not measured by any run")
             continue
         total_lines[0] += lines_hit
@@ -307,6 +313,8 @@ def main():
     print(f"{'total':<24} {total_lines[0]:>6}/{total_lines[1]:<6} {line_total:6.1f} "
           f"{total_branches[0]:>6}/{total_branches[1]:<6} {branch_total:6.1f} "
           f"{sum(excluded_count.values()):>8}")
+    if packages:
+        print(f"packages, not counted: {' '.join(packages)}")
     print(f"MEASURE coverage_lines_percent {line_total:.1f}")
     print(f"MEASURE coverage_branches_percent {branch_total:.1f}")
     if line_total < REQUIRED_PERCENT:
