@@ -63,6 +63,20 @@ module pri_mont_half_final
     end
   end
 
+  // Words at and above the size take no N. The compare is made on the index
+  // a cycle ahead, to keep the size select off the adds below.
+  logic beyond_q[Groups];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beyond_q <= '{default: '0};
+    end else begin
+      for (int unsigned j = 0; j < Groups; j++) begin
+        beyond_q[j] <= 32'(next_index_i[j]) >= 32'(words_i[next_context_i]);
+      end
+    end
+  end
+
   // ===========================================================================
   // Every outcome of the incoming carry c and no-borrow b, per word
   // ===========================================================================
@@ -114,7 +128,7 @@ module pri_mont_half_final
         for (int unsigned g = 0; g < Groups; g++) begin
           if (32'(retire_index_i[j]) % Groups == g) modulus = n_data_i[g];
         end
-        if (32'(retire_index_i[j]) >= 32'(words_i[retire_context_i])) modulus = '0;
+        if (beyond_q[j]) modulus = '0;
         for (int unsigned c = 0; c < 2; c++) begin
           logic [DigitW:0] sum;
           sum = {1'b0, retire_word_i[j]} + (DigitW + 1)'(retire_carry_i[j]) + (DigitW + 1)'(c);
@@ -228,6 +242,12 @@ module pri_mont_half_final
   // ===========================================================================
   // Assertions
   // ===========================================================================
+
+  for (genvar j = 0; j < Groups; j++) begin : g_beyond
+    logic beyond;
+    assign beyond = 32'(retire_index_i[j]) >= 32'(words_i[retire_context_i]);
+    `PRI_ASSERT(FinalBeyondAhead, !retire_valid_i || beyond_q[j] == beyond)
+  end
 
   for (genvar j = 1; j < Groups; j++) begin : g_order
     `PRI_ASSERT(FinalWordOrder,
