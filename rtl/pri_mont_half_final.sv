@@ -43,6 +43,10 @@ module pri_mont_half_final
 );
 
   localparam int unsigned EntryBase1 = Entries / 2;
+  localparam int unsigned GroupW = (Groups > 1) ? $clog2(Groups) : 1;
+  // The carry in and the outcome bits add to less than 2^(CarryW+2), so they
+  // reach at most one bit above the low LowW bits of a word
+  localparam int unsigned LowW = CarryW + 1;
 
   function automatic logic [EntryW-1:0] entry_of(logic context_id, logic [6:0] index);
     return EntryW'((context_id ? EntryBase1 : 0) + 32'(index) / Groups);
@@ -63,17 +67,31 @@ module pri_mont_half_final
     end
   end
 
-  // Words at and above the size take no N. The compare is made on the index
-  // a cycle ahead, to keep the size select off the adds below.
-  logic beyond_q[Groups];
+  // Words at and above the size take no N. The compare and the group of N
+  // are taken from the index a cycle ahead, to keep them off the adds below.
+  logic              beyond_q[Groups];
+  logic [GroupW-1:0] group_q [Groups];
+  logic [DigitW-1:0] modulus [Groups];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beyond_q <= '{default: '0};
+      group_q  <= '{default: '0};
     end else begin
       for (int unsigned j = 0; j < Groups; j++) begin
         beyond_q[j] <= 32'(next_index_i[j]) >= 32'(words_i[next_context_i]);
+        group_q[j]  <= GroupW'(32'(next_index_i[j]) % Groups);
       end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned j = 0; j < Groups; j++) begin
+      modulus[j] = '0;
+      for (int unsigned g = 0; g < Groups; g++) begin
+        if (32'(group_q[j]) == g) modulus[j] = n_data_i[g];
+      end
+      if (beyond_q[j]) modulus[j] = '0;
     end
   end
 
@@ -115,32 +133,69 @@ module pri_mont_half_final
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (wipe_i) begin
-      sum_q        <= '{default: '0};
-      sum_carry_q  <= '{default: '0};
-      diff_q       <= '{default: '0};
-      diff_carry_q <= '{default: '0};
-    end else begin
-      for (int unsigned j = 0; j < Groups; j++) begin
-        logic [DigitW-1:0] modulus;
-        modulus = '0;
-        for (int unsigned g = 0; g < Groups; g++) begin
-          if (32'(retire_index_i[j]) % Groups == g) modulus = n_data_i[g];
+  if (DigitW > LowW + 1) begin : g_split
+    // The full-width sums take no late input. The carry in, which comes
+    // through the retire chain late in the cycle, meets the low bits alone
+    // and selects the upper bits of a sum with or without one added there.
+    always_ff @(posedge clk_i) begin
+      if (wipe_i) begin
+        sum_q        <= '{default: '0};
+        sum_carry_q  <= '{default: '0};
+        diff_q       <= '{default: '0};
+        diff_carry_q <= '{default: '0};
+      end else begin
+        for (int unsigned j = 0; j < Groups; j++) begin
+          logic [     DigitW+1:0] word_n;
+          logic [DigitW+1-LowW:0] upper_n_up;
+          logic [  DigitW-LowW:0] upper_up;
+          word_n = {2'b0, retire_word_i[j]} + {2'b0, ~modulus[j]};
+          upper_n_up = (DigitW + 2 - LowW)'(({2'b0, retire_word_i[j]} + {2'b0, ~modulus[j]} +
+                                            ((DigitW + 2)'(1) << LowW)) >> LowW);
+          upper_up = {1'b0, retire_word_i[j][DigitW-1:LowW]} + 1'b1;
+          for (int unsigned c = 0; c < 2; c++) begin
+            logic [  LowW:0] low;
+            logic [DigitW:0] sum;
+            low = {1'b0, retire_word_i[j][LowW-1:0]} + (LowW + 1)'(retire_carry_i[j]) +
+                (LowW + 1)'(c);
+            sum = {low[LowW] ? upper_up : {1'b0, retire_word_i[j][DigitW-1:LowW]}, low[LowW-1:0]};
+            sum_q[j][c]       <= sum[DigitW-1:0];
+            sum_carry_q[j][c] <= sum[DigitW];
+            for (int unsigned b = 0; b < 2; b++) begin
+              logic [    LowW:0] low_diff;
+              logic [DigitW+1:0] diff;
+              low_diff = {1'b0, word_n[LowW-1:0]} + (LowW + 1)'(retire_carry_i[j]) +
+                  (LowW + 1)'(c + b);
+              diff = {low_diff[LowW] ? upper_n_up : word_n[DigitW+1:LowW], low_diff[LowW-1:0]};
+              diff_q[j][c][b]       <= diff[DigitW-1:0];
+              // The borrow of D counts from T, so a carry out of T is taken off
+              diff_carry_q[j][c][b] <= (diff[DigitW+1:DigitW] - 2'(sum[DigitW])) != 2'b00;
+            end
+          end
         end
-        if (beyond_q[j]) modulus = '0;
-        for (int unsigned c = 0; c < 2; c++) begin
-          logic [DigitW:0] sum;
-          sum = {1'b0, retire_word_i[j]} + (DigitW + 1)'(retire_carry_i[j]) + (DigitW + 1)'(c);
-          sum_q[j][c]       <= sum[DigitW-1:0];
-          sum_carry_q[j][c] <= sum[DigitW];
-          for (int unsigned b = 0; b < 2; b++) begin
-            logic [DigitW+1:0] diff;
-            diff = {2'b0, retire_word_i[j]} + {2'b0, ~modulus} +
-                (DigitW + 2)'(retire_carry_i[j]) + (DigitW + 2)'(c + b);
-            diff_q[j][c][b]       <= diff[DigitW-1:0];
-            // The borrow of D counts from T, so a carry out of T is taken off
-            diff_carry_q[j][c][b] <= (diff[DigitW+1:DigitW] - 2'(sum[DigitW])) != 2'b00;
+      end
+    end
+  end else begin : g_direct
+    always_ff @(posedge clk_i) begin
+      if (wipe_i) begin
+        sum_q        <= '{default: '0};
+        sum_carry_q  <= '{default: '0};
+        diff_q       <= '{default: '0};
+        diff_carry_q <= '{default: '0};
+      end else begin
+        for (int unsigned j = 0; j < Groups; j++) begin
+          for (int unsigned c = 0; c < 2; c++) begin
+            logic [DigitW:0] sum;
+            sum = {1'b0, retire_word_i[j]} + (DigitW + 1)'(retire_carry_i[j]) + (DigitW + 1)'(c);
+            sum_q[j][c]       <= sum[DigitW-1:0];
+            sum_carry_q[j][c] <= sum[DigitW];
+            for (int unsigned b = 0; b < 2; b++) begin
+              logic [DigitW+1:0] diff;
+              diff = {2'b0, retire_word_i[j]} + {2'b0, ~modulus[j]} +
+                  (DigitW + 2)'(retire_carry_i[j]) + (DigitW + 2)'(c + b);
+              diff_q[j][c][b]       <= diff[DigitW-1:0];
+              // The borrow of D counts from T, so a carry out of T is taken off
+              diff_carry_q[j][c][b] <= (diff[DigitW+1:DigitW] - 2'(sum[DigitW])) != 2'b00;
+            end
           end
         end
       end
@@ -247,6 +302,8 @@ module pri_mont_half_final
     logic beyond;
     assign beyond = 32'(retire_index_i[j]) >= 32'(words_i[retire_context_i]);
     `PRI_ASSERT(FinalBeyondAhead, !retire_valid_i || beyond_q[j] == beyond)
+    `PRI_ASSERT(FinalGroupAhead,
+                !retire_valid_i || 32'(group_q[j]) == 32'(retire_index_i[j]) % Groups)
   end
 
   for (genvar j = 1; j < Groups; j++) begin : g_order
