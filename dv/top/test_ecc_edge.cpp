@@ -535,9 +535,10 @@ TOP_TEST(ecc_edge_abort, 15000000) {
               "to %+ld\n", in0, start, compute, writes.size(), first_write, last_write);
   TB_CHECK(start > in0, "the compute stage starts before the in0 read");
 
-  // The nonce inversion runs on the inversion service at the start of the
-  // compute stage beside the ladder, and the Z inversion and the release
-  // checks take about the last 20,000 cycles
+  // The ports show neither inversion. The points assume that the nonce
+  // inversion runs on the inversion service in the first 18,000 cycles of
+  // the compute stage, beside the ladder, and that the Z inversion and the
+  // release checks take about the last 20,000 cycles.
   std::vector<AbortPoint> points = {
       {"load_in0_read", in0 + 2, false},
       {"load_third", in0 + (start - in0) / 3, false},
@@ -546,9 +547,9 @@ TOP_TEST(ecc_edge_abort, 15000000) {
       {"nonce_inversion_5000", start + 5000, false},
       {"nonce_inversion_10000", start + 10000, false},
       {"nonce_inversion_16000", start + 16000, false},
-      {"ladder_40000", start + 40000, false},
-      {"ladder_80000", start + 80000, false},
-      {"ladder_115000", start + 115000, false},
+      {"compute_40000", start + 40000, false},
+      {"compute_80000", start + 80000, false},
+      {"compute_115000", start + 115000, false},
       {"late_minus_20000", start + compute - 20000, false},
       {"late_minus_14000", start + compute - 14000, false},
       {"z_inversion_minus_9000", start + compute - 9000, false},
