@@ -366,6 +366,20 @@ The array microarchitecture of the Primrose-PKA Montgomery Array specification r
      - MC_CLEAR is accepted only with owner OWN_MEXP, and any other owner is a
        fault.
      - pri_mont unit test (CLEAR with the other owner).
+   * - AR-15
+     - Found at the top level after the curve operations were connected, not
+       by the review: an RSA_PUB job with a 64-word modulus leaves it in
+       context 0 of half 0. The next job is a curve job, whose map gives
+       slot 0 to pri_mexp and slot 1 to pri_ecc. pri_ecc's first MOD_LOAD of
+       slot 1 unloads the wide context 0 of the other owner, so a valid job
+       ends with ST_SLOT_OWNER.
+     - high
+     - A change of the ownership map unloads every context (Montgomery Array
+       specification, section 2), so no modulus outlives its job. The map
+       changes only while no slot is busy, with an assertion.
+     - pri_mont unit test (a wide load, a new map, a load of context 1 by
+       the new owner, and a product on the unloaded context 0 that faults),
+       and the curve jobs after 4,096-bit RSA_PUB jobs of ``ecc_spread``.
 
 3. Curve Operations Review
 ==========================

@@ -63,6 +63,14 @@ free and has the same owner in ``owner_map_i``. Otherwise it is a fault
 issuer, or a running product, still uses. This holds for context 0 above 16
 words whether or not context 1 holds a modulus.
 
+A change of ``owner_map_i`` unloads every context in the cycle it is seen,
+and a command accepted in that cycle already finds every context empty. The
+map changes only at compute start, when no slot is busy, so no modulus
+outlives the job that loaded it. Without this, a modulus above 16 words left
+in context 0 by a job of pri_mexp would make the first MOD_LOAD of context 1
+by pri_ecc in the next job a fault, because that load unloads a context that
+the new map gives to another owner.
+
 With this table a half takes one product of up to 64 words on its eight
 lanes. This replaces the full-array mode of Primrose-PKA Architecture,
 section 5, in which all sixteen lanes ran one product above 32 words. Two

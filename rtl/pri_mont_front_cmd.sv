@@ -70,16 +70,32 @@ module pri_mont_front_cmd
   opmem_addr_t                    dest_q       [NumMontSlots];
   logic        [NumMontSlots-1:0] done_q;
   fault_t                         fault_q;
+  owner_e      [NumMontSlots-1:0] owner_seen_q;
+
+  // ===========================================================================
+  // Contexts that outlive the ownership map
+  // ===========================================================================
+
+  // A new map unloads every context. A modulus left by the previous job
+  // belongs to its owner, and a wide one would otherwise make the new owner's
+  // first MOD_LOAD of the other context a fault.
+  logic                           map_changed;
+  logic        [NumMontSlots-1:0] loaded_live;
+  logic        [NumMontSlots-1:0] wide_live;
+
+  assign map_changed = owner_map_i != owner_seen_q;
+  assign loaded_live = map_changed ? '0 : loaded_q;
+  assign wide_live   = map_changed ? '0 : wide_q;
 
   // ===========================================================================
   // Slots a command names
   // ===========================================================================
 
-  logic        [             1:0] cmd_halves;
-  logic                           cmd_context;
-  logic                           cmd_wide;
-  logic        [NumMontSlots-1:0] cmd_targets;
-  logic        [NumMontSlots-1:0] cmd_unloads;
+  logic [             1:0] cmd_halves;
+  logic                    cmd_context;
+  logic                    cmd_wide;
+  logic [NumMontSlots-1:0] cmd_targets;
+  logic [NumMontSlots-1:0] cmd_unloads;
 
   assign cmd_context = cmd_i.slot[0];
   assign cmd_wide    = cmd_i.words > word_count_t'(CtxWordsMax);
@@ -98,7 +114,7 @@ module pri_mont_front_cmd
       end
       if (cmd_halves[h] && cmd_i.op == MC_MOD_LOAD) begin
         cmd_unloads[2*h+1] = !cmd_context && cmd_wide;
-        cmd_unloads[2*h]   = cmd_context && wide_q[2*h];
+        cmd_unloads[2*h]   = cmd_context && wide_live[2*h];
       end
     end
   end
@@ -114,8 +130,8 @@ module pri_mont_front_cmd
 
   always_comb begin
     for (int unsigned k = 0; k < NumMontSlots; k++) begin
-      owner_ok[k]      = owner_map_i[k] == cmd_i.owner;
-      holds_modulus[k] = loaded_q[k] && mod_id_q[k] == cmd_i.mod_id && words_q[k] == cmd_i.words;
+      owner_ok[k] = owner_map_i[k] == cmd_i.owner;
+      holds_modulus[k] = loaded_live[k] && mod_id_q[k] == cmd_i.mod_id && words_q[k] == cmd_i.words;
     end
     size_ok = cmd_i.words >= word_count_t'(MinWords) && cmd_i.words <= word_count_t'(MaxWords) &&
         !(cmd_context && cmd_wide);
@@ -224,19 +240,23 @@ module pri_mont_front_cmd
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q    <= '0;
-      loaded_q  <= '0;
-      wide_q    <= '0;
-      loading_q <= '0;
-      mod_id_q  <= '{default: '0};
-      words_q   <= '{default: '0};
-      dest_q    <= '{default: '0};
-      done_q    <= '0;
-      fault_q   <= '0;
+      busy_q       <= '0;
+      loaded_q     <= '0;
+      wide_q       <= '0;
+      loading_q    <= '0;
+      mod_id_q     <= '{default: '0};
+      words_q      <= '{default: '0};
+      dest_q       <= '{default: '0};
+      done_q       <= '0;
+      fault_q      <= '0;
+      owner_seen_q <= '{default: OWN_MEXP};
     end else begin
-      done_q  <= done_d;
-      fault_q <= '0;
-      busy_q  <= busy_q & ~done_q;
+      done_q       <= done_d;
+      fault_q      <= '0;
+      busy_q       <= busy_q & ~done_q;
+      owner_seen_q <= owner_map_i;
+      loaded_q     <= loaded_live;
+      wide_q       <= wide_live;
 
       if (cmd_fire && cmd_fault) begin
         fault_q.valid  <= 1'b1;
@@ -292,6 +312,7 @@ module pri_mont_front_cmd
   `PRI_ASSERT(MontAcceptFree, (cmd_fire && cmd_i.op != MC_CLEAR) |-> (cmd_targets & busy_q) == '0)
   `PRI_ASSERT(MontAcceptReader, (cmd_fire && cmd_i.op != MC_CLEAR) |-> reader_idle_i)
   `PRI_ASSERT(MontDoneBusy, (done_q != '1) |-> (done_q & ~busy_q) == '0)
+  `PRI_ASSERT(MontMapChangeIdle, map_changed |-> busy_q == '0)
   `PRI_ASSERT(MontContextSize, !(loaded_q[1] && wide_q[0]) && !(loaded_q[3] && wide_q[2]))
 
 endmodule

@@ -485,8 +485,12 @@ class Harness {
 
   uint64_t writes() const { return writes_; }
 
-  // Change the owner map only while nothing runs
+  // Change the owner map only while nothing runs. A new map unloads every
+  // context (section 2).
   void set_owner_map(unsigned map) {
+    if ((map & 0xf) != owner_map_) {
+      for (auto& slot : slot_) slot.loaded = false;
+    }
     owner_map_ = map & 0xf;
     dut_->owner_map_i = owner_map_;
   }
@@ -1945,9 +1949,9 @@ void group_faults(Harness& h) {
 
   // Wrong owner: MUL, MOD_LOAD, PAIR, MOD_LOAD on both halves
   st.clear();
+  h.set_owner_map(0b0101);
   st.load(0, 1, n8, true);
   h.drain();
-  h.set_owner_map(0b0101);
   st.load(1, 2, n8);
   background(st, h, 3, 16);
   Command cmd = st.mul_command(0, random_below(rng, n8), random_below(rng, n8));
@@ -2037,14 +2041,27 @@ void group_faults(Harness& h) {
   background(st, h, 0, 8);
   expect_fault(h, st.load_command(2, 1, n20));
   h.drain();
-  h.set_owner_map(0b0000);
+  h.set_owner_map(0b0010);
   st.load(1, 2, n8);
   h.drain();
-  h.set_owner_map(0b0010);
   expect_fault(h, st.load_command(0, 1, n20));
   h.drain();
+  st.mul_random(1);  // context 1 was not unloaded
+  h.drain();
   h.set_owner_map(0b0000);
+
+  // A new map unloads every context: a wide modulus of the previous job's
+  // owner does not stop the next owner from loading context 1
+  st.load(0, 1, n20);
+  st.mul_random(0);
+  h.drain();
+  h.set_owner_map(0b1110);
+  st.load(1, 2, n8);
   st.mul_random(1);
+  h.drain();
+  expect_fault(h, st.bare_mul(0, 1, 20));
+  h.drain();
+  h.set_owner_map(0b0000);
 
   // Context taken over by a wider load
   h.drain();
