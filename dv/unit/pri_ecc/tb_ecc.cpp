@@ -965,18 +965,28 @@ void edge_cases(Harness &h, const Config &config, bool all) {
   for (const auto &entry : scalars) {
     for (bool even : {true, false}) {
       std::string parity = even ? ", r + c even" : ", r + c odd";
-      Words random = random_words(4);
-      random[0] = blinding_word(model, even);
-      test_ecdh(h, config, entry.second.get(), qa.x.get(), qa.y.get(),
-                "ECDH d = " + entry.first + parity, true, random);
-      Words nonce = bn_to_words(entry.second.get(), sn + 1);
-      nonce.push_back(blinding_word(model, even));
-      Bn d = bn_random_nonzero_below(n);
-      Bn e = random_digest(model);
-      test_sign(h, config, d.get(), e.get(), nonce, "ECDSA_SIGN k = " + entry.first + parity,
-                true);
+      // Without +edges only the two cases that always met infinity before
+      // the fold: ECDH with d = n - 1 and signing with k = 1 and r + c even
+      bool ecdh = all || (entry.first == "n - 1" && even);
+      bool sign = all || (entry.first == "1" && even);
+      if (ecdh) {
+        Words random = random_words(4);
+        random[0] = blinding_word(model, even);
+        test_ecdh(h, config, entry.second.get(), qa.x.get(), qa.y.get(),
+                  "ECDH d = " + entry.first + parity, true, random);
+      }
+      if (sign) {
+        Words nonce = bn_to_words(entry.second.get(), sn + 1);
+        nonce.push_back(blinding_word(model, even));
+        Bn d = bn_random_nonzero_below(n);
+        Bn e = random_digest(model);
+        test_sign(h, config, d.get(), e.get(), nonce, "ECDSA_SIGN k = " + entry.first + parity,
+                  true);
+      }
     }
   }
+  if (!all) return;
+
   // r + c = -1 modulo 2^40, which failed d = 2 on the earlier ladder
   Words random = random_words(4);
   uint64_t c_low = model.consts[kC].empty() ? 0 : model.consts[kC][0];
