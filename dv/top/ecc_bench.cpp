@@ -141,6 +141,14 @@ Octets random_scalar(Rng& rng, const Octets& limit) {
   }
 }
 
+pri::Signature seeded_signature(Rng& rng, uint8_t curve, const Octets& d, const Octets& digest) {
+  pri::Signature signature;
+  for (;;) {
+    Octets k = random_scalar(rng, pri::curve_params(curve).n);
+    if (pri::openssl_ecdsa_sign_nonce(curve, d, digest, k, &signature)) return signature;
+  }
+}
+
 CurveKey make_curve_key(Rng& rng, uint8_t curve) {
   CurveKey key;
   key.curve = curve;

@@ -55,6 +55,9 @@ struct CurveKey {
 
 Octets random_scalar(Rng& rng, const Octets& limit);
 CurveKey make_curve_key(Rng& rng, uint8_t curve);
+// ECDSA signature by OpenSSL with a nonce drawn from the test's seeded generator,
+// so that verify inputs and their cycle counts repeat from the seed
+pri::Signature seeded_signature(Rng& rng, uint8_t curve, const Octets& d, const Octets& digest);
 void load_curve_key(Bench& bench, unsigned slot, const CurveKey& key, uint8_t grant);
 Octets point_pair(uint8_t curve, const pri::AffinePoint& point);
 

@@ -652,7 +652,7 @@ void run_widths(Bench& bench, const std::vector<uint8_t>& curves, bool thorough)
     unsigned width = largest_width(curve);
     CurveKey signer = make_curve_key(h.rng, curve);
     Octets digest = digest_for(h.rng, curve);
-    pri::Signature sig = pri::openssl_ecdsa_sign(curve, signer.scalar, digest);
+    pri::Signature sig = seeded_signature(h.rng, curve, signer.scalar, digest);
     Octets q = point_pair(curve, signer.pub);
     Octets pair = pri::pair_octets(curve, sig.r, sig.s);
 
