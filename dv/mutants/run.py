@@ -209,10 +209,10 @@ def write_wrapper(copy, verilator, vflags, cflags=""):
 
 
 def make_command(copy, wrapper, *words):
-    """A make call that sees only the copy. ROOT and BUILD are given on the
-    command line because a calling make passes its own in MAKEFLAGS."""
+    """A make call that sees only the copy. ROOT, BUILD and COVERAGE are given
+    on the command line because a calling make passes its own in MAKEFLAGS."""
     return ["make", "--no-print-directory", "-f", wrapper, f"ROOT={copy}",
-            f"BUILD={copy}/build"] + list(words)
+            f"BUILD={copy}/build", "COVERAGE=0"] + list(words)
 
 
 def clean_environment():
