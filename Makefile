@@ -20,7 +20,7 @@ VFLAGS_COMMON := $(VFLAGS_PLAIN)
 
 # Every simulation build counts lines, branches and cover points, so that the
 # runs of make test leave the data that make coverage checks. COVERAGE=0
-# builds without the counters, and the mutant copies take VFLAGS_PLAIN.
+# builds without the counters, as do the mutant copies of MUTANTS_PLAIN.
 COVERAGE ?= 1
 include $(ROOT)/dv/coverage/coverage.mk
 ifeq ($(COVERAGE),1)
@@ -62,10 +62,11 @@ include $(ROOT)/dv/formal/formal.mk
 # Mutants of the units whose own tests pass join the test run
 UNIT_TESTS += mutants-ci
 
-# Longest targets start first, so that the top-level run overlaps the rest,
-# and the ECDSA_VERIFY test comes last to find the model of the point
-# sequencer test in the compiler cache. The mutant copies build without
-# coverage counters, so they share no object files with the unit tests.
+# Longest targets start first, so that the top-level run overlaps the rest.
+# The mutant run builds the unmodified unit testbenches first, which fills the
+# compiler cache for the unit tests (all but those of MUTANTS_PLAIN), and the
+# ECDSA_VERIFY test comes last to find the model of the point sequencer test
+# in the cache.
 TEST_ORDER := test-top mutants-ci test-pri_ecc test-pri_compute test-pri_ring test-pri_mont \
   test-pri_key test-pri_csr
 TEST_LAST  := test-pri_ecc_verify

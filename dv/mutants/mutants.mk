@@ -8,19 +8,25 @@ MUTANTS_JOBS   ?= $(JOBS)
 MUTANTS_CFLAGS ?=
 MUTANTS_ARGS   ?=
 
-# Each copy builds with its unit fragment's own options, so that a mutant
-# copy shares the object files of the unmodified copy through the compiler
-# cache of the top Makefile and recompiles only the model code that its fault
-# changes. The copies build without coverage counters, because a fault that
-# removes a branch renumbers the counters of every file, and a copy writes no
-# coverage data anyway. MUTANTS_CFLAGS adds C++ options to every copy, and
-# MUTANTS_UNOPTIMISED names targets whose copies are built at -O0 instead.
+# Each copy builds with its unit fragment's own options, so that the
+# unmodified copy of a target shares every object file with the unit test's
+# build through the compiler cache of the top Makefile, and a mutant copy
+# recompiles only the model code that its fault changes. MUTANTS_CFLAGS adds
+# C++ options to every copy, and MUTANTS_UNOPTIMISED names targets whose
+# copies are built at -O0 instead.
 MUTANTS_UNOPTIMISED ?=
+
+# Copies of the MUTANTS_PLAIN targets build without coverage counters. A
+# fault that removes a branch renumbers the counters of every later file, and
+# the array rows then recompile most of the model, which costs more than the
+# unit test's build loses from the cache.
+MUTANTS_PLAIN ?= test-pri_mont-mutant
 
 MUTANTS_RUN := python3 $(MUTANTS_DIR)/run.py --root $(ROOT) --table $(MUTANTS_DIR)/mutants.tsv \
   --build $(MUTANTS_BUILD) --jobs $(MUTANTS_JOBS) --verilator $(VERILATOR) \
-  --vflags "$(VFLAGS_PLAIN)" --cflags="$(MUTANTS_CFLAGS)" \
+  --vflags "$(VFLAGS_COMMON)" --cflags="$(MUTANTS_CFLAGS)" \
   $(foreach target,$(MUTANTS_UNOPTIMISED),--cflags-target=$(target)=-O0) \
+  $(foreach target,$(MUTANTS_PLAIN),"--vflags-target=$(target)=$(VFLAGS_PLAIN)") \
   --equivalent $(MUTANTS_DIR)/equivalent.txt --waived $(MUTANTS_DIR)/waived.txt $(MUTANTS_ARGS)
 
 .PHONY: mutants mutants-ci mutants-prove mutants-redraw

@@ -209,10 +209,10 @@ def write_wrapper(copy, verilator, vflags, cflags=""):
 
 
 def make_command(copy, wrapper, *words):
-    """A make call that sees only the copy. ROOT, BUILD and COVERAGE are given
-    on the command line because a calling make passes its own in MAKEFLAGS."""
+    """A make call that sees only the copy. ROOT and BUILD are given on the
+    command line because a calling make passes its own in MAKEFLAGS."""
     return ["make", "--no-print-directory", "-f", wrapper, f"ROOT={copy}",
-            f"BUILD={copy}/build", "COVERAGE=0"] + list(words)
+            f"BUILD={copy}/build"] + list(words)
 
 
 def clean_environment():
@@ -271,7 +271,8 @@ def run_command(command, log, timeout, cwd=None):
 def build_and_test(copy, target, args):
     """Returns (verdict, detail, build seconds, run seconds)."""
     cflags = dict(entry.split("=", 1) for entry in args.cflags_target).get(target, args.cflags)
-    wrapper = write_wrapper(copy, args.verilator, args.vflags, cflags)
+    vflags = dict(entry.split("=", 1) for entry in args.vflags_target).get(target, args.vflags)
+    wrapper = write_wrapper(copy, args.verilator, vflags, cflags)
     with open(os.path.join(copy, "run.log"), "w", encoding="utf-8") as log:
         needs = prerequisites(copy, wrapper, target)
         if needs is None:
@@ -328,6 +329,8 @@ def main():
                         help="C++ options added last to every build of a copy, such as -O1")
     parser.add_argument("--cflags-target", action="append", default=[], metavar="TARGET=FLAGS",
                         help="C++ options for the copies of one test target instead")
+    parser.add_argument("--vflags-target", action="append", default=[], metavar="TARGET=FLAGS",
+                        help="Verilator options of one target's copies instead of --vflags")
     parser.add_argument("--equivalent", help="rows proved equivalent by make mutants-prove")
     parser.add_argument("--waived", help="surviving rows waived, each with its reason")
     parser.add_argument("--baseline-only", action="store_true",
