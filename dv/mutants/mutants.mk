@@ -16,10 +16,17 @@ MUTANTS_ARGS   ?=
 # copies are built at -O0 instead.
 MUTANTS_UNOPTIMISED ?=
 
+# Copies of the MUTANTS_PLAIN targets build without coverage counters. A
+# fault that removes a branch renumbers the counters of every later file, and
+# the array rows then recompile most of the model, which costs more than the
+# unit test's build loses from the cache.
+MUTANTS_PLAIN ?= test-pri_mont-mutant
+
 MUTANTS_RUN := python3 $(MUTANTS_DIR)/run.py --root $(ROOT) --table $(MUTANTS_DIR)/mutants.tsv \
   --build $(MUTANTS_BUILD) --jobs $(MUTANTS_JOBS) --verilator $(VERILATOR) \
   --vflags "$(VFLAGS_COMMON)" --cflags="$(MUTANTS_CFLAGS)" \
   $(foreach target,$(MUTANTS_UNOPTIMISED),--cflags-target=$(target)=-O0) \
+  $(foreach target,$(MUTANTS_PLAIN),"--vflags-target=$(target)=$(VFLAGS_PLAIN)") \
   --equivalent $(MUTANTS_DIR)/equivalent.txt --waived $(MUTANTS_DIR)/waived.txt $(MUTANTS_ARGS)
 
 .PHONY: mutants mutants-ci mutants-prove mutants-redraw
