@@ -190,6 +190,7 @@ module pri_ecc_engine
   logic                    svc_busy_q;
   logic                    svc_busy_d;
   logic                    drained;
+  logic                    alu_drained;
 
   logic                    mont_valid_q;
   logic                    mont_valid_d;
@@ -204,6 +205,7 @@ module pri_ecc_engine
   assign malu_room = (!malu_valid_q || malu_cmd_ready_i) && (alu_count_q < AluCountW'(AluSlots));
   assign drained = !mont_valid_q && !malu_valid_q && (slot_busy_q == '0) && (alu_count_q == '0) &&
       !scalar_busy;
+  assign alu_drained = !malu_valid_q && (alu_count_q == '0);
 
   // ===========================================================================
   // Control flow
@@ -325,9 +327,14 @@ module pri_ecc_engine
             sp_d      = sp_q - StackPtrW'(1);
             next_addr = stack_q[sp_d[$clog2(StackDepth)-1:0]];
           end
+          // Flag conditions wait until the last flag command has finished.
+          // With from_checks set they wait for the ALU queue alone, because
+          // only ALU commands set the flags and each of them issued after
+          // the products it reads. The other programs keep the full drain
+          // so that their cycle counts stay as they are.
           UO_BRANCH: begin
-            // Flag conditions wait until the last flag command has finished
-            if (drained || (ir_q.cond == CD_A_MINUS3) || (ir_q.cond >= CD_VERIFY_G)) begin
+            if (drained || (ir_q.from_checks && alu_drained) || (ir_q.cond == CD_A_MINUS3) ||
+                (ir_q.cond >= CD_VERIFY_G)) begin
               advance = 1'b1;
               if (condition) begin
                 next_addr = ir_q.target;

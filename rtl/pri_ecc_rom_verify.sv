@@ -67,9 +67,9 @@ module pri_ecc_rom_verify
   localparam rom_addr_t LbLoadEntry = 10'd648;
   localparam rom_addr_t LbLoadNegative = 10'd653;
   localparam rom_addr_t LbAdd = 10'd655;
-  localparam rom_addr_t LbAddDouble = 10'd674;
-  localparam rom_addr_t LbAddTakeOperand = 10'd677;
-  localparam rom_addr_t LbAddGeneral = 10'd681;
+  localparam rom_addr_t LbAddDouble = 10'd675;
+  localparam rom_addr_t LbAddTakeOperand = 10'd678;
+  localparam rom_addr_t LbAddGeneral = 10'd682;
   localparam rom_addr_t LbDoublePending = 10'd693;
   localparam rom_addr_t LbPendingMinus3 = 10'd696;
   localparam rom_addr_t LbDoubleFresh = 10'd701;
@@ -77,6 +77,14 @@ module pri_ecc_rom_verify
   localparam rom_addr_t LbFreshMinus3 = 10'd715;
   localparam rom_addr_t LbCommonMinus3 = 10'd718;
   localparam rom_addr_t LbDoubleTail = 10'd725;
+
+  // Flag branch that waits for the ALU queue only
+  function automatic uinstr_t u_test(cond_e cond, rom_addr_t target);
+    uinstr_t instr;
+    instr             = u_branch(cond, target);
+    instr.from_checks = 1'b1;
+    return instr;
+  endfunction
 
   // ===========================================================================
   // Program
@@ -95,26 +103,26 @@ module pri_ecc_rom_verify
 
       // r and s in 1 to n - 1
       9'd5:  instr_o = u_zero(RegSigR, CK_NONE);
-      9'd6:  instr_o = u_branch(CD_ZERO, LbSigRange);
+      9'd6:  instr_o = u_test(CD_ZERO, LbSigRange);
       9'd7:  instr_o = u_cmp(RegSigR, RegN, CK_NONE);
-      9'd8:  instr_o = u_branch(CD_NOT_LESS, LbSigRange);
+      9'd8:  instr_o = u_test(CD_NOT_LESS, LbSigRange);
       9'd9:  instr_o = u_zero(RegSigS, CK_NONE);
-      9'd10: instr_o = u_branch(CD_ZERO, LbSigRange);
+      9'd10: instr_o = u_test(CD_ZERO, LbSigRange);
       9'd11: instr_o = u_cmp(RegSigS, RegN, CK_NONE);
-      9'd12: instr_o = u_branch(CD_NOT_LESS, LbSigRange);
+      9'd12: instr_o = u_test(CD_NOT_LESS, LbSigRange);
 
       // e modulo n, one subtraction as e < 2n
       9'd13: instr_o = u_sub(RegDigest, RegDigest, RegN);
 
       // Q below p, not (0, 0), on the curve
       9'd14: instr_o = u_cmp(RegQx, RegP, CK_NONE);
-      9'd15: instr_o = u_branch(CD_NOT_LESS, LbOperandRange);
+      9'd15: instr_o = u_test(CD_NOT_LESS, LbOperandRange);
       9'd16: instr_o = u_cmp(RegQy, RegP, CK_NONE);
-      9'd17: instr_o = u_branch(CD_NOT_LESS, LbOperandRange);
+      9'd17: instr_o = u_test(CD_NOT_LESS, LbOperandRange);
       9'd18: instr_o = u_zero(RegQx, CK_NONE);
-      9'd19: instr_o = u_branch(CD_NONZERO, LbOnCurve);
+      9'd19: instr_o = u_test(CD_NONZERO, LbOnCurve);
       9'd20: instr_o = u_zero(RegQy, CK_NONE);
-      9'd21: instr_o = u_branch(CD_ZERO, LbPointInfinity);
+      9'd21: instr_o = u_test(CD_ZERO, LbPointInfinity);
       9'd22: instr_o = u_load_alu(1'b0);
       9'd23: instr_o = u_mul(RegAccX, RegQx, RegR2);
       9'd24: instr_o = u_mul(RegAccY, RegQy, RegR2);
@@ -124,7 +132,7 @@ module pri_ecc_rom_verify
       9'd28: instr_o = u_mul(RegT2, RegT1, RegAccX);
       9'd29: instr_o = u_add(RegT2, RegT2, RegB);
       9'd30: instr_o = u_cmp(RegT0, RegT2, CK_NONE);
-      9'd31: instr_o = u_branch(CD_NOT_EQUAL, LbOffCurve);
+      9'd31: instr_o = u_test(CD_NOT_EQUAL, LbOffCurve);
 
       // w = s^-1 mod n beside the tables
       9'd32: instr_o = u_muln(RegU1, RegSigS, RegR2N);
@@ -221,20 +229,20 @@ module pri_ecc_rom_verify
 
       // x = r Z^2 or (r + n) Z^2
       9'd115: instr_o = u_zero(RegAccZ, CK_NONE);
-      9'd116: instr_o = u_branch(CD_ZERO, LbSigInvalid);
+      9'd116: instr_o = u_test(CD_ZERO, LbSigInvalid);
       9'd117: instr_o = u_mul(RegT0, RegAccZ, RegAccZ);
       9'd118: instr_o = u_imm(RegT1, 1'b1);
       9'd119: instr_o = u_mul(RegT2, RegAccX, RegT1);
       9'd120: instr_o = u_mul(RegT3, RegT0, RegSigR);
       9'd121: instr_o = u_sub(RegT4, RegP, RegN);
       9'd122: instr_o = u_cmp(RegT2, RegT3, CK_NONE);
-      9'd123: instr_o = u_branch(CD_EQUAL, LbSigValid);
+      9'd123: instr_o = u_test(CD_EQUAL, LbSigValid);
       9'd124: instr_o = u_cmp(RegSigR, RegT4, CK_NONE);
-      9'd125: instr_o = u_branch(CD_NOT_LESS, LbSigInvalid);
+      9'd125: instr_o = u_test(CD_NOT_LESS, LbSigInvalid);
       9'd126: instr_o = u_add(RegT5, RegSigR, RegN);
       9'd127: instr_o = u_mul(RegT6, RegT0, RegT5);
       9'd128: instr_o = u_cmp(RegT2, RegT6, CK_NONE);
-      9'd129: instr_o = u_branch(CD_EQUAL, LbSigValid);
+      9'd129: instr_o = u_test(CD_EQUAL, LbSigValid);
       9'd130: instr_o = u_end(ST_SIG_INVALID);
       9'd131: instr_o = u_end(ST_OK);
       9'd132: instr_o = u_end(ST_SIG_RANGE);
@@ -253,7 +261,7 @@ module pri_ecc_rom_verify
 
       // Accumulator plus operand
       9'd143: instr_o = u_zero(RegAccZ, CK_NONE);
-      9'd144: instr_o = u_branch(CD_ZERO, LbAddTakeOperand);
+      9'd144: instr_o = u_test(CD_ZERO, LbAddTakeOperand);
       9'd145: instr_o = u_mul(RegT0, RegAccZ, RegAccZ);
       9'd146: instr_o = u_mul(RegT1, RegOpZ, RegOpZ);
       9'd147: instr_o = u_mul(RegT2, RegAccZ, RegOpZ);
@@ -265,20 +273,20 @@ module pri_ecc_rom_verify
       9'd153: instr_o = u_mul(RegT5, RegAccX, RegT1);
       9'd154: instr_o = u_sub(RegT7, RegT7, RegT8);
       9'd155: instr_o = u_sub(RegT3, RegT3, RegT5);
-      9'd156: instr_o = u_zero(RegT3, CK_NONE);
-      9'd157: instr_o = u_branch(CD_NONZERO, LbAddGeneral);
-      9'd158: instr_o = u_zero(RegT7, CK_NONE);
-      9'd159: instr_o = u_branch(CD_ZERO, LbAddDouble);
-      9'd160: instr_o = u_imm(RegAccZ, 1'b0);
-      9'd161: instr_o = u_flow(UO_RET, '0);
-      9'd162: instr_o = u_flow(UO_CALL, LbDoubleFresh);
-      9'd163: instr_o = u_sub2(RegAccY, RegT5, RegT2, RegT2);
-      9'd164: instr_o = u_flow(UO_RET, '0);
-      9'd165: instr_o = u_copy(RegAccX, RegOpX);
-      9'd166: instr_o = u_copy(RegAccY, RegOpY);
-      9'd167: instr_o = u_copy(RegAccZ, RegOpZ);
-      9'd168: instr_o = u_flow(UO_RET, '0);
-      9'd169: instr_o = u_mul(RegT0, RegT3, RegT3);
+      9'd156: instr_o = u_mul(RegT0, RegT3, RegT3);
+      9'd157: instr_o = u_zero(RegT3, CK_NONE);
+      9'd158: instr_o = u_test(CD_NONZERO, LbAddGeneral);
+      9'd159: instr_o = u_zero(RegT7, CK_NONE);
+      9'd160: instr_o = u_test(CD_ZERO, LbAddDouble);
+      9'd161: instr_o = u_imm(RegAccZ, 1'b0);
+      9'd162: instr_o = u_flow(UO_RET, '0);
+      9'd163: instr_o = u_flow(UO_CALL, LbDoubleFresh);
+      9'd164: instr_o = u_sub2(RegAccY, RegT5, RegT2, RegT2);
+      9'd165: instr_o = u_flow(UO_RET, '0);
+      9'd166: instr_o = u_copy(RegAccX, RegOpX);
+      9'd167: instr_o = u_copy(RegAccY, RegOpY);
+      9'd168: instr_o = u_copy(RegAccZ, RegOpZ);
+      9'd169: instr_o = u_flow(UO_RET, '0);
       9'd170: instr_o = u_mul(RegAccZ, RegT2, RegT3);
       9'd171: instr_o = u_mul(RegT1, RegT7, RegT7);
       9'd172: instr_o = u_mul(RegT4, RegT3, RegT0);

@@ -190,6 +190,43 @@ void set_public(const CurveModel &model, const EC_POINT *q, Signature &sig) {
   EC_POINT_get_affine_coordinates(model.group.get(), q, sig.qx.get(), sig.qy.get(), g_ctx.get());
 }
 
+// Nonces come from a generator of their own, seeded from the run seed, so
+// that the other draws of the run do not depend on how signatures are made
+std::mt19937_64 g_nonce_rng;
+
+Bn random_nonce(const CurveModel &model) {
+  std::vector<unsigned char> bytes(model.octets + 8);
+  Bn k = bn_new();
+  while (BN_is_zero(k.get())) {
+    for (auto &byte : bytes) byte = uint8_t(g_nonce_rng());
+    Bn wide(BN_bin2bn(bytes.data(), int(bytes.size()), nullptr));
+    BN_mod(k.get(), wide.get(), model.n.get(), g_ctx.get());
+  }
+  return k;
+}
+
+// OpenSSL's ECDSA signature with a nonce from the testbench's generator,
+// passed as k^-1 and x(k G) mod n, so that r, s, u1 and u2 repeat from the
+// seed. A nonce with r or s zero is drawn again.
+ECDSA_SIG *sign_digest(const CurveModel &model, const std::vector<unsigned char> &digest,
+                       EC_KEY *key) {
+  for (int attempt = 0; attempt < 4; attempt++) {
+    Bn k = random_nonce(model);
+    Point kg = public_point(model, k.get());
+    Bn x = bn_new();
+    Bn r = bn_new();
+    EC_POINT_get_affine_coordinates(model.group.get(), kg.get(), x.get(), nullptr, g_ctx.get());
+    BN_mod(r.get(), x.get(), model.n.get(), g_ctx.get());
+    if (BN_is_zero(r.get())) continue;
+    Bn k_inv = mod_inverse(k.get(), model.n.get());
+    ECDSA_SIG *signature =
+        ECDSA_do_sign_ex(digest.data(), int(digest.size()), k_inv.get(), r.get(), key);
+    if (signature != nullptr) return signature;
+  }
+  std::printf("FAIL test-pri_ecc_verify: OpenSSL ECDSA_do_sign_ex failed\n");
+  std::exit(1);
+}
+
 // A signature by OpenSSL's ECDSA with a random key and digest
 Signature openssl_signature(const CurveModel &model, int digest_octets) {
   Signature sig;
@@ -201,8 +238,7 @@ Signature openssl_signature(const CurveModel &model, int digest_octets) {
   EC_KEY_set_public_key(key, q.get());
   set_public(model, q.get(), sig);
   sig.digest = random_bytes(digest_octets);
-  ECDSA_SIG *signature = ECDSA_do_sign(sig.digest.data(), digest_octets, key);
-  check(signature != nullptr, "OpenSSL ECDSA_do_sign failed");
+  ECDSA_SIG *signature = sign_digest(model, sig.digest, key);
   const BIGNUM *r = nullptr, *s = nullptr;
   ECDSA_SIG_get0(signature, &r, &s);
   sig.r = bn_copy(r);
@@ -494,7 +530,7 @@ void chosen_scalars(Harness &h, const Config &config, bool full) {
     Bn small_e = bn_word(0x2b);
     Signature small;
     set_digest(model, small_e.get(), small);
-    ECDSA_SIG *signature = ECDSA_do_sign(small.digest.data(), int(small.digest.size()), key);
+    ECDSA_SIG *signature = sign_digest(model, small.digest, key);
     const BIGNUM *r = nullptr, *s = nullptr;
     ECDSA_SIG_get0(signature, &r, &s);
     above.r = bn_copy(r);
@@ -555,6 +591,7 @@ int main(int argc, char **argv) {
   }
   std::printf("tb_ecc_verify seed %llu\n", (unsigned long long)seed);
   g_rng.seed(seed);
+  g_nonce_rng.seed(seed ^ 0x6e6f6e6365ULL);
 
   Harness h(context.get());
   if (!h.reset(kOwnerMap)) {
