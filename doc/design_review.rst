@@ -460,8 +460,9 @@ its fix and the test or run that covers it.
        compute ends only when both sequencers are idle.
      - Halts of the service at three points in ``make test-pri_compute``,
        the halt run of ``make test-pri_ecc``, and the done-after-halt
-       assertions. Aborts at swept cycles of a top-level ECDSA_SIGN are not
-       tested.
+       assertions, and ``ecc_edge_abort`` at the top level: 17 aborts of a
+       P-256 signature across load, nonce inversion, ladder, Z inversion and
+       store, each followed by good jobs on two rings.
    * - CR-06
      - One scan stream cannot feed Shamir's loop. Run one after the other,
        u1 G and u2 Q cost about 256 more doublings, about 137,000 cycles for
@@ -565,8 +566,8 @@ records the findings.
      - The check is (a' mod n)^2 = a^2 mod n, which holds for both values
        the fold can select, with a' read back from the ladder's scalar
        register, before the ladder starts (section 9.3).
-     - Pending: the edge-scalar tests at the top level and
-       ``make test-pri_ecc``.
+     - ``ecc_edge_scalars_p256``, ``_p384`` and ``_p521`` at the top level
+       (k and n - k both released correctly) and ``make test-pri_ecc``.
    * - SR-02
      - Section 14 did not cover the fold. A compare that stops at the first
        differing word would pass a random-key spread run, because k and
@@ -574,22 +575,27 @@ records the findings.
      - medium
      - Section 14 states that n - a is computed, the compare runs over every
        word and the ALU's select copies into a fixed register.
-     - Pending: a cycle-count test with a = (n - 1) / 2 and (n + 1) / 2
-       against random a.
+     - ``ecc_edge_scalars_p256``, ``_p384`` and ``_p521``: a = (n - 1) / 2,
+       (n + 1) / 2, 1, n - 1 and others give one compute cycle count per
+       opcode and curve.
    * - SR-03
      - The rule that n - 1 and 1 complete had no test. Cases that fail the
        old scheme: d = n - 1, d = 1 with r_d = 0 on P-256, any d below 2^33
        with r_d = 0 on P-256 (d = 12345).
      - medium
      - Directed tests of ECDH and ECDSA_SIGN with these scalars.
-     - Pending: the edge-scalar tests at the top level.
+     - ``ecc_edge_scalars_p256``, ``_p384`` and ``_p521`` (ECDH with d = 1,
+       2, 3, n - 1, n - 2, (n - 1) / 2, (n + 1) / 2 and ECDSA_SIGN with
+       k = 1, n - 1, (n - 1) / 2, each with r + c = 0 and -1 modulo 2^40),
+       all ST_OK; 9 of the 20 P-256 cases failed before the fold.
    * - SR-04
      - The window did not say where a_s is kept. Written over k, the
        released s becomes n - s for k above (n - 1) / 2, which verifies and
        passes the s k check, so only a comparison with a model finds it.
      - low
      - a_s goes to a working register and k keeps its own (section 9.3).
-     - Pending: the edge-scalar signatures compared with the model.
+     - The edge-scalar signatures, each equal to the model's and to
+       OpenSSL's for the same nonce.
    * - SR-05
      - The argument for the change sat in the datasheet with gaps (j = 0,
        j of t - 1 or more, the sums inside a step).
