@@ -72,6 +72,16 @@ Octets tampered(const Octets& bytes, Rng& rng, size_t first, size_t last) {
 
 void print_checked() { std::printf("curve results checked by OpenSSL: %u\n", curve_checked()); }
 
+// A signature by OpenSSL with a nonce from the bench's generator, so that the
+// verification inputs and cycle counts repeat from the seed
+pri::Signature seeded_signature(Rng& rng, uint8_t curve, const Octets& d, const Octets& digest) {
+  pri::Signature sig;
+  for (;;) {
+    Octets k = random_scalar(rng, pri::curve_params(curve).n);
+    if (pri::openssl_ecdsa_sign_nonce(curve, d, digest, k, &sig)) return sig;
+  }
+}
+
 // =============================================================================
 // One job of every opcode
 // =============================================================================
@@ -91,7 +101,7 @@ TOP_TEST(ecc_smoke, 4000000) {
   load_curve_key(bench, 1, x_key, 0x01);
 
   Octets digest = h.rng.bytes(32);
-  pri::Signature sig = pri::openssl_ecdsa_sign(pri::CURVE_P256, key.scalar, digest);
+  pri::Signature sig = seeded_signature(h.rng, pri::CURVE_P256, key.scalar, digest);
   CurveKey peer = make_curve_key(h.rng, pri::CURVE_P256);
 
   std::vector<Job*> jobs = {
@@ -145,7 +155,7 @@ TOP_TEST(ecc_checks, 8000000) {
   load_curve_key(bench, 5, p384, 0x01);
 
   Octets digest = h.rng.bytes(32);
-  pri::Signature sig = pri::openssl_ecdsa_sign(curve, key.scalar, digest);
+  pri::Signature sig = seeded_signature(h.rng, curve, key.scalar, digest);
   Octets sig_pair = pri::pair_octets(curve, sig.r, sig.s);
   Octets q_pair = point_pair(curve, key.pub);
   CurveKey peer = make_curve_key(h.rng, curve);
@@ -460,7 +470,7 @@ TOP_TEST(perf_ecdsa256, 3000000) {
   Job& sign = submit_curve(bench, script, 0, sign_fields(bench, curve, 0, digest), "sign");
   expect_model(sign, pri::ST_OK);
   sw.wait_all(kJobBound);
-  pri::Signature sig = pri::openssl_ecdsa_sign(curve, key.scalar, digest);
+  pri::Signature sig = seeded_signature(h.rng, curve, key.scalar, digest);
   Job& verify = submit_curve(
       bench, script, 0,
       verify_fields(bench, curve, point_pair(curve, key.pub), digest,
@@ -548,7 +558,7 @@ TOP_TEST(ecc_curves, 60000000) {
       // OpenSSL signatures, good and tampered, on ring 2
       CurveKey signer = make_curve_key(h.rng, curve);
       Octets digest = h.rng.bytes(trial == 2 ? 64 : field_digest);
-      pri::Signature sig = pri::openssl_ecdsa_sign(curve, signer.scalar, digest);
+      pri::Signature sig = seeded_signature(h.rng, curve, signer.scalar, digest);
       Octets pair = pri::pair_octets(curve, sig.r, sig.s);
       jobs.push_back(&submit_curve(bench, script, 2,
                                    verify_fields(bench, curve, point_pair(curve, signer.pub), digest, pair),
@@ -731,7 +741,7 @@ TOP_TEST(ecc_points, 20000000) {
                             "p521_y_522_bits"),
                pri::ST_OPERAND_LONG);
   Octets digest = h.rng.bytes(64);
-  pri::Signature sig = pri::openssl_ecdsa_sign(pri::CURVE_P521, p521.scalar, digest);
+  pri::Signature sig = seeded_signature(h.rng, pri::CURVE_P521, p521.scalar, digest);
   Octets wide_sig = pri::pair_octets(pri::CURVE_P521, sig.r, sig.s);
   wide_sig[80] = 0x80;
   expect_model(submit_curve(bench, script, 0,
@@ -1070,7 +1080,7 @@ TOP_TEST(corpus_curve, 60000000) {
       fields = x25519_fields(bench, pri::kCurveSlotX25519, h.rng.bytes(32));
     } else {
       Octets digest = h.rng.bytes(32);
-      pri::Signature sig = pri::openssl_ecdsa_sign(pri::CURVE_P256, signer.scalar, digest);
+      pri::Signature sig = seeded_signature(h.rng, pri::CURVE_P256, signer.scalar, digest);
       fields = verify_fields(bench, pri::CURVE_P256, point_pair(pri::CURVE_P256, signer.pub), digest,
                              pri::pair_octets(pri::CURVE_P256, sig.r, sig.s));
     }
