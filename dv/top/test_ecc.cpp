@@ -72,16 +72,6 @@ Octets tampered(const Octets& bytes, Rng& rng, size_t first, size_t last) {
 
 void print_checked() { std::printf("curve results checked by OpenSSL: %u\n", curve_checked()); }
 
-// A signature by OpenSSL with a nonce from the bench's generator, so that the
-// verification inputs and cycle counts repeat from the seed
-pri::Signature seeded_signature(Rng& rng, uint8_t curve, const Octets& d, const Octets& digest) {
-  pri::Signature sig;
-  for (;;) {
-    Octets k = random_scalar(rng, pri::curve_params(curve).n);
-    if (pri::openssl_ecdsa_sign_nonce(curve, d, digest, k, &sig)) return sig;
-  }
-}
-
 // =============================================================================
 // One job of every opcode
 // =============================================================================
