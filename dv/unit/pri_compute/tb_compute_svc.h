@@ -152,6 +152,16 @@ struct OtherIssuer {
     }
   }
 
+  // One clock with nothing else driven
+  void cycle(Bench &bench) {
+    drive(bench);
+    bench.top->clk_i = 0;
+    bench.top->eval();
+    accepted(bench);
+    bench.step();
+    observe(bench);
+  }
+
   // After the edge: done pulses of slots 1 to 3
   void observe(Bench &bench) {
     for (auto &chain : chains) {
@@ -298,12 +308,7 @@ uint64_t run_service(Bench &bench, const SvcModulus &mod, const BIGNUM *x, bool 
 
   // The second issuer starts first, so the service meets a busy array
   for (int i = 0; i < (traffic ? 60 : 0); i++) {
-    other.drive(bench);
-    top->clk_i = 0;
-    top->eval();
-    other.accepted(bench);
-    bench.step();
-    other.observe(bench);
+    other.cycle(bench);
   }
 
   bool requested = true;
@@ -338,12 +343,7 @@ uint64_t run_service(Bench &bench, const SvcModulus &mod, const BIGNUM *x, bool 
   // Let the chains finish what they issued, then check the words
   other.running = false;
   for (int i = 0; i < 2000 && traffic && !other.quiet(); i++) {
-    other.drive(bench);
-    top->clk_i = 0;
-    top->eval();
-    other.accepted(bench);
-    bench.step();
-    other.observe(bench);
+    other.cycle(bench);
     if (top->svc_done_valid_o) bench.fail(label + ": service done pulsed twice");
   }
   top->other_cmd_valid_i = 0;
@@ -512,21 +512,11 @@ void second_issuer_last(Bench &bench) {
   OtherIssuer other;
   other.setup(bench, 512);
   for (int i = 0; i < 600; i++) {
-    other.drive(bench);
-    top->clk_i = 0;
-    top->eval();
-    other.accepted(bench);
-    bench.step();
-    other.observe(bench);
+    other.cycle(bench);
   }
   other.running = false;
   for (int i = 0; i < 2000 && !other.quiet(); i++) {
-    other.drive(bench);
-    top->clk_i = 0;
-    top->eval();
-    other.accepted(bench);
-    bench.step();
-    other.observe(bench);
+    other.cycle(bench);
   }
   top->other_cmd_valid_i = 0;
   for (int i = 0; i < 4; i++) bench.step();
