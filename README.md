@@ -64,20 +64,24 @@ cover them, are in `doc/design_review.rst`.
 - ECDSA_SIGN, ECDSA_VERIFY and ECDH on P-256, P-384 and P-521, and X25519 on
   Curve25519, on the microcoded point sequencer `pri_ecc`: curve constants
   copied into the window during the load stage, point validation, a regular
-  co-Z ladder over t + 65 bits of a scalar blinded as a + (r + c) n with Z
-  carried through the ladder, the X25519 ladder with randomized projective
-  coordinates and its Kummer-line check, Shamir's double-scalar loop over
-  canonical signed digits in constant-length-nonzero windows, the on-curve
-  recheck and the s k = e + r d check before release, and the ST_SIGN_RETRY
-  and ST_SIG_INVALID outcomes. Fermat inversion runs as a service of
-  `pri_mexp` on its own array slot, so the nonce inversion of ECDSA_SIGN runs
-  beside the ladder.
+  co-Z ladder over t + 65 bits with Z carried through it, the X25519 ladder
+  with randomized projective coordinates and its Kummer-line check, Shamir's
+  double-scalar loop over canonical signed digits in constant-length-nonzero
+  windows, the on-curve recheck and the s k = e + r d check before release,
+  and the ST_SIGN_RETRY and ST_SIG_INVALID outcomes. A secret scalar is
+  folded to min(a, n - a) and blinded as a + m n with an odd m, so that no
+  valid scalar (1 and n - 1 included) meets the point at infinity in the
+  ladder, and the blinded scalar is checked by its square before the ladder.
+  Fermat inversion runs as a service of `pri_mexp` on its own array slot, so
+  the nonce inversion of ECDSA_SIGN runs beside the ladder.
 - Montgomery array of two halves of eight lanes, each half an engine with two
   contexts, so four products run at once. A pair of products shares one read
   of its multiplicand, every result lands in a tagged buffer from which the
   next command can take it, and the final subtraction is always computed.
-  The two sequencers share the array and the ALU through a registered
-  arbiter, under a slot ownership map written at compute start.
+  The two sequencers share the array and the ALU through an arbiter that
+  gives its grant to the new job's sequencer at compute start, under a slot
+  ownership map written at compute start, whose change unloads every
+  context.
 - Key store of sixteen 225-word slots with word parity, clear on command, on
   parity error and on reset, and an atomic transfer into operand memory that
   a clear or reload of the slot cancels.
@@ -89,7 +93,7 @@ cover them, are in `doc/design_review.rst`.
 The test command is:
 
 ```
-make lint test elab
+make lint test coverage formal elab
 ```
 
 `make lint` runs Verilator `-Wall`, slang and the Verible format check on the
@@ -97,7 +101,12 @@ shipped build (`rtl/primrose_pka.f`); the waivers and their reasons are in
 `rtl/lint.vlt`. `make test` runs every unit testbench, the reference-model
 self-test, the top-level regression and the mutants of the units listed in
 `dv/mutants/ci_units.txt`, and compares the results with
-`dv/known_failures.txt`. `make elab` reads the whole design under the
+`dv/known_failures.txt`. Every simulation build of `make test` counts lines
+and branches, and `make coverage` merges what the runs wrote and checks 90%
+of lines and branches per module and the test plan's cover points
+(`dv/coverage/README.rst`). `make formal` runs the SymbiYosys proofs, each
+with a time limit (`dv/formal/README.rst`). Both read the known-failures list
+too. `make elab` reads the whole design under the
 synthesis tool's chip rules and refuses latches, loops and undriven or
 multiply driven nets. The commands of the synthesis tool, the simulator and
 the other vendor tools are kept in `tools/`, whose README lists their
@@ -107,9 +116,11 @@ Outside CI, `make test-long` runs the long sweeps (every defined target named
 `test-*-sweep`, `test-*-long` or `test-*-extended`, among them
 `test-top-long`, `test-top-ecc-long`, `test-pri_mont-sweep`,
 `test-pri_compute-long`, `test-pri_ecc-long` and `test-pri_ecc_verify-long`).
-`make coverage` measures line and branch coverage (`dv/coverage/README.rst`),
-and `make synth`, `make synth-design`, `make mutants` and `make formal` run
-the other sign-off steps.
+The long curve runs are split into shards that run as separate processes
+and are checked as one test (`make test-top-ecc_spread-shards SHARDS=6`, and
+likewise for `ecc_curves`, `fault_ecc_300`, `fault_crt_300`, `fault_dh`,
+`crt_spread_50` and `crt_spread_odd_20`). `make synth`, `make synth-design`
+and `make mutants` run the other sign-off steps.
 
 `make test` runs one target per core (`JOBS`, which `.ci/run` sets to the
 number of cores), the longest first, and prints every target's build and run
@@ -134,25 +145,25 @@ requirement or budget is also listed in the known issues.
 
 | Figure | Measured | Requirement or budget | Target |
 |---|---|---|---|
-| RSA-2048 CRT signature with blinding and verify-after-sign, compute cycles | 245,854 | 220,000 | `make test-top` (`perf_crt2048`) |
-| RSA-2048 CRT, doorbell to completion, 100-cycle host latency | 246,248 | 220,000 | `make test-top` (`perf_crt2048`) |
-| RSA-2048 CRT, compute cycles, the same for all 8 keys and inputs, before the command arbiter | 240,219 | 220,000 | `make test-pri_compute-long` |
-| ECDSA P-256 signature, compute cycles | 152,828 | 90,000 | `make test-top` (`perf_ecdsa256`) |
-| ECDSA P-256 verification, compute cycles, WIDTH 4 (its reset value) | 121,032 | 110,000 | `make test-top` (`perf_ecdsa256`) |
-| ECDSA P-256 verification in the point sequencer's testbench, width 6 | 104,530 | 110,000 | `make test-pri_ecc_verify` |
-| ECDH P-256 and X25519, compute cycles | 152,139 and 84,594 | none stated (X25519 budget 45,000) | `make test-top` (`ecc_smoke`) |
-| Inversion service, P-256 p and n, P-521 p | 17,038, 18,292 and 87,411 | | `make test-pri_compute` |
-| RSA-1024 CRT and DH-1024 compute cycles, the same for every key | 75,018 and 180,011 | zero spread | `make test-pri_compute-long` |
-| DH-2048, compute cycles, the same for every input | 690,024 | none stated | `make test-pri_compute-long` |
+| RSA-2048 CRT signature with blinding and verify-after-sign, compute cycles | 240,221 | 220,000 | `make test-top` (`perf_crt2048`) |
+| RSA-2048 CRT, doorbell to completion, 100-cycle host latency | 240,615 | 220,000 | `make test-top` (`perf_crt2048`) |
+| ECDSA P-256 signature, compute cycles; doorbell to completion | 130,224; 130,700 | 90,000 | `make test-top` (`perf_ecdsa256`) |
+| ECDSA P-256 verification, compute cycles, WIDTH 4 (its reset value) | 117,179 | 110,000 | `make test-top` (`perf_ecdsa256`) |
+| ECDSA P-256 verification, compute cycles, WIDTH 6, on main 23de9aa before the verify program's last change | 105,609 | 110,000 | `make test-top-ecc_edge_width_p256` |
+| ECDH P-256 and X25519, compute cycles | 129,493 and 82,189 | none stated (X25519 budget 45,000) | `make test-top-ecc_smoke` |
+| ECDH and ECDSA_SIGN, P-384 and P-521, compute cycles, the same for every edge scalar | P-384 308,229 and 309,196; P-521 557,489 and 559,756 | none stated | `make test-top-ecc_edge_scalars_p384` and `_p521` |
+| Point sequencer alone (fixed-latency service model): P-256 ECDH, ECDSA_SIGN and X25519 | 122,816, 123,179 and 73,291 | | `make test-pri_ecc` |
+| Inversion service, P-256 p, P-521 p | 16,998 and 84,546 | | `make test-pri_compute` |
+| RSA-1024 CRT and DH-1024 compute cycles, the same after a job of either sequencer | 75,018 and 180,011 | zero spread | `make test-pri_compute` |
 | Montgomery product at s = 4, one operand forwarded (L_m) | 54 | 32 (budget) | `make test-pri_mont` |
 | Extra cycles per four-word block | 34 | 21 (quotient-loop budget) | `make test-pri_mont` |
-| PAIR at s = 16 on both contexts, both done; per step over a 16-step ladder | 192; 183.6 | 150 (budget) | `make test-pri_mont` |
+| PAIR at s = 16 on both contexts, per step over a 16-step ladder | 183.6 | 150 (budget) | `make test-pri_mont` |
 | Montgomery product alone at s = 16, 32 and 64 | 156, 313 and 1,097 | | `make test-pri_mont` |
 | ALU command at s = 4 (L_a), fused forms | 7 | 7 (budget) | `make test-pri_malu` |
-| Two-core `.ci/run`, clean clone, empty HOME, `taskset -c 0,1` | 2,917 s | 45 minutes (size) | `.ci/run` |
-| Six-core `.ci/run`, same conditions, `taskset -c 2-7` | 1,267 s; its test targets used 5,961 CPU seconds | | `.ci/run` |
-| Fault injection, 300 RSA-1024 CRT signatures with one flipped bit each in the array or the operand window | 68 detected (40 operand parity, 28 verify-after-sign), 232 harmless, none released wrong | no failing signature released | `make test-top-fault_crt_300` (run as six shards of 50) |
-| Whole design after synthesis, before the point sequencer was connected | 664,651 cells, 136,481 registers, 56 SRAM macros, +48 ps by the layout estimate, -97.1 ps with ideal clocks | 0 ps | `make synth-design` |
+| Line and branch coverage of the CI tests | 96.7% and 98.7% (four modules below 90%) | 90% per module | `make coverage` |
+| Fault injection, 300 RSA-1024 CRT signatures with one flipped bit each in the array or the operand window | 68 detected (40 operand parity, 28 verify-after-sign), 232 harmless, none released wrong | no failing signature released | `make test-top-fault_crt_300` (run as six shards of 50, on the array before its latest timing changes) |
+| Fault injection, 300 P-256 signatures with one flipped bit each in the array or the operand window | 44 detected (13 curve recheck, 31 operand parity), 256 harmless, none missed: 100% caught | 95% caught | `make test-top-fault_ecc_300-shards SHARDS=4` (main 23de9aa) |
+| Whole design after synthesis | 762,522 cells, 154,584 registers, 58 SRAM macros, worst slack -57.3 ps with ideal clocks on 5 endpoints, +98 ps on the worst path of the layout estimate | 0 ps | `make synth-design` |
 
 Figures measured on the array before its latest timing changes (compute
 cycles, the same for every key and input): RSA-4096 CRT 2,061,764 and
@@ -164,75 +175,80 @@ waits on entropy (`make test-top-crt_spread_odd_20`).
 
 Each line gives the issue and its reason.
 
-- RSA-2048 CRT misses its target of 220,000 cycles (245,854 compute
-  cycles, `test-top-perf_crt2048` in the known failures). Each ladder step
-  takes about 184 cycles for its pair of 16-word products on both contexts,
+- RSA-2048 CRT misses its target of 220,000 cycles (240,221 compute cycles,
+  `test-top-perf_crt2048` in the known failures). Each ladder step takes
+  about 184 cycles for its pair of 16-word products on both contexts,
   against 150, because the array's product latency and quotient loop miss
   their budgets (L_m 54 against 32, 34 cycles a block against 21).
-- ECDSA P-256 misses both targets (152,828 cycles to sign against 90,000,
-  121,032 to verify against 110,000; `test-top-perf_ecdsa256` in the known
-  failures). A co-Z ladder step takes about 400 cycles against a budget of
-  200: each of its six dependent products takes 54 cycles, and the point
-  sequencer neither forwards results nor pairs products. X25519 takes 84,594
-  cycles against its budget of 45,000 for the same reason. Verification
-  meets 110,000 at width 6 in the unit testbench (104,530) only; the
-  top-level figure was taken at the reset value of WIDTH (4), and width 6 was
-  not measured at the top level.
-- P-256 ECDSA_SIGN compute cycles vary by one cycle between jobs (152,827
-  or 152,828 in `ecc_retry`, retries included; `test-top-ecc_retry` in the
-  known failures),
-  so the zero-spread requirement is not met for signing. The point
-  sequencer's testbench, whose inversion service is a fixed-latency model,
-  found one count, so the variation arises with the real service running
-  beside the ladder. The cause is not found.
-- The co-Z ladder fails a valid ECDH or ECDSA_SIGN with ST_CURVE_RECHECK when
-  a ladder prefix of the blinded scalar is a multiple of n: always for
-  d = n - 1, and for a small d with a probability of about 2^-bitlen(d)
-  over the blinding word (d = 1 half of the time). No wrong result is
-  released. Random keys and nonces never meet it in practice.
-- The ECC fault injection is not run: the 300 P-256 signing flips
-  (`fault_ecc_300` in `make test-top-ecc-long`) were not run, so the 95%
-  requirement is not measured. Of the 60 DH-1024 flips only 14 ran (2
-  detected, 12 harmless), on the array before its latest timing changes. Zero spread of 50 P-256 signing and X25519 jobs and of 20 P-384 and
-  P-521 signing jobs (`ecc_spread`), every curve at the top level
-  (`ecc_curves`) and the pool reservation with curve jobs (`ecc_pool`) are in
-  `make test-top-ecc-long` and were not run. The point sequencer's testbench
-  found one count each over 4 P-256 ECDH, 4 signing and 11 X25519 jobs.
-- A slot clear during the key copy of a curve job has no top-level test, and
-  aborts at swept cycles of an ECDSA_SIGN, a watchdog expiry during the
-  second write of a signature and a halt during a running inversion at the
-  top level are not tested.
-- Timing: the whole design has not been synthesized since the point
-  sequencer, the command arbiter and the array's tail column adders and
-  running-sum bypass were added. Before them, the synthesis estimate of the
-  layout met 2,083 ps (+48 ps), but with ideal clocks 28 endpoints were below
-  zero, the worst -97.1 ps from `u_guard.state_q` to the key-copy queue and
-  -86.7 ps in the quotient column adders of the array. No layout has been
-  run. The cell count had grown by about 290,000 with the secret-exponent
-  sequencer, and 15,432 register bits of the array are found constant; neither
-  has been examined.
-- CI does not fit its 45-minute size on two cores: the six-core run's test
-  targets used 5,961 CPU seconds, so two cores need at least 50 minutes.
-  A two-core `.ci/run` (clean clone, empty HOME, `taskset -c 0,1`) of the
-  same commit passed in 2,917 seconds (48.6 minutes), inside the 120-minute
-  limit but over the 45-minute size, while the six-core run and a build
-  shared the other cores.
-- Coverage is not yet in CI and its figures are incomplete: the first
-  `make coverage` run did not finish on the shared machine. The compute
-  cluster's tests alone reach 94.6% of lines and 92.9% of branches, and the
-  ALU's 100% of both (`dv/coverage/README.rst`).
+- ECDSA P-256 signing misses its target (130,224 compute cycles against
+  90,000) and verification misses it at the reset value of WIDTH (117,179 at
+  WIDTH 4 against 110,000; 105,609 at WIDTH 6 on main 23de9aa met it);
+  `test-top-perf_ecdsa256` is in the known failures. This is the second
+  attempt: the co-Z step was rescheduled for in-order issue with the next
+  step's first products under the previous step's tail, and the command
+  arbiters pass a command straight through when idle, which brought signing
+  from 152,828. A step still takes about 344 cycles against the budget of
+  200, because its 16 products at 54 cycles on three slots alone need 288
+  and its dependent chain is about five products and eight ALU commands.
+  The budget assumed L_m = 32 and result forwarding, which section 14 of the
+  interface specification excludes for secret-addressed operands. X25519
+  takes 82,189 cycles against its budget of 45,000 for the same reason, and
+  its step program was not rescheduled. Shamir's loop was not rescheduled.
+- The fault-injection runs were made on main 23de9aa, whose later changes
+  touch only the verify program, test code and documents. All 300 P-256
+  signing flips ran (`make test-top-fault_ecc_300-shards SHARDS=4`: 44
+  detected, 256 harmless, none missed); 195 of the harmless runs were scored
+  at a checkpoint where the whole model and bench state matched the
+  fault-free run, not by running to the record. Of the 60 DH-1024 flips only
+  20 ran (`fault_dh`, 2 detected, 18 harmless).
+- The zero-spread run `ecc_spread` (50 P-256 signatures, 50 X25519 jobs,
+  20 P-384 and 20 P-521 signatures beside 4,096-bit RSA_PUB jobs loading in
+  the other window) was not completed on the final design: 16 of its P-521
+  signatures ran on main 23de9aa (one count, 553,574 compute cycles), the
+  rest did not finish before the session ended. One count per opcode was
+  seen over every shorter run (`ecc_retry`, the 60 edge-scalar jobs).
+- `ecc_curves`, `ecc_pool`, `ecc_points`, `corpus_curve` and
+  `crt_spread_50` were not run on the final design. In this session
+  `ecc_curves` passed unit by unit before the scalar fold, `ecc_pool` passed
+  before the arbiter pass-through and the array's context unload, and
+  `ecc_points` and `corpus_curve` passed before the fold.
+- A reload of a curve key slot during its key copy is not tested at the top
+  level (a slot clear is, in `ecc_edge_clear_ecdh` and
+  `ecc_edge_clear_sign`). The abort points of `ecc_edge_abort` inside the
+  nonce and Z inversions are placed from the service's cycle counts, since
+  the ports do not show the inversions.
+- Timing: with ideal clocks the whole design has 5 endpoints below zero
+  (`make synth-design`): four in the point sequencer's instruction register
+  (-57.3 ps, `u_ecc.u_engine.ir_q` from its own fields) and one in the
+  scalar blinding's accumulate (-17.0 ps). The synthesis estimate of the
+  layout meets 2,083 ps. The worst endpoint moves by some tens of
+  picoseconds between runs of near-identical RTL (`syn/README.rst`). No
+  layout has been run. 4,704 register bits of the multipliers'
+  partial-product rows are constant and are left to synthesis.
+- CI does not fit its 45-minute size on two cores. The last two-core
+  `.ci/run` (clean clone, empty HOME, `taskset -c 0,1`, with coverage and
+  formal added and the other six cores loaded) passed in 4,995 s; its test
+  targets used 7,154 CPU seconds (mutants 2,658, top level 1,854, point
+  sequencer bench 1,261). The array's mutant copies without counters and the
+  shorter edge-scalar share of the point sequencer bench came after it, and
+  no two-core run of the final commit was made.
+- Coverage (`make coverage`, in the known failures): lines 96.7% and
+  branches 98.7% over the design, but `pri_ecc_curves`, `pri_mul_tile`,
+  `pri_mul64` and `pri_mont_column` are below 90%, and 15 cover points of
+  the test plan are not reached by the CI tests (11 have their tests
+  outside the CI share, 3 have failing tests, 1 is planned).
+- Formal (`make formal`): the ring proof passes at depth 20 (bounded). Both
+  bounded runs of the array's half engine time out before the product
+  completes (step 67 of 162 and step 76 of 122 within 240 s), so the array
+  is not proved at 4-bit digits; `formal-mont_k2` and `formal-mont_k4` are in
+  the known failures. The proved properties are also written as SVA, but
+  the simulator's run of those harnesses is not made.
 - A single product above 32 words runs on one half, so a 4,096-bit product
   takes 1,097 cycles (accepted in the review, row AR-12).
-- `pri_malu.sv` (about 750 lines of logic), `pri_mexp_priv.sv` (649),
-  `pri_mont_half_seq.sv` (about 730), `pri_ecc_engine.sv` (643) and
-  `pri_mont_half.sv` are at or past the 600-line split point.
-- Two of the 30 mutant rows are waived, not killed or proved (M18 and M42,
+- `primrose_pka.sv` (668 lines of logic, mostly instance connections) and
+  `pri_pkg.sv` (744, types and functions) are past the 600-line split point.
+- Two of the mutant rows are waived, not killed or proved (M18 and M42,
   reasons in `dv/mutants/waived.txt`); the proofs of M04, M05 and M19 come
   from earlier RTL and were not run again.
-- The unit testbenches of `pri_compute`, `pri_ecc` and `pri_ecc_verify` take
-  longer than four minutes of build and run on two cores.
-- Formal proofs (`make formal`, outside CI) are incomplete: the ring proof is
-  bounded at depth 20, and both bounded runs of the array's half engine time
-  out before the product completes, which counts as a failure.
 - The second simulator runs the unit testbenches by hand only; no make target
   in CI uses it.
