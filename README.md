@@ -193,7 +193,9 @@ Each line gives the issue and its reason.
   The budget assumed L_m = 32 and result forwarding, which section 14 of the
   interface specification excludes for secret-addressed operands. X25519
   takes 82,189 cycles against its budget of 45,000 for the same reason, and
-  its step program was not rescheduled. Shamir's loop was not rescheduled.
+  its step program was not rescheduled. Shamir's loop got only small
+  changes; at WIDTH 4 verification waits for most of the inversion of s,
+  which its loop cannot start without.
 - The fault-injection runs were made on main 23de9aa, whose later changes
   touch only the verify program, test code and documents. All 300 P-256
   signing flips ran (`make test-top-fault_ecc_300-shards SHARDS=4`: 44
