@@ -582,6 +582,101 @@ ST_VERIFY_FAIL, and R0 must be below p, otherwise it fails with
 ST_RESULT_RANGE. The result is R0, which is g^x mod p when p is prime. The
 range check comes first when both fail.
 
+Every ladder step is one MC_PAIR whose shared multiplicand is R_b, the
+register selected by the step's bit b. Half 0 computes R_b R_(1-b) and half 1
+computes R_b^2, so a step gives both new registers at once. The step form
+depends on the job and the size, as listed below.
+
+=========================  ==========  =====================================
+Job                        Prime size  Steps
+=========================  ==========  =====================================
+RSA_CRT, 1,024..2,048      s_p <= 16   p on context 0 and q on context 1,
+                                       side by side, q a fixed D cycles
+                                       behind p
+RSA_CRT, 2,049..4,096      s_p > 16    p, then q, both on context 0
+DH                         any         one ladder on context 0
+=========================  ==========  =====================================
+
+The steps of a ladder are chained (Primrose-PKA Architecture, section 5,
+Dependent products). Step k + 1 waits in its slot behind step k and takes
+its three sources from the result stores of step k, never from operand
+memory. Each chained source names both results of step k as candidates, and
+bit b of step k + 1 selects R_b (source A and source C) and R_(1-b) (source
+B) between the stores of half 0 and half 1 in one multiplexer stage. Both
+halves of a pair start together and end in the same cycle, so step k + 1
+starts a fixed number of cycles after the last selected word of step k for
+both values of the bit. Every result is also written back to the ladder
+registers in operand memory, half 0 first, and the ladder reads nothing back
+from operand memory but the exponent words, which pri_recode reads at fixed
+steps. The cycles of every step and its operand-memory traffic therefore
+depend only on the size.
+
+With p and q side by side, the first step of the q ladder is accepted
+exactly D = 4 s_p + 16 cycles after the first step of the p ladder (48 at
+s_p = 8 and 80 at s_p = 16), which is about half a step. Every later step of
+either ladder starts on its own chain, so the step boundaries of the two
+contexts fall half a step apart and each half always has one context in the
+middle of a product. Both ladders run the same number of steps.
+
+The verify-after-sign computes s^e mod N with a Montgomery ladder over all 64
+bit positions of the e field of the slot, bit 63 first, whatever the length
+of e. It runs exactly 64 steps of one chained MC_PAIR on context 0 at s_n,
+selected by the bits of e in the same way as the ladder steps. It starts from
+R0 = R mod N and R1 = s R mod N, both given by one MC_PAIR of R^2 mod N with
+1 and with s, and ends with one product of R0 and 1. The verify therefore
+takes 66 array commands at every e, and it no longer pads to a deadline.
+
+The release checks take every operand from operand memory after its
+write-back, never from a result store. The range compare of s, the first
+MC_PAIR of the verify and the compare of s^e mod N with m read s, the
+verify's exit product and m from their registers once the done pulse of
+the product that wrote them has been seen. The DH check likewise forms
+g R0 from R0 in operand memory after the last write-back of the ladder and
+compares it with R1 from operand memory. A flipped word between a result
+store and its write-back is therefore seen by the checks.
+
+The Fermat inversion that pri_mexp runs as a service for pri_ecc (k^-1 mod n
+of ECDSA_SIGN and the inversions of Z) is chained in the same way. Each
+squaring and multiply of its sliding window waits in the service's slot
+behind the product before it and takes that product's result from the store
+of the slot, and the table entries and the input come from operand memory.
+Its result is written to operand memory, where pri_ecc reads it after the
+service's done.
+
+The compute cycles of RSA-2048 CRT are accounted below by stage. The present
+figures were measured by ``make test-pri_compute-long`` on one job, whose
+trace marks the boundaries of the stages, and the planned figures are the
+budget of each stage with the changes of this section. The ladder runs 1,089
+steps of p and q side by side.
+
+=====================================  =========  =========  ==========================
+Stage                                  Present    Planned    Change
+=====================================  =========  =========  ==========================
+Input checks                           149        149
+R^2 mod N (doublings, six squarings)   3,385      3,280      MOD_LOAD of N beside the
+                                                             doublings, no read of e
+y = R_p^4 mod N                        724        0          equal to R^2 mod N when
+                                                             s_n = 2 s_p
+Blinding of dp and dq                  574        0          beside R^2 mod N
+Entry of p and of q                    2,536      1,400      p and q side by side on
+                                                             contexts 0 and 1
+MOD_LOAD of p and q, ladder switch     202        100        both loads in flight
+Garner                                 1,582      1,250      p and q stay loaded,
+                                                             chained products
+Verify-after-sign                      31,717     20,700     64 chained MC_PAIR steps
+                                                             at s = 32, entry and exit
+Start, range compare, done             29         29
+Outside the ladder                     40,898     26,908
+Ladder, 1,089 steps                    199,321    179,685    chained steps, q behind p
+                                       (183.0)    (165)      by D
+RSA-2048 CRT compute cycles            240,219    206,593    budget 207,000, target
+                                                             220,000
+=====================================  =========  =========  ==========================
+
+Without chained steps the ladder stays near 183 cycles a step, and the job
+with every other change of the table takes about 226,000 cycles, above the
+target.
+
 The compute cycle count of RSA_CRT and DH depends only on the opcode and
 size_bits (section 14).
 
@@ -611,6 +706,14 @@ working registers   4 S + 5 P + 4         15 pad4(sp + 2)
 ==================  ====================  ==============================
 
 For a 4,096-bit key (S = 64, P = 32) the layout ends at word 960.
+
+The last region holds fifteen registers of pad4(sp + 2) words: the blinded
+exponents, the entry values of both primes and the ladder registers, two
+sets of R0 and R1 for each prime. Results of chained steps are written back
+to the ladder registers in the fixed order of section 7.6. After Garner the
+verify-after-sign uses the first five registers of S words of the same
+region: two sets of R0 and R1 for its ladder and one for s R and the exit
+product, which the final compare with m reads.
 
 The regions of DH are listed below, with X = pad4(sn + 2).
 

@@ -477,3 +477,133 @@ it. The budgets stand. A measured miss is listed in the known issues with
 its figure. An RSA-2048 CRT job, which runs 1,089 ladder steps of one PAIR on
 each context, takes 240,219 compute cycles in
 ``make test-pri_compute-long`` against its target of 220,000.
+
+10 ALU on the Chain
+===================
+
+10.1 Design
+-----------
+
+pri_malu takes part in chains of dependent commands in the same way as an
+array slot. A source of an ALU command is either read from operand memory or
+chained, in which case it names a result still in flight by its tag. The ALU
+copies a chained source from the result store of its producer, which is one
+of the four array slots or the ALU itself, and it keeps its own results in a
+result store from which the array and the ALU take them the same way. Every
+result, chained or not, is also written to operand memory behind the chain.
+
+A tag names the issuing owner, the producer (array slot 0 to 3, or the ALU)
+and a sequence number that the owner keeps for each producer. The tag, source
+and command types are those of the array in ``rtl/pri_pkg.sv``. A chained
+source carries two candidate tags and a pick bit. The program fixes the
+candidates, and the pick bit (the secret bit in a ladder) selects between them
+in one multiplexer stage at the store read. Which sources are chained is fixed
+by the step program and never found by comparing addresses.
+
+The ALU holds one command waiting behind the one it runs. A waiting command
+reads its operand-memory sources only when it starts, so the issuer's
+scoreboard holds back later writers of those registers until then.
+
+10.2 Start and path latency
+---------------------------
+
+A command whose sources are all in operand memory starts when it is accepted,
+as before. A command with chained sources starts in the cycle after the last
+selected group of the later of its candidates, or later if the read stage is
+still busy with the command before it. Each store announces its last selected
+group with a one-cycle pulse and the tag of the result, and the waiting
+command compares these with the tags of both candidates of every chained
+source. Both candidates must have been announced before the command starts,
+whatever the pick bit, so the start cycle does not depend on the bit.
+
+A chained group travels from the producer's store to the sum stage of the ALU
+through the same number of registers as a chained operand of the array,
+whichever store it comes from. The ALU has a copy port for each of its
+three sources, so the sources of a fused form are copied in parallel, one
+group a cycle each, and two sources that name the same result share one
+read of its store. A source in operand memory is read
+one group a cycle, the sources of a group one after another, as in a command
+without chained sources. A command that mixes the two kinds starts its
+operand-memory reads at its start and enters a group into the sum stage when
+every operand of that group is in.
+
+The ALU reads its modulus from its own copy, loaded by MA_LOAD_MOD once per
+context, one cycle ahead of the group, so a chained command reads nothing
+but its operands.
+
+10.3 Result store
+-----------------
+
+The ALU result store has four entries of 12 words, two for each owner, each
+with a tag and a valid bit. The results of one owner alternate between its
+two entries, and the entry of a result is its owner and bit 0 of its
+sequence number, so a consumer knows the entry from the tag alone. The carry
+stage writes each selected group into the entry as it writes it into the
+write queue. The entry's valid bit clears when the first group of a result is
+selected into it and sets with the new tag when the last group is selected.
+A result therefore stays in its store until the owner's second ALU result
+after it begins, and the owner must start every consumer of a result before
+then. The ALU's done pulse follows the write of the last group to operand
+memory.
+
+A chained ALU result is limited to s of 12 or less, which covers every
+curve. A longer ALU result (the ALU commands of RSA_CRT and DH at s_p or s_n)
+is taken from operand memory after the ALU's done. The array stores hold 64
+words, so the ALU chains array results at every s.
+
+A modular command of more than one group selects its last group in the first
+pass and the lower groups in the second, because its candidate is known only
+at the last group. It rereads a chained source in the second pass from the
+producer's store, so its copy ends with its last second-pass read. An
+assertion checks that no store entry, of the ALU or of the array, is
+overwritten before every command that names it has finished its copy.
+
+10.4 L_a inside a chain
+-----------------------
+
+L_a is counted like L_m, from the producer's last selected group to the
+ALU's own last selected group. The account below is for s = 4 (one group)
+with every source chained and a path of two registers, the array's, from the
+store read to the ALU's operand register. It holds for MA_ADD, MA_SUB and
+the fused forms MA_ADD_SUB and MA_SUB_SUB, whose three operands arrive in
+the same cycle.
+
+=======  ===============================================================
+Cycle    Step
+=======  ===============================================================
+0        producer selects its last group, written into its store with
+         its tag
+1        ALU command starts, store read through the candidate
+         multiplexer, copy register
+2        transport register, operand staging
+3        sum stage: carry-save levels and chunk sums for both carry-ins
+4        carry stage: chunk prefix, candidate pick, group selected into
+         the ALU store and the write queue
+=======  ===============================================================
+
+L_a is therefore 4 cycles at s = 4 against the budget of 7 of Primrose-PKA
+Architecture, section 11. Each further path register adds one cycle. At
+s = 6 and s = 9 (P-384 and P-521), with G = ceil(s / 4) groups, the first
+pass adds G - 1 cycles and the second pass G - 1 more, so L_a is 2 G + 2
+cycles.
+
+10.5 Checks, faults and clearing
+--------------------------------
+
+A chained source is checked when the command is accepted. Each candidate tag
+must name the result held in its store, or the command running or waiting
+on its producer, which the array reports for every slot and the ALU for
+itself. Otherwise the command is dropped, writes nothing, and ``fault_o``
+pulses with the array's fault ST_SLOT_OWNER. A producer dropped by a fault
+fails the job in the same way, and the halt that follows empties every
+waiting command, so no command waits for a result that will not come.
+The ALU's check commands never take chained sources. Every result that
+leaves the engine enters its checks (the verify-after-sign of RSA_CRT, the
+below-modulus compares, the DH release check, the curve rechecks and the
+all-zero X25519 test) from operand memory after its write-back, so a flip
+between the chain and the write-back is caught. Parity is generated at the
+ALU's carry stage and travels with the word into operand memory.
+
+Halt, CLEAR and a change of ``owner_map_i`` empty the waiting command and
+every store entry, and the end of compute and CLEAR wait until every ALU
+write-back is done.
