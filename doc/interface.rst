@@ -600,16 +600,18 @@ DH                         any         one ladder on context 0
 The steps of a ladder are chained (Primrose-PKA Architecture, section 5,
 Dependent products). Step k + 1 waits in its slot behind step k and takes
 its three sources from the result stores of step k, never from operand
-memory. Each chained source names both results of step k as candidates, and
-bit b of step k + 1 selects R_b (source A and source C) and R_(1-b) (source
-B) between the stores of half 0 and half 1 in one multiplexer stage. Both
-halves of a pair start together and end in the same cycle, so step k + 1
-starts a fixed number of cycles after the last selected word of step k for
-both values of the bit. Every result is also written back to the ladder
-registers in operand memory, half 0 first, and the ladder reads nothing back
-from operand memory but the exponent words, which pri_recode reads at fixed
-steps. The cycles of every step and its operand-memory traffic therefore
-depend only on the size.
+memory. Only the first step reads its sources, the entry registers, from
+operand memory. Step k leaves its new R_(1-b) in the store of half 0 and its
+new R_b in the store of half 1. Each chained source of step k + 1 names both
+results as candidates, and the bits of steps k and k + 1 select R_b (sources
+A and C) and R_(1-b) (source B) between the two stores in one multiplexer
+stage. Both halves of a pair start together and end in the same cycle, so
+step k + 1 starts a fixed number of cycles after the last selected word of
+step k for both values of the bit. Every result is also written back to the
+ladder registers in operand memory, half 0 first, and the ladder reads
+nothing back from operand memory but the exponent words, which pri_recode
+reads at fixed steps. The cycles of every step and its operand-memory
+traffic therefore depend only on the size.
 
 With p and q side by side, the first step of the q ladder is accepted
 exactly D = 4 s_p + 16 cycles after the first step of the p ladder (48 at
