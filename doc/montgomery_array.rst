@@ -478,132 +478,139 @@ its figure. An RSA-2048 CRT job, which runs 1,089 ladder steps of one PAIR on
 each context, takes 240,219 compute cycles in
 ``make test-pri_compute-long`` against its target of 220,000.
 
-10 ALU on the Chain
+11 ALU on the Chain
 ===================
 
-10.1 Design
+11.1 Design
 -----------
 
 pri_malu takes part in chains of dependent commands in the same way as an
-array slot. A source of an ALU command is either read from operand memory or
-chained, in which case it names a result still in flight by its tag. The ALU
-copies a chained source from the result store of its producer, which is one
-of the four array slots or the ALU itself, and it keeps its own results in a
-result store from which the array and the ALU take them the same way. Every
-result, chained or not, is also written to operand memory behind the chain.
+array slot (section 10). A source of an ALU command is either read from
+operand memory or chained, in which case it names a result still in flight by
+its tag. The ALU copies a chained source from the store of its producer, one
+of the four array slots or the ALU itself, and keeps its own results in a
+store from which the array and the ALU take them the same way. Every result,
+chained or not, is also written to operand memory behind the chain.
 
-A tag names the issuing owner, the producer (array slot 0 to 3, or the ALU)
-and a sequence number that the owner keeps for each producer. The tag, source
-and command types are those of the array in ``rtl/pri_pkg.sv``. A chained
-source carries two candidate tags and a pick bit. The program fixes the
-candidates, and the pick bit (the secret bit in a ladder) selects between them
-in one multiplexer stage at the store read. Which sources are chained is fixed
-by the step program and never found by comparing addresses.
+An ALU command carries the tag (``owner``, CP_ALU, ``seq``) of its result.
+The owner keeps one four-bit counter for its ALU commands and increments it
+with every ALU command it issues. Its sources have the type of an array
+source, ``mont_src_t``: a chained source names two candidate producers and a
+pick, and the pick (the secret bit in a ladder) selects between them in one
+multiplexer stage on the candidate tags registered with the command. Which
+sources are chained is fixed by the step program and never found by
+comparing addresses.
 
 The ALU holds one command waiting behind the one it runs. A waiting command
 reads its operand-memory sources only when it starts, so the issuer's
-scoreboard holds back later writers of those registers until then.
+scoreboard holds back later writers of those registers until
+``read_pending`` of the ALU falls, as for an array slot.
 
-10.2 Start and path latency
----------------------------
-
-A command whose sources are all in operand memory starts when it is accepted,
-as before. A command with chained sources starts in the cycle after the last
-selected group of the later of its candidates, or later if the read stage is
-still busy with the command before it. Each store announces its last selected
-group with a one-cycle pulse and the tag of the result, and the waiting
-command compares these with the tags of both candidates of every chained
-source. Both candidates must have been announced before the command starts,
-whatever the pick bit, so the start cycle does not depend on the bit.
-
-A chained group travels from the producer's store to the sum stage of the ALU
-through the same number of registers as a chained operand of the array,
-whichever store it comes from. The ALU has a copy port for each of its
-three sources, so the sources of a fused form are copied in parallel, one
-group a cycle each, and two sources that name the same result share one
-read of its store. A source in operand memory is read
-one group a cycle, the sources of a group one after another, as in a command
-without chained sources. A command that mixes the two kinds starts its
-operand-memory reads at its start and enters a group into the sum stage when
-every operand of that group is in.
-
-The ALU reads its modulus from its own copy, loaded by MA_LOAD_MOD once per
-context, one cycle ahead of the group, so a chained command reads nothing
-but its operands.
-
-10.3 Result store
------------------
-
-The ALU result store has four entries of 12 words, two for each owner, each
-with a tag and a valid bit. The results of one owner alternate between its
-two entries, and the entry of a result is its owner and bit 0 of its
-sequence number, so a consumer knows the entry from the tag alone. The carry
-stage writes each selected group into the entry as it writes it into the
-write queue. The entry's valid bit clears when the first group of a result is
-selected into it and sets with the new tag when the last group is selected.
-A result therefore stays in its store until the owner's second ALU result
-after it begins, and the owner must start every consumer of a result before
-then. The ALU's done pulse follows the write of the last group to operand
-memory.
-
-A chained ALU result is limited to s of 12 or less, which covers every
-curve. A longer ALU result (the ALU commands of RSA_CRT and DH at s_p or s_n)
-is taken from operand memory after the ALU's done. The array stores hold 64
-words, so the ALU chains array results at every s.
-
-A modular command of more than one group selects its last group in the first
-pass and the lower groups in the second, because its candidate is known only
-at the last group. It rereads a chained source in the second pass from the
-producer's store, so its copy ends with its last second-pass read. An
-assertion checks that no store entry, of the ALU or of the array, is
-overwritten before every command that names it has finished its copy.
-
-10.4 L_a inside a chain
------------------------
-
-L_a is counted like L_m, from the producer's last selected group to the
-ALU's own last selected group. The account below is for s = 4 (one group)
-with every source chained and a path of two registers, the array's, from the
-store read to the ALU's operand register. It holds for MA_ADD, MA_SUB and
-the fused forms MA_ADD_SUB and MA_SUB_SUB, whose three operands arrive in
-the same cycle.
-
-=======  ===============================================================
-Cycle    Step
-=======  ===============================================================
-0        producer selects its last group, written into its store with
-         its tag
-1        ALU command starts, store read through the candidate
-         multiplexer, copy register
-2        transport register, operand staging
-3        sum stage: carry-save levels and chunk sums for both carry-ins
-4        carry stage: chunk prefix, candidate pick, group selected into
-         the ALU store and the write queue
-=======  ===============================================================
-
-L_a is therefore 4 cycles at s = 4 against the budget of 7 of Primrose-PKA
-Architecture, section 11. Each further path register adds one cycle. At
-s = 6 and s = 9 (P-384 and P-521), with G = ceil(s / 4) groups, the first
-pass adds G - 1 cycles and the second pass G - 1 more, so L_a is 2 G + 2
-cycles.
-
-10.5 Checks, faults and clearing
+11.2 Launch, start and row ports
 --------------------------------
 
-A chained source is checked when the command is accepted. Each candidate tag
-must name the result held in its store, or the command running or waiting
-on its producer, which the array reports for every slot and the ALU for
-itself. Otherwise the command is dropped, writes nothing, and ``fault_o``
-pulses with the array's fault ST_SLOT_OWNER. A producer dropped by a fault
-fails the job in the same way, and the halt that follows empties every
-waiting command, so no command waits for a result that will not come.
+A command whose sources are all in operand memory starts in the cycle it is
+accepted, as before. A command with chained sources classifies its
+candidates every cycle as held, coming or naming no result, by the rules of
+section 10.2, from the array's ``chain_o`` and its own status. It is launched
+in the cycle in which every candidate of every chained source is held, and
+not before its read stage has finished the rows of the command before it.
+The launch waits for both candidates of a source, whichever is picked, so
+the launch cycle does not depend on the pick.
+
+In the launch cycle the ALU reads row 0 of each chained source through its
+row port ``alu_read_i[j]`` of the array (source j = a, b, c), or from its own
+store, and registers the row at the end of the cycle. A row selected in that
+cycle is written through from the result port. This is the array's row path
+of section 10.4, one register for every store, so a chained row takes the
+same time whichever store it comes from. The three sources of a fused form
+have a port each and are read in the same cycle. Rows of operand memory are
+requested in the launch cycle and arrive two cycles later, as before, so a
+command whose row 0 comes from memory enters the sum stage one cycle later
+than one whose rows are all chained, for every value of the pick.
+
+Every row copied from a store is checked against its parity bit, and a
+mismatch fails the job with ST_OPMEM_PARITY, as in the array. The ALU reads
+its modulus from its own copy, loaded by MA_LOAD_MOD once per context, one
+cycle ahead of the row, so a chained command reads nothing but its operands.
+
+11.3 Result store
+-----------------
+
+The ALU store has two entries of 16 words, each with a tag and a valid bit.
+The entry of a result is bit 0 of its ``seq``, so results alternate between
+the entries and a consumer knows the entry from the tag. The carry stage
+writes each selected row into the entry and into the write queue in the same
+cycle, with the parity bit of each word formed from the selected word. The
+entry's valid bit clears when the first row of a result is selected into it,
+and the tag becomes valid when the last row is selected. A result can be
+copied from the cycle after its last select until the first row of the
+owner's second ALU result after it is selected, and the issuer must start
+every consumer of a result before then (rule 2 of section 10.3, assertion
+``MaluStoreLive``). The done pulse of an ALU command follows the write of its
+last row to operand memory.
+
+Only one owner issues ALU commands in a job, because the inversion service
+of pri_mexp uses no ALU command while pri_ecc runs, so the alternation holds
+for every program. A chained ALU result is limited to s of 16 or less. The
+ALU commands of RSA_CRT and DH above 16 words take their ALU sources from
+operand memory after the producer's done. The array stores hold 64 words, so
+the ALU chains array results at every s.
+
+The ALU reports ``malu_chain_i`` to the array from registers: the stored tag
+of each entry, the tags of its running and waiting commands, and ``last``
+with the tag of the result whose last row is selected in the cycle.
+
+A modular command of more than one row selects its last row in the first
+pass and the lower rows in the second, because its candidate is known only
+at the last row. It rereads every chained source in the second pass from the
+producer's store, so its copy ends with its last second-pass read, and the
+producer's next result must not be selected before then.
+
+11.4 L_a inside a chain
+-----------------------
+
+L_a is counted like L_m in section 10.6, from the producer's last selected
+row (cycle P) to the ALU's own last selected row. The account below is for
+s = 4, one row, with every source chained. It holds for MA_ADD, MA_SUB and
+the fused forms MA_ADD_SUB and MA_SUB_SUB, whose three rows arrive in the
+same cycle, and for an array producer as for the ALU itself.
+
+=========  ===================================================================
+Cycle      Event
+=========  ===================================================================
+P          last row of the producer selected, the ALU command launched, row 0
+           of every chained source read through its port and registered,
+           modulus row read from the ALU's copy
+P + 1      sum stage: carry-save levels and chunk sums for both carry-ins
+P + 2      carry stage: chunk prefix, candidate pick, row selected into the
+           ALU store and the write queue
+=========  ===================================================================
+
+L_a is therefore 2 cycles at s = 4, against the budget of 7 of
+Primrose-PKA Architecture, section 11. A source in operand memory adds two
+cycles. With G = ceil(s / 4) rows and G of two or more, the first pass
+copies one row a cycle and selects the last row at P + G + 1, and the second
+pass rereads the lower rows from P + G and selects the last of them at
+P + 2 G, so L_a is 2 G: 4 at s = 6 (P-384) and 6 at s = 9 (P-521).
+
+11.5 Checks, faults and clearing
+--------------------------------
+
+A chained candidate that names no result (section 10.2) drops the command,
+which writes nothing, and ``fault_o`` pulses with ST_SLOT_OWNER in the cycle
+after the check, as in the array. A producer dropped by a fault fails the job
+in the same way, and the halt that follows empties every waiting command, so
+no command waits for a result that will not come. A candidate CP_ALU on an
+ALU command above 16 words names no result.
+
 The ALU's check commands never take chained sources. Every result that
 leaves the engine enters its checks (the verify-after-sign of RSA_CRT, the
 below-modulus compares, the DH release check, the curve rechecks and the
 all-zero X25519 test) from operand memory after its write-back, so a flip
-between the chain and the write-back is caught. Parity is generated at the
-ALU's carry stage and travels with the word into operand memory.
+between the chain and the write-back is caught. The parity formed at the
+carry stage travels with the word into operand memory.
 
 Halt, CLEAR and a change of ``owner_map_i`` empty the waiting command and
-every store entry, and the end of compute and CLEAR wait until every ALU
+both store entries, and the end of compute and CLEAR wait until every ALU
 write-back is done.
