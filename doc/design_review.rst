@@ -620,3 +620,107 @@ records the findings.
      - Reworded in sections 9.3 and 9.4, and the random-word table gives
        the replaced bit 0.
      - Section 9.
+
+5. Dependent Products Review
+============================
+
+After two attempts the array's product latency (54 cycles at s = 4 and 34
+a block) kept RSA-2048 CRT at 240,221 compute cycles and P-256 signing at
+130,224. The architecture was changed so that a dependent command never
+waits for a done pulse, a pass through the command arbiter and an operand
+read (Primrose-PKA Architecture, section 5, Dependent products, and the
+budgets of section 11), and the change was reviewed by working concrete
+cases through it before its specification was written. The table below
+records the findings and the fixes taken into the architecture. A row
+marked pending names a test or run that has not yet been made on the
+design.
+
+.. list-table:: Dependent products review findings
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-21
+     - RSA_CRT at s = 16: PAIR k + 1 waits behind PAIR k, but the slot
+       stays busy until its words have left the final select, so the
+       waiting command finds no result in flight, or the producer holds its
+       words for the consumer and never finishes. Two crossed chains of the
+       point sequencer on slots 0 and 2 deadlock the same way, and a busy
+       ALU misses an array result.
+     - high
+     - The consumer pulls. Every result is written with its tag (owner,
+       slot or ALU, sequence number) into a result store of its slot and
+       kept until that slot's next result. A command on the producer's own
+       slot starts the cycle after its last select. An assertion checks
+       that no stored result is overwritten before its last consumer
+       copied it. Waiting commands read memory sources only when they
+       start, and the issuer's scoreboard holds back later writers. Halt,
+       CLEAR and an ownership change empty the waiting places and stores.
+     - Pending: pri_mont unit test with crossed chains on every slot pair,
+       chained ALU commands while the ALU is busy, halt and CLEAR with
+       commands waiting; a progress bound in the array proof.
+   * - DR-22
+     - One product at s = 32: block 1's A rows, issued ahead, arrive before
+       or after the M*N pass of block 0 has shifted the running sum by four
+       columns, so they fall into dropped columns or are counted twice,
+       depending on arbitration, and a wrong DH or raw result below N is
+       released.
+     - high
+     - The running sum is addressed by absolute column with a base that
+       advances by one block, so a product adds into the same entry
+       whenever it arrives. A-pass rows run ahead only as far as the column
+       sums keep their rows, and a column's carry has room for an A row and
+       an M*N row in one write.
+     - Pending: array proof at block size 2 with the other context's issue
+       left free; pri_mont random tests at s = 9 to 64 beside products on
+       the other context.
+   * - DR-23
+     - In a ladder the secret bit decides whether a chained operand comes
+       from the own half, the other half or the ALU. At every bit change
+       half 1 starts a cycle later, so RSA-2048 CRT cycles grow with the
+       bit changes of the blinded exponent, and the other window's load
+       timing follows the key through the bank cycles left free.
+     - high
+     - A chained source names candidate producers fixed by the program,
+       and the bit selects among them in one multiplexer stage. Every path
+       into a consumer has the same registered latency, a consumer starts a
+       fixed number of cycles after the latest candidate's last word, both
+       halves of a pair start together and write-backs leave in a fixed
+       order. Address-compare forwarding keeps the old rule for
+       secret-dependent addresses.
+     - Pending: zero-spread runs, and a top-level test with all-equal and
+       alternating exponent and scalar bits that compares the cycle-by-cycle
+       operand-memory request trace, not only the totals.
+   * - DR-24
+     - RSA-1024 CRT: a bit flips in the write-back data register while
+       Garner's last product is written. Verify-after-sign and the range
+       compare read the chained copy and pass, parity is computed after the
+       flip, and the flipped signature is released. Curve outputs and the
+       X25519 zero test have the same gap.
+     - high
+     - Every output enters its checks from operand memory after its
+       write-back. Parity is generated at the final select and carried into
+       operand memory.
+     - Pending: fault-injection runs with the write-back path among the
+       flip targets, and a directed flip case.
+   * - DR-25
+     - A chained L_m of 32 at s = 4 is out of reach (about 39 cycles from
+       the producer's last selected word), and the co-Z program held about
+       five products and eight ALU commands on a bit's critical path: 321
+       bits at 256 cycles plus the Z inversion is about 97,000 against
+       90,000. The PAIR step of 150 equals the lane bound with p and q in
+       phase, and verify-after-sign as 128 single products at s = 32 misses
+       the RSA-2048 CRT target.
+     - high
+     - Budgets of L_m 40 and of 24 cycles a block at s of 9 or more. The
+       co-Z program keeps at most four products and six ALU commands on a
+       bit's critical path (fused forms, cancelling terms taken from the
+       products), about 79,500 cycles. The q ladder runs a fixed half step
+       behind p, the last block's top M*N cycles move to the tail adders
+       and verify-after-sign runs as paired steps, about 207,000 cycles.
+     - Pending: the cycle figures of ``make test-pri_mont`` and the
+       top-level runs of RSA-2048 CRT and P-256 signing and verification.
