@@ -689,7 +689,8 @@ ST_RESULT_RANGE     0x48   A result was not below its modulus.
 ST_CURVE_RECHECK    0x49   An output point failed its on-curve recheck.
 ST_STATE_MISMATCH   0x4A   A control state and its complement copy differed.
 ST_SLOT_OWNER       0x4B   An array command named a slot or modulus its issuer
-                           does not own.
+                           does not own, or a chained result that its
+                           producer does not hold and will not produce.
 ST_WINDOW_ADDR      0x4C   A compute-side access left the computing window.
 ST_SECRET_TAG       0x4D   The result region held a word written from a key
                            slot.
@@ -1194,17 +1195,42 @@ compute cycle count depends only on the opcode, size_bits and curve, and
 not on the key, the operands or the random words. For RSA_CRT this includes
 the public exponent e of the slot, so the verify-after-sign takes the same
 number of products for every e of up to 64 bits. The ladders issue the same
-commands in the same order for both values of every exponent bit, and only
-the operand addresses depend on the bit. An operand whose address
-depends on a secret bit is always read from operand memory, never taken from
-the array's result buffers, so that the bank traffic is the same for both
-values of the bit. The fold of a secret scalar to min(a, n - a) computes
-n - a, compares a with n - a over every word and copies one of the two into
-a fixed register with the ALU's select, so its commands and addresses do not
-depend on a. The compute stage of such
-a job takes the same number of cycles whatever the other window is doing,
-because the compute side has priority on operand memory. The load and store
-stages depend on host memory timing in every operation.
+commands in the same order for both values of every exponent or scalar bit.
+The compute stage of such a job takes the same number of cycles whatever the
+other window is doing, because the compute side has priority on operand
+memory. The load and store stages depend on host memory timing in every
+operation.
+
+Dependent products and ALU commands are chained inside the engine
+(Primrose-PKA Montgomery Array, section 10). The following rules keep a
+chained step independent of the secret:
+
+* Which sources of a command are chained is fixed by the step program and
+  never found by comparing addresses.
+* A chained source names every candidate producer the program allows and
+  the one the secret bit selects. The bit selects among the candidates in
+  one multiplexer stage, as it selects operand addresses.
+* A consumer starts a fixed number of cycles after the last result word of
+  the latest of its candidates, whichever candidate the bit selects.
+* Every path into a consumer (its own half of the array, the other half,
+  the ALU, operand memory) takes the same number of registered cycles.
+* Both halves of a pair start in the same cycle.
+* Results are written to operand memory in a fixed order, that of their
+  last selected words.
+
+The cycles and the operand-memory traffic of a step therefore do not depend
+on the bit. A source that an issuer still forwards by comparing its address
+with the array's last result keeps the earlier rule: an operand whose
+address depends on a secret bit is read from operand memory, never taken
+from a result store, so that the bank traffic is the same for both values of
+the bit.
+
+The fold of a secret scalar to min(a, n - a) computes n - a, compares a with
+n - a over every word and copies one of the two into a fixed register with
+the ALU's select, so its commands and addresses do not depend on a. Every
+check on a private-key result (verify-after-sign, the below-modulus compare,
+the curve rechecks, the X25519 zero test) reads the result from operand
+memory after its write-back.
 
 RSA_PUB, MOD_MUL, MOD_EXP, MOD_INV and MOD_RED handle no secret and are not
 constant time. Their compute cycles depend on the bit length and digit

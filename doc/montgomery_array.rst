@@ -21,6 +21,14 @@ and S the low four words of the running sum after A times the block of B was
 added. The digits of M are those of the digit-serial loop, and a last block
 of fewer than four digits keeps only its own digits.
 
+Dependent products are chained inside the array. Every slot has a waiting
+place for one command behind the product it runs, and every result is kept
+with a tag in a result store of its slot. A waiting command names its chained
+sources by tag and copies them from the stores when it starts, one cycle
+after the last result word of the latest of them was selected. Results are
+written to operand memory behind the chain, in a fixed order. Section 10
+gives the rules of chained issue.
+
 The structure of one half is shown below. Both halves are identical.
 
 ::
@@ -39,7 +47,8 @@ The structure of one half is shown below. Both halves are identical.
 
 A half does not use the other half's lanes, files or adders. The only paths
 between the halves are the shared multiplicand of a pair, delivered to both
-from one read, and result forwarding from either half's buffer.
+from one read, and the copies of chained sources from either half's result
+store.
 
 2 Slots and Sizes
 =================
@@ -59,9 +68,10 @@ Loading context 0 of a half with s above 16 unloads context 1 of that half,
 and loading context 1 while context 0 of the half holds s above 16 unloads
 context 0. Such a MOD_LOAD is accepted only while the context it unloads is
 free and has the same owner in ``owner_map_i``. Otherwise it is a fault
-(section 3.3), so one issuer can never take away a context that another
+(section 3.4), so one issuer can never take away a context that another
 issuer, or a running product, still uses. This holds for context 0 above 16
-words whether or not context 1 holds a modulus.
+words whether or not context 1 holds a modulus. Unloading a context also
+empties its result store (section 5.2).
 
 A change of ``owner_map_i`` unloads every context in the cycle it is seen,
 and a command accepted in that cycle already finds every context empty. The
@@ -98,38 +108,128 @@ MC_MOD_LOAD    Read N (s words at ``src_a``) into the context of ``slot``, or
 MC_MUL         ``dest_a`` = ``src_a`` * ``src_b`` * R^-1 mod N on ``slot``.
 MC_PAIR        On context ``slot[0]`` of both halves: half 0 computes
                ``src_a`` * ``src_b`` into ``dest_a`` and half 1 computes
-               ``src_a`` * ``src_c`` into ``dest_b``. ``src_a`` is read once
-               and written to both halves.
-MC_CLEAR       Drop every product in flight and wipe both halves, the slot
-               table and both result buffers. Done pulses on all four slots
-               when the wipe ends.
+               ``src_a`` * ``src_c`` into ``dest_b``. ``src_a`` is delivered
+               once to both halves.
+MC_CLEAR       Empty every waiting place, stop every product, finish the
+               write-backs of results already selected, then wipe both
+               halves, the slot table and the result stores. Done pulses on
+               all four slots when the wipe ends.
 =============  ===============================================================
+
+The fields of ``mont_cmd_t`` are listed below.
+
+===============  ======  ======================================================
+Field            Bits    Meaning
+===============  ======  ======================================================
+op               2       ``mont_op_e``
+owner            1       issuer, set by the command arbiter (``owner_e``)
+slot             2       slot of MC_MUL and MC_MOD_LOAD, context (bit 0) of
+                         MC_PAIR
+mod_id           2       modulus identifier
+both_halves      1       MC_MOD_LOAD into context ``slot[0]`` of both halves
+words            7       s
+seq              4       sequence number of the result, the same on both
+                         halves of a pair, unused by MC_MOD_LOAD and
+                         MC_CLEAR (section 10.1)
+src_a, b, c      31      ``mont_src_t`` each
+dest_a, dest_b   11      operand-memory word addresses of the results
+===============  ======  ======================================================
+
+A source is either an operand-memory address or a chained result. The fields
+of ``mont_src_t`` are listed below.
+
+===============  ======  ======================================================
+Field            Bits    Meaning
+===============  ======  ======================================================
+chain            1       the source is a stored result named by a tag
+pick             1       candidate taken when ``chain`` is set
+candidate[1:0]   2 x 8   ``chain_tag_t`` of the two candidate producers
+forward          1       address-compare forwarding (section 5.4), zero when
+                         ``chain`` is set
+half             1       half whose buffer ``forward`` looks at
+addr             11      operand-memory word address, ignored when ``chain``
+                         is set
+===============  ======  ======================================================
 
 Every product requires A * B < R * N, which holds when both operands are
 below N. A source, ``dest_a`` and ``dest_b`` are operand-memory word
 addresses whose two low bits are zero, so word i of an operand is in bank
-i mod 4.
+i mod 4. A MOD_LOAD modulus is never chained, and ``src_a.chain`` of a
+MOD_LOAD is a fault.
 
-3.2 Acceptance
---------------
+3.2 Acceptance and waiting places
+---------------------------------
 
-A command is accepted in a cycle in which all of the following hold: no wipe
-is running, the operand reader has finished the previous command's reads, and
-every slot the command names is free. A slot is busy from the acceptance of a
-command on it until the cycle after its done pulse. MC_CLEAR is accepted
-whenever no wipe is running, whatever the slots are doing. The output
-``slot_busy_o`` gives the busy state of each slot, so an issuer can hold back
-a command that would wait and block the port.
+Each slot has one waiting place, which holds one accepted command that has
+not started. A command is accepted in a cycle in which ``cmd_valid_i`` is
+high, ``halt_i`` is low, no CLEAR or wipe is in progress and the waiting
+place of every slot the command names is empty: the slot of an MC_MUL or
+MC_MOD_LOAD, both slots of the context of an MC_PAIR or of an MC_MOD_LOAD
+with ``both_halves``. The command then occupies those places. A place is
+empty from the cycle after its command starts (section 3.3) or is dropped,
+so a command accepted in cycle t can start in cycle t + 1 at the earliest.
+MC_CLEAR uses no place and is accepted whenever no wipe is in progress.
 
-A slot that finishes takes its next command without waiting for any other
-slot. With operands read in turn, four products of s = 16 can be accepted
-within 40 cycles of each other and then run together.
+``cmd_ready_o`` depends only on registered state and on the ``op``, ``slot``
+and ``both_halves`` fields of ``cmd_i``, never on the sources. A sequencer
+offers a command once its places are empty (``place_busy_o``), so a command
+never blocks the port behind a full place.
 
-3.3 Faults
+The command arbiter that merges the two sequencers onto the port passes a
+command straight through in the cycle it is served when its queue is empty,
+and queues it only when the array refuses it. A command that finds its
+places empty therefore reaches the array in the cycle its issuer offers it.
+
+The status outputs of the slots are listed below.
+
+===================  ==========================================================
+Output               High for slot k while
+===================  ==========================================================
+place_busy_o[k]      a command waits in the place of slot k
+slot_busy_o[k]       a command waits in the place, a product or MOD_LOAD runs
+                     on slot k, or the write-back of its last result has not
+                     ended (until the cycle after its done pulse)
+read_pending_o[k]    a command naming slot k was accepted and not every one of
+                     its operand-memory rows has been granted (low from the
+                     cycle after the last grant, or after the start when the
+                     command reads no memory)
+===================  ==========================================================
+
+An issuer that waits for ``slot_busy_o`` low before it offers a command, as
+every issuer without chained sources does, sees the behaviour of an array
+without waiting places, except that the command may start one cycle later
+when the operand reader is busy.
+
+3.3 Start
+---------
+
+A waiting command starts in the first cycle t in which all of the following
+hold:
+
+1. no CLEAR, wipe or halt is in progress,
+2. every slot the command names is idle in t: its last product selected its
+   last result row in cycle t - 1 or earlier and no MOD_LOAD runs on it, and
+   for an MC_MOD_LOAD that unloads the other context of its half, that
+   context is idle too,
+3. every candidate of every chained source is held in its store in cycle t
+   (section 10.2),
+4. the operand reader is free in t, that is it requested the last row of the
+   previously started command in t - 1 or earlier,
+5. no waiting command accepted earlier meets 1 to 4 in t.
+
+Both halves of an MC_PAIR start in the same cycle. In the cycle of the start
+the front end raises ``start_i`` of the half or halves and the operand reader
+requests the command's first row. A command on its producer's own slot,
+whose other sources are held or read from memory, therefore starts in the
+cycle after the producer's last select.
+
+3.4 Faults
 ----------
 
-A command is checked when it is accepted. It is dropped, and ``fault_o``
-pulses with ST_SLOT_OWNER, when any of the following holds:
+A command is checked when it is accepted, and its chained sources again in
+every cycle it waits. A command that fails a check is dropped (its places are
+emptied and it never starts), and ``fault_o`` pulses with ST_SLOT_OWNER,
+when any of the following holds:
 
 * the owner differs from ``owner_map_i`` for a slot the command names (for
   MC_PAIR both slots of the context, for MOD_LOAD with ``both_halves`` both
@@ -139,21 +239,34 @@ pulses with ST_SLOT_OWNER, when any of the following holds:
   is busy or has another owner (section 2),
 * a product names a slot that holds no modulus, holds another ``mod_id`` or
   another s,
-* an MC_CLEAR carries an owner other than OWN_MEXP.
+* an MC_CLEAR carries an owner other than OWN_MEXP,
+* a source has both ``chain`` and ``forward`` set, or a MOD_LOAD has
+  ``src_a.chain`` set,
+* a candidate's owner differs from the command's owner, its producer is an
+  array slot with another owner in ``owner_map_i``, or its producer code is
+  above CP_ALU,
+* a candidate names no result of its producer (section 10.2),
+* a product's ``seq`` equals the tag of a result stored, running or waiting
+  on a slot it will produce on (section 10.1).
 
-A dropped command changes no slot, no context and no operand-memory word,
-and products already running on other slots go on unaffected. Assertion
-``MontSlotOwner`` fires on every fault. MC_CLEAR is issued only by
-pri_mexp, which ends every job, and its owner is checked so that a single
-flipped command bit from the point sequencer cannot wipe the array.
+A copy from a result store that finds bad parity in a word fails the job in
+the same way with ST_OPMEM_PARITY, and the copy goes on. A dropped command
+changes no slot, no context, no store and no operand-memory word, and
+products already running on other slots go on unaffected. A waiting command
+that names a dropped command's result faults in turn in the next cycle,
+because that result can no longer arrive. Assertion ``MontSlotOwner`` fires
+on every fault. MC_CLEAR is issued only by pri_mexp, which ends every job,
+and its owner is checked so that a single flipped command bit from the point
+sequencer cannot wipe the array.
 
-3.4 Done
+3.5 Done
 --------
 
-``done_o[slot]`` pulses for one cycle when a product's last result word has
-been written to operand memory and to the half's result buffer, when N' of a
-MOD_LOAD is stored, and on all four slots when a CLEAR's wipe ends. The two
-slots of a PAIR pulse separately, each when its own result is written.
+``done_o[slot]`` pulses for one cycle in the cycle after the last row of a
+product's result was granted by operand memory, when N' of a MOD_LOAD is
+stored, and on all four slots when a CLEAR's wipe ends. The two slots of a
+PAIR pulse separately, each when its own write-back ends. A chained consumer
+never waits for a done pulse.
 
 4 Half Engine
 =============
@@ -301,68 +414,135 @@ to about 20 cycles.
 5 Operands and Results
 ======================
 
-5.1 Operand reads
+5.1 Operand delivery
+--------------------
+
+The operand reader serves one started command at a time. It delivers one row
+of four words a cycle, word i of an operand on port i mod 4, in a fixed
+order:
+
+* MC_MUL: row 0 of B, every row of A, then rows 1 and up of B,
+* MC_PAIR: row 0 of B to half 0 and of C to half 1, every row of A to both
+  halves, then rows 1 and up of B and C,
+* MC_MOD_LOAD: every row of N, to one half or to both.
+
+A row of B and the same row of C take one cycle when both sources are
+chained, and two cycles, B first, otherwise. A row of a chained source is
+read from the result store of the candidate that ``pick`` selects, and a row
+of a memory source is requested from operand memory. Either way the words of
+a row requested in cycle t are on the half's load port in cycle t + 2, so
+which path a row takes never changes when it arrives. Rows are requested in
+order, and a row is requested only after every earlier row of its command.
+Memory rows have the array's operand-memory port ahead of the write-back
+(section 5.3), so a starting command never waits for a write-back. A refused
+bank is requested again in the next cycle. Store rows never wait.
+
+A half starts a product when the first block of its B and the first four
+words of A are in its files, and a group waits while its words have not
+arrived, so a product begins while its operands are still arriving. Words of
+index p mod 4 travel on port p and arrive in index order on that port, and
+the half keeps one arrival count per port and operand. A refused bank delays
+only the words of its port. Within the full design the array is never
+refused, because it has the highest priority on operand memory, and an
+assertion at the top level checks this. Only the unit testbench refuses the
+array's requests.
+
+A command reads its memory sources only when it starts. An issuer must
+therefore not let a later command, on the array or on pri_malu, write an
+operand-memory word that a command on slot k reads while
+``read_pending_o[k]`` is high (section 3.2). Its scoreboard holds such a
+writer back until that output falls.
+
+5.2 Result stores
 -----------------
 
-The operand reader serves one command at a time. It reads four words a
-cycle through the array's operand-memory port, or copies four words a cycle
-from a result buffer when the source has ``forward`` set. For a product it
-reads the first block of B (and of C for a pair), then A, then the rest of B
-and C. A half starts a product when the first block of its B and the first
-four words of A are in its files, and a group waits while its words have not
-arrived, so a product begins while its operands are still being read.
-MOD_LOAD reads N the same way.
+Each half has a result store of 64 words in flops, each word with its parity
+bit, in 16 rows of four words. At s of 16 or less context c of the half uses
+rows 8c to 8c + 3, and at s above 16 context 0 uses all 16 rows. The store of
+slot k holds one result and a tag register (valid and ``chain_tag_t``).
 
-Words of index p mod 4 travel on port p and arrive in index order on that
-port, and the half keeps one arrival count per port and operand. A refused
-bank delays only the words of its port, so a group never issues on a stale
-entry. Within the full design the array is never refused, because it has the
-highest priority on operand memory, and an assertion at the top level checks
-this. Only the unit testbench refuses the array's requests.
+Every row on a half's result port is written into the store of its slot in
+the cycle it is selected, because the result port never waits. The first row
+of a result clears the slot's valid bit, and the last row writes the new tag
+and sets valid. A result therefore stays in the store, readable, from the
+cycle after its last select until the first row of the slot's next result is
+selected. The store of a slot is also emptied by a wipe, a halt, a CLEAR, a
+change of ``owner_map_i``, a MOD_LOAD on the slot and a MOD_LOAD that
+unloads its context.
 
-The operand reader is free once the last word is requested, so the next
-command can be accepted while the last read data is still returning.
+Each word's parity bit is generated by the half at the final select, from
+the word it selects (section 8). The store keeps it, every copy out of the
+store checks it, and the write-back carries it into operand memory unchanged,
+so a flipped bit between the select and operand memory is caught by the read
+that next takes the word.
 
-5.2 Write-back and result buffers
----------------------------------
+A store is read through registered row ports. The requester drives a
+registered row address, the store's row multiplexer serves it in the next
+cycle and the requester registers the multiplexer output. The array's
+operand reader has two such ports (the second for the C rows of a pair), and
+pri_malu has three (section 10.4).
 
-A finished product writes its s words to ``dest_a`` (half 0 of a pair and any
-MUL) or ``dest_b`` (half 1 of a pair), four words a cycle, and at the same
-time into the result buffer of its half. Each half has a 64-word buffer that
-holds the last result written back on that half, from either context.
+5.3 Write-back
+--------------
 
-Writes and reads share the array's operand-memory port. Write-back goes
-first, and when both halves have words ready, the half that started its
-write-back first keeps the port until it is done. When both start in the same
-cycle, half 0 goes first. The port may refuse a bank in any cycle, and the
-array then repeats the request.
+Every result is written from its store to operand memory behind the chain.
+Results are written in the order of their last selects, and of results
+whose last selects fall in the same cycle the lower slot goes first. A
+result's write-back starts in the cycle after its last select at the
+earliest, after the write-backs ahead of it. It writes one row a cycle, word
+i with its parity to ``dest_a + i`` (half 0 of a pair and any MUL) or
+``dest_b + i`` (half 1 of a pair). The write-back takes the array's
+operand-memory port in every cycle in which the operand reader requests no
+memory row. The port may refuse a bank in any cycle, and the array then
+repeats the request. ``done_o`` of the slot pulses in the cycle after its
+last row was granted.
 
-Each buffer carries a tag: valid, and the destination address of the result
-it holds. A source with ``forward`` set names a half (``src.half``). It is
-copied from that half's buffer when the buffer is valid, is not being
-written and its tag equals ``src.addr``. Otherwise the source is read from
-operand memory at ``src.addr``, which holds the same words, because every
-result is written to both. A write-back into a buffer clears its valid bit
-when it starts and sets it with the new tag when it ends. A write-back into
-a buffer that a copy is reading waits until the copy ends, and it does not
-hold the port while it waits. Forwarding therefore never mixes two results,
-and which path a source takes depends only on the command schedule.
+Operand memory writes the parity bit of an array write as given, instead of
+generating it. Assertion ``MontStoreWritten`` checks that no store row is
+overwritten before its write-back has read it. The queue holds at most one
+result a slot and drains in the cycles the reader leaves free. A command
+reads at most 48 rows, far fewer than the cycles between two results of one
+slot, so the queue is empty long before a slot selects its next result.
+
+5.4 Address-compare forwarding
+------------------------------
+
+A source with ``forward`` set and ``chain`` clear keeps the behaviour of the
+earlier design, for issuers that do not name results by tag. Each half
+remembers the slot and the destination address of the last result it wrote
+back. A forwarded source naming that half is copied from the slot's store
+when the store still holds that result, its write-back has ended and its
+destination equals ``src.addr``. Otherwise it is read from operand memory at
+``src.addr``, which holds the same words. Which path such a source takes
+depends on addresses, so an address that depends on a secret is never
+forwarded (Primrose-PKA Interface Specification, section 14).
 
 6 Clear, Halt and State Copies
 ==============================
 
-MC_CLEAR and ``halt_i`` stop both halves at once. Every product and load in
-flight is dropped and writes no further word. The slot table, both contexts
-of both halves, the files, running sums, M and N' registers, result buffers
-and the lane, column and quotient pipelines are zeroed within 32 cycles. A
-CLEAR then pulses ``done_o`` on all four slots. A halt pulses none, and
-``idle_o`` is high once the wipe has ended and stays high while ``halt_i``
-is held. A command offered during a halt is not accepted, and ``done_o`` is
-low in every cycle in which ``halt_i`` is high. A halt during a CLEAR's wipe
-cancels that CLEAR's done pulses, and the wipe runs to its end.
-Read data of grants given before the wipe started is dropped when it
-returns, and an assertion checks that no file is written during the wipe
-with anything but zero.
+MC_CLEAR empties every waiting place in the cycle it is accepted and stops
+both halves. Products and loads in flight are dropped and select no further
+row. Results whose last row was selected before the CLEAR keep their place in
+the write-back queue, and the wipe starts in the cycle after the queue is
+empty. The end of compute waits on ``idle_o``, which stays low while a
+write-back is queued, so a job's results are in operand memory before its
+store stage reads them.
+
+``halt_i`` stops everything at once. Waiting places are emptied, products,
+loads and queued write-backs are dropped and write no further word, and the
+wipe starts. A change of ``owner_map_i`` empties every waiting place and
+every store in the cycle it is seen (section 2).
+
+The wipe zeroes the slot table, both contexts of both halves, the files,
+running sums, M and N' registers, the result stores and their tags, and the
+lane, column and quotient pipelines within 32 cycles. A CLEAR then pulses
+``done_o`` on all four slots. A halt pulses none, and ``idle_o`` is high once
+the wipe has ended and stays high while ``halt_i`` is held. A command offered
+during a halt is not accepted, and ``done_o`` is low in every cycle in which
+``halt_i`` is high. A halt during a CLEAR cancels that CLEAR's done pulses,
+and the wipe runs to its end. Read data of grants given before the wipe
+started is dropped when it returns, and an assertion checks that no file is
+written during the wipe with anything but zero.
 
 Every sequencer state of both halves and the command and write-back states
 have complement-encoded copies, which leave through ``state_chk_o`` and are
@@ -378,33 +558,50 @@ stay complementary and a flipped bit in either state shows.
 The ports of pri_mont are listed below. Operand-memory types are those of
 the array's compute-side port in the package.
 
-=================  =====  =====================================================
-Port               Dir    Description
-=================  =====  =====================================================
-cmd_valid_i        in     command offered
-cmd_ready_o        out    command accepted in this cycle (section 3.2)
-cmd_i              in     ``mont_cmd_t``
-slot_busy_o[3:0]   out    slot busy (section 3.2)
-done_o[3:0]        out    done pulse per slot (section 3.4)
-owner_map_i[3:0]   in     owner of each slot, written at compute start
-halt_i             in     stop and wipe (section 6)
-idle_o             out    no command, product, write-back or wipe in progress
-opmem_req_o        out    one request per bank and cycle, bank b at addresses
-                          with low bits b
-opmem_gnt_i        in     grant per bank in the cycle of the request
-opmem_rsp_i        in     read data two cycles after the grant
-fault_o            out    ST_SLOT_OWNER pulse (section 3.3)
-state_chk_o        out    complement-encoded state copies
-=================  =====  =====================================================
+=====================  =====  =================================================
+Port                   Dir    Description
+=====================  =====  =================================================
+cmd_valid_i            in     command offered
+cmd_ready_o            out    command accepted in this cycle (section 3.2)
+cmd_i                  in     ``mont_cmd_t``
+place_busy_o[3:0]      out    waiting place occupied (section 3.2)
+slot_busy_o[3:0]       out    slot busy (section 3.2)
+read_pending_o[3:0]    out    memory sources not yet read (section 3.2)
+done_o[3:0]            out    done pulse per slot (section 3.5)
+chain_o                out    ``mont_chain_status_t``: stored, running and
+                              waiting tag of every slot (section 10.2)
+malu_chain_i           in     ``malu_chain_status_t``: the same for pri_malu
+malu_read_o            out    ``chain_read_t``, row request into the ALU's
+                              store
+malu_row_i             in     ``chain_row_t``, the requested row, in the
+                              cycle after the request
+alu_read_i[2:0]        in     ``chain_read_t``, pri_malu's row requests into
+                              the array's stores
+alu_row_o[2:0]         out    ``chain_row_t``, the requested rows, in the
+                              cycle after the request
+owner_map_i[3:0]       in     owner of each slot, written at compute start
+halt_i                 in     stop and wipe (section 6)
+idle_o                 out    no command, product, write-back or wipe in
+                              progress
+opmem_req_o            out    one request per bank and cycle, bank b at
+                              addresses with low bits b, write parity given
+opmem_gnt_i            in     grant per bank in the cycle of the request
+opmem_rsp_i            in     read data two cycles after the grant
+fault_o                out    ST_SLOT_OWNER or ST_OPMEM_PARITY pulse
+                              (section 3.4)
+state_chk_o            out    complement-encoded state copies
+=====================  =====  =================================================
 
 8 Internal Split
 ================
 
-pri_mont holds the front end (command check, slot table, operand reader,
-write-back arbiter, result buffers, done and wipe sequencing) and two
-instances of the half engine ``pri_mont_half``. The signals between them are
-listed below, per half. Word ports are four wide, port p carrying words
-whose index is p mod 4.
+pri_mont holds the front end and two instances of the half engine
+``pri_mont_half``. The front end is split into the command unit (checks, slot
+table, waiting places, tags and start), the operand reader (rows from operand
+memory and from the stores) and the write unit (result stores, write-back
+queue, forwarding). The signals between the front end and a half are listed
+below. Every half has its own load port. Word ports are four wide, port p
+carrying words whose index is p mod 4.
 
 =======================  =====  ==============================================
 Signal                   Dir    Meaning (seen from the half)
@@ -419,61 +616,244 @@ start_i                  in     start the context's operation
 start_context_i          in     context started
 start_op_i               in     N' or product
 start_words_i            in     s
-result_valid_o           out    four result words ready
+result_valid_o           out    four result words selected
 result_context_o         out    context of the words
 result_index_o           out    index of the first of the four words
 result_data_o[3:0]       out    words, beyond s zero
-result_ready_i           in     the four words were taken
-done_o[1:0]              out    N' stored, or the last result words taken
+result_parity_o[3:0]     out    even parity of each word, generated at the
+                                final select
+result_ready_i           in     the four words were taken, always high
+done_o[1:0]              out    N' stored, or the last result row selected
 busy_o[1:0]              out    context running
 idle_o                   out    nothing running and no wipe in progress
 state_o, state_n_o       out    sequencer states and complements
 =======================  =====  ==============================================
 
 The front end writes a context only when the context is not running, except
-for the words of the product it has just started (section 5.1). The half
+for the words of the operation it has just started (section 5.1). The half
 counts the A and B words written to a context since its last start, in index
 order, and issues a group only when its words have arrived. Words written in
-the cycle of ``start_i`` or later count. The half registers ``start_i`` and
-the words once, and ``busy_o`` of the context is high from the cycle after
-``start_i``. The front end raises ``start_i`` in the cycle after acceptance,
-before the first word of the command reaches the half, for MOD_LOAD as for
-products.
+the cycle of ``start_i`` or later count. ``busy_o`` of a context is high from
+the cycle after ``start_i`` and falls in the cycle after the last result row
+is selected, and ``start_i`` for that context may come in that cycle. The
+front end raises ``start_i`` in the cycle the command starts, two cycles
+before the first row of the command reaches the half.
 
 For N' the half waits for the low four words of N, and ``done_o`` pulses
-once N' is stored and every word of N has arrived. For a product
-``done_o`` pulses in the cycle after the last result words were taken. The
-state output holds the sequencer state of context 0 in bits 3:0 and of
-context 1 in bits 7:4, the result port in bits 14:8 and the wipe in bit 15.
-A wipe runs for 16 cycles after ``wipe_i``. Words offered during it are
-dropped, and the lanes take zero operands so that the multiplier and column
-pipelines are zero when it ends.
+once N' is stored and every word of N has arrived. The state output holds
+the sequencer state of context 0 in bits 3:0 and of context 1 in bits 7:4,
+the result port in bits 14:8 and the wipe in bit 15. A wipe runs for 16
+cycles after ``wipe_i``. Words offered during it are dropped, and the lanes
+take zero operands so that the multiplier and column pipelines are zero when
+it ends.
 
 9 Budgets
 =========
 
-The budgets below are those of Primrose-PKA Architecture, section 11, with
-the figures measured by ``make test-pri_mont``. Cycles count from the
-accepting clock edge to the done pulse, with no grant refused.
+The budgets below are those of Primrose-PKA Architecture, section 11. L_m
+counts from the cycle of the producer's last selected row to the cycle of
+the consumer's own last selected row, with no grant refused. The measured
+column holds the figures of ``make test-pri_mont`` for the design before
+chained issue, which counted from the accepting clock edge to the done
+pulse. Section 10.6 gives the account of each item in the chained design.
 
 =========================================================  ========  ========
 Item                                                       Budget    Measured
 =========================================================  ========  ========
-L_m, s = 4, one half, one operand forwarded                32        54
-Quotient loop per block (product at s = 8 less s = 4)      21        34
-PAIR at s = 16 on context 0 and on context 1, both done    150       192
-PAIR at s = 16, sixteen steps on both contexts, per step             183.6
+L_m, s = 4, inside a chain of dependent products           40        54
+Quotient loop per block, s up to 8                         21        34
+Quotient loop per block, s of 9 or more                    24        31
+PAIR step at s = 16, p and q on two contexts, both         150       183.6
 MOD_LOAD at any s (s = 4 and s = 64)                       100       95
 =========================================================  ========  ========
 
-A single product on one context takes 156 cycles at s = 16, 313 at s = 32
-and 1,097 at s = 64 in the same run.
+The earlier figures were measured as follows: L_m with one operand forwarded
+by address, the quotient loop at s up to 8 as a product at s = 8 less one at
+s = 4, at s of 9 or more as the block period of one context at s = 16 in
+``make test-pri_mont_half``, and the PAIR step over sixteen steps on both
+contexts, each context taking its next PAIR once its slots were free. A
+single product on one context took 156 cycles at s = 16, 313 at s = 32 and
+1,097 at s = 64 in the same run. An RSA-2048 CRT job, which runs 1,089
+ladder steps of one PAIR on each context, took 240,219 compute cycles in
+``make test-pri_compute-long`` against its target of 220,000. A measured miss
+is listed in the known issues with its figure.
 
-The review of this specification (Primrose-PKA Design Review Findings,
-section 2) recomputed the first three items from the latencies above: at
-least 33 cycles for L_m, 29 for the quotient loop at s of 8 or more, and
-about 167 for the PAIR step, because each half issues 144 lane cycles for
-it. The budgets stand. A measured miss is listed in the known issues with
-its figure. An RSA-2048 CRT job, which runs 1,089 ladder steps of one PAIR on
-each context, takes 240,219 compute cycles in
-``make test-pri_compute-long`` against its target of 220,000.
+10 Chained Issue
+================
+
+10.1 Tags
+---------
+
+Every result of the array and of pri_malu carries a tag of eight bits,
+``chain_tag_t``, whose fields are listed below.
+
+==========  ====  ============================================================
+Field       Bits  Meaning
+==========  ====  ============================================================
+owner       1     issuing sequencer (``owner_e``)
+producer    3     ``chain_producer_e``: CP_SLOT0 to CP_SLOT3 (0 to 3) for an
+                  array slot, CP_ALU (4) for pri_malu, 5 to 7 unused
+seq         4     sequence number given by the owner
+==========  ====  ============================================================
+
+A product takes the tag (``owner``, slot, ``seq``) of its command. An MC_PAIR
+on context c produces (``owner``, c, ``seq``) on half 0 and (``owner``,
+2 + c, ``seq``) on half 1. pri_malu gives its results the tag (``owner``,
+CP_ALU, ``seq``) of its own command.
+
+Sequence numbers belong to the owner, which keeps one four-bit counter per
+producer it issues to and increments it, modulo 16, with every command that
+produces there. A slot has at most three live results (stored, running and
+waiting), so a counter that wraps never names a live result again. The array
+checks this: a product whose ``seq`` equals a tag stored, running or waiting
+on one of its slots is a fault (section 3.4). The counters start at zero with
+every job, because a CLEAR, a halt and a change of ``owner_map_i`` empty every
+store and place.
+
+10.2 Chained sources
+--------------------
+
+A chained source (``chain`` set) names two candidate producers and a pick.
+A source with one producer names it twice. The command starts only when both
+candidates are held (section 3.3), and every row of the source is then read
+from the store of ``candidate[pick]``. In every cycle a waiting command
+classifies each candidate against its producer:
+
+* held: the producer's stored tag is valid and equal,
+* coming: it equals the tag of the product running on the producer slot,
+  which has not selected its last row, or of the command waiting in its
+  place (for CP_ALU, of pri_malu's running or waiting command),
+* otherwise it names no result, and the command is dropped with
+  ST_SLOT_OWNER.
+
+A result is named only by a command accepted after the command that
+produces it. A producer on the other port (pri_malu for an array command,
+the array for an ALU command) must have been accepted in an earlier cycle,
+because each unit sees the other's tags one cycle late. A candidate CP_ALU
+on a product above 16 words names no result, because the ALU keeps results
+of up to 16 words.
+
+The status ``chain_o`` gives, for every slot, the stored, running and
+waiting tag, each with a valid bit (``chain_ref_t``), from registers. The
+stored tag of slot k becomes valid, with the new tag, in the cycle after its
+last select, so a testbench sees the last select of a product as the cycle
+before that change. A faulted command shows on ``fault_o`` with
+ST_SLOT_OWNER in the cycle after the check that failed.
+
+10.3 Result lifetime and the issuers' rules
+-------------------------------------------
+
+A stored result can be copied from the cycle after its last select until the
+first row of its slot's next result is selected. The consumer pulls: it
+copies the words when it starts, and nothing makes the producer wait for it.
+The issuers keep the following rules, and the array checks each one:
+
+1. A command that names a result is offered after the producing command was
+   accepted, in a later cycle when the producer is on the other unit.
+2. Every command that names a stored result starts before the first row of
+   the next result of the producing slot is selected. Assertion
+   ``MontStoreLive`` fires when that row is selected while a waiting command
+   still names the old tag or a started command still has rows to copy from
+   it. The command then finds the tag gone at its start and faults, so a
+   broken rule fails the job and never gives a wrong operand.
+3. An operand-memory word that a waiting or started command reads from
+   memory is not written by a later command until ``read_pending_o`` of the
+   reading slot falls (section 5.1).
+4. A result is checked (verify-after-sign, the below-modulus compare, the
+   curve rechecks, the X25519 zero test) from operand memory after its
+   write-back, never from a store, so a flipped bit between the chain and
+   operand memory is caught.
+
+In a ladder on one context, step k + 1 names both results of step k and is
+the next product on both slots, so rule 2 holds by itself. In crossed chains,
+a consumer on another slot must be the next command there or wait behind a
+product that ends before the producer slot's next product selects.
+
+10.4 The ALU
+------------
+
+pri_malu takes array results and gives its own the same way. Its side is
+specified in section 11, and the ports that join the two units are listed
+below. A row port is driven from a register of the requester in cycle t,
+the owner of the store answers from its row multiplexer in the same cycle,
+and the requester registers the row at the end of t.
+
+=====================  ======================================================
+Port of pri_mont       Meaning
+=====================  ======================================================
+alu_read_i[j]          ``chain_read_t`` from pri_malu for its source j (a, b,
+                       c): valid, slot (store), row
+alu_row_o[j]           the four words and parity bits of that row
+malu_read_o            ``chain_read_t`` into pri_malu's store: valid, entry
+                       (store bit 0), row
+malu_row_i             the four words and parity bits of that row
+chain_o                stored, running and waiting tags of the four slots
+malu_chain_i           stored tags of pri_malu's two entries, its running and
+                       its waiting tag
+=====================  ======================================================
+
+10.5 Constant time
+------------------
+
+Which sources are chained is fixed by the step program, never found by
+comparing addresses. In a ladder the secret bit drives ``pick``, and it
+selects between the program's two candidates in one multiplexer stage, on
+the tag registered with the command at its start. The start waits for both
+candidates, whichever is picked, so a consumer starts a fixed number of
+cycles after the later of the two. Every row takes two cycles from its
+request to the consumer whether it comes from the own half, the other half,
+pri_malu or operand memory, and rows of stores never wait. Whether a row of
+B and a row of C share a cycle depends only on the ``chain`` bits. Both halves
+of a pair start together, and write-backs leave in the order of their last
+selects. The cycles and the operand-memory traffic of a step therefore do
+not depend on the bit.
+
+10.6 Cycle accounts
+-------------------
+
+The account below follows one chained MC_MUL at s = 4 whose A is the result
+of the product before it on the same slot and whose B comes from operand
+memory. Cycle P is the cycle of the producer's last selected row.
+
+=========  ===================================================================
+Cycle      Event
+=========  ===================================================================
+P          last row of the producer selected and written into its store
+P + 1      stored tag valid, the consumer starts, ``start_i``, row 0 of B
+           requested from operand memory
+P + 2      row 0 of A requested from the store
+P + 3      row 0 of B on the half's load port
+P + 4      row 0 of A on the half's load port, first block in the files
+P + 5      the half's own latency from here to the last select (section 4)
+=========  ===================================================================
+
+The front end takes three cycles from the producer's last select to the
+first row on the consumer's load port, and the budget of 40 leaves the half
+37 cycles from that row to its last select. The half engine of section 4
+takes 49 cycles from the first row on its load port to its last select at
+s = 4 (``make test-pri_mont_half``: 50 cycles from start to done, with row 0
+of B in the start cycle), so the chained L_m sums to 52 with it and misses
+the budget by 12 cycles, all of them in the half.
+
+The quotient loop per block runs inside the half and takes nothing from the
+front end. Its account is that of section 4, against 21 cycles at s up to 8
+and 24 at s of 9 or more.
+
+The ladder step at s = 16 runs one MC_PAIR on context 0 (p) and one on
+context 1 (q), the q step started half a step after the p step. A step of
+one context starts in the cycle after the last select of its previous step
+(both halves select their last rows in the same cycle, because they run the
+same pattern). Both B and C are chained, so the rows go in 1 + 4 + 3 = 8
+cycles: row 0 of B and C at P + 1, rows 0 to 3 of A at P + 2 to P + 5 and
+rows 1 to 3 of B and C at P + 6 to P + 8. The first block is in the files of
+both halves at the end of P + 4. A step of one context therefore lasts 3
+cycles of the front end and the half's latency at s = 16 with the other
+context running beside it, and both ladders advance one step in that time.
+The budget of 150 leaves the half 147 cycles. A half issues 144 lane cycles
+a step for the two products (72 each, with the top cycles of the last M*N
+pass on the tail adders), so the lanes may idle for at most 3 cycles a step
+and the other context must cover every front-end and quotient-loop gap of
+this one. With the half of section 4 (182 cycles from start to done for a
+product at s = 16 beside one on the other context, ``make
+test-pri_mont_half``) the step sums to about 184 cycles, a miss of about 34
+cycles, all in the half.
