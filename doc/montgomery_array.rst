@@ -245,7 +245,8 @@ when any of the following holds:
 * a candidate's owner differs from the command's owner, its producer is an
   array slot with another owner in ``owner_map_i``, or its producer code is
   above CP_ALU,
-* a candidate names no result of its producer (section 10.2),
+* a candidate names no result of its producer (section 10.2), or a held
+  candidate of an array slot holds a result of another s than the command,
 * a product's ``seq`` equals the tag of a result stored, running or waiting
   on a slot it will produce on (section 10.1).
 
@@ -701,12 +702,13 @@ on context c produces (``owner``, c, ``seq``) on half 0 and (``owner``,
 2 + c, ``seq``) on half 1. pri_malu gives its results the tag (``owner``,
 CP_ALU, ``seq``) of its own command.
 
-Sequence numbers belong to the owner, which keeps one four-bit counter per
-producer it issues to and increments it, modulo 16, with every command that
-produces there. A slot has at most three live results (stored, running and
-waiting), so a counter that wraps never names a live result again. The array
-checks this: a product whose ``seq`` equals a tag stored, running or waiting
-on one of its slots is a fault (section 3.4). The counters start at zero with
+Sequence numbers belong to the owner, which keeps one four-bit counter for
+its array commands and increments it, modulo 16, with every MC_MUL and
+MC_PAIR it issues. A slot has at most three live results (stored, running and
+waiting), so an owner has at most 12 on its slots, and a counter that wraps
+never names a live result again. The array checks this: a product whose
+``seq`` equals a tag stored, running or waiting on one of its slots is a
+fault (section 3.4). The counters start at zero with
 every job, because a CLEAR, a halt and a change of ``owner_map_i`` empty every
 store and place.
 
@@ -759,7 +761,11 @@ The issuers keep the following rules, and the array checks each one:
 3. An operand-memory word that a waiting or started command reads from
    memory is not written by a later command until ``read_pending_o`` of the
    reading slot falls (section 5.1).
-4. A result is checked (verify-after-sign, the below-modulus compare, the
+4. A product's destination is read from operand memory, or written by
+   another command, only after the product's done pulse, because its
+   write-back follows the chain. Before that pulse the result is named by
+   its tag.
+5. A result is checked (verify-after-sign, the below-modulus compare, the
    curve rechecks, the X25519 zero test) from operand memory after its
    write-back, never from a store, so a flipped bit between the chain and
    operand memory is caught.
