@@ -166,8 +166,9 @@ high, ``halt_i`` is low, no CLEAR or wipe is in progress and the waiting
 place of every slot the command names is empty: the slot of an MC_MUL or
 MC_MOD_LOAD, both slots of the context of an MC_PAIR or of an MC_MOD_LOAD
 with ``both_halves``. The command then occupies those places. A place is
-empty from the cycle after its command starts (section 3.3) or is dropped,
-so a command accepted in cycle t can start in cycle t + 1 at the earliest.
+empty from the cycle after its command is launched (section 3.3) or
+dropped, so a command accepted in cycle t can be launched in cycle t + 1 at
+the earliest.
 MC_CLEAR uses no place and is accepted whenever no wipe is in progress.
 
 ``cmd_ready_o`` depends only on registered state and on the ``op``, ``slot``
@@ -203,25 +204,26 @@ when the operand reader is busy.
 3.3 Start
 ---------
 
-A waiting command starts in the first cycle t in which all of the following
-hold:
+A waiting command is launched in the first cycle D in which all of the
+following hold:
 
 1. no CLEAR, wipe or halt is in progress,
-2. every slot the command names is idle in t: its last product selected its
-   last result row in cycle t - 1 or earlier and no MOD_LOAD runs on it, and
-   for an MC_MOD_LOAD that unloads the other context of its half, that
-   context is idle too,
-3. every candidate of every chained source is held in its store in cycle t
-   (section 10.2),
-4. the operand reader is free in t, that is it requested the last row of the
-   previously started command in t - 1 or earlier,
-5. no waiting command accepted earlier meets 1 to 4 in t.
+2. every slot the command names selects the last result row of its product
+   in D or has done so earlier, and runs no MOD_LOAD, and for an MC_MOD_LOAD
+   that unloads the other context of its half, that context is idle too,
+3. every candidate of every chained source is held in its store in D, or its
+   last row is selected in D (section 10.2),
+4. the operand reader has read or requested every row of the previously
+   launched command before D,
+5. no waiting command accepted earlier meets 1 to 4 in D.
 
-Both halves of an MC_PAIR start in the same cycle. In the cycle of the start
-the front end raises ``start_i`` of the half or halves and the operand reader
-requests the command's first row. A command on its producer's own slot,
-whose other sources are held or read from memory, therefore starts in the
-cycle after the producer's last select.
+The command starts in cycle S = D + 1 when the first row of its order
+(section 5.1) is chained, and in S = D + 2 when that row comes from operand
+memory. In S the front end raises ``start_i`` of the half, or of both halves
+of an MC_PAIR, and the first row is on the load port. A command on its
+producer's own slot, with a chained first row, therefore starts in the cycle
+after the producer's last select. The place of the command is empty from
+D + 1.
 
 3.4 Faults
 ----------
@@ -418,8 +420,8 @@ to about 20 cycles.
 5.1 Operand delivery
 --------------------
 
-The operand reader serves one started command at a time. It delivers one row
-of four words a cycle, word i of an operand on port i mod 4, in a fixed
+The operand reader serves one launched command at a time. It delivers one
+row of four words a cycle, word i of an operand on port i mod 4, in a fixed
 order:
 
 * MC_MUL: row 0 of B, every row of A, then rows 1 and up of B,
@@ -427,16 +429,20 @@ order:
   halves, then rows 1 and up of B and C,
 * MC_MOD_LOAD: every row of N, to one half or to both.
 
-A row of B and the same row of C take one cycle when both sources are
-chained, and two cycles, B first, otherwise. A row of a chained source is
-read from the result store of the candidate that ``pick`` selects, and a row
-of a memory source is requested from operand memory. Either way the words of
-a row requested in cycle t are on the half's load port in cycle t + 2, so
-which path a row takes never changes when it arrives. Rows are requested in
-order, and a row is requested only after every earlier row of its command.
-Memory rows have the array's operand-memory port ahead of the write-back
-(section 5.3), so a starting command never waits for a write-back. A refused
-bank is requested again in the next cycle. Store rows never wait.
+When A is chained and B (or B and C) comes from operand memory, row 0 of A
+goes first and row 0 of B second. A row of B and the same row of C take one
+cycle when both sources are chained, and two cycles, B first, otherwise.
+
+Row j of the order is on the half's load port in cycle S + j. A chained row
+is read in cycle S + j - 1 from the store of the candidate that ``pick``
+selects, through the store's row port (section 5.2), and held for one cycle
+in the reader's row register. A memory row is requested from operand memory
+in cycle S + j - 2 and its read data goes to the load port as it returns.
+Which path a row takes therefore never changes when it arrives. Memory rows
+have the array's operand-memory port ahead of the write-back (section 5.3),
+so a starting command never waits for a write-back. A refused bank is
+requested again in the next cycle, and only the words of its port arrive
+later. Store rows never wait.
 
 A half starts a product when the first block of its B and the first four
 words of A are in its files, and a group waits while its words have not
@@ -477,11 +483,13 @@ store checks it, and the write-back carries it into operand memory unchanged,
 so a flipped bit between the select and operand memory is caught by the read
 that next takes the word.
 
-A store is read through registered row ports. The requester drives a
-registered row address, the store's row multiplexer serves it in the next
-cycle and the requester registers the multiplexer output. The array's
-operand reader has two such ports (the second for the C rows of a pair), and
-pri_malu has three (section 10.4).
+A store is read through row ports. The requester drives the slot and row
+from its registers, the store answers in the same cycle and the requester
+registers the row at the end of that cycle. A port writes through: a row
+that is selected in the cycle it is read is returned from the half's result
+port, as the store will hold it. The array's operand reader has two such
+ports (the second for the C rows of a pair), and pri_malu has three (section
+10.4). Every multiplexer on the read path ends in the requester's register.
 
 5.3 Write-back
 --------------
@@ -721,7 +729,8 @@ candidates are held (section 3.3), and every row of the source is then read
 from the store of ``candidate[pick]``. In every cycle a waiting command
 classifies each candidate against its producer:
 
-* held: the producer's stored tag is valid and equal,
+* held: the producer's stored tag is valid and equal, or the producer
+  selects the last row of that result in this cycle,
 * coming: it equals the tag of the product running on the producer slot,
   which has not selected its last row, or of the command waiting in its
   place (for CP_ALU, of pri_malu's running or waiting command),
@@ -736,10 +745,11 @@ on a product above 16 words names no result, because the ALU keeps results
 of up to 16 words.
 
 The status ``chain_o`` gives, for every slot, the stored, running and
-waiting tag, each with a valid bit (``chain_ref_t``), from registers. The
-stored tag of slot k becomes valid, with the new tag, in the cycle after its
-last select, so a testbench sees the last select of a product as the cycle
-before that change. A faulted command shows on ``fault_o`` with
+waiting tag, each with a valid bit (``chain_ref_t``), from registers, and a
+``last`` bit that is high in the cycle in which the slot selects the last
+row of its running product. The stored tag of slot k becomes valid, with the
+new tag, in the cycle after that, so a testbench sees the last select of a
+product as the cycle in which ``last`` is high. A faulted command shows on ``fault_o`` with
 ST_SLOT_OWNER in the cycle after the check that failed.
 
 10.3 Result lifetime and the issuers' rules
@@ -780,22 +790,25 @@ product that ends before the producer slot's next product selects.
 
 pri_malu takes array results and gives its own the same way. Its side is
 specified in section 11, and the ports that join the two units are listed
-below. A row port is driven from a register of the requester in cycle t,
-the owner of the store answers from its row multiplexer in the same cycle,
-and the requester registers the row at the end of t.
+below. Each row port follows section 5.2: the requester drives it from its
+registers in cycle t, the owner of the store answers in the same cycle,
+writing through a row selected in t, and the requester registers the row at
+the end of t.
 
 =====================  ======================================================
 Port of pri_mont       Meaning
 =====================  ======================================================
 alu_read_i[j]          ``chain_read_t`` from pri_malu for its source j (a, b,
-                       c): valid, slot (store), row
+                       c): valid, slot, row
 alu_row_o[j]           the four words and parity bits of that row
-malu_read_o            ``chain_read_t`` into pri_malu's store: valid, entry
-                       (store bit 0), row
+malu_read_o            ``chain_read_t`` into pri_malu's store: valid, entry,
+                       row
 malu_row_i             the four words and parity bits of that row
-chain_o                stored, running and waiting tags of the four slots
-malu_chain_i           stored tags of pri_malu's two entries, its running and
-                       its waiting tag
+chain_o                stored, running and waiting tags and the ``last`` bit
+                       of the four slots
+malu_chain_i           the same for pri_malu: the stored tag of each entry,
+                       the running and the waiting tag, and ``last`` with the
+                       tag of the result whose last word is selected
 =====================  ======================================================
 
 10.5 Constant time
@@ -804,11 +817,13 @@ malu_chain_i           stored tags of pri_malu's two entries, its running and
 Which sources are chained is fixed by the step program, never found by
 comparing addresses. In a ladder the secret bit drives ``pick``, and it
 selects between the program's two candidates in one multiplexer stage, on
-the tag registered with the command at its start. The start waits for both
+the candidate tags registered with the command. The launch waits for both
 candidates, whichever is picked, so a consumer starts a fixed number of
-cycles after the later of the two. Every row takes two cycles from its
-request to the consumer whether it comes from the own half, the other half,
-pri_malu or operand memory, and rows of stores never wait. Whether a row of
+cycles after the later of the two. Every chained row is read through the
+same kind of row port and register, whether it comes from the own half, the
+other half or pri_malu, and lands one cycle after it is read. Whether a
+candidate's row is still on its result port or already in its store follows
+from the program's schedule, not from the bit. Rows of stores never wait. Whether a row of
 B and a row of C share a cycle depends only on the ``chain`` bits. Both halves
 of a pair start together, and write-backs leave in the order of their last
 selects. The cycles and the operand-memory traffic of a step therefore do
@@ -824,42 +839,37 @@ memory. Cycle P is the cycle of the producer's last selected row.
 =========  ===================================================================
 Cycle      Event
 =========  ===================================================================
-P          last row of the producer selected and written into its store
-P + 1      stored tag valid, the consumer starts, ``start_i``, row 0 of B
-           requested from operand memory
-P + 2      row 0 of A requested from the store
-P + 3      row 0 of B on the half's load port
-P + 4      row 0 of A on the half's load port, first block in the files
-P + 5      the half's own latency from here to the last select (section 4)
+P          last row of the producer selected, the consumer is launched, its
+           row 0 of A read through the store's port from the result port,
+           row 0 of B requested from operand memory
+P + 1      consumer starts, ``start_i``, row 0 of A on the half's load port
+P + 2      row 0 of B on the half's load port, first block in the files
+P + 40     the consumer's last row selected, 39 cycles after ``start_i``
 =========  ===================================================================
 
-The front end takes three cycles from the producer's last select to the
-first row on the consumer's load port, and the budget of 40 leaves the half
-37 cycles from that row to its last select. The half engine of section 4
-takes 49 cycles from the first row on its load port to its last select at
-s = 4 (``make test-pri_mont_half``: 50 cycles from start to done, with row 0
-of B in the start cycle), so the chained L_m sums to 52 with it and misses
-the budget by 12 cycles, all of them in the half.
+The front end adds one cycle, from the producer's last select to the
+consumer's ``start_i`` with its first row on the load port. The half takes
+39 cycles from ``start_i``, with its first row in that cycle and the second
+in the next, to its last select at s = 4 (section 4). The chained L_m sums to
+40, the budget.
 
 The quotient loop per block runs inside the half and takes nothing from the
-front end. Its account is that of section 4, against 21 cycles at s up to 8
-and 24 at s of 9 or more.
+front end. Its account is that of section 4: 21 cycles at s = 8 against a
+budget of 21, and 21 at s of 9 or more, at most 24 when the other context's
+loop falls in the same cycles, against a budget of 24.
 
 The ladder step at s = 16 runs one MC_PAIR on context 0 (p) and one on
 context 1 (q), the q step started half a step after the p step. A step of
-one context starts in the cycle after the last select of its previous step
-(both halves select their last rows in the same cycle, because they run the
-same pattern). Both B and C are chained, so the rows go in 1 + 4 + 3 = 8
-cycles: row 0 of B and C at P + 1, rows 0 to 3 of A at P + 2 to P + 5 and
-rows 1 to 3 of B and C at P + 6 to P + 8. The first block is in the files of
-both halves at the end of P + 4. A step of one context therefore lasts 3
-cycles of the front end and the half's latency at s = 16 with the other
-context running beside it, and both ladders advance one step in that time.
-The budget of 150 leaves the half 147 cycles. A half issues 144 lane cycles
-a step for the two products (72 each, with the top cycles of the last M*N
-pass on the tail adders), so the lanes may idle for at most 3 cycles a step
-and the other context must cover every front-end and quotient-loop gap of
-this one. With the half of section 4 (182 cycles from start to done for a
-product at s = 16 beside one on the other context, ``make
-test-pri_mont_half``) the step sums to about 184 cycles, a miss of about 34
-cycles, all in the half.
+one context is launched in the cycle of the last select of its previous
+step, which both halves reach in the same cycle because they run the same
+pattern. Both B and C are chained, so the rows go in 1 + 4 + 3 = 8 cycles:
+row 0 of B and C at S, rows 0 to 3 of A at S + 1 to S + 4 and rows 1 to 3 of
+B and C at S + 5 to S + 7, with S = P + 1. A step of one context therefore
+lasts one cycle of the front end and the half's latency at s = 16 with the
+other context running beside it, and both ladders advance one step in that
+time. A half issues 144 lane cycles a step for the two products (72 each,
+with the top cycles of the last M*N pass on the tail adders). Section 4
+estimates the step at 150 cycles, the budget, with each context leaving the
+lanes about 22 cycles between its steps, which the other context fills. The
+figures of this section are design figures. The measured ones are those of
+section 9 once the chained design is built.
