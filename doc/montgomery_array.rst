@@ -24,8 +24,8 @@ of fewer than four digits keeps only its own digits.
 Dependent products are chained inside the array. Every slot has a waiting
 place for one command behind the product it runs, and every result is kept
 with a tag in a result store of its slot. A waiting command names its chained
-sources by tag and copies them from the stores when it starts, one cycle
-after the last result word of the latest of them was selected. Results are
+sources by tag and copies them from the stores when it starts, in the
+cycle after the last result word of the latest of them was selected. Results are
 written to operand memory behind the chain, in a fixed order. Section 10
 gives the rules of chained issue.
 
@@ -645,8 +645,8 @@ order, and issues a group only when its words have arrived. Words written in
 the cycle of ``start_i`` or later count. ``busy_o`` of a context is high from
 the cycle after ``start_i`` and falls in the cycle after the last result row
 is selected, and ``start_i`` for that context may come in that cycle. The
-front end raises ``start_i`` in the cycle the command starts, two cycles
-before the first row of the command reaches the half.
+front end raises ``start_i`` in the cycle the command starts, the cycle in
+which the first row of its order is on the load port.
 
 For N' the half waits for the low four words of N, and ``done_o`` pulses
 once N' is stored and every word of N has arrived. The state output holds
@@ -724,8 +724,8 @@ store and place.
 --------------------
 
 A chained source (``chain`` set) names two candidate producers and a pick.
-A source with one producer names it twice. The command starts only when both
-candidates are held (section 3.3), and every row of the source is then read
+A source with one producer names it twice. The command is launched only when
+both candidates are held (section 3.3), and every row of the source is then read
 from the store of ``candidate[pick]``. In every cycle a waiting command
 classifies each candidate against its producer:
 
