@@ -163,140 +163,273 @@ slots of a PAIR pulse separately, each when its own result is written.
 
 The eight lanes of a half form two groups of four. Lane (g, t) multiplies a
 word of group g by digit t of the current block. Each lane has a 64x64
-multiplier of five stages built from sixteen 16x16 tiles, behind one operand
-register, so a product leaves the lane six cycles after issue.
+multiplier of five stages built from sixteen 16x16 tiles behind one operand
+register. A word read from a file reaches the column sums seven cycles after
+its issue cycle. A factor taken from a register (the low sum, N', the digits
+of M) enters the operand register directly, so products whose late factor is
+a register reach their sums six cycles after the register is loaded.
 
 Word i of an operand belongs to group i mod 2. Each group has its own files
-of 32 entries for A, B and N, and of 36 entries for the running sum S, so a
-group reads one entry of each with a multiplexer whose output is registered
-before the lanes. Context 0 uses entries from 0, and context 1 uses entries
-from 16 (A, B and N) and from 18 (S) for s of 16 or less. The A pass writes
-columns up to s + 3 before the shift, which at s = 64 needs 34 entries a
-group, so the S files are deeper than the others. Nothing reads a 64-word
-array through one multiplexer.
+of 32 entries for A, B and N, so a group reads one entry of each with a
+multiplexer whose output is registered before the lanes. Context 0 uses
+entries from 0 and context 1 entries from 16 for s of 16 or less. Nothing
+reads a 64-word array through one multiplexer. The A and B files of a
+context also take the D and T words of its final step (section 4.7),
+because the product has read both operands by then.
 
-An S entry holds the word of a column and the carry into it. A lane takes its
-operand from the registered file read, so the products of an issue cycle
-reach the column sums seven cycles after it. The A and B files of a context
-also take the D and T words of its last block (section 4.5), because the
-product has read both operands by then.
+4.2 Running sum by absolute column
+----------------------------------
 
-4.2 Passes and blocks
----------------------
+The running sum of a context is kept by absolute column. Column x holds the
+part of the sum of weight 2^(64x) as one word and the carry into it from
+column x - 1, so a column never waits for its neighbour. Each context has a
+base, the lowest live column, which starts at 0 and advances by one block
+(four columns) when the M*N pass of a block has written its four low
+columns, and by s mod 4 after the short last block of a size that is not a
+multiple of four. Every pass of block b adds into columns from 4b upward, so
+a product lands on the same entry whatever the cycle in which it arrives, and
+the file never shifts.
+
+The live columns of a context run from the base to the top column of the A
+pass issued ahead (section 4.4), s + 9 columns at most. Each group keeps them
+in a ring of 40 entries (context 0, s up to 64) or 20 entries (each context,
+s up to 16), column x in group x mod 2 at entry (x / 2) modulo the ring
+size. A column that no pass has written reads as zero (section 4.4).
+
+A column sum adds the old word and carry, the product halves of the row that
+fall on the column and the chain carry of its pass, in a 3:2 tree of at most
+three levels per stage, and resolves the word in two stages with no carry
+chain longer than 64 bits. A column that takes an A row and an M*N row in
+the same cycle (a lane row and a tail row, section 4.3) adds both in one
+write. Its carry field has five bits, room for the old carry, two rows of
+product halves and two chain carries.
+
+4.3 Passes, rows and tails
+--------------------------
 
 Each block of a product takes three kinds of issue cycle:
 
-1. A pass: one cycle for every two words of A, lane (g, t) taking A word
-   2c + g and digit t of B for group cycle c. The products are added into S.
-2. Q: two cycles on the same lanes for the ten partial products of S * N'.
-   The quotient sum adds them in two stages of at most 64-bit carry chains
-   and gives M.
-3. M*N pass: one cycle for every two words of N with the digits of M. The
-   columns are written four words lower, so S is divided by 2^256. The last
-   block of a product has s mod 4 digits when s is not a multiple of four,
-   keeps only those digits of M and shifts by that many words, so the
-   product divides by R = 2^(64s) exactly.
+1. A pass: row c takes A words 2c and 2c + 1 and the four digits of the
+   block of B, so it writes columns 4b + 2c and 4b + 2c + 1.
+2. Q: two cycles on the same lanes for the ten partial products of
+   S * N', where S is the low sum of the block (section 4.5).
+3. M*N pass: row c takes N words 2c and 2c + 1 and the four digits of M, and
+   writes the same columns as row c of the A pass of the block. The short
+   last block keeps only its s mod 4 digits of M.
 
-After the A pass, a low-sum unit resolves columns 0 to 3 of S into four
-plain words in two stages with 64-bit carry chains, and Q takes them. The
-columns that the M*N pass drops sum to 0 or to exactly the weight of the
-block, so their carry into the new column 0 is one when any of their words
-or carries is nonzero. The low-sum unit adds that carry into the new column
-0.
+A pass has ceil(s / 2) operand rows and two or three tail rows above them,
+which retire the top columns from the products of the last two operand rows
+and the chain carry. Each context has a pair of tail adders that retire the
+tail rows in the three cycles after the last operand row arrives, through
+ports of their own on the running-sum files, while the lanes serve other
+work. This holds for every pass, the M*N pass of the last block included.
+The column sums keep the last two rows of products and the chain carry of
+one A pass and one M*N pass per context, so the two passes of a context and
+the two contexts can alternate row by row.
 
-A block starts its A pass as soon as the columns it reads have been written
-by the M*N pass of the previous block. A block therefore depends on the
-previous one through the quotient and the M*N columns (the quotient loop).
-The A cycles of the next block do not wait for the end of the M*N pass. Each
-one issues between the M*N cycles of its context once the columns it reads
-are written, and it goes ahead of the M*N cycles of its own context, so the
-next low sum and quotient start while the M*N pass is still issuing. Each
-pass keeps its own rows of products and its own carry for this. The two Q
-cycles of a block issue as soon as its low sum is ready, between A cycles of
-the same block that still wait for their columns.
+Two rows of one context that write the same column are a read, a sum and a
+write of that entry, three cycles apart. The old word of a row is read in
+the cycle before its products arrive, and a column that retires in that
+cycle or in the one before goes around the file. A row is therefore issued
+only when no row of another pass of its context that writes one of its
+columns arrived in the two cycles before its own arrival, with tail rows
+counted in the cycle their adders retire them. A tail row and a lane row of
+the same columns that arrive together are summed in one write (section
+4.2). Assertion ``HalfColumnOnce`` checks that no entry takes two writes in
+one cycle and that no row reads an entry whose write is still in the column
+pipeline.
 
-A pass covers ceil((s + 5) / 2) column cycles, of which only the first
-ceil(s / 2) carry lane operands. Only those are issued. The last two or three
-cycles retire the top columns, which take products of the two previous
-cycles of the same pass. They run on a pair of tail column adders that each
-context has of its own, in the cycles right after the last operand cycle,
-while the lanes serve other work. The M*N pass of the last block is the
-exception. It issues its top cycles on the lanes, because its columns feed
-the final subtraction (section 4.5) in order. The column sums keep the last
-two rows of products of each pass of each context, so the contexts can
-alternate cycle by cycle.
+4.4 Blocks and the quotient loop
+--------------------------------
 
-Cycle c of an M*N pass waits until the columns of cycle c of the A pass are
-written, and cycle c of the next A pass waits for the columns of cycle c + 2
-of the M*N pass. Column words that retire in the cycle in which a pass cycle
-takes its old sum, or in the cycle before, go around the running-sum files,
-so a pass cycle may issue three cycles after the issue cycle whose columns
-it reads. The running-sum files of a group have three read and three write
-ports, one for the issued cycles and one for the tail adders of each
-context.
+The A pass of a block does not depend on M. The A pass of block b + 1 is
+issued as soon as the A pass of block b and the M*N pass of block b - 1 have
+issued their last operand rows and the digits of block b + 1 of B have
+arrived, so it runs ahead of the
+quotient and M*N pass of block b and fills the cycles the lanes would
+otherwise leave idle. It does not wait for the M*N columns of block b,
+because both passes add into the same absolute entries. At most one A pass
+runs ahead of the open M*N pass of a context, which is as far as the column
+sums keep their rows.
 
-4.3 Two contexts
+The low sum of block b is the four columns 4b to 4b + 3. They are complete
+when rows 0 and 1 of the A pass of block b and rows 2 and 3 of the M*N pass
+of block b - 1 have been added, whichever arrives last. The quotient loop
+is the path from one low sum to the next:
+
+1. Q takes the low sum and N' from registers in the cycle the low sum is
+   ready.
+2. The quotient sum adds the products of the first Q cycle in its first
+   stage. The second Q cycle carries two of the four partial products of
+   digit weight 3, whose low halves alone are kept, and they join the
+   second stage.
+3. M enters the operand registers of M*N rows 0 to 3 in the cycle it is
+   ready. The N words of those rows are read from the files a cycle ahead.
+4. The M*N rows that write columns 4b + 4 to 4b + 7 are rows 0 to 3, because
+   N words 0 to 7 all have products that fall there.
+5. The low sum unit takes the words of the earlier of those two rows as they
+   retire, and the 3:2 tree outputs of the last row's two columns in place of
+   their resolved words, and resolves the 256-bit sum in two stages.
+
+Every product that falls on columns 4b to 4b + 3 has been added when rows
+0 and 1 of the M*N pass of block b reach them, so their words and carries
+then sum to zero or to exactly 2^(64(4b+4)). Those rows write zero into the
+four entries, which leave the live range, and row 2 adds one into column
+4b + 4 when any of the dropped words or carries is nonzero. The A pass of a
+later block that reuses the entries therefore finds them clear.
+
+Among the rows that are ready, the issue arbiter of a half serves the
+cycles on a quotient loop first (Q, the M*N rows of the new low columns and
+a Newton step), then M*N rows, then A rows issued ahead, alternating between
+the contexts within each class. A context that issued its first Q cycle keeps
+the lanes for the second.
+
+4.5 Low sum and quotient
+------------------------
+
+The low sum and the quotient sum each resolve a 256-bit sum in two stages
+of carry-select adders over 64-bit chunks. M is the low 256 bits of the
+low sum times N', masked to the digits of the block. The digits are those of
+the digit-serial CIOS loop.
+
+4.6 Two contexts
 ----------------
 
-Each context has its own sequencer, running sum, M, N' and files. In every
-cycle the issue arbiter of the half gives the lanes to one context that has a
-cycle ready to issue, alternating when both have one. A context that issued
-its first Q cycle keeps the lanes for the second, so the ten partial products
-reach the quotient sum together. A first Q cycle or a Newton step goes ahead
-of a pass cycle of the other context, because it lies on a quotient loop. A context waiting for
-its low sum or its quotient therefore leaves the lanes to the other, which
-hides the quotient loop when both contexts run products of up to 16 words.
-Every issued cycle carries its context in a tag beside the lane pipeline, so
-the column sums write into the right running sum.
+Each context has its own sequencer, base, running sum ring, M, N' and
+files. Every issued row carries its context and pass in a tag beside the
+lane pipeline, so the column sums write into the right running sum. The
+cycle count of a product depends only on its size, the sizes of the products
+beside it and the cycles in which the commands were started, never on
+operand values.
 
-The cycle count of a product depends only on its size, the sizes of the
-products beside it and the cycles in which the commands were accepted, never
-on operand values. Issue order between the contexts follows from the same
-inputs.
-
-4.4 Running sum and columns
----------------------------
-
-The running sum is kept redundant, one word and a carry of up to four bits
-per column, so a column never waits for its neighbour. A column sum adds
-the old word and carry and the product halves that fall on it, in a 3:2
-tree of at most three levels per stage, and resolves in two stages with no
-carry chain longer than 64 bits.
-
-4.5 Final step
+4.7 Final step
 --------------
 
-The final subtraction is always computed and then selected. While the M*N
-pass of the last block retires its columns, two words a cycle, a resolve
-unit turns each column into its plain word T_i and into D_i, the word of
-T - N. For each group of two words it computes every outcome of the incoming
-carry and borrow from registered inputs, and a registered carry and borrow
-state selects among them, so the loop from one group to the next is a small
-select and no adder spans more than one word. Both T and D are kept.
-When the top column is resolved the final borrow selects T or D, and the
-selected words leave four a cycle. No adder spans more than two words.
+The final subtraction is always computed and then selected. The columns of
+T (base + s mod 4 and up, s words and the top carry) are written by the M*N
+pass of the last block. An M*N row of the last block issues only after row c
+of the A pass of that block has retired, so each column of T is complete
+when its M*N row or tail row retires. A resolve unit takes them in order
+from either adder, two columns a cycle, and turns each into its plain word
+T_i and into D_i, the word of T - N. For each group of two words it computes
+every outcome of the incoming carry and borrow from registered inputs, and a
+registered carry and borrow state selects among them, so no adder spans more
+than two words. T is written into the B file and D into the A file of the
+context.
 
-T is written into the B file and D into the A file of the context, two words
-a cycle, in the cycle after their column retires. The final borrow is known
-two cycles after the top column retires, and the first result words are
-offered two cycles later, at any size. The result port serves one context
-at a time, and a context whose result is ready while the other's words are
-leaving waits.
+The top column of T holds only the carry out of column s - 1, which the
+resolve unit takes from the chain carry of the last operand row instead of
+waiting for the last tail row. The final borrow is known two cycles after
+the last word of T is resolved. The selected words leave the files four a
+cycle, the first in the cycle after the borrow is known.
 
-4.6 N' at MOD_LOAD
+Parity of every result word is generated at the final select, from the word
+that the select has chosen, and is given with it on the result port. It is
+even parity over the 64 bits (the XOR of the word), the same parity that
+operand memory keeps beside every word, so the word and its parity travel
+together into operand memory and into the result store.
+
+The result port serves one context at a time. A context whose result is
+ready while the other's words are leaving waits.
+
+4.8 N' at MOD_LOAD
 ------------------
 
 N' starts from the inverse of the low byte of N and doubles its precision by
 y' = y * (2 + N * y) until it has 256 bits. The steps run on the lanes of the
 half being loaded, through the quotient sum, and take their issue cycles
-from the arbiter like any other work. With 64-bit digits the first 16 bits
-come from dedicated logic in three cycles, the inverse of the low byte and
-one 16-bit step. Two steps then run on lane 0 alone up to 64 bits, and two
-block steps through the quotient sum give 256 bits. Each step issues in the
-cycle the previous result arrives. Without contention MOD_LOAD takes at
-most 100 cycles from acceptance to done at any s. A running product on the
-other context of the half, or a write-back that holds the port, can add up
-to about 20 cycles.
+from the arbiter as cycles on a quotient loop. With 64-bit digits the first
+16 bits come from dedicated logic in three cycles, the inverse of the low
+byte and one 16-bit step. Two steps then run on lane 0 alone up to 64 bits,
+and two block steps through the quotient sum give 256 bits. Each step issues
+in the cycle the previous result arrives. Without contention MOD_LOAD takes
+at most 100 cycles from acceptance to done at any s. A running product on
+the other context of the half, or a write-back that holds the port, can add
+up to about 20 cycles.
+
+4.9 Result port
+---------------
+
+The half offers four selected words a cycle. Its result signals are listed
+below, seen from the half.
+
+======================  =====  ================================================
+Signal                  Dir    Meaning
+======================  =====  ================================================
+result_valid_o          out    four selected words offered
+result_context_o        out    context of the words
+result_index_o          out    index of the first of the four words
+result_data_o[3:0]      out    words, zero beyond s
+result_parity_o[3:0]    out    XOR of each word, generated at the final select
+result_ready_i          in     the four words were taken
+======================  =====  ================================================
+
+The words and their parity hold while ``result_valid_o`` is high and
+``result_ready_i`` low. Assertion ``HalfResultParity`` checks in every cycle
+that each parity bit is the XOR of its word.
+
+4.10 Cycle account
+------------------
+
+The accounts below count cycles with the operands in the files and no grant
+refused. They are design figures, and the measured figures with the make
+target that measures them are in section 9.
+
+The quotient loop of one block at s = 8 (budget 21) is listed below. It is
+the same at s = 16 when the other context leaves the lanes free.
+
+======================================================  ========
+Step                                                    Cycles
+======================================================  ========
+Low sum ready to the products of the first Q cycle      6
+Quotient sum, the second Q cycle joining stage two      3
+M ready to the issue of M*N row 3                       3
+M*N row 3 products at the column sums                   6
+Last row's columns and the low sum resolved             3
+Loop                                                    21
+======================================================  ========
+
+At s of 9 or more (budget 24) the loop has the same 21 cycles when its
+rows find the lanes free. A cycle on the loop waits only for the second Q
+cycle or a loop row of the other context, which are served first as well,
+so the loop stays within 24 when the other context's loop falls in the same
+cycles. A single product at s = 32 issues 34 lane cycles a block (16 A rows,
+two Q cycles, 16 M*N rows), so its block rate is set by the lanes and the
+loop is hidden.
+
+For the chained product, counted from ``start_i`` of the half with the
+words of B block 0 on the load port in that cycle and A words 0 to 3 in the
+next, the steps are these:
+
+======================================================  ========
+Step, s = 4                                             Cycle
+======================================================  ========
+``start_i``, B block 0 written                          0
+First A row issued                                      4
+Low sum ready (A row 1 at the column sums after 7)      15
+M ready                                                 24
+M*N row 1 issued, products at the column sums           25, 31
+Last column of T resolved                               36
+Final borrow                                            38
+First and last selected word (one row at s = 4)         39
+======================================================  ========
+
+For s up to 16 with no other work on the half, the first selected word
+follows ``start_i`` after 37 + 21 * (ceil(s / 4) - 1) + ceil(s / 2) cycles
+at most, and the last ceil(s / 4) - 1 cycles after the first (108 and 111
+at s = 16). A consumer
+started in the cycle after its producer's last select therefore has an L_m
+of 40 at s = 4 (budget 40).
+
+The PAIR step at s = 16 with the q ladder a fixed half step behind p
+(budget 150 for both) is set by the lanes. Each half issues 72 lane cycles a
+step for each context (four blocks of eight A rows, two Q cycles and eight
+M*N rows), 144 in all. A product alone takes 107 cycles from its first A row
+to its last selected word. Between its last M*N row and the first A row of
+its next step a context leaves the lanes for about 22 cycles, in which the
+other context, half a step away, has its A rows issued ahead and its M*N
+rows ready. About three of those cycles find no row ready, so the step is
+144 + 2 * 3 = 150 cycles.
 
 5 Operands and Results
 ======================
