@@ -724,3 +724,243 @@ design.
        and verify-after-sign runs as paired steps, about 207,000 cycles.
      - Pending: the cycle figures of ``make test-pri_mont`` and the
        top-level runs of RSA-2048 CRT and P-256 signing and verification.
+
+6. Chained Issue Specification Review
+=====================================
+
+The chained issue of section 5 was written into the Primrose-PKA Montgomery
+Array specification (sections 1 to 11) and the interface specification
+(sections 7.6, 7.7, 9 and 14) before its RTL, and the specification was
+then reviewed by working concrete cases through it: crossed chains on two
+slots, a chain beside a pair, sizes of 3, 9, 16, 17, 32 and 64 words, halt
+and CLEAR with commands waiting, sequence-number wrap and both values of a
+ladder bit, with every cycle account recomputed. The accounts of L_m at
+s = 4, of the quotient loop, of the 144 lane cycles of a pair step and of
+the RSA-2048 CRT table held, as did crossed chains (no deadlock) and the
+ladder candidates for both bit values. The table below records the faults
+found, the fix taken into the specification before the RTL and the test or
+run that covers each.
+
+.. list-table:: Chained issue specification review findings
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CH-01
+     - Co-Z bit of Interface Specification, section 9.6.1, issued in the
+       order of its table with one waiting place per slot and one in
+       pri_malu. A9 can be accepted only after A8 starts (107), so P8 and
+       P9, listed after it, are accepted at 108 and launched at 109 at the
+       earliest, instead of 95 and 102. P9 is on the critical path: G is
+       selected at 149, h at 156, D2 at 196 and q at 204, so the bit misses
+       its budget of 202. The X25519 step of section 9.6.2 slips the same
+       way: P5, listed after A7, launches at about 53 instead of 40, z2
+       arrives 3 cycles after the next step needs it, and the step grows.
+       The table is called the issue order, and "ready at once issue in
+       table order" does not say whether a later command may pass a
+       waiting one.
+     - high
+     - List the commands of both tables in the order of their start
+       cycles (P8 before A5, P9 before A7, P10 before A8, P11 before A9,
+       P1 before A3 and P5 before A5 in X25519), or state that the point
+       sequencer accepts a later command for a free unit while an earlier
+       one waits for pri_malu. Then recheck every start against its unit's
+       place.
+     - pri_ecc unit test that prints the accept and launch cycle of every
+       command of one co-Z bit and one X25519 step and compares them with
+       the tables; the P-256 sign figure of the top-level perf run.
+   * - CH-02
+     - ECDSA_SIGN on P-256. Interface Specification, section 9.6.1, gives
+       slot 0 to pri_ecc at the first product of XYCZ-IDBL and back to
+       pri_mexp after the ladder, and section 9.6.3 hands slot 0 over
+       after w. Montgomery Array, section 2, lets the map change only at
+       compute start with no slot busy, and every change unloads all four
+       contexts and empties every store and place. Either the change
+       unloads pri_ecc's moduli and stored results on slots 1 to 3 in mid
+       job (a command naming one faults), or the map stays as written at
+       start (three slots to pri_ecc, Architecture, section 5) and the
+       ladder takes at least 214 cycles a bit, about 82,000 cycles against
+       the sign budget of 80,000.
+     - high
+     - The map stays as written at compute start for the whole job, as
+       Architecture, section 5, has it: slots 1 to 3 to pri_ecc and slot 0
+       to pri_mexp. The co-Z program runs on three slots, and the sign
+       budget is recomputed from it (about 82,000 cycles against the
+       requirement of 90,000).
+     - P-256 sign and verify perf runs (``perf_ecdsa256`` in
+       ``make test-top``); the slot ownership assertion of the array.
+   * - CH-03
+     - Montgomery Array, section 10.1, says a wrapping four-bit counter
+       never names a live result again. A stored result stays until its
+       slot's next result, however many commands go to other slots. An
+       owner issues MC_MUL on slot 1 (seq 0), then 15 chained MC_MUL on
+       slot 0 (seq 1 to 15, a squaring chain), then MC_MUL on slot 1: its
+       seq 0 equals the stored tag of slot 1, so by section 3.4 it is
+       dropped with ST_SLOT_OWNER and a good job fails.
+     - high
+     - The owner advances its counter past every value that
+       ``chain_o`` shows as a stored, running or waiting tag of its own
+       slots (at most 12 of 16 values). Correct the claim in section 10.1.
+     - pri_mont unit test with the sequence above, and a random test of
+       long single-slot chains beside an idle slot that holds a result.
+   * - CH-04
+     - s = 9 (P-521), last block 2 keeps one digit of M. Montgomery Array,
+       section 4.4, says M*N rows 0 and 1 write zero into the four entries
+       4b to 4b + 3 (8 to 11) and add the carry into column 4b + 4 (12).
+       Section 4.7 puts T at base + s mod 4, column 9 upward, so a designer
+       following 4.4 zeroes T_0 to T_2 and adds the carry into T_3. The
+       same holds at s = 3, 5, 6, 7 and 17.
+     - medium
+     - State the short block in 4.4: its M*N pass zeroes only the s mod 4
+       low entries and adds the carry into column 4b + s mod 4.
+     - Directed all-ones tests at s = 3, 5, 9 and 17 in ``make
+       test-pri_mont``; the array proof at block size 2 with one partial
+       block.
+   * - CH-05
+     - Row ports of the chain. Montgomery Array, sections 5.2 and 10.4:
+       the store answers in the cycle of the request and the requester
+       registers the row at its end. Section 7 says ``malu_row_i`` and
+       ``alu_row_o`` carry the row in the cycle after the request. The two
+       readings differ by one cycle on every chained copy between the array
+       and pri_malu, which moves the start of P7 after A2 in the co-Z bit
+       and the L_m and L_a that a test checks.
+     - medium
+     - Keep the same-cycle answer and correct section 7, or change both
+       sections to a registered answer and add the cycle to the accounts of
+       sections 10.6 and 11.4.
+     - pri_mont and pri_malu unit tests that drive the row ports from a
+       model and check the answer cycle; the chained L_m and L_a runs.
+   * - CH-06
+     - MC_MUL at s = 14 whose A names CP_ALU. Montgomery Array, section
+       10.2, says the ALU keeps results of up to 16 words and rejects
+       CP_ALU only above 16. Section 11.3 gives entries of 12 words. The
+       array accepts the command and reads row 3 of a 12-word entry, which
+       belongs to the next entry or does not exist. Section 11.5 has no
+       check that drops an ALU command with a CP_ALU candidate above s = 12.
+     - medium
+     - Make the limit 12 in 10.2, and add to 3.4 and 11.5 a fault for a
+       CP_ALU candidate of a command above 12 words.
+     - pri_mont and pri_malu unit tests with a CP_ALU candidate at s = 12
+       (accepted) and s = 13 and 16 (dropped with ST_SLOT_OWNER).
+   * - CH-07
+     - Sequence counters. Montgomery Array, section 10.1: one counter per
+       owner for its array commands, advanced by every MC_MUL and MC_PAIR,
+       and nothing for ALU commands. Section 11.1: one counter per
+       producer, which gives the two halves of a PAIR different counts
+       although both must carry one seq. Section 11.3 places an ALU result
+       by bit 0 of its seq and needs consecutive ALU results to alternate.
+       If the owner shares one counter, ALU seq 4, MC_MUL seq 5 and ALU seq
+       6 put two consecutive ALU results in one entry, so the second
+       overwrites the first at once instead of one ALU result later, while
+       a consumer still names it.
+     - medium
+     - State in 10.1 that each owner keeps one counter for its array
+       commands and one for its ALU commands, each advanced by one per
+       command, and correct 11.1.
+     - pri_malu unit test with ALU commands interleaved with array
+       commands, checking the entry of every result.
+   * - CH-08
+     - MC_CLEAR accepted while pri_malu holds a waiting command whose
+       candidate is the product running on slot 0. The array drops the
+       product and empties its stores. By section 10.2 the ALU command now
+       names no result and faults with ST_SLOT_OWNER; by section 11.5 a
+       CLEAR empties the ALU's waiting command without a fault. pri_mont
+       has no output that tells pri_malu of a CLEAR.
+     - medium
+     - Give pri_mont a clear output to pri_malu (or say that pri_mexp
+       clears pri_malu itself), and state that a CLEAR empties the ALU's
+       place without a fault.
+     - Unit test of pri_mont and pri_malu together: CLEAR with an ALU
+       command waiting on a running product and on a stored result.
+   * - CH-09
+     - Halt during an RSA-1024 CRT (s_p = 8) while pri_malu's write queue
+       holds h of Garner. Montgomery Array, section 6, drops the array's
+       queued write-backs on halt. Section 11.5 says only that the end of
+       compute and CLEAR wait for every ALU write-back, and nothing for a
+       halt. If the ALU still writes after the window sweep passed that
+       address, h stays in operand memory of a failed job.
+     - medium
+     - State that a halt drops pri_malu's queued write-backs and its
+       write requests stop before the window is zeroized.
+     - Top-level test that halts by a parity fault during Garner and
+       reads the whole window after the job.
+   * - CH-10
+     - Slot 1 holds q at s = 16 and is idle. MC_MOD_LOAD of slot 0 at
+       s = 32 is accepted (slot 1 free) and waits behind slot 0's product.
+       The next cycle an MC_MUL on slot 1 is accepted and launched, since
+       only slot 0's place is taken. The load then waits for slot 1 and
+       unloads it, emptying a result that a chained consumer or the
+       write-back may still read. Sections 2, 3.2 and 3.3 do not say
+       whether such a MUL is refused, dropped or let run, nor whether
+       "idle" includes the write-back.
+     - medium
+     - Let such a MOD_LOAD take the place of the context it unloads as
+       well, so no command for that context is accepted until the load
+       has launched, and define idle as no product and no write-back.
+     - pri_mont unit test with the sequence above, with and without a
+       consumer of slot 1's result.
+   * - CH-11
+     - Nonce inversion of ECDSA_SIGN. Architecture, section 7, and
+       Interface Specification, section 7.6, run it in pri_mexp, beside
+       the ladder. Section 9.6.5 runs it in pri_ecc beside the Z inversion
+       after the ladder, because the ladder needs all four slots. Run
+       after the Z inversion instead of beside it, about 256 steps of 41
+       cycles add about 10,500 cycles and take P-256 signing to about
+       87,000 against the budget of 80,000.
+     - medium
+     - The nonce inversion runs in pri_mexp on slot 0 beside the ladder,
+       as Architecture, section 7, has it, and the Z inversion follows on
+       the same slot after the ladder. Section 9.6.5 is corrected.
+     - P-256 sign perf run whose trace marks both inversions.
+   * - CH-12
+     - P-521, ALU command of three groups. Montgomery Array, section 11.3,
+       uses "last group" for the top group, selected in the first pass,
+       and also says the entry's tag is set "when the last group is
+       selected". Read as the top group, the tag is set two cycles before
+       groups 0 and 1 are written, and a chained consumer copies stale
+       words.
+     - medium
+     - Say "top group" for the group of the candidate pick, and state
+       that the tag is set and ``last`` announced with the final group in
+       time (group 0 of the second pass).
+     - pri_malu unit test at s = 9 with a consumer chained on a result of
+       three groups.
+   * - CH-13
+     - RSA-2048 CRT ladder. Montgomery Array, sections 4.10 and 10.6, give
+       150 cycles a step for both ladders. Interface Specification,
+       section 7.6, counts 1,089 steps at 165 (179,685) and leaves out the
+       D = 80 cycles by which the q ladder ends after p. At 150 the ladder
+       is 163,430 cycles. A test of the step period cannot pass against
+       both figures.
+     - low
+     - Give one step figure, count the ladder as 1,089 steps plus D, and
+       say which run measures the step.
+     - ``make test-pri_mont`` PAIR-step figure and the stage trace of
+       ``make test-pri_compute-long``.
+   * - CH-14
+     - A testbench for pri_mont cannot be written from the specification:
+       ``chain_read_t``, ``chain_row_t``, ``chain_ref_t``,
+       ``mont_chain_status_t`` and ``malu_chain_status_t`` have no field
+       table or widths, and ``chain_read_t`` carries a slot in
+       ``alu_read_i`` but an entry in ``malu_read_o``.
+     - low
+     - Add a field table for each type to Montgomery Array, section 10.4,
+       with the row width (4 x 65 bits) and the slot, entry and row widths.
+     - Review of the testbench's package against the tables.
+   * - CH-15
+     - Interface Specification, section 9.6, has pri_malu accept a command
+       every four cycles at s = 4, and the co-Z account charges it (A13
+       waits for A12, 1 cycle; A6 to A8 are four apart). Montgomery Array,
+       section 11, gives no issue interval, and by section 11.2 a chained
+       command of one group holds the read stage for one cycle. A test of
+       back-to-back ALU commands has no figure to check.
+     - low
+     - Give the issue interval of pri_malu in section 11.2 (chained and
+       memory sources, by number of groups), once, and derive the point
+       accounts from it.
+     - pri_malu unit test of back-to-back chained commands at s = 4 and
+       s = 9 that checks the start cycles.
