@@ -41,12 +41,19 @@ $(FORMAL_TARGETS): formal-%: $(FORMAL_BUILD)/%.sby
 	@rm -rf $(FORMAL_BUILD)/$*
 	@depth=$$(sed -n 's/^depth[[:space:]]*//p' $<); \
 	  limit=$$(sed -n 's/^timeout[[:space:]]*//p' $<); \
+	  mode=$$(sed -n 's/^mode[[:space:]]*//p' $<); \
 	  cd $(FORMAL_BUILD) && \
 	  if $(SBY) -d $(FORMAL_BUILD)/$* $< > $(FORMAL_BUILD)/$*.log 2>&1 && \
 	     grep -q 'DONE (PASS' $(FORMAL_BUILD)/$*.log; then \
 	    grep 'summary:' $(FORMAL_BUILD)/$*.log; \
 	    echo "MEASURE formal_$*_depth $$depth"; \
-	    echo "PASS formal-$*: bounded proof to depth $$depth"; \
+	    if [ "$$mode" = prove ]; then \
+	      grep -q 'successful proof by k-induction' $(FORMAL_BUILD)/$*.log || \
+	        { echo "FAIL formal-$*: no induction result in the log"; exit 1; }; \
+	      echo "PASS formal-$*: unbounded proof by k-induction of length $$depth"; \
+	    else \
+	      echo "PASS formal-$*: bounded proof to depth $$depth"; \
+	    fi; \
 	  else \
 	    tail -n 20 $(FORMAL_BUILD)/$*.log; \
 	    status=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(FORMAL_BUILD)/$*.log); \

@@ -328,7 +328,6 @@ module fv_ring
       else if (zeroize_done) zeroize_busy_q <= 1'b0;
     end
   end
-
   // ===========================================================================
   // Job accounting
   // ===========================================================================
@@ -350,6 +349,12 @@ module fv_ring
   ring_id_t                   complete_ring;
   logic                       store_window;
   ring_index_t [ NumJobs-1:0] job_index;
+  ring_id_t    [ NumJobs-1:0] job_ring;
+  job_state_e  [ NumJobs-1:0] job_state;
+  ring_index_t [NumRings-1:0] sq_head;
+  logic        [NumRings-1:0][1:0] inflight;
+  logic                       load_turn;
+  logic                       compute_turn;
 
   assign pop           = u_ring.pop;
   assign head          = u_ring.head;
@@ -360,6 +365,12 @@ module fv_ring
   assign complete_ring = u_ring.complete_ring;
   assign store_window  = u_ring.store_turn_q;
   assign job_index     = u_ring.job_index;
+  assign job_ring      = u_ring.job_ring;
+  assign job_state     = u_ring.job_state;
+  assign sq_head       = u_ring.sq_head_q;
+  assign inflight      = u_ring.inflight_q;
+  assign load_turn     = u_ring.load_turn_q;
+  assign compute_turn  = u_ring.compute_turn_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -390,6 +401,18 @@ module fv_ring
     end
   end
 
+  // Index k places after a ring position, wrapped to the ring size. A step
+  // of zero is not masked, because a position of a ring whose size was just
+  // lowered may lie above the new mask until RESET_INDEX.
+  function automatic ring_index_t index_after(ring_index_t index, logic [1:0] steps,
+                                              ring_index_t ring_mask);
+    return (steps == '0) ? index : (index + ring_index_t'(steps)) & ring_mask;
+  endfunction
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
   logic start_in_order;
   logic start_window_free;
   logic complete_held;
@@ -418,49 +441,209 @@ module fv_ring
   // Environment assumptions
   // ===========================================================================
 
-  logic                engine_ready_q;
-  logic [NumRings-1:0] cfg_ok;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) engine_ready_q <= 1'b0;
-    else engine_ready_q <= engine_ready_q || engine_ready_i;
-  end
-
-  // Size in range and indices masked to it. RESET_INDEX only on a disabled,
-  // idle ring, and no START with ABORT in the same cycle.
-  always_comb begin
-    for (int unsigned r = 0; r < NumRings; r++) begin
-      cfg_ok[r] = ring_cfg_i[r].size_log2 >= 4'(RingSizeMin) &&
-          ring_cfg_i[r].size_log2 <= 4'(RingSizeMax) &&
-          (ring_cfg_i[r].sq_tail & ~mask[r]) == '0 &&
-          (ring_cfg_i[r].cq_head & ~mask[r]) == '0 &&
-          (!ring_ctrl_i[r].reset_index || (!ring_cfg_i[r].enable && !ring_status[r].busy)) &&
-          !(ring_ctrl_i[r].start && ring_ctrl_i[r].abort_ring);
-    end
-  end
-
-  logic [NumRings-1:0][3:0] size_q;
   logic [NumRings-1:0]      enable_q;
-  logic                     size_stable;
+  logic [NumRings-1:0]      enable_held_q;
+  logic [NumRings-1:0][3:0] size_q;
+  logic                     size_seen_q;
+  logic [NumRings-1:0]      size_dirty_q;
+  logic                     engine_ready_q;
+  logic [NumRings-1:0]      size_changed;
+  logic [NumRings-1:0]      cfg_ok;
 
+  // The register port takes at most one write every two cycles, so ENABLE
+  // holds each value for two cycles at least. SIZE is taken as changed in
+  // the first cycle after reset, when the harness has not seen it yet.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      size_q   <= '0;
-      enable_q <= '0;
+      enable_q       <= '0;
+      enable_held_q  <= '0;
+      size_q         <= '0;
+      size_seen_q    <= 1'b0;
+      size_dirty_q   <= '0;
+      engine_ready_q <= 1'b0;
     end else begin
+      engine_ready_q <= engine_ready_q || engine_ready_i;
+      size_seen_q    <= 1'b1;
       for (int unsigned r = 0; r < NumRings; r++) begin
-        size_q[r]   <= ring_cfg_i[r].size_log2;
-        enable_q[r] <= ring_cfg_i[r].enable;
+        enable_q[r]      <= ring_cfg_i[r].enable;
+        enable_held_q[r] <= ring_cfg_i[r].enable == enable_q[r];
+        size_q[r]        <= ring_cfg_i[r].size_log2;
+        if (ring_ctrl_i[r].reset_index) size_dirty_q[r] <= 1'b0;
+        else if (size_seen_q && size_changed[r]) size_dirty_q[r] <= 1'b1;
       end
     end
   end
 
-  // SIZE writes are ignored while ENABLE is set
+  // Size in range and indices masked to it. SIZE changes only on a
+  // disabled, idle ring, which is enabled again only after a RESET_INDEX.
+  // RESET_INDEX comes only on a ring that was disabled in the cycle before
+  // too and is idle, and no START with ABORT in the same cycle.
   always_comb begin
-    size_stable = 1'b1;
     for (int unsigned r = 0; r < NumRings; r++) begin
-      if (enable_q[r] && ring_cfg_i[r].size_log2 != size_q[r]) size_stable = 1'b0;
+      size_changed[r] = ring_cfg_i[r].size_log2 != size_q[r];
+      cfg_ok[r] = ring_cfg_i[r].size_log2 >= 4'(RingSizeMin) &&
+          ring_cfg_i[r].size_log2 <= 4'(RingSizeMax) &&
+          (ring_cfg_i[r].sq_tail & ~mask[r]) == '0 &&
+          (ring_cfg_i[r].cq_head & ~mask[r]) == '0 &&
+          (!size_changed[r] ||
+           (!ring_cfg_i[r].enable && !enable_q[r] && !ring_status[r].busy)) &&
+          (!ring_cfg_i[r].enable || !size_dirty_q[r]) &&
+          (enable_held_q[r] || ring_cfg_i[r].enable == enable_q[r]) &&
+          (!ring_ctrl_i[r].reset_index ||
+           (!ring_cfg_i[r].enable && !enable_q[r] && !ring_status[r].busy)) &&
+          !(ring_ctrl_i[r].start && ring_ctrl_i[r].abort_ring);
     end
+  end
+
+  // ===========================================================================
+  // Inductive invariants
+  // ===========================================================================
+
+  // The properties hold in every reachable state, but the induction step
+  // also starts from unreachable ones. The invariants below tie the
+  // harness copies to the design's rings, prefetch buffers and windows so
+  // that the step starts only from states that agree with a run from reset.
+
+  // Windows
+  // The store turn points at the older of two jobs, and the load and compute
+  // turns lie as many windows beyond it as jobs have passed that stage.
+  logic [NumJobs-1:0] occupied;
+  logic [NumJobs-1:0] in_load;
+  logic [NumJobs-1:0] past_load;
+  logic [NumJobs-1:0] past_compute;
+  logic [NumJobs-1:0] in_store;
+  logic               windows_ok;
+  logic               turns_ok;
+  logic               order_ok;
+
+  always_comb begin
+    for (int unsigned w = 0; w < NumJobs; w++) begin
+      occupied[w] = job_state[w] != JS_IDLE;
+      in_load[w] = job_state[w] inside {JS_VALIDATE, JS_LOAD, JS_DRAIN};
+      past_compute[w] = job_state[w] inside {JS_WAIT_STORE, JS_RESULT, JS_RESULT_HIGH, JS_WIPE,
+                                             JS_RECORD_ADDR, JS_RECORD, JS_ZEROIZE};
+      past_load[w] = past_compute[w] || (job_state[w] inside {JS_WAIT_COMPUTE, JS_COMPUTE});
+      in_store[w] = past_compute[w] && (job_state[w] != JS_WAIT_STORE);
+    end
+  end
+
+  always_comb begin
+    windows_ok = 1'b1;
+    for (int unsigned w = 0; w < NumJobs; w++) begin
+      if (job_state[w] > JS_WIPE) windows_ok = 1'b0;
+      if (held_q[w] != (occupied[w] && job_state[w] != JS_ZEROIZE)) windows_ok = 1'b0;
+      if (held_q[w] && (held_ring_q[w] != job_ring[w] || held_index_q[w] != job_index[w])) begin
+        windows_ok = 1'b0;
+      end
+      if (in_load[w] && load_turn != (w == 1)) windows_ok = 1'b0;
+      if (job_state[w] == JS_COMPUTE && compute_turn != (w == 1)) windows_ok = 1'b0;
+      if (in_store[w] && store_window != (w == 1)) windows_ok = 1'b0;
+    end
+  end
+
+  assign turns_ok = load_turn == (store_window ^ past_load[0] ^ past_load[1]) &&
+      compute_turn == (store_window ^ past_compute[0] ^ past_compute[1]);
+
+  assign order_ok = (!occupied[!store_window] || occupied[store_window]) &&
+      (!past_load[!store_window] || past_load[store_window]) &&
+      (!past_compute[!store_window] || past_compute[store_window]);
+
+  // Rings
+  // Per ring, the jobs in flight are those the windows hold, the older one
+  // at the completion index, and the prefetch buffer holds the next indices
+  // from the submission head on.
+  logic [NumRings-1:0] ring_ok;
+  logic [NumRings-1:0] fetch_ok;
+  logic [NumRings-1:0] pop_flush_q;
+  logic [NumRings-1:0] fetch_flush;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NumRings; r++) begin
+      logic [1:0] count;
+      logic       older;
+      logic       younger;
+      count = '0;
+      for (int unsigned w = 0; w < NumJobs; w++) begin
+        if (held_q[w] && held_ring_q[w] == ring_id_t'(r)) count = count + 1'b1;
+      end
+      older = held_q[store_window] && held_ring_q[store_window] == ring_id_t'(r);
+      younger = held_q[!store_window] && held_ring_q[!store_window] == ring_id_t'(r);
+      ring_ok[r] = mask[r] == ring_index_t'((1 << size_q[r]) - 1) &&
+          enable_q[r] == u_ring.enable_q[r] &&
+          start_index_q[r] == sq_head[r] &&
+          inflight[r] == count &&
+          start_index_q[r] == index_after(done_index_q[r], count, mask[r]) &&
+          (!older || held_index_q[store_window] == done_index_q[r]) &&
+          (!younger ||
+           held_index_q[!store_window] == index_after(done_index_q[r], 2'(older), mask[r])) &&
+          (!size_dirty_q[r] || count == '0);
+    end
+  end
+
+  for (genvar r = 0; r < NumRings; r++) begin : g_fetch_inv
+    fetch_state_e state;
+    logic [1:0]   count;
+    logic         arrived;
+    logic         discard;
+    ring_index_t  fetch_index;
+    ring_index_t  inflight_index;
+    ring_index_t  entry_index [PrefetchDepth];
+
+    assign state = u_ring.g_fetch[r].u_fetch.state_q;
+    assign count = u_ring.g_fetch[r].u_fetch.count_q;
+    assign arrived = u_ring.g_fetch[r].u_fetch.arrived_q;
+    assign discard = u_ring.g_fetch[r].u_fetch.discard_q;
+    assign fetch_index = u_ring.g_fetch[r].u_fetch.fetch_index_q;
+    assign inflight_index = u_ring.g_fetch[r].u_fetch.inflight_index_q;
+    assign entry_index[0] = u_ring.g_fetch[r].u_fetch.entry_q[0].index;
+    assign entry_index[1] = u_ring.g_fetch[r].u_fetch.entry_q[1].index;
+    assign fetch_flush[r] = u_ring.g_fetch[r].u_fetch.flush;
+
+    // A start in the cycle that ENABLE falls leaves the fetch index one
+    // behind the head for a cycle, until the next flush reloads it.
+    always_comb begin
+      fetch_ok[r] = count <= 2'd2 && (2'(count) + 2'(arrived)) <= 2'd2 &&
+          (count == '0 || entry_index[0] == sq_head[r]) &&
+          (count != 2'd2 || entry_index[1] == index_after(sq_head[r], 2'd1, mask[r])) &&
+          (!arrived || (state == FS_IDLE &&
+                        inflight_index == index_after(sq_head[r], count, mask[r]))) &&
+          (enable_q[r] || (count == '0 && !arrived)) &&
+          (!size_dirty_q[r] || (count == '0 && !arrived && (state != FS_WAIT || discard)));
+      case (state)
+        FS_IDLE: begin
+          if (discard) fetch_ok[r] = 1'b0;
+          if (!pop_flush_q[r] &&
+              fetch_index != index_after(sq_head[r], count + 2'(arrived), mask[r])) begin
+            fetch_ok[r] = 1'b0;
+          end
+        end
+        FS_ADDR, FS_REQUEST: begin
+          if (count > 2'd1 || discard || inflight_index != fetch_index ||
+              fetch_index != index_after(sq_head[r], count, mask[r])) begin
+            fetch_ok[r] = 1'b0;
+          end
+        end
+        default: begin
+          if (count > 2'd1) fetch_ok[r] = 1'b0;
+          if (discard && (count != '0 || (!pop_flush_q[r] && fetch_index != sq_head[r]))) begin
+            fetch_ok[r] = 1'b0;
+          end
+          if (!discard && (inflight_index != index_after(sq_head[r], count, mask[r]) ||
+                           fetch_index != index_after(inflight_index, 2'd1, mask[r]))) begin
+            fetch_ok[r] = 1'b0;
+          end
+        end
+      endcase
+      if (pop_flush_q[r] && (count != '0 || arrived || enable_q[r] || enable_held_q[r] ||
+                             !(state == FS_IDLE || (state == FS_WAIT && discard)))) begin
+        fetch_ok[r] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pop_flush_q <= '0;
+    else pop_flush_q <= pop & fetch_flush;
   end
 
 `ifdef FORMAL
@@ -479,8 +662,6 @@ module fv_ring
 
   RingCfg :
   assume property (@(posedge clk_i) !rst_ni || &cfg_ok);
-  RingSize :
-  assume property (@(posedge clk_i) !rst_ni || size_stable);
   RingEngineReady :
   assume property (@(posedge clk_i) !rst_ni || !engine_ready_q || engine_ready_i);
   RingPool :
@@ -496,11 +677,22 @@ module fv_ring
   assert property (@(posedge clk_i) !rst_ni || complete_held);
   RingCompleteInOrder :
   assert property (@(posedge clk_i) !rst_ni || complete_in_order);
+
+  RingInvWindows :
+  assert property (@(posedge clk_i) !rst_ni || windows_ok);
+  RingInvTurns :
+  assert property (@(posedge clk_i) !rst_ni || turns_ok);
+  RingInvOrder :
+  assert property (@(posedge clk_i) !rst_ni || order_ok);
+  RingInvRings :
+  assert property (@(posedge clk_i) !rst_ni || &ring_ok);
+  RingInvFetch :
+  assert property (@(posedge clk_i) !rst_ni || &fetch_ok);
+
   RingCompleteCover :
   cover property (@(posedge clk_i) rst_ni && complete);
 `else
   `PRI_ASSUME(RingCfg, &cfg_ok)
-  `PRI_ASSUME(RingSize, size_stable)
   `PRI_ASSUME(RingEngineReady, engine_ready_q |-> engine_ready_i)
   `PRI_ASSUME(RingPool, pool_level_i <= PoolLevelW'(PoolWords))
 
@@ -509,6 +701,13 @@ module fv_ring
   `PRI_ASSERT(RingOneStart, windows_in_order)
   `PRI_ASSERT(RingCompleteHeld, complete |-> complete_held)
   `PRI_ASSERT(RingCompleteInOrder, complete |-> complete_in_order)
+
+  `PRI_ASSERT(RingInvWindows, windows_ok)
+  `PRI_ASSERT(RingInvTurns, turns_ok)
+  `PRI_ASSERT(RingInvOrder, order_ok)
+  `PRI_ASSERT(RingInvRings, &ring_ok)
+  `PRI_ASSERT(RingInvFetch, &fetch_ok)
+
   `PRI_COVER(RingCompleteCover, complete)
 `endif
 

@@ -3,12 +3,12 @@
 # =============================================================================
 
 [options]
-mode bmc
-depth 20
+mode prove
+depth 3
 timeout 900
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -D FORMAL -D PRI_NO_ASSERT -I . --top fv_ring @RTL_NAMES@ fv_ring.sv
