@@ -186,21 +186,25 @@ def emit(rows, out):
     w("  // ===========================================================================\n\n")
     for row in rows:
         w(f"  function automatic constant_t {row['name'].lower()}(const_e index);\n")
+        w("    constant_t result;\n")
         w("    unique case (index)\n")
         for name, value in zip(CONST_NAMES, row["values"]):
             w(f"      {name}:\n")
-            w(f"      return {hex_literal(const_bits, value)};\n")
-        w("      default: return '0;\n")
+            w(f"      result = {hex_literal(const_bits, value)};\n")
+        w("      default: result = '0;\n")
         w("    endcase\n")
+        w("    return result;\n")
         w("  endfunction\n\n")
     w("  function automatic constant_t constant(curve_e curve, const_e index);\n")
+    w("    constant_t result;\n")
     w("    unique case (curve)\n")
     width = max(len(row["name"]) for row in rows) + 1
     for row in rows:
         label = f"{row['name']}:".ljust(width)
-        w(f"      {label} return {row['name'].lower()}(index);\n")
-    w(f"      {'default:'.ljust(width)} return '0;\n")
+        w(f"      {label} result = {row['name'].lower()}(index);\n")
+    w(f"      {'default:'.ljust(width)} result = '0;\n")
     w("    endcase\n")
+    w("    return result;\n")
     w("  endfunction\n\n")
 
     w("  constant_t row_constant;\n\n")
