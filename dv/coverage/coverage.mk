@@ -27,4 +27,5 @@ coverage-report:
 	python3 $(COVERAGE_DIR)/coverage_report.py --root $(ROOT) --build $(COVERAGE_BUILD) \
 	  --results $(BUILD)/test-logs --exclusions $(COVERAGE_DIR)/exclusions.txt \
 	  --test-plan $(ROOT)/doc/test_plan.rst --tests "$(COVERAGE_TESTS)" \
-	  --top-logs $(BUILD)/top/logs --top-tests "$(TOP_REGRESSION)"
+	  --top-logs $(BUILD)/top/logs --top-tests "$(TOP_REGRESSION)" \
+	  --long "test-top-long:$(TOP_LONG) $(TOP_FAULT_LONG)" --long "test-top-extended:$(TOP_EXTENDED)"

@@ -192,6 +192,8 @@ def main():
     parser.add_argument("--tests", required=True)
     parser.add_argument("--top-logs", required=True)
     parser.add_argument("--top-tests", default="")
+    parser.add_argument("--long", action="append", default=[],
+                        help="TARGET:TESTS, top-level tests that a target outside CI runs")
     args = parser.parse_args()
 
     root = Path(args.root).resolve()
@@ -332,6 +334,12 @@ def main():
 
     # Cover points of the test plan
     results = top_results(Path(args.top_logs), args.top_tests.split())
+    long_target = {}
+    for entry in args.long:
+        target, _, names = entry.partition(":")
+        for name in names.split():
+            long_target.setdefault(name.split("/")[0], target)
+    long_cases = 0
     print("\nTest plan cases")
     for table in plan_tables(Path(args.test_plan)):
         header, *rows = table["rows"] or [[]]
@@ -343,9 +351,19 @@ def main():
                 problems.append(f"test plan case '{case}' is not built")
                 continue
             names = [name.strip() for name in row[column].split(",") if name.strip()]
-            outcome = {name: results.get(name, "not run") for name in names}
+            in_ci = [name for name in names if name in results]
+            outcome = {name: results[name] for name in in_ci}
             hit = any(value == "pass" for value in outcome.values())
             detail = ", ".join(f"{name} {value}" for name, value in outcome.items())
+            # A case with no test in the CI share is left to the long target
+            # that runs its tests, and is listed as such, not as hit
+            if not in_ci:
+                targets = sorted({long_target[name] for name in names if name in long_target})
+                if targets:
+                    print(f"  long {case}: {', '.join(names)} in make {', '.join(targets)}")
+                    long_cases += 1
+                    continue
+                detail = ", ".join(f"{name} run by no target" for name in names)
             print(f"  {'hit ' if hit else 'MISS'} {case}: {detail}")
             if not hit:
                 problems.append(f"test plan case '{case}' was not hit")
@@ -355,6 +373,8 @@ def main():
     for problem in problems:
         print(f"  problem: {problem}")
     figures = f"lines {line_total:.1f}%, branches {branch_total:.1f}%"
+    if long_cases:
+        figures += f", {long_cases} test plan cases left to targets outside CI"
     if problems:
         print(f"FAIL coverage: {len(problems)} problems, {figures}")
         return 1
