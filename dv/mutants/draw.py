@@ -436,6 +436,17 @@ def unit_files(root):
     return [(path, units[0]) for path, units in owners.items() if len(units) == 1]
 
 
+def new_lines(root, commit, path):
+    """Line numbers of the committed file that were added or changed after commit."""
+    diff = subprocess.run(["git", "-C", root, "diff", "-U0", commit, "HEAD", "--", path],
+                          check=True, capture_output=True, text=True).stdout
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        first, count = int(match.group(1)), int(match.group(2) or 1)
+        lines.update(range(first, first + count))
+    return lines
+
+
 def read_table(path):
     """All rows, those that have left the table included. A row leaves as a
     comment line "# left<TAB>reason<TAB>row fields" and is never drawn again."""
@@ -528,6 +539,10 @@ def main():
                         help="retire rows whose line is gone or that did not build, then "
                         "draw as many rows as bring each class back to its count")
     parser.add_argument("--results", help="results.tsv of the last run, read by --refill")
+    parser.add_argument("--units", default="",
+                        help="comma-separated units whose files alone are drawn from")
+    parser.add_argument("--new-since", default="",
+                        help="commit: only lines added or changed after it are drawn")
     parser.add_argument("--dry-run", action="store_true")
     args = parser.parse_args()
 
@@ -548,6 +563,12 @@ def main():
     if not args.seed_name:
         sys.exit("a seed name is needed")
     files = unit_files(root)
+    if args.units:
+        chosen = set(args.units.split(","))
+        unknown = chosen - set(UNITS)
+        if unknown:
+            sys.exit(f"unknown units: {', '.join(sorted(unknown))}")
+        files = [(path, unit) for path, unit in files if unit in chosen]
     enums = enum_successors(sorted(
         os.path.join(root, "rtl", name) for name in os.listdir(os.path.join(root, "rtl"))
         if name.endswith(".sv")))
@@ -557,7 +578,10 @@ def main():
     for path, unit in files:
         with open(os.path.join(root, path), "rb") as source:
             digest.update(path.encode() + b"\0" + source.read())
+        fresh = new_lines(root, args.new_since, path) if args.new_since else None
         for number, raw, code, spans, kind in logic_lines(os.path.join(root, path)):
+            if fresh is not None and number not in fresh:
+                continue
             pool[f"{path}:{number}"] = (unit, path, number, raw, code, spans, kind)
 
     table_path = os.path.join(root, args.table)
@@ -568,7 +592,7 @@ def main():
 
     rows = []
     with tempfile.TemporaryDirectory() as scratch:
-        for key in shuf(sorted(pool), args.seed_name, scratch):
+        for key in shuf(sorted(pool), args.seed_name, scratch) if pool else []:
             unit, path, number, raw, code, spans, kind = pool[key]
             if wanted[kind] == 0 or (path, raw.strip()) in taken:
                 continue
@@ -601,8 +625,12 @@ def main():
         if not existing:
             table.write(HEADER)
             table.write("\t".join(COLUMNS) + "\n")
+        scope = ""
+        if args.units or args.new_since:
+            scope = (f", units {args.units or 'all'}"
+                     + (f", lines new since {args.new_since[:12]}" if args.new_since else ""))
         table.write(f"# draw {args.seed_name}: {args.control} control, {args.data} data, "
-                    f"pool {len(pool)} lines, RTL digest {digest.hexdigest()[:16]}\n")
+                    f"pool {len(pool)} lines{scope}, RTL digest {digest.hexdigest()[:16]}\n")
         table.write("\n".join(lines) + "\n")
     return 0
 
