@@ -13,7 +13,7 @@ FORMAL_LIST_ring    := pri_ring.f
 FORMAL_LIST_mont_k4 := pri_mont.f
 FORMAL_LIST_mont_k2 := pri_mont.f
 
-.PHONY: formal $(FORMAL_TARGETS)
+.PHONY: formal $(FORMAL_TARGETS) test-fv_ring
 
 # Every proof runs, longest first, and a failed proof that is not in the
 # known-failures list fails the target
@@ -64,3 +64,21 @@ $(FORMAL_TARGETS): formal-%: $(FORMAL_BUILD)/%.sby
 	      "time limit $$limit s"; \
 	    exit 1; \
 	  fi
+
+# The harness's concurrent form, run in the simulator under random stimulus
+# that keeps to the assumptions. The ring's own assertions are on as well.
+FV_RING_SIM_BUILD := $(BUILD)/fv_ring
+FV_RING_SIM_SEED  ?= 3
+
+$(FV_RING_SIM_BUILD)/obj/Vtb_fv_ring: $(FORMAL_DIR)/fv_ring.sv $(FORMAL_DIR)/tb_fv_ring.sv \
+    $(FORMAL_DIR)/tb_fv_ring.cpp $(shell sed -n 's|^rtl/|$(ROOT)/rtl/|p' $(ROOT)/rtl/pri_ring.f)
+	mkdir -p $(FV_RING_SIM_BUILD)
+	cd $(ROOT) && $(VERILATOR) --cc --exe --build -j 2 $(VFLAGS_COMMON) \
+	  -f rtl/pri_ring.f dv/formal/fv_ring.sv dv/formal/tb_fv_ring.sv --top-module tb_fv_ring \
+	  --Mdir $(FV_RING_SIM_BUILD)/obj -CFLAGS -std=c++17 $(FORMAL_DIR)/tb_fv_ring.cpp
+
+test-fv_ring: $(FV_RING_SIM_BUILD)/obj/Vtb_fv_ring
+	cd $(FV_RING_SIM_BUILD) && ./obj/Vtb_fv_ring +verilator+rand+reset+2 \
+	  +verilator+seed+$(FV_RING_SIM_SEED) +cycles=400000
+
+UNIT_TESTS += test-fv_ring
