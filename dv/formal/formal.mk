@@ -6,14 +6,17 @@ FORMAL_DIR     := $(ROOT)/dv/formal
 FORMAL_BUILD   := $(BUILD)/formal
 FORMAL_PROOFS  := ring mont_k4 mont_k2
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
+# Run by hand, outside CI
+FORMAL_EXTRA   := formal-ring_cover
 SBY            ?= sby
 
 # Unit file list that each proof reads its RTL from
 FORMAL_LIST_ring    := pri_ring.f
+FORMAL_LIST_ring_cover := pri_ring.f
 FORMAL_LIST_mont_k4 := pri_mont.f
 FORMAL_LIST_mont_k2 := pri_mont.f
 
-.PHONY: formal $(FORMAL_TARGETS) test-fv_ring
+.PHONY: formal $(FORMAL_TARGETS) $(FORMAL_EXTRA) test-fv_ring
 
 # Every proof runs, longest first, and a failed proof that is not in the
 # known-failures list fails the target
@@ -37,7 +40,7 @@ $(FORMAL_BUILD)/%.sby: $(FORMAL_DIR)/%.sby $(ROOT)/rtl/pri_ring.f $(ROOT)/rtl/pr
 # A proof passes only on the PASS status of its run. The time limit and the
 # depth are those of the .sby file, and a failed, undecided or timed-out run,
 # or an error in the set-up, fails the target with the last step it reached.
-$(FORMAL_TARGETS): formal-%: $(FORMAL_BUILD)/%.sby
+$(FORMAL_TARGETS) $(FORMAL_EXTRA): formal-%: $(FORMAL_BUILD)/%.sby
 	@rm -rf $(FORMAL_BUILD)/$*
 	@depth=$$(sed -n 's/^depth[[:space:]]*//p' $<); \
 	  limit=$$(sed -n 's/^timeout[[:space:]]*//p' $<); \
@@ -51,6 +54,9 @@ $(FORMAL_TARGETS): formal-%: $(FORMAL_BUILD)/%.sby
 	      grep -q 'successful proof by k-induction' $(FORMAL_BUILD)/$*.log || \
 	        { echo "FAIL formal-$*: no induction result in the log"; exit 1; }; \
 	      echo "PASS formal-$*: unbounded proof by k-induction of length $$depth"; \
+	    elif [ "$$mode" = cover ]; then \
+	      grep 'reached cover statement' $(FORMAL_BUILD)/$*.log; \
+	      echo "PASS formal-$*: every cover statement reached within depth $$depth"; \
 	    else \
 	      echo "PASS formal-$*: bounded proof to depth $$depth"; \
 	    fi; \
