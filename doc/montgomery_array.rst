@@ -67,16 +67,22 @@ Slot        Sizes s        Condition
 Loading context 0 of a half with s above 16 unloads context 1 of that half,
 and loading context 1 while context 0 of the half holds s above 16 unloads
 context 0. Such a MOD_LOAD is accepted only while the context it unloads is
-free and has the same owner in ``owner_map_i``. Otherwise it is a fault
-(section 3.4), so one issuer can never take away a context that another
-issuer, or a running product, still uses. This holds for context 0 above 16
-words whether or not context 1 holds a modulus. Unloading a context also
-empties its result store (section 5.2).
+idle (``slot_busy_o`` low: no command in its place, no product or MOD_LOAD
+and no write-back) and has the same owner in ``owner_map_i``. Otherwise it is
+a fault (section 3.4), so one issuer can never take away a context that
+another issuer, or a running product, still uses. This holds for context 0
+above 16 words whether or not context 1 holds a modulus. The MOD_LOAD also
+takes the waiting place of the context it unloads, so no command for that
+context is accepted until the load has launched. Unloading a context empties
+its result store (section 5.2).
 
-A change of ``owner_map_i`` unloads every context in the cycle it is seen,
-and a command accepted in that cycle already finds every context empty. The
-map changes only at compute start, when no slot is busy, so no modulus
-outlives the job that loaded it. Without this, a modulus above 16 words left
+The ownership map is written at compute start and stays as written for the
+whole job (for ECDSA_SIGN, slots 1 to 3 to pri_ecc and slot 0 to pri_mexp).
+It changes only while no slot is busy, which assertion ``MontMapChangeIdle``
+checks. A change unloads every context and empties every store in the cycle
+it is seen, and a command accepted in that cycle is kept and finds every
+context empty. No modulus therefore outlives the job that loaded it. Without
+this, a modulus above 16 words left
 in context 0 by a job of pri_mexp would make the first MOD_LOAD of context 1
 by pri_ecc in the next job a fault, because that load unloads a context that
 the new map gives to another owner.
@@ -161,25 +167,32 @@ MOD_LOAD is a fault.
 ---------------------------------
 
 Each slot has one waiting place, which holds one accepted command that has
-not started. A command is accepted in a cycle in which ``cmd_valid_i`` is
-high, ``halt_i`` is low, no CLEAR or wipe is in progress and the waiting
-place of every slot the command names is empty: the slot of an MC_MUL or
+not been launched. The slots a command names are the slot of an MC_MUL or
 MC_MOD_LOAD, both slots of the context of an MC_PAIR or of an MC_MOD_LOAD
-with ``both_halves``. The command then occupies those places. A place is
-empty from the cycle after its command is launched (section 3.3) or
+with ``both_halves``, and for an MC_MOD_LOAD also every context it unloads
+(section 2). A command is accepted in a cycle in which ``cmd_valid_i`` is
+high, ``halt_i`` is low, no CLEAR or wipe is in progress, and
+
+* the waiting place of every slot it names is empty, when the command has a
+  chained source (``chain`` set in ``src_a``, ``src_b`` or ``src_c``),
+* every slot it names is idle (``slot_busy_o`` low), when it has none.
+
+The second rule keeps the behaviour of the earlier design for issuers that
+do not chain. The command then occupies the places of the slots it names. A
+place is empty from the cycle after its command is launched (section 3.3) or
 dropped, so a command accepted in cycle t can be launched in cycle t + 1 at
-the earliest.
-MC_CLEAR uses no place and is accepted whenever no wipe is in progress.
+the earliest. MC_CLEAR uses no place and is accepted whenever no wipe is in
+progress. ``cmd_ready_o`` depends only on registered state and on the
+``op``, ``slot``, ``both_halves`` and ``chain`` fields of ``cmd_i``. A
+sequencer offers a command once its places are empty (``place_busy_o``), so
+a command never blocks the port behind a full place.
 
-``cmd_ready_o`` depends only on registered state and on the ``op``, ``slot``
-and ``both_halves`` fields of ``cmd_i``, never on the sources. A sequencer
-offers a command once its places are empty (``place_busy_o``), so a command
-never blocks the port behind a full place.
-
-The command arbiter that merges the two sequencers onto the port passes a
-command straight through in the cycle it is served when its queue is empty,
-and queues it only when the array refuses it. A command that finds its
-places empty therefore reaches the array in the cycle its issuer offers it.
+The command arbiter that merges the two sequencers onto the port serves the
+issuer that holds the grant when it offers a command, and the other issuer
+when the holder offers none. A command served while the arbiter's queue is
+empty goes straight to the array and is queued only when the array refuses
+it. A command that finds its places empty therefore reaches the array in the
+cycle its issuer offers it.
 
 The status outputs of the slots are listed below.
 
@@ -190,40 +203,33 @@ place_busy_o[k]      a command waits in the place of slot k
 slot_busy_o[k]       a command waits in the place, a product or MOD_LOAD runs
                      on slot k, or the write-back of its last result has not
                      ended (until the cycle after its done pulse)
-read_pending_o[k]    a command naming slot k was accepted and not every one of
-                     its operand-memory rows has been granted (low from the
-                     cycle after the last grant, or after the start when the
-                     command reads no memory)
+read_pending_o[k]    a command naming slot k waits in its place, or the
+                     operand reader has not yet requested and been granted
+                     every row of the launched command
 ===================  ==========================================================
 
-An issuer that waits for ``slot_busy_o`` low before it offers a command, as
-every issuer without chained sources does, sees the behaviour of an array
-without waiting places, except that the command may start one cycle later
-when the operand reader is busy.
-
-3.3 Start
----------
+3.3 Launch and start
+--------------------
 
 A waiting command is launched in the first cycle D in which all of the
 following hold:
 
 1. no CLEAR, wipe or halt is in progress,
-2. every slot the command names selects the last result row of its product
-   in D or has done so earlier, and runs no MOD_LOAD, and for an MC_MOD_LOAD
-   that unloads the other context of its half, that context is idle too,
-3. every candidate of every chained source is held in its store in D, or its
-   last row is selected in D (section 10.2),
-4. the operand reader has read or requested every row of the previously
-   launched command before D,
+2. every slot the command names has selected the last result row of its
+   product in D or earlier, and the half leaves that context in D + 1 at the
+   latest (section 8), and no MOD_LOAD runs on it,
+3. every candidate of every chained source is held in D (section 10.2),
+4. no row of the previously launched command reaches a load port after D,
 5. no waiting command accepted earlier meets 1 to 4 in D.
 
-The command starts in cycle S = D + 1 when the first row of its order
-(section 5.1) is chained, and in S = D + 2 when that row comes from operand
-memory. In S the front end raises ``start_i`` of the half, or of both halves
-of an MC_PAIR, and the first row is on the load port. A command on its
-producer's own slot, with a chained first row, therefore starts in the cycle
-after the producer's last select. The place of the command is empty from
-D + 1.
+In D + 1 the front end raises ``start_i`` of the half, or of both halves of
+an MC_PAIR. The first row of the command's order (section 5.1) is on the load
+port in D + 1 when it is chained and in D + 2 when it comes from operand
+memory. A command on its producer's own slot, with a chained first row,
+therefore starts in the cycle after the producer's last select. The place of
+the command is empty from D + 1. Rule 4 holds when the previous command's
+last chained row was read in D - 1 or earlier and its last memory row
+requested in D - 2 or earlier.
 
 3.4 Faults
 ----------
@@ -247,10 +253,12 @@ when any of the following holds:
 * a candidate's owner differs from the command's owner, its producer is an
   array slot with another owner in ``owner_map_i``, or its producer code is
   above CP_ALU,
-* a candidate names no result of its producer (section 10.2), or a held
-  candidate of an array slot holds a result of another s than the command,
-* a product's ``seq`` equals the tag of a result stored, running or waiting
-  on a slot it will produce on (section 10.1).
+* a candidate names no result of its producer, or matches more than one of
+  its producer's stored, running and waiting tags (section 10.2),
+* a held candidate of an array slot holds a result of another s than the
+  command,
+* a candidate CP_ALU is named by a command above 16 words, the size of an
+  entry of the ALU store (section 11.3).
 
 A copy from a result store that finds bad parity in a word fails the job in
 the same way with ST_OPMEM_PARITY, and the copy goes on. A dropped command
@@ -562,15 +570,18 @@ order:
   halves, then rows 1 and up of B and C,
 * MC_MOD_LOAD: every row of N, to one half or to both.
 
-When A is chained and B (or B and C) comes from operand memory, row 0 of A
-goes first and row 0 of B second. A row of B and the same row of C take one
-cycle when both sources are chained, and two cycles, B first, otherwise.
+When A is chained and B comes from operand memory, row 0 of A goes first and
+row 0 of B second. A row of B and the same row of C take one cycle when both
+sources are chained and not both of them name a CP_ALU candidate, and two
+cycles, B first, otherwise. These choices follow from the ``chain`` bits and
+candidates of the command, never from ``pick``.
 
-Row j of the order is on the half's load port in cycle S + j. A chained row
-is read in cycle S + j - 1 from the store of the candidate that ``pick``
-selects, through the store's row port (section 5.2), and held for one cycle
-in the reader's row register. A memory row is requested from operand memory
-in cycle S + j - 2 and its read data goes to the load port as it returns.
+Rows land on the load ports one after the other, one a cycle when no bank is
+refused. A chained row is read one cycle before it lands, from the store of
+the candidate that ``pick`` selects, through the store's row port (section
+5.2), and held for one cycle in the reader's row register. A memory row is
+requested two cycles before it lands and its read data goes to the load port
+as it returns.
 Which path a row takes therefore never changes when it arrives. Memory rows
 have the array's operand-memory port ahead of the write-back (section 5.3),
 so a starting command never waits for a write-back. A refused bank is
@@ -621,17 +632,18 @@ from its registers, the store answers in the same cycle and the requester
 registers the row at the end of that cycle. A port writes through: a row
 that is selected in the cycle it is read is returned from the half's result
 port, as the store will hold it. The array's operand reader has two such
-ports (the second for the C rows of a pair), and pri_malu has three (section
-10.4). Every multiplexer on the read path ends in the requester's register.
+ports (the second for the C rows of a pair) and one port into the ALU store,
+and pri_malu has three ports into the array's stores (section 10.4). Every
+multiplexer on the read path ends in the requester's register.
 
 5.3 Write-back
 --------------
 
 Every result is written from its store to operand memory behind the chain.
-Results are written in the order of their last selects, and of results
-whose last selects fall in the same cycle the lower slot goes first. A
-result's write-back starts in the cycle after its last select at the
-earliest, after the write-backs ahead of it. It writes one row a cycle, word
+Results are written in the order of their first selected rows, and of
+results whose first rows are selected in the same cycle the lower slot goes
+first. A row is written from the cycle after it was selected, after the
+write-backs ahead of it. The write-back writes one row a cycle, word
 i with its parity to ``dest_a + i`` (half 0 of a pair and any MUL) or
 ``dest_b + i`` (half 1 of a pair). The write-back takes the array's
 operand-memory port in every cycle in which the operand reader requests no
@@ -644,7 +656,7 @@ generating it. Assertion ``MontStoreWritten`` checks that no store row is
 overwritten before its write-back has read it. The queue holds at most one
 result a slot and drains in the cycles the reader leaves free. A command
 reads at most 48 rows, far fewer than the cycles between two results of one
-slot, so the queue is empty long before a slot selects its next result.
+slot, so a result is written long before its slot selects the next one.
 
 5.4 Address-compare forwarding
 ------------------------------
@@ -666,14 +678,16 @@ MC_CLEAR empties every waiting place in the cycle it is accepted and stops
 both halves. Products and loads in flight are dropped and select no further
 row. Results whose last row was selected before the CLEAR keep their place in
 the write-back queue, and the wipe starts in the cycle after the queue is
-empty. The end of compute waits on ``idle_o``, which stays low while a
+empty. ``clear_o`` pulses in the cycle a CLEAR is accepted. pri_malu takes
+it as a CLEAR of its own: it empties its waiting place and its store without
+a fault, so an ALU command that names an array result never faults because
+of a CLEAR. The end of compute waits on ``idle_o``, which stays low while a
 write-back is queued, so a job's results are in operand memory before its
 store stage reads them.
 
 ``halt_i`` stops everything at once. Waiting places are emptied, products,
 loads and queued write-backs are dropped and write no further word, and the
-wipe starts. A change of ``owner_map_i`` empties every waiting place and
-every store in the cycle it is seen (section 2).
+wipe starts. The ownership map does not change within a job (section 2).
 
 The wipe zeroes the slot table, both contexts of both halves, the files,
 running sums, M and N' registers, the result stores and their tags, and the
@@ -714,13 +728,14 @@ chain_o                out    ``mont_chain_status_t``: stored, running and
                               waiting tag of every slot (section 10.2)
 malu_chain_i           in     ``malu_chain_status_t``: the same for pri_malu
 malu_read_o            out    ``chain_read_t``, row request into the ALU's
-                              store
+                              store, driven from registers
 malu_row_i             in     ``chain_row_t``, the requested row, in the
-                              cycle after the request
+                              cycle of the request
 alu_read_i[2:0]        in     ``chain_read_t``, pri_malu's row requests into
-                              the array's stores
+                              the array's stores, driven from registers
 alu_row_o[2:0]         out    ``chain_row_t``, the requested rows, in the
-                              cycle after the request
+                              cycle of the request
+clear_o                out    a CLEAR was accepted (section 6)
 owner_map_i[3:0]       in     owner of each slot, written at compute start
 halt_i                 in     stop and wipe (section 6)
 idle_o                 out    no command, product, write-back or wipe in
@@ -778,8 +793,8 @@ order, and issues a group only when its words have arrived. Words written in
 the cycle of ``start_i`` or later count. ``busy_o`` of a context is high from
 the cycle after ``start_i`` and falls in the cycle after the last result row
 is selected, and ``start_i`` for that context may come in that cycle. The
-front end raises ``start_i`` in the cycle the command starts, the cycle in
-which the first row of its order is on the load port.
+front end raises ``start_i`` in the cycle after the launch, no later than
+the first row of the command reaches the load port (section 3.3).
 
 For N' the half waits for the low four words of N, and ``done_o`` pulses
 once N' is stored and every word of N has arrived. The state output holds
@@ -844,14 +859,17 @@ on context c produces (``owner``, c, ``seq``) on half 0 and (``owner``,
 CP_ALU, ``seq``) of its own command.
 
 Sequence numbers belong to the owner, which keeps one four-bit counter for
-its array commands and increments it, modulo 16, with every MC_MUL and
-MC_PAIR it issues. A slot has at most three live results (stored, running and
-waiting), so an owner has at most 12 on its slots, and a counter that wraps
-never names a live result again. The array checks this: a product whose
-``seq`` equals a tag stored, running or waiting on one of its slots is a
-fault (section 3.4). The counters start at zero with
-every job, because a CLEAR, a halt and a change of ``owner_map_i`` empty every
-store and place.
+its array commands. For every MC_MUL and MC_PAIR it issues, the owner advances
+the counter, modulo 16, past every value that ``chain_o`` shows as a stored,
+running or waiting tag of its own slots. A slot has at most three live
+results, so at most 12 of the 16 values are skipped, and a new tag never
+equals a live one. A stored result stays until its slot's next result however
+many commands go to other slots, so a counter that only increments is not
+enough. The array does not check the ``seq`` of a command, because issuers
+that do not chain leave it zero. A chained candidate that matches more than
+one live tag of its producer names no single result and is a fault (section
+3.4). The counters start at zero with every job, because the CLEAR that ends
+a job and a halt empty every store and place.
 
 10.2 Chained sources
 --------------------
@@ -874,16 +892,16 @@ A result is named only by a command accepted after the command that
 produces it. A producer on the other port (pri_malu for an array command,
 the array for an ALU command) must have been accepted in an earlier cycle,
 because each unit sees the other's tags one cycle late. A candidate CP_ALU
-on a product above 16 words names no result, because the ALU keeps results
-of up to 16 words.
+on a product above 16 words is a fault (section 3.4), because an entry of the
+ALU store holds 16 words.
 
 The status ``chain_o`` gives, for every slot, the stored, running and
 waiting tag, each with a valid bit (``chain_ref_t``), from registers, and a
 ``last`` bit that is high in the cycle in which the slot selects the last
 row of its running product. The stored tag of slot k becomes valid, with the
 new tag, in the cycle after that, so a testbench sees the last select of a
-product as the cycle in which ``last`` is high. A faulted command shows on ``fault_o`` with
-ST_SLOT_OWNER in the cycle after the check that failed.
+product as the cycle in which ``last`` is high. A faulted command shows on
+``fault_o`` with ST_SLOT_OWNER in the cycle after the check that failed.
 
 10.3 Result lifetime and the issuers' rules
 -------------------------------------------
@@ -932,17 +950,51 @@ the end of t.
 Port of pri_mont       Meaning
 =====================  ======================================================
 alu_read_i[j]          ``chain_read_t`` from pri_malu for its source j (a, b,
-                       c): valid, slot, row
-alu_row_o[j]           the four words and parity bits of that row
-malu_read_o            ``chain_read_t`` into pri_malu's store: valid, entry,
-                       row
-malu_row_i             the four words and parity bits of that row
-chain_o                stored, running and waiting tags and the ``last`` bit
-                       of the four slots
-malu_chain_i           the same for pri_malu: the stored tag of each entry,
-                       the running and the waiting tag, and ``last`` with the
-                       tag of the result whose last word is selected
+                       c), ``store`` naming an array slot
+alu_row_o[j]           ``chain_row_t``, the row read
+malu_read_o            ``chain_read_t`` into pri_malu's store, ``store``
+                       naming an entry
+malu_row_i             ``chain_row_t``, the row read
+chain_o                ``mont_chain_status_t`` of the four slots
+malu_chain_i           ``malu_chain_status_t`` of pri_malu
+clear_o                a CLEAR was accepted
 =====================  ======================================================
+
+The chain types are listed below with their fields, most significant first.
+Widths are in bits.
+
+=======================  =========  ======  ======================================
+Type                     Field      Bits    Meaning
+=======================  =========  ======  ======================================
+``chain_ref_t``          valid      1       the tag is live
+                         tag        8       ``chain_tag_t``
+``chain_word_t``         parity     1       XOR of the data bits
+                         data       64      word
+``chain_row_t``          [3:0]      4 x 65  ``chain_word_t`` of words 4r to 4r +
+                                            3, element i word 4r + i
+``chain_read_t``         valid      1       row requested
+                         store      2       array slot, or ALU entry {owner,
+                                            seq[0]} of the tag
+                         row        4       row r (words 4r to 4r + 3)
+``mont_chain_status_t``  last       4       slot k selects the last row of its
+                                            product in this cycle
+                         stored     4 x 9   ``chain_ref_t`` per slot
+                         running    4 x 9   ``chain_ref_t`` per slot
+                         waiting    4 x 9   ``chain_ref_t`` per slot
+``malu_chain_status_t``  last       1       pri_malu selects the last row of a
+                                            result in this cycle
+                         last_tag   8       tag of that result
+                         stored     4 x 9   ``chain_ref_t`` per entry index
+                                            {owner, seq[0]}
+                         running    9       ``chain_ref_t`` of the command running
+                         waiting    9       ``chain_ref_t`` of the command waiting
+=======================  =========  ======  ======================================
+
+Every field of a status is driven from registers except ``last`` and
+``last_tag``, which follow the result port of their cycle. Element k of an
+array field belongs to slot or entry k. pri_malu reports an entry of its
+store under the index {owner, seq[0]} of the result it holds and leaves the
+other owner's two indices invalid.
 
 10.5 Constant time
 ------------------
