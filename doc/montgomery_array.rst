@@ -394,6 +394,14 @@ four entries, which leave the live range, and row 2 adds one into column
 4b + 4 when any of the dropped words or carries is nonzero. The A pass of a
 later block that reuses the entries therefore finds them clear.
 
+The short last block of a size that is not a multiple of four keeps
+d = s mod 4 digits of M, and its M*N pass drops only columns 4b to
+4b + d - 1. Those d columns sum to zero or to exactly 2^(64(4b+d)). Only
+their d entries are written with zero, and the row that holds column 4b + d
+adds one into that column when any of the dropped words or carries is
+nonzero. Column 4b + d is T_0 (section 4.7). At s = 9, for example, block 2
+drops column 8 alone and T starts at column 9.
+
 Among the rows that are ready, the issue arbiter of a half serves the
 cycles on a quotient loop first (Q, the M*N rows of the new low columns and
 a Newton step), then M*N rows, then A rows issued ahead, alternating between
