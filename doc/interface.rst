@@ -613,9 +613,10 @@ nothing back from operand memory but the exponent words, which pri_recode
 reads at fixed steps. The cycles of every step and its operand-memory
 traffic therefore depend only on the size.
 
-With p and q side by side, the first step of the q ladder is accepted
-exactly D = 4 s_p + 16 cycles after the first step of the p ladder (48 at
-s_p = 8 and 80 at s_p = 16), which is about half a step. Every later step of
+With p and q side by side, the first step of the q ladder is offered
+exactly D = 8 (s_p - 8) cycles after the first step of the p ladder is
+accepted, which is 64 cycles at s_p = 16 and 0 up to s_p = 8, where the
+steps are bound by latency and gain nothing from the offset. Every later step of
 either ladder starts on its own chain, so the step boundaries of the two
 contexts fall half a step apart and each half always has one context in the
 middle of a product. Both ladders run the same number of steps.
@@ -669,14 +670,18 @@ Verify-after-sign                      31,717     20,700     64 chained MC_PAIR 
                                                              at s = 32, entry and exit
 Start, range compare, done             29         29
 Outside the ladder                     40,898     26,908
-Ladder, 1,089 steps                    199,321    179,685    chained steps, q behind p
-                                       (183.0)    (165)      by D
-RSA-2048 CRT compute cycles            240,219    206,593    budget 207,000, target
+Ladder, 1,089 steps and D              199,321    163,414    chained steps, q behind p
+                                       (183.0)    (150)      by D = 64
+RSA-2048 CRT compute cycles            240,219    190,322    budget 207,000, target
                                                              220,000
 =====================================  =========  =========  ==========================
 
-Without chained steps the ladder stays near 183 cycles a step, and the job
-with every other change of the table takes about 226,000 cycles, above the
+The ladder is counted as 1,089 steps of one context plus D, at the step
+figure of 150 cycles of Primrose-PKA Montgomery Array, section 10.6. The
+step is measured by ``make test-pri_mont`` (PAIR steps on both contexts) and
+the ladder stage by the stage report of ``make test-pri_compute-long``.
+Without chained steps the ladder stays near 180 cycles a step, and the job
+with every other change of the table takes about 224,000 cycles, above the
 target.
 
 The compute cycle count of RSA_CRT and DH depends only on the opcode and

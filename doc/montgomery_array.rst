@@ -1022,8 +1022,10 @@ store from which the array and the ALU take them the same way. Every result,
 chained or not, is also written to operand memory behind the chain.
 
 An ALU command carries the tag (``owner``, CP_ALU, ``seq``) of its result.
-The owner keeps one four-bit counter for its ALU commands and increments it
-with every ALU command it issues. Its sources have the type of an array
+Each owner keeps two four-bit counters, one for its array commands (section
+10.1) and one for its ALU commands, and advances the ALU counter by one with
+every ALU command it issues and with no other command. Consecutive ALU
+results of an owner therefore have consecutive ``seq`` values. Its sources have the type of an array
 source, ``mont_src_t``: a chained source names two candidate producers and a
 pick, and the pick (the secret bit in a ladder) selects between them in one
 multiplexer stage on the candidate tags registered with the command. Which
@@ -1058,6 +1060,28 @@ requested in the launch cycle and arrive two cycles later, as before, so a
 command whose row 0 comes from memory enters the sum stage one cycle later
 than one whose rows are all chained, for every value of the pick.
 
+The read stage serves one command at a time, one group a cycle. In each
+group cycle it reads every chained row of the group at once, and each
+operand-memory source of the group in a cycle of its own, so a group takes
+max(1, m) cycles, where m is the number of sources read from operand memory.
+The groups a command reads are listed below, with G = ceil(s / 4).
+
+========================================  ==================================
+Command                                   Groups read
+========================================  ==================================
+MA_ADD, MA_SUB, MA_ADD_SUB, MA_SUB_SUB    1 when G = 1, otherwise 2 G - 1
+MA_HALVE                                  G + 1, the last one a flush group
+MA_CMP, MA_ZERO, MA_COPY, MA_SELECT       G
+MA_LOAD_MOD                               G
+MA_IMM                                    G, reading nothing
+========================================  ==================================
+
+The next command is launched or started at the earliest in the cycle after
+the read stage has issued the last group of the command before it. Chained
+commands of one group can therefore launch in consecutive cycles, and a
+command at s = 4 with two sources in operand memory holds the read stage for
+two cycles.
+
 Every row copied from a store is checked against its parity bit, and a
 mismatch fails the job with ST_OPMEM_PARITY, as in the array. The ALU reads
 its modulus from its own copy, loaded by MA_LOAD_MOD once per context, one
@@ -1066,13 +1090,18 @@ cycle ahead of the row, so a chained command reads nothing but its operands.
 11.3 Result store
 -----------------
 
-The ALU store has two entries of 16 words, each with a tag and a valid bit.
-The entry of a result is bit 0 of its ``seq``, so results alternate between
-the entries and a consumer knows the entry from the tag. The carry stage
-writes each selected row into the entry and into the write queue in the same
-cycle, with the parity bit of each word formed from the selected word. The
-entry's valid bit clears when the first row of a result is selected into it,
-and the tag becomes valid when the last row is selected. A result can be
+The ALU store has two entries of 16 words, each with a tag and a valid bit,
+and 16 words is the one limit of a chained ALU result. The entry of a result
+is bit 0 of its ``seq``, so results alternate between the entries and a
+consumer knows the entry from the tag. The carry stage writes each selected
+row into the entry and into the write queue in the same cycle, with the
+parity bit of each word formed from the selected word. The entry's valid bit
+clears when the first row of a result is selected into it. The tag becomes
+valid, and ``last`` is announced with it, in the cycle of the final row in
+time, which is the row selected last and not the top group. A modular
+command of more than one group selects its top group (the group whose
+borrow picks the candidate) in the first pass and groups 0 to G - 2 in the
+second, so its final row is group G - 2 of the second pass. A result can be
 copied from the cycle after its last select until the first row of the
 owner's second ALU result after it is selected, and the issuer must start
 every consumer of a result before then (rule 2 of section 10.3, assertion
@@ -1081,7 +1110,7 @@ last row to operand memory.
 
 Only one owner issues ALU commands in a job, because the inversion service
 of pri_mexp uses no ALU command while pri_ecc runs, so the alternation holds
-for every program. A chained ALU result is limited to s of 16 or less. The
+for every program. The
 ALU commands of RSA_CRT and DH above 16 words take their ALU sources from
 operand memory after the producer's done. The array stores hold 64 words, so
 the ALU chains array results at every s.
@@ -1090,11 +1119,10 @@ The ALU reports ``malu_chain_i`` to the array from registers: the stored tag
 of each entry, the tags of its running and waiting commands, and ``last``
 with the tag of the result whose last row is selected in the cycle.
 
-A modular command of more than one row selects its last row in the first
-pass and the lower rows in the second, because its candidate is known only
-at the last row. It rereads every chained source in the second pass from the
-producer's store, so its copy ends with its last second-pass read, and the
-producer's next result must not be selected before then.
+A modular command of more than one group rereads every chained source in its
+second pass from the producer's store, so its copy ends with its last
+second-pass read, and the producer's next result must not be selected
+before then.
 
 11.4 L_a inside a chain
 -----------------------
@@ -1130,8 +1158,9 @@ A chained candidate that names no result (section 10.2) drops the command,
 which writes nothing, and ``fault_o`` pulses with ST_SLOT_OWNER in the cycle
 after the check, as in the array. A producer dropped by a fault fails the job
 in the same way, and the halt that follows empties every waiting command, so
-no command waits for a result that will not come. A candidate CP_ALU on an
-ALU command above 16 words names no result.
+no command waits for a result that will not come. A candidate CP_ALU on a
+command above 16 words, of the ALU or of the array, names no result and is
+dropped with the same fault.
 
 The ALU's check commands never take chained sources. Every result that
 leaves the engine enters its checks (the verify-after-sign of RSA_CRT, the
@@ -1140,6 +1169,13 @@ all-zero X25519 test) from operand memory after its write-back, so a flip
 between the chain and the write-back is caught. The parity formed at the
 carry stage travels with the word into operand memory.
 
-Halt, CLEAR and a change of ``owner_map_i`` empty the waiting command and
-both store entries, and the end of compute and CLEAR wait until every ALU
-write-back is done.
+A CLEAR empties the ALU's waiting command and both store entries without a
+fault. pri_mont tells pri_malu of it by its clear output in the cycle it
+accepts MC_CLEAR, and pri_mexp issues MC_CLEAR only when its own ALU
+commands are done, so no running ALU command is cut. The end of compute
+waits until every ALU write-back is done.
+
+A halt drops the waiting and the running command and every write-back in
+the ALU's write queue in the cycle ``halt_i`` is seen, and the ALU issues no
+write request from the next cycle on. Nothing of a failed job is therefore
+written after the window is zeroized.
