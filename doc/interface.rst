@@ -1142,23 +1142,32 @@ curve (Primrose-PKA Design Review Findings, DR-16).
 ------------------
 
 The point programs issue array products and ALU commands with chained
-sources (Primrose-PKA Montgomery Array, section 10). A chained source
-names a result still in flight by its producer and sequence number, and the
-command starts once that result has been selected. Which sources are
-chained is fixed by the program. A source whose register depends on a
-secret bit is read from operand memory, as in section 14, except where the
-tables below name two candidate producers. There the bit selects one
-of the two tags in a single multiplexer stage, and the command starts a
-fixed number of cycles after the later of the two candidates, so its start
-does not depend on the bit. Every result is also written back to operand
-memory in program order.
+sources (Primrose-PKA Montgomery Array, section 10). A chained source names
+a result still in flight by its producer and sequence number, and the
+command starts once that result has been selected. Which sources are chained
+is fixed by the program. A source whose register depends on a secret bit is
+read from operand memory, as in section 14, except where the tables below
+name two candidate producers. There the bit selects one of the two tags in
+a single multiplexer stage, and the command starts a fixed number of cycles
+after the later of the two candidates, so its start does not depend on the
+bit. Every result is also written back to operand memory in program order.
+
+The slot ownership map stays as written at compute start for the whole
+job: slots 1 to 3 belong to pri_ecc and slot 0 to pri_mexp. The point
+sequencer accepts commands in program order, one a cycle. A command waits
+in the waiting place of its unit (one for every slot and one in pri_malu),
+and the next command is accepted only when the place of its own unit is
+free, so a later command never passes a waiting one. The tables below list
+the commands in program order with the cycle in which each is accepted,
+starts and has its result selected.
 
 The cycle figures of this section are an account at the budgets of the
 array and the ALU: a chained product takes L_m = 40 cycles at s = 4 from
-the last word of its latest source to its own last word, and an ALU command
-L_a = 7. pri_malu accepts a command every four cycles at s = 4, and
-commands that are ready at once issue in table order. Measured figures are
-given in section 9.7.
+the last word of its latest source to its own last word, a product starts
+no earlier than the cycle after the last select of the product before it on
+its slot, and an ALU command takes L_a = 7 cycles. pri_malu starts a command
+at most every four cycles at s = 4. Measured figures are given in section
+9.7.
 
 9.6.1 Co-Z ladder bit
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1167,160 +1176,165 @@ Each bit b of the blinded scalar runs XYCZ-ADDC(R_b, R_1-b) and then
 XYCZ-ADD of the sum and the difference, so that R_1-b becomes R_0 + R_1
 and R_b becomes 2 R_b on a new common Z. A bit leaves the doubled point
 T = (X_T, Y_T) in registers X and Y addressed through b, and the sum
-S = (X_S, Y_S) in X1 and Y1 addressed through b. The next bit reads R_b and R_1-b through its own
-bit. The change bit c is b XOR the bit before, and it selects between the
-candidates of a chained source.
+S = (X_S, Y_S) in X1 and Y1 addressed through b. The next bit reads R_b and
+R_1-b through its own bit. The change bit c is b XOR the bit before, and
+it selects between the candidates of a chained source.
 
 Terms that cancel between the two points are never formed, and the
-commands take their differences straight from the products. The sum of the two Y coordinates of a bit is
-F = h q, where h is the difference of the Y coordinates of the sum and the
-difference point of the bit before and q = X_S - X_T, so F is the product
-itself. The difference h = G - G' of the products G = e g and G' = F g'
-loses the term A_1 common to both Y coordinates. The difference of the two X
-coordinates is D - D' of the squares. The fused forms take
-g' = W_b + W - D' from W = W_b + W_o and g = g' + D' - D without forming the
-X coordinates first, and q = X_S + Sigma - D2 comes from the products X_S
-and Sigma = (X_s + X_d) C2 directly.
+commands take their differences straight from the products. The sum of the
+two Y coordinates of a bit is F = h q, where h is the difference of the Y
+coordinates of the sum and the difference point of the bit before and
+q = X_S - X_T, so F is the product itself. The difference h = G - G' of the
+products G = e g and G' = F g' loses the term A_1 common to both Y
+coordinates. The difference of the two X coordinates is D - D' of the
+squares. The fused forms take g' = W_b + W - D' from W = W_b + W_o and
+g = g' + D' - D without forming the X coordinates first, and
+q = X_S + Sigma - D2 comes from the products X_S and Sigma = (X_s + X_d) C2
+directly.
 
-The commands of one bit are listed below in issue order. Cycle 0 is the
-cycle in which q of the bit before is selected. Y_b and Y_o stand for the
-Y coordinates of R_b and R_1-b, read as T or S through c.
+The ECDSA_SIGN bit is listed below. Cycle 0 is the cycle in which the bit
+starts its first products. Y_b and Y_o stand for the Y coordinates of R_b
+and R_1-b, read as T or S through c.
 
-=====  =========  ==============================  =====================  ====  =====  ====
-No.    Result     Computes                        Chained sources        Slot  Start  Done
-=====  =========  ==============================  =====================  ====  =====  ====
-P1     F          h q                             q                      0     0      40
-P2     C          q q                             q                      2     0      40
-P3     Z_t        Z q                             Z, q                   1     0      40
-A1     Y_T        F - Y_S                         F, Y_S                       40     47
-A2     e          Y_b - Y_o                       Y_T and Y_S through c        47     54
-P4     D'         F F                             F                      0     41     81
-P5     W_b        X_b C                           C                      2     41     81
-P6     W_o        X_o C                           C                      1     41     81
-P7     D          e e                             e                      3     54     94
-A3     W          W_b + W_o                       W_b, W_o                     81     88
-A4     g'         W_b + W - D'                    W_b, W, D'                   88     95
-A5     g          g' + D' - D                     g', D', D                    95     102
-A6     d2         D - D'                          D, D'                        99     106
-A7     V          W_b - W_o                       W_b, W_o                     103    110
-A8     X_s        D - W                           D                            107    114
-A9     X_sd       X_s + D' - W                    X_s, D'                      114    121
-P8     G'         F g'                            g'                     0     95     135
-P9     G          e g                             g                      2     102    142
-P10    C2         d2 d2                           d2                     1     106    146
-P11    A_1        Y_b V                           V                      3     110    150
-A10    h          G - G'                          G, G'                        142    149
-A11    Y_s        G - A_1                         G, A_1                       150    157
-P12    X_S        X_s C2                          C2                     0     146    186
-P13    Sigma      X_sd C2                         C2                     2     146    186
-P14    D2         h h                             h                      1     149    189
-P15    Z          Z_t d2                                                 3     151    191
-A12    V'         X_S + X_S - Sigma               X_S, Sigma                   186    193
-A13    q          X_S + Sigma - D2                X_S, Sigma, D2               190    197
-A14    X_T        D2 - Sigma                      D2, Sigma                    194    201
-P16    Y_S        Y_s V'                          V'                     3     193    233
-=====  =========  ==============================  =====================  ====  =====  ====
+=====  =====  ======================  ====  ======  =====  ====
+No.    Value  Computes                Slot  Accept  Start  Done
+=====  =====  ======================  ====  ======  =====  ====
+P1     F      h q                     1     -6      0      40
+P2     C      q q                     2     -5      0      40
+P3     W_o    X_o C                   2     0       41     81
+P4     D'     F F                     1     1       41     81
+P5     W_b    X_b C                   3     2       40     80
+A1     Y_T    F - Y_S                       3       40     47
+A2     e      Y_b - Y_o                     40      47     54
+P6     D      e e                     3     41      81     121
+A3     V      W_b - W_o                     47      81     88
+A4     W      W_b + W_o                     81      85     92
+A5     g'     W_b + W - D'                  85      92     99
+P7     A_1    Y_b V                   1     86      88     128
+P8     G'     F g'                    3     87      122    162
+A6     g      g' + D' - D                   92      121    128
+P9     G      e g                     1     93      129    169
+A7     d2     D - D'                        121     125    132
+A8     X_s    D - W                         125     129    136
+P10    C2     d2 d2                   2     126     132    172
+A9     X_sd   X_s + D' - W                  129     136    143
+A10    h      G - G'                        136     169    176
+P11    D2     h h                     2     137     176    216
+P12    Sigma  X_sd C2                 3     138     172    212
+P13    X_S    X_s C2                  1     139     172    212
+A11    Y_s    G - A_1                       169     173    180
+A12    V'     X_S + X_S - Sigma             173     212    219
+A13    q      X_S + Sigma - D2              212     216    223
+P14    Y_S    Y_s V'                  3     213     219    259
+A14    X_T    D2 - Sigma                    216     220    227
+=====  =====  ======================  ====  ======  =====  ====
 
-Products P5 and P6 read X_b and X_o, and P11 reads Y_b, from operand memory
-at addresses selected by b. X_s is the x of R_b + R_1-b on the Z of
-XYCZ-ADDC, and X_sd adds to it the x of R_b - R_1-b. The new Z is Z q d2, which differs from
-the Z of the formulas at most in sign, so it only negates the affine y of
-the result, and the results of section 9.4 use x alone or are checked on
-the curve. P16 of a bit ends in the next bit, and A1 takes it 4 cycles
-after it is selected. The first bit forms F = Y_T + Y_S and q = X_S - X_T
-with two ALU commands from the output of XYCZ-IDBL, and the tail of the
-last bit is P1 and A1 on its q.
+Products P3, P5 and P7 read X_o, X_b and Y_b from operand memory at
+addresses selected by b. A2 takes Y_T from pri_malu or Y_S from the store
+of slot 3 through c. Every other source produced in the bit or the bit
+before is chained while its producer's store still holds it (Primrose-PKA
+Montgomery Array, section 10.3) and is read from operand memory otherwise.
+X_s is the x of R_b + R_1-b on the Z of XYCZ-ADDC, and X_sd adds to it the
+x of R_b - R_1-b. P14 of a bit ends in the next bit before A1 reads it. The
+first bit forms F = Y_T + Y_S and q = X_S - X_T with two ALU commands from
+the output of XYCZ-IDBL, and the tail of the last bit is P1 and A1 on its q.
 
-The critical path of a bit holds four products and five ALU commands: q,
-P1, A1, A2, P7, A5, P9, A10, P14 and A13. Its account is given below.
+The bit takes 223 cycles: 14 products and 14 ALU commands. Its chained
+path alone (q, P1, A1, A2, D, g, G, h, D2 and q) holds four products and
+five ALU commands, 197 cycles. Slot 3 holds W_b until cycle 80 and so
+delays D by 27 cycles, and the bit ends 26 cycles after its chained path.
+A bit needs 14 times 41 slot cycles, 191 on each of the three slots.
 
-====================================================  ======
-Step                                                  Cycles
-====================================================  ======
-P1, F = h q, from q                                   40
-A1 and A2, Y_T and then e                             14
-P7, D = e e                                           40
-A5 waits for A4 in pri_malu                           1
-A5, g                                                 7
-P9, G = e g                                           40
-A10, h                                                7
-P14, D2 = h h                                         40
-A13 waits for A12 in pri_malu                         1
-A13, q for the next bit                               7
-Bit                                                   197
-====================================================  ======
+The ECDSA_SIGN ladder carries no Z. After the last bit, XYCZ-ADDC(R_1, R_0)
+gives the difference R_1 - R_0 = G as (X_G, Y_G) on a Z' that it shares with
+R_0 = (X_0', Y_0'), and 1/Z' = y_G X_G / (x_G Y_G) with the affine (x_G, y_G)
+of the curve table. The affine x and y of R_0 are X_0' (1/Z')^2 and
+Y_0' (1/Z')^3, so the Z inversion becomes the inversion of x_G Y_G, which
+is never zero because x_G and y_G are not zero on the three curves.
 
-The budget of a bit is 202 cycles, four L_m and six L_a, so the account
-leaves 5 cycles. A6, whose path through P10 and P12 ends 3 cycles before
-D2, is the next longest. A bit issues 16 products and 14 ALU commands, and
-pri_malu is busy for 56 of its cycles. Up to four products are in flight
-at once (cycles 0 to 36, 54 to 81, 110 to 135 and 149 to 186), so the
-ladder holds 197 cycles only with all four slots. The slot ownership map
-gives slot 0 to pri_ecc from the first product of XYCZ-IDBL to the last
-product of the ladder, and to pri_mexp otherwise. It changes only while
-pri_ecc has no command in flight. With three slots a bit takes at least
-16 L_m / 3 = 214 cycles.
+The ECDH ladder carries Z, because a peer point may have x = 0
+(section 9.4). Its bit adds Z_t = Z q and Z = Z_t d2, which differ from the
+Z of the formulas at most in sign and so only negate the affine y of the
+result. It is listed below and takes 246 cycles.
 
-A chained source is used only where its consumer starts before the
-producer's slot, or pri_malu, selects its next result, so the rules of
-result lifetime (Primrose-PKA Montgomery Array, section 10.3) hold by the
-schedule. The other sources are
-read from operand memory at least 19 cycles after they are selected, when
-their write-back is done. Every step of the bit, the selection
-through c included, takes the same cycles and the same operand-memory
-requests for both values of b and c.
+=====  =====  ======================  ====  ======  =====  ====
+No.    Value  Computes                Slot  Accept  Start  Done
+=====  =====  ======================  ====  ======  =====  ====
+P1     C      q q                     3     -10     0      40
+P2     F      h q                     2     -9      0      40
+A1     Y_T    F - Y_S                       -7      67     74
+P3     D'     F F                     1     27      68     108
+P4     W_o    X_o C                   3     28      41     81
+P5     W_b    X_b C                   2     29      41     81
+A2     e      Y_b - Y_o                     67      74     81
+P6     D      e e                     2     68      82     122
+A3     V      W_b - W_o                     74      81     88
+P7     A_1    Y_b V                   3     75      88     128
+P8     Z_t    Z q                     1     76      109    149
+A4     W      W_b + W_o                     81      85     92
+A5     g'     W_b + W - D'                  85      108    115
+A6     d2     D - D'                        108     122    129
+A7     g      g' + D' - D                   122     126    133
+P9     C2     d2 d2                   1     123     150    190
+A8     X_s    D - W                         126     130    137
+A9     X_sd   X_s + D' - W                  130     137    144
+P10    G'     F g'                    2     131     132    172
+P11    G      e g                     3     132     133    173
+P12    Sigma  X_sd C2                 1     150     191    231
+P13    X_S    X_s C2                  3     151     190    230
+A10    h      G - G'                        152     173    180
+P14    Z      Z_t d2                  1     191     232    272
+A11    Y_s    G - A_1                       192     193    200
+P15    D2     h h                     2     193     194    234
+A12    V'     X_S + X_S - Sigma             194     231    238
+P16    Y_S    Y_s V'                  1     232     273    313
+A13    X_T    D2 - Sigma                    233     235    242
+A14    q      X_S + Sigma - D2              235     239    246
+=====  =====  ======================  ====  ======  =====  ====
+
+Every step of a bit, the selection through c included, takes the same
+cycles and the same operand-memory requests for both values of b and c.
 
 9.6.2 X25519 ladder step
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The step is that of RFC 7748 with the two points addressed through the
-swap bit, as in section 9.3. The product a24 E is replaced by two products
-of the squares, z2 = E (121666 AA - 121665 BB), so the path from AA to z2
-holds two products and one ALU command. The constant 121666 R is formed
-once from a24 R and R. The step is listed below, with cycle 0 the cycle in
-which z3 of the step before is selected. A and B start earlier, on z2 of
-the step before.
+swap bit, as in section 9.3. It is listed below, with cycle 0 the start of
+its first command, and takes 164 cycles from z3 to z3 on three slots. Its
+10 products need 137 cycles of each slot.
 
-=====  ======  ==========================  ==============  ====  =====  ====
-No.    Result  Computes                    Chained         Slot  Start  Done
-=====  ======  ==========================  ==============  ====  =====  ====
-A1     A       x2 + z2                     x2, z2                -8     -1
-A2     B       x2 - z2                     x2, z2                -4     3
-A3     Dm      x3 - z3                     x3, z3                0      7
-A4     Cp      x3 + z3                     x3, z3                4      11
-P1     AA      A A                         A               1     -1     39
-P2     BB      B B                         B               3     3      43
-P3     DA      Dm A                        Dm              0     7      47
-P4     CB      Cp B                        Cp              2     11     51
-A5     E       AA - BB                     AA, BB                43     50
-A6     t       DA - CB                     DA, CB                51     58
-A7     s       DA + CB                     DA, CB                55     62
-P5     AA'     121666 AA                   AA              1     40     80
-P6     BB'     121665 BB                   BB              3     44     84
-A8     U       AA' - BB'                   AA', BB'              84     91
-P7     t2      t t                         t               0     58     98
-P8     x3      s s                         s               2     62     102
-P9     x2      AA BB                       BB              1     81     121
-P10    z2      E U                         U               3     91     131
-P11    z3      u t2                        t2              0     99     139
-=====  ======  ==========================  ==============  ====  =====  ====
-
-The step takes 139 cycles. Its critical path runs from z3 through A4, P4,
-A6, P7 and P11, and the path through A1, P1, P5, A8 and P10 ends 8 cycles
-earlier. The step issues 11 products and 8 ALU commands and keeps up to
-four products in flight, so the X25519 ladder also takes slot 0. P3 and P4
-read A and B from operand memory 8 cycles after they are selected, because
-pri_malu has selected its next result by then.
+=====  =====  ======================  ====  ======  =====  ====
+No.    Value  Computes                Slot  Accept  Start  Done
+=====  =====  ======================  ====  ======  =====  ====
+A1     B      x2 - z2                       -45     0      7
+A2     A      x2 + z2                       0       4      11
+P1     AA     A A                     3     1       27     67
+P2     BB     B B                     2     2       7      47
+A3     Dm     x3 - z3                       4       32     39
+A4     Cp     x3 + z3                       32      36     43
+A5     E      AA - BB                       36      67     74
+P3     CB     Cp B                    3     37      68     108
+P4     DA     Dm A                    2     38      48     88
+P5     T      a24 E                   1     39      74     114
+A6     t      DA - CB                       67      108    115
+P6     t2     t t                     1     74      115    155
+P7     x2     AA BB                   3     75      109    149
+A7     s      DA + CB                       108     112    119
+P8     z3     u t2                    1     115     156    196
+A8     U      AA + T                        116     117    124
+P9     z2     E U                     2     117     124    164
+P10    x3     s s                     3     118     150    190
+=====  =====  ======================  ====  ======  =====  ====
 
 9.6.3 Double-scalar loop
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ECDSA_VERIFY builds its two tables on slots 1 to 3 while pri_mexp computes
-w = s^-1 mod n on slot 0, and runs the loop on all four slots. Each digit
+w = s^-1 mod n on slot 0, and runs the loop on slots 1 to 3. Each digit
 position doubles the accumulator with the a = -3 formulas in the form
 below, and a nonzero window end adds the table entry. A source produced by
 the doubling or addition before is chained while its producer's store still
-holds it, by the rule of section 9.6.1.
+holds it.
 
 1. Y2 = Y + Y, delta = Z Z, delta3 = Z (3Z), G4 = Y2 Y2, Z' = Y2 Z.
 2. u3 = X + X + X - delta3 (two commands), v = X + delta,
@@ -1328,10 +1342,11 @@ holds it, by the rule of section 9.6.1.
 3. X' = alpha alpha - B4 - B4, Y' = alpha (B4 - X') - G16 / 2.
 
 The doubling takes 148 cycles on its critical path from X through u3,
-alpha, alpha squared and X' to Y', and the addition 235. The general-a
-routines keep their present form. The final test compares X with r Z^2,
-and with (r + n) Z^2 when r + n < p, in place of an inversion of Z, which
-gives the same status as the comparison of section 9.4.
+alpha, alpha squared and X' to Y', and the addition 235. Its nine products
+need 123 cycles of each of the three slots. The general-a routines keep
+their present form. The final test compares X with r Z^2, and with
+(r + n) Z^2 when r + n < p, in place of an inversion of Z, which gives the
+same status as the comparison of section 9.4.
 
 9.6.4 Checks
 ~~~~~~~~~~~~
@@ -1345,28 +1360,31 @@ final select and operand memory is seen by the check.
 9.6.5 Cycle budgets
 ~~~~~~~~~~~~~~~~~~~
 
-The account above gives the compute cycles below for P-256 and Curve25519.
-The nonce inversion of ECDSA_SIGN, k^(n-2) mod n, runs in pri_ecc as a
-ladder over the public bits of n - 2, two products a step, beside the Z
-inversion in pri_mexp, so it adds no cycles.
+The nonce inversion of ECDSA_SIGN, k^(n-2) mod n, runs in pri_mexp on slot 0
+beside the ladder, and the Z inversion (of x_G Y_G for ECDSA_SIGN) follows
+the ladder on the same slot. The account above gives the compute cycles
+below for P-256 and Curve25519.
 
 =============  =====================================================  =======  =======
 Operation      Account                                                Cycles   Budget
 =============  =====================================================  =======  =======
-ECDSA_SIGN     321 bits of 197, Z inversion of 268 products,          about    80,000
-               checks, blinding, affine form and s                    76,500
-ECDH           321 bits of 197, Z inversion, checks                   about
-                                                                      76,000
+ECDSA_SIGN     321 bits of 223, inversion of 268 products,            about    80,000
+               checks, blinding, Z recovery, affine form and s        85,000
+ECDH           321 bits of 246, Z inversion, checks                   about
+                                                                      91,000
 ECDSA_VERIFY   inversion of s, 256 doublings of 148 and the           about    85,000
                additions of the windows, at width 4                   65,000
-X25519         255 steps of 139, Z inversion, Kummer-line check       about    45,000
-               beside the inversion                                   46,800
+X25519         255 steps of 164, Z inversion, Kummer-line check       about    45,000
+               beside the inversion                                   53,000
 =============  =====================================================  =======  =======
 
-The X25519 account exceeds its budget by about 1,800 cycles. The step holds
-the excess: the four sums at its start and the product u t2 after t2. The
-WIDTH register keeps its reset value of 4, because P-256 verification stays
-below 110,000 cycles at width 4 on this account.
+The ECDSA_SIGN account exceeds its budget by about 5,000 cycles and meets
+the requirement of 90,000. The three slots hold the excess: a bit needs 191
+cycles of each slot against the 202 of the budget, and the chained path and
+the slots together give 223. The X25519 account exceeds its budget by about
+8,000 cycles for the same reason. The WIDTH register keeps its reset value
+of 4, because P-256 verification stays below 110,000 cycles at width 4 on
+this account.
 
 9.7 Measured cycles
 -------------------
