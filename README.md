@@ -112,15 +112,25 @@ multiply driven nets. The commands of the synthesis tool, the simulator and
 the other vendor tools are kept in `tools/`, whose README lists their
 versions and which tool runs each step.
 
-Outside CI, `make test-long` runs the long sweeps (every defined target named
-`test-*-sweep`, `test-*-long` or `test-*-extended`, among them
-`test-top-long`, `test-top-ecc-long`, `test-pri_mont-sweep`,
-`test-pri_compute-long`, `test-pri_ecc-long` and `test-pri_ecc_verify-long`).
-The long curve runs are split into shards that run as separate processes
-and are checked as one test (`make test-top-ecc_spread-shards SHARDS=6`, and
-likewise for `ecc_curves`, `fault_ecc_300`, `fault_crt_300`, `fault_dh`,
-`crt_spread_50` and `crt_spread_odd_20`). `make synth`, `make synth-design`
-and `make mutants` run the other sign-off steps.
+The CI command must finish within 45 minutes on two cores, so each step
+runs a share in CI and leaves its long runs to make targets outside it. The
+split is given in the following table.
+
+| Step | In CI | Outside CI |
+|---|---|---|
+| Unit tests | every unit target of `make test` at its fixed seed | `test-pri_compute-long`, `test-pri_ecc-long`, `test-pri_ecc_verify-long`, `test-pri_mont-sweep`, `test-pri_mont_half-sweep` |
+| Top level | `test-top`, the tests of `TOP_REGRESSION` in `dv/top/top.mk` | `test-top-long` (`TOP_LONG` and the fault-injection runs), `test-top-extended`, `test-top-ecc-long` |
+| Mutants | `mutants-ci`, the rows of the units in `dv/mutants/ci_units.txt` | `make mutants`, every row, the array's and the exponent sequencer's included |
+| Coverage | `make coverage` on the data of `make test` | none (a test-plan case without a CI test is listed under its long target) |
+| Formal | `make formal`: the unbounded ring proof and both core proofs | `make formal-ring_cover` |
+| Sign-off | `make elab` | `make synth`, `make synth-design`, `make pnr` |
+
+`make test-long` runs every defined target named `test-*-sweep`,
+`test-*-long` or `test-*-extended`. The long curve runs are split into
+shards that run as separate processes and are checked as one test (`make
+test-top-ecc_spread-shards SHARDS=6`, and likewise for `ecc_curves`,
+`fault_ecc_300`, `fault_crt_300`, `fault_dh`, `crt_spread_50` and
+`crt_spread_odd_20`).
 
 `make test` runs one target per core (`JOBS`, which `.ci/run` sets to the
 number of cores), the longest first, and prints every target's build and run
