@@ -499,10 +499,10 @@ module fv_ring
   // Inductive invariants
   // ===========================================================================
 
-  // The properties hold in every reachable state, but the induction step
-  // also starts from unreachable ones. The invariants below tie the
-  // harness copies to the design's rings, prefetch buffers and windows so
-  // that the step starts only from states that agree with a run from reset.
+  // The induction step also starts from unreachable states. The invariants
+  // below tie the harness copies to the design's rings, prefetch buffers and
+  // windows, as every run from reset keeps them, so the step starts only
+  // from states in which these relations hold.
 
   // Windows
   // The store turn points at the older of two jobs, and the load and compute
