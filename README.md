@@ -120,7 +120,7 @@ split is given in the following table.
 |---|---|---|
 | Unit tests | every unit target of `make test` at its fixed seed | `test-pri_compute-long`, `test-pri_ecc-long`, `test-pri_ecc_verify-long`, `test-pri_mont-sweep`, `test-pri_mont_half-sweep` |
 | Top level | `test-top`, the tests of `TOP_REGRESSION` in `dv/top/top.mk` | `test-top-long` (`TOP_LONG` and the fault-injection runs), `test-top-extended`, `test-top-ecc-long` |
-| Mutants | `mutants-ci`, the rows of the units in `dv/mutants/ci_units.txt` | `make mutants`, every row, the array's and the exponent sequencer's included |
+| Mutants | `mutants-ci`, the rows of the units in `dv/mutants/ci_units.txt` | `make mutants`, every row, those of the array, the exponent sequencer, the key store and the ring manager included |
 | Coverage | `make coverage` on the data of `make test` | none (a test-plan case without a CI test is listed under its long target) |
 | Formal | `make formal`: the unbounded ring proof and both core proofs | `make formal-ring_cover` |
 | Sign-off | `make elab` | `make synth`, `make synth-design`, `make pnr` |
