@@ -237,30 +237,37 @@ Each line gives the issue and its reason.
   picoseconds between runs of near-identical RTL (`syn/README.rst`). No
   layout has been run. 4,704 register bits of the multipliers'
   partial-product rows are constant and are left to synthesis.
-- CI does not fit its 45-minute size on two cores. The last two-core
-  `.ci/run` (clean clone, empty HOME, `taskset -c 0,1`, with coverage and
-  formal added and the other six cores loaded) passed in 4,995 s; its test
-  targets used 7,154 CPU seconds (mutants 2,658, top level 1,854, point
-  sequencer bench 1,261). The array's mutant copies without counters and the
-  shorter edge-scalar share of the point sequencer bench came after it, and
-  no two-core run of the final commit was made.
+- CI is not shown to fit its 45-minute size on two cores. The last timed
+  two-core `.ci/run` (clean clone, empty HOME, `taskset -c 0,1`, the other
+  six cores loaded) passed in 4,995 s, with test targets of 7,154 CPU
+  seconds. Since then the mutant rows of the array, the exponent sequencer,
+  the key store and the ring manager run only in `make mutants`. From the
+  CPU seconds of `make test` targets measured on main c7c895e (`test-top`
+  1,496, `mutants-ci` of every unit 3,507), `make test` of the final commit
+  is estimated at about 4,700 CPU seconds and `.ci/run` at about 3,200 s,
+  above the 2,700 s size. Moving `corpus_1` and parts of the point
+  sequencer and compute benches to their long targets was proposed and not
+  made.
 - Coverage (`make coverage`, in the known failures): lines 96.7% and
   branches 98.7% over the design, but `pri_ecc_curves`, `pri_mul_tile`,
   `pri_mul64` and `pri_mont_column` are below 90%, and 15 cover points of
   the test plan are not reached by the CI tests (11 have their tests
   outside the CI share, 3 have failing tests, 1 is planned).
-- Formal (`make formal`): the ring proof passes at depth 20 (bounded). Both
+- Formal (`make formal`): the ring proof is unbounded (k-induction of
+  length 3, `make formal-ring`) under the assumptions listed in
+  `dv/formal/README.rst`, and its concurrent form runs in `make
+  test-fv_ring`. Both
   bounded runs of the array's half engine time out before the product
   completes (step 67 of 162 and step 76 of 122 within 240 s), so the array
   is not proved at 4-bit digits; `formal-mont_k2` and `formal-mont_k4` are in
-  the known failures. The proved properties are also written as SVA, but
-  the simulator's run of those harnesses is not made.
+  the known failures. The array harness's properties are also written as
+  SVA, but no simulator run of that harness is made.
 - A single product above 32 words runs on one half, so a 4,096-bit product
   takes 1,097 cycles (accepted in the review, row AR-12).
 - `primrose_pka.sv` (668 lines of logic, mostly instance connections) and
   `pri_pkg.sv` (744, types and functions) are past the 600-line split point.
 - Two of the mutant rows are waived, not killed or proved (M18 and M42,
-  reasons in `dv/mutants/waived.txt`); the proofs of M04, M05 and M19 come
-  from earlier RTL and were not run again.
+  reasons in `dv/mutants/waived.txt`). The proofs of M04, M05 and M19 were
+  run again on main c7c895e and pass (`make mutants-prove`).
 - The second simulator runs the unit testbenches by hand only; no make target
   in CI uses it.
