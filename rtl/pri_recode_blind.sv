@@ -34,10 +34,12 @@ module pri_recode_blind
   localparam int unsigned MulWait = 6;
   localparam int unsigned WaitW = 3;
 
-  // Scalar accumulator: the high part collects up to three product halves
-  // and carries, so it needs two bits above a word
-  localparam int unsigned AccHighW = WordW + 2;
-  localparam int unsigned SplitW = AccHighW / 2;
+  // Column accumulator: three products, a digit and the carry of the column
+  // below fit in two words and two bits. Its adds are split into chunks
+  // whose sums with and without a carry in are registered and then selected.
+  localparam int unsigned AccW = 2 * WordW + 2;
+  localparam int unsigned ChunkW = 13;
+  localparam int unsigned Chunks = AccW / ChunkW;
   localparam logic [1:0] LastTerm = 2'd2;
 
   typedef enum logic [3:0] {
@@ -56,56 +58,49 @@ module pri_recode_blind
     BD_WRITE        = 4'd12,
     BD_CONSTANT     = 4'd13,
     BD_CONSTANT_RSP = 4'd14,
-    BD_ADD_CARRY    = 4'd15
+    BD_CONSTANT_SUM = 4'd15
   } blind_state_e;
 
   // ===========================================================================
   // Registers
   // ===========================================================================
 
-  blind_state_e                    state_q;
-  blind_state_e                    state_d;
-  blind_req_t                      req_q;
-  word_count_t                     index_q;
-  word_count_t                     index_d;
-  logic         [       WaitW-1:0] wait_q;
-  logic         [       WaitW-1:0] wait_d;
-  word_t                           random_q;
-  word_t                           modulus_q;
-  word_t                           digit_q;
-  word_t                           high_q;
-  logic         [             1:0] carry_q;
-  logic         [         WordW:0] low_sum_q;
-  word_t                           out_q;
-  blind_done_t                     done_q;
-  blind_done_t                     done_d;
+  blind_state_e             state_q;
+  blind_state_e             state_d;
+  blind_req_t               req_q;
+  word_count_t              index_q;
+  word_count_t              index_d;
+  logic         [WaitW-1:0] wait_q;
+  logic         [WaitW-1:0] wait_d;
+  word_t                    random_q;
+  word_t                    modulus_q;
+  word_t                    digit_q;
+  logic         [ AccW-1:0] acc_q;
+  blind_done_t              done_q;
+  blind_done_t              done_d;
 
-  // Scalar blinding: the multiplier t = random + c in three words, the two
-  // modulus words below the current one, the column accumulator and the
-  // term of the column in progress
-  word_t                           term0_q;
-  word_t                           term1_q;
-  logic                            term2_q;
-  word_t                           modulus_prev_q;
-  word_t                           modulus_prev2_q;
-  word_t                           acc_low_q;
-  logic         [    AccHighW-1:0] acc_high_q;
-  logic         [             1:0] low_carry_q;
-  logic                            mid_carry_q;
-  logic         [WordW-SplitW-1:0] product_top_q;
-  logic         [             1:0] term_q;
-  logic         [             1:0] term_d;
+  // Scalar blinding: the constant c, the multiplier t = random + c in three
+  // words, and the two modulus words below the current one
+  word_t                    constant_low_q;
+  word_t                    constant_high_q;
+  word_t                    term0_q;
+  word_t                    term1_q;
+  logic                     term2_q;
+  word_t                    modulus_prev_q;
+  word_t                    modulus_prev2_q;
+  logic         [      1:0] term_q;
+  logic         [      1:0] term_d;
 
   // ===========================================================================
   // Operand memory
   // ===========================================================================
 
-  opmem_addr_t                     addr;
-  logic                            reading;
-  logic                            writing;
-  logic                            granted;
-  logic                            returned;
-  logic                            in_range;
+  opmem_addr_t              addr;
+  logic                     reading;
+  logic                     writing;
+  logic                     granted;
+  logic                     returned;
+  logic                     in_range;
 
   assign in_range = (index_q < req_q.words);
 
@@ -131,7 +126,7 @@ module pri_recode_blind
     assign opmem_req_o[bank].valid = (reading || writing) && (addr[1:0] == 2'(bank));
     assign opmem_req_o[bank].write = writing;
     assign opmem_req_o[bank].addr  = addr;
-    assign opmem_req_o[bank].wdata = out_q;
+    assign opmem_req_o[bank].wdata = acc_q[WordW-1:0];
   end
 
   // Response of the one read in flight, on the bank of its address
@@ -142,18 +137,11 @@ module pri_recode_blind
   assign returned = opmem_rsp_i[rsp_bank_q].rvalid;
 
   // ===========================================================================
-  // Multiply and add
+  // Multiply
   // ===========================================================================
 
   word_t mul_a;
   word_t mul_b;
-  word_t random_odd;
-
-  // Bit 0 of r is replaced by the inverse of bit 0 of c, so that r + c is
-  // odd and the co-Z ladder never meets the point at infinity
-  assign random_odd = {random_q[WordW-1:1], !rsp_data[0]};
-
-  logic [2*WordW-1:0] product;
 
   // p - 1 differs from p only in bit 0 because p is odd. A scalar column k
   // takes t0 n[k], t1 n[k-1] and t2 n[k-2] in turn.
@@ -187,6 +175,8 @@ module pri_recode_blind
     mul_b_q <= mul_b;
   end
 
+  logic [2*WordW-1:0] product;
+
   pri_mul64 u_mul (
       .clk_i(clk_i),
       .a_i  (mul_a_q),
@@ -194,9 +184,94 @@ module pri_recode_blind
       .p_o  (product)
   );
 
-  logic [WordW:0] high_sum;
+  // ===========================================================================
+  // Chunked add
+  // ===========================================================================
 
-  assign high_sum = {1'b0, low_sum_q[WordW-1:0]} + {1'b0, high_q};
+  // Bit 0 of r is replaced by the inverse of bit 0 of c, so that r + c is
+  // odd and the co-Z ladder never meets the point at infinity
+  word_t random_odd;
+
+  assign random_odd = {random_q[WordW-1:1], !constant_low_q[0]};
+
+  // Addends: the accumulator, the product and the digit of the column, or
+  // c and r for the scalar multiplier
+  logic [AccW-1:0] add_x;
+  logic [AccW-1:0] add_y;
+  logic [AccW-1:0] add_z;
+  logic [AccW-1:0] save_sum;
+  logic [AccW-1:0] save_carry;
+  logic            sum_load;
+
+  always_comb begin
+    add_x = acc_q;
+    add_y = AccW'(product);
+    add_z = (!req_q.scalar || term_q == '0) ? AccW'(digit_q) : '0;
+    if (state_q == BD_CONSTANT_SUM) begin
+      add_x = AccW'({constant_high_q, constant_low_q});
+      add_y = AccW'(random_odd);
+      add_z = '0;
+    end
+  end
+
+  // Three addends reduce to two. Every sum fits in AccW bits, so the carry
+  // out of the top bit is always zero.
+  logic [AccW-1:0] majority;
+
+  assign majority   = (add_x & add_y) | (add_x & add_z) | (add_y & add_z);
+  assign save_sum   = add_x ^ add_y ^ add_z;
+  assign save_carry = {majority[AccW-2:0], 1'b0};
+
+  assign sum_load   = (state_q == BD_ADD_LOW) || ((state_q == BD_CONSTANT_SUM) && (wait_q == '0));
+
+  logic [Chunks-1:0][ChunkW:0] sum0_q;
+  logic [Chunks-1:0][ChunkW:0] sum1_q;
+
+  for (genvar chunk = 0; chunk < Chunks; chunk++) begin : g_chunk
+    logic [ChunkW:0] part_a;
+    logic [ChunkW:0] part_b;
+
+    assign part_a = {1'b0, save_sum[chunk*ChunkW+:ChunkW]};
+    assign part_b = {1'b0, save_carry[chunk*ChunkW+:ChunkW]};
+
+    always_ff @(posedge clk_i) begin
+      if (sum_load) begin
+        sum0_q[chunk] <= part_a + part_b;
+        sum1_q[chunk] <= part_a + part_b + (ChunkW + 1)'(1);
+      end
+    end
+  end
+
+  // Carry into each chunk by a Kogge-Stone prefix over the chunk carries,
+  // which keeps the select nets off the carry path. The carry out with a
+  // carry in covers the one without, so the OR form is exact.
+  logic [Chunks-1:0] group_gen;
+  logic [Chunks-1:0] group_prop;
+  logic [  AccW-1:0] sum_total;
+  logic              top_carry;
+
+  always_comb begin
+    for (int unsigned chunk = 0; chunk < Chunks; chunk++) begin
+      group_gen[chunk]  = sum0_q[chunk][ChunkW];
+      group_prop[chunk] = sum1_q[chunk][ChunkW];
+    end
+    for (int unsigned span = 1; span < Chunks; span = span * 2) begin
+      for (int unsigned chunk = Chunks - 1; chunk >= span; chunk--) begin
+        group_gen[chunk]  = group_gen[chunk] | (group_prop[chunk] & group_gen[chunk-span]);
+        group_prop[chunk] = group_prop[chunk] & group_prop[chunk-span];
+      end
+    end
+    sum_total[ChunkW-1:0] = sum0_q[0][ChunkW-1:0];
+    for (int unsigned chunk = 1; chunk < Chunks; chunk++) begin
+      sum_total[chunk*ChunkW+:ChunkW] = group_gen[chunk-1] ? sum1_q[chunk][ChunkW-1:0]
+                                                           : sum0_q[chunk][ChunkW-1:0];
+    end
+    top_carry = group_gen[Chunks-1];
+  end
+
+  // ===========================================================================
+  // Datapath registers
+  // ===========================================================================
 
   always_ff @(posedge clk_i) begin
     if (state_q == BD_IDLE && blind_valid_i) begin
@@ -218,59 +293,31 @@ module pri_recode_blind
     end else if (state_q == BD_DIGIT_RSP && returned) begin
       digit_q <= rsp_data;
     end
-    if (state_q == BD_RANDOM_RSP) begin
-      high_q  <= '0;
-      carry_q <= '0;
+
+    // Scalar multiplier t = random + c
+    if ((state_q == BD_CONSTANT_RSP) && returned) begin
+      if (term_q == '0) constant_low_q <= rsp_data;
+      else constant_high_q <= rsp_data;
     end
-    if (state_q == BD_ADD_LOW) begin
-      low_sum_q <= {1'b0, digit_q} + {1'b0, product[WordW-1:0]} + (WordW + 1)'(carry_q);
-    end
-    if ((state_q == BD_ADD_HIGH) && !req_q.scalar) begin
-      out_q   <= high_sum[WordW-1:0];
-      carry_q <= 2'(low_sum_q[WordW]) + 2'(high_sum[WordW]);
-      high_q  <= product[2*WordW-1:WordW];
+    if ((state_q == BD_CONSTANT_SUM) && (wait_q != '0)) begin
+      {term2_q, term1_q, term0_q} <= sum_total[2*WordW:0];
     end
 
-    // Scalar: t = random + c, then one column of t * n + exponent per word
+    // Column accumulate, then one word out per write
     if (state_q == BD_RANDOM_RSP) begin
+      acc_q           <= '0;
       modulus_prev_q  <= '0;
       modulus_prev2_q <= '0;
-      acc_low_q       <= '0;
-      acc_high_q      <= '0;
     end
-    if ((state_q == BD_CONSTANT_RSP) && returned) begin
-      if (term_q == '0) begin
-        {term2_q, term0_q} <= {1'b0, random_odd} + {1'b0, rsp_data};
-      end else begin
-        {term2_q, term1_q} <= {1'b0, rsp_data} + (WordW + 1)'(term2_q);
+    if (state_q == BD_ADD_HIGH) begin
+      acc_q <= sum_total;
+    end
+    if ((state_q == BD_WRITE) && granted) begin
+      acc_q <= AccW'(acc_q[AccW-1:WordW]);
+      if (req_q.scalar) begin
+        modulus_prev_q  <= modulus_q;
+        modulus_prev2_q <= modulus_prev_q;
       end
-    end
-    if ((state_q == BD_ADD_LOW) && req_q.scalar) begin
-      {low_carry_q, acc_low_q} <= {2'b0, acc_low_q} + {2'b0, product[WordW-1:0]} +
-          {2'b0, (term_q == '0) ? digit_q : word_t'(0)};
-    end
-    // The high accumulate is split over two cycles, so that no carry chain
-    // runs past SplitW bits
-    if ((state_q == BD_ADD_HIGH) && req_q.scalar) begin
-      {mid_carry_q, acc_high_q[SplitW-1:0]} <= {1'b0, acc_high_q[SplitW-1:0]} +
-          (SplitW + 1)'(product[WordW+SplitW-1:WordW]) + (SplitW + 1)'(low_carry_q);
-      product_top_q <= product[2*WordW-1:WordW+SplitW];
-      if (term_q == LastTerm) begin
-        out_q <= acc_low_q;
-      end
-    end
-    if (state_q == BD_ADD_CARRY) begin
-      acc_high_q[AccHighW-1:SplitW] <= acc_high_q[AccHighW-1:SplitW] +
-          (AccHighW - SplitW)'(product_top_q) + (AccHighW - SplitW)'(mid_carry_q);
-    end
-    if ((state_q == BD_WRITE) && granted && req_q.scalar) begin
-      acc_low_q       <= acc_high_q[WordW-1:0];
-      acc_high_q      <= AccHighW'(acc_high_q[AccHighW-1:WordW]);
-      modulus_prev_q  <= modulus_q;
-      modulus_prev2_q <= modulus_prev_q;
-    end
-    if (state_q == BD_READ_WAIT && returned) begin
-      out_q <= rsp_data;
     end
   end
 
@@ -314,10 +361,15 @@ module pri_recode_blind
       end
       BD_CONSTANT:    if (granted) state_d = BD_CONSTANT_RSP;
       BD_CONSTANT_RSP: begin
+        wait_d = '0;
         if (returned) begin
           term_d  = (term_q == '0) ? 2'd1 : 2'd0;
-          state_d = (term_q == '0) ? BD_CONSTANT : BD_MODULUS;
+          state_d = (term_q == '0) ? BD_CONSTANT : BD_CONSTANT_SUM;
         end
+      end
+      BD_CONSTANT_SUM: begin
+        wait_d = wait_q + WaitW'(1);
+        if (wait_q != '0) state_d = BD_MODULUS;
       end
       BD_MODULUS: begin
         if (!in_range) state_d = BD_DIGIT;
@@ -338,11 +390,10 @@ module pri_recode_blind
         if (wait_q == WaitW'(MulWait)) state_d = BD_ADD_LOW;
       end
       BD_ADD_LOW:     state_d = BD_ADD_HIGH;
-      BD_ADD_HIGH:    state_d = req_q.scalar ? BD_ADD_CARRY : BD_WRITE;
-      BD_ADD_CARRY: begin
+      BD_ADD_HIGH: begin
         state_d = BD_WRITE;
         term_d  = '0;
-        if (term_q != LastTerm) begin
+        if (req_q.scalar && (term_q != LastTerm)) begin
           term_d  = term_q + 2'd1;
           wait_d  = '0;
           state_d = BD_MULTIPLY;
@@ -402,11 +453,13 @@ module pri_recode_blind
   `PRI_ASSERT(blind_words_fit, (state_q != BD_IDLE) |-> (req_q.words <= word_count_t'(MaxWords)))
   `PRI_ASSERT(
       blind_top_word_zero,
-      (state_q == BD_WRITE) && !req_q.scalar && (index_q == req_q.words + word_count_t'(1)) |-> (out_q == '0))
+      (state_q == BD_WRITE) && !req_q.scalar && (index_q == req_q.words + word_count_t'(1)) |-> (acc_q[WordW-1:0] == '0))
   `PRI_ASSERT_KNOWN(blind_done_known, blind_done_o.valid)
   `PRI_ASSERT(scalar_term_range, term_q <= LastTerm)
-  `PRI_ASSERT(
-      scalar_accumulator_empty,
-      (state_q == BD_WRITE) && req_q.scalar && (index_q == last_index) |-> (acc_high_q == '0))
+  `PRI_ASSERT(addend_top_carry_zero, !majority[AccW-1])
+  `PRI_ASSERT(accumulator_no_overflow,
+              (state_q inside {BD_ADD_HIGH, BD_CONSTANT_SUM}) |-> !top_carry)
+  `PRI_ASSERT(accumulator_empty,
+              (state_q == BD_WRITE) && (index_q == last_index) |-> (acc_q[AccW-1:WordW] == '0))
 
 endmodule
