@@ -154,7 +154,9 @@ module pri_dma_pack
   word_t                             prev_low_q;
   logic        [     BeatCountW-1:0] beat_index_q;
 
-  logic                              queue_push;
+  logic                              stage_push;
+  logic                              stage_valid_q;
+  write_beat_t                       stage_beat_q;
   write_beat_t                       queue_in;
   logic                              queue_empty;
   logic        [BeatQueueCountW-1:0] queue_count;
@@ -182,8 +184,10 @@ module pri_dma_pack
 
   assign len_rounded = {1'b0, stream_len_i} + (ByteLenW + 1)'(BeatBytes - 1);
 
+  // Room for the pair in flight, the staged beat and the beat of this pair
   assign pair_issue = streaming_q && (pairs_left_q != '0)
-                      && (32'(queue_count) + 32'(pair_valid_q) <= 32'(BeatQueueDepth - 2));
+                      && (32'(queue_count) + 32'(pair_valid_q) + 32'(stage_valid_q)
+                          <= 32'(BeatQueueDepth - 1));
 
   always_comb begin
     streaming_d = streaming_q;
@@ -252,16 +256,29 @@ module pri_dma_pack
   end
 
   always_comb begin
-    queue_push = 1'b0;
-    queue_in   = '0;
-    if (stream_start_i && stream_record_i && !stream_flush_i) begin
-      queue_push = 1'b1;
-      queue_in   = '{data: record_i, strb: '1};
-    end else if (pair_valid_q && have_prev_q && !stream_flush_i) begin
-      queue_push    = 1'b1;
-      queue_in.data = beat_data;
-      queue_in.strb = (beat_index_q == beats_q - 1'b1) ? last_strb_q : '1;
+    queue_in.data = beat_data;
+    queue_in.strb = (beat_index_q == beats_q - 1'b1) ? last_strb_q : '1;
+    if (stream_start_i && stream_record_i) begin
+      queue_in = '{data: record_i, strb: '1};
     end
+  end
+
+  assign stage_push = !stream_flush_i && ((stream_start_i && stream_record_i)
+                                          || (pair_valid_q && have_prev_q));
+
+  // Beats pass a register on their way into the queue, so the start and the
+  // flush of a stream do not reach the queue's storage enables in the same
+  // cycle. A flush drops the staged beat with the queue.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= stage_push;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_push) stage_beat_q <= queue_in;
   end
 
   pri_fifo #(
@@ -271,8 +288,8 @@ module pri_dma_pack
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(stream_flush_i),
-      .push_i (queue_push),
-      .data_i (queue_in),
+      .push_i (stage_valid_q),
+      .data_i (stage_beat_q),
       .pop_i  (beat_pop_i),
       .data_o (beat_o),
       .empty_o(queue_empty),
@@ -295,6 +312,10 @@ module pri_dma_pack
   `PRI_ASSERT(scan_words_in_buffer, scan_start_i |-> scan_words_i <= 7'(BufferWords))
   `PRI_ASSERT(no_scan_while_streaming, scan_start_i |-> !streaming_q)
   `PRI_ASSERT(no_stream_while_scanning, stream_start_i |-> !scan_busy_o)
-  `PRI_ASSERT(record_into_empty_queue, (stream_start_i && stream_record_i) |-> queue_empty)
+  `PRI_ASSERT(record_into_empty_queue,
+              (stream_start_i && stream_record_i) |-> (queue_empty && !stage_valid_q))
+  `PRI_ASSERT(
+      stage_into_room,
+      (stage_valid_q && !stream_flush_i) |-> (queue_count < BeatQueueCountW'(BeatQueueDepth)))
 
 endmodule

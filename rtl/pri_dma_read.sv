@@ -71,6 +71,7 @@ module pri_dma_read
   logic        [      BurstLenW-1:0] next_beats;
   logic                              ar_stop;
   logic                              ar_slot_free;
+  logic                              ar_slot;
   logic                              ar_load;
   logic                              ar_close;
   logic        [      PageOffsetW:0] offset_sum;
@@ -82,8 +83,14 @@ module pri_dma_read
   assign next_beats = burst_beats(ar_offset_q[PageOffsetW-1:4], ar_remaining_q);
   assign ar_stop = (ar_remaining_q == '0) || (ar_cancellable_q && cancel_i[ar_window_q]);
   assign ar_slot_free = !ar_valid_q || ar_ready_i;
-  assign ar_load = (ar_state_q == AR_ISSUE) && !ar_stop && ar_slot_free && !burst_full
-                   && (reads_reserved_q < ReadsOutW'(AxiReadsOut));
+
+  // The address registers advance in every free slot, and a burst is loaded
+  // only while the job is not cancelled. This keeps the cancel input off their
+  // enables. A cancelled slot always closes the job in the same cycle, so the
+  // skipped advance is never used.
+  assign ar_slot = (ar_state_q == AR_ISSUE) && (ar_remaining_q != '0) && ar_slot_free
+                   && !burst_full && (reads_reserved_q < ReadsOutW'(AxiReadsOut));
+  assign ar_load = ar_slot && !ar_stop;
   assign ar_close = (ar_state_q == AR_ISSUE) && ar_stop && !burst_full;
   assign offset_sum = {1'b0, ar_offset_q} + {(PageOffsetW - 3)'(next_beats), 4'b0000};
 
@@ -140,7 +147,7 @@ module pri_dma_read
         );
         ar_window_q <= cmd_i.job.window;
         ar_cancellable_q <= (cmd_i.job.kind == DK_OPERAND);
-      end else if (ar_load) begin
+      end else if (ar_slot) begin
         ar_offset_q    <= offset_sum[PageOffsetW-1:0];
         ar_remaining_q <= ar_remaining_q - BeatCountW'(next_beats);
         if (offset_sum[PageOffsetW]) ar_page_q <= ar_page_next;
@@ -148,6 +155,10 @@ module pri_dma_read
 
       if (ar_load) begin
         ar_valid_q <= 1'b1;
+      end else if (ar_ready_i) begin
+        ar_valid_q <= 1'b0;
+      end
+      if (ar_slot) begin
         ar_q <= '{
             id: '0,
             addr: {ar_page_q, ar_offset_q},
@@ -157,8 +168,6 @@ module pri_dma_read
             cache: AxiCacheBufferable,
             prot: 3'b000
         };
-      end else if (ar_ready_i) begin
-        ar_valid_q <= 1'b0;
       end
 
       unique case ({

@@ -34,50 +34,67 @@ module pri_dma_unpack
 
   localparam int unsigned QueueCountW = $clog2(BankQueueDepth + 1);
 
-  unpack_phase_e                                   phase_q;
-  unpack_phase_e                                   phase_d;
+  // Bytes of the last beat that the next word pair can start in
+  localparam int unsigned PrevBytes = 7;
 
-  logic          [  ByteLenW-1:0]                  byte_len_q;
-  opmem_addr_t                                     base_q;
-  logic          [           7:0]                  field_words_q;
+  unpack_phase_e                                    phase_q;
+  unpack_phase_e                                    phase_d;
 
-  logic          [           2:0]                  pad_q;
-  logic signed   [WordIndexW-1:0]                  index_q;
-  opmem_addr_t                                     addr_q;
-  logic          [           8:0]                  fill_index_q;
-  opmem_addr_t                                     fill_addr_q;
+  logic          [   ByteLenW-1:0]                  byte_len_q;
+  opmem_addr_t                                      base_q;
+  logic          [            7:0]                  field_words_q;
 
-  logic                                            s0_valid_q;
-  logic          [  AxiDataW-1:0]                  s0_beat_q;
-  logic          [  AxiDataW-1:0]                  prev_beat_q;
+  logic          [            2:0]                  pad_q;
+  logic signed   [ WordIndexW-1:0]                  index_q;
+  opmem_addr_t                                      addr_q;
+  logic          [            8:0]                  fill_index_q;
+  opmem_addr_t                                      fill_addr_q;
 
-  logic                                            s1_valid_q;
-  word_t                                           s1_high_q;
-  word_t                                           s1_low_q;
-  logic signed   [WordIndexW-1:0]                  s1_index_q;
-  opmem_addr_t                                     s1_addr_q;
+  logic                                             s0_valid_q;
+  logic          [   AxiDataW-1:0]                  s0_beat_q;
+  logic          [8*PrevBytes-1:0]                  prev_top_q;
 
-  logic                                            seen_q;
-  logic          [ BitCountW-1:0]                  bits_q;
+  logic                                             s1_valid_q;
+  word_t                                            s1_high_q;
+  word_t                                            s1_low_q;
+  logic signed   [ WordIndexW-1:0]                  s1_index_q;
+  opmem_addr_t                                      s1_addr_q;
 
-  logic          [  NumBanks-1:0]                  push;
-  bank_entry_t   [  NumBanks-1:0]                  push_entry;
-  logic          [  NumBanks-1:0]                  pop;
-  bank_entry_t   [  NumBanks-1:0]                  head;
-  logic          [  NumBanks-1:0]                  empty;
-  logic          [  NumBanks-1:0]                  full;
-  logic          [  NumBanks-1:0][QueueCountW-1:0] count;
+  logic                                             seen_q;
+  logic          [  BitCountW-1:0]                  bits_q;
+
+  logic          [   NumBanks-1:0]                  push;
+  bank_entry_t   [   NumBanks-1:0]                  push_entry;
+  logic          [   NumBanks-1:0]                  pop;
+  bank_entry_t   [   NumBanks-1:0]                  head;
+  logic          [   NumBanks-1:0]                  empty;
+  logic          [   NumBanks-1:0]                  full;
+  logic          [   NumBanks-1:0][QueueCountW-1:0] count;
 
   // ===========================================================================
   // Phase and derived parameters
   // ===========================================================================
 
-  logic          [           8:0]                  word_total;
-  logic                                            fill_active;
-  logic                                            fill_step;
+  // Words and fill take the drop a cycle late, to keep the cancel input off
+  // the queues. A word let through in the first cycle of a cancel is
+  // discarded at the queue head, because the cancel is held until the queues
+  // drain.
+  logic                                             drop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_q <= 1'b0;
+    end else begin
+      drop_q <= drop_i;
+    end
+  end
+
+  logic [8:0] word_total;
+  logic       fill_active;
+  logic       fill_step;
 
   assign word_total  = 9'(({1'b0, byte_len_q} + 12'd7) >> 3);
-  assign fill_active = (phase_q == UP_FILL) && !drop_i && (fill_index_q < {1'b0, field_words_q});
+  assign fill_active = (phase_q == UP_FILL) && !drop_q && (fill_index_q < {1'b0, field_words_q});
   assign fill_step   = fill_active && !(|full);
 
   always_comb begin
@@ -147,8 +164,8 @@ module pri_dma_unpack
 
   always_ff @(posedge clk_i) begin
     if (beat_valid_i) s0_beat_q <= beat_data_i;
-    if (phase_q == UP_SETUP) prev_beat_q <= '0;
-    else if (s0_valid_q) prev_beat_q <= s0_beat_q;
+    if (phase_q == UP_SETUP) prev_top_q <= '0;
+    else if (s0_valid_q) prev_top_q <= s0_beat_q[AxiDataW-1-:8*PrevBytes];
   end
 
   // ===========================================================================
@@ -157,12 +174,20 @@ module pri_dma_unpack
 
   // The string is padded in front with pad_q zero bytes so that its length is
   // a multiple of eight. The words then sit on eight-byte boundaries of the
-  // padded stream, most significant first.
-  logic [2*AxiDataW-1:0] joined;
-  logic [  AxiDataW-1:0] aligned;
+  // padded stream, most significant first. The word pair starts 7 - pad_q
+  // (~pad_q) bytes into the top of the last beat and the new beat, and a
+  // shifter of three levels takes it from there, one bit of ~pad_q each.
+  logic [AxiDataW+8*PrevBytes-1:0] joined;
+  logic [        AxiDataW+8*3-1:0] align_four;
+  logic [          AxiDataW+8-1:0] align_two;
+  logic [            AxiDataW-1:0] aligned;
+  logic [                     2:0] align_skip;
 
-  assign joined  = {s0_beat_q, prev_beat_q};
-  assign aligned = AxiDataW'(joined >> (8 * (BeatBytes - 32'(pad_q))));
+  assign joined     = {s0_beat_q, prev_top_q};
+  assign align_skip = ~pad_q;
+  assign align_four = align_skip[2] ? joined[8*4+:AxiDataW+8*3] : joined[0+:AxiDataW+8*3];
+  assign align_two  = align_skip[1] ? align_four[8*2+:AxiDataW+8] : align_four[0+:AxiDataW+8];
+  assign aligned    = align_skip[0] ? align_two[8+:AxiDataW] : align_two[0+:AxiDataW];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -235,19 +260,6 @@ module pri_dma_unpack
   logic        high_write;
   logic        low_write;
   opmem_addr_t low_addr;
-
-  // Words take the drop a cycle late, to keep the cancel input off the queue
-  // pointers. A word let through in the first cycle of a cancel is discarded
-  // at the queue head, because the cancel is held until the queues drain.
-  logic        drop_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drop_q <= 1'b0;
-    end else begin
-      drop_q <= drop_i;
-    end
-  end
 
   assign low_addr   = s1_addr_q - 1'b1;
   assign high_write = high_in_value && !drop_q && (s1_index_q < WordIndexW'(field_words_q));

@@ -91,7 +91,9 @@ module pri_dma_write
 
   logic    [      BurstLenW-1:0] next_beats;
   logic    [      PageOffsetW:0] offset_sum;
+  logic                          gen_halt;
   logic                          gen_stop;
+  logic                          aw_slot;
   logic                          aw_load;
   logic                          aw_hs;
   logic                          b_hs;
@@ -99,9 +101,15 @@ module pri_dma_write
 
   assign next_beats = burst_beats(offset_q[PageOffsetW-1:4], remaining_q);
   assign offset_sum = {1'b0, offset_q} + {(PageOffsetW - 3)'(next_beats), 4'b0000};
-  assign gen_stop = (remaining_q == '0) || ((state_q == WR_SEND) && (cancelled || status_q != ST_OK));
-  assign aw_load = gen_active_q && !gen_setup_q && !gen_stop && (!aw_valid_q || aw_ready_i)
+  // The address registers advance in every free slot, and a burst is loaded
+  // only while the phase is not halted. This keeps the cancel input off their
+  // enables. A halted result phase never loads again, and the zero rewrite
+  // starts from the buffer address, so the skipped advance is never used.
+  assign gen_halt = (state_q == WR_SEND) && (cancelled || status_q != ST_OK);
+  assign gen_stop = (remaining_q == '0) || gen_halt;
+  assign aw_slot = gen_active_q && !gen_setup_q && (remaining_q != '0) && (!aw_valid_q || aw_ready_i)
                    && (writes_reserved_q < WritesOutW'(AxiWritesOut));
+  assign aw_load = aw_slot && !gen_halt;
   assign aw_hs = aw_valid_q && aw_ready_i;
   assign b_hs = b_valid_i && b_ready_o;
 
@@ -153,15 +161,20 @@ module pri_dma_write
           remaining_q    <= (kind_q == DK_RECORD) ? BeatCountW'(1) : beats_of(byte_len_q);
           issued_beats_q <= '0;
         end
-      end else if (aw_load) begin
+      end else if (aw_slot) begin
         offset_q    <= offset_sum[PageOffsetW-1:0];
         remaining_q <= remaining_q - BeatCountW'(next_beats);
         if (offset_sum[PageOffsetW]) page_q <= page_next;
-        if (state_q == WR_SEND) issued_beats_q <= issued_beats_q + BeatCountW'(next_beats);
+        if (aw_load && state_q == WR_SEND)
+          issued_beats_q <= issued_beats_q + BeatCountW'(next_beats);
       end
 
       if (aw_load) begin
         aw_valid_q <= 1'b1;
+      end else if (aw_ready_i) begin
+        aw_valid_q <= 1'b0;
+      end
+      if (aw_slot) begin
         aw_q <= '{
             id: '0,
             addr: {page_q, offset_q},
@@ -171,8 +184,6 @@ module pri_dma_write
             cache: AxiCacheBufferable,
             prot: 3'b000
         };
-      end else if (aw_ready_i) begin
-        aw_valid_q <= 1'b0;
       end
 
       unique case ({
