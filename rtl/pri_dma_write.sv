@@ -234,7 +234,9 @@ module pri_dma_write
   assign w_valid_o = beat_valid && !w_len_empty;
   assign w_data_o  = beat.data;
   assign w_strb_o  = beat.strb;
-  assign w_last_o  = (w_count_q == w_len_head);
+  // The length queue holds no reset value, so an empty queue drives the
+  // last flag low rather than its unknown head
+  assign w_last_o  = !w_len_empty && (w_count_q == w_len_head);
   assign w_hs      = w_valid_o && w_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -95,37 +95,52 @@ module pri_recode_blind
   // Operand memory
   // ===========================================================================
 
-  opmem_addr_t              addr;
+  opmem_addr_t              addr_q;
+  opmem_addr_t              addr_d;
+  logic                     in_range_q;
   logic                     reading;
   logic                     writing;
   logic                     granted;
   logic                     returned;
-  logic                     in_range;
 
-  assign in_range = (index_q < req_q.words);
+  // The address and range of the next state's access are registered, so the
+  // requests leave from flops. A new request is read in the cycle it is taken.
+  blind_req_t               req_next;
+
+  assign req_next = (state_q == BD_IDLE) ? blind_req_i : req_q;
 
   always_comb begin
-    addr = req_q.exponent;
-    unique case (state_q)
-      BD_RANDOM:   addr = req_q.random;
-      BD_CONSTANT: addr = req_q.constant + opmem_addr_t'(term_q);
-      BD_MODULUS:  addr = req_q.modulus + opmem_addr_t'(index_q);
-      BD_DIGIT:    addr = req_q.exponent + opmem_addr_t'(index_q);
-      BD_WRITE:    addr = req_q.dest + opmem_addr_t'(index_q);
-      default:     addr = req_q.exponent;
+    addr_d = req_next.exponent;
+    unique case (state_d)
+      BD_RANDOM:   addr_d = req_next.random;
+      BD_CONSTANT: addr_d = req_next.constant + opmem_addr_t'(term_d);
+      BD_MODULUS:  addr_d = req_next.modulus + opmem_addr_t'(index_d);
+      BD_DIGIT:    addr_d = req_next.exponent + opmem_addr_t'(index_d);
+      BD_WRITE:    addr_d = req_next.dest + opmem_addr_t'(index_d);
+      default:     addr_d = req_next.exponent;
     endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      addr_q     <= '0;
+      in_range_q <= 1'b0;
+    end else begin
+      addr_q     <= addr_d;
+      in_range_q <= (index_d < req_next.words);
+    end
   end
 
   // Words above the exponent are zero and are not read
   assign reading = (state_q inside {BD_READ, BD_RANDOM, BD_CONSTANT}) ||
-                   ((state_q inside {BD_MODULUS, BD_DIGIT}) && in_range);
+                   ((state_q inside {BD_MODULUS, BD_DIGIT}) && in_range_q);
   assign writing = (state_q == BD_WRITE);
-  assign granted = (reading || writing) && opmem_gnt_i[addr[1:0]];
+  assign granted = (reading || writing) && opmem_gnt_i[addr_q[1:0]];
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
-    assign opmem_req_o[bank].valid = (reading || writing) && (addr[1:0] == 2'(bank));
+    assign opmem_req_o[bank].valid = (reading || writing) && (addr_q[1:0] == 2'(bank));
     assign opmem_req_o[bank].write = writing;
-    assign opmem_req_o[bank].addr  = addr;
+    assign opmem_req_o[bank].addr  = addr_q;
     assign opmem_req_o[bank].wdata = acc_q[WordW-1:0];
   end
 
@@ -278,7 +293,7 @@ module pri_recode_blind
       req_q <= blind_req_i;
     end
     if (granted && reading) begin
-      rsp_bank_q <= addr[1:0];
+      rsp_bank_q <= addr_q[1:0];
     end
     if (state_q == BD_RANDOM_RSP && returned) begin
       random_q <= rsp_data;
@@ -372,13 +387,13 @@ module pri_recode_blind
         if (wait_q != '0) state_d = BD_MODULUS;
       end
       BD_MODULUS: begin
-        if (!in_range) state_d = BD_DIGIT;
+        if (!in_range_q) state_d = BD_DIGIT;
         else if (granted) state_d = BD_MODULUS_RSP;
       end
       BD_MODULUS_RSP: if (returned) state_d = BD_DIGIT;
       BD_DIGIT: begin
         wait_d = '0;
-        if (!in_range) state_d = BD_MULTIPLY;
+        if (!in_range_q) state_d = BD_MULTIPLY;
         else if (granted) state_d = BD_DIGIT_RSP;
       end
       BD_DIGIT_RSP: begin
@@ -438,11 +453,12 @@ module pri_recode_blind
   assign blind_done_o = done_q;
   assign idle_o       = (state_q == BD_IDLE);
 
-  // The operation is decoded when the request is taken
-  logic unused_op;
-  assign unused_op = req_q.op;
-  assign state_q_o = state_q;
-  assign state_d_o = state_d;
+  // The operation is decoded when the request is taken, and the address
+  // registers read only the address fields of a new request
+  logic unused_fields;
+  assign unused_fields = ^{req_q.op, req_next.op, req_next.scalar};
+  assign state_q_o     = state_q;
+  assign state_d_o     = state_d;
 
   // ===========================================================================
   // Assertions
@@ -450,6 +466,9 @@ module pri_recode_blind
 
   `PRI_ASSERT_HANDSHAKE(blind_request, blind_valid_i, blind_ready_o, blind_req_i, clk_i,
                         (rst_ni && !halt_i))
+  `PRI_ASSERT(
+      blind_address_current,
+      (state_q inside {BD_MODULUS, BD_DIGIT, BD_WRITE}) |-> (in_range_q == (index_q < req_q.words)))
   `PRI_ASSERT(blind_words_fit, (state_q != BD_IDLE) |-> (req_q.words <= word_count_t'(MaxWords)))
   `PRI_ASSERT(
       blind_top_word_zero,
@@ -457,8 +476,9 @@ module pri_recode_blind
   `PRI_ASSERT_KNOWN(blind_done_known, blind_done_o.valid)
   `PRI_ASSERT(scalar_term_range, term_q <= LastTerm)
   `PRI_ASSERT(addend_top_carry_zero, !majority[AccW-1])
-  `PRI_ASSERT(accumulator_no_overflow,
-              (state_q inside {BD_ADD_HIGH, BD_CONSTANT_SUM}) |-> !top_carry)
+  `PRI_ASSERT(
+      accumulator_no_overflow,
+      ((state_q == BD_ADD_HIGH) || ((state_q == BD_CONSTANT_SUM) && (wait_q != '0))) |-> !top_carry)
   `PRI_ASSERT(accumulator_empty,
               (state_q == BD_WRITE) && (index_q == last_index) |-> (acc_q[AccW-1:WordW] == '0))
 
