@@ -67,7 +67,9 @@ module pri_recode_blind
 
   blind_state_e             state_q;
   blind_state_e             state_d;
-  blind_req_t               req_q;
+  logic                     scalar_q;
+  word_count_t              words_q;
+  opmem_addr_t              random_addr_q;
   word_count_t              index_q;
   word_count_t              index_d;
   logic         [WaitW-1:0] wait_q;
@@ -104,21 +106,60 @@ module pri_recode_blind
   logic                     returned;
 
   // The address and range of the next state's access are registered, so the
-  // requests leave from flops. A new request is read in the cycle it is taken.
-  blind_req_t               req_next;
+  // requests leave from flops. Each operand stream keeps its own address
+  // counter, so no add follows the next-state select. A new request is read
+  // in the cycle it is taken.
+  opmem_addr_t              random_addr_next;
+  word_count_t              words_next;
+  opmem_addr_t              modulus_addr_q;
+  opmem_addr_t              modulus_addr_d;
+  opmem_addr_t              exponent_addr_q;
+  opmem_addr_t              exponent_addr_d;
+  opmem_addr_t              dest_addr_q;
+  opmem_addr_t              dest_addr_d;
+  opmem_addr_t              constant_addr_q;
+  opmem_addr_t              constant_addr_d;
 
-  assign req_next = (state_q == BD_IDLE) ? blind_req_i : req_q;
+  assign random_addr_next = (state_q == BD_IDLE) ? blind_req_i.random : random_addr_q;
+  assign words_next       = (state_q == BD_IDLE) ? blind_req_i.words : words_q;
 
   always_comb begin
-    addr_d = req_next.exponent;
+    modulus_addr_d  = modulus_addr_q;
+    exponent_addr_d = exponent_addr_q;
+    dest_addr_d     = dest_addr_q;
+    constant_addr_d = constant_addr_q;
+    if (state_q == BD_IDLE) begin
+      modulus_addr_d  = blind_req_i.modulus;
+      exponent_addr_d = blind_req_i.exponent;
+      dest_addr_d     = blind_req_i.dest;
+      constant_addr_d = blind_req_i.constant;
+    end else begin
+      if ((state_q == BD_WRITE) && granted) begin
+        modulus_addr_d  = modulus_addr_q + opmem_addr_t'(1);
+        exponent_addr_d = exponent_addr_q + opmem_addr_t'(1);
+        dest_addr_d     = dest_addr_q + opmem_addr_t'(1);
+      end
+      if ((state_q == BD_CONSTANT_RSP) && returned && (term_q == '0)) begin
+        constant_addr_d = constant_addr_q + opmem_addr_t'(1);
+      end
+    end
+  end
+
+  always_comb begin
     unique case (state_d)
-      BD_RANDOM:   addr_d = req_next.random;
-      BD_CONSTANT: addr_d = req_next.constant + opmem_addr_t'(term_d);
-      BD_MODULUS:  addr_d = req_next.modulus + opmem_addr_t'(index_d);
-      BD_DIGIT:    addr_d = req_next.exponent + opmem_addr_t'(index_d);
-      BD_WRITE:    addr_d = req_next.dest + opmem_addr_t'(index_d);
-      default:     addr_d = req_next.exponent;
+      BD_RANDOM:   addr_d = random_addr_next;
+      BD_CONSTANT: addr_d = constant_addr_d;
+      BD_MODULUS:  addr_d = modulus_addr_d;
+      BD_WRITE:    addr_d = dest_addr_d;
+      default:     addr_d = exponent_addr_d;
     endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    modulus_addr_q  <= modulus_addr_d;
+    exponent_addr_q <= exponent_addr_d;
+    dest_addr_q     <= dest_addr_d;
+    constant_addr_q <= constant_addr_d;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -127,7 +168,7 @@ module pri_recode_blind
       in_range_q <= 1'b0;
     end else begin
       addr_q     <= addr_d;
-      in_range_q <= (index_d < req_next.words);
+      in_range_q <= (index_d < words_next);
     end
   end
 
@@ -163,7 +204,7 @@ module pri_recode_blind
   always_comb begin
     mul_a = random_q;
     mul_b = (index_q == '0) ? {modulus_q[WordW-1:1], 1'b0} : modulus_q;
-    if (req_q.scalar) begin
+    if (scalar_q) begin
       unique case (term_q)
         2'd1: begin
           mul_a = term1_q;
@@ -221,7 +262,7 @@ module pri_recode_blind
   always_comb begin
     add_x = acc_q;
     add_y = AccW'(product);
-    add_z = (!req_q.scalar || term_q == '0) ? AccW'(digit_q) : '0;
+    add_z = (!scalar_q || term_q == '0) ? AccW'(digit_q) : '0;
     if (state_q == BD_CONSTANT_SUM) begin
       add_x = AccW'({constant_high_q, constant_low_q});
       add_y = AccW'(random_odd);
@@ -290,7 +331,9 @@ module pri_recode_blind
 
   always_ff @(posedge clk_i) begin
     if (state_q == BD_IDLE && blind_valid_i) begin
-      req_q <= blind_req_i;
+      scalar_q      <= blind_req_i.scalar;
+      words_q       <= blind_req_i.words;
+      random_addr_q <= blind_req_i.random;
     end
     if (granted && reading) begin
       rsp_bank_q <= addr_q[1:0];
@@ -329,7 +372,7 @@ module pri_recode_blind
     end
     if ((state_q == BD_WRITE) && granted) begin
       acc_q <= AccW'(acc_q[AccW-1:WordW]);
-      if (req_q.scalar) begin
+      if (scalar_q) begin
         modulus_prev_q  <= modulus_q;
         modulus_prev2_q <= modulus_prev_q;
       end
@@ -345,7 +388,7 @@ module pri_recode_blind
   // Exponent blinding writes words + 2 words, scalar blinding words + 3
   word_count_t last_index;
 
-  assign last_index = req_q.words + (req_q.scalar ? word_count_t'(2) : word_count_t'(1));
+  assign last_index = words_q + (scalar_q ? word_count_t'(2) : word_count_t'(1));
 
   always_comb begin
     state_d = state_q;
@@ -372,7 +415,7 @@ module pri_recode_blind
       BD_RANDOM:      if (granted) state_d = BD_RANDOM_RSP;
       BD_RANDOM_RSP: begin
         term_d = '0;
-        if (returned) state_d = req_q.scalar ? BD_CONSTANT : BD_MODULUS;
+        if (returned) state_d = scalar_q ? BD_CONSTANT : BD_MODULUS;
       end
       BD_CONSTANT:    if (granted) state_d = BD_CONSTANT_RSP;
       BD_CONSTANT_RSP: begin
@@ -408,7 +451,7 @@ module pri_recode_blind
       BD_ADD_HIGH: begin
         state_d = BD_WRITE;
         term_d  = '0;
-        if (req_q.scalar && (term_q != LastTerm)) begin
+        if (scalar_q && (term_q != LastTerm)) begin
           term_d  = term_q + 2'd1;
           wait_d  = '0;
           state_d = BD_MULTIPLY;
@@ -453,12 +496,8 @@ module pri_recode_blind
   assign blind_done_o = done_q;
   assign idle_o       = (state_q == BD_IDLE);
 
-  // The operation is decoded when the request is taken, and the address
-  // registers read only the address fields of a new request
-  logic unused_fields;
-  assign unused_fields = ^{req_q.op, req_next.op, req_next.scalar};
-  assign state_q_o     = state_q;
-  assign state_d_o     = state_d;
+  assign state_q_o    = state_q;
+  assign state_d_o    = state_d;
 
   // ===========================================================================
   // Assertions
@@ -468,11 +507,11 @@ module pri_recode_blind
                         (rst_ni && !halt_i))
   `PRI_ASSERT(
       blind_address_current,
-      (state_q inside {BD_MODULUS, BD_DIGIT, BD_WRITE}) |-> (in_range_q == (index_q < req_q.words)))
-  `PRI_ASSERT(blind_words_fit, (state_q != BD_IDLE) |-> (req_q.words <= word_count_t'(MaxWords)))
+      (state_q inside {BD_MODULUS, BD_DIGIT, BD_WRITE}) |-> (in_range_q == (index_q < words_q)))
+  `PRI_ASSERT(blind_words_fit, (state_q != BD_IDLE) |-> (words_q <= word_count_t'(MaxWords)))
   `PRI_ASSERT(
       blind_top_word_zero,
-      (state_q == BD_WRITE) && !req_q.scalar && (index_q == req_q.words + word_count_t'(1)) |-> (acc_q[WordW-1:0] == '0))
+      (state_q == BD_WRITE) && !scalar_q && (index_q == words_q + word_count_t'(1)) |-> (acc_q[WordW-1:0] == '0))
   `PRI_ASSERT_KNOWN(blind_done_known, blind_done_o.valid)
   `PRI_ASSERT(scalar_term_range, term_q <= LastTerm)
   `PRI_ASSERT(addend_top_carry_zero, !majority[AccW-1])
