@@ -21,3 +21,7 @@ elab:
 
 # Synthesis and its summary
 include $(ROOT)/tools/synth.mk
+
+# Layout, equivalence and gate-level runs
+include $(ROOT)/tools/pnr.mk
+include $(ROOT)/tools/gate.mk

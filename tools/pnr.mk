@@ -1,0 +1,111 @@
+# =============================================================================
+# pnr.mk : laypnr layout of each unit under the stock flow
+# =============================================================================
+
+LAYPNR      ?= $(shell command -v laypnr)
+PNR_BUILD   := $(BUILD)/pnr
+PNR_CONFIG  := $(ROOT)/pnr/config.mk
+PNR_CORES   ?= 2
+PNR_TIMEOUT ?= 5400
+PNR_SETTINGS := $(PNR_CONFIG) $(ROOT)/pnr/primrose_pka.sdc $(ROOT)/pnr/time_reset.tcl \
+                $(ROOT)/pnr/figures.tcl $(ROOT)/pnr/cts_hold.tcl
+PNR_REPORT  := $(ROOT)/pnr/pnr_report.py
+
+# Every unit with a file list is laid out from its own synthesized netlist.
+# The array (mont) is left to make pnr-mont, because its layout takes hours;
+# its lane multiplier is laid out as mul64.
+PNR_UNITS ?= $(filter-out mont,$(SYNTH_UNITS))
+
+.PHONY: pnr pnr-check-tools $(addprefix pnr-,$(SYNTH_UNITS))
+
+pnr-check-tools:
+	@test -n "$(FLOW_HOME)" || { echo "FAIL pnr: FLOW_HOME is not set"; exit 1; }
+	@test -x "$(LAYPNR)" || { echo "FAIL pnr: laypnr not found"; exit 1; }
+
+# The flow's own make runs in the unit's folder with laypnr in place of
+# openroad and the synthesized netlist in place of its synthesis step. The
+# outer make's flags are kept from it. A failed run leaves its log and exit
+# code but no stamp.
+define pnr_rule
+$(PNR_BUILD)/$(1)/stamp: $(SYNTH_BUILD)/$(1)/stamp $(PNR_SETTINGS) | pnr-check-tools
+	rm -rf $(PNR_BUILD)/$(1)
+	mkdir -p $(PNR_BUILD)/$(1)
+	cd $(PNR_BUILD)/$(1) && start=$$$$(date +%s) \
+	  && { env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL timeout $(PNR_TIMEOUT) \
+	         make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) PNR_UNIT=$(1) \
+	         WORK_HOME=$(PNR_BUILD)/$(1) SYNTH_NETLIST_FILES=$(SYNTH_BUILD)/$(1)/pri_$(1).v \
+	         OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) finish > flow.log 2>&1; \
+	       echo $$$$? > rc.txt; } \
+	  && echo $$$$(( $$$$(date +%s) - start )) > runtime.txt \
+	  && if [ "$$$$(cat rc.txt)" = 0 ]; then touch $$@; fi
+endef
+$(foreach unit,$(SYNTH_UNITS),$(eval $(call pnr_rule,$(unit))))
+
+$(addprefix pnr-,$(SYNTH_UNITS)): pnr-%: $(PNR_BUILD)/%/stamp
+	$(PNR_REPORT) $(PNR_BUILD)/$*
+
+pnr: $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit)/stamp)
+	$(PNR_REPORT) $(addprefix $(PNR_BUILD)/,$(PNR_UNITS)) | tee $(PNR_BUILD)/summary.txt
+
+# =============================================================================
+# Equivalence of the routed netlists
+# =============================================================================
+
+# eqcheck proves each unit's routed netlist against a reference written from
+# its RTL, with the RAM macros compared at their pins. It runs in the unit's
+# eq folder with its inputs one folder below, and only exit 0 passes.
+EQCHECK        ?= eqcheck
+EQ_TIMEOUT     ?= 3600
+EQ_LIBS        := $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
+EQ_DEFINES     := $(addprefix -D ,$(SYNTH_DEFINES))
+eq_sources      = $(filter-out %.svh,$(call synth_srcs,$(1)))
+
+.PHONY: eq $(addprefix eq-,$(SYNTH_UNITS))
+
+# The reference keeps the x of the RTL where its findings name one, and the
+# job then lets an x of the reference match any value
+define eq_rule
+$(PNR_BUILD)/$(1)/eq/stamp: $(PNR_BUILD)/$(1)/stamp $(call eq_sources,$(1))
+	rm -rf $(PNR_BUILD)/$(1)/eq
+	mkdir -p $(PNR_BUILD)/$(1)/eq/in
+	cd $(PNR_BUILD)/$(1)/eq && $(GATESYN) ref --top pri_$(1) $(addprefix --lib ,$(EQ_LIBS)) \
+	  -I $(ROOT)/rtl $(EQ_DEFINES) --findings in/findings.txt -o in/ref.v $(call eq_sources,$(1)) \
+	  > ref.log 2>&1
+	cp $(PNR_BUILD)/$(1)/results/asap7/$(1)/base/6_final.v $(PNR_BUILD)/$(1)/eq/in/net.v
+	cd $(PNR_BUILD)/$(1)/eq && { \
+	  echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: 'pri_$(1)'"; \
+	  echo "verilog_design2_top: 'pri_$(1)'"; \
+	  echo "liberty_files: [$$$$(echo $(EQ_LIBS) | sed 's/ /, /g')]"; \
+	  echo "mode: replace"; \
+	  if grep -Eq '^(x|undriven|full_case|parallel_case) ' in/findings.txt; then \
+	    echo "golden_x: dont_care"; else echo "golden_x: free"; fi; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk_i']"; \
+	  echo "budget_wall_s: $(EQ_TIMEOUT)"; \
+	  echo "threads: $(PNR_CORES)"; \
+	  echo "report_json: report.json"; \
+	} > job.yaml
+	cd $(PNR_BUILD)/$(1)/eq && { timeout $$$$(( $(EQ_TIMEOUT) + 300 )) $(EQCHECK) --config job.yaml \
+	    > eqcheck.log 2>&1; echo $$$$? > rc.txt; } \
+	  && if [ "$$$$(cat rc.txt)" = 0 ]; then touch $$@; fi
+endef
+$(foreach unit,$(SYNTH_UNITS),$(eval $(call eq_rule,$(unit))))
+
+# A unit passes only with exit 0 and the verdict line of its log
+eq_verdict = echo "$(1): exit $$(cat $(PNR_BUILD)/$(1)/eq/rc.txt 2>/dev/null || echo none), \
+  $$(grep -o 'Verdict: .*' $(PNR_BUILD)/$(1)/eq/eqcheck.log 2>/dev/null | cut -c1-160 || echo no verdict)"
+
+$(addprefix eq-,$(SYNTH_UNITS)): eq-%:
+	-@$(MAKE) --no-print-directory $(PNR_BUILD)/$*/eq/stamp
+	@$(call eq_verdict,$*)
+	@test -f $(PNR_BUILD)/$*/eq/stamp || { echo "FAIL eq-$*"; exit 1; }
+	@echo "PASS eq-$*"
+
+eq:
+	-@for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory $(PNR_BUILD)/$$unit/eq/stamp; done
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(call eq_verdict,$$unit); test -f $(PNR_BUILD)/$$unit/eq/stamp || status=1; \
+	done; if [ $$status = 0 ]; then echo "PASS eq"; else echo "FAIL eq"; exit 1; fi
