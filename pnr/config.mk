@@ -1,0 +1,62 @@
+# =============================================================================
+# config.mk : layout of one unit on ASAP7
+# =============================================================================
+
+# PNR_UNIT names the unit (csr, dma, ...), whose synthesized netlist is
+# given as SYNTH_NETLIST_FILES. Every unit shares these settings and the
+# constraints beside them.
+PNR_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM        = asap7
+export DESIGN_NICKNAME = $(PNR_UNIT)
+export DESIGN_NAME     = pri_$(PNR_UNIT)
+export VERILOG_FILES   = $(SYNTH_NETLIST_FILES)
+export SDC_FILE        = $(PNR_DIR)primrose_pka.sdc
+
+# =============================================================================
+# Macros
+# =============================================================================
+
+# Operand memory and key store
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram7_256x34.lef
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x34.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# =============================================================================
+# Corners
+# =============================================================================
+
+# Setup closes at the slow corner and hold at the fast one. Both corners are
+# timed for both checks at sign-off.
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# =============================================================================
+# Floorplan and placement
+# =============================================================================
+
+export CORE_UTILIZATION ?= 35
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY    ?= 0.60
+
+# The smaller units have more ports than a die of their area has pin
+# positions, so pins take every track
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Hold is repaired at the fast corner with a margin for the difference
+# between the estimated and the extracted wires. The core leaves room for the
+# hold buffers.
+export HOLD_SLACK_MARGIN  = 10
+export SETUP_SLACK_MARGIN = 0
+
+# =============================================================================
+# Hooks
+# =============================================================================
+
+export PRE_CTS_TCL           = $(PNR_DIR)time_reset.tcl
+export POST_CTS_TCL          = $(PNR_DIR)cts_hold.tcl
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)figures.tcl

@@ -1,0 +1,87 @@
+# =============================================================================
+# figures.tcl : sign-off figures of the final layout
+# =============================================================================
+
+# Writes 6_figures.rpt beside the flow's reports, one figure a line, for
+# pnr_report.py. Slacks and sums are in ps.
+set figures_file [file join $::env(REPORTS_DIR) 6_figures.rpt]
+set out [open $figures_file w]
+
+# A unit without a reset port has no recovery or removal checks
+if {[llength [get_ports -quiet rst_ni]] > 0} {
+  puts $out "reset port"
+} else {
+  puts $out "reset none"
+}
+
+# Timing per corner, path group and check
+# Group clk holds setup and hold of the data pins, group asynchronous the
+# recovery (max) and removal (min) checks of the reset pins.
+foreach corner $::env(CORNERS) {
+  foreach group {clk asynchronous} {
+    foreach delay {max min} {
+      set worst [find_timing_paths -path_group $group -path_delay $delay -corner $corner]
+      if {[llength $worst] == 0} {
+        puts $out "timing $corner $group $delay none"
+        continue
+      }
+      set failing [find_timing_paths -path_group $group -path_delay $delay -corner $corner \
+                     -slack_max 0 -group_path_count 1000000 -endpoint_path_count 1]
+      set total 0.0
+      foreach path $failing {
+        set total [expr {$total + [get_property $path slack]}]
+      }
+      puts $out [format "timing %s %s %s wns %.1f tns %.1f failing %d" $corner $group $delay \
+                   [get_property [lindex $worst 0] slack] $total [llength $failing]]
+    }
+  }
+}
+
+# Area and cells
+set block [ord::get_db_block]
+set core  [$block getCoreArea]
+set dbu   [$block getDbUnitsPerMicron]
+set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+
+set logic_cells 0
+set macros 0
+set physical 0
+set cell_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  if {[$master isBlock]} {
+    incr macros
+    set cell_area [expr {$cell_area + $area}]
+  } elseif {[$master getType] in {CORE CORE_TIEHIGH CORE_TIELOW}} {
+    incr logic_cells
+    set cell_area [expr {$cell_area + $area}]
+  } else {
+    incr physical
+  }
+}
+puts $out [format "area core_um2 %.1f cells_um2 %.1f utilization_pct %.1f" $core_area $cell_area \
+             [expr {100.0 * $cell_area / $core_area}]]
+puts $out "cells logic $logic_cells macros $macros physical $physical"
+
+# Routing
+# A signal net with two or more pins and no wire is left unrouted.
+set routed 0
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] ne "SIGNAL"} {
+    continue
+  }
+  if {[$net getITermCount] + [$net getBTermCount] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  } else {
+    incr routed
+  }
+}
+puts $out "nets routed $routed unrouted $unrouted"
+
+close $out
+puts "figures.tcl: wrote $figures_file"
