@@ -32,7 +32,7 @@ $(GATE_BUILD)/top/Vprimrose_pka: $(SYNTH_BUILD)/primrose_pka/stamp $(TOP_SOURCES
     $(TOP_MODEL) $(wildcard $(ROOT)/dv/model/*.h) | gate-check-cells
 	mkdir -p $(GATE_BUILD)/top
 	cd $(ROOT) && $(POPPY) verilate --cc --exe --build -j $(JOBS) --x-assign unique --x-initial unique \
-	  -Wno-fatal --top-module primrose_pka $(GATE_NETLIST) $(GATE_CELLS) $(GATE_MODELS) \
+	  --timescale 1ps/1ps -Wno-fatal --top-module primrose_pka $(GATE_NETLIST) $(GATE_CELLS) $(GATE_MODELS) \
 	  -Mdir $(GATE_BUILD)/top -MAKEFLAGS OPT_FAST=-O1 \
 	  -CFLAGS "-std=c++17 -I$(TOP_DIR) -I$(ROOT)/dv/model" -LDFLAGS -lcrypto \
 	  $(TOP_SOURCES) $(TOP_MODEL) -o Vprimrose_pka > $(GATE_BUILD)/top/build.log 2>&1

@@ -44,8 +44,11 @@ $(foreach unit,$(SYNTH_UNITS),$(eval $(call pnr_rule,$(unit))))
 $(addprefix pnr-,$(SYNTH_UNITS)): pnr-%: $(PNR_BUILD)/%/stamp
 	$(PNR_REPORT) $(PNR_BUILD)/$*
 
-pnr: $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit)/stamp)
-	$(PNR_REPORT) $(addprefix $(PNR_BUILD)/,$(PNR_UNITS)) | tee $(PNR_BUILD)/summary.txt
+# Every unit runs, also after one fails, and the summary reads them all
+pnr:
+	-@for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory $(PNR_BUILD)/$$unit/stamp; done
+	@$(PNR_REPORT) $(addprefix $(PNR_BUILD)/,$(PNR_UNITS)) > $(PNR_BUILD)/summary.txt; \
+	  status=$$?; cat $(PNR_BUILD)/summary.txt; exit $$status
 
 # =============================================================================
 # Equivalence of the routed netlists
