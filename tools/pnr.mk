@@ -44,9 +44,13 @@ $(foreach unit,$(SYNTH_UNITS),$(eval $(call pnr_rule,$(unit))))
 $(addprefix pnr-,$(SYNTH_UNITS)): pnr-%: $(PNR_BUILD)/%/stamp
 	$(PNR_REPORT) $(PNR_BUILD)/$*
 
-# Every unit runs, also after one fails, and the summary reads them all
+# Every unit runs, also after one fails, PNR_JOBS at a time, and the summary
+# reads them all
+PNR_JOBS ?= 1
+
 pnr:
-	-@for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory $(PNR_BUILD)/$$unit/stamp; done
+	-@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) \
+	  $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit)/stamp)
 	@$(PNR_REPORT) $(addprefix $(PNR_BUILD)/,$(PNR_UNITS)) > $(PNR_BUILD)/summary.txt; \
 	  status=$$?; cat $(PNR_BUILD)/summary.txt; exit $$status
 
@@ -108,7 +112,8 @@ $(addprefix eq-,$(SYNTH_UNITS)): eq-%:
 	@echo "PASS eq-$*"
 
 eq:
-	-@for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory $(PNR_BUILD)/$$unit/eq/stamp; done
+	-@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) \
+	  $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit)/eq/stamp)
 	@status=0; for unit in $(PNR_UNITS); do \
 	  $(call eq_verdict,$$unit); test -f $(PNR_BUILD)/$$unit/eq/stamp || status=1; \
 	done; if [ $$status = 0 ]; then echo "PASS eq"; else echo "FAIL eq"; exit 1; fi
