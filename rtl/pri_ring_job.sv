@@ -264,11 +264,23 @@ module pri_ring_job
       bits
   );
 
+  // The result regions depend only on the descriptor, so their operand-memory
+  // addresses are registered during validation, off the command path
+  opmem_addr_t result_opmem;
+  opmem_addr_t result_opmem_q;
+  opmem_addr_t result_high_opmem_q;
+
+  assign result_opmem = {Window, result_offset(entry_q.opcode, bits)};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      result_high_q <= '0;
+      result_high_q       <= '0;
+      result_opmem_q      <= '0;
+      result_high_opmem_q <= '0;
     end else if (state_q == JS_VALIDATE) begin
-      result_high_q <= entry_q.result_addr + 64'(pair_octets(curve_e'(entry_q.curve)));
+      result_high_q       <= entry_q.result_addr + 64'(pair_octets(curve_e'(entry_q.curve)));
+      result_opmem_q      <= result_opmem;
+      result_high_opmem_q <= result_opmem + opmem_addr_t'(pad4(words_of(bits)));
     end
   end
 
@@ -281,12 +293,12 @@ module pri_ring_job
     result_cmd.byte_len    = result_len;
     result_cmd.field_bits  = field_bits_t'(bits);
     result_cmd.field_words = 8'(words_q);
-    result_cmd.opmem_addr  = {Window, result_offset(entry_q.opcode, bits)};
+    result_cmd.opmem_addr  = result_opmem_q;
     if (info.result_pair) begin
       result_cmd.byte_len = LenW'(pair_octets(curve_e'(entry_q.curve)));
       if (state_q == JS_RESULT_HIGH) begin
         result_cmd.host_addr  = result_high_q;
-        result_cmd.opmem_addr = result_cmd.opmem_addr + opmem_addr_t'(pad4(words_q));
+        result_cmd.opmem_addr = result_high_opmem_q;
       end else if (state_q == JS_WIPE) begin
         result_cmd.field_words = '0;
       end
@@ -644,6 +656,9 @@ module pri_ring_job
   // Assertions
   // ===========================================================================
 
+  `PRI_ASSERT(
+      result_opmem_current,
+      (state_q inside {JS_RESULT, JS_RESULT_HIGH, JS_WIPE}) |-> (result_opmem_q == result_opmem))
   `PRI_ASSERT(start_only_when_idle, start_i |-> state_q == JS_IDLE)
   `PRI_ASSERT(result_rsp_expected, result_rsp |-> (result_state || (state_q == JS_WIPE)) && sent_q)
   `PRI_ASSERT(record_rsp_expected, record_rsp |-> (state_q == JS_RECORD) && sent_q)
