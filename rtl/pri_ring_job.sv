@@ -265,7 +265,8 @@ module pri_ring_job
   );
 
   // The result regions depend only on the descriptor, so their operand-memory
-  // addresses are registered during validation, off the command path
+  // addresses are registered during validation, off the command path. The
+  // second half of a pair follows from the first in the second cycle.
   opmem_addr_t result_opmem;
   opmem_addr_t result_opmem_q;
   opmem_addr_t result_high_opmem_q;
@@ -278,9 +279,9 @@ module pri_ring_job
       result_opmem_q      <= '0;
       result_high_opmem_q <= '0;
     end else if (state_q == JS_VALIDATE) begin
-      result_high_q       <= entry_q.result_addr + 64'(pair_octets(curve_e'(entry_q.curve)));
-      result_opmem_q      <= result_opmem;
-      result_high_opmem_q <= result_opmem + opmem_addr_t'(pad4(words_of(bits)));
+      result_high_q  <= entry_q.result_addr + 64'(pair_octets(curve_e'(entry_q.curve)));
+      result_opmem_q <= result_opmem;
+      if (step_q) result_high_opmem_q <= result_opmem_q + opmem_addr_t'(pad4(words_q));
     end
   end
 
@@ -659,6 +660,10 @@ module pri_ring_job
   `PRI_ASSERT(
       result_opmem_current,
       (state_q inside {JS_RESULT, JS_RESULT_HIGH, JS_WIPE}) |-> (result_opmem_q == result_opmem))
+  `PRI_ASSERT(
+      result_high_opmem_current,
+      (state_q == JS_RESULT_HIGH) |-> (result_high_opmem_q == result_opmem + opmem_addr_t'(pad4(
+      words_q))))
   `PRI_ASSERT(start_only_when_idle, start_i |-> state_q == JS_IDLE)
   `PRI_ASSERT(result_rsp_expected, result_rsp |-> (result_state || (state_q == JS_WIPE)) && sent_q)
   `PRI_ASSERT(record_rsp_expected, record_rsp |-> (state_q == JS_RECORD) && sent_q)
