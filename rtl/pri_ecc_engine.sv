@@ -51,13 +51,14 @@ module pri_ecc_engine
   // Local types
   // ===========================================================================
 
-  localparam int unsigned StateBits = 103 + ShamirStateW;
+  localparam int unsigned StateBits = 113 + ShamirStateW;
   localparam int unsigned NumMontSlots = 4;
 
   typedef enum logic [1:0] {
-    ES_IDLE = 2'd0,
-    ES_RUN  = 2'd1,
-    ES_DONE = 2'd2
+    ES_IDLE  = 2'd0,
+    ES_RUN   = 2'd1,
+    ES_DONE  = 2'd2,
+    ES_FETCH = 2'd3
   } engine_state_e;
 
 
@@ -125,13 +126,28 @@ module pri_ecc_engine
       .entry_addr_o(entry_addr)
   );
 
-  assign fetch_addr = (state_q == ES_IDLE) ? entry_addr : next_addr;
+  // The entry address is registered at the start and fetched in ES_FETCH,
+  // which keeps the job's entry decode off the path into the instruction
+  // register at the cost of one cycle a job.
+  rom_addr_t entry_addr_q;
+  logic      load_ir;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_addr_q <= '0;
+    end else if (start_i && (state_q == ES_IDLE)) begin
+      entry_addr_q <= entry_addr;
+    end
+  end
+
+  assign fetch_addr = (state_q == ES_FETCH) ? entry_addr_q : next_addr;
+  assign load_ir    = (state_q == ES_FETCH) || advance;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ir_q      <= u_nop();
       ir_addr_q <= '0;
-    end else if ((state_q == ES_IDLE) || advance) begin
+    end else if (load_ir) begin
       ir_q      <= rom_instr;
       ir_addr_q <= fetch_addr;
     end
@@ -281,7 +297,7 @@ module pri_ecc_engine
           sp_d      = '0;
           counter_d = '0;
           if (curve_info_i.known && (curve_info_i.weierstrass == (entry_i != EP_X25519))) begin
-            state_d = ES_RUN;
+            state_d = ES_FETCH;
           end else begin
             status_d = ST_BAD_CURVE;
             state_d  = ES_DONE;
@@ -410,6 +426,10 @@ module pri_ecc_engine
             state_d  = ES_DONE;
           end
         endcase
+      end
+
+      ES_FETCH: begin
+        state_d = ES_RUN;
       end
 
       ES_DONE: begin
@@ -662,6 +682,7 @@ module pri_ecc_engine
 
   assign state_bits_q = {
     state_q,
+    entry_addr_q,
     ir_addr_q,
     counter_q,
     counter_nonzero_q,
@@ -681,7 +702,8 @@ module pri_ecc_engine
   };
   assign state_bits_d = {
     state_d,
-    (((state_q == ES_IDLE) || advance) ? fetch_addr : ir_addr_q),
+    ((start_i && (state_q == ES_IDLE)) ? entry_addr : entry_addr_q),
+    (load_ir ? fetch_addr : ir_addr_q),
     counter_d,
     (counter_d != '0),
     sp_d,

@@ -194,6 +194,10 @@ module pri_ecc_shamir
   step_digit_t   step_q_q;
   logic          step_last_q;
   entry_index_t  build_q;
+  logic          build_full_q;
+  entry_index_t  start_entries;
+
+  assign start_entries = table_entries(verify_width(job_i.width, job_i.words));
   offset_t       build_offset_q;
   offset_t       entry_q;
   logic          negative_q;
@@ -480,6 +484,7 @@ module pri_ecc_shamir
       step_q_q       <= '0;
       step_last_q    <= 1'b0;
       build_q        <= '0;
+      build_full_q   <= 1'b1;
       build_offset_q <= '0;
       entry_q        <= '0;
       negative_q     <= 1'b0;
@@ -488,6 +493,7 @@ module pri_ecc_shamir
       step_q_q       <= '0;
       step_last_q    <= 1'b0;
       build_q        <= '0;
+      build_full_q   <= (start_entries == entry_index_t'(1));
       build_offset_q <= '0;
       negative_q     <= 1'b0;
     end else if (cmd_take) begin
@@ -515,10 +521,12 @@ module pri_ecc_shamir
         end
         VF_FIRST: begin
           build_q        <= '0;
+          build_full_q   <= (entries_q == entry_index_t'(1));
           build_offset_q <= '0;
         end
         VF_NEXT: begin
           build_q        <= build_q + entry_index_t'(1);
+          build_full_q   <= (build_q + entry_index_t'(2) == entries_q);
           build_offset_q <= build_offset_q + stride_q;
         end
         default: ;
@@ -541,7 +549,8 @@ module pri_ecc_shamir
   assign flags_o.add_q    = step_q_q.add;
   assign flags_o.negative = negative_q;
   assign flags_o.last     = step_last_q;
-  assign flags_o.full     = (build_q == entries_q - entry_index_t'(1));
+  // The full flag is registered, which keeps the compare off the fetch path
+  assign flags_o.full     = build_full_q;
   assign idle_o           = (state_q == SH_IDLE) && !request_q;
 
   logic unused_job;
@@ -566,5 +575,6 @@ module pri_ecc_shamir
   `PRI_ASSERT(no_token_when_idle, token_valid_i && !halt_i |-> (state_q != SH_IDLE))
   `PRI_ASSERT(entry_below_random, int'(entry_q) + int'(stride_q) <= int'(TableEndWord))
   `PRI_ASSERT(build_in_table, cmd_take && (cmd_i.func == VF_NEXT) |-> build_q < entries_q)
+  `PRI_ASSERT(build_full_flag, build_full_q == (build_q == entries_q - entry_index_t'(1)))
 
 endmodule
