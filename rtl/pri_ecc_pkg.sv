@@ -135,6 +135,33 @@ package pri_ecc_pkg;
   // Folded secret scalar min(a, n - a), plain form
   localparam ecc_reg_t RegKFold = 7'd70;
 
+  // Values of one co-Z ladder step, named as in the interface specification
+  localparam ecc_reg_t RegCzF = RegW0;
+  localparam ecc_reg_t RegCzC = RegW1;
+  localparam ecc_reg_t RegCzE = RegW2;
+  localparam ecc_reg_t RegCzDp = RegW3;
+  localparam ecc_reg_t RegCzWb = RegW4;
+  localparam ecc_reg_t RegCzWo = RegW5;
+  localparam ecc_reg_t RegCzD = RegW6;
+  localparam ecc_reg_t RegCzW = RegW7;
+  localparam ecc_reg_t RegCzGp = RegW8;
+  localparam ecc_reg_t RegCzG = RegW9;
+  localparam ecc_reg_t RegCzDd = RegW10;
+  localparam ecc_reg_t RegCzV = RegW11;
+  localparam ecc_reg_t RegCzXs = RegW12;
+  localparam ecc_reg_t RegCzXsd = RegW13;
+  localparam ecc_reg_t RegCzPGp = RegW14;
+  localparam ecc_reg_t RegCzPG = RegW15;
+  localparam ecc_reg_t RegCzC2 = RegW16;
+  localparam ecc_reg_t RegCzA1 = RegW17;
+  localparam ecc_reg_t RegCzZt = RegZ2;
+  localparam ecc_reg_t RegCzH = RegV0;
+  localparam ecc_reg_t RegCzYs = RegV1;
+  localparam ecc_reg_t RegCzSigma = RegV2;
+  localparam ecc_reg_t RegCzD2 = RegV3;
+  localparam ecc_reg_t RegCzVp = RegV4;
+  localparam ecc_reg_t RegCzQ = RegV5;
+
   localparam ecc_reg_t RegLast = 7'd81;
   localparam ecc_reg_t RegScalarHigh = 7'd95;  // word s of the blinded scalar
   localparam ecc_reg_t RegRandom = 7'd96;
