@@ -1391,21 +1391,43 @@ the slots together give 223. The X25519 account exceeds its budget by about
 of 4, because P-256 verification stays below 110,000 cycles at width 4 on
 this account.
 
-9.7 Measured cycles
--------------------
+9.7 Built programs and measured cycles
+--------------------------------------
 
-The programs of section 9.6 are not yet built. The compute cycles of the
-present programs on P-256 and Curve25519 are listed below, with the make
-target that measured each.
+The point sequencer does not use chained sources yet: every command is
+issued in program order after the done pulses of its sources, and a command
+whose sources are not ready holds back the commands behind it. The ROM
+holds the co-Z bit of the ECDH table of section 9.6.1, with Z carried, for
+both ECDSA_SIGN and ECDH, in the command order that suits this issue on
+three slots (C, F, W_o, W_b, D', Y_T, e, D, V, Z_t, W, A_1, g', d2, C2, g,
+G', X_s, G, X_S, X_sd, h, Sigma, D2, Z, V', Y_s, q, X_T, Y_S). The Z recovery
+of the ECDSA_SIGN ladder is not built. The X25519 step keeps the product
+a24 E of RFC 7748 and issues B, A, BB, AA, Dm, Cp, DA, CB, E, a24 E, x2, t,
+t2, s, U, z2, x3 and z3 in that order. The double-scalar loop is unchanged.
+A curve job takes one cycle more than before, because the entry address of
+its program is registered before the first fetch.
+
+The compute cycles measured on P-256 and Curve25519 are listed below, with
+the make target that measured each. The pri_ecc testbench answers the
+inversion service with a model of its own, so its figures are those of the
+point sequencer alone and differ from those of the top level.
 
 =============================  =======  ========================================
 Operation                      Cycles   Target
 =============================  =======  ========================================
-ECDSA_SIGN                     130,224  ``make test-top-perf_ecdsa256``
-ECDSA_VERIFY, WIDTH 4          117,179  ``make test-top-perf_ecdsa256``
-ECDH                           129,493  ``make test-top-ecc_smoke``
-X25519                         82,189   ``make test-top-ecc_smoke``
+ECDSA_SIGN                     124,122  ``make test-top-perf_ecdsa256``
+ECDSA_VERIFY, WIDTH 4          118,549  ``make test-top-perf_ecdsa256``
+ECDSA_SIGN                     116,948  ``make test-pri_ecc``
+ECDH                           116,586  ``make test-pri_ecc``
+X25519                         72,017   ``make test-pri_ecc``
 =============================  =======  ========================================
+
+ECDSA_SIGN misses the requirement of 90,000 cycles and the budget of 80,000.
+The co-Z bit holds the miss, because without chained sources each of its
+products waits for the done pulse of its sources and the in-order issue
+waits with it. ECDSA_VERIFY at width 4 misses the requirement of 110,000
+cycles, held by the double-scalar loop, which has not changed. X25519
+misses its budget of 45,000 cycles for the same reason as ECDSA_SIGN.
 
 10 Key slots
 ============
