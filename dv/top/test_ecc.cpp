@@ -481,6 +481,26 @@ TOP_TEST(perf_ecdsa256, 3000000) {
            sign.cycles, verify.cycles);
 }
 
+// X25519 at 100-cycle host latency. The requirements set no X25519 target,
+// so the figures are printed for the README only.
+TOP_TEST(perf_x25519, 2000000) {
+  Harness& h = bench.h;
+  Software& sw = bench.sw;
+  WordScript script(h, bench.seed);
+  script.restart();
+  bring_up(bench);
+  h.mem.config.latency_min = h.mem.config.latency_max = 100;
+  sw.setup_ring(0, 2);
+  CurveKey key = make_curve_key(h.rng, pri::CURVE_X25519);
+  load_curve_key(bench, 0, key, 0x01);
+  Job& job = submit_curve(bench, script, 0, x25519_fields(bench, 0, h.rng.bytes(32)), "x25519");
+  expect_model(job, pri::ST_OK);
+  sw.wait_all(kJobBound);
+  measure("x25519_compute_cycles", job.cycles);
+  measure("x25519_doorbell_to_completion", job.record_cycle - job.doorbell_cycle);
+  expect_status(job, pri::ST_OK);
+}
+
 // =============================================================================
 // Units of the split tests
 // =============================================================================

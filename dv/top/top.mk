@@ -40,18 +40,18 @@ TOP_EXTENDED := rsa_pub_sweep raw_sweep widths backpressure_long corpus corpus_f
 # Long runs split into shards, one process each, whose logs are combined and
 # checked as one test. NAME/N in a list runs N shards of NAME.
 SHARDS         ?= 6
-SHARD_PARALLEL ?= $(SHARDS)
+SHARD_PARALLEL ?= 4
 TOP_RESUME     ?= 0
 
 TOP_LONG := \
   private_sizes_4096_dh private_sizes_4096_dh_top private_sizes_4096_crt private_sizes_long \
   crt_spread_50/$(SHARDS) crt_spread_odd_20/3 private_corners private_carry private_keyload \
-  private_abort corpus_private corpus_2 private_blinding private_operand_long
+  private_abort corpus_private corpus_2 private_blinding private_operand_long ct_trace/3
 # Fault injection needs a build of its own, so it stays out of the CI share
 TOP_FAULT_LONG := fault_smoke fault_crt_300/$(SHARDS) fault_dh/$(SHARDS)
 
 # Curve operations, longest first and ahead of the other tests
-TOP_ECC_REGRESSION := ecc_retry ecc_checks perf_ecdsa256 ecc_edge_clear_ecdh
+TOP_ECC_REGRESSION := ecc_retry ecc_checks perf_ecdsa256 ecc_edge_clear_ecdh perf_x25519
 TOP_ECC_LONG       := ecc_spread/$(SHARDS) ecc_curves/$(SHARDS)
 TOP_ECC_LONG       += ecc_pool corpus_curve ecc_points ecc_smoke
 TOP_ECC_LONG       += ecc_edge_scalars_p521 ecc_edge_scalars_p384 ecc_edge_abort ecc_edge_widths
@@ -66,11 +66,11 @@ TOP_PARALLEL ?= 2
 
 # Sharded runs of one test, as test-top-NAME-shards
 TOP_SHARD_TARGETS := $(addprefix test-top-,$(addsuffix -shards, \
-  ecc_spread ecc_curves crt_spread_50 crt_spread_odd_20))
+  ecc_spread ecc_curves crt_spread_50 crt_spread_odd_20 ct_trace))
 TOP_FAULT_SHARD_TARGETS := $(addprefix test-top-,$(addsuffix -shards, \
   fault_ecc_300 fault_crt_300 fault_dh))
 
-.PHONY: test-top test-top-extended test-top-long top-build top-fault-build test-top-ecc \
+.PHONY: test-top test-top-extended test-top-long top-build top-fault-build top-long-build test-top-ecc \
   test-top-ecc-long $(TOP_SHARD_TARGETS) $(TOP_FAULT_SHARD_TARGETS)
 
 UNIT_TESTS += test-top
@@ -84,11 +84,11 @@ top-build: $(TOP_BIN)
 # The registers under the array and the operand-memory data path are made
 # writable from C++ by a configuration file. Assertions stay out of this
 # build because an injected bit may break an invariant on purpose. Files are
-# compiled one by one with the fast code at -O1, as in the main build, so a
-# design change recompiles only the files it touches.
+# compiled one by one, so a design change recompiles only the files it
+# touches, and the fast code at -O2 as in the long-run build.
 TOP_FAULT_OBJ := $(TOP_BUILD)/fault
 TOP_FAULT_BIN := $(TOP_FAULT_OBJ)/Vprimrose_pka
-TOP_FAULT_SOURCES := $(TOP_SOURCES) $(sort $(wildcard $(TOP_DIR)/fault/*.cpp))
+TOP_FAULT_SOURCES := $(TOP_SOURCES) $(sort $(wildcard $(TOP_DIR)/fault/*.cpp)) $(TOP_DIR)/trace/opmem_requests.cpp
 
 top-fault-build: $(TOP_FAULT_BIN)
 
@@ -97,9 +97,31 @@ $(TOP_FAULT_BIN): $(TOP_FAULT_SOURCES) $(TOP_HEADERS) $(TOP_MODEL) $(wildcard $(
 	mkdir -p $(TOP_BUILD)
 	cd $(ROOT) && $(VERILATOR) --cc --exe --build --vpi -j $(JOBS) --x-assign unique --x-initial unique \
 	  --output-groups 0 -Wno-fatal --top-module primrose_pka $(TOP_DIR)/fault/fault.vlt $(TOP_RTL_ARGS) \
-	  -Mdir $(TOP_FAULT_OBJ) -MAKEFLAGS OPT_FAST=-O1 \
+	  -Mdir $(TOP_FAULT_OBJ) -MAKEFLAGS OPT_FAST=-O2 \
 	  -CFLAGS "-std=c++17 -DTOP_FAULT -I$(TOP_DIR) -I$(ROOT)/dv/model" -LDFLAGS -lcrypto \
 	  $(TOP_FAULT_SOURCES) $(TOP_MODEL) -o Vprimrose_pka
+
+# =============================================================================
+# Long-run build
+# =============================================================================
+
+# The long runs and the request-trace test use a build of their own, with
+# assertions on, no coverage counters and the fast code at -O2, which runs
+# faster than the coverage build. The operand-memory request port is made
+# readable from C++ for the trace test. Nothing is written through it.
+TOP_LONG_OBJ     := $(TOP_BUILD)/long
+TOP_LONG_BIN     := $(TOP_LONG_OBJ)/Vprimrose_pka
+TOP_LONG_SOURCES := $(TOP_SOURCES) $(sort $(wildcard $(TOP_DIR)/trace/*.cpp))
+
+top-long-build: $(TOP_LONG_BIN)
+
+$(TOP_LONG_BIN): $(TOP_LONG_SOURCES) $(TOP_HEADERS) $(wildcard $(TOP_DIR)/trace/*.h) $(TOP_MODEL) \
+    $(wildcard $(ROOT)/dv/model/*.h) $(TOP_RTL_DEPS) $(TOP_DIR)/trace/trace.vlt
+	mkdir -p $(TOP_BUILD)
+	cd $(ROOT) && $(VERILATOR) --cc --exe --build -j $(JOBS) $(VFLAGS_PLAIN) -Wno-fatal \
+	  --top-module primrose_pka $(TOP_DIR)/trace/trace.vlt $(TOP_RTL_ARGS) -Mdir $(TOP_LONG_OBJ) \
+	  -MAKEFLAGS OPT_FAST=-O2 -CFLAGS "-std=c++17 -I$(TOP_DIR) -I$(ROOT)/dv/model" \
+	  -LDFLAGS -lcrypto $(TOP_LONG_SOURCES) $(TOP_MODEL) -o Vprimrose_pka
 
 # Fast model code at -O1 and the model's set-up code unoptimised, which
 # keeps the whole-design build short
@@ -118,29 +140,33 @@ test-top: $(TOP_BIN)
 test-top-extended: $(TOP_BIN)
 	$(TOP_RUN) $(TOP_BIN) $(TOP_EXTENDED)
 
-test-top-long: $(TOP_BIN) $(TOP_FAULT_BIN)
-	$(TOP_RUN) $(TOP_BIN) $(TOP_LONG) -- $(TOP_FAULT_BIN) $(TOP_FAULT_LONG)
+test-top-long: $(TOP_LONG_BIN) $(TOP_FAULT_BIN)
+	$(TOP_RUN) $(TOP_LONG_BIN) $(TOP_LONG) -- $(TOP_FAULT_BIN) $(TOP_FAULT_LONG)
 
 # Curve tests alone
 test-top-ecc: $(TOP_BIN)
 	$(TOP_RUN) $(TOP_BIN) $(TOP_ECC_REGRESSION)
 
-test-top-ecc-long: $(TOP_BIN) $(TOP_FAULT_BIN)
-	$(TOP_RUN) $(TOP_BIN) $(TOP_ECC_LONG) -- $(TOP_FAULT_BIN) $(TOP_ECC_FAULT_LONG)
+test-top-ecc-long: $(TOP_LONG_BIN) $(TOP_FAULT_BIN)
+	$(TOP_RUN) $(TOP_LONG_BIN) $(TOP_ECC_LONG) -- $(TOP_FAULT_BIN) $(TOP_ECC_FAULT_LONG)
 
 # One long run as its shards, SHARD_PARALLEL at a time. TOP_RESUME=1 keeps
 # the shards that passed with the same binary.
 TOP_SHARD_RUN = TOP_PARALLEL=$(SHARD_PARALLEL) TOP_RESUME=$(TOP_RESUME) $(TOP_DIR)/run_top.sh \
   $(TOP_BUILD) $(TOP_SEED) "$(TOP_RUNARGS)"
 
-$(TOP_SHARD_TARGETS): test-top-%-shards: $(TOP_BIN)
-	$(TOP_SHARD_RUN) $(TOP_BIN) $*/$(SHARDS)
+$(TOP_SHARD_TARGETS): test-top-%-shards: $(TOP_LONG_BIN)
+	$(TOP_SHARD_RUN) $(TOP_LONG_BIN) $*/$(SHARDS)
 
 $(TOP_FAULT_SHARD_TARGETS): test-top-%-shards: $(TOP_FAULT_BIN)
 	$(TOP_SHARD_RUN) $(TOP_FAULT_BIN) $*/$(SHARDS)
 
 test-top-fault_%: $(TOP_FAULT_BIN)
 	cd $(TOP_BUILD) && $(TOP_FAULT_BIN) +test=fault_$* +seed=$(TOP_SEED) $(TOP_RUNARGS)
+
+# The request-trace test exists in the long-run build only
+test-top-ct_%: $(TOP_LONG_BIN)
+	cd $(TOP_BUILD) && $(TOP_LONG_BIN) +test=ct_$* +seed=$(TOP_SEED) $(TOP_RUNARGS)
 
 test-top-%: $(TOP_BIN)
 	cd $(TOP_BUILD) && $(TOP_BIN) +test=$* +seed=$(TOP_SEED) $(TOP_RUNARGS)
