@@ -18,7 +18,29 @@
 
 namespace tb {
 
-const char* const kGroupNames[] = {"array", "window", "datapath"};
+const char* const kGroupNames[] = {"array", "window", "datapath", "writeback"};
+
+// Instances of the array's front end that hold results after the final
+// select: the result stores and the write-back toward operand memory, as
+// the simulator names them
+bool writeback_name(const std::string& name) {
+  static const char* const kParts[] = {".u_mont.u_write.", ".u_mont.u_store"};
+  for (const char* part : kParts)
+    if (name.find(part) != std::string::npos) return true;
+  return false;
+}
+
+void print_writeback(const Targets& targets) {
+  uint64_t bits = 0, all = 0;
+  for (const Target& target : targets.array) all += uint64_t(target.bits) * target.entries;
+  for (const Target& target : targets.writeback) {
+    bits += uint64_t(target.bits) * target.entries;
+    std::printf("write-back target %s, %u x %u bits\n", target.name.c_str(), target.entries,
+                target.bits);
+  }
+  std::printf("write-back path: %zu registers, %llu of %llu array register bits\n",
+              targets.writeback.size(), (unsigned long long)bits, (unsigned long long)all);
+}
 
 Targets find_targets(Harness& h) {
   Targets found;
@@ -40,6 +62,7 @@ Targets find_targets(Harness& h) {
       bool reg = name.size() > 2 && name.compare(name.size() - 2, 2, "_q") == 0;
       if (in_array && reg) {
         found.array.push_back(target);
+        if (writeback_name(target.name)) found.writeback.push_back(target);
       } else if (in_opmem && target.entries >= 64) {
         found.memory.push_back(target);
       } else if (in_opmem && reg) {
@@ -64,13 +87,43 @@ bool entry_nonzero(const Target& target, uint32_t entry) {
 }  // namespace
 
 
+std::string Holder::where() const {
+  return target->entries > 1 ? format("%s[%u] bits %u..%u", target->name.c_str(), entry, offset + 63, offset)
+                             : format("%s bits %u..%u", target->name.c_str(), offset + 63, offset);
+}
+
+std::vector<Holder> find_word(const std::vector<Target>& pool, uint64_t word) {
+  std::vector<Holder> found;
+  for (const Target& target : pool) {
+    if (target.bits < 64) continue;
+    for (uint32_t entry = 0; entry < target.entries; ++entry) {
+      const uint8_t* base = target.data + size_t(entry) * target.bytes;
+      for (uint32_t offset = 0; offset + 64 <= target.bits; ++offset) {
+        uint64_t value = 0;
+        for (unsigned i = 0; i < 64; ++i) {
+          unsigned at = offset + i;
+          value |= uint64_t((base[at / 8] >> (at % 8)) & 1u) << i;
+        }
+        if (value == word) found.push_back({&target, entry, offset});
+      }
+    }
+  }
+  return found;
+}
+
+void flip_holder(const Holder& holder, unsigned bit) {
+  unsigned at = holder.offset + bit % 64;
+  holder.target->data[size_t(holder.entry) * holder.target->bytes + at / 8] ^= uint8_t(1u << (at % 8));
+}
+
 // A random bit of a register, drawn by width, or of a nonzero storage word.
 // Words of the idle window are zero after its job, so a nonzero word is a
 // word of the computing job's window.
 std::string flip_bit(Rng& rng, const Targets& targets, Group group) {
-  const std::vector<Target>& pool = group == GROUP_ARRAY    ? targets.array
-                                    : group == GROUP_WINDOW ? targets.memory
-                                                            : targets.datapath;
+  const std::vector<Target>& pool = group == GROUP_ARRAY       ? targets.array
+                                    : group == GROUP_WINDOW    ? targets.memory
+                                    : group == GROUP_WRITEBACK ? targets.writeback
+                                                               : targets.datapath;
   TB_CHECK(!pool.empty(), "no %s variables are public in the fault build", kGroupNames[group]);
   const Target* chosen = nullptr;
   uint32_t entry = 0;
@@ -116,7 +169,8 @@ enum Outcome : int32_t { OUTCOME_DETECTED, OUTCOME_HARMLESS, OUTCOME_MISSED, OUT
 struct Report {
   int32_t outcome = OUTCOME_BROKEN;
   uint8_t status = 0;
-  uint64_t cycles = 0;  // simulated by the child
+  uint8_t writeback = 0;  // the flipped register is on the write-back path
+  uint64_t cycles = 0;    // simulated by the child
 };
 
 struct Plan {
@@ -263,6 +317,7 @@ Report fork_run(Bench& bench, const Campaign& campaign, const Targets& targets, 
     uint64_t forked = h.cycle();
     try {
       where = flip_bit(plan.draws, targets, plan.group);
+      report.writeback = writeback_name(where.substr(0, where.find_first_of(" ["))) ? 1 : 0;
       job.scored = true;
       uint64_t rejoined = 0;
       uint64_t last = mirror.empty() ? 0 : mirror.rbegin()->first;
@@ -352,6 +407,8 @@ void run_campaign(Bench& bench, const Campaign& campaign) {
   Targets targets = find_targets(h);
   std::printf("targets: %zu array registers, %zu storage arrays, %zu data-path registers\n",
               targets.array.size(), targets.memory.size(), targets.datapath.size());
+  print_writeback(targets);
+  TB_CHECK(!targets.writeback.empty(), "no array register of this build is on the write-back path");
 
   // Cycle and group of every run from a seed of its own, in the middle 80%
   // of the compute stage
@@ -363,7 +420,10 @@ void run_campaign(Bench& bench, const Campaign& campaign) {
     plan.offset = plan.draws.range(compute_start + reference.cycles / 20,
                                    compute_start + reference.cycles * 17 / 20);
     unsigned draw = unsigned(plan.draws.range(0, 19));
-    plan.group = draw < 10 ? GROUP_ARRAY : draw < 17 ? GROUP_WINDOW : GROUP_DATAPATH;
+    plan.group = draw < 8    ? GROUP_ARRAY
+                 : draw < 10 ? GROUP_WRITEBACK
+                 : draw < 17 ? GROUP_WINDOW
+                             : GROUP_DATAPATH;
     plans.push_back(plan);
     costs.push_back(job_cycles - plan.offset);
   }
@@ -378,6 +438,7 @@ void run_campaign(Bench& bench, const Campaign& campaign) {
   std::printf("%zu fault-free checkpoints\n", mirror.size());
   Job& job = campaign.start(watchdog);
   unsigned detected = 0, harmless = 0, missed = 0, broken = 0;
+  unsigned writeback_flips = 0, writeback_detected = 0;
   uint64_t child_cycles = 0;
   std::map<std::string, unsigned> codes;
   for (unsigned run : mine) {
@@ -397,6 +458,10 @@ void run_campaign(Bench& bench, const Campaign& campaign) {
              (unsigned long long)plan.offset);
     Report report = fork_run(bench, campaign, targets, job, expected, mirror, run, plan);
     child_cycles += report.cycles;
+    if (report.writeback) {
+      ++writeback_flips;
+      if (report.outcome == OUTCOME_DETECTED) ++writeback_detected;
+    }
     switch (report.outcome) {
       case OUTCOME_DETECTED:
         ++detected;
@@ -432,12 +497,17 @@ void run_campaign(Bench& bench, const Campaign& campaign) {
   std::printf("TALLY runs %u\nTALLY detected %u\nTALLY harmless %u\nTALLY missed %u\n", runs,
               detected, harmless, missed);
   std::printf("TALLY caught %u\n", caught);
+  std::printf("%u flips fell on the write-back path, %u of them detected\n", writeback_flips,
+              writeback_detected);
+  std::printf("TALLY writeback_flips %u\nTALLY writeback_detected %u\n", writeback_flips,
+              writeback_detected);
   for (const auto& [name, count] : codes) std::printf("TALLY %s %u\n", name.c_str(), count);
   if (campaign.floor_percent) std::printf("FLOOR caught %u runs\n", campaign.floor_percent);
   measure(campaign.measure + "_runs", runs);
   measure(campaign.measure + "_detected", detected);
   measure(campaign.measure + "_harmless", harmless);
   measure(campaign.measure + "_missed", missed);
+  measure(campaign.measure + "_writeback_flips", writeback_flips);
 
   TB_CHECK(broken == 0, "%u of %u runs could not be scored", broken, runs);
   if (campaign.floor_percent && (shard.whole() || campaign.floor_percent == 100)) {

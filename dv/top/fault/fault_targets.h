@@ -23,16 +23,32 @@ struct Target {
   uint32_t entries = 1;  // unpacked elements
 };
 
-enum Group { GROUP_ARRAY, GROUP_WINDOW, GROUP_DATAPATH };
+enum Group { GROUP_ARRAY, GROUP_WINDOW, GROUP_DATAPATH, GROUP_WRITEBACK };
 extern const char* const kGroupNames[];
 
 struct Targets {
-  std::vector<Target> array;     // registers under u_mont
-  std::vector<Target> memory;    // storage arrays under u_opmem
-  std::vector<Target> datapath;  // registers under u_opmem
+  std::vector<Target> array;      // registers under u_mont
+  std::vector<Target> memory;     // storage arrays under u_opmem
+  std::vector<Target> datapath;   // registers under u_opmem
+  std::vector<Target> writeback;  // array registers from the final select to operand memory
 };
 
+// The write-back path is told by the names the simulator gives the array's
+// registers (write-back queue, result store and the request to operand
+// memory), so the list is printed wherever it is used
+bool writeback_name(const std::string& name);
 Targets find_targets(Harness& h);
+void print_writeback(const Targets& targets);
+
+// A 64-bit word found in a register, at any bit offset
+struct Holder {
+  const Target* target = nullptr;
+  uint32_t entry = 0;
+  uint32_t offset = 0;
+  std::string where() const;
+};
+std::vector<Holder> find_word(const std::vector<Target>& pool, uint64_t word);
+void flip_holder(const Holder& holder, unsigned bit);
 
 // Flips a random bit of a register, drawn by width, or of a nonzero storage
 // word of the group, and returns where it was
