@@ -306,10 +306,13 @@ std::vector<const HostMemory::WriteBurst*> bursts_into(Harness& h, uint64_t low,
 // SLOT_CLEAR swept across the key copy
 // =============================================================================
 
-enum ClearOutcome { CLEAR_BEFORE_LOAD, CLEAR_IN_COPY, CLEAR_AFTER_COPY };
+// A reload whose final beat lands before validation leaves the slot loaded,
+// so the job runs on the new key (the same key in this test)
+enum ClearOutcome { CLEAR_RELOADED, CLEAR_BEFORE_LOAD, CLEAR_IN_COPY, CLEAR_AFTER_COPY };
 
 const char* outcome_name(ClearOutcome outcome) {
   switch (outcome) {
+    case CLEAR_RELOADED: return "reloaded before validation";
     case CLEAR_BEFORE_LOAD: return "before the load stage";
     case CLEAR_IN_COPY: return "during the key copy";
     default: return "after the key copy";
@@ -322,18 +325,20 @@ struct ClearPoint {
   uint8_t status;
 };
 
-// Every clear lands at a chosen cycle from the in0 read. A job that fails
-// validation takes no random words and one that passed validation takes all
-// of its words, so the refill of the pool tells the two ST_SLOT_EMPTY cases
-// apart. A job that got past the copy is aborted once it computes, except
-// the one that the long run lets complete on its window copy.
-void run_clear_sweep(Bench& bench, uint8_t opcode, bool complete_late_clear) {
+// Every clear, or the header beat of a reload of the same key, lands at a
+// chosen cycle from the in0 read. A job that fails validation takes no random
+// words and one that passed validation takes all of its words, so the refill
+// of the pool tells the two ST_SLOT_EMPTY cases apart. A job that got past
+// the copy is aborted once it computes, except the one that the long run lets
+// complete on its window copy.
+void run_clear_sweep(Bench& bench, uint8_t opcode, bool complete_late_clear, bool by_reload = false) {
   Harness& h = bench.h;
   Software& sw = bench.sw;
   const uint8_t curve = pri::CURVE_P256;
   const unsigned slot = 3;
   const unsigned words = pri::curve_random_words(opcode, curve);
   const char* label = opcode == pri::OP_ECDH ? "ecdh" : "sign";
+  const char* action = by_reload ? "reload" : "clear";
   WordScript script(h, bench.seed);
   script.restart();
   bring_up(bench);
@@ -354,23 +359,43 @@ void run_clear_sweep(Bench& bench, uint8_t opcode, bool complete_late_clear) {
     if (!(h.model.slot_status() & (1u << slot))) load_curve_key(bench, slot, key, 0x01);
   };
 
+  // Header beat of a reload accepted in a chosen cycle, or as soon after it
+  // as the port takes it; the landing is the cycle of the header handshake
+  std::vector<uint64_t> beats = pri::curve_key_beats(curve, key.scalar);
+  uint64_t header_cycle = 0;
+  uint64_t header_beat = 0;
+  h.monitors.push_back([&](uint64_t cycle) {
+    if (!header_cycle && header_beat && h.key.accepted_beats() >= header_beat) header_cycle = cycle;
+  });
+  auto reload_at = [&](uint64_t cycle) {
+    if (cycle > h.cycle() + 1) h.step(cycle - 1 - h.cycle());
+    header_cycle = 0;
+    header_beat = h.key.accepted_beats() + 1;
+    h.key.load(slot, beats);
+    h.wait([&] { return header_cycle != 0; }, 2000, "header beat of the reload");
+    header_beat = 0;
+    return header_cycle;
+  };
+  auto land = [&](uint64_t cycle) {
+    return by_reload ? reload_at(cycle) : write_at(h, cycle, lead, reg::kSlotClear, 1u << slot);
+  };
+
   long in0_delay = -1;  // in0 read less the doorbell
   auto run_point = [&](long offset, bool let_complete) {
     reload();
     resync_words(h, script);
     size_t words_before = h.ent.accepted().size();
     size_t burst = h.mem.read_bursts() + 1;
-    Job& job = submit_curve(bench, script, 0, fields(), format("%s_clear_at_%ld", label, offset));
+    Job& job = submit_curve(bench, script, 0, fields(), format("%s_%s_at_%ld", label, action, offset));
     job.also = {pri::ST_SLOT_EMPTY, pri::ST_ABORTED};
 
     uint64_t landed;
     if (in0_delay < 0) {
       h.wait([&] { return reads.cycles.size() > burst; }, 20000, "in0 read");
       in0_delay = long(reads.cycles[burst] - job.doorbell_cycle);
-      landed = write_at(h, reads.cycles[burst] + uint64_t(offset), lead, reg::kSlotClear, 1u << slot);
+      landed = land(reads.cycles[burst] + uint64_t(offset));
     } else {
-      landed = write_at(h, uint64_t(long(job.doorbell_cycle) + in0_delay + offset), lead,
-                        reg::kSlotClear, 1u << slot);
+      landed = land(uint64_t(long(job.doorbell_cycle) + in0_delay + offset));
     }
     h.wait(
         [&] {
@@ -383,6 +408,11 @@ void run_clear_sweep(Bench& bench, uint8_t opcode, bool complete_late_clear) {
       sw.abort(0);
       sw.wait_jobs({&job}, kCurveJobBound);
       sw.enable(0);
+    }
+    if (by_reload) {
+      h.wait([&] { return h.key.idle(); }, 20000, "reload");
+      h.step(8);
+      h.model.key_load(slot, beats);
     }
 
     // Words taken tell validation from load. A job that fails validation
@@ -405,7 +435,7 @@ void run_clear_sweep(Bench& bench, uint8_t opcode, bool complete_late_clear) {
     uint32_t slots = h.reg_read(reg::kSlotStatus);
     TB_CHECK(slots == h.model.slot_status(), "SLOT_STATUS %04x after job %s, expected %04x", slots,
              job.name.c_str(), h.model.slot_status());
-    std::printf("clear %+4ld cycles from the in0 read: %-16s %s\n", point.offset,
+    std::printf("%s %+4ld cycles from the in0 read: %-16s %s\n", action, point.offset,
                 pri::status_name(job.status), outcome_name(point.outcome));
     return point;
   };
@@ -414,14 +444,26 @@ void run_clear_sweep(Bench& bench, uint8_t opcode, bool complete_late_clear) {
   // single cycles from before the load stage until two clears miss the copy
   std::vector<ClearPoint> points;
   points.push_back(run_point(1500, false));
+  // A reload that ends before validation lets the job run, so jobs that run
+  // count as late only once a reload has ended a job
   unsigned late = 0;
+  bool ended = !by_reload;
   for (long offset = -20; offset <= 800 && late < 2; offset += offset < 80 ? 1 : 8) {
     points.push_back(run_point(offset, false));
-    if (points.back().outcome == CLEAR_AFTER_COPY) ++late;
+    if (points.back().outcome != CLEAR_AFTER_COPY) ended = true;
+    if (points.back().outcome == CLEAR_AFTER_COPY && ended) ++late;
   }
 
   std::sort(points.begin(), points.end(),
             [](const ClearPoint& a, const ClearPoint& b) { return a.offset < b.offset; });
+  // A job that ran although its reload landed ahead of every job that the
+  // reload ended was validated on the reloaded slot
+  if (by_reload) {
+    for (ClearPoint& point : points) {
+      if (point.outcome != CLEAR_AFTER_COPY) break;
+      point.outcome = CLEAR_RELOADED;
+    }
+  }
   std::map<ClearOutcome, unsigned> counts;
   long copy_first = 0;
   long copy_last = 0;
@@ -436,38 +478,49 @@ void run_clear_sweep(Bench& bench, uint8_t opcode, bool complete_late_clear) {
                "a clear at %+ld cycles ended %s, one at %+ld cycles %s", points[i].offset,
                outcome_name(points[i].outcome), points[i - 1].offset, outcome_name(points[i - 1].outcome));
   }
-  measure(format("clear_%s_points_before_load", label), counts[CLEAR_BEFORE_LOAD]);
-  measure(format("clear_%s_points_in_copy", label), counts[CLEAR_IN_COPY]);
-  measure(format("clear_%s_points_after_copy", label), counts[CLEAR_AFTER_COPY]);
-  TB_CHECK(counts[CLEAR_IN_COPY] >= 1, "no clear landed during the key copy");
-  TB_CHECK(counts[CLEAR_AFTER_COPY] >= 1, "every clear ended the job");
-  std::printf("clears from %+ld to %+ld cycles of the in0 read ended the copy\n", copy_first, copy_last);
+  if (by_reload) measure(format("%s_%s_points_reloaded", action, label), counts[CLEAR_RELOADED]);
+  measure(format("%s_%s_points_before_load", action, label), counts[CLEAR_BEFORE_LOAD]);
+  measure(format("%s_%s_points_in_copy", action, label), counts[CLEAR_IN_COPY]);
+  measure(format("%s_%s_points_after_copy", action, label), counts[CLEAR_AFTER_COPY]);
+  TB_CHECK(counts[CLEAR_IN_COPY] >= 1, "no %s landed during the key copy", action);
+  TB_CHECK(counts[CLEAR_AFTER_COPY] >= 1, "every %s ended the job", action);
+  std::printf("%ss from %+ld to %+ld cycles of the in0 read ended the copy\n", action, copy_first,
+              copy_last);
 
   // A clear after the copy leaves the job its window copy
   if (complete_late_clear) {
     long after = copy_last + 4;
     ClearPoint point = run_point(after, true);
-    TB_CHECK(point.status == pri::ST_OK, "a clear %+ld cycles from the in0 read ended the job with %s",
-             after, pri::status_name(point.status));
+    TB_CHECK(point.status == pri::ST_OK, "a %s %+ld cycles from the in0 read ended the job with %s",
+             action, after, pri::status_name(point.status));
   }
 
-  // A later job sees the slot empty, and after a reload runs
-  resync_words(h, script);
-  Job& empty = submit_curve(bench, script, 0, fields(), format("%s_after_clear", label));
-  require_prediction(empty, pri::ST_SLOT_EMPTY);
-  sw.wait_all(kCurveJobBound);
-  reload();
+  // After clears a later job sees the slot empty, and after a reload runs.
+  // The reloads left the slot loaded, and the next job runs on it.
+  Job* empty = nullptr;
+  if (!by_reload) {
+    resync_words(h, script);
+    empty = &submit_curve(bench, script, 0, fields(), format("%s_after_clear", label));
+    require_prediction(*empty, pri::ST_SLOT_EMPTY);
+    sw.wait_all(kCurveJobBound);
+    reload();
+  }
+  TB_CHECK(h.reg_read(reg::kSlotStatus) & (1u << slot), "slot %u not loaded after the %ss", slot,
+           action);
   resync_words(h, script);
   Job& next = submit_curve(bench, script, 0, fields(), format("%s_after_reload", label));
   require_prediction(next, pri::ST_OK);
   sw.wait_all(kCurveJobBound);
-  require_status(empty, pri::ST_SLOT_EMPTY);
+  if (empty) require_status(*empty, pri::ST_SLOT_EMPTY);
   require_status(next, pri::ST_OK);
   std::printf("curve results checked by OpenSSL: %u\n", curve_checked());
 }
 
 TOP_TEST(ecc_edge_clear_ecdh, 2000000) { run_clear_sweep(bench, pri::OP_ECDH, false); }
 TOP_TEST(ecc_edge_clear_sign, 3000000) { run_clear_sweep(bench, pri::OP_ECDSA_SIGN, true); }
+TOP_TEST(ecc_edge_reload_sign, 3000000) {
+  run_clear_sweep(bench, pri::OP_ECDSA_SIGN, true, true);
+}
 
 // =============================================================================
 // Aborts swept over an ECDSA_SIGN, and a watchdog expiry in its store
