@@ -100,6 +100,7 @@ combine() {
     $1 == "TALLY" { if (!($2 in tally)) order[++names] = $2; tally[$2] += $3 }
     $1 == "ONE" { key = $2 SUBSEP $3; if (!(key in one)) { one[key] = 1; distinct[$2]++; values[$2] = values[$2] " " $3 } jobs[$2]++ }
     $1 == "FLOOR" { floor_percent[$2] = $3; floor_total[$2] = $4 }
+    $1 == "NEED" { need[$2] = 1 }
     $1 == "MISS" { print "  " $0 }
     END {
       for (k = 0; k < shards; k++) if (!(k in announced)) problem = problem sprintf(" shard %d printed no SHARD line;", k)
@@ -119,6 +120,7 @@ combine() {
         printf "  %s %d of %d %s (%.2f%%), at least %d%% required\n", f, tally[f], tally[over], over, share, floor_percent[f]
         if (tally[f] * 100 < floor_percent[f] * tally[over]) problem = problem " " f " below " floor_percent[f] "%;"
       }
+      for (n in need) if (!tally[n]) problem = problem " no " n " in any shard;"
       if (problem != "") { print "FAIL top-" name ":" problem; exit 1 }
     }' "$@"
 }

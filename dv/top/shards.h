@@ -26,6 +26,7 @@ namespace tb {
 //   TALLY name value          summed over the shards
 //   ONE name value            one value per name over all shards
 //   FLOOR name percent total  sum(name) at least percent of sum(total)
+//   NEED name                 sum(name) above zero
 struct Shard {
   unsigned index = 0;
   unsigned count = 1;

@@ -7,6 +7,7 @@
 
 #include "bench.h"
 #include "corpus.h"
+#include "shards.h"
 
 namespace tb {
 namespace {
@@ -16,8 +17,11 @@ constexpr uint64_t kJobBound = 3000000;
 // Every case on rings 0..7 in turn, then one good job on every ring
 // Cases [first, last) of the corpus, so that one corpus can be split over
 // processes that run side by side
-void run_corpus(Bench& bench, const pri::CorpusConfig& config, size_t first = 0,
-                size_t last = SIZE_MAX) {
+// Returns the number of records of each status. With `check_codes` every code
+// that the corpus aims at must be among them.
+std::map<uint8_t, unsigned> run_corpus(Bench& bench, const pri::CorpusConfig& config,
+                                       size_t first = 0, size_t last = SIZE_MAX,
+                                       bool check_codes = true) {
   Harness& h = bench.h;
   Software& sw = bench.sw;
   const std::string& seed_name = config.seed_name;
@@ -112,13 +116,52 @@ void run_corpus(Bench& bench, const pri::CorpusConfig& config, size_t first = 0,
   }
 
   // Every code the corpus aims at came back from the hardware
+  if (check_codes) {
+    std::string missing;
+    for (uint8_t code : pri::corpus_codes(config)) {
+      std::printf("  %-18s %u\n", pri::status_name(code), seen[code]);
+      if (seen[code] == 0) missing += std::string(" ") + pri::status_name(code);
+    }
+    TB_CHECK(missing.empty(), "no corpus case returned%s", missing.c_str());
+  }
+  measure("corpus_cases", corpus.size());
+  return seen;
+}
+
+// The corpus in units of `size` cases, each from reset in a process of its
+// shard. Every aimed code must come back over all shards, which the runner
+// checks from the NEED lines.
+void run_corpus_units(Bench& bench, const pri::CorpusConfig& config, unsigned size) {
+  Harness& h = bench.h;
+  std::vector<uint64_t> costs;
+  {
+    pri::Model model;
+    std::vector<pri::CorpusCase> corpus = pri::make_corpus(config, model);
+    for (size_t first = 0; first < corpus.size(); first += size) {
+      uint64_t cost = 0;
+      for (size_t i = first; i < std::min<size_t>(first + size, corpus.size()); ++i)
+        cost += corpus[i].error_class == "verify-fail" ? 80 : 1;
+      costs.push_back(cost);
+    }
+  }
+  Shard shard = shard_of(h);
+  std::map<uint8_t, unsigned> seen;
+  for (unsigned unit : shard_units(shard, costs)) {
+    h.rng = Rng(unit_seed(bench.seed, unit));
+    bring_up(bench);
+    bench.sw.forget();
+    for (const auto& [code, count] : run_corpus(bench, config, size_t(unit) * size,
+                                                size_t(unit + 1) * size, false))
+      seen[code] += count;
+    std::printf("UNIT %u\n", unit);
+  }
   std::string missing;
   for (uint8_t code : pri::corpus_codes(config)) {
-    std::printf("  %-18s %u\n", pri::status_name(code), seen[code]);
+    std::printf("  %-18s %u\nTALLY code_%s %u\nNEED code_%s\n", pri::status_name(code), seen[code],
+                pri::status_name(code), seen[code], pri::status_name(code));
     if (seen[code] == 0) missing += std::string(" ") + pri::status_name(code);
   }
-  TB_CHECK(missing.empty(), "no corpus case returned%s", missing.c_str());
-  measure("corpus_cases", corpus.size());
+  TB_CHECK(!shard.whole() || missing.empty(), "no corpus case returned%s", missing.c_str());
 }
 
 }  // namespace
@@ -151,14 +194,14 @@ TOP_TEST(corpus_private, 60000000) {
   run_corpus(bench, config);
 }
 
+// 12,000 cases in 24 units of 500
 TOP_TEST(corpus_full, 900000000) {
-  bring_up(bench);
   pri::CorpusConfig config;
   config.seed_name = "primrose-corpus-extended";
   config.count = 12000;
   config.private_ops = true;
   config.private_compute = true;
-  run_corpus(bench, config);
+  run_corpus_units(bench, config, 500);
 }
 
 // =============================================================================

@@ -35,7 +35,7 @@ TOP_REGRESSION := \
   input_checks rsa_pub_keys perf_rsa2048 smoke registers
 
 # Longer sweeps, run on their own
-TOP_EXTENDED := rsa_pub_sweep raw_sweep widths backpressure_long corpus corpus_full
+TOP_EXTENDED := rsa_pub_sweep raw_sweep widths backpressure_long corpus
 
 # Long runs split into shards, one process each, whose logs are combined and
 # checked as one test. NAME/N in a list runs N shards of NAME.
@@ -46,16 +46,17 @@ TOP_RESUME     ?= 0
 TOP_LONG := \
   private_sizes_4096_dh private_sizes_4096_dh_top private_sizes_4096_crt private_sizes_long \
   crt_spread_50/$(SHARDS) crt_spread_odd_20/3 private_corners private_carry private_keyload \
-  private_abort corpus_private corpus_2 private_blinding private_operand_long ct_trace/3
+  private_abort corpus_private corpus_2 private_blinding private_operand_long ct_trace/3 \
+  corpus_full/$(SHARDS)
 # Fault injection needs a build of its own, so it stays out of the CI share
-TOP_FAULT_LONG := fault_smoke fault_crt_300/$(SHARDS) fault_dh/$(SHARDS)
+TOP_FAULT_LONG := fault_smoke fault_writeback fault_crt_300/$(SHARDS) fault_dh/$(SHARDS)
 
 # Curve operations, longest first and ahead of the other tests
 TOP_ECC_REGRESSION := ecc_retry ecc_checks perf_ecdsa256 ecc_edge_clear_ecdh perf_x25519
 TOP_ECC_LONG       := ecc_spread/$(SHARDS) ecc_curves/$(SHARDS)
 TOP_ECC_LONG       += ecc_pool corpus_curve ecc_points ecc_smoke
 TOP_ECC_LONG       += ecc_edge_scalars_p521 ecc_edge_scalars_p384 ecc_edge_abort ecc_edge_widths
-TOP_ECC_LONG       += ecc_edge_scalars_p256 ecc_edge_clear_sign ecc_edge_width_p256
+TOP_ECC_LONG       += ecc_edge_scalars_p256 ecc_edge_clear_sign ecc_edge_reload_sign ecc_edge_width_p256
 TOP_ECC_FAULT_LONG := fault_ecc_300/$(SHARDS) fault_ecc_smoke
 TOP_REGRESSION     := $(TOP_ECC_REGRESSION) $(TOP_REGRESSION)
 TOP_LONG           := $(TOP_ECC_LONG) $(TOP_LONG)
@@ -66,7 +67,7 @@ TOP_PARALLEL ?= 2
 
 # Sharded runs of one test, as test-top-NAME-shards
 TOP_SHARD_TARGETS := $(addprefix test-top-,$(addsuffix -shards, \
-  ecc_spread ecc_curves crt_spread_50 crt_spread_odd_20 ct_trace))
+  ecc_spread ecc_curves crt_spread_50 crt_spread_odd_20 ct_trace corpus_full))
 TOP_FAULT_SHARD_TARGETS := $(addprefix test-top-,$(addsuffix -shards, \
   fault_ecc_300 fault_crt_300 fault_dh))
 
