@@ -71,10 +71,26 @@ of OpenSSL and against BN_mod_exp.
        against 220,000 cycles.
      - perf_crt2048
    * - Fault injection
-     - One bit flipped in an array register, an operand-memory word of the
-       job's window or a data-path register during the ladder. No RSA_CRT
-       run may release a wrong signature. DH misses are counted.
+     - One bit flipped in an array register, a register of the array's
+       write-back path, an operand-memory word of the job's window or a
+       data-path register during the ladder. No RSA_CRT run may release a
+       wrong signature. DH misses are counted.
      - fault_smoke, fault_crt_300, fault_dh
+   * - Write-back flips of the last products
+     - RSA-1024 CRT with one bit flipped in a write-back register that holds
+       a word of the job's last array product, or of the last product ahead
+       of the signature's final write, in the ten cycles before the word is
+       written. A flip in the last product ends the job with a fault status
+       and no result bytes, and no flip releases another signature.
+     - fault_writeback
+   * - Request trace of the ladders
+     - RSA-1024 CRT with blinded exponents whose bits are all zero, all one
+       and alternating as far as a valid key and r allow, and keys whose
+       blinded exponents are exactly those patterns but fail their verify.
+       The compute-side operand-memory requests (array, ALU and recoding:
+       banks and write flags in every cycle) are the same for every job, up
+       to the verify check for the failing keys.
+     - ct_trace
 
 2. Curve Cases
 ==============
@@ -148,25 +164,21 @@ job.
        host latency, against 90,000 and 110,000 cycles.
      - perf_ecdsa256
    * - Curve fault injection
-     - 300 P-256 signatures with one bit flipped in the array, the window or
-       the operand-memory data path during the ladder. At least 95% are
-       detected or harmless, and every miss is printed.
+     - 300 P-256 signatures with one bit flipped in the array, its write-back
+       path, the window or the operand-memory data path during the ladder.
+       At least 95% are detected or harmless, and every miss is printed.
      - fault_ecc_smoke, fault_ecc_300
-
-3. Planned Cases
-================
-
-The case below is specified but has no test yet.
-
-.. list-table:: Planned top-level cases
-   :header-rows: 1
-   :widths: 22 50 28
-
-   * - Case
-     - Stimulus and expected outcome
-     - Rule
-   * - Slot clear during the key copy of a curve key
-     - ECDSA_SIGN on P-256. The slot is cleared, and in a second run reloaded,
-       while its key is being copied into the window. The job ends with
-       ST_SLOT_EMPTY and writes no result bytes.
-     - Interface specification, section 9
+   * - Slot clear and reload during the key copy
+     - ECDSA_SIGN on P-256 and ECDH. A SLOT_CLEAR, and in a second sweep the
+       header beat of a reload of the same key, lands in single cycles across
+       the copy of the key into the window. A job whose copy is hit ends with
+       ST_SLOT_EMPTY and writes no result bytes, a reload that ends before
+       validation lets the job run, and the next job on the slot completes.
+     - ecc_edge_clear_ecdh, ecc_edge_clear_sign, ecc_edge_reload_sign
+   * - Request trace of the curve ladders
+     - P-256 ECDSA_SIGN with nonces and blinding words chosen so that the
+       ladder scalar a + m n has all-zero, all-one and alternating bits as
+       far as the fold and an odd m allow, and X25519 with clamped keys of
+       those patterns. The compute-side operand-memory requests are the same
+       in every cycle for every job of one opcode.
+     - ct_trace
