@@ -582,6 +582,103 @@ ST_VERIFY_FAIL, and R0 must be below p, otherwise it fails with
 ST_RESULT_RANGE. The result is R0, which is g^x mod p when p is prime. The
 range check comes first when both fail.
 
+Every ladder step is one MC_PAIR whose shared multiplicand is R_b, the
+register selected by the step's bit b. Half 0 computes R_b R_(1-b) and half 1
+computes R_b^2, so a step gives both new registers at once. The step form
+depends on the job and the size, as listed below.
+
+=========================  ==========  =====================================
+Job                        Prime size  Steps
+=========================  ==========  =====================================
+RSA_CRT, 1,024..2,048      s_p <= 16   p on context 0 and q on context 1,
+                                       side by side, q a fixed D cycles
+                                       behind p
+RSA_CRT, 2,049..4,096      s_p > 16    p, then q, both on context 0
+DH                         any         one ladder on context 0
+=========================  ==========  =====================================
+
+The steps of a ladder are chained (Primrose-PKA Architecture, section 5,
+Dependent products). Step k + 1 waits in its slot behind step k and takes
+its three sources from the result stores of step k, never from operand
+memory. Only the first step reads its sources, the entry registers, from
+operand memory. Step k leaves its new R_(1-b) in the store of half 0 and its
+new R_b in the store of half 1. Each chained source of step k + 1 names both
+results as candidates, and the bits of steps k and k + 1 select R_b (sources
+A and C) and R_(1-b) (source B) between the two stores in one multiplexer
+stage. Both halves of a pair start together and end in the same cycle, so
+step k + 1 starts a fixed number of cycles after the last selected word of
+step k for both values of the bit. Every result is also written back to the
+ladder registers in operand memory, half 0 first, and the ladder reads
+nothing back from operand memory but the exponent words, which pri_recode
+reads at fixed steps. The cycles of every step and its operand-memory
+traffic therefore depend only on the size.
+
+With p and q side by side, the first step of the q ladder is accepted
+exactly D = 4 s_p + 16 cycles after the first step of the p ladder (48 at
+s_p = 8 and 80 at s_p = 16), which is about half a step. Every later step of
+either ladder starts on its own chain, so the step boundaries of the two
+contexts fall half a step apart and each half always has one context in the
+middle of a product. Both ladders run the same number of steps.
+
+The verify-after-sign computes s^e mod N with a Montgomery ladder over all 64
+bit positions of the e field of the slot, bit 63 first, whatever the length
+of e. It runs exactly 64 steps of one chained MC_PAIR on context 0 at s_n,
+selected by the bits of e in the same way as the ladder steps. It starts from
+R0 = R mod N and R1 = s R mod N, both given by one MC_PAIR of R^2 mod N with
+1 and with s, and ends with one product of R0 and 1. The verify therefore
+takes 66 array commands at every e, and it no longer pads to a deadline.
+
+The release checks take every operand from operand memory after its
+write-back, never from a result store. The range compare of s, the first
+MC_PAIR of the verify and the compare of s^e mod N with m read s, the
+verify's exit product and m from their registers once the done pulse of
+the product that wrote them has been seen. The DH check likewise forms
+g R0 from R0 in operand memory after the last write-back of the ladder and
+compares it with R1 from operand memory. A flipped word between a result
+store and its write-back is therefore seen by the checks.
+
+The Fermat inversion that pri_mexp runs as a service for pri_ecc (k^-1 mod n
+of ECDSA_SIGN and the inversions of Z) is chained in the same way. Each
+squaring and multiply of its sliding window waits in the service's slot
+behind the product before it and takes that product's result from the store
+of the slot, and the table entries and the input come from operand memory.
+Its result is written to operand memory, where pri_ecc reads it after the
+service's done.
+
+The compute cycles of RSA-2048 CRT are accounted below by stage. The present
+figures were measured by ``make test-pri_compute-long`` on one job, whose
+trace marks the boundaries of the stages, and the planned figures are the
+budget of each stage with the changes of this section. The ladder runs 1,089
+steps of p and q side by side.
+
+=====================================  =========  =========  ==========================
+Stage                                  Present    Planned    Change
+=====================================  =========  =========  ==========================
+Input checks                           149        149
+R^2 mod N (doublings, six squarings)   3,385      3,280      MOD_LOAD of N beside the
+                                                             doublings, no read of e
+y = R_p^4 mod N                        724        0          equal to R^2 mod N when
+                                                             s_n = 2 s_p
+Blinding of dp and dq                  574        0          beside R^2 mod N
+Entry of p and of q                    2,536      1,400      p and q side by side on
+                                                             contexts 0 and 1
+MOD_LOAD of p and q, ladder switch     202        100        both loads in flight
+Garner                                 1,582      1,250      p and q stay loaded,
+                                                             chained products
+Verify-after-sign                      31,717     20,700     64 chained MC_PAIR steps
+                                                             at s = 32, entry and exit
+Start, range compare, done             29         29
+Outside the ladder                     40,898     26,908
+Ladder, 1,089 steps                    199,321    179,685    chained steps, q behind p
+                                       (183.0)    (165)      by D
+RSA-2048 CRT compute cycles            240,219    206,593    budget 207,000, target
+                                                             220,000
+=====================================  =========  =========  ==========================
+
+Without chained steps the ladder stays near 183 cycles a step, and the job
+with every other change of the table takes about 226,000 cycles, above the
+target.
+
 The compute cycle count of RSA_CRT and DH depends only on the opcode and
 size_bits (section 14).
 
@@ -611,6 +708,14 @@ working registers   4 S + 5 P + 4         15 pad4(sp + 2)
 ==================  ====================  ==============================
 
 For a 4,096-bit key (S = 64, P = 32) the layout ends at word 960.
+
+The last region holds fifteen registers of pad4(sp + 2) words: the blinded
+exponents, the entry values of both primes and the ladder registers, two
+sets of R0 and R1 for each prime. Results of chained steps are written back
+to the ladder registers in the fixed order of section 7.6. After Garner the
+verify-after-sign uses the first five registers of S words of the same
+region: two sets of R0 and R1 for its ladder and one for s R and the exit
+product, which the final compare with m reads.
 
 The regions of DH are listed below, with X = pad4(sn + 2).
 
@@ -689,7 +794,8 @@ ST_RESULT_RANGE     0x48   A result was not below its modulus.
 ST_CURVE_RECHECK    0x49   An output point failed its on-curve recheck.
 ST_STATE_MISMATCH   0x4A   A control state and its complement copy differed.
 ST_SLOT_OWNER       0x4B   An array command named a slot or modulus its issuer
-                           does not own.
+                           does not own, or a chained result that its
+                           producer does not hold and will not produce.
 ST_WINDOW_ADDR      0x4C   A compute-side access left the computing window.
 ST_SECRET_TAG       0x4D   The result region held a word written from a key
                            slot.
@@ -1032,6 +1138,252 @@ register starts on a four-word boundary and is a whole number of four-word
 groups long, so word i of every register is in bank i mod 4 whatever the
 curve (Primrose-PKA Design Review Findings, DR-16).
 
+9.6 Point programs
+------------------
+
+The point programs issue array products and ALU commands with chained
+sources (Primrose-PKA Montgomery Array, section 10). A chained source
+names a result still in flight by its producer and sequence number, and the
+command starts once that result has been selected. Which sources are
+chained is fixed by the program. A source whose register depends on a
+secret bit is read from operand memory, as in section 14, except where the
+tables below name two candidate producers. There the bit selects one
+of the two tags in a single multiplexer stage, and the command starts a
+fixed number of cycles after the later of the two candidates, so its start
+does not depend on the bit. Every result is also written back to operand
+memory in program order.
+
+The cycle figures of this section are an account at the budgets of the
+array and the ALU: a chained product takes L_m = 40 cycles at s = 4 from
+the last word of its latest source to its own last word, and an ALU command
+L_a = 7. pri_malu accepts a command every four cycles at s = 4, and
+commands that are ready at once issue in table order. Measured figures are
+given in section 9.7.
+
+9.6.1 Co-Z ladder bit
+~~~~~~~~~~~~~~~~~~~~~
+
+Each bit b of the blinded scalar runs XYCZ-ADDC(R_b, R_1-b) and then
+XYCZ-ADD of the sum and the difference, so that R_1-b becomes R_0 + R_1
+and R_b becomes 2 R_b on a new common Z. A bit leaves the doubled point
+T = (X_T, Y_T) in registers X and Y addressed through b, and the sum
+S = (X_S, Y_S) in X1 and Y1 addressed through b. The next bit reads R_b and R_1-b through its own
+bit. The change bit c is b XOR the bit before, and it selects between the
+candidates of a chained source.
+
+Terms that cancel between the two points are never formed, and the
+commands take their differences straight from the products. The sum of the two Y coordinates of a bit is
+F = h q, where h is the difference of the Y coordinates of the sum and the
+difference point of the bit before and q = X_S - X_T, so F is the product
+itself. The difference h = G - G' of the products G = e g and G' = F g'
+loses the term A_1 common to both Y coordinates. The difference of the two X
+coordinates is D - D' of the squares. The fused forms take
+g' = W_b + W - D' from W = W_b + W_o and g = g' + D' - D without forming the
+X coordinates first, and q = X_S + Sigma - D2 comes from the products X_S
+and Sigma = (X_s + X_d) C2 directly.
+
+The commands of one bit are listed below in issue order. Cycle 0 is the
+cycle in which q of the bit before is selected. Y_b and Y_o stand for the
+Y coordinates of R_b and R_1-b, read as T or S through c.
+
+=====  =========  ==============================  =====================  ====  =====  ====
+No.    Result     Computes                        Chained sources        Slot  Start  Done
+=====  =========  ==============================  =====================  ====  =====  ====
+P1     F          h q                             q                      0     0      40
+P2     C          q q                             q                      2     0      40
+P3     Z_t        Z q                             Z, q                   1     0      40
+A1     Y_T        F - Y_S                         F, Y_S                       40     47
+A2     e          Y_b - Y_o                       Y_T and Y_S through c        47     54
+P4     D'         F F                             F                      0     41     81
+P5     W_b        X_b C                           C                      2     41     81
+P6     W_o        X_o C                           C                      1     41     81
+P7     D          e e                             e                      3     54     94
+A3     W          W_b + W_o                       W_b, W_o                     81     88
+A4     g'         W_b + W - D'                    W_b, W, D'                   88     95
+A5     g          g' + D' - D                     g', D', D                    95     102
+A6     d2         D - D'                          D, D'                        99     106
+A7     V          W_b - W_o                       W_b, W_o                     103    110
+A8     X_s        D - W                           D                            107    114
+A9     X_sd       X_s + D' - W                    X_s, D'                      114    121
+P8     G'         F g'                            g'                     0     95     135
+P9     G          e g                             g                      2     102    142
+P10    C2         d2 d2                           d2                     1     106    146
+P11    A_1        Y_b V                           V                      3     110    150
+A10    h          G - G'                          G, G'                        142    149
+A11    Y_s        G - A_1                         G, A_1                       150    157
+P12    X_S        X_s C2                          C2                     0     146    186
+P13    Sigma      X_sd C2                         C2                     2     146    186
+P14    D2         h h                             h                      1     149    189
+P15    Z          Z_t d2                                                 3     151    191
+A12    V'         X_S + X_S - Sigma               X_S, Sigma                   186    193
+A13    q          X_S + Sigma - D2                X_S, Sigma, D2               190    197
+A14    X_T        D2 - Sigma                      D2, Sigma                    194    201
+P16    Y_S        Y_s V'                          V'                     3     193    233
+=====  =========  ==============================  =====================  ====  =====  ====
+
+Products P5 and P6 read X_b and X_o, and P11 reads Y_b, from operand memory
+at addresses selected by b. X_s is the x of R_b + R_1-b on the Z of
+XYCZ-ADDC, and X_sd adds to it the x of R_b - R_1-b. The new Z is Z q d2, which differs from
+the Z of the formulas at most in sign, so it only negates the affine y of
+the result, and the results of section 9.4 use x alone or are checked on
+the curve. P16 of a bit ends in the next bit, and A1 takes it 4 cycles
+after it is selected. The first bit forms F = Y_T + Y_S and q = X_S - X_T
+with two ALU commands from the output of XYCZ-IDBL, and the tail of the
+last bit is P1 and A1 on its q.
+
+The critical path of a bit holds four products and five ALU commands: q,
+P1, A1, A2, P7, A5, P9, A10, P14 and A13. Its account is given below.
+
+====================================================  ======
+Step                                                  Cycles
+====================================================  ======
+P1, F = h q, from q                                   40
+A1 and A2, Y_T and then e                             14
+P7, D = e e                                           40
+A5 waits for A4 in pri_malu                           1
+A5, g                                                 7
+P9, G = e g                                           40
+A10, h                                                7
+P14, D2 = h h                                         40
+A13 waits for A12 in pri_malu                         1
+A13, q for the next bit                               7
+Bit                                                   197
+====================================================  ======
+
+The budget of a bit is 202 cycles, four L_m and six L_a, so the account
+leaves 5 cycles. A6, whose path through P10 and P12 ends 3 cycles before
+D2, is the next longest. A bit issues 16 products and 14 ALU commands, and
+pri_malu is busy for 56 of its cycles. Up to four products are in flight
+at once (cycles 0 to 36, 54 to 81, 110 to 135 and 149 to 186), so the
+ladder holds 197 cycles only with all four slots. The slot ownership map
+gives slot 0 to pri_ecc from the first product of XYCZ-IDBL to the last
+product of the ladder, and to pri_mexp otherwise. It changes only while
+pri_ecc has no command in flight. With three slots a bit takes at least
+16 L_m / 3 = 214 cycles.
+
+A chained source is used only where its consumer starts before the
+producer's slot, or pri_malu, selects its next result, so the rules of
+result lifetime (Primrose-PKA Montgomery Array, section 10.3) hold by the
+schedule. The other sources are
+read from operand memory at least 19 cycles after they are selected, when
+their write-back is done. Every step of the bit, the selection
+through c included, takes the same cycles and the same operand-memory
+requests for both values of b and c.
+
+9.6.2 X25519 ladder step
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The step is that of RFC 7748 with the two points addressed through the
+swap bit, as in section 9.3. The product a24 E is replaced by two products
+of the squares, z2 = E (121666 AA - 121665 BB), so the path from AA to z2
+holds two products and one ALU command. The constant 121666 R is formed
+once from a24 R and R. The step is listed below, with cycle 0 the cycle in
+which z3 of the step before is selected. A and B start earlier, on z2 of
+the step before.
+
+=====  ======  ==========================  ==============  ====  =====  ====
+No.    Result  Computes                    Chained         Slot  Start  Done
+=====  ======  ==========================  ==============  ====  =====  ====
+A1     A       x2 + z2                     x2, z2                -8     -1
+A2     B       x2 - z2                     x2, z2                -4     3
+A3     Dm      x3 - z3                     x3, z3                0      7
+A4     Cp      x3 + z3                     x3, z3                4      11
+P1     AA      A A                         A               1     -1     39
+P2     BB      B B                         B               3     3      43
+P3     DA      Dm A                        Dm              0     7      47
+P4     CB      Cp B                        Cp              2     11     51
+A5     E       AA - BB                     AA, BB                43     50
+A6     t       DA - CB                     DA, CB                51     58
+A7     s       DA + CB                     DA, CB                55     62
+P5     AA'     121666 AA                   AA              1     40     80
+P6     BB'     121665 BB                   BB              3     44     84
+A8     U       AA' - BB'                   AA', BB'              84     91
+P7     t2      t t                         t               0     58     98
+P8     x3      s s                         s               2     62     102
+P9     x2      AA BB                       BB              1     81     121
+P10    z2      E U                         U               3     91     131
+P11    z3      u t2                        t2              0     99     139
+=====  ======  ==========================  ==============  ====  =====  ====
+
+The step takes 139 cycles. Its critical path runs from z3 through A4, P4,
+A6, P7 and P11, and the path through A1, P1, P5, A8 and P10 ends 8 cycles
+earlier. The step issues 11 products and 8 ALU commands and keeps up to
+four products in flight, so the X25519 ladder also takes slot 0. P3 and P4
+read A and B from operand memory 8 cycles after they are selected, because
+pri_malu has selected its next result by then.
+
+9.6.3 Double-scalar loop
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+ECDSA_VERIFY builds its two tables on slots 1 to 3 while pri_mexp computes
+w = s^-1 mod n on slot 0, and runs the loop on all four slots. Each digit
+position doubles the accumulator with the a = -3 formulas in the form
+below, and a nonzero window end adds the table entry. A source produced by
+the doubling or addition before is chained while its producer's store still
+holds it, by the rule of section 9.6.1.
+
+1. Y2 = Y + Y, delta = Z Z, delta3 = Z (3Z), G4 = Y2 Y2, Z' = Y2 Z.
+2. u3 = X + X + X - delta3 (two commands), v = X + delta,
+   alpha = u3 v, B4 = X G4, G16 = G4 G4.
+3. X' = alpha alpha - B4 - B4, Y' = alpha (B4 - X') - G16 / 2.
+
+The doubling takes 148 cycles on its critical path from X through u3,
+alpha, alpha squared and X' to Y', and the addition 235. The general-a
+routines keep their present form. The final test compares X with r Z^2,
+and with (r + n) Z^2 when r + n < p, in place of an inversion of Z, which
+gives the same status as the comparison of section 9.4.
+
+9.6.4 Checks
+~~~~~~~~~~~~
+
+No check command takes a chained source. The on-curve recheck, the
+comparison of s k with e + r d, the range comparisons and the zero test of
+X25519 read their operands from operand memory, after a wait for the
+write-back of every result they read, so a word changed between the
+final select and operand memory is seen by the check.
+
+9.6.5 Cycle budgets
+~~~~~~~~~~~~~~~~~~~
+
+The account above gives the compute cycles below for P-256 and Curve25519.
+The nonce inversion of ECDSA_SIGN, k^(n-2) mod n, runs in pri_ecc as a
+ladder over the public bits of n - 2, two products a step, beside the Z
+inversion in pri_mexp, so it adds no cycles.
+
+=============  =====================================================  =======  =======
+Operation      Account                                                Cycles   Budget
+=============  =====================================================  =======  =======
+ECDSA_SIGN     321 bits of 197, Z inversion of 268 products,          about    80,000
+               checks, blinding, affine form and s                    76,500
+ECDH           321 bits of 197, Z inversion, checks                   about
+                                                                      76,000
+ECDSA_VERIFY   inversion of s, 256 doublings of 148 and the           about    85,000
+               additions of the windows, at width 4                   65,000
+X25519         255 steps of 139, Z inversion, Kummer-line check       about    45,000
+               beside the inversion                                   46,800
+=============  =====================================================  =======  =======
+
+The X25519 account exceeds its budget by about 1,800 cycles. The step holds
+the excess: the four sums at its start and the product u t2 after t2. The
+WIDTH register keeps its reset value of 4, because P-256 verification stays
+below 110,000 cycles at width 4 on this account.
+
+9.7 Measured cycles
+-------------------
+
+The programs of section 9.6 are not yet built. The compute cycles of the
+present programs on P-256 and Curve25519 are listed below, with the make
+target that measured each.
+
+=============================  =======  ========================================
+Operation                      Cycles   Target
+=============================  =======  ========================================
+ECDSA_SIGN                     130,224  ``make test-top-perf_ecdsa256``
+ECDSA_VERIFY, WIDTH 4          117,179  ``make test-top-perf_ecdsa256``
+ECDH                           129,493  ``make test-top-ecc_smoke``
+X25519                         82,189   ``make test-top-ecc_smoke``
+=============================  =======  ========================================
+
 10 Key slots
 ============
 
@@ -1194,17 +1546,42 @@ compute cycle count depends only on the opcode, size_bits and curve, and
 not on the key, the operands or the random words. For RSA_CRT this includes
 the public exponent e of the slot, so the verify-after-sign takes the same
 number of products for every e of up to 64 bits. The ladders issue the same
-commands in the same order for both values of every exponent bit, and only
-the operand addresses depend on the bit. An operand whose address
-depends on a secret bit is always read from operand memory, never taken from
-the array's result buffers, so that the bank traffic is the same for both
-values of the bit. The fold of a secret scalar to min(a, n - a) computes
-n - a, compares a with n - a over every word and copies one of the two into
-a fixed register with the ALU's select, so its commands and addresses do not
-depend on a. The compute stage of such
-a job takes the same number of cycles whatever the other window is doing,
-because the compute side has priority on operand memory. The load and store
-stages depend on host memory timing in every operation.
+commands in the same order for both values of every exponent or scalar bit.
+The compute stage of such a job takes the same number of cycles whatever the
+other window is doing, because the compute side has priority on operand
+memory. The load and store stages depend on host memory timing in every
+operation.
+
+Dependent products and ALU commands are chained inside the engine
+(Primrose-PKA Montgomery Array, section 10). The following rules keep a
+chained step independent of the secret:
+
+* Which sources of a command are chained is fixed by the step program and
+  never found by comparing addresses.
+* A chained source names every candidate producer the program allows and
+  the one the secret bit selects. The bit selects among the candidates in
+  one multiplexer stage, as it selects operand addresses.
+* A consumer starts a fixed number of cycles after the last result word of
+  the latest of its candidates, whichever candidate the bit selects.
+* Every path into a consumer (its own half of the array, the other half,
+  the ALU, operand memory) takes the same number of registered cycles.
+* Both halves of a pair start in the same cycle.
+* Results are written to operand memory in a fixed order, that of their
+  last selected words.
+
+The cycles and the operand-memory traffic of a step therefore do not depend
+on the bit. A source that an issuer still forwards by comparing its address
+with the array's last result keeps the earlier rule: an operand whose
+address depends on a secret bit is read from operand memory, never taken
+from a result store, so that the bank traffic is the same for both values of
+the bit.
+
+The fold of a secret scalar to min(a, n - a) computes n - a, compares a with
+n - a over every word and copies one of the two into a fixed register with
+the ALU's select, so its commands and addresses do not depend on a. Every
+check on a private-key result (verify-after-sign, the below-modulus compare,
+the curve rechecks, the X25519 zero test) reads the result from operand
+memory after its write-back.
 
 RSA_PUB, MOD_MUL, MOD_EXP, MOD_INV and MOD_RED handle no secret and are not
 constant time. Their compute cycles depend on the bit length and digit

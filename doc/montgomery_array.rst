@@ -21,6 +21,14 @@ and S the low four words of the running sum after A times the block of B was
 added. The digits of M are those of the digit-serial loop, and a last block
 of fewer than four digits keeps only its own digits.
 
+Dependent products are chained inside the array. Every slot has a waiting
+place for one command behind the product it runs, and every result is kept
+with a tag in a result store of its slot. A waiting command names its chained
+sources by tag and copies them from the stores when it starts, in the
+cycle after the last result word of the latest of them was selected. Results are
+written to operand memory behind the chain, in a fixed order. Section 10
+gives the rules of chained issue.
+
 The structure of one half is shown below. Both halves are identical.
 
 ::
@@ -39,7 +47,8 @@ The structure of one half is shown below. Both halves are identical.
 
 A half does not use the other half's lanes, files or adders. The only paths
 between the halves are the shared multiplicand of a pair, delivered to both
-from one read, and result forwarding from either half's buffer.
+from one read, and the copies of chained sources from either half's result
+store.
 
 2 Slots and Sizes
 =================
@@ -59,9 +68,10 @@ Loading context 0 of a half with s above 16 unloads context 1 of that half,
 and loading context 1 while context 0 of the half holds s above 16 unloads
 context 0. Such a MOD_LOAD is accepted only while the context it unloads is
 free and has the same owner in ``owner_map_i``. Otherwise it is a fault
-(section 3.3), so one issuer can never take away a context that another
+(section 3.4), so one issuer can never take away a context that another
 issuer, or a running product, still uses. This holds for context 0 above 16
-words whether or not context 1 holds a modulus.
+words whether or not context 1 holds a modulus. Unloading a context also
+empties its result store (section 5.2).
 
 A change of ``owner_map_i`` unloads every context in the cycle it is seen,
 and a command accepted in that cycle already finds every context empty. The
@@ -98,38 +108,130 @@ MC_MOD_LOAD    Read N (s words at ``src_a``) into the context of ``slot``, or
 MC_MUL         ``dest_a`` = ``src_a`` * ``src_b`` * R^-1 mod N on ``slot``.
 MC_PAIR        On context ``slot[0]`` of both halves: half 0 computes
                ``src_a`` * ``src_b`` into ``dest_a`` and half 1 computes
-               ``src_a`` * ``src_c`` into ``dest_b``. ``src_a`` is read once
-               and written to both halves.
-MC_CLEAR       Drop every product in flight and wipe both halves, the slot
-               table and both result buffers. Done pulses on all four slots
-               when the wipe ends.
+               ``src_a`` * ``src_c`` into ``dest_b``. ``src_a`` is delivered
+               once to both halves.
+MC_CLEAR       Empty every waiting place, stop every product, finish the
+               write-backs of results already selected, then wipe both
+               halves, the slot table and the result stores. Done pulses on
+               all four slots when the wipe ends.
 =============  ===============================================================
+
+The fields of ``mont_cmd_t`` are listed below.
+
+===============  ======  ======================================================
+Field            Bits    Meaning
+===============  ======  ======================================================
+op               2       ``mont_op_e``
+owner            1       issuer, set by the command arbiter (``owner_e``)
+slot             2       slot of MC_MUL and MC_MOD_LOAD, context (bit 0) of
+                         MC_PAIR
+mod_id           2       modulus identifier
+both_halves      1       MC_MOD_LOAD into context ``slot[0]`` of both halves
+words            7       s
+seq              4       sequence number of the result, the same on both
+                         halves of a pair, unused by MC_MOD_LOAD and
+                         MC_CLEAR (section 10.1)
+src_a, b, c      31      ``mont_src_t`` each
+dest_a, dest_b   11      operand-memory word addresses of the results
+===============  ======  ======================================================
+
+A source is either an operand-memory address or a chained result. The fields
+of ``mont_src_t`` are listed below.
+
+===============  ======  ======================================================
+Field            Bits    Meaning
+===============  ======  ======================================================
+chain            1       the source is a stored result named by a tag
+pick             1       candidate taken when ``chain`` is set
+candidate[1:0]   2 x 8   ``chain_tag_t`` of the two candidate producers
+forward          1       address-compare forwarding (section 5.4), zero when
+                         ``chain`` is set
+half             1       half whose buffer ``forward`` looks at
+addr             11      operand-memory word address, ignored when ``chain``
+                         is set
+===============  ======  ======================================================
 
 Every product requires A * B < R * N, which holds when both operands are
 below N. A source, ``dest_a`` and ``dest_b`` are operand-memory word
 addresses whose two low bits are zero, so word i of an operand is in bank
-i mod 4.
+i mod 4. A MOD_LOAD modulus is never chained, and ``src_a.chain`` of a
+MOD_LOAD is a fault.
 
-3.2 Acceptance
---------------
+3.2 Acceptance and waiting places
+---------------------------------
 
-A command is accepted in a cycle in which all of the following hold: no wipe
-is running, the operand reader has finished the previous command's reads, and
-every slot the command names is free. A slot is busy from the acceptance of a
-command on it until the cycle after its done pulse. MC_CLEAR is accepted
-whenever no wipe is running, whatever the slots are doing. The output
-``slot_busy_o`` gives the busy state of each slot, so an issuer can hold back
-a command that would wait and block the port.
+Each slot has one waiting place, which holds one accepted command that has
+not started. A command is accepted in a cycle in which ``cmd_valid_i`` is
+high, ``halt_i`` is low, no CLEAR or wipe is in progress and the waiting
+place of every slot the command names is empty: the slot of an MC_MUL or
+MC_MOD_LOAD, both slots of the context of an MC_PAIR or of an MC_MOD_LOAD
+with ``both_halves``. The command then occupies those places. A place is
+empty from the cycle after its command is launched (section 3.3) or
+dropped, so a command accepted in cycle t can be launched in cycle t + 1 at
+the earliest.
+MC_CLEAR uses no place and is accepted whenever no wipe is in progress.
 
-A slot that finishes takes its next command without waiting for any other
-slot. With operands read in turn, four products of s = 16 can be accepted
-within 40 cycles of each other and then run together.
+``cmd_ready_o`` depends only on registered state and on the ``op``, ``slot``
+and ``both_halves`` fields of ``cmd_i``, never on the sources. A sequencer
+offers a command once its places are empty (``place_busy_o``), so a command
+never blocks the port behind a full place.
 
-3.3 Faults
+The command arbiter that merges the two sequencers onto the port passes a
+command straight through in the cycle it is served when its queue is empty,
+and queues it only when the array refuses it. A command that finds its
+places empty therefore reaches the array in the cycle its issuer offers it.
+
+The status outputs of the slots are listed below.
+
+===================  ==========================================================
+Output               High for slot k while
+===================  ==========================================================
+place_busy_o[k]      a command waits in the place of slot k
+slot_busy_o[k]       a command waits in the place, a product or MOD_LOAD runs
+                     on slot k, or the write-back of its last result has not
+                     ended (until the cycle after its done pulse)
+read_pending_o[k]    a command naming slot k was accepted and not every one of
+                     its operand-memory rows has been granted (low from the
+                     cycle after the last grant, or after the start when the
+                     command reads no memory)
+===================  ==========================================================
+
+An issuer that waits for ``slot_busy_o`` low before it offers a command, as
+every issuer without chained sources does, sees the behaviour of an array
+without waiting places, except that the command may start one cycle later
+when the operand reader is busy.
+
+3.3 Start
+---------
+
+A waiting command is launched in the first cycle D in which all of the
+following hold:
+
+1. no CLEAR, wipe or halt is in progress,
+2. every slot the command names selects the last result row of its product
+   in D or has done so earlier, and runs no MOD_LOAD, and for an MC_MOD_LOAD
+   that unloads the other context of its half, that context is idle too,
+3. every candidate of every chained source is held in its store in D, or its
+   last row is selected in D (section 10.2),
+4. the operand reader has read or requested every row of the previously
+   launched command before D,
+5. no waiting command accepted earlier meets 1 to 4 in D.
+
+The command starts in cycle S = D + 1 when the first row of its order
+(section 5.1) is chained, and in S = D + 2 when that row comes from operand
+memory. In S the front end raises ``start_i`` of the half, or of both halves
+of an MC_PAIR, and the first row is on the load port. A command on its
+producer's own slot, with a chained first row, therefore starts in the cycle
+after the producer's last select. The place of the command is empty from
+D + 1.
+
+3.4 Faults
 ----------
 
-A command is checked when it is accepted. It is dropped, and ``fault_o``
-pulses with ST_SLOT_OWNER, when any of the following holds:
+A command is checked when it is accepted, and its chained sources again in
+every cycle it waits. A command that fails a check is dropped (its places are
+emptied and it never starts), and ``fault_o`` pulses with ST_SLOT_OWNER,
+when any of the following holds:
 
 * the owner differs from ``owner_map_i`` for a slot the command names (for
   MC_PAIR both slots of the context, for MOD_LOAD with ``both_halves`` both
@@ -139,21 +241,35 @@ pulses with ST_SLOT_OWNER, when any of the following holds:
   is busy or has another owner (section 2),
 * a product names a slot that holds no modulus, holds another ``mod_id`` or
   another s,
-* an MC_CLEAR carries an owner other than OWN_MEXP.
+* an MC_CLEAR carries an owner other than OWN_MEXP,
+* a source has both ``chain`` and ``forward`` set, or a MOD_LOAD has
+  ``src_a.chain`` set,
+* a candidate's owner differs from the command's owner, its producer is an
+  array slot with another owner in ``owner_map_i``, or its producer code is
+  above CP_ALU,
+* a candidate names no result of its producer (section 10.2), or a held
+  candidate of an array slot holds a result of another s than the command,
+* a product's ``seq`` equals the tag of a result stored, running or waiting
+  on a slot it will produce on (section 10.1).
 
-A dropped command changes no slot, no context and no operand-memory word,
-and products already running on other slots go on unaffected. Assertion
-``MontSlotOwner`` fires on every fault. MC_CLEAR is issued only by
-pri_mexp, which ends every job, and its owner is checked so that a single
-flipped command bit from the point sequencer cannot wipe the array.
+A copy from a result store that finds bad parity in a word fails the job in
+the same way with ST_OPMEM_PARITY, and the copy goes on. A dropped command
+changes no slot, no context, no store and no operand-memory word, and
+products already running on other slots go on unaffected. A waiting command
+that names a dropped command's result faults in turn in the next cycle,
+because that result can no longer arrive. Assertion ``MontSlotOwner`` fires
+on every fault. MC_CLEAR is issued only by pri_mexp, which ends every job,
+and its owner is checked so that a single flipped command bit from the point
+sequencer cannot wipe the array.
 
-3.4 Done
+3.5 Done
 --------
 
-``done_o[slot]`` pulses for one cycle when a product's last result word has
-been written to operand memory and to the half's result buffer, when N' of a
-MOD_LOAD is stored, and on all four slots when a CLEAR's wipe ends. The two
-slots of a PAIR pulse separately, each when its own result is written.
+``done_o[slot]`` pulses for one cycle in the cycle after the last row of a
+product's result was granted by operand memory, when N' of a MOD_LOAD is
+stored, and on all four slots when a CLEAR's wipe ends. The two slots of a
+PAIR pulse separately, each when its own write-back ends. A chained consumer
+never waits for a done pulse.
 
 4 Half Engine
 =============
@@ -163,206 +279,412 @@ slots of a PAIR pulse separately, each when its own result is written.
 
 The eight lanes of a half form two groups of four. Lane (g, t) multiplies a
 word of group g by digit t of the current block. Each lane has a 64x64
-multiplier of five stages built from sixteen 16x16 tiles, behind one operand
-register, so a product leaves the lane six cycles after issue.
+multiplier of five stages built from sixteen 16x16 tiles behind one operand
+register. A word read from a file reaches the column sums seven cycles after
+its issue cycle. A factor taken from a register (the low sum, N', the digits
+of M) enters the operand register directly, so products whose late factor is
+a register reach their sums six cycles after the register is loaded.
 
 Word i of an operand belongs to group i mod 2. Each group has its own files
-of 32 entries for A, B and N, and of 36 entries for the running sum S, so a
-group reads one entry of each with a multiplexer whose output is registered
-before the lanes. Context 0 uses entries from 0, and context 1 uses entries
-from 16 (A, B and N) and from 18 (S) for s of 16 or less. The A pass writes
-columns up to s + 3 before the shift, which at s = 64 needs 34 entries a
-group, so the S files are deeper than the others. Nothing reads a 64-word
-array through one multiplexer.
+of 32 entries for A, B and N, so a group reads one entry of each with a
+multiplexer whose output is registered before the lanes. Context 0 uses
+entries from 0 and context 1 entries from 16 for s of 16 or less. Nothing
+reads a 64-word array through one multiplexer. The A and B files of a
+context also take the D and T words of its final step (section 4.7),
+because the product has read both operands by then.
 
-An S entry holds the word of a column and the carry into it. A lane takes its
-operand from the registered file read, so the products of an issue cycle
-reach the column sums seven cycles after it. The A and B files of a context
-also take the D and T words of its last block (section 4.5), because the
-product has read both operands by then.
+4.2 Running sum by absolute column
+----------------------------------
 
-4.2 Passes and blocks
----------------------
+The running sum of a context is kept by absolute column. Column x holds the
+part of the sum of weight 2^(64x) as one word and the carry into it from
+column x - 1, so a column never waits for its neighbour. Each context has a
+base, the lowest live column, which starts at 0 and advances by one block
+(four columns) when the M*N pass of a block has written its four low
+columns, and by s mod 4 after the short last block of a size that is not a
+multiple of four. Every pass of block b adds into columns from 4b upward, so
+a product lands on the same entry whatever the cycle in which it arrives, and
+the file never shifts.
+
+The live columns of a context run from the base to the top column of the A
+pass issued ahead (section 4.4), s + 9 columns at most. Each group keeps them
+in a ring of 40 entries (context 0, s up to 64) or 20 entries (each context,
+s up to 16), column x in group x mod 2 at entry (x / 2) modulo the ring
+size. A column that no pass has written reads as zero (section 4.4).
+
+A column sum adds the old word and carry, the product halves of the row that
+fall on the column and the chain carry of its pass, in a 3:2 tree of at most
+three levels per stage, and resolves the word in two stages with no carry
+chain longer than 64 bits. A column that takes an A row and an M*N row in
+the same cycle (a lane row and a tail row, section 4.3) adds both in one
+write. Its carry field has five bits, room for the old carry, two rows of
+product halves and two chain carries.
+
+4.3 Passes, rows and tails
+--------------------------
 
 Each block of a product takes three kinds of issue cycle:
 
-1. A pass: one cycle for every two words of A, lane (g, t) taking A word
-   2c + g and digit t of B for group cycle c. The products are added into S.
-2. Q: two cycles on the same lanes for the ten partial products of S * N'.
-   The quotient sum adds them in two stages of at most 64-bit carry chains
-   and gives M.
-3. M*N pass: one cycle for every two words of N with the digits of M. The
-   columns are written four words lower, so S is divided by 2^256. The last
-   block of a product has s mod 4 digits when s is not a multiple of four,
-   keeps only those digits of M and shifts by that many words, so the
-   product divides by R = 2^(64s) exactly.
+1. A pass: row c takes A words 2c and 2c + 1 and the four digits of the
+   block of B, so it writes columns 4b + 2c and 4b + 2c + 1.
+2. Q: two cycles on the same lanes for the ten partial products of
+   S * N', where S is the low sum of the block (section 4.5).
+3. M*N pass: row c takes N words 2c and 2c + 1 and the four digits of M, and
+   writes the same columns as row c of the A pass of the block. The short
+   last block keeps only its s mod 4 digits of M.
 
-After the A pass, a low-sum unit resolves columns 0 to 3 of S into four
-plain words in two stages with 64-bit carry chains, and Q takes them. The
-columns that the M*N pass drops sum to 0 or to exactly the weight of the
-block, so their carry into the new column 0 is one when any of their words
-or carries is nonzero. The low-sum unit adds that carry into the new column
-0.
+A pass has ceil(s / 2) operand rows and two or three tail rows above them,
+which retire the top columns from the products of the last two operand rows
+and the chain carry. Each context has a pair of tail adders that retire the
+tail rows in the three cycles after the last operand row arrives, through
+ports of their own on the running-sum files, while the lanes serve other
+work. This holds for every pass, the M*N pass of the last block included.
+The column sums keep the last two rows of products and the chain carry of
+one A pass and one M*N pass per context, so the two passes of a context and
+the two contexts can alternate row by row.
 
-A block starts its A pass as soon as the columns it reads have been written
-by the M*N pass of the previous block. A block therefore depends on the
-previous one through the quotient and the M*N columns (the quotient loop).
-The A cycles of the next block do not wait for the end of the M*N pass. Each
-one issues between the M*N cycles of its context once the columns it reads
-are written, and it goes ahead of the M*N cycles of its own context, so the
-next low sum and quotient start while the M*N pass is still issuing. Each
-pass keeps its own rows of products and its own carry for this. The two Q
-cycles of a block issue as soon as its low sum is ready, between A cycles of
-the same block that still wait for their columns.
+Two rows of one context that write the same column are a read, a sum and a
+write of that entry, three cycles apart. The old word of a row is read in
+the cycle before its products arrive, and a column that retires in that
+cycle or in the one before goes around the file. A row is therefore issued
+only when no row of another pass of its context that writes one of its
+columns arrived in the two cycles before its own arrival, with tail rows
+counted in the cycle their adders retire them. A tail row and a lane row of
+the same columns that arrive together are summed in one write (section
+4.2). Assertion ``HalfColumnOnce`` checks that no entry takes two writes in
+one cycle and that no row reads an entry whose write is still in the column
+pipeline.
 
-A pass covers ceil((s + 5) / 2) column cycles, of which only the first
-ceil(s / 2) carry lane operands. Only those are issued. The last two or three
-cycles retire the top columns, which take products of the two previous
-cycles of the same pass. They run on a pair of tail column adders that each
-context has of its own, in the cycles right after the last operand cycle,
-while the lanes serve other work. The M*N pass of the last block is the
-exception. It issues its top cycles on the lanes, because its columns feed
-the final subtraction (section 4.5) in order. The column sums keep the last
-two rows of products of each pass of each context, so the contexts can
-alternate cycle by cycle.
+4.4 Blocks and the quotient loop
+--------------------------------
 
-Cycle c of an M*N pass waits until the columns of cycle c of the A pass are
-written, and cycle c of the next A pass waits for the columns of cycle c + 2
-of the M*N pass. Column words that retire in the cycle in which a pass cycle
-takes its old sum, or in the cycle before, go around the running-sum files,
-so a pass cycle may issue three cycles after the issue cycle whose columns
-it reads. The running-sum files of a group have three read and three write
-ports, one for the issued cycles and one for the tail adders of each
-context.
+The A pass of a block does not depend on M. The A pass of block b + 1 is
+issued as soon as the A pass of block b and the M*N pass of block b - 1 have
+issued their last operand rows and the digits of block b + 1 of B have
+arrived, so it runs ahead of the
+quotient and M*N pass of block b and fills the cycles the lanes would
+otherwise leave idle. It does not wait for the M*N columns of block b,
+because both passes add into the same absolute entries. At most one A pass
+runs ahead of the open M*N pass of a context, which is as far as the column
+sums keep their rows.
 
-4.3 Two contexts
+The low sum of block b is the four columns 4b to 4b + 3. They are complete
+when rows 0 and 1 of the A pass of block b and rows 2 and 3 of the M*N pass
+of block b - 1 have been added, whichever arrives last. The quotient loop
+is the path from one low sum to the next:
+
+1. Q takes the low sum and N' from registers in the cycle the low sum is
+   ready.
+2. The quotient sum adds the products of the first Q cycle in its first
+   stage. The second Q cycle carries two of the four partial products of
+   digit weight 3, whose low halves alone are kept, and they join the
+   second stage.
+3. M enters the operand registers of M*N rows 0 to 3 in the cycle it is
+   ready. The N words of those rows are read from the files a cycle ahead.
+4. The M*N rows that write columns 4b + 4 to 4b + 7 are rows 0 to 3, because
+   N words 0 to 7 all have products that fall there.
+5. The low sum unit takes the words of the earlier of those two rows as they
+   retire, and the 3:2 tree outputs of the last row's two columns in place of
+   their resolved words, and resolves the 256-bit sum in two stages.
+
+Every product that falls on columns 4b to 4b + 3 has been added when rows
+0 and 1 of the M*N pass of block b reach them, so their words and carries
+then sum to zero or to exactly 2^(64(4b+4)). Those rows write zero into the
+four entries, which leave the live range, and row 2 adds one into column
+4b + 4 when any of the dropped words or carries is nonzero. The A pass of a
+later block that reuses the entries therefore finds them clear.
+
+Among the rows that are ready, the issue arbiter of a half serves the
+cycles on a quotient loop first (Q, the M*N rows of the new low columns and
+a Newton step), then M*N rows, then A rows issued ahead, alternating between
+the contexts within each class. A context that issued its first Q cycle keeps
+the lanes for the second.
+
+4.5 Low sum and quotient
+------------------------
+
+The low sum and the quotient sum each resolve a 256-bit sum in two stages
+of carry-select adders over 64-bit chunks. M is the low 256 bits of the
+low sum times N', masked to the digits of the block. The digits are those of
+the digit-serial CIOS loop.
+
+4.6 Two contexts
 ----------------
 
-Each context has its own sequencer, running sum, M, N' and files. In every
-cycle the issue arbiter of the half gives the lanes to one context that has a
-cycle ready to issue, alternating when both have one. A context that issued
-its first Q cycle keeps the lanes for the second, so the ten partial products
-reach the quotient sum together. A first Q cycle or a Newton step goes ahead
-of a pass cycle of the other context, because it lies on a quotient loop. A context waiting for
-its low sum or its quotient therefore leaves the lanes to the other, which
-hides the quotient loop when both contexts run products of up to 16 words.
-Every issued cycle carries its context in a tag beside the lane pipeline, so
-the column sums write into the right running sum.
+Each context has its own sequencer, base, running sum ring, M, N' and
+files. Every issued row carries its context and pass in a tag beside the
+lane pipeline, so the column sums write into the right running sum. The
+cycle count of a product depends only on its size, the sizes of the products
+beside it and the cycles in which the commands were started, never on
+operand values.
 
-The cycle count of a product depends only on its size, the sizes of the
-products beside it and the cycles in which the commands were accepted, never
-on operand values. Issue order between the contexts follows from the same
-inputs.
-
-4.4 Running sum and columns
----------------------------
-
-The running sum is kept redundant, one word and a carry of up to four bits
-per column, so a column never waits for its neighbour. A column sum adds
-the old word and carry and the product halves that fall on it, in a 3:2
-tree of at most three levels per stage, and resolves in two stages with no
-carry chain longer than 64 bits.
-
-4.5 Final step
+4.7 Final step
 --------------
 
-The final subtraction is always computed and then selected. While the M*N
-pass of the last block retires its columns, two words a cycle, a resolve
-unit turns each column into its plain word T_i and into D_i, the word of
-T - N. For each group of two words it computes every outcome of the incoming
-carry and borrow from registered inputs, and a registered carry and borrow
-state selects among them, so the loop from one group to the next is a small
-select and no adder spans more than one word. Both T and D are kept.
-When the top column is resolved the final borrow selects T or D, and the
-selected words leave four a cycle. No adder spans more than two words.
+The final subtraction is always computed and then selected. The columns of
+T (base + s mod 4 and up, s words and the top carry) are written by the M*N
+pass of the last block. An M*N row of the last block issues only after row c
+of the A pass of that block has retired, so each column of T is complete
+when its M*N row or tail row retires. A resolve unit takes them in order
+from either adder, two columns a cycle, and turns each into its plain word
+T_i and into D_i, the word of T - N. For each group of two words it computes
+every outcome of the incoming carry and borrow from registered inputs, and a
+registered carry and borrow state selects among them, so no adder spans more
+than two words. T is written into the B file and D into the A file of the
+context.
 
-T is written into the B file and D into the A file of the context, two words
-a cycle, in the cycle after their column retires. The final borrow is known
-two cycles after the top column retires, and the first result words are
-offered two cycles later, at any size. The result port serves one context
-at a time, and a context whose result is ready while the other's words are
-leaving waits.
+The top column of T holds only the carry out of column s - 1, which the
+resolve unit takes from the chain carry of the last operand row instead of
+waiting for the last tail row. The final borrow is known two cycles after
+the last word of T is resolved. The selected words leave the files four a
+cycle, the first in the cycle after the borrow is known.
 
-4.6 N' at MOD_LOAD
+Parity of every result word is generated at the final select, from the word
+that the select has chosen, and is given with it on the result port. It is
+even parity over the 64 bits (the XOR of the word), the same parity that
+operand memory keeps beside every word, so the word and its parity travel
+together into operand memory and into the result store.
+
+The result port serves one context at a time. A context whose result is
+ready while the other's words are leaving waits.
+
+4.8 N' at MOD_LOAD
 ------------------
 
 N' starts from the inverse of the low byte of N and doubles its precision by
 y' = y * (2 + N * y) until it has 256 bits. The steps run on the lanes of the
 half being loaded, through the quotient sum, and take their issue cycles
-from the arbiter like any other work. With 64-bit digits the first 16 bits
-come from dedicated logic in three cycles, the inverse of the low byte and
-one 16-bit step. Two steps then run on lane 0 alone up to 64 bits, and two
-block steps through the quotient sum give 256 bits. Each step issues in the
-cycle the previous result arrives. Without contention MOD_LOAD takes at
-most 100 cycles from acceptance to done at any s. A running product on the
-other context of the half, or a write-back that holds the port, can add up
-to about 20 cycles.
+from the arbiter as cycles on a quotient loop. With 64-bit digits the first
+16 bits come from dedicated logic in three cycles, the inverse of the low
+byte and one 16-bit step. Two steps then run on lane 0 alone up to 64 bits,
+and two block steps through the quotient sum give 256 bits. Each step issues
+in the cycle the previous result arrives. Without contention MOD_LOAD takes
+at most 100 cycles from acceptance to done at any s. A running product on
+the other context of the half, or a write-back that holds the port, can add
+up to about 20 cycles.
+
+4.9 Result port
+---------------
+
+The half offers four selected words a cycle. Its result signals are listed
+below, seen from the half.
+
+======================  =====  ================================================
+Signal                  Dir    Meaning
+======================  =====  ================================================
+result_valid_o          out    four selected words offered
+result_context_o        out    context of the words
+result_index_o          out    index of the first of the four words
+result_data_o[3:0]      out    words, zero beyond s
+result_parity_o[3:0]    out    XOR of each word, generated at the final select
+result_ready_i          in     the four words were taken
+======================  =====  ================================================
+
+The words and their parity hold while ``result_valid_o`` is high and
+``result_ready_i`` low. Assertion ``HalfResultParity`` checks in every cycle
+that each parity bit is the XOR of its word.
+
+4.10 Cycle account
+------------------
+
+The accounts below count cycles with the operands in the files and no grant
+refused. They are design figures, and the measured figures with the make
+target that measures them are in section 9.
+
+The quotient loop of one block at s = 8 (budget 21) is listed below. It is
+the same at s = 16 when the other context leaves the lanes free.
+
+======================================================  ========
+Step                                                    Cycles
+======================================================  ========
+Low sum ready to the products of the first Q cycle      6
+Quotient sum, the second Q cycle joining stage two      3
+M ready to the issue of M*N row 3                       3
+M*N row 3 products at the column sums                   6
+Last row's columns and the low sum resolved             3
+Loop                                                    21
+======================================================  ========
+
+At s of 9 or more (budget 24) the loop has the same 21 cycles when its
+rows find the lanes free. A cycle on the loop waits only for the second Q
+cycle or a loop row of the other context, which are served first as well,
+so the loop stays within 24 when the other context's loop falls in the same
+cycles. A single product at s = 32 issues 34 lane cycles a block (16 A rows,
+two Q cycles, 16 M*N rows), so its block rate is set by the lanes and the
+loop is hidden.
+
+For the chained product, counted from ``start_i`` of the half with the
+words of B block 0 on the load port in that cycle and A words 0 to 3 in the
+next, the steps are these:
+
+======================================================  ========
+Step, s = 4                                             Cycle
+======================================================  ========
+``start_i``, B block 0 written                          0
+First A row issued                                      4
+Low sum ready (A row 1 at the column sums after 7)      15
+M ready                                                 24
+M*N row 1 issued, products at the column sums           25, 31
+Last column of T resolved                               36
+Final borrow                                            38
+First and last selected word (one row at s = 4)         39
+======================================================  ========
+
+For s up to 16 with no other work on the half, the first selected word
+follows ``start_i`` after 37 + 21 * (ceil(s / 4) - 1) + ceil(s / 2) cycles
+at most, and the last ceil(s / 4) - 1 cycles after the first (108 and 111
+at s = 16). A consumer
+started in the cycle after its producer's last select therefore has an L_m
+of 40 at s = 4 (budget 40).
+
+The PAIR step at s = 16 with the q ladder a fixed half step behind p
+(budget 150 for both) is set by the lanes. Each half issues 72 lane cycles a
+step for each context (four blocks of eight A rows, two Q cycles and eight
+M*N rows), 144 in all. A product alone takes 107 cycles from its first A row
+to its last selected word. Between its last M*N row and the first A row of
+its next step a context leaves the lanes for about 22 cycles, in which the
+other context, half a step away, has its A rows issued ahead and its M*N
+rows ready. About three of those cycles find no row ready, so the step is
+144 + 2 * 3 = 150 cycles.
 
 5 Operands and Results
 ======================
 
-5.1 Operand reads
+5.1 Operand delivery
+--------------------
+
+The operand reader serves one launched command at a time. It delivers one
+row of four words a cycle, word i of an operand on port i mod 4, in a fixed
+order:
+
+* MC_MUL: row 0 of B, every row of A, then rows 1 and up of B,
+* MC_PAIR: row 0 of B to half 0 and of C to half 1, every row of A to both
+  halves, then rows 1 and up of B and C,
+* MC_MOD_LOAD: every row of N, to one half or to both.
+
+When A is chained and B (or B and C) comes from operand memory, row 0 of A
+goes first and row 0 of B second. A row of B and the same row of C take one
+cycle when both sources are chained, and two cycles, B first, otherwise.
+
+Row j of the order is on the half's load port in cycle S + j. A chained row
+is read in cycle S + j - 1 from the store of the candidate that ``pick``
+selects, through the store's row port (section 5.2), and held for one cycle
+in the reader's row register. A memory row is requested from operand memory
+in cycle S + j - 2 and its read data goes to the load port as it returns.
+Which path a row takes therefore never changes when it arrives. Memory rows
+have the array's operand-memory port ahead of the write-back (section 5.3),
+so a starting command never waits for a write-back. A refused bank is
+requested again in the next cycle, and only the words of its port arrive
+later. Store rows never wait.
+
+A half starts a product when the first block of its B and the first four
+words of A are in its files, and a group waits while its words have not
+arrived, so a product begins while its operands are still arriving. Words of
+index p mod 4 travel on port p and arrive in index order on that port, and
+the half keeps one arrival count per port and operand. A refused bank delays
+only the words of its port. Within the full design the array is never
+refused, because it has the highest priority on operand memory, and an
+assertion at the top level checks this. Only the unit testbench refuses the
+array's requests.
+
+A command reads its memory sources only when it starts. An issuer must
+therefore not let a later command, on the array or on pri_malu, write an
+operand-memory word that a command on slot k reads while
+``read_pending_o[k]`` is high (section 3.2). Its scoreboard holds such a
+writer back until that output falls.
+
+5.2 Result stores
 -----------------
 
-The operand reader serves one command at a time. It reads four words a
-cycle through the array's operand-memory port, or copies four words a cycle
-from a result buffer when the source has ``forward`` set. For a product it
-reads the first block of B (and of C for a pair), then A, then the rest of B
-and C. A half starts a product when the first block of its B and the first
-four words of A are in its files, and a group waits while its words have not
-arrived, so a product begins while its operands are still being read.
-MOD_LOAD reads N the same way.
+Each half has a result store of 64 words in flops, each word with its parity
+bit, in 16 rows of four words. At s of 16 or less context c of the half uses
+rows 8c to 8c + 3, and at s above 16 context 0 uses all 16 rows. The store of
+slot k holds one result and a tag register (valid and ``chain_tag_t``).
 
-Words of index p mod 4 travel on port p and arrive in index order on that
-port, and the half keeps one arrival count per port and operand. A refused
-bank delays only the words of its port, so a group never issues on a stale
-entry. Within the full design the array is never refused, because it has the
-highest priority on operand memory, and an assertion at the top level checks
-this. Only the unit testbench refuses the array's requests.
+Every row on a half's result port is written into the store of its slot in
+the cycle it is selected, because the result port never waits. The first row
+of a result clears the slot's valid bit, and the last row writes the new tag
+and sets valid. A result therefore stays in the store, readable, from the
+cycle after its last select until the first row of the slot's next result is
+selected. The store of a slot is also emptied by a wipe, a halt, a CLEAR, a
+change of ``owner_map_i``, a MOD_LOAD on the slot and a MOD_LOAD that
+unloads its context.
 
-The operand reader is free once the last word is requested, so the next
-command can be accepted while the last read data is still returning.
+Each word's parity bit is generated by the half at the final select, from
+the word it selects (section 8). The store keeps it, every copy out of the
+store checks it, and the write-back carries it into operand memory unchanged,
+so a flipped bit between the select and operand memory is caught by the read
+that next takes the word.
 
-5.2 Write-back and result buffers
----------------------------------
+A store is read through row ports. The requester drives the slot and row
+from its registers, the store answers in the same cycle and the requester
+registers the row at the end of that cycle. A port writes through: a row
+that is selected in the cycle it is read is returned from the half's result
+port, as the store will hold it. The array's operand reader has two such
+ports (the second for the C rows of a pair), and pri_malu has three (section
+10.4). Every multiplexer on the read path ends in the requester's register.
 
-A finished product writes its s words to ``dest_a`` (half 0 of a pair and any
-MUL) or ``dest_b`` (half 1 of a pair), four words a cycle, and at the same
-time into the result buffer of its half. Each half has a 64-word buffer that
-holds the last result written back on that half, from either context.
+5.3 Write-back
+--------------
 
-Writes and reads share the array's operand-memory port. Write-back goes
-first, and when both halves have words ready, the half that started its
-write-back first keeps the port until it is done. When both start in the same
-cycle, half 0 goes first. The port may refuse a bank in any cycle, and the
-array then repeats the request.
+Every result is written from its store to operand memory behind the chain.
+Results are written in the order of their last selects, and of results
+whose last selects fall in the same cycle the lower slot goes first. A
+result's write-back starts in the cycle after its last select at the
+earliest, after the write-backs ahead of it. It writes one row a cycle, word
+i with its parity to ``dest_a + i`` (half 0 of a pair and any MUL) or
+``dest_b + i`` (half 1 of a pair). The write-back takes the array's
+operand-memory port in every cycle in which the operand reader requests no
+memory row. The port may refuse a bank in any cycle, and the array then
+repeats the request. ``done_o`` of the slot pulses in the cycle after its
+last row was granted.
 
-Each buffer carries a tag: valid, and the destination address of the result
-it holds. A source with ``forward`` set names a half (``src.half``). It is
-copied from that half's buffer when the buffer is valid, is not being
-written and its tag equals ``src.addr``. Otherwise the source is read from
-operand memory at ``src.addr``, which holds the same words, because every
-result is written to both. A write-back into a buffer clears its valid bit
-when it starts and sets it with the new tag when it ends. A write-back into
-a buffer that a copy is reading waits until the copy ends, and it does not
-hold the port while it waits. Forwarding therefore never mixes two results,
-and which path a source takes depends only on the command schedule.
+Operand memory writes the parity bit of an array write as given, instead of
+generating it. Assertion ``MontStoreWritten`` checks that no store row is
+overwritten before its write-back has read it. The queue holds at most one
+result a slot and drains in the cycles the reader leaves free. A command
+reads at most 48 rows, far fewer than the cycles between two results of one
+slot, so the queue is empty long before a slot selects its next result.
+
+5.4 Address-compare forwarding
+------------------------------
+
+A source with ``forward`` set and ``chain`` clear keeps the behaviour of the
+earlier design, for issuers that do not name results by tag. Each half
+remembers the slot and the destination address of the last result it wrote
+back. A forwarded source naming that half is copied from the slot's store
+when the store still holds that result, its write-back has ended and its
+destination equals ``src.addr``. Otherwise it is read from operand memory at
+``src.addr``, which holds the same words. Which path such a source takes
+depends on addresses, so an address that depends on a secret is never
+forwarded (Primrose-PKA Interface Specification, section 14).
 
 6 Clear, Halt and State Copies
 ==============================
 
-MC_CLEAR and ``halt_i`` stop both halves at once. Every product and load in
-flight is dropped and writes no further word. The slot table, both contexts
-of both halves, the files, running sums, M and N' registers, result buffers
-and the lane, column and quotient pipelines are zeroed within 32 cycles. A
-CLEAR then pulses ``done_o`` on all four slots. A halt pulses none, and
-``idle_o`` is high once the wipe has ended and stays high while ``halt_i``
-is held. A command offered during a halt is not accepted, and ``done_o`` is
-low in every cycle in which ``halt_i`` is high. A halt during a CLEAR's wipe
-cancels that CLEAR's done pulses, and the wipe runs to its end.
-Read data of grants given before the wipe started is dropped when it
-returns, and an assertion checks that no file is written during the wipe
-with anything but zero.
+MC_CLEAR empties every waiting place in the cycle it is accepted and stops
+both halves. Products and loads in flight are dropped and select no further
+row. Results whose last row was selected before the CLEAR keep their place in
+the write-back queue, and the wipe starts in the cycle after the queue is
+empty. The end of compute waits on ``idle_o``, which stays low while a
+write-back is queued, so a job's results are in operand memory before its
+store stage reads them.
+
+``halt_i`` stops everything at once. Waiting places are emptied, products,
+loads and queued write-backs are dropped and write no further word, and the
+wipe starts. A change of ``owner_map_i`` empties every waiting place and
+every store in the cycle it is seen (section 2).
+
+The wipe zeroes the slot table, both contexts of both halves, the files,
+running sums, M and N' registers, the result stores and their tags, and the
+lane, column and quotient pipelines within 32 cycles. A CLEAR then pulses
+``done_o`` on all four slots. A halt pulses none, and ``idle_o`` is high once
+the wipe has ended and stays high while ``halt_i`` is held. A command offered
+during a halt is not accepted, and ``done_o`` is low in every cycle in which
+``halt_i`` is high. A halt during a CLEAR cancels that CLEAR's done pulses,
+and the wipe runs to its end. Read data of grants given before the wipe
+started is dropped when it returns, and an assertion checks that no file is
+written during the wipe with anything but zero.
 
 Every sequencer state of both halves and the command and write-back states
 have complement-encoded copies, which leave through ``state_chk_o`` and are
@@ -378,33 +700,50 @@ stay complementary and a flipped bit in either state shows.
 The ports of pri_mont are listed below. Operand-memory types are those of
 the array's compute-side port in the package.
 
-=================  =====  =====================================================
-Port               Dir    Description
-=================  =====  =====================================================
-cmd_valid_i        in     command offered
-cmd_ready_o        out    command accepted in this cycle (section 3.2)
-cmd_i              in     ``mont_cmd_t``
-slot_busy_o[3:0]   out    slot busy (section 3.2)
-done_o[3:0]        out    done pulse per slot (section 3.4)
-owner_map_i[3:0]   in     owner of each slot, written at compute start
-halt_i             in     stop and wipe (section 6)
-idle_o             out    no command, product, write-back or wipe in progress
-opmem_req_o        out    one request per bank and cycle, bank b at addresses
-                          with low bits b
-opmem_gnt_i        in     grant per bank in the cycle of the request
-opmem_rsp_i        in     read data two cycles after the grant
-fault_o            out    ST_SLOT_OWNER pulse (section 3.3)
-state_chk_o        out    complement-encoded state copies
-=================  =====  =====================================================
+=====================  =====  =================================================
+Port                   Dir    Description
+=====================  =====  =================================================
+cmd_valid_i            in     command offered
+cmd_ready_o            out    command accepted in this cycle (section 3.2)
+cmd_i                  in     ``mont_cmd_t``
+place_busy_o[3:0]      out    waiting place occupied (section 3.2)
+slot_busy_o[3:0]       out    slot busy (section 3.2)
+read_pending_o[3:0]    out    memory sources not yet read (section 3.2)
+done_o[3:0]            out    done pulse per slot (section 3.5)
+chain_o                out    ``mont_chain_status_t``: stored, running and
+                              waiting tag of every slot (section 10.2)
+malu_chain_i           in     ``malu_chain_status_t``: the same for pri_malu
+malu_read_o            out    ``chain_read_t``, row request into the ALU's
+                              store
+malu_row_i             in     ``chain_row_t``, the requested row, in the
+                              cycle after the request
+alu_read_i[2:0]        in     ``chain_read_t``, pri_malu's row requests into
+                              the array's stores
+alu_row_o[2:0]         out    ``chain_row_t``, the requested rows, in the
+                              cycle after the request
+owner_map_i[3:0]       in     owner of each slot, written at compute start
+halt_i                 in     stop and wipe (section 6)
+idle_o                 out    no command, product, write-back or wipe in
+                              progress
+opmem_req_o            out    one request per bank and cycle, bank b at
+                              addresses with low bits b, write parity given
+opmem_gnt_i            in     grant per bank in the cycle of the request
+opmem_rsp_i            in     read data two cycles after the grant
+fault_o                out    ST_SLOT_OWNER or ST_OPMEM_PARITY pulse
+                              (section 3.4)
+state_chk_o            out    complement-encoded state copies
+=====================  =====  =================================================
 
 8 Internal Split
 ================
 
-pri_mont holds the front end (command check, slot table, operand reader,
-write-back arbiter, result buffers, done and wipe sequencing) and two
-instances of the half engine ``pri_mont_half``. The signals between them are
-listed below, per half. Word ports are four wide, port p carrying words
-whose index is p mod 4.
+pri_mont holds the front end and two instances of the half engine
+``pri_mont_half``. The front end is split into the command unit (checks, slot
+table, waiting places, tags and start), the operand reader (rows from operand
+memory and from the stores) and the write unit (result stores, write-back
+queue, forwarding). The signals between the front end and a half are listed
+below. Every half has its own load port. Word ports are four wide, port p
+carrying words whose index is p mod 4.
 
 =======================  =====  ==============================================
 Signal                   Dir    Meaning (seen from the half)
@@ -419,61 +758,388 @@ start_i                  in     start the context's operation
 start_context_i          in     context started
 start_op_i               in     N' or product
 start_words_i            in     s
-result_valid_o           out    four result words ready
+result_valid_o           out    four result words selected
 result_context_o         out    context of the words
 result_index_o           out    index of the first of the four words
 result_data_o[3:0]       out    words, beyond s zero
-result_ready_i           in     the four words were taken
-done_o[1:0]              out    N' stored, or the last result words taken
+result_parity_o[3:0]     out    even parity of each word, generated at the
+                                final select
+result_ready_i           in     the four words were taken, always high
+done_o[1:0]              out    N' stored, or the last result row selected
 busy_o[1:0]              out    context running
 idle_o                   out    nothing running and no wipe in progress
 state_o, state_n_o       out    sequencer states and complements
 =======================  =====  ==============================================
 
 The front end writes a context only when the context is not running, except
-for the words of the product it has just started (section 5.1). The half
+for the words of the operation it has just started (section 5.1). The half
 counts the A and B words written to a context since its last start, in index
 order, and issues a group only when its words have arrived. Words written in
-the cycle of ``start_i`` or later count. The half registers ``start_i`` and
-the words once, and ``busy_o`` of the context is high from the cycle after
-``start_i``. The front end raises ``start_i`` in the cycle after acceptance,
-before the first word of the command reaches the half, for MOD_LOAD as for
-products.
+the cycle of ``start_i`` or later count. ``busy_o`` of a context is high from
+the cycle after ``start_i`` and falls in the cycle after the last result row
+is selected, and ``start_i`` for that context may come in that cycle. The
+front end raises ``start_i`` in the cycle the command starts, the cycle in
+which the first row of its order is on the load port.
 
 For N' the half waits for the low four words of N, and ``done_o`` pulses
-once N' is stored and every word of N has arrived. For a product
-``done_o`` pulses in the cycle after the last result words were taken. The
-state output holds the sequencer state of context 0 in bits 3:0 and of
-context 1 in bits 7:4, the result port in bits 14:8 and the wipe in bit 15.
-A wipe runs for 16 cycles after ``wipe_i``. Words offered during it are
-dropped, and the lanes take zero operands so that the multiplier and column
-pipelines are zero when it ends.
+once N' is stored and every word of N has arrived. The state output holds
+the sequencer state of context 0 in bits 3:0 and of context 1 in bits 7:4,
+the result port in bits 14:8 and the wipe in bit 15. A wipe runs for 16
+cycles after ``wipe_i``. Words offered during it are dropped, and the lanes
+take zero operands so that the multiplier and column pipelines are zero when
+it ends.
 
 9 Budgets
 =========
 
-The budgets below are those of Primrose-PKA Architecture, section 11, with
-the figures measured by ``make test-pri_mont``. Cycles count from the
-accepting clock edge to the done pulse, with no grant refused.
+The budgets below are those of Primrose-PKA Architecture, section 11. L_m
+counts from the cycle of the producer's last selected row to the cycle of
+the consumer's own last selected row, with no grant refused. The measured
+column holds the figures of ``make test-pri_mont`` for the design before
+chained issue, which counted from the accepting clock edge to the done
+pulse. Section 10.6 gives the account of each item in the chained design.
 
 =========================================================  ========  ========
 Item                                                       Budget    Measured
 =========================================================  ========  ========
-L_m, s = 4, one half, one operand forwarded                32        54
-Quotient loop per block (product at s = 8 less s = 4)      21        34
-PAIR at s = 16 on context 0 and on context 1, both done    150       192
-PAIR at s = 16, sixteen steps on both contexts, per step             183.6
+L_m, s = 4, inside a chain of dependent products           40        54
+Quotient loop per block, s up to 8                         21        34
+Quotient loop per block, s of 9 or more                    24        31
+PAIR step at s = 16, p and q on two contexts, both         150       183.6
 MOD_LOAD at any s (s = 4 and s = 64)                       100       95
 =========================================================  ========  ========
 
-A single product on one context takes 156 cycles at s = 16, 313 at s = 32
-and 1,097 at s = 64 in the same run.
+The earlier figures were measured as follows: L_m with one operand forwarded
+by address, the quotient loop at s up to 8 as a product at s = 8 less one at
+s = 4, at s of 9 or more as the block period of one context at s = 16 in
+``make test-pri_mont_half``, and the PAIR step over sixteen steps on both
+contexts, each context taking its next PAIR once its slots were free. A
+single product on one context took 156 cycles at s = 16, 313 at s = 32 and
+1,097 at s = 64 in the same run. An RSA-2048 CRT job, which runs 1,089
+ladder steps of one PAIR on each context, took 240,219 compute cycles in
+``make test-pri_compute-long`` against its target of 220,000. A measured miss
+is listed in the known issues with its figure.
 
-The review of this specification (Primrose-PKA Design Review Findings,
-section 2) recomputed the first three items from the latencies above: at
-least 33 cycles for L_m, 29 for the quotient loop at s of 8 or more, and
-about 167 for the PAIR step, because each half issues 144 lane cycles for
-it. The budgets stand. A measured miss is listed in the known issues with
-its figure. An RSA-2048 CRT job, which runs 1,089 ladder steps of one PAIR on
-each context, takes 240,219 compute cycles in
-``make test-pri_compute-long`` against its target of 220,000.
+10 Chained Issue
+================
+
+10.1 Tags
+---------
+
+Every result of the array and of pri_malu carries a tag of eight bits,
+``chain_tag_t``, whose fields are listed below.
+
+==========  ====  ============================================================
+Field       Bits  Meaning
+==========  ====  ============================================================
+owner       1     issuing sequencer (``owner_e``)
+producer    3     ``chain_producer_e``: CP_SLOT0 to CP_SLOT3 (0 to 3) for an
+                  array slot, CP_ALU (4) for pri_malu, 5 to 7 unused
+seq         4     sequence number given by the owner
+==========  ====  ============================================================
+
+A product takes the tag (``owner``, slot, ``seq``) of its command. An MC_PAIR
+on context c produces (``owner``, c, ``seq``) on half 0 and (``owner``,
+2 + c, ``seq``) on half 1. pri_malu gives its results the tag (``owner``,
+CP_ALU, ``seq``) of its own command.
+
+Sequence numbers belong to the owner, which keeps one four-bit counter for
+its array commands and increments it, modulo 16, with every MC_MUL and
+MC_PAIR it issues. A slot has at most three live results (stored, running and
+waiting), so an owner has at most 12 on its slots, and a counter that wraps
+never names a live result again. The array checks this: a product whose
+``seq`` equals a tag stored, running or waiting on one of its slots is a
+fault (section 3.4). The counters start at zero with
+every job, because a CLEAR, a halt and a change of ``owner_map_i`` empty every
+store and place.
+
+10.2 Chained sources
+--------------------
+
+A chained source (``chain`` set) names two candidate producers and a pick.
+A source with one producer names it twice. The command is launched only when
+both candidates are held (section 3.3), and every row of the source is then read
+from the store of ``candidate[pick]``. In every cycle a waiting command
+classifies each candidate against its producer:
+
+* held: the producer's stored tag is valid and equal, or the producer
+  selects the last row of that result in this cycle,
+* coming: it equals the tag of the product running on the producer slot,
+  which has not selected its last row, or of the command waiting in its
+  place (for CP_ALU, of pri_malu's running or waiting command),
+* otherwise it names no result, and the command is dropped with
+  ST_SLOT_OWNER.
+
+A result is named only by a command accepted after the command that
+produces it. A producer on the other port (pri_malu for an array command,
+the array for an ALU command) must have been accepted in an earlier cycle,
+because each unit sees the other's tags one cycle late. A candidate CP_ALU
+on a product above 16 words names no result, because the ALU keeps results
+of up to 16 words.
+
+The status ``chain_o`` gives, for every slot, the stored, running and
+waiting tag, each with a valid bit (``chain_ref_t``), from registers, and a
+``last`` bit that is high in the cycle in which the slot selects the last
+row of its running product. The stored tag of slot k becomes valid, with the
+new tag, in the cycle after that, so a testbench sees the last select of a
+product as the cycle in which ``last`` is high. A faulted command shows on ``fault_o`` with
+ST_SLOT_OWNER in the cycle after the check that failed.
+
+10.3 Result lifetime and the issuers' rules
+-------------------------------------------
+
+A stored result can be copied from the cycle after its last select until the
+first row of its slot's next result is selected. The consumer pulls: it
+copies the words when it starts, and nothing makes the producer wait for it.
+The issuers keep the following rules, and the array checks each one:
+
+1. A command that names a result is offered after the producing command was
+   accepted, in a later cycle when the producer is on the other unit.
+2. Every command that names a stored result starts before the first row of
+   the next result of the producing slot is selected. Assertion
+   ``MontStoreLive`` fires when that row is selected while a waiting command
+   still names the old tag or a started command still has rows to copy from
+   it. The command then finds the tag gone at its start and faults, so a
+   broken rule fails the job and never gives a wrong operand.
+3. An operand-memory word that a waiting or started command reads from
+   memory is not written by a later command until ``read_pending_o`` of the
+   reading slot falls (section 5.1).
+4. A product's destination is read from operand memory, or written by
+   another command, only after the product's done pulse, because its
+   write-back follows the chain. Before that pulse the result is named by
+   its tag.
+5. A result is checked (verify-after-sign, the below-modulus compare, the
+   curve rechecks, the X25519 zero test) from operand memory after its
+   write-back, never from a store, so a flipped bit between the chain and
+   operand memory is caught.
+
+In a ladder on one context, step k + 1 names both results of step k and is
+the next product on both slots, so rule 2 holds by itself. In crossed chains,
+a consumer on another slot must be the next command there or wait behind a
+product that ends before the producer slot's next product selects.
+
+10.4 The ALU
+------------
+
+pri_malu takes array results and gives its own the same way. Its side is
+specified in section 11, and the ports that join the two units are listed
+below. Each row port follows section 5.2: the requester drives it from its
+registers in cycle t, the owner of the store answers in the same cycle,
+writing through a row selected in t, and the requester registers the row at
+the end of t.
+
+=====================  ======================================================
+Port of pri_mont       Meaning
+=====================  ======================================================
+alu_read_i[j]          ``chain_read_t`` from pri_malu for its source j (a, b,
+                       c): valid, slot, row
+alu_row_o[j]           the four words and parity bits of that row
+malu_read_o            ``chain_read_t`` into pri_malu's store: valid, entry,
+                       row
+malu_row_i             the four words and parity bits of that row
+chain_o                stored, running and waiting tags and the ``last`` bit
+                       of the four slots
+malu_chain_i           the same for pri_malu: the stored tag of each entry,
+                       the running and the waiting tag, and ``last`` with the
+                       tag of the result whose last word is selected
+=====================  ======================================================
+
+10.5 Constant time
+------------------
+
+Which sources are chained is fixed by the step program, never found by
+comparing addresses. In a ladder the secret bit drives ``pick``, and it
+selects between the program's two candidates in one multiplexer stage, on
+the candidate tags registered with the command. The launch waits for both
+candidates, whichever is picked, so a consumer starts a fixed number of
+cycles after the later of the two. Every chained row is read through the
+same kind of row port and register, whether it comes from the own half, the
+other half or pri_malu, and lands one cycle after it is read. Whether a
+candidate's row is still on its result port or already in its store follows
+from the program's schedule, not from the bit. Rows of stores never wait. Whether a row of
+B and a row of C share a cycle depends only on the ``chain`` bits. Both halves
+of a pair start together, and write-backs leave in the order of their last
+selects. The cycles and the operand-memory traffic of a step therefore do
+not depend on the bit.
+
+10.6 Cycle accounts
+-------------------
+
+The account below follows one chained MC_MUL at s = 4 whose A is the result
+of the product before it on the same slot and whose B comes from operand
+memory. Cycle P is the cycle of the producer's last selected row.
+
+=========  ===================================================================
+Cycle      Event
+=========  ===================================================================
+P          last row of the producer selected, the consumer is launched, its
+           row 0 of A read through the store's port from the result port,
+           row 0 of B requested from operand memory
+P + 1      consumer starts, ``start_i``, row 0 of A on the half's load port
+P + 2      row 0 of B on the half's load port, first block in the files
+P + 40     the consumer's last row selected, 39 cycles after ``start_i``
+=========  ===================================================================
+
+The front end adds one cycle, from the producer's last select to the
+consumer's ``start_i`` with its first row on the load port. The half takes
+39 cycles from ``start_i``, with its first row in that cycle and the second
+in the next, to its last select at s = 4 (section 4). The chained L_m sums to
+40, the budget.
+
+The quotient loop per block runs inside the half and takes nothing from the
+front end. Its account is that of section 4: 21 cycles at s = 8 against a
+budget of 21, and 21 at s of 9 or more, at most 24 when the other context's
+loop falls in the same cycles, against a budget of 24.
+
+The ladder step at s = 16 runs one MC_PAIR on context 0 (p) and one on
+context 1 (q), the q step started half a step after the p step. A step of
+one context is launched in the cycle of the last select of its previous
+step, which both halves reach in the same cycle because they run the same
+pattern. Both B and C are chained, so the rows go in 1 + 4 + 3 = 8 cycles:
+row 0 of B and C at S, rows 0 to 3 of A at S + 1 to S + 4 and rows 1 to 3 of
+B and C at S + 5 to S + 7, with S = P + 1. A step of one context therefore
+lasts one cycle of the front end and the half's latency at s = 16 with the
+other context running beside it, and both ladders advance one step in that
+time. A half issues 144 lane cycles a step for the two products (72 each,
+with the top cycles of the last M*N pass on the tail adders). Section 4
+estimates the step at 150 cycles, the budget, with each context leaving the
+lanes about 22 cycles between its steps, which the other context fills. The
+figures of this section are design figures. The measured ones are those of
+section 9 once the chained design is built.
+
+11 ALU on the Chain
+===================
+
+11.1 Design
+-----------
+
+pri_malu takes part in chains of dependent commands in the same way as an
+array slot (section 10). A source of an ALU command is either read from
+operand memory or chained, in which case it names a result still in flight by
+its tag. The ALU copies a chained source from the store of its producer, one
+of the four array slots or the ALU itself, and keeps its own results in a
+store from which the array and the ALU take them the same way. Every result,
+chained or not, is also written to operand memory behind the chain.
+
+An ALU command carries the tag (``owner``, CP_ALU, ``seq``) of its result.
+The owner keeps one four-bit counter for its ALU commands and increments it
+with every ALU command it issues. Its sources have the type of an array
+source, ``mont_src_t``: a chained source names two candidate producers and a
+pick, and the pick (the secret bit in a ladder) selects between them in one
+multiplexer stage on the candidate tags registered with the command. Which
+sources are chained is fixed by the step program and never found by
+comparing addresses.
+
+The ALU holds one command waiting behind the one it runs. A waiting command
+reads its operand-memory sources only when it starts, so the issuer's
+scoreboard holds back later writers of those registers until
+``read_pending`` of the ALU falls, as for an array slot.
+
+11.2 Launch, start and row ports
+--------------------------------
+
+A command whose sources are all in operand memory starts in the cycle it is
+accepted, as before. A command with chained sources classifies its
+candidates every cycle as held, coming or naming no result, by the rules of
+section 10.2, from the array's ``chain_o`` and its own status. It is launched
+in the cycle in which every candidate of every chained source is held, and
+not before its read stage has finished the rows of the command before it.
+The launch waits for both candidates of a source, whichever is picked, so
+the launch cycle does not depend on the pick.
+
+In the launch cycle the ALU reads row 0 of each chained source through its
+row port ``alu_read_i[j]`` of the array (source j = a, b, c), or from its own
+store, and registers the row at the end of the cycle. A row selected in that
+cycle is written through from the result port. This is the array's row path
+of section 10.4, one register for every store, so a chained row takes the
+same time whichever store it comes from. The three sources of a fused form
+have a port each and are read in the same cycle. Rows of operand memory are
+requested in the launch cycle and arrive two cycles later, as before, so a
+command whose row 0 comes from memory enters the sum stage one cycle later
+than one whose rows are all chained, for every value of the pick.
+
+Every row copied from a store is checked against its parity bit, and a
+mismatch fails the job with ST_OPMEM_PARITY, as in the array. The ALU reads
+its modulus from its own copy, loaded by MA_LOAD_MOD once per context, one
+cycle ahead of the row, so a chained command reads nothing but its operands.
+
+11.3 Result store
+-----------------
+
+The ALU store has two entries of 16 words, each with a tag and a valid bit.
+The entry of a result is bit 0 of its ``seq``, so results alternate between
+the entries and a consumer knows the entry from the tag. The carry stage
+writes each selected row into the entry and into the write queue in the same
+cycle, with the parity bit of each word formed from the selected word. The
+entry's valid bit clears when the first row of a result is selected into it,
+and the tag becomes valid when the last row is selected. A result can be
+copied from the cycle after its last select until the first row of the
+owner's second ALU result after it is selected, and the issuer must start
+every consumer of a result before then (rule 2 of section 10.3, assertion
+``MaluStoreLive``). The done pulse of an ALU command follows the write of its
+last row to operand memory.
+
+Only one owner issues ALU commands in a job, because the inversion service
+of pri_mexp uses no ALU command while pri_ecc runs, so the alternation holds
+for every program. A chained ALU result is limited to s of 16 or less. The
+ALU commands of RSA_CRT and DH above 16 words take their ALU sources from
+operand memory after the producer's done. The array stores hold 64 words, so
+the ALU chains array results at every s.
+
+The ALU reports ``malu_chain_i`` to the array from registers: the stored tag
+of each entry, the tags of its running and waiting commands, and ``last``
+with the tag of the result whose last row is selected in the cycle.
+
+A modular command of more than one row selects its last row in the first
+pass and the lower rows in the second, because its candidate is known only
+at the last row. It rereads every chained source in the second pass from the
+producer's store, so its copy ends with its last second-pass read, and the
+producer's next result must not be selected before then.
+
+11.4 L_a inside a chain
+-----------------------
+
+L_a is counted like L_m in section 10.6, from the producer's last selected
+row (cycle P) to the ALU's own last selected row. The account below is for
+s = 4, one row, with every source chained. It holds for MA_ADD, MA_SUB and
+the fused forms MA_ADD_SUB and MA_SUB_SUB, whose three rows arrive in the
+same cycle, and for an array producer as for the ALU itself.
+
+=========  ===================================================================
+Cycle      Event
+=========  ===================================================================
+P          last row of the producer selected, the ALU command launched, row 0
+           of every chained source read through its port and registered,
+           modulus row read from the ALU's copy
+P + 1      sum stage: carry-save levels and chunk sums for both carry-ins
+P + 2      carry stage: chunk prefix, candidate pick, row selected into the
+           ALU store and the write queue
+=========  ===================================================================
+
+L_a is therefore 2 cycles at s = 4, against the budget of 7 of
+Primrose-PKA Architecture, section 11. A source in operand memory adds two
+cycles. With G = ceil(s / 4) rows and G of two or more, the first pass
+copies one row a cycle and selects the last row at P + G + 1, and the second
+pass rereads the lower rows from P + G and selects the last of them at
+P + 2 G, so L_a is 2 G: 4 at s = 6 (P-384) and 6 at s = 9 (P-521).
+
+11.5 Checks, faults and clearing
+--------------------------------
+
+A chained candidate that names no result (section 10.2) drops the command,
+which writes nothing, and ``fault_o`` pulses with ST_SLOT_OWNER in the cycle
+after the check, as in the array. A producer dropped by a fault fails the job
+in the same way, and the halt that follows empties every waiting command, so
+no command waits for a result that will not come. A candidate CP_ALU on an
+ALU command above 16 words names no result.
+
+The ALU's check commands never take chained sources. Every result that
+leaves the engine enters its checks (the verify-after-sign of RSA_CRT, the
+below-modulus compares, the DH release check, the curve rechecks and the
+all-zero X25519 test) from operand memory after its write-back, so a flip
+between the chain and the write-back is caught. The parity formed at the
+carry stage travels with the word into operand memory.
+
+Halt, CLEAR and a change of ``owner_map_i`` empty the waiting command and
+both store entries, and the end of compute and CLEAR wait until every ALU
+write-back is done.
