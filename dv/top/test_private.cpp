@@ -202,9 +202,41 @@ TOP_TEST(private_sizes, 60000000) {
   run_sizes(bench, {1024}, true, false);
 }
 
+// Every job of 1,024 to 3,072 bits and the 4,096-bit jobs, in units of one
+// opcode and size (one job at 3,072 and 4,096 bits for DH). Every unit starts
+// from reset with the test's seed, so it draws the same keys as the others.
 TOP_TEST(private_sizes_long, 900000000) {
-  bring_up(bench);
-  run_sizes(bench, {1024, 2048, 3072}, false, true);
+  Harness& h = bench.h;
+  struct Unit {
+    const char* prefix;
+    unsigned bits;
+    unsigned jobs;
+  };
+  const Unit units[] = {{"crt1024", 1024, 3},          {"dh1024", 1024, 5},
+                        {"crt2048", 2048, 2},          {"dh2048", 2048, 2},
+                        {"crt3072", 3072, 2},          {"dh3072_random", 3072, 1},
+                        {"dh3072_p_minus_1", 3072, 1}, {"crt4096", 4096, 2},
+                        {"dh4096_random", 4096, 1},    {"dh4096_p_minus_1", 4096, 1}};
+  // Ladder steps times the square of the words of a step's product
+  std::vector<uint64_t> costs;
+  for (const Unit& unit : units) {
+    bool crt = unit.prefix[0] == 'c';
+    uint64_t words = crt ? prime_words(unit.bits) : modulus_words(unit.bits);
+    costs.push_back(unit.jobs * (crt ? 2 : 1) * (64 * words + 65) * words * words);
+  }
+  Shard shard = shard_of(h);
+  for (unsigned index : shard_units(shard, costs)) {
+    const Unit& unit = units[index];
+    h.rng = Rng(bench.seed);
+    bring_up(bench);
+    bench.sw.forget();
+    if (unit.bits == 4096) {
+      run_sizes(bench, {4096}, false, false, unit.prefix);
+    } else {
+      run_sizes(bench, {1024, 2048, 3072}, false, true, unit.prefix);
+    }
+    std::printf("UNIT %u\n", index);
+  }
 }
 
 // The 4,096-bit jobs in three processes, so that they run side by side

@@ -44,8 +44,7 @@ SHARD_PARALLEL ?= 4
 TOP_RESUME     ?= 0
 
 TOP_LONG := \
-  private_sizes_4096_dh private_sizes_4096_dh_top private_sizes_4096_crt private_sizes_long \
-  crt_spread_50/$(SHARDS) crt_spread_odd_20/3 private_corners private_carry private_keyload \
+  private_sizes_long/$(SHARDS) crt_spread_50/$(SHARDS) crt_spread_odd_20/3 private_corners private_carry private_keyload \
   private_abort corpus_private corpus_2 private_blinding private_operand_long ct_trace/3 \
   corpus_full/$(SHARDS)
 # Fault injection needs a build of its own, so it stays out of the CI share
@@ -67,7 +66,7 @@ TOP_PARALLEL ?= 2
 
 # Sharded runs of one test, as test-top-NAME-shards
 TOP_SHARD_TARGETS := $(addprefix test-top-,$(addsuffix -shards, \
-  ecc_spread ecc_curves crt_spread_50 crt_spread_odd_20 ct_trace corpus_full))
+  ecc_spread ecc_curves crt_spread_50 crt_spread_odd_20 ct_trace corpus_full private_sizes_long))
 TOP_FAULT_SHARD_TARGETS := $(addprefix test-top-,$(addsuffix -shards, \
   fault_ecc_300 fault_crt_300 fault_dh))
 
