@@ -70,7 +70,7 @@ TOP_SHARD_TARGETS := $(addprefix test-top-,$(addsuffix -shards, \
 TOP_FAULT_SHARD_TARGETS := $(addprefix test-top-,$(addsuffix -shards, \
   fault_ecc_300 fault_crt_300 fault_dh))
 
-.PHONY: test-top test-top-extended test-top-long top-build top-fault-build top-long-build test-top-ecc \
+.PHONY: test-top test-top-extended test-top-long test-top-release top-build top-fault-build top-long-build test-top-ecc \
   test-top-ecc-long $(TOP_SHARD_TARGETS) $(TOP_FAULT_SHARD_TARGETS)
 
 UNIT_TESTS += test-top
@@ -142,6 +142,21 @@ test-top-extended: $(TOP_BIN)
 
 test-top-long: $(TOP_LONG_BIN) $(TOP_FAULT_BIN)
 	$(TOP_RUN) $(TOP_LONG_BIN) $(TOP_LONG) -- $(TOP_FAULT_BIN) $(TOP_FAULT_LONG)
+
+# Release runs in priority order, RELEASE_PARALLEL processes at a time: the
+# request trace, the fault campaigns and zero-spread runs of the
+# requirements first, then the other long runs. A run stopped before its end
+# leaves the UNIT lines of its finished units in its shard logs.
+RELEASE_PARALLEL ?= 4
+TOP_RELEASE := \
+  $(TOP_LONG_BIN) ct_trace/3 -- $(TOP_FAULT_BIN) fault_writeback fault_crt_300/6 fault_ecc_300/8 \
+  -- $(TOP_LONG_BIN) crt_spread_50/7 ecc_spread/12 -- $(TOP_FAULT_BIN) fault_dh/4 \
+  -- $(TOP_LONG_BIN) private_sizes_long/10 crt_spread_odd_20/3 ecc_curves/10 ecc_pool ecc_points \
+  corpus_curve corpus_full/12
+
+test-top-release: $(TOP_LONG_BIN) $(TOP_FAULT_BIN)
+	TOP_PARALLEL=$(RELEASE_PARALLEL) $(TOP_DIR)/run_top.sh $(TOP_BUILD) $(TOP_SEED) "$(TOP_RUNARGS)" \
+	  $(TOP_RELEASE)
 
 # Curve tests alone
 test-top-ecc: $(TOP_BIN)

@@ -8,6 +8,7 @@
 #include <unistd.h>
 
 #include <algorithm>
+#include <chrono>
 #include <cstring>
 #include <map>
 
@@ -381,6 +382,10 @@ Report fork_run(Bench& bench, const Campaign& campaign, const Targets& targets, 
 
 void run_campaign(Bench& bench, const Campaign& campaign) {
   Harness& h = bench.h;
+  auto began = std::chrono::steady_clock::now();
+  auto elapsed = [&] {
+    return std::chrono::duration<double>(std::chrono::steady_clock::now() - began).count();
+  };
   Software& sw = bench.sw;
   const char* label = campaign.label.c_str();
 
@@ -401,8 +406,8 @@ void run_campaign(Bench& bench, const Campaign& campaign) {
   uint64_t compute_start = first_write - reference.cycles;
   uint64_t job_cycles = reference.record_cycle - reference.doorbell_cycle;
   uint32_t watchdog = uint32_t(3 * job_cycles);
-  std::printf("%s reference: %u compute cycles from about +%llu\n", label, reference.cycles,
-              (unsigned long long)compute_start);
+  std::printf("%s reference: %u compute cycles from about +%llu (%.0f s)\n", label,
+              reference.cycles, (unsigned long long)compute_start, elapsed());
 
   Targets targets = find_targets(h);
   std::printf("targets: %zu array registers, %zu storage arrays, %zu data-path registers\n",
@@ -435,7 +440,7 @@ void run_campaign(Bench& bench, const Campaign& campaign) {
   // Two fault-free jobs from one state: the first in a child for its
   // checkpoints, the second here, forked at every flip
   Mirror mirror = mirror_run(bench, campaign, watchdog, expected);
-  std::printf("%zu fault-free checkpoints\n", mirror.size());
+  std::printf("%zu fault-free checkpoints (%.0f s)\n", mirror.size(), elapsed());
   Job& job = campaign.start(watchdog);
   unsigned detected = 0, harmless = 0, missed = 0, broken = 0;
   unsigned writeback_flips = 0, writeback_detected = 0;
@@ -492,8 +497,8 @@ void run_campaign(Bench& bench, const Campaign& campaign) {
   for (const auto& [name, count] : codes) code_list += format(" %s %u", name.c_str(), count);
   std::printf("%s faults: %u runs, %u detected, %u harmless, %u missed, %u broken; codes:%s\n",
               label, runs, detected, harmless, missed, broken, code_list.c_str());
-  std::printf("%llu cycles simulated by the runs after their flips\n",
-              (unsigned long long)child_cycles);
+  std::printf("%llu cycles simulated by the runs after their flips (%.0f s)\n",
+              (unsigned long long)child_cycles, elapsed());
   std::printf("TALLY runs %u\nTALLY detected %u\nTALLY harmless %u\nTALLY missed %u\n", runs,
               detected, harmless, missed);
   std::printf("TALLY caught %u\n", caught);
