@@ -112,6 +112,7 @@ std::vector<ArrayWrite> product_of(const std::vector<ArrayWrite>& writes, size_t
 
 struct ChildResult {
   int32_t placed = 0;
+  uint8_t reached = 0;  // the flipped word was written to operand memory
   uint8_t status = 0;
   uint8_t result_bytes = 0;  // a result byte other than the canary or zero
   uint8_t same = 0;          // the fault-free result
@@ -160,7 +161,8 @@ ChildResult in_child(const std::function<ChildResult()>& body) {
 // signature's final write. A second run forks in each of the ten cycles
 // before each row of those products is written, and the child flips one bit
 // of that row's word in a register of the write-back path that holds it,
-// each register once, then runs the job to its record. A flip in the last
+// each register once, then runs the job to its record. A flip whose word
+// then reaches operand memory is on the path. Such a flip in the last
 // product must end the job with a fault status and no result byte in its
 // buffer, and no flip may release another signature.
 TOP_TEST(fault_writeback, 40000000) {
@@ -303,6 +305,14 @@ TOP_TEST(fault_writeback, 40000000) {
       }
       flip_holder(*chosen, bit);
       out.placed = 1;
+      h.monitors.push_back([&](uint64_t) {
+        for (unsigned b = 0; b < kBanks; ++b) {
+          BankRequest request = requests.get(kRequesterMont, b);
+          if (request.valid && request.write && request.addr == point.word.addr &&
+              request.data != point.word.data)
+            out.reached = 1;
+        }
+      });
       std::snprintf(out.where, sizeof out.where, "%s", chosen->target->name.c_str());
       std::printf("flip %s word %03x, %llu cycles before its write: %s bit %u\n",
                   aims[point.aim].label, point.word.addr,
@@ -323,14 +333,16 @@ TOP_TEST(fault_writeback, 40000000) {
     }
     if (!result.placed) continue;
     used.insert(result.where);
-    ++placed[point.aim];
+    if (result.reached) ++placed[point.aim];
     bool fault = result.status >= 0x40 && result.status <= 0x7f;
     bool clean = fault ? !result.result_bytes : result.status == pri::ST_OK && result.same;
-    std::printf("  ended with %s%s\n", pri::status_name(result.status),
+    std::printf("  %s, ended with %s%s\n",
+                result.reached ? "the flipped word was written" : "the word was written unflipped",
+                pri::status_name(result.status),
                 fault && result.result_bytes ? ", result bytes in the buffer"
                 : !fault && !result.same     ? ", another result"
                                              : "");
-    if ((aims[point.aim].must_fail && !fault) || !clean)
+    if ((aims[point.aim].must_fail && result.reached && !fault) || !clean)
       failures.push_back(format("%s in %s ended with %s%s", aims[point.aim].label, result.where,
                                 pri::status_name(result.status),
                                 result.result_bytes ? " and result bytes" : ""));
@@ -341,10 +353,11 @@ TOP_TEST(fault_writeback, 40000000) {
 
   unsigned total = 0;
   for (unsigned a = 0; a < aims.size(); ++a) {
-    std::printf("%s: %u flips in distinct write-back registers\n", aims[a].label, placed[a]);
+    std::printf("%s: %u flips that reached operand memory\n", aims[a].label, placed[a]);
     total += placed[a];
     if (!placed[a])
-      failures.push_back(format("no write-back register held a word of the %s", aims[a].label));
+      failures.push_back(format("no flip in a write-back register reached operand memory in the %s",
+                                aims[a].label));
   }
   measure("fault_writeback_flips", total);
   std::string list;
