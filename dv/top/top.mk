@@ -144,12 +144,13 @@ test-top-long: $(TOP_LONG_BIN) $(TOP_FAULT_BIN)
 	$(TOP_RUN) $(TOP_LONG_BIN) $(TOP_LONG) -- $(TOP_FAULT_BIN) $(TOP_FAULT_LONG)
 
 # Release runs in priority order, RELEASE_PARALLEL processes at a time: the
-# request trace, the fault campaigns and zero-spread runs of the
-# requirements first, then the other long runs. A run stopped before its end
+# request trace, the target figures, the fault campaigns and zero-spread runs
+# of the requirements first, then the other long runs. A run stopped before its end
 # leaves the UNIT lines of its finished units in its shard logs.
 RELEASE_PARALLEL ?= 4
 TOP_RELEASE := \
-  $(TOP_LONG_BIN) ct_trace/3 -- $(TOP_FAULT_BIN) fault_writeback fault_crt_300/6 fault_ecc_300/8 \
+  $(TOP_LONG_BIN) ct_trace/3 perf_crt2048 perf_ecdsa256 perf_x25519 \
+  -- $(TOP_FAULT_BIN) fault_writeback fault_crt_300/6 fault_ecc_300/8 \
   -- $(TOP_LONG_BIN) crt_spread_50/7 ecc_spread/12 -- $(TOP_FAULT_BIN) fault_dh/4 \
   -- $(TOP_LONG_BIN) private_sizes_long/10 crt_spread_odd_20/3 ecc_curves/10 ecc_pool ecc_points \
   corpus_curve corpus_full/12
