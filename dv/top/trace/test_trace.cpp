@@ -75,10 +75,10 @@ Bn pattern_value(Pattern pattern, int top) {
   return out;
 }
 
-// Ladder bits top..0 of value that equal those of the pattern
-unsigned agreeing_bits(const BIGNUM* value, const BIGNUM* pattern, int top) {
+// Ladder bits top..low of value that equal those of the pattern
+unsigned agreeing_bits(const BIGNUM* value, const BIGNUM* pattern, int top, int low = 0) {
   unsigned count = 0;
-  for (int bit = 0; bit <= top; ++bit)
+  for (int bit = low; bit <= top; ++bit)
     if (BN_is_bit_set(value, bit) == BN_is_bit_set(pattern, bit)) ++count;
   return count;
 }
@@ -192,7 +192,8 @@ void print_one(const char* name, const Trace& trace, uint32_t cycles) {
 // =============================================================================
 
 constexpr unsigned kCrtBits = 1024;
-constexpr int kCrtTop = 576;  // ladder bits 576..0 of 64 sp + 65 steps, sp = 8
+constexpr int kCrtTop = 576;      // ladder bits 576..0 of 64 sp + 65 steps, sp = 8
+constexpr int kCrtKeyBits = 512;  // bits below this one come from dp
 
 // A valid key whose primes share their top 100 bits, so one r gives both
 // blinded exponents the same top bits
@@ -291,10 +292,10 @@ Trace crt_job(Bench& bench, TraceRecorder& recorder, const RsaKey& key, const By
   return trace;
 }
 
-// r whose blinded exponents agree best with the target. The bits above
-// the 512 that the key gives follow r (p - 1), so r is tried for the target
-// and for it with up to four top bits cleared, which the largest r may not
-// reach, and its neighbours.
+// r whose blinded exponents agree best with the target in the bits above
+// the 512 that the key gives. Those follow r (p - 1), so r is tried for the
+// target and for it with up to four top bits cleared, which the largest r
+// may not reach, and its neighbours.
 uint64_t best_blinding_word(const RsaKey& key, const BIGNUM* target) {
   Ctx ctx(BN_CTX_new());
   Bn p1 = bn_of(key.p);
@@ -317,8 +318,9 @@ uint64_t best_blinding_word(const RsaKey& key, const BIGNUM* target) {
   uint64_t best = 0;
   unsigned best_agreeing = 0;
   for (uint64_t r : choices) {
-    unsigned agreeing = agreeing_bits(blinded_exponent(key.dp, key.p, r).get(), target, kCrtTop) +
-                        agreeing_bits(blinded_exponent(key.dq, key.q, r).get(), target, kCrtTop);
+    unsigned agreeing =
+        agreeing_bits(blinded_exponent(key.dp, key.p, r).get(), target, kCrtTop, kCrtKeyBits) +
+        agreeing_bits(blinded_exponent(key.dq, key.q, r).get(), target, kCrtTop, kCrtKeyBits);
     if (agreeing > best_agreeing) {
       best = r;
       best_agreeing = agreeing;
@@ -344,10 +346,12 @@ void run_crt(Bench& bench, TraceRecorder& recorder, Verdicts& verdicts) {
     uint64_t r = best_blinding_word(key, target.get());
     Bn dp_blinded = blinded_exponent(key.dp, key.p, r);
     Bn dq_blinded = blinded_exponent(key.dq, key.q, r);
-    std::printf("crt_%s: r %016llx, dp' agrees with the pattern in %u of 577 ladder bits, "
-                "dq' in %u\n",
+    std::printf("crt_%s: r %016llx, dp' agrees with the pattern in %u of the 65 ladder bits "
+                "above the key's and %u of 577, dq' in %u and %u\n",
                 kPatternNames[pattern], (unsigned long long)r,
+                agreeing_bits(dp_blinded.get(), target.get(), kCrtTop, kCrtKeyBits),
                 agreeing_bits(dp_blinded.get(), target.get(), kCrtTop),
+                agreeing_bits(dq_blinded.get(), target.get(), kCrtTop, kCrtKeyBits),
                 agreeing_bits(dq_blinded.get(), target.get(), kCrtTop));
     uint32_t cycles = 0;
     valid.push_back(crt_job(bench, recorder, key, m, r, format("crt_%s", kPatternNames[pattern]),
