@@ -73,8 +73,8 @@ uint64_t OpmemRequests::field(const uint32_t* words, unsigned offset, unsigned b
 }
 
 // opmem_req_t holds valid, write and addr from the top bit down, then the
-// write data, with the write parity bit above the data where the package
-// has one. The banks of one requester are packed [NumBanks-1:0].
+// write data, and below it the write parity bit where the package has one.
+// The banks of one requester are packed [NumBanks-1:0].
 BankRequest OpmemRequests::get(unsigned requester, unsigned bank) const {
   const uint32_t* words = element(requester);
   unsigned base = bank * request_bits_;
@@ -83,9 +83,10 @@ BankRequest OpmemRequests::get(unsigned requester, unsigned bank) const {
     base += slot * element_bits_;
   }
   BankRequest request;
-  unsigned above = 64 + (parity_ ? 1 : 0);
-  request.data = field(words, base, 64);
-  request.parity = parity_ && field(words, base + 64, 1) != 0;
+  unsigned data = parity_ ? 1 : 0;
+  unsigned above = data + 64;
+  request.parity = parity_ && field(words, base, 1) != 0;
+  request.data = field(words, base + data, 64);
   request.addr = uint32_t(field(words, base + above, addr_bits_));
   request.write = field(words, base + above + addr_bits_, 1) != 0;
   request.valid = field(words, base + above + addr_bits_ + 1, 1) != 0;
