@@ -158,10 +158,11 @@ ChildResult in_child(const std::function<ChildResult()>& body) {
 // RSA-1024 CRT. A fault-free run records every compute-side write at the
 // operand memory's request port, which gives the job's last array product
 // (the exit product of the verify) and the last array product ahead of the
-// signature's final write. A second run forks in each of the ten cycles
-// before each row of those products is written, and the child flips one bit
-// of that row's word in a register of the write-back path that holds it,
-// each register once, then runs the job to its record. A flip whose word
+// signature's final write. A second run forks in the cycle in which each row
+// of those products is written and in the nine cycles before it, and the
+// child flips one bit of that row's word in a register of the write-back
+// path that holds it, each register once a row, then runs the job to its
+// record. A flip whose word
 // then reaches operand memory is on the path. Such a flip in the last
 // product must end the job with a fault status and no result byte in its
 // buffer, and no flip may release another signature.
@@ -260,7 +261,7 @@ TOP_TEST(fault_writeback, 40000000) {
     std::set<uint64_t> rows;
     for (const ArrayWrite& word : aims[a].product) {
       if (!rows.insert(word.offset).second) continue;
-      for (unsigned lead = 1; lead <= kLead && lead <= word.offset; ++lead)
+      for (unsigned lead = 0; lead < kLead && lead <= word.offset; ++lead)
         points.push_back({word.offset - lead, a, word});
     }
   }
@@ -284,12 +285,13 @@ TOP_TEST(fault_writeback, 40000000) {
     }
     TB_CHECK(!job.done, "the job ended before +%llu", (unsigned long long)point.offset);
     unsigned bit = unsigned(draws.range(0, 63));
+    std::string key = format("%u %llu ", point.aim, (unsigned long long)point.word.offset);
     ChildResult result = in_child([&]() {
       ChildResult out;
       std::vector<Holder> holders = find_word(targets.writeback, point.word.data);
       const Holder* chosen = nullptr;
       for (const Holder& holder : holders)
-        if (!used.count(holder.target->name)) {
+        if (!used.count(key + holder.target->name)) {
           chosen = &holder;
           break;
         }
@@ -332,7 +334,7 @@ TOP_TEST(fault_writeback, 40000000) {
       continue;
     }
     if (!result.placed) continue;
-    used.insert(result.where);
+    used.insert(key + result.where);
     if (result.reached) ++placed[point.aim];
     bool fault = result.status >= 0x40 && result.status <= 0x7f;
     bool clean = fault ? !result.result_bytes : result.status == pri::ST_OK && result.same;
