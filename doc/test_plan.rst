@@ -79,8 +79,8 @@ of OpenSSL and against BN_mod_exp.
    * - Write-back flips of the last products
      - RSA-1024 CRT with one bit flipped in a write-back register that holds
        a word of the job's last array product, or of the last product ahead
-       of the signature's final write, in the ten cycles before the word is
-       written. A flip in the last product ends the job with a fault status
+       of the signature's final write, in the cycle the word is written or in
+       the nine before. A flip in the last product ends the job with a fault status
        and no result bytes, and no flip releases another signature.
      - fault_writeback
    * - Request trace of the ladders
