@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/pri_pkg.sv
 rtl/pri_mont_pkg.sv
+rtl/pri_mont_front_pkg.sv
 rtl/pri_ram_1p.sv
 rtl/pri_mul_tile.sv
 rtl/pri_mul64.sv
@@ -21,5 +22,6 @@ rtl/pri_mont_half_final.sv
 rtl/pri_mont_half.sv
 rtl/pri_mont_front_cmd.sv
 rtl/pri_mont_front_read.sv
+rtl/pri_mont_front_store.sv
 rtl/pri_mont_front_write.sv
 rtl/pri_mont.sv

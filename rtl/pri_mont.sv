@@ -7,78 +7,200 @@
 module pri_mont
   import pri_pkg::*;
   import pri_mont_pkg::*;
+  import pri_mont_front_pkg::*;
 #(
     parameter int unsigned BlockDigits = 4,
     parameter int unsigned Lanes       = 16
 ) (
-    input  logic                  clk_i,
+    input  logic                     clk_i,
     // The assertion macros also sample the reset synchronously
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                  rst_ni,
+    input  logic                     rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                  cmd_valid_i,
-    output logic                  cmd_ready_o,
-    input  mont_cmd_t             cmd_i,
-    output logic            [3:0] slot_busy_o,
-    output logic            [3:0] done_o,
-    input  owner_e          [3:0] owner_map_i,
-    input  logic                  halt_i,
-    output logic                  idle_o,
-    output opmem_port_req_t       opmem_req_o,
-    input  opmem_port_gnt_t       opmem_gnt_i,
-    input  opmem_port_rsp_t       opmem_rsp_i,
-    output fault_t                fault_o,
-    output state_chk_t            state_chk_o
+    input  logic                     cmd_valid_i,
+    output logic                     cmd_ready_o,
+    input  mont_cmd_t                cmd_i,
+    output logic               [3:0] place_busy_o,
+    output logic               [3:0] slot_busy_o,
+    output logic               [3:0] read_pending_o,
+    output logic               [3:0] done_o,
+    output mont_chain_status_t       chain_o,
+    // The ALU ports read as idle where no ALU is connected
+    input  malu_chain_status_t       malu_chain_i = '0,
+    output chain_read_t              malu_read_o,
+    input  chain_row_t               malu_row_i = '0,
+    input  chain_read_t        [2:0] alu_read_i = '0,
+    output chain_row_t         [2:0] alu_row_o,
+    output logic                     clear_o,
+    input  owner_e             [3:0] owner_map_i,
+    input  logic                     halt_i,
+    output logic                     idle_o,
+    output opmem_port_req_t          opmem_req_o,
+    input  opmem_port_gnt_t          opmem_gnt_i,
+    input  opmem_port_rsp_t          opmem_rsp_i,
+    output fault_t                   fault_o,
+    output state_chk_t               state_chk_o
 );
 
-  localparam int unsigned NumMontSlots = 4;
   localparam int unsigned IndexW = $clog2(MaxWords);
   localparam int unsigned RowW = IndexW - 2;
   localparam int unsigned HalfStateW = 16;
+  localparam int unsigned StorePorts = 6;
 
   // ===========================================================================
-  // Command check and slot table
+  // Half results
   // ===========================================================================
 
-  logic                           reader_idle;
-  logic                           reader_busy;
-  logic                           launch;
-  logic        [NumMontSlots-1:0] product_done;
-  logic        [NumMontSlots-1:0] nprime_done;
-  logic        [             1:0] half_idle;
-  opmem_addr_t                    slot_dest    [NumMontSlots];
-  word_count_t                    slot_words   [NumMontSlots];
-  logic                           wipe;
-  logic                           half_wipe;
-  logic        [        RowW-1:0] wipe_row;
-  logic                           cmd_active;
-  logic        [             1:0] cmd_state;
-  logic        [             1:0] cmd_state_n;
+  logic       [           1:0] result_valid;
+  logic       [           1:0] result_context;
+  logic       [    IndexW-1:0] result_index   [2];
+  word_t                       result_data    [2] [NumBanks];
+  logic       [      RowW-1:0] result_row     [2];
+  chain_row_t                  result_row_data[2];
+  logic       [           1:0] half_done      [2];
+  logic       [           1:0] half_busy      [2];
+  logic       [HalfStateW-1:0] half_state     [2];
+  logic       [HalfStateW-1:0] half_state_n   [2];
+
+  // Parity is formed from the selected word, beside the final select
+  always_comb begin
+    for (int unsigned h = 0; h < 2; h++) begin
+      result_row[h] = result_index[h][IndexW-1:2];
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        result_row_data[h][b] = '{parity: ^result_data[h][b], data: result_data[h][b]};
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Command check, waiting places and launch
+  // ===========================================================================
+
+  logic          [NumMontSlots-1:0] nprime_done;
+  logic          [             1:0] half_idle;
+  logic          [             1:0] store_take;
+  logic          [NumMontSlots-1:0] push;
+  opmem_addr_t                      push_dest       [NumMontSlots];
+  word_count_t                      push_words      [NumMontSlots];
+  logic          [NumMontSlots-1:0] write_pending;
+  logic          [NumMontSlots-1:0] write_done;
+  logic                             write_empty;
+  logic          [             1:0] forward_valid;
+  logic          [             1:0] forward_context;
+  opmem_addr_t                      forward_dest    [           2];
+  logic                             reader_free;
+  logic                             reader_busy;
+  logic                             reader_memory;
+  logic                             launch;
+  front_launch_t                    launch_cmd;
+  logic                             wipe;
+  logic                             half_wipe;
+  logic                             drop;
+  logic                             cmd_active;
+  fault_t                           cmd_fault;
+  fault_t                           read_fault;
+  logic          [             1:0] cmd_state;
+  logic          [             1:0] cmd_state_n;
+  logic          [NumMontSlots-1:0] first_now;
+  logic          [NumMontSlots-1:0] row_now;
+  logic          [NumMontSlots-1:0] last_now;
+  logic                             clear;
+  logic                             store_lost;
+  logic                             tag_gone;
 
   pri_mont_front_cmd u_cmd (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .cmd_valid_i   (cmd_valid_i),
-      .cmd_ready_o   (cmd_ready_o),
-      .cmd_i         (cmd_i),
-      .owner_map_i   (owner_map_i),
-      .halt_i        (halt_i),
-      .slot_busy_o   (slot_busy_o),
-      .done_o        (done_o),
-      .fault_o       (fault_o),
-      .reader_idle_i (reader_idle),
-      .launch_o      (launch),
-      .product_done_i(product_done),
-      .nprime_done_i (nprime_done),
-      .half_idle_i   (half_idle),
-      .dest_o        (slot_dest),
-      .words_o       (slot_words),
-      .wipe_o        (wipe),
-      .half_wipe_o   (half_wipe),
-      .wipe_row_o    (wipe_row),
-      .active_o      (cmd_active),
-      .state_o       (cmd_state),
-      .state_n_o     (cmd_state_n)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cmd_valid_i     (cmd_valid_i),
+      .cmd_ready_o     (cmd_ready_o),
+      .cmd_i           (cmd_i),
+      .owner_map_i     (owner_map_i),
+      .halt_i          (halt_i),
+      .place_busy_o    (place_busy_o),
+      .slot_busy_o     (slot_busy_o),
+      .done_o          (done_o),
+      .fault_o         (cmd_fault),
+      .chain_o         (chain_o),
+      .malu_chain_i    (malu_chain_q),
+      .result_valid_i  (result_valid),
+      .result_context_i(result_context),
+      .result_row_i    (result_row),
+      .store_take_o    (store_take),
+      .first_o         (first_now),
+      .nprime_done_i   (nprime_done),
+      .half_busy_i     ({half_busy[1], half_busy[0]}),
+      .half_idle_i     (half_idle),
+      .push_o          (push),
+      .row_o           (row_now),
+      .last_o          (last_now),
+      .clear_o         (clear),
+      .push_dest_o     (push_dest),
+      .push_words_o    (push_words),
+      .write_pending_i (write_pending),
+      .write_done_i    (write_done),
+      .write_empty_i   (write_empty),
+      .forward_valid_i (forward_valid),
+      .forward_slot_i  (forward_context),
+      .forward_dest_i  (forward_dest),
+      .reader_free_i   (reader_free),
+      .launch_o        (launch),
+      .launch_cmd_o    (launch_cmd),
+      .wipe_o          (wipe),
+      .half_wipe_o     (half_wipe),
+      .drop_o          (drop),
+      .store_lost_o    (store_lost),
+      .active_o        (cmd_active),
+      .state_o         (cmd_state),
+      .state_n_o       (cmd_state_n)
+  );
+
+  // ===========================================================================
+  // Launch and ALU status registers
+  // ===========================================================================
+
+  // The launch decision and the ALU's tags are registered here, so neither
+  // the candidate compares nor the other unit's wires reach a store
+  // multiplexer, an operand-memory request or an output in the same cycle.
+  logic               launch_q;
+  front_launch_t      launch_cmd_q;
+  malu_chain_status_t malu_chain_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      launch_q     <= 1'b0;
+      launch_cmd_q <= '0;
+      malu_chain_q <= '0;
+    end else begin
+      launch_q     <= launch && !drop;
+      launch_cmd_q <= launch_cmd;
+      malu_chain_q <= malu_chain_i;
+    end
+  end
+
+  // ===========================================================================
+  // Result stores
+  // ===========================================================================
+
+  chain_read_t [StorePorts-1:0] store_read;
+  chain_row_t  [StorePorts-1:0] store_row;
+  chain_read_t [           1:0] reader_store_read;
+  chain_read_t                  write_store_read;
+
+  assign store_read = {alu_read_i, write_store_read, reader_store_read};
+  assign alu_row_o  = store_row[StorePorts-1:3];
+
+  pri_mont_front_store #(
+      .Ports(StorePorts)
+  ) u_store (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .wipe_i           (wipe),
+      .take_i           (store_take),
+      .result_context_i (result_context),
+      .result_row_i     (result_row),
+      .result_row_data_i(result_row_data),
+      .read_i           (store_read),
+      .row_o            (store_row)
   );
 
   // ===========================================================================
@@ -87,21 +209,11 @@ module pri_mont
 
   opmem_port_req_t                read_req;
   opmem_port_req_t                write_req;
-  logic                           write_active;
-  logic                           write_half;
-  logic            [         1:0] buffer_lock;
-  logic            [         1:0] buffer_valid;
-  opmem_addr_t                    buffer_tag     [       2];
-  logic            [         1:0] buffer_writing;
-  logic                           copy;
-  logic                           copy_half;
-  logic            [    RowW-1:0] copy_row;
-  word_t                          copy_data      [       2] [NumBanks];
-  logic            [NumBanks-1:0] load_valid     [       2];
-  logic                           load_context;
-  operand_sel_e                   load_operand;
-  logic            [  IndexW-1:0] load_index     [NumBanks];
-  word_t                          load_data      [NumBanks];
+  logic            [NumBanks-1:0] load_valid    [2];
+  logic            [         1:0] load_context;
+  operand_sel_e                   load_operand  [2];
+  logic            [  IndexW-1:0] load_index    [2] [NumBanks];
+  word_t                          load_data     [2] [NumBanks];
   logic            [         1:0] start;
   logic                           start_context;
   core_op_e                       start_op;
@@ -112,23 +224,21 @@ module pri_mont
   pri_mont_front_read u_read (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .launch_i       (launch),
-      .cmd_i          (cmd_i),
-      .wipe_i         (wipe),
-      .idle_o         (reader_idle),
+      .launch_i       (launch_q),
+      .launch_cmd_i   (launch_cmd_q),
+      .drop_i         (drop),
+      .free_o         (reader_free),
       .busy_o         (reader_busy),
-      .port_busy_i    (write_active),
+      .memory_o       (reader_memory),
       .opmem_req_o    (read_req),
       .opmem_gnt_i    (opmem_gnt_i),
       .opmem_rsp_i    (opmem_rsp_i),
-      .buffer_valid_i (buffer_valid),
-      .buffer_tag_i   (buffer_tag),
-      .writing_i      (buffer_writing),
-      .lock_o         (buffer_lock),
-      .copy_o         (copy),
-      .copy_half_o    (copy_half),
-      .copy_row_o     (copy_row),
-      .copy_data_i    (copy_data),
+      .store_read_o   (reader_store_read),
+      .store_row_i    (store_row[1:0]),
+      .malu_read_o    (malu_read_o),
+      .malu_row_i     (malu_row_i),
+      .chain_i        (chain_o),
+      .malu_chain_i   (malu_chain_q),
       .load_valid_o   (load_valid),
       .load_context_o (load_context),
       .load_operand_o (load_operand),
@@ -138,68 +248,59 @@ module pri_mont
       .start_context_o(start_context),
       .start_op_o     (start_op),
       .start_words_o  (start_words),
+      .fault_o        (read_fault),
+      .tag_gone_o     (tag_gone),
       .state_o        (read_state),
       .state_n_o      (read_state_n)
   );
 
   // ===========================================================================
-  // Write-back and result buffers
+  // Write-back
   // ===========================================================================
 
-  logic  [       1:0] result_valid;
-  logic  [       1:0] result_context;
-  logic  [IndexW-1:0] result_index   [2];
-  word_t              result_data    [2] [NumBanks];
-  logic  [       1:0] result_ready;
-  logic  [       1:0] write_state;
-  logic  [       1:0] write_state_n;
+  logic [1:0] write_state;
+  logic [1:0] write_state_n;
 
   pri_mont_front_write u_write (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .halt_i          (halt_i),
-      .wipe_i          (wipe),
-      .wipe_row_i      (wipe_row),
-      .dest_i          (slot_dest),
-      .words_i         (slot_words),
-      .result_valid_i  (result_valid),
-      .result_context_i(result_context),
-      .result_index_i  (result_index),
-      .result_data_i   (result_data),
-      .result_ready_o  (result_ready),
-      .opmem_req_o     (write_req),
-      .opmem_gnt_i     (opmem_gnt_i),
-      .active_o        (write_active),
-      .half_o          (write_half),
-      .product_done_o  (product_done),
-      .buffer_valid_o  (buffer_valid),
-      .buffer_tag_o    (buffer_tag),
-      .writing_o       (buffer_writing),
-      .lock_i          (buffer_lock),
-      .copy_i          (copy),
-      .copy_half_i     (copy_half),
-      .copy_row_i      (copy_row),
-      .copy_data_o     (copy_data),
-      .state_o         (write_state),
-      .state_n_o       (write_state_n)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .drop_i           (drop),
+      .clear_i          (clear),
+      .push_i           (push),
+      .row_i            (row_now),
+      .last_i           (last_now),
+      .push_dest_i      (push_dest),
+      .push_words_i     (push_words),
+      .first_i          (first_now),
+      .take_i           (store_take),
+      .take_context_i   (result_context),
+      .take_row_i       (result_row),
+      .store_read_o     (write_store_read),
+      .store_row_i      (store_row[2]),
+      .reader_memory_i  (reader_memory),
+      .opmem_req_o      (write_req),
+      .opmem_gnt_i      (opmem_gnt_i),
+      .pending_o        (write_pending),
+      .done_o           (write_done),
+      .empty_o          (write_empty),
+      .forward_valid_o  (forward_valid),
+      .forward_context_o(forward_context),
+      .forward_dest_o   (forward_dest),
+      .state_o          (write_state),
+      .state_n_o        (write_state_n)
   );
 
-  // The write-back owns the port whenever it is active, and the reader
-  // requests nothing then.
+  // Memory rows of the reader go first, and the write-back takes every
+  // cycle they leave free.
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      opmem_req_o[b] = write_active ? write_req[b] : read_req[b];
+      opmem_req_o[b] = reader_memory ? read_req[b] : write_req[b];
     end
   end
 
   // ===========================================================================
   // Halves
   // ===========================================================================
-
-  logic [           1:0] half_done   [2];
-  logic [           1:0] half_busy   [2];
-  logic [HalfStateW-1:0] half_state  [2];
-  logic [HalfStateW-1:0] half_state_n[2];
 
   for (genvar h = 0; h < 2; h++) begin : g_half
     pri_mont_half #(
@@ -212,10 +313,10 @@ module pri_mont
         .rst_ni          (rst_ni),
         .wipe_i          (half_wipe),
         .load_valid_i    (load_valid[h]),
-        .load_context_i  (load_context),
-        .load_operand_i  (load_operand),
-        .load_index_i    (load_index),
-        .load_data_i     (load_data),
+        .load_context_i  (load_context[h]),
+        .load_operand_i  (load_operand[h]),
+        .load_index_i    (load_index[h]),
+        .load_data_i     (load_data[h]),
         .start_i         (start[h]),
         .start_context_i (start_context),
         .start_op_i      (start_op),
@@ -224,7 +325,7 @@ module pri_mont
         .result_context_o(result_context[h]),
         .result_index_o  (result_index[h]),
         .result_data_o   (result_data[h]),
-        .result_ready_i  (result_ready[h]),
+        .result_ready_i  (1'b1),
         .done_o          (half_done[h]),
         .busy_o          (half_busy[h]),
         .idle_o          (half_idle[h]),
@@ -237,7 +338,10 @@ module pri_mont
     `PRI_ASSERT(MontStartFree, start[h] |-> !half_busy[h][start_context])
   end
 
-  assign idle_o = !cmd_active && !reader_busy && !write_active;
+  assign read_pending_o = place_busy_o | (reader_busy ? 4'hf : 4'h0);
+  assign idle_o         = !cmd_active && !reader_busy && write_empty;
+  assign fault_o        = cmd_fault.valid ? cmd_fault : read_fault;
+  assign clear_o        = clear;
 
   // ===========================================================================
   // State copies
@@ -286,6 +390,8 @@ module pri_mont
 `endif
 
   `PRI_ASSERT(MontSlotOwner, !fault_o.valid || expect_fault)
+  // No stored result is replaced before every command that names it copied it
+  `PRI_ASSERT(MontStoreLive, !(store_lost || tag_gone) || expect_fault)
   // A sequencer that is halted withdraws its waiting command
   `PRI_ASSERT_HANDSHAKE(MontCmd, cmd_valid_i, cmd_ready_o, cmd_i, clk_i, (rst_ni && !halt_i))
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank_check
@@ -293,7 +399,6 @@ module pri_mont
     `PRI_ASSERT(MontPortShare, !(write_req[b].valid && read_req[b].valid))
   end
   `PRI_ASSERT(MontWipeQuiet, wipe |-> port_valid == '0)
-  `PRI_ASSERT(MontWipeNoLoad, cmd_state != 2'd0 |-> !loading)
-  `PRI_ASSERT(MontCopyWhole, copy |-> !(write_active && write_half == copy_half))
+  `PRI_ASSERT(MontWipeNoLoad, cmd_state == 2'd1 |-> !loading)
 
 endmodule

@@ -7,318 +7,369 @@
 module pri_mont_front_read
   import pri_pkg::*;
   import pri_mont_pkg::*;
+  import pri_mont_front_pkg::*;
 #(
     localparam int unsigned IndexW = $clog2(MaxWords),
     localparam int unsigned RowW   = IndexW - 2
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           launch_i,
-    // The owner, slot table fields and destinations are not the reader's
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  mont_cmd_t                      cmd_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                           wipe_i,
-    output logic                           idle_o,
-    output logic                           busy_o,
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              launch_i,
+    input  front_launch_t                     launch_cmd_i,
+    input  logic                              drop_i,
+    output logic                              free_o,
+    output logic                              busy_o,
+    output logic                              memory_o,
     // operand-memory port, reads only
-    input  logic                           port_busy_i,
-    output opmem_port_req_t                opmem_req_o,
-    input  opmem_port_gnt_t                opmem_gnt_i,
-    input  opmem_port_rsp_t                opmem_rsp_i,
-    // result buffers
-    input  logic            [         1:0] buffer_valid_i,
-    input  opmem_addr_t                    buffer_tag_i   [       2],
-    input  logic            [         1:0] writing_i,
-    output logic            [         1:0] lock_o,
-    output logic                           copy_o,
-    output logic                           copy_half_o,
-    output logic            [    RowW-1:0] copy_row_o,
-    input  word_t                          copy_data_i    [       2][NumBanks],
-    // half loads
-    output logic            [NumBanks-1:0] load_valid_o   [       2],
-    output logic                           load_context_o,
-    output operand_sel_e                   load_operand_o,
-    output logic            [  IndexW-1:0] load_index_o   [NumBanks],
-    output word_t                          load_data_o    [NumBanks],
-    output logic            [         1:0] start_o,
-    output logic                           start_context_o,
-    output core_op_e                       start_op_o,
-    output word_count_t                    start_words_o,
-    output logic            [         2:0] state_o,
-    output logic            [         2:0] state_n_o
+    output opmem_port_req_t                   opmem_req_o,
+    input  opmem_port_gnt_t                   opmem_gnt_i,
+    input  opmem_port_rsp_t                   opmem_rsp_i,
+    // result stores and the tags that name them
+    output chain_read_t        [         1:0] store_read_o,
+    input  chain_row_t         [         1:0] store_row_i,
+    output chain_read_t                       malu_read_o,
+    input  chain_row_t                        malu_row_i,
+    // Stored, running and last tags only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mont_chain_status_t                chain_i,
+    input  malu_chain_status_t                malu_chain_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // half loads, one port per half
+    output logic               [NumBanks-1:0] load_valid_o   [2],
+    output logic               [         1:0] load_context_o,
+    output operand_sel_e                      load_operand_o [2],
+    output logic               [  IndexW-1:0] load_index_o   [2][NumBanks],
+    output word_t                             load_data_o    [2][NumBanks],
+    output logic               [         1:0] start_o,
+    output logic                              start_context_o,
+    output core_op_e                          start_op_o,
+    output word_count_t                       start_words_o,
+    output fault_t                            fault_o,
+    output logic                              tag_gone_o,
+    output logic               [         2:0] state_o,
+    output logic               [         2:0] state_n_o
 );
 
   localparam int unsigned ReadLat = OpmemReadLat;
   localparam int unsigned RowAddrW = OpmemAddrW - 2;
 
   typedef enum logic [2:0] {
-    RP_IDLE    = 3'd0,
-    RP_B_FIRST = 3'd1,
-    RP_C_FIRST = 3'd2,
-    RP_A       = 3'd3,
-    RP_B       = 3'd4,
-    RP_C       = 3'd5,
-    RP_N       = 3'd6
-  } read_phase_e;
+    SP_NONE = 3'd0,
+    SP_A0   = 3'd1,
+    SP_B0   = 3'd2,
+    SP_C0   = 3'd3,
+    SP_A    = 3'd4,
+    SP_B    = 3'd5,
+    SP_C    = 3'd6,
+    SP_N    = 3'd7
+  } step_phase_e;
 
-  // Everything the return side needs travels with each word, because the
-  // next command may be accepted while the last words are still returning.
   typedef struct packed {
-    logic                valid;
-    logic                copy;
-    logic                copy_half;
-    operand_sel_e        operand;
-    logic [1:0]          halves;
-    logic                load_context;
-    logic [RowW-1:0]     row;
-    logic [NumBanks-1:0] need;
+    step_phase_e     phase;
+    logic [RowW-1:0] row;
+  } step_t;
+
+  // What a step delivers, derived from the command
+  typedef struct packed {
+    logic         memory;
+    logic         merged;
+    operand_sel_e operand;
+    logic [1:0]   halves;
+    front_src_t   source;
+    front_src_t   source_c;
+  } step_info_t;
+
+  // Travels with each memory word to the load port
+  typedef struct packed {
+    logic            valid;
+    operand_sel_e    operand;
+    logic [1:0]      halves;
+    logic [RowW-1:0] row;
   } read_tag_t;
 
+  // A chained row on its way to one half
+  typedef struct packed {
+    logic                valid;
+    operand_sel_e        operand;
+    logic [RowW-1:0]     row;
+    logic [NumBanks-1:0] need;
+  } path_tag_t;
+
+  // Each function reads only the fields it needs
+  /* verilator lint_off UNUSEDSIGNAL */
   // ===========================================================================
-  // Command registers
-  // ===========================================================================
-
-  read_phase_e                 phase_q;
-  (* keep *)logic         [         2:0] phase_n_q;
-
-  logic                        pair_q;
-  logic                        context_q;
-  logic         [    RowW-1:0] last_row_q;
-  logic         [NumBanks-1:0] tail_need_q;
-  logic         [         1:0] halves_q;
-  logic         [         1:0] b_halves_q;
-  mont_src_t                   src_a_q;
-  mont_src_t                   src_b_q;
-  mont_src_t                   src_c_q;
-  logic         [         1:0] lock_q;
-
-  logic         [    RowW-1:0] row_q;
-  logic         [RowAddrW-1:0] row_addr_q;
-  logic         [NumBanks-1:0] issued_q;
-
-  // ===========================================================================
-  // Current row
+  // Step order
   // ===========================================================================
 
-  logic                        src_forward;
-  logic                        src_half;
-  operand_sel_e                operand;
-  logic         [         1:0] halves;
-  logic         [NumBanks-1:0] need;
-  logic                        phase_last_row;
-
-  always_comb begin
-    unique case (phase_q)
-      RP_B_FIRST, RP_B: begin
-        src_forward = src_b_q.forward;
-        src_half    = src_b_q.half;
-        operand     = OS_B;
-        halves      = b_halves_q;
-      end
-      RP_C_FIRST, RP_C: begin
-        src_forward = src_c_q.forward;
-        src_half    = src_c_q.half;
-        operand     = OS_B;
-        halves      = 2'b10;
-      end
-      RP_N: begin
-        src_forward = src_a_q.forward;
-        src_half    = src_a_q.half;
-        operand     = OS_N;
-        halves      = halves_q;
-      end
-      default: begin
-        src_forward = src_a_q.forward;
-        src_half    = src_a_q.half;
-        operand     = OS_A;
-        halves      = halves_q;
-      end
-    endcase
-    need           = (row_q == last_row_q) ? tail_need_q : '1;
-    phase_last_row = (phase_q == RP_B_FIRST || phase_q == RP_C_FIRST) || row_q == last_row_q;
-  end
-
-  // ===========================================================================
-  // Requests
-  // ===========================================================================
-
-  logic                active;
-  logic                copy_go;
-  logic                read_go;
-  logic [NumBanks-1:0] granted;
-  logic [NumBanks-1:0] issue;
-  logic                row_done;
-
-  assign active  = phase_q != RP_IDLE && !wipe_i;
-  assign copy_go = active && src_forward;
-  assign read_go = active && !src_forward && !port_busy_i;
-
-  always_comb begin
-    opmem_req_o = '0;
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      opmem_req_o[b].valid = read_go && need[b] && !issued_q[b];
-      opmem_req_o[b].addr  = {row_addr_q, 2'(b)};
-    end
-  end
-
-  always_comb begin
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      granted[b] = opmem_req_o[b].valid && opmem_gnt_i[b];
-    end
-    issue    = copy_go ? need : granted;
-    row_done = copy_go || (read_go && (need & ~issued_q & ~granted) == '0);
-  end
-
-  assign copy_o      = copy_go;
-  assign copy_half_o = src_half;
-  assign copy_row_o  = row_q;
-
-  // ===========================================================================
-  // Copy or read
-  // ===========================================================================
-
-  // A forwarded source is copied only from a valid buffer that holds its
-  // address and is not being written. Any other source, forwarded or not, is
-  // read from operand memory, which holds the same words.
-  function automatic logic buffer_holds(mont_src_t source, logic [1:0] valid, opmem_addr_t tag[2],
-                                        logic [1:0] writing);
-    return source.forward && valid[source.half] && tag[source.half] == source.addr &&
-        !writing[source.half];
+  function automatic logic [RowW-1:0] last_row(front_launch_t cmd);
+    return RowW'((cmd.words - 1'b1) >> 2);
   endfunction
 
-  logic copy_a;
-  logic copy_b;
-  logic copy_c;
+  function automatic logic exception_order(front_launch_t cmd);
+    return cmd.op == CO_PRODUCT && cmd.a.kind != RK_MEMORY && cmd.b.kind == RK_MEMORY;
+  endfunction
 
-  assign copy_a = buffer_holds(cmd_i.src_a, buffer_valid_i, buffer_tag_i, writing_i);
-  assign copy_b = cmd_i.op != MC_MOD_LOAD && buffer_holds(
-      cmd_i.src_b, buffer_valid_i, buffer_tag_i, writing_i
-  );
-  assign copy_c = cmd_i.op == MC_PAIR && buffer_holds(
-      cmd_i.src_c, buffer_valid_i, buffer_tag_i, writing_i
-  );
+  // B and C share a cycle when both are chained and at most one can name
+  // the ALU, which has one row port. Candidates decide it, never the pick.
+  function automatic logic merged_pair(front_launch_t cmd);
+    return cmd.pair && cmd.b.kind != RK_MEMORY && cmd.c.kind != RK_MEMORY && !(cmd.b.alu && cmd.c.alu);
+  endfunction
 
-  // ===========================================================================
-  // Sequence
-  // ===========================================================================
+  function automatic step_t first_step(front_launch_t cmd);
+    if (cmd.op == CO_NPRIME) return '{phase: SP_N, row: '0};
+    if (exception_order(cmd)) return '{phase: SP_A0, row: '0};
+    return '{phase: SP_B0, row: '0};
+  endfunction
 
-  read_phase_e                phase_next;
-  logic        [RowAddrW-1:0] next_addr;
-  word_count_t                last_word;
-  read_phase_e                launch_phase;
-  logic        [NumBanks-1:0] launch_tail_need;
-  logic        [         1:0] launch_halves;
-  logic        [         1:0] launch_b_halves;
-  logic        [         1:0] launch_lock;
-  logic        [RowAddrW-1:0] launch_addr;
-
-  always_comb begin
-    last_word = cmd_i.words - 1'b1;
-    launch_phase = (cmd_i.op == MC_MOD_LOAD) ? RP_N : RP_B_FIRST;
-    launch_tail_need = 4'b1111 >> (2'd3 - last_word[1:0]);
-    launch_addr      = (cmd_i.op == MC_MOD_LOAD) ? cmd_i.src_a.addr[OpmemAddrW-1:2] :
-        cmd_i.src_b.addr[OpmemAddrW-1:2];
-    launch_halves = cmd_i.slot[1] ? 2'b10 : 2'b01;
-    launch_b_halves = launch_halves;
-    if ((cmd_i.op == MC_MOD_LOAD && cmd_i.both_halves) || cmd_i.op == MC_PAIR) begin
-      launch_halves = 2'b11;
-    end
-    if (cmd_i.op == MC_PAIR) begin
-      launch_b_halves = 2'b01;
-    end
-    launch_lock = '0;
-    if (copy_a) launch_lock[cmd_i.src_a.half] = 1'b1;
-    if (copy_b) launch_lock[cmd_i.src_b.half] = 1'b1;
-    if (copy_c) launch_lock[cmd_i.src_c.half] = 1'b1;
-  end
-
-  always_comb begin
-    phase_next = RP_IDLE;
-    next_addr  = src_a_q.addr[OpmemAddrW-1:2];
-    unique case (phase_q)
-      RP_B_FIRST: begin
-        phase_next = pair_q ? RP_C_FIRST : RP_A;
-        if (pair_q) next_addr = src_c_q.addr[OpmemAddrW-1:2];
+  function automatic step_t next_step(front_launch_t cmd, step_t step);
+    logic [RowW-1:0] last;
+    logic            split;
+    logic            skip_a0;
+    last    = last_row(cmd);
+    split   = cmd.pair && !merged_pair(cmd);
+    skip_a0 = exception_order(cmd);
+    unique case (step.phase)
+      SP_A0:   return '{phase: SP_B0, row: '0};
+      SP_B0: begin
+        if (split) return '{phase: SP_C0, row: '0};
+        if (!skip_a0) return '{phase: SP_A, row: '0};
+        if (last != '0) return '{phase: SP_A, row: RowW'(1)};
+        return '{phase: SP_NONE, row: '0};
       end
-      RP_C_FIRST: phase_next = RP_A;
-      RP_A: begin
-        if (last_row_q != '0) begin
-          phase_next = RP_B;
-          next_addr  = src_b_q.addr[OpmemAddrW-1:2] + 1'b1;
-        end
+      SP_C0: begin
+        if (!skip_a0) return '{phase: SP_A, row: '0};
+        if (last != '0) return '{phase: SP_A, row: RowW'(1)};
+        return '{phase: SP_NONE, row: '0};
       end
-      RP_B: begin
-        if (pair_q) begin
-          phase_next = RP_C;
-          next_addr  = src_c_q.addr[OpmemAddrW-1:2] + 1'b1;
-        end
+      SP_A: begin
+        if (step.row != last) return '{phase: SP_A, row: step.row + 1'b1};
+        if (last != '0) return '{phase: SP_B, row: RowW'(1)};
+        return '{phase: SP_NONE, row: '0};
       end
-      default:    phase_next = RP_IDLE;
+      SP_B: begin
+        if (step.row != last) return '{phase: SP_B, row: step.row + 1'b1};
+        if (split) return '{phase: SP_C, row: RowW'(1)};
+        return '{phase: SP_NONE, row: '0};
+      end
+      SP_C: begin
+        if (step.row != last) return '{phase: SP_C, row: step.row + 1'b1};
+        return '{phase: SP_NONE, row: '0};
+      end
+      SP_N: begin
+        if (step.row != last) return '{phase: SP_N, row: step.row + 1'b1};
+        return '{phase: SP_NONE, row: '0};
+      end
+      default: return '{phase: SP_NONE, row: '0};
     endcase
+  endfunction
+
+  function automatic step_info_t step_info(front_launch_t cmd, step_t step);
+    step_info_t info;
+    info          = '0;
+    info.merged   = merged_pair(cmd);
+    info.source_c = cmd.c;
+    unique case (step.phase)
+      SP_A0, SP_A: begin
+        info.operand = OS_A;
+        info.halves  = cmd.halves;
+        info.source  = cmd.a;
+        info.merged  = 1'b0;
+      end
+      SP_B0, SP_B: begin
+        info.operand = OS_B;
+        info.halves  = cmd.pair ? 2'b01 : cmd.halves;
+        info.source  = cmd.b;
+      end
+      SP_C0, SP_C: begin
+        info.operand = OS_B;
+        info.halves  = 2'b10;
+        info.source  = cmd.c;
+        info.merged  = 1'b0;
+      end
+      default: begin
+        info.operand = OS_N;
+        info.halves  = cmd.halves;
+        info.source  = cmd.a;
+        info.merged  = 1'b0;
+      end
+    endcase
+    if (step.phase == SP_B0 || step.phase == SP_B) info.merged = info.merged && cmd.pair;
+    else info.merged = 1'b0;
+    info.memory = step.phase != SP_NONE && info.source.kind == RK_MEMORY;
+    return info;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
+  front_launch_t                cmd_q;
+  step_t                        cur_q;
+  logic                         cur_read_q;
+  step_t                        next_q;
+  logic          [NumBanks-1:0] issued_q;
+  logic                         memory_q;
+  (* keep *)logic          [         2:0] phase_n_q;
+
+  // The launch cycle works from the new command before it is registered
+  front_launch_t                cmd;
+  step_t                        cur;
+  logic                         cur_read;
+  step_t                        next;
+  logic          [NumBanks-1:0] issued;
+
+  step_t                        first;
+
+  assign first = first_step(launch_cmd_i);
+
+  always_comb begin
+    if (launch_i) begin
+      cmd      = launch_cmd_i;
+      cur_read = 1'b0;
+      issued   = '0;
+      if (step_info(launch_cmd_i, first).memory) begin
+        cur  = '0;
+        next = first;
+      end else begin
+        cur  = first;
+        next = next_step(launch_cmd_i, first);
+      end
+    end else begin
+      cmd      = cmd_q;
+      cur      = cur_q;
+      cur_read = cur_read_q;
+      next     = next_q;
+      issued   = issued_q;
+    end
   end
+
+  step_info_t cur_info;
+  // The source of the next step matters only for its address
+  /* verilator lint_off UNUSEDSIGNAL */
+  step_info_t next_info;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign cur_info  = step_info(cmd, cur);
+  assign next_info = step_info(cmd, next);
+
+  // ===========================================================================
+  // Chained rows
+  // ===========================================================================
+
+  // The current step is read from its store and lands a cycle later. A
+  // memory step needs no read here, it was requested a cycle ahead.
+  logic                read_now;
+  logic [NumBanks-1:0] row_need;
+  logic                cur_last;
+
+  assign cur_last = cur.row == last_row(cmd);
+  assign read_now = !drop_i && cur.phase != SP_NONE && !cur_read && !cur_info.memory;
+
+  always_comb begin
+    row_need = '1;
+    if (cur_last) row_need = 4'b1111 >> (2'd3 - 2'(cmd.words - 1'b1));
+  end
+
+  front_src_t lane_source[2];
+
+  assign lane_source[0] = cur_info.source;
+  assign lane_source[1] = cur_info.source_c;
+
+  always_comb begin
+    malu_read_o = '0;
+    for (int unsigned l = 0; l < 2; l++) begin
+      logic want;
+      want = read_now && (l == 0 || cur_info.merged);
+      store_read_o[l] = '{
+          valid: want && lane_source[l].kind == RK_STORE,
+          store: lane_source[l].store,
+          row: cur.row
+      };
+      if (want && lane_source[l].kind == RK_ALU) begin
+        malu_read_o = '{valid: 1'b1, store: lane_source[l].store, row: cur.row};
+      end
+    end
+  end
+
+  // The tag is compared at every row, so a result replaced while its rows
+  // are still being copied fails the job instead of feeding a wrong word.
+  logic [1:0] tag_gone;
+
+  always_comb begin
+    for (int unsigned l = 0; l < 2; l++) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      front_src_t       source;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic       [1:0] slot;
+      logic             held;
+      source = lane_source[l];
+      slot   = source.store;
+      if (source.kind == RK_ALU) begin
+        held = (malu_chain_i.stored[slot].valid && malu_chain_i.stored[slot].tag == source.tag) ||
+            (malu_chain_i.last && malu_chain_i.last_tag == source.tag);
+      end else begin
+        held = (chain_i.stored[slot].valid && chain_i.stored[slot].tag == source.tag) ||
+            (chain_i.last[slot] && chain_i.running[slot].tag == source.tag);
+      end
+      tag_gone[l] = read_now && (l == 0 || cur_info.merged) && source.check && !held;
+    end
+  end
+
+  path_tag_t  path_q    [2];
+  chain_row_t path_row_q[2];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_q     <= RP_IDLE;
-      phase_n_q   <= ~RP_IDLE;
-      pair_q      <= 1'b0;
-      context_q   <= 1'b0;
-      last_row_q  <= '0;
-      tail_need_q <= '0;
-      halves_q    <= '0;
-      b_halves_q  <= '0;
-      src_a_q     <= '0;
-      src_b_q     <= '0;
-      src_c_q     <= '0;
-      lock_q      <= '0;
-      row_q       <= '0;
-      row_addr_q  <= '0;
-      issued_q    <= '0;
-    end else if (wipe_i) begin
-      phase_q   <= RP_IDLE;
-      phase_n_q <= ~RP_IDLE;
-      lock_q    <= '0;
-      issued_q  <= '0;
-    end else if (launch_i) begin
-      phase_q     <= launch_phase;
-      phase_n_q   <= ~launch_phase;
-      pair_q      <= cmd_i.op == MC_PAIR;
-      context_q   <= cmd_i.slot[0];
-      last_row_q  <= RowW'(last_word >> 2);
-      tail_need_q <= launch_tail_need;
-      halves_q    <= launch_halves;
-      b_halves_q  <= launch_b_halves;
-      src_a_q     <= '{forward: copy_a, half: cmd_i.src_a.half, addr: cmd_i.src_a.addr};
-      src_b_q     <= '{forward: copy_b, half: cmd_i.src_b.half, addr: cmd_i.src_b.addr};
-      src_c_q     <= '{forward: copy_c, half: cmd_i.src_c.half, addr: cmd_i.src_c.addr};
-      lock_q      <= launch_lock;
-      row_q       <= '0;
-      row_addr_q  <= launch_addr;
-      issued_q    <= '0;
-    end else if (row_done) begin
-      issued_q <= '0;
-      if (phase_last_row) begin
-        phase_q    <= phase_next;
-        phase_n_q  <= ~phase_next;
-        row_q      <= (phase_next == RP_B || phase_next == RP_C) ? RowW'(1) : '0;
-        row_addr_q <= next_addr;
-        if (phase_next == RP_IDLE) lock_q <= '0;
-      end else begin
-        row_q      <= row_q + 1'b1;
-        row_addr_q <= row_addr_q + 1'b1;
-      end
+      path_q <= '{default: path_tag_t'('0)};
     end else begin
-      issued_q <= issued_q | granted;
+      for (int unsigned h = 0; h < 2; h++) begin
+        path_q[h] <= '0;
+        if (read_now && cur_info.halves[h]) begin
+          path_q[h] <= '{valid: 1'b1, operand: cur_info.operand, row: cur.row, need: row_need};
+        end
+        if (read_now && cur_info.merged && h == 1) begin
+          path_q[h] <= '{valid: 1'b1, operand: OS_B, row: cur.row, need: row_need};
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned h = 0; h < 2; h++) begin
+      logic lane;
+      lane = h == 1 && cur_info.merged;
+      path_row_q[h] <= (lane_source[lane].kind == RK_ALU) ? malu_row_i : store_row_i[lane];
     end
   end
 
   // ===========================================================================
-  // Return pipeline
+  // Memory rows
   // ===========================================================================
 
-  read_tag_t tag_q      [NumBanks] [ReadLat];
-  word_t     copy_word_q[NumBanks];
+  logic                request_now;
+  logic [RowAddrW-1:0] request_addr;
+  logic [NumBanks-1:0] request_need;
+  logic [NumBanks-1:0] granted;
+  logic                request_done;
+
+  assign request_now = !drop_i && next.phase != SP_NONE && next_info.memory;
+
+  always_comb begin
+    request_addr = next_info.source.addr[OpmemAddrW-1:2] + RowAddrW'(next.row);
+    request_need = '1;
+    if (next.row == last_row(cmd)) request_need = 4'b1111 >> (2'd3 - 2'(cmd.words - 1'b1));
+    opmem_req_o = '0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      opmem_req_o[b].valid = request_now && request_need[b] && !issued[b];
+      opmem_req_o[b].addr  = {request_addr, 2'(b)};
+      granted[b]           = opmem_req_o[b].valid && opmem_gnt_i[b];
+    end
+    request_done = !request_now || (request_need & ~issued & ~granted) == '0;
+  end
+
+  read_tag_t tag_q[NumBanks][ReadLat];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -328,88 +379,99 @@ module pri_mont_front_read
     end else begin
       for (int unsigned b = 0; b < NumBanks; b++) begin
         tag_q[b][0] <= '0;
-        if (issue[b] && !wipe_i) begin
+        if (granted[b] && !drop_i) begin
           tag_q[b][0] <= '{
               valid: 1'b1,
-              copy: src_forward,
-              copy_half: src_half,
-              operand: operand,
-              halves: halves,
-              load_context: context_q,
-              row: row_q,
-              need: need
+              operand: next_info.operand,
+              halves: next_info.halves,
+              row: next.row
           };
         end
-        for (int unsigned i = 1; i < ReadLat; i++) begin
-          tag_q[b][i] <= wipe_i ? '0 : tag_q[b][i-1];
-        end
+        for (int unsigned i = 1; i < ReadLat; i++) tag_q[b][i] <= drop_i ? '0 : tag_q[b][i-1];
       end
     end
   end
 
-  // Buffer words are read in the issue cycle and registered once, so they
-  // return beside the operand-memory words of the same latency.
-  always_ff @(posedge clk_i) begin
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      copy_word_q[b] <= copy_data_i[tag_q[b][0].copy_half][b];
-    end
-  end
-
   // ===========================================================================
-  // Row assembly
+  // Sequence
   // ===========================================================================
 
-  // A row goes to the half whole, so each half sees its words in index order
-  // even when banks were granted in different cycles.
-  read_tag_t                arrive_tag;
-  logic      [NumBanks-1:0] arrive;
-  word_t                    arrive_word  [NumBanks];
-  logic      [NumBanks-1:0] hold_valid_q;
-  word_t                    hold_word_q  [NumBanks];
-  read_tag_t                hold_tag_q;
-  read_tag_t                row_tag;
-  logic                     emit;
+  logic  advance;
+  logic  active;
+  step_t after_next;
 
-  always_comb begin
-    arrive_tag = '0;
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      read_tag_t tag;
-      tag            = tag_q[b][ReadLat-1];
-      arrive[b]      = tag.valid;
-      arrive_word[b] = tag.copy ? copy_word_q[b] : opmem_rsp_i[b].rdata;
-      if (tag.valid) arrive_tag = tag;
-    end
-    row_tag = (hold_valid_q != '0) ? hold_tag_q : arrive_tag;
-    emit    = arrive != '0 && (row_tag.need & ~(hold_valid_q | arrive)) == '0;
-  end
+  assign active     = cur.phase != SP_NONE || next.phase != SP_NONE;
+  assign advance    = request_done;
+  assign after_next = next_step(cmd, next);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_valid_q <= '0;
-      hold_tag_q   <= '0;
-    end else if (wipe_i || emit) begin
-      hold_valid_q <= '0;
-    end else if (arrive != '0) begin
-      hold_valid_q <= hold_valid_q | arrive;
-      hold_tag_q   <= row_tag;
+      cmd_q      <= '0;
+      cur_q      <= '0;
+      cur_read_q <= 1'b0;
+      next_q     <= '0;
+      issued_q   <= '0;
+      memory_q   <= 1'b0;
+      phase_n_q  <= ~3'(SP_NONE);
+    end else if (drop_i) begin
+      cur_q      <= '0;
+      cur_read_q <= 1'b0;
+      next_q     <= '0;
+      issued_q   <= '0;
+      memory_q   <= 1'b0;
+      phase_n_q  <= ~3'(SP_NONE);
+    end else begin
+      cmd_q    <= cmd;
+      memory_q <= request_now;
+      if (!active) begin
+        cur_q     <= '0;
+        next_q    <= '0;
+        phase_n_q <= ~3'(SP_NONE);
+      end else if (advance) begin
+        cur_q      <= next;
+        cur_read_q <= next_info.memory;
+        next_q     <= (next.phase == SP_NONE) ? '0 : after_next;
+        issued_q   <= '0;
+        phase_n_q  <= ~3'(next.phase);
+      end else begin
+        cur_q      <= cur;
+        cur_read_q <= 1'b1;
+        next_q     <= next;
+        issued_q   <= issued | granted;
+        phase_n_q  <= ~3'(cur.phase);
+      end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      if (arrive[b]) hold_word_q[b] <= arrive_word[b];
-    end
-  end
+  // A new command lands its first chained row a cycle after its launch, so
+  // the last memory row of the previous one must be requested two cycles
+  // before.
+  assign free_o   = cur_q.phase == SP_NONE && next_q.phase == SP_NONE && !memory_q && !launch_i;
+  assign memory_o = request_now;
+
+  // ===========================================================================
+  // Load ports
+  // ===========================================================================
+
+  logic [1:0] chain_land;
 
   always_comb begin
     for (int unsigned h = 0; h < 2; h++) begin
-      load_valid_o[h] = (emit && row_tag.halves[h] && !wipe_i) ? row_tag.need : '0;
-    end
-    load_context_o = row_tag.load_context;
-    load_operand_o = row_tag.operand;
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      load_index_o[b] = {row_tag.row, 2'(b)};
-      load_data_o[b]  = hold_valid_q[b] ? hold_word_q[b] : arrive_word[b];
+      chain_land[h]     = path_q[h].valid && !drop_i;
+      load_valid_o[h]   = chain_land[h] ? path_q[h].need : '0;
+      load_operand_o[h] = path_q[h].operand;
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        read_tag_t tag;
+        tag                = tag_q[b][ReadLat-1];
+        load_index_o[h][b] = {path_q[h].row, 2'(b)};
+        load_data_o[h][b]  = path_row_q[h][b].data;
+        if (!chain_land[h] && tag.valid && tag.halves[h] && !drop_i) begin
+          load_valid_o[h][b] = 1'b1;
+          load_operand_o[h]  = tag.operand;
+          load_index_o[h][b] = {tag.row, 2'(b)};
+          load_data_o[h][b]  = opmem_rsp_i[b].rdata;
+        end
+      end
     end
   end
 
@@ -421,30 +483,67 @@ module pri_mont_front_read
   logic              start_context_q;
   core_op_e          start_op_q;
   word_count_t       start_words_q;
+  logic              context_q;
 
   // The half counts a context's words from its start, so the start goes out
-  // before the first word of the command returns.
+  // no later than the first row of the command.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_q         <= '0;
       start_context_q <= 1'b0;
       start_op_q      <= CO_NPRIME;
       start_words_q   <= '0;
+      context_q       <= 1'b0;
     end else begin
       start_q <= '0;
-      if (launch_i && !wipe_i) begin
-        start_q         <= launch_halves;
-        start_context_q <= cmd_i.slot[0];
-        start_op_q      <= (cmd_i.op == MC_MOD_LOAD) ? CO_NPRIME : CO_PRODUCT;
-        start_words_q   <= cmd_i.words;
+      if (launch_i && !drop_i) begin
+        start_q         <= launch_cmd_i.halves;
+        start_context_q <= launch_cmd_i.context_id;
+        start_op_q      <= launch_cmd_i.op;
+        start_words_q   <= launch_cmd_i.words;
+        context_q       <= launch_cmd_i.context_id;
       end
     end
   end
 
-  assign start_o         = wipe_i ? '0 : start_q;
+  assign start_o         = drop_i ? '0 : start_q;
   assign start_context_o = start_context_q;
   assign start_op_o      = start_op_q;
   assign start_words_o   = start_words_q;
+  assign load_context_o  = {context_q, context_q};
+
+  // ===========================================================================
+  // Faults
+  // ===========================================================================
+
+  logic [1:0] parity_bad;
+
+  always_comb begin
+    for (int unsigned h = 0; h < 2; h++) begin
+      parity_bad[h] = 1'b0;
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        if (chain_land[h] && path_q[h].need[b] &&
+            path_row_q[h][b].parity != ^path_row_q[h][b].data) begin
+          parity_bad[h] = 1'b1;
+        end
+      end
+    end
+  end
+
+  fault_t fault_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_q <= '0;
+    end else begin
+      fault_q <= '0;
+      if (parity_bad != '0) fault_q <= '{valid: 1'b1, status: ST_OPMEM_PARITY};
+      if (tag_gone != '0) fault_q <= '{valid: 1'b1, status: ST_SLOT_OWNER};
+    end
+  end
+
+  assign fault_o    = fault_q;
+  assign tag_gone_o = tag_gone != '0;
 
   // ===========================================================================
   // Status
@@ -459,10 +558,8 @@ module pri_mont_front_read
     end
   end
 
-  assign idle_o    = phase_q == RP_IDLE;
-  assign busy_o    = phase_q != RP_IDLE || tags_busy || hold_valid_q != '0 || start_q != '0;
-  assign lock_o    = lock_q;
-  assign state_o   = phase_q;
+  assign busy_o    = !free_o || tags_busy || path_q[0].valid || path_q[1].valid || start_q != '0;
+  assign state_o   = cur_q.phase;
   assign state_n_o = phase_n_q;
 
   // ===========================================================================
@@ -470,15 +567,16 @@ module pri_mont_front_read
   // ===========================================================================
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_return_check
-    `PRI_ASSERT(MontReadReturn,
-                (tag_q[b][ReadLat-1].valid && !tag_q[b][ReadLat-1].copy) |-> opmem_rsp_i[b].rvalid)
+    `PRI_ASSERT(MontReadReturn, tag_q[b][ReadLat-1].valid |-> opmem_rsp_i[b].rvalid)
   end
-  `PRI_ASSERT(MontLaunchIdle, launch_i |-> phase_q == RP_IDLE)
-  `PRI_ASSERT(
-      MontReadPort,
-      (opmem_req_o[0].valid || opmem_req_o[1].valid || opmem_req_o[2].valid || opmem_req_o[3].valid) |-> !port_busy_i)
-  `PRI_ASSERT(
-      MontRowOrder,
-      (hold_valid_q != '0 && arrive != '0) |-> (arrive_tag.row == hold_tag_q.row && arrive_tag.operand == hold_tag_q.operand))
+  for (genvar h = 0; h < 2; h++) begin : g_land_check
+    `PRI_ASSERT(MontLandOnce,
+                path_q[h].valid |-> !(tag_q[0][ReadLat-1].valid && tag_q[0][ReadLat-1].halves[h]) &&
+                !(tag_q[1][ReadLat-1].valid && tag_q[1][ReadLat-1].halves[h]) &&
+                !(tag_q[2][ReadLat-1].valid && tag_q[2][ReadLat-1].halves[h]) &&
+                !(tag_q[3][ReadLat-1].valid && tag_q[3][ReadLat-1].halves[h]))
+  end
+  `PRI_ASSERT(MontLaunchFree,
+              launch_i |-> cur_q.phase == SP_NONE && next_q.phase == SP_NONE && !memory_q)
 
 endmodule

@@ -1,282 +1,231 @@
 // =============================================================================
-// pri_mont_front_write.sv : array write-back and result buffers
+// pri_mont_front_write.sv : array write-back queue
 // =============================================================================
 
 `include "pri_assert.svh"
 
 module pri_mont_front_write
   import pri_pkg::*;
+  import pri_mont_front_pkg::*;
 #(
-    localparam int unsigned NumMontSlots = 4,
-    localparam int unsigned IndexW       = $clog2(MaxWords),
-    localparam int unsigned RowW         = IndexW - 2
+    localparam int unsigned RowW = $clog2(StoreRows)
 ) (
     input  logic                               clk_i,
     input  logic                               rst_ni,
-    input  logic                               halt_i,
-    input  logic                               wipe_i,
-    input  logic            [        RowW-1:0] wipe_row_i,
-    // slot table
-    input  opmem_addr_t                        dest_i          [NumMontSlots],
-    input  word_count_t                        words_i         [NumMontSlots],
-    // half results
-    input  logic            [             1:0] result_valid_i,
-    input  logic            [             1:0] result_context_i,
-    input  logic            [      IndexW-1:0] result_index_i  [           2],
-    input  word_t                              result_data_i   [           2][NumBanks],
-    output logic            [             1:0] result_ready_o,
+    input  logic                               drop_i,
+    // results whose first row is selected, and every row after it
+    input  logic                               clear_i,
+    input  logic            [NumMontSlots-1:0] push_i,
+    input  logic            [NumMontSlots-1:0] row_i,
+    input  logic            [NumMontSlots-1:0] last_i,
+    input  opmem_addr_t                        push_dest_i      [NumMontSlots],
+    input  word_count_t                        push_words_i     [NumMontSlots],
+    // rows entering the stores
+    input  logic            [NumMontSlots-1:0] first_i,
+    input  logic            [             1:0] take_i,
+    input  logic            [             1:0] take_context_i,
+    input  logic            [        RowW-1:0] take_row_i       [           2],
+    // store row port
+    output chain_read_t                        store_read_o,
+    input  chain_row_t                         store_row_i,
     // operand-memory port, writes only
+    input  logic                               reader_memory_i,
     output opmem_port_req_t                    opmem_req_o,
     input  opmem_port_gnt_t                    opmem_gnt_i,
-    output logic                               active_o,
-    output logic                               half_o,
-    output logic            [NumMontSlots-1:0] product_done_o,
-    // buffer copies
-    output logic            [             1:0] buffer_valid_o,
-    output opmem_addr_t                        buffer_tag_o    [           2],
-    output logic            [             1:0] writing_o,
-    input  logic            [             1:0] lock_i,
-    input  logic                               copy_i,
-    input  logic                               copy_half_i,
-    input  logic            [        RowW-1:0] copy_row_i,
-    output word_t                              copy_data_o     [           2][NumBanks],
+    output logic            [NumMontSlots-1:0] pending_o,
+    output logic            [NumMontSlots-1:0] done_o,
+    output logic                               empty_o,
+    // last result written back on each half
+    output logic            [             1:0] forward_valid_o,
+    output logic            [             1:0] forward_context_o,
+    output opmem_addr_t                        forward_dest_o   [           2],
     output logic            [             1:0] state_o,
     output logic            [             1:0] state_n_o
 );
 
   localparam int unsigned RowAddrW = OpmemAddrW - 2;
-  localparam int unsigned Depth = 2;
-
-  typedef enum logic [1:0] {
-    WB_IDLE  = 2'd0,
-    WB_HALF0 = 2'd1,
-    WB_HALF1 = 2'd2
-  } write_state_e;
-
-  typedef struct packed {
-    logic                valid;
-    logic                result_context;
-    logic                last;
-    logic [NumBanks-1:0] pending;
-    logic [RowAddrW-1:0] row_addr;
-  } write_row_t;
 
   // ===========================================================================
-  // Port owner
+  // Queue
   // ===========================================================================
 
-  // The half that starts a write-back keeps the port until its last row is
-  // written. A half whose buffer is being copied from does not start.
-  write_state_e       state_q;
-  (* keep *)logic         [1:0] state_n_q;
-  logic               last_taken_q;
-  logic               owner;
-  logic         [1:0] elect;
+  // One result a slot at most. Results leave in the order of their first
+  // selects, the lower slot first within a cycle, and a row leaves once it
+  // is in the store.
+  logic        [NumMontSlots-1:0] pending_q;
+  logic        [NumMontSlots-1:0] complete_q;
+  logic        [          RowW:0] selected_q [NumMontSlots];
+  logic        [NumMontSlots-1:0] older_q    [NumMontSlots];
+  opmem_addr_t                    dest_q     [NumMontSlots];
+  logic        [        RowW-1:0] last_row_q [NumMontSlots];
+  logic        [    NumBanks-1:0] tail_q     [NumMontSlots];
+  logic        [        RowW-1:0] row_q;
+  logic        [    NumBanks-1:0] issued_q;
+  logic                           busy_q;
+  logic                           last_q;
+  (* keep *)logic        [             1:0] state_n_q;
 
-  assign owner = state_q == WB_HALF1;
-
-  logic start_ok;
-
-  assign start_ok = state_q == WB_IDLE && !wipe_i && !halt_i;
+  logic        [NumMontSlots-1:0] head;
+  logic        [             1:0] head_slot;
 
   always_comb begin
-    elect    = '0;
-    elect[0] = start_ok && result_valid_i[0] && !lock_i[0];
-    elect[1] = start_ok && result_valid_i[1] && !lock_i[1] && !elect[0];
-  end
-
-  // ===========================================================================
-  // Row queue
-  // ===========================================================================
-
-  write_row_t                row_q     [Depth];
-  word_t                     row_word_q[Depth] [NumBanks];
-  logic                      take_half;
-  logic                      take;
-  write_row_t                take_row;
-  logic                      write_go;
-  logic       [NumBanks-1:0] granted;
-  logic                      pop;
-
-  always_comb begin
-    for (int unsigned h = 0; h < 2; h++) begin
-      result_ready_o[h] = !wipe_i && !halt_i && !last_taken_q && !row_q[Depth-1].valid &&
-          (state_q == WB_IDLE ? elect[h] : owner == 1'(h));
-    end
-    take_half = state_q == WB_IDLE ? elect[1] : owner;
-    take      = (result_ready_o & result_valid_i) != '0;
-  end
-
-  logic        [     1:0] take_slot;
-  logic        [RowW-1:0] take_index;
-  word_count_t            take_last_word;
-
-  always_comb begin
-    take_slot = {take_half, result_context_i[take_half]};
-    take_index = result_index_i[take_half][IndexW-1:2];
-    take_last_word = words_i[take_slot] - 1'b1;
-    take_row = '{
-        valid: 1'b1,
-        result_context: result_context_i[take_half],
-        last: take_index == RowW'(take_last_word >> 2),
-        pending: '1,
-        row_addr: dest_i[take_slot][OpmemAddrW-1:2] + RowAddrW'(take_index)
-    };
-    if (take_row.last) begin
-      take_row.pending = 4'b1111 >> (2'd3 - take_last_word[1:0]);
+    head      = '0;
+    head_slot = '0;
+    for (int unsigned k = 0; k < NumMontSlots; k++) begin
+      head[k] = pending_q[k] && (pending_q & older_q[k]) == '0;
+      if (head[k]) head_slot = 2'(k);
     end
   end
 
-  assign write_go = row_q[0].valid && !wipe_i && !halt_i;
+  // ===========================================================================
+  // Requests
+  // ===========================================================================
+
+  logic                write_go;
+  logic                head_last;
+  logic [NumBanks-1:0] need;
+  logic [NumBanks-1:0] granted;
+  logic                row_done;
+  logic                result_done;
+
+  assign write_go  = head != '0 && !reader_memory_i && !drop_i &&
+      (complete_q[head_slot] || {1'b0, row_q} < selected_q[head_slot]);
+  assign head_last = row_q == last_row_q[head_slot];
 
   always_comb begin
-    opmem_req_o = '0;
+    need         = head_last ? tail_q[head_slot] : '1;
+    store_read_o = '{valid: write_go, store: head_slot, row: row_q};
+    opmem_req_o  = '0;
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      opmem_req_o[b].valid = write_go && row_q[0].pending[b];
-      opmem_req_o[b].write = 1'b1;
-      opmem_req_o[b].addr  = {row_q[0].row_addr, 2'(b)};
-      opmem_req_o[b].wdata = row_word_q[0][b];
+      opmem_req_o[b].valid   = write_go && need[b] && !issued_q[b];
+      opmem_req_o[b].write   = 1'b1;
+      opmem_req_o[b].addr    = {dest_q[head_slot][OpmemAddrW-1:2] + RowAddrW'(row_q), 2'(b)};
+      opmem_req_o[b].wdata   = store_row_i[b].data;
+      opmem_req_o[b].wparity = store_row_i[b].parity;
+      granted[b]             = opmem_req_o[b].valid && opmem_gnt_i[b];
     end
+    row_done    = write_go && (need & ~issued_q & ~granted) == '0;
+    result_done = row_done && head_last;
   end
 
   always_comb begin
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      granted[b] = write_go && row_q[0].pending[b] && opmem_gnt_i[b];
-    end
-    pop = write_go && (row_q[0].pending & ~granted) == '0;
+    done_o = '0;
+    if (result_done) done_o[head_slot] = 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= WB_IDLE;
-      state_n_q    <= ~WB_IDLE;
-      last_taken_q <= 1'b0;
-      row_q        <= '{default: '0};
-    end else if (wipe_i) begin
-      state_q      <= WB_IDLE;
-      state_n_q    <= ~WB_IDLE;
-      last_taken_q <= 1'b0;
-      row_q        <= '{default: '0};
+      pending_q  <= '0;
+      complete_q <= '0;
+      selected_q <= '{default: '0};
+      older_q    <= '{default: '0};
+      dest_q     <= '{default: '0};
+      last_row_q <= '{default: '0};
+      tail_q     <= '{default: '0};
+      row_q      <= '0;
+      issued_q   <= '0;
+      busy_q     <= 1'b0;
+      last_q     <= 1'b0;
+      state_n_q  <= 2'b11;
+    end else if (drop_i) begin
+      pending_q <= '0;
+      row_q     <= '0;
+      issued_q  <= '0;
+      busy_q    <= 1'b0;
+      last_q    <= 1'b0;
+      state_n_q <= 2'b11;
     end else begin
-      if (elect != '0) begin
-        state_q   <= elect[1] ? WB_HALF1 : WB_HALF0;
-        state_n_q <= ~(elect[1] ? WB_HALF1 : WB_HALF0);
+      if (row_done) begin
+        row_q    <= head_last ? '0 : row_q + 1'b1;
+        issued_q <= '0;
+      end else begin
+        issued_q <= issued_q | granted;
       end
-      if (take && take_row.last) begin
-        last_taken_q <= 1'b1;
-      end
-      if (pop && row_q[0].last) begin
-        state_q      <= WB_IDLE;
-        state_n_q    <= ~WB_IDLE;
-        last_taken_q <= 1'b0;
+      if (result_done) pending_q[head_slot] <= 1'b0;
+
+      for (int unsigned k = 0; k < NumMontSlots; k++) begin
+        if (row_i[k]) selected_q[k] <= selected_q[k] + 1'b1;
+        if (last_i[k]) complete_q[k] <= 1'b1;
       end
 
-      row_q[0].pending <= row_q[0].pending & ~granted;
-      if (pop) begin
-        row_q[0] <= row_q[1];
-        row_q[1] <= '0;
-        if (take) begin
-          if (row_q[1].valid) row_q[1] <= take_row;
-          else row_q[0] <= take_row;
+      for (int unsigned k = 0; k < NumMontSlots; k++) begin
+        if (push_i[k]) begin
+          word_count_t last_word;
+          last_word = push_words_i[k] - 1'b1;
+          pending_q[k]  <= 1'b1;
+          complete_q[k] <= last_i[k];
+          selected_q[k] <= (RowW + 1)'(1);
+          dest_q[k]     <= push_dest_i[k];
+          last_row_q[k] <= RowW'(last_word >> 2);
+          tail_q[k]     <= 4'b1111 >> (2'd3 - last_word[1:0]);
+          for (int unsigned j = 0; j < NumMontSlots; j++) begin
+            older_q[k][j] <= (pending_q[j] && !(result_done && head_slot == 2'(j))) ||
+                (push_i[j] && j < k);
+            older_q[j][k] <= 1'b0;
+          end
         end
-      end else if (take) begin
-        if (row_q[0].valid) row_q[1] <= take_row;
-        else row_q[0] <= take_row;
       end
+      // A CLEAR keeps only the results whose last row was selected
+      if (clear_i) pending_q <= pending_q & (complete_q | last_i) & ~done_o;
+
+      busy_q    <= (pending_q & ~done_o) != '0 || push_i != '0;
+      last_q    <= write_go && head_last;
+      state_n_q <= ~{write_go && head_last, (pending_q & ~done_o) != '0 || push_i != '0};
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (pop) begin
-      row_word_q[0] <= row_word_q[1];
-      if (take && !row_q[1].valid) row_word_q[0] <= result_data_i[take_half];
-      if (take && row_q[1].valid) row_word_q[1] <= result_data_i[take_half];
-    end else if (take) begin
-      if (row_q[0].valid) row_word_q[1] <= result_data_i[take_half];
-      else row_word_q[0] <= result_data_i[take_half];
-    end
-  end
-
-  always_comb begin
-    product_done_o = '0;
-    if (pop && row_q[0].last) begin
-      product_done_o[{owner, row_q[0].result_context}] = 1'b1;
-    end
-  end
+  assign pending_o = pending_q;
+  assign empty_o   = pending_q == '0;
+  assign state_o   = {last_q, busy_q};
+  assign state_n_o = state_n_q;
 
   // ===========================================================================
-  // Buffer tags
+  // Forwarding by address
   // ===========================================================================
 
-  // A buffer is valid from the end of its write-back to the start of the
-  // next one, tagged with the destination it was written to.
-  logic        [1:0] buffer_valid_q;
-  opmem_addr_t       buffer_tag_q   [2];
+  // Each half remembers the last result it wrote back, for sources that are
+  // still forwarded by address. The record ends when that slot's store
+  // starts to take its next result.
+  logic        [1:0] forward_valid_q;
+  logic        [1:0] forward_context_q;
+  opmem_addr_t       forward_dest_q    [2];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      buffer_valid_q <= '0;
-      buffer_tag_q   <= '{default: '0};
-    end else if (wipe_i) begin
-      buffer_valid_q <= '0;
-      buffer_tag_q   <= '{default: '0};
+      forward_valid_q   <= '0;
+      forward_context_q <= '0;
+      forward_dest_q    <= '{default: '0};
+    end else if (drop_i) begin
+      forward_valid_q <= '0;
     end else begin
-      buffer_valid_q <= buffer_valid_q & ~elect;
-      if (pop && row_q[0].last) begin
-        buffer_valid_q[owner] <= 1'b1;
-        buffer_tag_q[owner]   <= dest_i[{owner, row_q[0].result_context}];
+      for (int unsigned h = 0; h < 2; h++) begin
+        if (first_i[2*h+32'(forward_context_q[h])]) forward_valid_q[h] <= 1'b0;
+        if (result_done && head_slot[1] == 1'(h)) begin
+          forward_valid_q[h]   <= 1'b1;
+          forward_context_q[h] <= head_slot[0];
+          forward_dest_q[h]    <= dest_q[head_slot];
+        end
       end
     end
   end
 
-  assign buffer_valid_o = buffer_valid_q;
-  assign buffer_tag_o   = buffer_tag_q;
-  assign writing_o      = {state_q == WB_HALF1, state_q == WB_HALF0} | elect;
-
-  // ===========================================================================
-  // Result buffers
-  // ===========================================================================
-
-  // One port per bank and half serves the write of a taken row, the copy
-  // read and the wipe. The lock keeps the first two apart.
-  for (genvar h = 0; h < 2; h++) begin : g_half
-    for (genvar b = 0; b < NumBanks; b++) begin : g_bank
-      logic             write;
-      logic             read;
-      logic  [RowW-1:0] addr;
-      word_t            wdata;
-
-      assign write = wipe_i || (take && take_half == 1'(h));
-      assign read  = !wipe_i && copy_i && copy_half_i == 1'(h);
-      assign addr  = wipe_i ? wipe_row_i : (read ? copy_row_i : result_index_i[h][IndexW-1:2]);
-      assign wdata = wipe_i ? '0 : result_data_i[h][b];
-
-      pri_ram_1p #(
-          .Depth(MaxWords / NumBanks),
-          .Width(WordW)
-      ) u_buffer (
-          .clk_i  (clk_i),
-          .req_i  (write || read),
-          .write_i(write),
-          .addr_i (addr),
-          .wdata_i(wdata),
-          .rdata_o(copy_data_o[h][b])
-      );
-
-      `PRI_ASSERT(MontBufferPort, !(read && take && take_half == 1'(h)))
-    end
-  end
-
-  assign active_o  = state_q != WB_IDLE;
-  assign half_o    = owner;
-  assign state_o   = state_q;
-  assign state_n_o = state_n_q;
+  assign forward_valid_o   = forward_valid_q;
+  assign forward_context_o = forward_context_q;
+  assign forward_dest_o    = forward_dest_q;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
-  `PRI_ASSERT(MontWriteOwner, row_q[0].valid |-> state_q != WB_IDLE)
-  `PRI_ASSERT(MontWriteLock, (state_q == WB_IDLE && take) |-> !lock_i[take_half])
+  // A store row is overwritten only after its write-back has read it
+  for (genvar h = 0; h < 2; h++) begin : g_written_check
+    logic [1:0] slot;
+    assign slot = {1'(h), take_context_i[h]};
+    `PRI_ASSERT(MontStoreWritten,
+                (take_i[h] && pending_q[slot] && complete_q[slot]) |->
+                (head_slot == slot && head != '0 && take_row_i[h] < row_q))
+  end
+  `PRI_ASSERT(MontWritePush, (push_i & pending_q & ~done_o) == '0)
+  `PRI_ASSERT(MontWriteHead, $onehot0(head))
 
 endmodule

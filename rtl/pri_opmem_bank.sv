@@ -82,7 +82,7 @@ module pri_opmem_bank
     sel_addr   = '0;
     sel_wdata  = '0;
     for (int unsigned r = 0; r < NumRequesters; r++) begin
-      wdata_parity[r] = ^req_i[r].wdata;
+      wdata_parity[r] = (r == 32'(RQ_MONT)) ? req_i[r].wparity : ^req_i[r].wdata;
       sel_write |= grant[r] && req_i[r].write;
       sel_parity |= grant[r] && wdata_parity[r];
       sel_addr |= grant[r] ? req_i[r].addr : '0;

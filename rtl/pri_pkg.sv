@@ -437,12 +437,15 @@ package pri_pkg;
 
   // One request per lane and cycle. Lane b must address bank b
   // (addr[1:0] == b). Writes by RQ_KEY set the secret tag, every other
-  // write clears it.
+  // write clears it. The array's writes carry the parity formed at their
+  // final select in wparity, which is stored as given. Every other
+  // requester's parity is formed from wdata and wparity is unused.
   typedef struct packed {
     logic        valid;
     logic        write;
     opmem_addr_t addr;
     word_t       wdata;
+    logic        wparity;
   } opmem_req_t;
 
   // Read data arrives OpmemReadLat cycles after the grant
@@ -532,12 +535,85 @@ package pri_pkg;
     OWN_ECC  = 1'b1
   } owner_e;
 
+  // ---------------------------------------------------------------------------
+  // Chained results
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [2:0] {
+    CP_SLOT0 = 3'd0,
+    CP_SLOT1 = 3'd1,
+    CP_SLOT2 = 3'd2,
+    CP_SLOT3 = 3'd3,
+    CP_ALU   = 3'd4
+  } chain_producer_e;
+
+  localparam int unsigned ChainSeqW = 4;
+  localparam int unsigned ChainRowW = $clog2(MaxWords / NumBanks);
+
+  typedef logic [ChainSeqW-1:0] chain_seq_t;
+
+  // Names one result: its issuer, where it is produced and the issuer's
+  // sequence number
+  typedef struct packed {
+    owner_e          owner;
+    chain_producer_e producer;
+    chain_seq_t      seq;
+  } chain_tag_t;
+
+  typedef struct packed {
+    logic       valid;
+    chain_tag_t tag;
+  } chain_ref_t;
+
+  // A stored word with the parity formed at its final select
+  typedef struct packed {
+    logic  parity;
+    word_t data;
+  } chain_word_t;
+
+  typedef chain_word_t [NumBanks-1:0] chain_row_t;
+
+  // Row request into a result store. store is the slot for the array's
+  // stores and the entry for the ALU's.
+  typedef struct packed {
+    logic                 valid;
+    logic [1:0]           store;
+    logic [ChainRowW-1:0] row;
+  } chain_read_t;
+
+  // Tags of every array slot. last is high in the cycle in which the slot
+  // selects the last row of its running product.
+  typedef struct packed {
+    logic [3:0]       last;
+    chain_ref_t [3:0] stored;
+    chain_ref_t [3:0] running;
+    chain_ref_t [3:0] waiting;
+  } mont_chain_status_t;
+
+  // Tags of the ALU. A result of owner o and sequence number q is stored in
+  // entry {o, q[0]}.
+  typedef struct packed {
+    logic             last;
+    chain_tag_t       last_tag;
+    chain_ref_t [3:0] stored;
+    chain_ref_t       running;
+    chain_ref_t       waiting;
+  } malu_chain_status_t;
+
   // A slot is {half, context}. s up to 16 runs on any slot, and s from 17
   // to 64 on context 0 of either half.
+  //
+  // With chain set the source is the stored result of candidate[pick], and
+  // the command waits for both candidates. Otherwise it is read from addr,
+  // or copied from the last result of half when forward is set and that
+  // result was written to addr.
   typedef struct packed {
-    logic        forward;  // operand equals the last result of this half
-    logic        half;
-    opmem_addr_t addr;
+    logic             chain;
+    logic             pick;
+    chain_tag_t [1:0] candidate;
+    logic             forward;
+    logic             half;
+    opmem_addr_t      addr;
   } mont_src_t;
 
   // MC_MOD_LOAD: modulus at src_a into the slot's context, both halves when
@@ -554,6 +630,7 @@ package pri_pkg;
     logic [1:0]  mod_id;
     logic        both_halves;
     word_count_t words;
+    chain_seq_t  seq;
     mont_src_t   src_a;
     mont_src_t   src_b;
     mont_src_t   src_c;

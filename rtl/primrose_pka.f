@@ -17,6 +17,7 @@ rtl/pri_key.sv
 rtl/pri_opmem_bank.sv
 rtl/pri_opmem.sv
 rtl/pri_mont_pkg.sv
+rtl/pri_mont_front_pkg.sv
 rtl/pri_mul_tile.sv
 rtl/pri_mul64.sv
 rtl/pri_mont_lane.sv
@@ -36,6 +37,7 @@ rtl/pri_mont_half_final.sv
 rtl/pri_mont_half.sv
 rtl/pri_mont_front_cmd.sv
 rtl/pri_mont_front_read.sv
+rtl/pri_mont_front_store.sv
 rtl/pri_mont_front_write.sv
 rtl/pri_mont.sv
 rtl/pri_malu_pkg.sv

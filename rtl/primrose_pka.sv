@@ -708,21 +708,30 @@ module primrose_pka
   // ===========================================================================
 
   pri_mont u_mont (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .cmd_valid_i(mont_cmd_valid),
-      .cmd_ready_o(mont_cmd_ready),
-      .cmd_i      (mont_cmd),
-      .slot_busy_o(mont_slot_busy),
-      .done_o     (mont_done),
-      .owner_map_i(owner_map),
-      .halt_i     (halt),
-      .idle_o     (mont_idle),
-      .opmem_req_o(opmem_req[RQ_MONT]),
-      .opmem_gnt_i(opmem_gnt[RQ_MONT]),
-      .opmem_rsp_i(opmem_rsp[RQ_MONT]),
-      .fault_o    (mont_fault),
-      .state_chk_o(state_chk[SC_MONT])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cmd_valid_i   (mont_cmd_valid),
+      .cmd_ready_o   (mont_cmd_ready),
+      .cmd_i         (mont_cmd),
+      .slot_busy_o   (mont_slot_busy),
+      .done_o        (mont_done),
+      // The chain ports are not joined to pri_malu in this configuration
+      /* verilator lint_off PINCONNECTEMPTY */
+      .place_busy_o  (),
+      .read_pending_o(),
+      .chain_o       (),
+      .malu_read_o   (),
+      .alu_row_o     (),
+      .clear_o       (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .owner_map_i   (owner_map),
+      .halt_i        (halt),
+      .idle_o        (mont_idle),
+      .opmem_req_o   (opmem_req[RQ_MONT]),
+      .opmem_gnt_i   (opmem_gnt[RQ_MONT]),
+      .opmem_rsp_i   (opmem_rsp[RQ_MONT]),
+      .fault_o       (mont_fault),
+      .state_chk_o   (state_chk[SC_MONT])
   );
 
   pri_malu u_malu (

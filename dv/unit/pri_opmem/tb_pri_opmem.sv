@@ -213,7 +213,8 @@ module tb_pri_opmem;
           end else if (q.write) begin
             shadow_data[word]  = q.wdata;
             shadow_tag[word]   = (winner == RQ_KEY);
-            shadow_bad[word]   = 0;
+            // The array's parity is stored as it comes
+            shadow_bad[word]   = (winner == RQ_MONT) && (q.wparity != ^q.wdata);
             shadow_known[word] = 1;
           end else begin
             next1[winner][b].valid  = 1;
@@ -306,6 +307,7 @@ module tb_pri_opmem;
     q.write = write;
     q.addr  = opmem_addr_t'((window << WindowAddrW) | (row << 2) | b);
     q.wdata = {$urandom, $urandom};
+    q.wparity = ^q.wdata;
     return q;
   endfunction
 
@@ -331,6 +333,21 @@ module tb_pri_opmem;
     end
   endtask
 
+  task automatic write_word_parity(int r, opmem_addr_t addr, word_t data, bit parity);
+    int b = int'(addr[1:0]);
+    @(negedge clk);
+    req               = '0;
+    req[r][b].valid   = 1;
+    req[r][b].write   = 1;
+    req[r][b].addr    = addr;
+    req[r][b].wdata   = data;
+    req[r][b].wparity = parity;
+    @(posedge clk);
+    if (!gnt[r][b]) error("single write was not granted");
+    @(negedge clk);
+    req = '0;
+  endtask
+
   task automatic write_word(int r, opmem_addr_t addr, word_t data);
     int b = int'(addr[1:0]);
     @(negedge clk);
@@ -339,6 +356,7 @@ module tb_pri_opmem;
     req[r][b].write = 1;
     req[r][b].addr  = addr;
     req[r][b].wdata = data;
+    req[r][b].wparity = ^data;
     @(posedge clk);
     if (!gnt[r][b]) error("single write was not granted");
     @(negedge clk);
@@ -541,6 +559,16 @@ module tb_pri_opmem;
       write_word(RQ_DMA, addr, {$urandom, $urandom});
       read_word(RQ_DMA, addr);
     end
+
+    // An array write whose parity was flipped before it reached the bank
+    for (int i = 0; i < 8; i++) begin
+      word_t data = {$urandom, $urandom};
+      addr = opmem_addr_t'({1'b0, 10'($urandom)});
+      write_word_parity(RQ_MONT, addr, data, !(^data));
+      read_word(RQ_MALU, addr);
+      write_word_parity(RQ_MONT, addr, data, ^data);
+      read_word(RQ_MALU, addr);
+    end
     finish_test("opmem_parity", errors_at_start);
   endtask
 
@@ -589,7 +617,13 @@ module tb_pri_opmem;
         opmem_addr_t addr = opmem_addr_t'({!compute_window, 10'($urandom)});
         write_word(RQ_DMA, addr, {$urandom, $urandom});
         @(negedge clk);
-        req[r][addr[1:0]] = '{valid: 1, write: 1, addr: addr, wdata: 64'hdead_beef_0bad_f00d};
+        req[r][addr[1:0]] = '{
+            valid: 1,
+            write: 1,
+            addr: addr,
+            wdata: 64'hdead_beef_0bad_f00d,
+            wparity: ^64'hdead_beef_0bad_f00d
+        };
         @(negedge clk);
         req = '0;
         read_word(r, addr);
