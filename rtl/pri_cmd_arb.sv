@@ -33,11 +33,13 @@ module pri_cmd_arb #(
 
   localparam int unsigned Depth = 2;
 
-  // Ready depends only on the grant and the queue count, both registered, so
-  // neither the other issuer's valid nor the unit's ready reaches an issuer in
-  // the same cycle.
+  // The grant holder is served when it offers a command, and the other
+  // issuer when the holder offers none, so a command that finds the holder
+  // idle loses no cycle here. Ready depends on the registered grant, the
+  // queue count and the holder's valid, never on the unit's ready.
   logic             grant_q;
   logic             grant_d;
+  logic             select;
   logic             full;
   logic             empty;
   logic             served;
@@ -47,8 +49,9 @@ module pri_cmd_arb #(
   logic             queue_owner;
   logic [Width-1:0] queue_cmd;
 
-  assign ready_o[0] = !grant_q && !full && !flush_i;
-  assign ready_o[1] = grant_q && !full && !flush_i;
+  assign select     = valid_i[grant_q] ? grant_q : !grant_q;
+  assign ready_o[0] = !select && !full && !flush_i;
+  assign ready_o[1] = select && !full && !flush_i;
   assign served     = |(valid_i & ready_o);
 
   // The grant moves to a waiting issuer when the holder has nothing to send
@@ -79,8 +82,8 @@ module pri_cmd_arb #(
   assign push    = served && !(empty && ready_i);
   assign pop     = take && !empty;
   assign valid_o = (!empty || served) && !flush_i;
-  assign cmd_o   = empty ? cmd_i[grant_q] : queue_cmd;
-  assign owner_o = empty ? grant_q : queue_owner;
+  assign cmd_o   = empty ? cmd_i[select] : queue_cmd;
+  assign owner_o = empty ? select : queue_owner;
 
   pri_fifo #(
       .Width(Width + 1),
@@ -90,7 +93,7 @@ module pri_cmd_arb #(
       .rst_ni (rst_ni),
       .clear_i(flush_i),
       .push_i (push),
-      .data_i ({grant_q, cmd_i[grant_q]}),
+      .data_i ({select, cmd_i[select]}),
       .pop_i  (pop),
       .data_o ({queue_owner, queue_cmd}),
       .empty_o(empty),
