@@ -76,37 +76,41 @@ module pri_mont
   // Command check, waiting places and launch
   // ===========================================================================
 
-  logic          [NumMontSlots-1:0] nprime_done;
-  logic          [             1:0] half_idle;
-  logic          [             1:0] store_take;
-  logic          [NumMontSlots-1:0] push;
-  opmem_addr_t                      push_dest       [NumMontSlots];
-  word_count_t                      push_words      [NumMontSlots];
-  logic          [NumMontSlots-1:0] write_pending;
-  logic          [NumMontSlots-1:0] write_done;
-  logic                             write_empty;
-  logic          [             1:0] forward_valid;
-  logic          [             1:0] forward_context;
-  opmem_addr_t                      forward_dest    [           2];
-  logic                             reader_free;
-  logic                             reader_busy;
-  logic                             reader_memory;
-  logic                             launch;
-  front_launch_t                    launch_cmd;
-  logic                             wipe;
-  logic                             half_wipe;
-  logic                             drop;
-  logic                             cmd_active;
-  fault_t                           cmd_fault;
-  fault_t                           read_fault;
-  logic          [             1:0] cmd_state;
-  logic          [             1:0] cmd_state_n;
-  logic          [NumMontSlots-1:0] first_now;
-  logic          [NumMontSlots-1:0] row_now;
-  logic          [NumMontSlots-1:0] last_now;
-  logic                             clear;
-  logic                             store_lost;
-  logic                             tag_gone;
+  logic                                  launch_q;
+  front_launch_t                         launch_cmd_q;
+  malu_chain_status_t                    malu_chain_q;
+
+  logic               [NumMontSlots-1:0] nprime_done;
+  logic               [             1:0] half_idle;
+  logic               [             1:0] store_take;
+  logic               [NumMontSlots-1:0] push;
+  opmem_addr_t                           push_dest       [NumMontSlots];
+  word_count_t                           push_words      [NumMontSlots];
+  logic               [NumMontSlots-1:0] write_pending;
+  logic               [NumMontSlots-1:0] write_done;
+  logic                                  write_empty;
+  logic               [             1:0] forward_valid;
+  logic               [             1:0] forward_context;
+  opmem_addr_t                           forward_dest    [           2];
+  logic                                  reader_free;
+  logic                                  reader_busy;
+  logic                                  reader_memory;
+  logic                                  launch;
+  front_launch_t                         launch_cmd;
+  logic                                  wipe;
+  logic                                  half_wipe;
+  logic                                  drop;
+  logic                                  cmd_active;
+  fault_t                                cmd_fault;
+  fault_t                                read_fault;
+  logic               [             1:0] cmd_state;
+  logic               [             1:0] cmd_state_n;
+  logic               [NumMontSlots-1:0] first_now;
+  logic               [NumMontSlots-1:0] row_now;
+  logic               [NumMontSlots-1:0] last_now;
+  logic                                  clear;
+  logic                                  store_lost;
+  logic                                  tag_gone;
 
   pri_mont_front_cmd u_cmd (
       .clk_i           (clk_i),
@@ -161,9 +165,6 @@ module pri_mont
   // The launch decision and the ALU's tags are registered here, so neither
   // the candidate compares nor the other unit's wires reach a store
   // multiplexer, an operand-memory request or an output in the same cycle.
-  logic               launch_q;
-  front_launch_t      launch_cmd_q;
-  malu_chain_status_t malu_chain_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

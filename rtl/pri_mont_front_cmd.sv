@@ -128,6 +128,11 @@ module pri_mont_front_cmd
   logic        [NumMontSlots-1:0] wide_live;
 
   assign map_changed = owner_map_i != owner_seen_q;
+
+  // Candidate owners are checked against the registered map. It differs
+  // from owner_map_i only in the first cycle of a job, when no result exists
+  // that a chained source could name.
+
   assign loaded_live = map_changed ? '0 : loaded_q;
   assign wide_live   = map_changed ? '0 : wide_q;
 
@@ -146,13 +151,12 @@ module pri_mont_front_cmd
 
   always_comb begin
     for (int unsigned k = 0; k < NumMontSlots; k++) begin
-      row_now[k] = running && run_valid_q[k] && result_valid_i[k/2] &&
-          result_context_i[k/2] == 1'(k % 2);
+      row_now[k]   = run_valid_q[k] && result_valid_i[k/2] && result_context_i[k/2] == 1'(k % 2);
       first_now[k] = row_now[k] && result_row_i[k/2] == '0;
-      last_now[k] = row_now[k] && result_row_i[k/2] == run_last_row_q[k];
+      last_now[k]  = row_now[k] && result_row_i[k/2] == run_last_row_q[k];
     end
     for (int unsigned h = 0; h < 2; h++) begin
-      store_take_o[h] = row_now[2*h] || row_now[2*h+1];
+      store_take_o[h] = running && (row_now[2*h] || row_now[2*h+1]);
     end
   end
 
@@ -180,7 +184,7 @@ module pri_mont_front_cmd
   always_comb begin
     chain_o = '0;
     for (int unsigned k = 0; k < NumMontSlots; k++) begin
-      chain_o.last[k]    = last_now[k];
+      chain_o.last[k]    = running && last_now[k];
       chain_o.stored[k]  = '{valid: stored_valid_q[k], tag: stored_tag_q[k]};
       chain_o.running[k] = '{valid: run_valid_q[k], tag: run_tag_q[k]};
       chain_o.waiting[k] = '{valid: wait_valid[k], tag: wait_tag[k]};
@@ -372,7 +376,7 @@ module pri_mont_front_cmd
     end
     cmd_sources = check_sources(
       cmd_i,
-      owner_map_i,
+      owner_seen_q,
       stored_valid_q,
       stored_tag_q,
       stored_words_q,
@@ -402,6 +406,7 @@ module pri_mont_front_cmd
   // ===========================================================================
 
   logic cmd_fire;
+  logic load_take;
   logic cmd_take;
   logic clear_fire;
   logic halt_start;
@@ -419,6 +424,9 @@ module pri_mont_front_cmd
   end
 
   assign cmd_fire   = cmd_valid_i && cmd_ready_o;
+  // A MOD_LOAD never has a chained source, so its only source check is the
+  // chain bit of its modulus
+  assign load_take  = cmd_fire && cmd_i.op == MC_MOD_LOAD && !cmd_fault_base && !cmd_i.src_a.chain;
   assign cmd_take   = cmd_fire && !cmd_fault && cmd_i.op != MC_CLEAR;
   assign clear_fire = cmd_fire && !cmd_fault && cmd_i.op == MC_CLEAR;
   assign halt_start = halt_i && !halted_q && (state_q == WS_IDLE || state_q == WS_DRAIN);
@@ -450,7 +458,7 @@ module pri_mont_front_cmd
       logic          slots_free;
       sources = check_sources(
         place_cmd_q[k],
-        owner_map_i,
+        owner_seen_q,
         stored_valid_q,
         stored_tag_q,
         stored_words_q,
@@ -548,21 +556,37 @@ module pri_mont_front_cmd
   assign forward_slot[0] = forward_slot_i[0] ? 2'd1 : 2'd0;
   assign forward_slot[1] = forward_slot_i[1] ? 2'd3 : 2'd2;
 
+  // The reader's view of every command that may launch is formed beside
+  // the launch decision, which then only selects one of them.
+  function automatic front_launch_t launch_view(
+      mont_cmd_t cmd, logic [1:0] forward_valid, logic [1:0] half_slot[2],
+      opmem_addr_t forward_dest[2], logic [NumMontSlots-1:0] run_valid);
+    front_launch_t                    view;
+    logic          [NumMontSlots-1:0] targets;
+    targets         = command_slots(cmd, '0).targets;
+    view            = '0;
+    view.op         = (cmd.op == MC_MOD_LOAD) ? CO_NPRIME : CO_PRODUCT;
+    view.pair       = cmd.op == MC_PAIR;
+    view.context_id = cmd.slot[0];
+    view.halves     = {targets[3] | targets[2], targets[1] | targets[0]};
+    view.words      = cmd.words;
+    view.a          = source_path(cmd.src_a, forward_valid, half_slot, forward_dest, run_valid);
+    view.b          = source_path(cmd.src_b, forward_valid, half_slot, forward_dest, run_valid);
+    view.c          = source_path(cmd.src_c, forward_valid, half_slot, forward_dest, run_valid);
+    return view;
+  endfunction
+
   always_comb begin
     launch_cmd_o = '0;
-    launch_cmd_o.op = (launch_cmd.op == MC_MOD_LOAD) ? CO_NPRIME : CO_PRODUCT;
-    launch_cmd_o.pair = launch_cmd.op == MC_PAIR;
-    launch_cmd_o.context_id = launch_cmd.slot[0];
-    launch_cmd_o.halves = {
-      launch_targets[3] | launch_targets[2], launch_targets[1] | launch_targets[0]
-    };
-    launch_cmd_o.words = launch_cmd.words;
-    launch_cmd_o.a =
-        source_path(launch_cmd.src_a, forward_valid_i, forward_slot, forward_dest_i, run_valid_q);
-    launch_cmd_o.b =
-        source_path(launch_cmd.src_b, forward_valid_i, forward_slot, forward_dest_i, run_valid_q);
-    launch_cmd_o.c =
-        source_path(launch_cmd.src_c, forward_valid_i, forward_slot, forward_dest_i, run_valid_q);
+    for (int unsigned k = 0; k < NumMontSlots; k++) begin
+      if (launch_one[k]) begin
+        launch_cmd_o = launch_cmd_o |
+            launch_view(place_cmd_q[k], forward_valid_i, forward_slot, forward_dest_i, run_valid_q);
+      end
+    end
+    if (direct) begin
+      launch_cmd_o = launch_view(cmd_i, forward_valid_i, forward_slot, forward_dest_i, run_valid_q);
+    end
   end
 
   // ===========================================================================
@@ -726,14 +750,33 @@ module pri_mont_front_cmd
       end
 
       // acceptance
-      if (cmd_take) begin
+      // A place takes the command's fields on every acceptance, and only a
+      // command that is taken and not launched at once makes it valid. This
+      // keeps the source checks off the enables of the wide registers.
+      if (cmd_fire && cmd_i.op != MC_CLEAR) begin
         for (int unsigned k = 0; k < NumMontSlots; k++) begin
-          if (cmd_places[k] && !direct) begin
-            place_valid_q[k]   <= 1'b1;
-            place_primary_q[k] <= 1'b0;
+          if (cmd_places[k]) begin
+            place_primary_q[k] <= k == 32'(cmd_primary);
             place_link_q[k]    <= cmd_primary;
           end
-          if (cmd_i.op == MC_MOD_LOAD && cmd_slots.targets[k]) begin
+          if (k == 32'(cmd_primary)) begin
+            place_span_q[k] <= cmd_places;
+            place_cmd_q[k]  <= cmd_i;
+            for (int unsigned j = 0; j < NumMontSlots; j++) begin
+              older_q[j][k] <= 1'b0;
+              older_q[k][j] <= place_valid_q[j] && place_primary_q[j] && !launch_one[j];
+            end
+          end
+        end
+      end
+      if (cmd_take && !direct) begin
+        for (int unsigned k = 0; k < NumMontSlots; k++) begin
+          if (cmd_places[k]) place_valid_q[k] <= 1'b1;
+        end
+      end
+      if (load_take) begin
+        for (int unsigned k = 0; k < NumMontSlots; k++) begin
+          if (cmd_slots.targets[k]) begin
             loaded_q[k] <= 1'b1;
             wide_q[k]   <= cmd_i.words > word_count_t'(NarrowWords);
             mod_id_q[k] <= cmd_i.mod_id;
@@ -742,17 +785,6 @@ module pri_mont_front_cmd
           if (cmd_slots.unloads[k]) begin
             loaded_q[k] <= 1'b0;
             wide_q[k]   <= 1'b0;
-          end
-        end
-        for (int unsigned k = 0; k < NumMontSlots; k++) begin
-          if (k == 32'(cmd_primary) && !direct) begin
-            place_primary_q[k] <= 1'b1;
-            place_span_q[k]    <= cmd_places;
-            place_cmd_q[k]     <= cmd_i;
-            for (int unsigned j = 0; j < NumMontSlots; j++) begin
-              older_q[j][k] <= 1'b0;
-              older_q[k][j] <= place_valid_q[j] && place_primary_q[j] && !launch_one[j];
-            end
           end
         end
       end
@@ -774,7 +806,7 @@ module pri_mont_front_cmd
     for (int unsigned k = 0; k < NumMontSlots; k++) begin
       slot_busy[k] = place_valid_q[k] || run_valid_q[k] || run_load_q[k] || write_pending_i[k] ||
           done_q[k];
-      push_o[k] = first_now[k];
+      push_o[k] = running && first_now[k];
       push_dest_o[k] = run_dest_q[k];
       push_words_o[k] = words_q[k];
     end
@@ -796,8 +828,8 @@ module pri_mont_front_cmd
   end
 
   assign first_o      = first_now;
-  assign row_o        = row_now;
-  assign last_o       = last_now;
+  assign row_o        = running ? row_now : '0;
+  assign last_o       = running ? last_now : '0;
   assign clear_o      = clear_fire;
   assign place_busy_o = place_valid_q;
   assign slot_busy_o  = slot_busy;
