@@ -24,8 +24,8 @@ of fewer than four digits keeps only its own digits.
 Dependent products are chained inside the array. Every slot has a waiting
 place for one command behind the product it runs, and every result is kept
 with a tag in a result store of its slot. A waiting command names its chained
-sources by tag and copies them from the stores when it starts, in the
-cycle after the last result word of the latest of them was selected. Results are
+sources by tag and copies them from the stores when it starts, two cycles
+after the last result word of the latest of them was selected. Results are
 written to operand memory behind the chain, in a fixed order. Section 10
 gives the rules of chained issue.
 
@@ -214,22 +214,34 @@ read_pending_o[k]    a command naming slot k waits in its place, or the
 A waiting command is launched in the first cycle D in which all of the
 following hold:
 
-1. no CLEAR, wipe or halt is in progress,
+1. no CLEAR or wipe is in progress,
 2. every slot the command names has selected the last result row of its
-   product in D or earlier, and the half leaves that context in D + 1 at the
-   latest (section 8), and no MOD_LOAD runs on it,
+   product in D or earlier, and its half is not busy on that context in D
+   or pulses its done for it in D (section 8), and no MOD_LOAD runs on it,
 3. every candidate of every chained source is held in D (section 10.2),
-4. no row of the previously launched command reaches a load port after D,
+4. the operand reader has no launch to take in D, requested no memory row
+   in D - 1, and has read or requested every row of the previously launched
+   command,
 5. no waiting command accepted earlier meets 1 to 4 in D.
 
-In D + 1 the front end raises ``start_i`` of the half, or of both halves of
-an MC_PAIR. The first row of the command's order (section 5.1) is on the load
-port in D + 1 when it is chained and in D + 2 when it comes from operand
-memory. A command on its producer's own slot, with a chained first row,
-therefore starts in the cycle after the producer's last select. The place of
-the command is empty from D + 1. Rule 4 holds when the previous command's
-last chained row was read in D - 1 or earlier and its last memory row
-requested in D - 2 or earlier.
+The launch is registered. In D + 1 the operand reader reads the first
+chained row or requests the first memory row of the command's order (section
+5.1), and in D + 2 the front end raises ``start_i`` of the half, or of both
+halves of an MC_PAIR. The first row is on the load port in D + 2 when it is
+chained and in D + 3 when it comes from operand memory. A command on its
+producer's own slot, with a chained first row, therefore starts two cycles
+after the producer's last select. The place of the command is empty from
+D + 1. A halt in D cancels the launch.
+
+A command without chained sources that is accepted in a cycle in which its
+slots are idle, the reader meets rule 4 and no waiting command is launched
+is launched in the cycle of its acceptance without taking a place. Its first
+memory row then lands three cycles after the acceptance, as in the earlier
+design.
+
+The launch is registered because the candidate compares, the choice of the
+oldest command and the store multiplexers do not fit in one cycle at
+480 MHz together with the operand-memory request that follows them.
 
 3.4 Faults
 ----------
@@ -244,7 +256,7 @@ when any of the following holds:
   loaded slots),
 * s is outside the table of section 2 for that slot,
 * a MOD_LOAD would unload the other context of its half while that context
-  is busy or has another owner (section 2),
+  has another owner (section 2),
 * a product names a slot that holds no modulus, holds another ``mod_id`` or
   another s,
 * an MC_CLEAR carries an owner other than OWN_MEXP,
@@ -636,10 +648,12 @@ so a flipped bit between the select and operand memory is caught by the read
 that next takes the word.
 
 A store is read through row ports. The requester drives the slot and row
-from its registers, the store answers in the same cycle and the requester
-registers the row at the end of that cycle. A port writes through: a row
-that is selected in the cycle it is read is returned from the half's result
-port, as the store will hold it. The array's operand reader has two such
+from its registers, the store answers in the same cycle from its flops and
+the requester registers the row at the end of that cycle. A row can be read
+from the cycle after it was selected. The ports do not write through from
+the result port, because the half's result multiplexer, the store
+multiplexer and the requester's logic do not fit in one cycle together. The
+array's operand reader has two such
 ports (the second for the C rows of a pair) and one port into the ALU store,
 and pri_malu has three ports into the array's stores (section 10.4). Every
 multiplexer on the read path ends in the requester's register.
@@ -673,8 +687,9 @@ A source with ``forward`` set and ``chain`` clear keeps the behaviour of the
 earlier design, for issuers that do not name results by tag. Each half
 remembers the slot and the destination address of the last result it wrote
 back. A forwarded source naming that half is copied from the slot's store
-when the store still holds that result, its write-back has ended and its
-destination equals ``src.addr``. Otherwise it is read from operand memory at
+when its destination equals ``src.addr``, its write-back has ended and the
+slot runs no product at the launch, so the copy ends long before the slot
+selects its next result. Otherwise it is read from operand memory at
 ``src.addr``, which holds the same words. Which path such a source takes
 depends on addresses, so an address that depends on a secret is never
 forwarded (Primrose-PKA Interface Specification, section 14).
@@ -801,8 +816,8 @@ order, and issues a group only when its words have arrived. Words written in
 the cycle of ``start_i`` or later count. ``busy_o`` of a context is high from
 the cycle after ``start_i`` and falls in the cycle after the last result row
 is selected, and ``start_i`` for that context may come in that cycle. The
-front end raises ``start_i`` in the cycle after the launch, no later than
-the first row of the command reaches the load port (section 3.3).
+front end raises ``start_i`` two cycles after the launch decision, no later
+than the first row of the command reaches the load port (section 3.3).
 
 For N' the half waits for the low four words of N, and ``done_o`` pulses
 once N' is stored and every word of N has arrived. The state output holds
@@ -817,31 +832,31 @@ it ends.
 
 The budgets below are those of Primrose-PKA Architecture, section 11. L_m
 counts from the cycle of the producer's last selected row to the cycle of
-the consumer's own last selected row, with no grant refused. The measured
-column holds the figures of ``make test-pri_mont`` for the design before
-chained issue, which counted from the accepting clock edge to the done
-pulse. Section 10.6 gives the account of each item in the chained design.
+the consumer's own last selected row, with no grant refused, in a chain of
+16 products. The block figure is a chained product at s = 8 or 16 less one
+at s = 4, divided by the extra blocks, and the PAIR step is a ladder of 16
+steps on each context with the q steps half a step behind the p steps. The
+chained column was measured by the chain-measure group of the pri_mont unit
+testbench (``make test-pri_mont``) on this front end with the half engine of
+the earlier design. The earlier column holds the figures of the design
+before chained issue, counted from acceptance to the done pulse.
 
-=========================================================  ========  ========
-Item                                                       Budget    Measured
-=========================================================  ========  ========
-L_m, s = 4, inside a chain of dependent products           40        54
-Quotient loop per block, s up to 8                         21        34
-Quotient loop per block, s of 9 or more                    24        31
-PAIR step at s = 16, p and q on two contexts, both         150       183.6
-MOD_LOAD at any s (s = 4 and s = 64)                       100       95
-=========================================================  ========  ========
+=========================================================  ======  =======  ========
+Item                                                       Budget  Chained  Earlier
+=========================================================  ======  =======  ========
+L_m, s = 4, inside a chain of dependent products           40      53       54
+Cycles a block, s = 8                                      21      34       34
+Cycles a block, s = 16                                     24      34       31
+PAIR step at s = 16, p and q on two contexts, both         150     165.9    183.6
+MOD_LOAD at any s (s = 4 and s = 64)                       100     96       95
+=========================================================  ======  =======  ========
 
-The earlier figures were measured as follows: L_m with one operand forwarded
-by address, the quotient loop at s up to 8 as a product at s = 8 less one at
-s = 4, at s of 9 or more as the block period of one context at s = 16 in
-``make test-pri_mont_half``, and the PAIR step over sixteen steps on both
-contexts, each context taking its next PAIR once its slots were free. A
-single product on one context took 156 cycles at s = 16, 313 at s = 32 and
-1,097 at s = 64 in the same run. An RSA-2048 CRT job, which runs 1,089
-ladder steps of one PAIR on each context, took 240,219 compute cycles in
-``make test-pri_compute-long`` against its target of 220,000. A measured miss
-is listed in the known issues with its figure.
+Of the 53 cycles of the chained L_m, the front end takes 3 with the earlier
+half engine, whose context stays busy for a cycle after its last select. It
+takes 2 with a half that frees the context in the cycle after its last
+select (section 10.6). The rest, and the whole of the block figures, are the
+half engine's. Every figure above the budget is a miss and is listed in the
+known issues with its figure.
 
 10 Chained Issue
 ================
@@ -950,9 +965,12 @@ product that ends before the producer slot's next product selects.
 pri_malu takes array results and gives its own the same way. Its side is
 specified in section 11, and the ports that join the two units are listed
 below. Each row port follows section 5.2: the requester drives it from its
-registers in cycle t, the owner of the store answers in the same cycle,
-writing through a row selected in t, and the requester registers the row at
-the end of t.
+registers in cycle t, the owner of the store answers in the same cycle from
+its flops, and the requester registers the row at the end of t. A result
+selected in cycle P can therefore be read from P + 1. The array registers
+``malu_chain_i`` at its input, so it sees the ALU's tags one cycle late and
+launches a command whose latest candidate is an ALU result in P + 1 at the
+earliest, P being the ALU's last select.
 
 =====================  ======================================================
 Port of pri_mont       Meaning
@@ -1027,24 +1045,29 @@ not depend on the bit.
 
 The account below follows one chained MC_MUL at s = 4 whose A is the result
 of the product before it on the same slot and whose B comes from operand
-memory. Cycle P is the cycle of the producer's last selected row.
+memory. Cycle P is the cycle of the producer's last selected row, and the
+half frees the context in the next cycle (section 8).
 
 =========  ===================================================================
 Cycle      Event
 =========  ===================================================================
-P          last row of the producer selected, the consumer is launched, its
-           row 0 of A read through the store's port from the result port,
-           row 0 of B requested from operand memory
-P + 1      consumer starts, ``start_i``, row 0 of A on the half's load port
-P + 2      row 0 of B on the half's load port, first block in the files
-P + 40     the consumer's last row selected, 39 cycles after ``start_i``
+P          last row of the producer selected into its store, the consumer's
+           launch decided and registered
+P + 1      row 0 of A read from the store, row 0 of B requested from operand
+           memory
+P + 2      ``start_i``, row 0 of A on the half's load port
+P + 3      row 0 of B on the half's load port, first block in the files
+P + 41     the consumer's last row selected, 39 cycles after ``start_i``
 =========  ===================================================================
 
-The front end adds one cycle, from the producer's last select to the
+The front end adds two cycles, from the producer's last select to the
 consumer's ``start_i`` with its first row on the load port. The half takes
 39 cycles from ``start_i``, with its first row in that cycle and the second
 in the next, to its last select at s = 4 (section 4). The chained L_m sums to
-40, the budget.
+41 and misses the budget of 40 by the cycle of the registered launch (section
+3.3). With the half engine of the earlier design, whose context is free only
+two cycles after its last select and which takes about 50 cycles from
+``start_i`` to its last select, the measured L_m is 53 (section 9).
 
 The quotient loop per block runs inside the half and takes nothing from the
 front end. Its account is that of section 4: 21 cycles at s = 8 against a
@@ -1057,15 +1080,16 @@ one context is launched in the cycle of the last select of its previous
 step, which both halves reach in the same cycle because they run the same
 pattern. Both B and C are chained, so the rows go in 1 + 4 + 3 = 8 cycles:
 row 0 of B and C at S, rows 0 to 3 of A at S + 1 to S + 4 and rows 1 to 3 of
-B and C at S + 5 to S + 7, with S = P + 1. A step of one context therefore
-lasts one cycle of the front end and the half's latency at s = 16 with the
+B and C at S + 5 to S + 7, with S = P + 2. A step of one context therefore
+lasts two cycles of the front end and the half's latency at s = 16 with the
 other context running beside it, and both ladders advance one step in that
 time. A half issues 144 lane cycles a step for the two products (72 each,
 with the top cycles of the last M*N pass on the tail adders). Section 4
 estimates the step at 150 cycles, the budget, with each context leaving the
-lanes about 22 cycles between its steps, which the other context fills. The
-figures of this section are design figures. The measured ones are those of
-section 9 once the chained design is built.
+lanes about 22 cycles between its steps, which the other context fills, so
+the extra front-end cycle is hidden as long as the other context has rows
+ready. With the earlier half engine the step measures 165.9 cycles (section
+9).
 
 11 ALU on the Chain
 ===================
