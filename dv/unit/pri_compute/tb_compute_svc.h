@@ -51,16 +51,18 @@ constexpr int kOwnEcc = 1;
 // mont_cmd_t, last field at bit 0: dest_b, dest_a (11), src_c, src_b, src_a
 // (forward, half, addr: 13), words (7), both_halves, mod_id (2), slot (2),
 // owner, op (2)
-void pack_mont(VlWide<3> &wide, int op, int slot, int mod_id, int words, int a, int b, int dest) {
-  for (int i = 0; i < 3; i++) wide[i] = 0;
+// mont_cmd_t from bit 0: dest_b, dest_a, src_c, src_b, src_a (31 bits each,
+// address in the low 11), seq, words, both_halves, mod_id, slot, owner, op
+void pack_mont(VlWide<5> &wide, int op, int slot, int mod_id, int words, int a, int b, int dest) {
+  for (int i = 0; i < 5; i++) wide[i] = 0;
   set_bits(wide, 11, 11, dest);
-  set_bits(wide, 35, 11, b);
-  set_bits(wide, 48, 11, a);
-  set_bits(wide, 61, 7, words);
-  set_bits(wide, 69, 2, mod_id);
-  set_bits(wide, 71, 2, slot);
-  set_bits(wide, 73, 1, kOwnEcc);
-  set_bits(wide, 74, 2, op);
+  set_bits(wide, 53, 11, b);
+  set_bits(wide, 84, 11, a);
+  set_bits(wide, 119, 7, words);
+  set_bits(wide, 127, 2, mod_id);
+  set_bits(wide, 129, 2, slot);
+  set_bits(wide, 131, 1, kOwnEcc);
+  set_bits(wide, 132, 2, op);
 }
 
 // =============================================================================
