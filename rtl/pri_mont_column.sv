@@ -12,9 +12,12 @@ module pri_mont_column
     parameter int unsigned StageLevels = 3
 ) (
     input  logic                     clk_i,
-    input  logic [DigitW+CarryW-1:0] terms_i[Terms],
+    input  logic [DigitW+CarryW-1:0] terms_i       [Terms],
     output logic [       DigitW-1:0] word_o,
-    output logic [       CarryW-1:0] carry_o
+    output logic [       CarryW-1:0] carry_o,
+    // the two vectors of the last tree stage, before the word is resolved
+    output logic [DigitW+CarryW-1:0] vector_sum_o,
+    output logic [DigitW+CarryW-1:0] vector_carry_o
 );
 
   localparam int unsigned VecW = DigitW + CarryW;
@@ -155,7 +158,9 @@ module pri_mont_column
     carry_out_q <= group_gen[Chunks-1] ? high1_q : high0_q;
   end
 
-  assign word_o  = word_q;
-  assign carry_o = carry_out_q;
+  assign word_o         = word_q;
+  assign carry_o        = carry_out_q;
+  assign vector_sum_o   = last_sum;
+  assign vector_carry_o = last_carry;
 
 endmodule

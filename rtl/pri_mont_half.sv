@@ -52,7 +52,10 @@ module pri_mont_half
   localparam int unsigned CarryW = 4;
   localparam int unsigned Ports = 4;
   localparam int unsigned SumLat = 2;
-  localparam int unsigned BlockLat = column_latency(2 * K, 3) + 2;
+  localparam int unsigned FirstProducts = (Products < Lanes) ? Products : Lanes;
+  localparam int unsigned LateW = (Products > Lanes) ? Products - Lanes : 1;
+  // One carry-save stage and the two-stage block add
+  localparam int unsigned BlockLat = 3;
   localparam int unsigned WipeCycles = 16;
   localparam int unsigned WipeW = $clog2(WipeCycles + 1);
   localparam int unsigned Rows = (MaxDigits + Ports - 1) / Ports;
@@ -178,6 +181,8 @@ module pri_mont_half
 
   logic                      request            [2];
   logic                      lock               [2];
+  logic                      late               [2];
+  logic       [  DigitW-1:0] m_digits           [2] [K];
   issue_tag_t                tag                [2];
   logic       [  DigitW-1:0] digits             [2] [K];
   logic       [  BlockW-1:0] factor_x           [2];
@@ -192,9 +197,11 @@ module pri_mont_half
 
   logic                      low_valid;
   logic                      low_context;
-  logic       [  DigitW-1:0] low_word           [K];
-  logic       [  CarryW-1:0] low_carry          [K];
+  logic       [  BlockW-1:0] low_sum_a;
+  logic       [  BlockW-1:0] low_sum_b;
   logic                      low_sum_valid;
+  logic                      low_sum_soon;
+  logic                      block_result_soon;
   logic       [  BlockW-1:0] low_sum;
   logic                      block_result_valid;
   logic       [  BlockW-1:0] block_result;
@@ -238,16 +245,20 @@ module pri_mont_half
         .load_data_i   (load_data_q),
         .request_o     (request[c]),
         .lock_o        (lock[c]),
+        .late_o        (late[c]),
         .tag_o         (tag[c]),
         .digits_o      (digits[c]),
         .factor_x_o    (factor_x[c]),
         .factor_y_o    (factor_y[c]),
+        .m_digits_o    (m_digits[c]),
         .grant_i       (grant[c]),
         .b_entry_o     (b_entry[c]),
         .b_data_i      (b_data[c]),
         .low_valid_i   (low_sum_valid && low_context_q[SumLat-1] == c),
+        .low_soon_i    (low_sum_soon && low_context_q[SumLat-2] == c),
         .low_i         (low_sum),
         .block_valid_i (block_result_valid && block_context == c),
+        .block_soon_i  (block_result_soon && block_context_q[BlockLat-2] == c),
         .block_i       (block_result),
         .short_valid_i (short_valid && short_context == c),
         .short_i       (short_value),
@@ -268,12 +279,13 @@ module pri_mont_half
 
   issue_tag_t                read_tag;
   issue_tag_t                arrive;
-  logic       [2*DigitW-1:0] products            [   Lanes];
+  logic       [2*DigitW-1:0] products            [        Lanes];
   logic                      block_valid;
   logic                      block_context_issue;
   logic                      block_newton_unused;
   logic                      block_addend;
-  logic       [2*DigitW-1:0] block_products      [Products];
+  logic       [2*DigitW-1:0] block_products      [FirstProducts];
+  logic       [2*DigitW-1:0] late_products       [        LateW];
 
   pri_mont_half_issue #(
       .DigitW     (DigitW),
@@ -286,10 +298,12 @@ module pri_mont_half
       .wipe_i          (wiping),
       .request_i       (request),
       .lock_i          (lock),
+      .late_i          (late),
       .tag_i           (tag),
       .digits_i        (digits),
       .factor_x_i      (factor_x),
       .factor_y_i      (factor_y),
+      .m_digits_i      (m_digits),
       .words_i         (words),
       .grant_o         (grant),
       .a_entry_o       (a_entry),
@@ -304,6 +318,7 @@ module pri_mont_half
       .block_newton_o  (block_newton_unused),
       .block_addend_o  (block_addend),
       .block_products_o(block_products),
+      .late_products_o (late_products),
       .short_valid_o   (short_valid),
       .short_context_o (short_context),
       .short_o         (short_value)
@@ -340,8 +355,8 @@ module pri_mont_half
       .products_i      (products),
       .low_valid_o     (low_valid),
       .low_context_o   (low_context),
-      .low_word_o      (low_word),
-      .low_carry_o     (low_carry),
+      .low_sum_a_o     (low_sum_a),
+      .low_sum_b_o     (low_sum_b),
       .next_valid_o    (next_valid),
       .next_context_o  (next_context),
       .next_index_o    (next_index),
@@ -358,22 +373,25 @@ module pri_mont_half
   // ===========================================================================
 
   pri_mont_quotient #(
-      .DigitW     (DigitW),
-      .BlockDigits(K),
-      .CarryW     (CarryW),
-      .StageLevels(3)
+      .DigitW       (DigitW),
+      .BlockDigits  (K),
+      .FirstProducts(FirstProducts),
+      .StageLevels  (3)
   ) u_quotient (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .sum_valid_i   (low_valid && !wiping),
-      .sum_word_i    (low_word),
-      .sum_carry_i   (low_carry),
+      .sum_a_i       (low_sum_a),
+      .sum_b_i       (low_sum_b),
       .sum_valid_o   (low_sum_valid),
+      .sum_soon_o    (low_sum_soon),
       .sum_o         (low_sum),
       .prod_valid_i  (block_valid && !wiping),
       .prod_i        (block_products),
+      .late_i        (late_products),
       .addend_i      (block_addend ? BlockW'(2) : '0),
       .result_valid_o(block_result_valid),
+      .result_soon_o (block_result_soon),
       .result_o      (block_result)
   );
 

@@ -16,29 +16,29 @@ module pri_mont_half_accum
     localparam int unsigned Groups      = Lanes / BlockDigits,
     localparam int unsigned WordsW      = $clog2(MaxDigits + 1)
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      wipe_i,
-    input  logic       [  WordsW-1:0] words_i         [          2],
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                wipe_i,
+    input  logic       [            WordsW-1:0] words_i         [     2],
     // lane results and their tags
-    input  issue_tag_t                read_tag_i,
-    input  issue_tag_t                arrive_i,
-    input  logic       [2*DigitW-1:0] products_i      [      Lanes],
+    input  issue_tag_t                          read_tag_i,
+    input  issue_tag_t                          arrive_i,
+    input  logic       [          2*DigitW-1:0] products_i      [ Lanes],
     // low columns of an A pass, redundant
-    output logic                      low_valid_o,
-    output logic                      low_context_o,
-    output logic       [  DigitW-1:0] low_word_o      [BlockDigits],
-    output logic       [  CarryW-1:0] low_carry_o     [BlockDigits],
+    output logic                                low_valid_o,
+    output logic                                low_context_o,
+    output logic       [BlockDigits*DigitW-1:0] low_sum_a_o,
+    output logic       [BlockDigits*DigitW-1:0] low_sum_b_o,
     // columns of the last M*N pass, after the shift, and their indices a cycle ahead
-    output logic                      next_valid_o,
-    output logic                      next_context_o,
-    output logic       [         6:0] next_index_o    [     Groups],
-    output logic                      retire_valid_o,
-    output logic                      retire_context_o,
-    output logic                      retire_keep_o   [     Groups],
-    output logic       [         6:0] retire_index_o  [     Groups],
-    output logic       [  DigitW-1:0] retire_word_o   [     Groups],
-    output logic       [  CarryW-1:0] retire_carry_o  [     Groups]
+    output logic                                next_valid_o,
+    output logic                                next_context_o,
+    output logic       [                   6:0] next_index_o    [Groups],
+    output logic                                retire_valid_o,
+    output logic                                retire_context_o,
+    output logic                                retire_keep_o   [Groups],
+    output logic       [                   6:0] retire_index_o  [Groups],
+    output logic       [            DigitW-1:0] retire_word_o   [Groups],
+    output logic       [            CarryW-1:0] retire_carry_o  [Groups]
 );
 
   localparam int unsigned K = BlockDigits;
@@ -49,7 +49,6 @@ module pri_mont_half_accum
   localparam int unsigned History = (K + Groups - 1) / Groups;
   localparam int unsigned SumBase1 = SumEntries / 2;
   localparam issue_tag_t IdleTag = '0;
-  localparam int unsigned DigitIdxW = (K > 1) ? $clog2(K) : 1;
   localparam int unsigned CycleW = $bits(IdleTag.cycle);
   // Port 0 serves the issued rows, port 1 + c the tail rows of context c
   localparam int unsigned SumPorts = 3;
@@ -203,6 +202,8 @@ module pri_mont_half_accum
 
   logic [Groups-1:0][DigitW-1:0] column_word;
   logic [Groups-1:0][CarryW-1:0] column_carry;
+  logic [  VecW-1:0]             vector_sum   [Groups];
+  logic [  VecW-1:0]             vector_carry [Groups];
 
   for (genvar j = 0; j < Groups; j++) begin : g_column
     pri_mont_column #(
@@ -211,10 +212,12 @@ module pri_mont_half_accum
         .CarryW     (CarryW),
         .StageLevels(3)
     ) u_column (
-        .clk_i  (clk_i),
-        .terms_i(terms[j]),
-        .word_o (column_word[j]),
-        .carry_o(column_carry[j])
+        .clk_i         (clk_i),
+        .terms_i       (terms[j]),
+        .word_o        (column_word[j]),
+        .carry_o       (column_carry[j]),
+        .vector_sum_o  (vector_sum[j]),
+        .vector_carry_o(vector_carry[j])
     );
   end
 
@@ -338,23 +341,25 @@ module pri_mont_half_accum
     logic       [ CycleW-1:0]             left_q;
     issue_tag_t                           arrive_q;
     row_t       [History-1:0]             past_q;
-    logic       [   VecW-1:0]             tail_terms       [   Groups] [Terms];
+    logic       [   VecW-1:0]             tail_terms              [   Groups] [Terms];
     logic       [ Groups-1:0][DigitW-1:0] word;
     logic       [ Groups-1:0][CarryW-1:0] carry;
-    issue_tag_t                           tag_q            [ColumnLat];
+    issue_tag_t                           tag_q                   [ColumnLat];
     logic                                 lead;
     logic       [ CarryW-1:0]             pending_tail_q;
     logic                                 nonzero_tail_q;
-    logic                                 tail_keep_unused [   Groups];
-    logic       [        7:0]             tail_index       [   Groups];
-    logic       [ CarryW-1:0]             tail_carry_unused[   Groups];
+    logic                                 tail_keep_unused        [   Groups];
+    logic       [        7:0]             tail_index              [   Groups];
+    logic       [ CarryW-1:0]             tail_carry_unused       [   Groups];
     logic       [ CarryW-1:0]             row_carry_tail;
     logic                                 row_nonzero_tail;
-    logic                                 tail_valid       [   Groups];
-    logic       [ EntryW-1:0]             tail_entry       [   Groups];
-    logic       [   VecW-1:0]             tail_data        [   Groups];
+    logic                                 tail_valid              [   Groups];
+    logic       [ EntryW-1:0]             tail_entry              [   Groups];
+    logic       [   VecW-1:0]             tail_data               [   Groups];
     logic                                 start;
     logic                                 capture;
+    logic       [   VecW-1:0]             tail_vector_sum_unused  [   Groups];
+    logic       [   VecW-1:0]             tail_vector_carry_unused[   Groups];
 
     assign start   = read_tag_i.context_id == c && tail_follows(read_tag_i, words_i[c]);
     assign capture = pass_valid && arrive_i.context_id == c && tail_follows(arrive_i, words_i[c]);
@@ -422,10 +427,12 @@ module pri_mont_half_accum
           .CarryW     (CarryW),
           .StageLevels(3)
       ) u_column (
-          .clk_i  (clk_i),
-          .terms_i(tail_terms[j]),
-          .word_o (word[j]),
-          .carry_o(carry[j])
+          .clk_i         (clk_i),
+          .terms_i       (tail_terms[j]),
+          .word_o        (word[j]),
+          .carry_o       (carry[j]),
+          .vector_sum_o  (tail_vector_sum_unused[j]),
+          .vector_carry_o(tail_vector_carry_unused[j])
       );
     end
 
@@ -500,45 +507,85 @@ module pri_mont_half_accum
   // Low columns of an A pass
   // ===========================================================================
 
-  logic [DigitW-1:0] low_word_q [2][K];
-  logic [CarryW-1:0] low_carry_q[2][K];
-  logic              low_last;
+  // The low sum takes the two tree vectors of each low column, a cycle before
+  // the column word resolves, so the quotient loop does not wait for the
+  // column adders. The carry out of a column is then part of the block sum,
+  // and the low columns of an A pass take no carry from below.
+  localparam int unsigned LowRows = (K + Groups - 1) / Groups;
+  localparam int unsigned VectorLat = ColumnLat - 2;
+  localparam int unsigned BlockW = K * DigitW;
+
+  issue_tag_t vector_tag;
+  logic       low_row;
+  logic       low_last;
+
+  if (VectorLat == 0) begin : g_vector_now
+    assign vector_tag = pass_valid ? arrive_i : IdleTag;
+  end else begin : g_vector_later
+    assign vector_tag = column_tag_q[VectorLat-1];
+  end
+
+  assign low_row  = vector_tag.valid && vector_tag.kind == IK_A && 32'(vector_tag.cycle) < LowRows;
+  assign low_last = low_row && 32'(vector_tag.cycle) == LowRows - 1;
+
+  logic [VecW-1:0] low_sum_q  [2][K];
+  logic [VecW-1:0] low_carry_q[2][K];
 
   always_ff @(posedge clk_i) begin
     if (wipe_i) begin
-      low_word_q  <= '{default: '0};
+      low_sum_q   <= '{default: '0};
       low_carry_q <= '{default: '0};
-    end else if (retire.valid && retire.kind == IK_A) begin
+    end else if (low_row && !low_last) begin
       for (int unsigned j = 0; j < Groups; j++) begin
-        if (32'(keep_index[j]) < K) begin
-          low_word_q[retire.context_id][keep_index[j][DigitIdxW-1:0]]  <= column_word[j];
-          low_carry_q[retire.context_id][keep_index[j][DigitIdxW-1:0]] <= keep_carry[j];
+        if (Groups * 32'(vector_tag.cycle) + j < K) begin
+          low_sum_q[vector_tag.context_id][Groups*32'(vector_tag.cycle)+j]   <= vector_sum[j];
+          low_carry_q[vector_tag.context_id][Groups*32'(vector_tag.cycle)+j] <= vector_carry[j];
         end
       end
     end
   end
 
-  assign low_last = retire.valid && retire.kind == IK_A && 32'(retire.cycle) == (K - 1) / Groups;
-
-  // The quotient sum takes each carry below the word it belongs to
+  // Four aligned vectors, the low words and the top bits of each column
+  // moved to the column above, reduced to two by two carry-save levels
   always_comb begin
-    logic [DigitW-1:0] word [K];
-    logic [CarryW-1:0] carry[K];
-    word  = low_word_q[retire.context_id];
-    carry = low_carry_q[retire.context_id];
+    logic [  VecW-1:0] low_column_sum  [K];
+    logic [  VecW-1:0] low_column_carry[K];
+    logic [BlockW-1:0] words_sum;
+    logic [BlockW-1:0] words_carry;
+    logic [BlockW-1:0] tops_sum;
+    logic [BlockW-1:0] tops_carry;
+    logic [BlockW-1:0] first_sum;
+    logic [BlockW-1:0] first_carry;
+    low_column_sum   = low_sum_q[vector_tag.context_id];
+    low_column_carry = low_carry_q[vector_tag.context_id];
     for (int unsigned j = 0; j < Groups; j++) begin
-      if (32'(keep_index[j]) < K) begin
-        word[keep_index[j][DigitIdxW-1:0]]  = column_word[j];
-        carry[keep_index[j][DigitIdxW-1:0]] = keep_carry[j];
+      if (Groups * (LowRows - 1) + j < K) begin
+        low_column_sum[Groups*(LowRows-1)+j]   = vector_sum[j];
+        low_column_carry[Groups*(LowRows-1)+j] = vector_carry[j];
       end
     end
+    words_sum   = '0;
+    words_carry = '0;
+    tops_sum    = '0;
+    tops_carry  = '0;
     for (int unsigned k = 0; k < K; k++) begin
-      low_word_o[k]  = word[k];
-      low_carry_o[k] = (k + 1 < K) ? carry[k+1] : '0;
+      words_sum[DigitW*k+:DigitW]   = low_column_sum[k][DigitW-1:0];
+      words_carry[DigitW*k+:DigitW] = low_column_carry[k][DigitW-1:0];
+      if (k + 1 < K) begin
+        tops_sum[DigitW*(k+1)+:CarryW]   = low_column_sum[k][VecW-1:DigitW];
+        tops_carry[DigitW*(k+1)+:CarryW] = low_column_carry[k][VecW-1:DigitW];
+      end
     end
+    first_sum = words_sum ^ words_carry ^ tops_sum;
+    first_carry = ((words_sum & words_carry) | (words_sum & tops_sum) |
+                   (words_carry & tops_sum)) << 1;
+    low_sum_a_o = first_sum ^ first_carry ^ tops_carry;
+    low_sum_b_o = ((first_sum & first_carry) | (first_sum & tops_carry) |
+                   (first_carry & tops_carry)) << 1;
   end
 
-  assign low_valid_o = low_last;
+  assign low_valid_o   = low_last;
+  assign low_context_o = vector_tag.context_id;
 
   // ===========================================================================
   // Columns of the last M*N pass
@@ -547,8 +594,8 @@ module pri_mont_half_accum
 
   logic unused_tags;
   assign unused_tags = ^{retire.first, retire.newton, retire.addend, retire.last, next.first,
-                         next.newton, next.addend};
-  assign low_context_o = retire.context_id;
+                         next.newton, next.addend, vector_tag.first, vector_tag.last,
+                         vector_tag.shift, vector_tag.newton, vector_tag.addend};
 
   always_comb begin
     next_valid_o   = next.valid && next.kind == IK_MN && next.last;
@@ -580,6 +627,23 @@ module pri_mont_half_accum
   assign carry_read = (retire.cycle == '0) ? '0 : pending_q[retire.context_id][pass_of(retire)];
   assign nonzero_read = (retire.cycle == '0) ? 1'b0 : nonzero_q[retire.context_id][pass_of(retire)];
 
+  // The low sum of a context is taken from its low rows in order
+  logic [LowRows-1:0] low_seen_q[2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_seen_q <= '{default: '0};
+    end else if (wipe_i) begin
+      low_seen_q <= '{default: '0};
+    end else if (low_row) begin
+      low_seen_q[vector_tag.context_id] <= low_last ? '0 :
+          (low_seen_q[vector_tag.context_id] | (LowRows'(1) << vector_tag.cycle));
+    end
+  end
+
+  `PRI_ASSERT(
+      AccumLowRowsInOrder,
+      !low_row || low_seen_q[vector_tag.context_id] == (LowRows'(1) << vector_tag.cycle) - 1'b1)
   `PRI_ASSERT(AccumCarryAhead, carry_next_q == carry_read && nonzero_next_q == nonzero_read)
   `PRI_ASSERT(AccumPassOnly, !retire.valid || retire.kind == IK_A || retire.kind == IK_MN)
   `PRI_ASSERT(AccumShiftOnReduce, !retire.valid || retire.kind == IK_MN || retire.shift == '0)

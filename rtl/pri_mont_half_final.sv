@@ -47,6 +47,8 @@ module pri_mont_half_final
   // The carry in and the outcome bits add to less than 2^(CarryW+2), so they
   // reach at most one bit above the low LowW bits of a word
   localparam int unsigned LowW = CarryW + 1;
+  localparam int unsigned HalfW = DigitW / 2;
+  localparam int unsigned HighW = DigitW - HalfW;
 
   function automatic logic [EntryW-1:0] entry_of(logic context_id, logic [6:0] index);
     return EntryW'((context_id ? EntryBase1 : 0) + 32'(index) / Groups);
@@ -148,9 +150,22 @@ module pri_mont_half_final
           logic [     DigitW+1:0] word_n;
           logic [DigitW+1-LowW:0] upper_n_up;
           logic [  DigitW-LowW:0] upper_up;
-          word_n = {2'b0, retire_word_i[j]} + {2'b0, ~modulus[j]};
-          upper_n_up = (DigitW + 2 - LowW)'(({2'b0, retire_word_i[j]} + {2'b0, ~modulus[j]} +
-                                            ((DigitW + 2)'(1) << LowW)) >> LowW);
+          logic [      HalfW+1:0] low_n;
+          logic [      HalfW+1:0] low_n_up;
+          logic [      HighW+1:0] high_n     [3];
+          // W + ~N is split at half a word: the upper half is added with a
+          // carry of zero, one and two, and the carry of each lower-half sum
+          // selects, so no carry chain spans the word.
+          low_n = {2'b0, retire_word_i[j][HalfW-1:0]} + {2'b0, ~modulus[j][HalfW-1:0]};
+          low_n_up = {2'b0, retire_word_i[j][HalfW-1:0]} + {2'b0, ~modulus[j][HalfW-1:0]} +
+              ((HalfW + 2)'(1) << LowW);
+          for (int unsigned k = 0; k < 3; k++) begin
+            high_n[k] = {2'b0, retire_word_i[j][DigitW-1:HalfW]} +
+                {2'b0, ~modulus[j][DigitW-1:HalfW]} + (HighW + 2)'(k);
+          end
+          word_n = {high_n[low_n[HalfW+1:HalfW]], low_n[HalfW-1:0]};
+          upper_n_up = (DigitW + 2 - LowW)'({high_n[low_n_up[HalfW+1:HalfW]],
+                                             low_n_up[HalfW-1:0]} >> LowW);
           upper_up = {1'b0, retire_word_i[j][DigitW-1:LowW]} + 1'b1;
           for (int unsigned c = 0; c < 2; c++) begin
             logic [  LowW:0] low;

@@ -7,44 +7,49 @@
 module pri_mont_half_issue
   import pri_mont_pkg::*;
 #(
-    parameter  int unsigned DigitW      = 64,
-    parameter  int unsigned BlockDigits = 4,
-    parameter  int unsigned Lanes       = 8,
-    parameter  int unsigned MaxDigits   = 64,
-    localparam int unsigned Groups      = Lanes / BlockDigits,
-    localparam int unsigned Entries     = MaxDigits / Groups,
-    localparam int unsigned EntryW      = $clog2(Entries),
-    localparam int unsigned WordsW      = $clog2(MaxDigits + 1),
-    localparam int unsigned BlockW      = DigitW * BlockDigits,
-    localparam int unsigned Products    = BlockDigits * (BlockDigits + 1) / 2
+    parameter  int unsigned DigitW        = 64,
+    parameter  int unsigned BlockDigits   = 4,
+    parameter  int unsigned Lanes         = 8,
+    parameter  int unsigned MaxDigits     = 64,
+    localparam int unsigned Groups        = Lanes / BlockDigits,
+    localparam int unsigned Entries       = MaxDigits / Groups,
+    localparam int unsigned EntryW        = $clog2(Entries),
+    localparam int unsigned WordsW        = $clog2(MaxDigits + 1),
+    localparam int unsigned BlockW        = DigitW * BlockDigits,
+    localparam int unsigned Products      = BlockDigits * (BlockDigits + 1) / 2,
+    localparam int unsigned FirstProducts = (Products < Lanes) ? Products : Lanes,
+    localparam int unsigned LateW         = (Products > Lanes) ? Products - Lanes : 1
 ) (
     input  logic                      clk_i,
     input  logic                      rst_ni,
     input  logic                      wipe_i,
     // requests of the two contexts
-    input  logic                      request_i       [       2],
-    input  logic                      lock_i          [       2],
-    input  issue_tag_t                tag_i           [       2],
-    input  logic       [  DigitW-1:0] digits_i        [       2][BlockDigits],
-    input  logic       [  BlockW-1:0] factor_x_i      [       2],
-    input  logic       [  BlockW-1:0] factor_y_i      [       2],
-    input  logic       [  WordsW-1:0] words_i         [       2],
-    output logic                      grant_o         [       2],
+    input  logic                      request_i       [            2],
+    input  logic                      lock_i          [            2],
+    input  logic                      late_i          [            2],
+    input  issue_tag_t                tag_i           [            2],
+    input  logic       [  DigitW-1:0] digits_i        [            2][BlockDigits],
+    input  logic       [  BlockW-1:0] factor_x_i      [            2],
+    input  logic       [  BlockW-1:0] factor_y_i      [            2],
+    input  logic       [  DigitW-1:0] m_digits_i      [            2][BlockDigits],
+    input  logic       [  WordsW-1:0] words_i         [            2],
+    output logic                      grant_o         [            2],
     // operand files, read data one cycle after the entry
     output logic       [  EntryW-1:0] a_entry_o,
     output logic       [  EntryW-1:0] n_entry_o,
-    input  logic       [  DigitW-1:0] a_data_i        [  Groups],
-    input  logic       [  DigitW-1:0] n_data_i        [  Groups],
+    input  logic       [  DigitW-1:0] a_data_i        [       Groups],
+    input  logic       [  DigitW-1:0] n_data_i        [       Groups],
     // lane results
     output issue_tag_t                read_tag_o,
     output issue_tag_t                arrive_o,
-    output logic       [2*DigitW-1:0] products_o      [   Lanes],
+    output logic       [2*DigitW-1:0] products_o      [        Lanes],
     // block products for the quotient sum
     output logic                      block_valid_o,
     output logic                      block_context_o,
     output logic                      block_newton_o,
     output logic                      block_addend_o,
-    output logic       [2*DigitW-1:0] block_products_o[Products],
+    output logic       [2*DigitW-1:0] block_products_o[FirstProducts],
+    output logic       [2*DigitW-1:0] late_products_o [        LateW],
     // single-digit Newton steps
     output logic                      short_valid_o,
     output logic                      short_context_o,
@@ -54,7 +59,6 @@ module pri_mont_half_issue
   localparam int unsigned K = BlockDigits;
   localparam int unsigned IssueLat = 2 + MulStages;
   localparam issue_tag_t IdleTag = '0;
-  localparam int unsigned FirstProducts = (Products < Lanes) ? Products : Lanes;
 
   // ===========================================================================
   // Arbiter
@@ -156,16 +160,19 @@ module pri_mont_half_issue
   logic       [DigitW-1:0] lane_x_q    [   Lanes];
   logic       [DigitW-1:0] lane_y_q    [   Lanes];
   logic                    word_valid_q[  Groups];
+  logic                    late_q;
 
   always_ff @(posedge clk_i) begin
     if (wipe_i) begin
       lane_x_q     <= '{default: '0};
       lane_y_q     <= '{default: '0};
       word_valid_q <= '{default: '0};
+      late_q       <= 1'b0;
     end else begin
       lane_x_q     <= lane_x_d;
       lane_y_q     <= lane_y_d;
       word_valid_q <= word_valid_d;
+      late_q       <= any_request && late_i[chosen];
     end
   end
 
@@ -185,10 +192,24 @@ module pri_mont_half_issue
   // ===========================================================================
 
   logic [DigitW-1:0] lane_x[Lanes];
+  logic [DigitW-1:0] lane_y[Lanes];
 
+  // A row granted a cycle ahead of its late factor (the low sum of a first Q
+  // cycle, or M of a first M*N row) takes the factor as it arrives
   always_comb begin
+    logic [DigitW-1:0] late_x[K];
+    for (int unsigned k = 0; k < K; k++) begin
+      late_x[k] = factor_x_i[tag_q[0].context_id][DigitW*k+:DigitW];
+    end
     for (int unsigned l = 0; l < Lanes; l++) begin
       lane_x[l] = lane_x_q[l];
+      lane_y[l] = lane_y_q[l];
+      if (late_q && tag_q[0].kind == IK_Q1 && l < Products) begin
+        lane_x[l] = late_x[pair_a(K, l)];
+      end
+      if (late_q && tag_q[0].kind == IK_MN) begin
+        lane_y[l] = m_digits_i[tag_q[0].context_id][l%K];
+      end
       if (tag_q[0].kind == IK_A || tag_q[0].kind == IK_MN) begin
         lane_x[l] = '0;
         if (word_valid_q[l/K]) begin
@@ -204,7 +225,7 @@ module pri_mont_half_issue
     ) u_lane (
         .clk_i(clk_i),
         .x_i  (lane_x[l]),
-        .y_i  (lane_y_q[l]),
+        .y_i  (lane_y[l]),
         .p_o  (products_o[l])
     );
   end
@@ -216,28 +237,17 @@ module pri_mont_half_issue
   // Block products and short steps
   // ===========================================================================
 
-  logic [2*DigitW-1:0] first_q[FirstProducts];
-
-  always_ff @(posedge clk_i) begin
-    if (wipe_i) begin
-      first_q <= '{default: '0};
-    end else if (arrive_o.valid && arrive_o.kind == IK_Q1) begin
-      for (int unsigned l = 0; l < FirstProducts; l++) first_q[l] <= products_o[l];
-    end
-  end
-
+  // The quotient sum starts on the products of the first Q cycle, and those
+  // of the second join its second stage in the cycle after.
   always_comb begin
-    block_products_o = '{default: '0};
-    if (Products <= Lanes) begin
-      block_valid_o = arrive_o.valid && arrive_o.kind == IK_Q1;
-      for (int unsigned l = 0; l < FirstProducts; l++) block_products_o[l] = products_o[l];
-    end else begin
-      block_valid_o = arrive_o.valid && arrive_o.kind == IK_Q2;
-      for (int unsigned l = 0; l < Products; l++) begin
-        block_products_o[l] = (l < Lanes) ? first_q[l%FirstProducts] : products_o[(l-Lanes)%Lanes];
-      end
+    block_valid_o = arrive_o.valid && arrive_o.kind == IK_Q1;
+    for (int unsigned l = 0; l < FirstProducts; l++) begin
+      block_products_o[l] = block_valid_o ? products_o[l] : '0;
     end
-    if (!block_valid_o) block_products_o = '{default: '0};
+    for (int unsigned l = 0; l < LateW; l++) begin
+      late_products_o[l] = (Products > Lanes && arrive_o.valid && arrive_o.kind == IK_Q2) ?
+          products_o[l%Lanes] : '0;
+    end
   end
 
   assign block_context_o = arrive_o.context_id;

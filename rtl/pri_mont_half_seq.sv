@@ -35,18 +35,22 @@ module pri_mont_half_seq
     // issue
     output logic                      request_o,
     output logic                      lock_o,
+    output logic                      late_o,
     output issue_tag_t                tag_o,
     output logic         [DigitW-1:0] digits_o      [BlockDigits],
     output logic         [BlockW-1:0] factor_x_o,
     output logic         [BlockW-1:0] factor_y_o,
+    output logic         [DigitW-1:0] m_digits_o    [BlockDigits],
     input  logic                      grant_i,
     // digits of B, read one cycle after the entry
     output logic         [EntryW-1:0] b_entry_o,
     input  logic         [DigitW-1:0] b_data_i      [     Groups],
     // results for this context
     input  logic                      low_valid_i,
+    input  logic                      low_soon_i,
     input  logic         [BlockW-1:0] low_i,
     input  logic                      block_valid_i,
+    input  logic                      block_soon_i,
     input  logic         [BlockW-1:0] block_i,
     input  logic                      short_valid_i,
     input  logic         [DigitW-1:0] short_i,
@@ -189,10 +193,17 @@ module pri_mont_half_seq
   logic       early_q1;
   logic       early_q2;
   logic       low_ready_q;
+  logic       low_taken_q;
+  logic       low_late;
   logic       a_row_grant;
 
+  // A first Q cycle may be granted a cycle before its low sum arrives, and
+  // the lanes then take the low sum as it arrives
+  assign low_late = !low_ready_q && !low_valid_i;
+
   assign early_q2 = state_q == HS_A && early_q_q == 2'd1;
-  assign early_q1 = state_q == HS_A && early_q_q == 2'd0 && (low_ready_q || low_valid_i);
+  assign early_q1 = state_q == HS_A && early_q_q == 2'd0 &&
+      (low_ready_q || (low_valid_i && !low_taken_q) || low_soon_i);
   assign a_row_grant = grant_i && state_q == HS_A && !early_q1 && !early_q2;
   assign a_last_grant = a_row_grant && cycle_q == issue_cycles - 1'b1;
   assign b_start      = (state_q == HS_IDLE && start_i && start_op_i == CO_PRODUCT) ||
@@ -295,8 +306,9 @@ module pri_mont_half_seq
     end
     newton_last = step_q && iter_q == IterW'(NewtonSteps - 1);
     low_now     = low_valid_i ? low_i : low_q;
-    m_now       = m_ready_q ? m_q : (block_i & digit_mask);
+    m_now       = (m_ready_q || !block_valid_i) ? m_q : (block_i & digit_mask);
     m_available = m_ready_q || block_valid_i;
+    for (int unsigned k = 0; k < K; k++) m_digits_o[k] = m_now[DigitW*k+:DigitW];
   end
 
   // ===========================================================================
@@ -370,6 +382,7 @@ module pri_mont_half_seq
       ahead_q     <= '0;
       early_q_q   <= 2'd0;
       low_ready_q <= 1'b0;
+      low_taken_q <= 1'b0;
       m_ready_q   <= 1'b0;
       iter_q      <= '0;
       step_q      <= 1'b0;
@@ -383,6 +396,7 @@ module pri_mont_half_seq
         ahead_q     <= '0;
         early_q_q   <= 2'd0;
         low_ready_q <= 1'b0;
+        low_taken_q <= 1'b0;
         m_ready_q   <= 1'b0;
         iter_q      <= '0;
         step_q      <= 1'b0;
@@ -407,9 +421,10 @@ module pri_mont_half_seq
             ahead_q <= '0;
           end
         end
+        low_taken_q <= (state_q == HS_LOW || early_q1) && grant_i && low_late;
         if ((state_q == HS_LOW || early_q1) && grant_i) begin
           low_ready_q <= 1'b0;
-        end else if (low_valid_i) begin
+        end else if (low_valid_i && !low_taken_q) begin
           low_ready_q <= 1'b1;
         end
         if (early_q1 && grant_i) early_q_q <= TwoQ ? 2'd1 : 2'd2;
@@ -437,7 +452,10 @@ module pri_mont_half_seq
       newton_t_q <= '0;
     end else begin
       if (low_valid_i) low_q <= low_i;
-      if (block_valid_i && (state_q == HS_M_WAIT || state_q == HS_A)) m_q <= block_i & digit_mask;
+      // M that arrives after its first M*N row was granted is taken in HS_MN
+      if (block_valid_i && (state_q == HS_M_WAIT || state_q == HS_A || state_q == HS_MN)) begin
+        m_q <= block_i & digit_mask;
+      end
       if (state_q == HS_SEED && seed_done) newton_y_q <= seed_value;
       if (state_q == HS_NP_WAIT && newton_result) begin
         if (step_q) newton_y_q <= newton_value;
@@ -455,6 +473,7 @@ module pri_mont_half_seq
   always_comb begin
     request_o   = 1'b0;
     lock_o      = 1'b0;
+    late_o      = 1'b0;
     tag_o       = '0;
     factor_x_o  = low_now;
     factor_y_o  = nprime_q;
@@ -472,11 +491,13 @@ module pri_mont_half_seq
           tag_o.kind = IK_Q2;
         end else if (early_q1) begin
           request_o  = 1'b1;
+          late_o     = low_late;
           tag_o.kind = IK_Q1;
         end
       end
       HS_LOW: begin
-        request_o  = low_ready_q || low_valid_i;
+        request_o  = low_ready_q || (low_valid_i && !low_taken_q) || low_soon_i;
+        late_o     = low_late;
         tag_o.kind = IK_Q1;
       end
       HS_Q2: begin
@@ -485,11 +506,12 @@ module pri_mont_half_seq
         tag_o.kind = IK_Q2;
       end
       HS_M_WAIT, HS_MN: begin
-        request_o   = columns_ready && (state_q == HS_MN || m_available);
+        request_o   = columns_ready && (state_q == HS_MN || m_available || block_soon_i);
+        late_o      = state_q == HS_M_WAIT && !m_available;
         tag_o.kind  = IK_MN;
         tag_o.shift = last_block ? last_shift : 3'(K);
         for (int unsigned k = 0; k < K; k++) begin
-          digits_o[k] = (state_q == HS_MN) ? m_q[DigitW*k+:DigitW] : m_now[DigitW*k+:DigitW];
+          digits_o[k] = m_now[DigitW*k+:DigitW];
         end
         if (ahead_ok) begin
           request_o   = 1'b1;
@@ -498,6 +520,7 @@ module pri_mont_half_seq
           tag_o.first = 1'b0;
           tag_o.last  = (block_q + 1'b1 == blocks - 1'b1);
           tag_o.shift = '0;
+          late_o      = 1'b0;
           digits_o    = b_digits;
         end
       end
@@ -525,7 +548,8 @@ module pri_mont_half_seq
 
   assign words_o   = words_q;
   assign final_o   = (state_q == HS_OUT);
-  assign busy_o    = (state_q != HS_IDLE);
+  // A context takes its next start in the cycle of its done pulse
+  assign busy_o    = (state_q != HS_IDLE && state_q != HS_DONE);
   assign done_o    = (state_q == HS_DONE);
   assign state_o   = state_q;
   assign state_n_o = state_n_q;
@@ -539,6 +563,10 @@ module pri_mont_half_seq
   `PRI_ASSERT(SeqGrantRequested, !grant_i || request_o)
   `PRI_ASSERT(SeqWordsInRange,
               !start_i || (32'(start_words_i) >= 3 && 32'(start_words_i) <= MaxDigits))
+  // A row granted ahead of its late factor finds the factor in the next cycle
+  `PRI_ASSERT(SeqLateLow, !$past(grant_i && late_o && tag_o.kind == IK_Q1) || low_valid_i)
+  `PRI_ASSERT(SeqLateM, !$past(grant_i && late_o && tag_o.kind == IK_MN) || block_valid_i)
+  `PRI_ASSERT(SeqLateKind, !late_o || tag_o.kind == IK_Q1 || tag_o.kind == IK_MN)
   `PRI_ASSERT(SeqAheadNotLast, !ahead_grant || ahead_q != operand_cycles - 1'b1)
   // Words of a running operation only for the product just started
   `PRI_ASSERT(

@@ -313,7 +313,7 @@ class Harness {
     // Alternate which context may start first
     for (int k = 0; k < 2; ++k) {
       int c = (start_turn_ + k) % 2;
-      if (running_[c] || pending_[c].empty() || done_hold_[c]) continue;
+      if (running_[c] || pending_[c].empty()) continue;
       if (pending_[c].front().not_before > cycles_) continue;
       const Op& next = pending_[c].front();
       // Context 1 shares the files with a context 0 of at most a quarter of the words
@@ -392,7 +392,6 @@ class Harness {
   }
 
   void sample() {
-    done_hold_[0] = done_hold_[1] = false;
     if (dut_->state_o != static_cast<uint16_t>(~dut_->state_n_o)) {
       error("state copy mismatch%s%s");
     }
@@ -431,7 +430,6 @@ class Harness {
       Op& op = current_[c];
       op.done_cycle = cycles_;
       running_[c] = false;
-      done_hold_[c] = true;  // the context is busy until the cycle after done
       if (!beats_[c].empty()) error("done before every word was written%s%s");
       if (op.op == kOpProduct) {
         int rows = (op.s + kPorts - 1) / kPorts;
@@ -453,7 +451,6 @@ class Harness {
   std::deque<Beat> beats_[2];
   Op current_[2];
   bool running_[2] = {false, false};
-  bool done_hold_[2] = {false, false};
   int start_turn_ = 0;
   int load_turn_ = 0;
   int last_state_[2] = {0, 0};
@@ -605,6 +602,42 @@ Measure measure(Harness& h, Stimulus& st, int s, bool two, int offset) {
   return m;
 }
 
+// Chains of products on both contexts, each product started in the done cycle
+// of the one before, context 1 starting a fixed offset after context 0. The
+// figure is the mean distance between done pulses of one context.
+double measure_steps(Harness& h, Stimulus& st, int s, int steps, int offset) {
+  double refuse = h.refuse, stall = h.stall;
+  h.refuse = 0.0;
+  h.stall = 0.0;
+  Digits n0 = st.modulus(s);
+  Digits n1 = st.modulus(s);
+  h.queue(0, st.load(n0, "load"));
+  h.queue(1, st.load(n1, "load"));
+  h.run_all();
+  uint64_t now = h.cycles() + 2;
+  for (int k = 0; k < steps; ++k) {
+    Op p0 = st.product(n0, st.below(n0), st.below(n0), "step");
+    Op p1 = st.product(n1, st.below(n1), st.below(n1), "step");
+    if (k == 0) {
+      p0.not_before = now;
+      p1.not_before = now + offset;
+    }
+    h.queue(0, p0);
+    h.queue(1, p1);
+  }
+  h.run_all();
+  double period = 0.0;
+  for (int c = 0; c < 2; ++c) {
+    const auto& done = h.finished[c];
+    uint64_t last = done.back().done_cycle;
+    uint64_t first = done[done.size() - steps].done_cycle;
+    period = std::max(period, static_cast<double>(last - first) / (steps - 1));
+  }
+  h.refuse = refuse;
+  h.stall = stall;
+  return period;
+}
+
 double block_period(const std::vector<uint64_t>& entries) {
   if (entries.size() < 2) return 0.0;
   return static_cast<double>(entries.back() - entries.front()) /
@@ -736,12 +769,13 @@ int main(int argc, char** argv) {
 
   // Figures first, with no refusal and no stall
   if (kDigitW == 64) {
-    for (int s : {4, 16}) {
+    for (int s : {4, 8, 16, 32}) {
       Measure one = measure(h, st, s, false, 0);
       Measure again = measure(h, st, s, false, 0);
-      std::printf("s=%d one context: N' %llu cycles, product %llu cycles\n", s,
-                  static_cast<unsigned long long>(one.load),
-                  static_cast<unsigned long long>(one.first));
+      std::printf("s=%d one context: N' %llu cycles, product %llu cycles, start to last select %llu\n",
+                  s, static_cast<unsigned long long>(one.load),
+                  static_cast<unsigned long long>(one.first),
+                  static_cast<unsigned long long>(one.first - 1));
       if (one.first != again.first) {
         h.error("product cycles vary with operand values at s=%s%s", std::to_string(s));
       }
@@ -749,6 +783,8 @@ int main(int argc, char** argv) {
         std::printf("s=%d quotient loop (block period, one context): %.1f cycles\n", s,
                     block_period(h.low_entries[0]));
       }
+      // Context 1 takes s of 16 or less
+      if (s > kContextOneMax) continue;
       Measure two = measure(h, st, s, true, 1);
       Measure two_again = measure(h, st, s, true, 1);
       std::printf("s=%d two contexts, starts one cycle apart: %llu and %llu cycles, both done in "
@@ -764,6 +800,10 @@ int main(int argc, char** argv) {
         h.error("two-context cycles vary with operand values at s=%s%s", std::to_string(s));
       }
     }
+    double step = measure_steps(h, st, 16, 16, 75);
+    std::printf("s=16 chained steps on both contexts, context 1 started 75 cycles later: %.1f "
+                "cycles a step\n",
+                step);
     Measure wide = measure(h, st, 64, false, 0);
     std::printf("s=64 one context: N' %llu cycles, product %llu cycles\n",
                 static_cast<unsigned long long>(wide.load),
