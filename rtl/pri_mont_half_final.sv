@@ -47,8 +47,30 @@ module pri_mont_half_final
   // The carry in and the outcome bits add to less than 2^(CarryW+2), so they
   // reach at most one bit above the low LowW bits of a word
   localparam int unsigned LowW = CarryW + 1;
-  localparam int unsigned HalfW = DigitW / 2;
-  localparam int unsigned HighW = DigitW - HalfW;
+  localparam int unsigned ChunkW = (DigitW % 16 == 0) ? 16 : DigitW;
+  localparam int unsigned Chunks = DigitW / ChunkW;
+
+  // a + b + low in chunks: every chunk is added with a carry in of zero, one
+  // and two beside the others, and the carries select from chunk to chunk,
+  // so no carry chain is longer than a chunk
+  function automatic logic [DigitW+1:0] chunked_sum(logic [DigitW-1:0] a, logic [DigitW-1:0] b,
+                                                    logic [LowW:0] low);
+    logic [DigitW+1:0] sum;
+    logic [       1:0] carry;
+    sum   = '0;
+    carry = '0;
+    for (int unsigned c = 0; c < Chunks; c++) begin
+      logic [ChunkW+1:0] part[3];
+      for (int unsigned k = 0; k < 3; k++) begin
+        part[k] = {2'b0, a[ChunkW*c+:ChunkW]} + {2'b0, b[ChunkW*c+:ChunkW]} + (ChunkW + 2)'(k) +
+            ((c == 0) ? (ChunkW + 2)'(low) : '0);
+      end
+      sum[ChunkW*c+:ChunkW] = part[(carry>2'd2)?2'd2 : carry][ChunkW-1:0];
+      carry                 = part[(carry>2'd2)?2'd2 : carry][ChunkW+1:ChunkW];
+    end
+    sum[DigitW+:2] = carry;
+    return sum;
+  endfunction
 
   function automatic logic [EntryW-1:0] entry_of(logic context_id, logic [6:0] index);
     return EntryW'((context_id ? EntryBase1 : 0) + 32'(index) / Groups);
@@ -150,22 +172,9 @@ module pri_mont_half_final
           logic [     DigitW+1:0] word_n;
           logic [DigitW+1-LowW:0] upper_n_up;
           logic [  DigitW-LowW:0] upper_up;
-          logic [      HalfW+1:0] low_n;
-          logic [      HalfW+1:0] low_n_up;
-          logic [      HighW+1:0] high_n     [3];
-          // W + ~N is split at half a word: the upper half is added with a
-          // carry of zero, one and two, and the carry of each lower-half sum
-          // selects, so no carry chain spans the word.
-          low_n = {2'b0, retire_word_i[j][HalfW-1:0]} + {2'b0, ~modulus[j][HalfW-1:0]};
-          low_n_up = {2'b0, retire_word_i[j][HalfW-1:0]} + {2'b0, ~modulus[j][HalfW-1:0]} +
-              ((HalfW + 2)'(1) << LowW);
-          for (int unsigned k = 0; k < 3; k++) begin
-            high_n[k] = {2'b0, retire_word_i[j][DigitW-1:HalfW]} +
-                {2'b0, ~modulus[j][DigitW-1:HalfW]} + (HighW + 2)'(k);
-          end
-          word_n = {high_n[low_n[HalfW+1:HalfW]], low_n[HalfW-1:0]};
-          upper_n_up = (DigitW + 2 - LowW)'({high_n[low_n_up[HalfW+1:HalfW]],
-                                             low_n_up[HalfW-1:0]} >> LowW);
+          word_n = chunked_sum(retire_word_i[j], ~modulus[j], '0);
+          upper_n_up = (DigitW + 2 - LowW)
+              '(chunked_sum(retire_word_i[j], ~modulus[j], (LowW + 1)'(1) << LowW) >> LowW);
           upper_up = {1'b0, retire_word_i[j][DigitW-1:LowW]} + 1'b1;
           for (int unsigned c = 0; c < 2; c++) begin
             logic [  LowW:0] low;
