@@ -114,7 +114,6 @@ module pri_mont_half_seq
   logic [BlockIdxW-1:0] block_q;
   logic [   CycleW-1:0] cycle_q;
   logic [   CycleW-1:0] pass_cycles;
-  logic [BlockIdxW-1:0] blocks;
   logic                 last_block;
   logic [          2:0] last_shift;
   logic [   CycleW-1:0] operand_cycles;
@@ -124,12 +123,41 @@ module pri_mont_half_seq
   // A pass issues its operand cycles only, and the accumulator retires its
   // top columns on its own tail adders, except in the M*N pass of the last
   // block, whose columns feed the final subtraction in order.
+  // The counts of a size are registered at the start, to keep their adds off
+  // the request and issue paths
+  logic [   CycleW-1:0] pass_cycles_q;
+  logic [   CycleW-1:0] operand_cycles_q;
+  logic [BlockIdxW-1:0] last_index_q;
+  logic [          2:0] last_shift_q;
+
+  function automatic logic [BlockIdxW-1:0] blocks_of(logic [WordsW-1:0] size);
+    return BlockIdxW'((32'(size) + K - 1) / K);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_cycles_q    <= '0;
+      operand_cycles_q <= '0;
+      last_index_q     <= '0;
+      last_shift_q     <= '0;
+    end else if (wipe_i) begin
+      pass_cycles_q    <= '0;
+      operand_cycles_q <= '0;
+      last_index_q     <= '0;
+      last_shift_q     <= '0;
+    end else if (state_q == HS_IDLE && start_i) begin
+      pass_cycles_q    <= CycleW'((32'(start_words_i) + K + Groups) / Groups);
+      operand_cycles_q <= CycleW'((32'(start_words_i) + Groups - 1) / Groups);
+      last_index_q     <= blocks_of(start_words_i) - 1'b1;
+      last_shift_q     <= 3'(32'(start_words_i) - K * (32'(blocks_of(start_words_i)) - 1));
+    end
+  end
+
   always_comb begin
-    pass_cycles    = CycleW'((32'(words_q) + K + Groups) / Groups);
-    operand_cycles = CycleW'((32'(words_q) + Groups - 1) / Groups);
-    blocks         = BlockIdxW'((32'(words_q) + K - 1) / K);
-    last_block     = (block_q == blocks - 1'b1);
-    last_shift     = 3'(32'(words_q) - K * (32'(blocks) - 1));
+    pass_cycles    = pass_cycles_q;
+    operand_cycles = operand_cycles_q;
+    last_block     = (block_q == last_index_q);
+    last_shift     = last_shift_q;
     tail_apart     = (state_q == HS_A) || !last_block;
     issue_cycles   = tail_apart ? operand_cycles : pass_cycles;
   end
@@ -518,7 +546,7 @@ module pri_mont_half_seq
           tag_o.kind  = IK_A;
           tag_o.cycle = ahead_q;
           tag_o.first = 1'b0;
-          tag_o.last  = (block_q + 1'b1 == blocks - 1'b1);
+          tag_o.last  = (block_q + 1'b1 == last_index_q);
           tag_o.shift = '0;
           late_o      = 1'b0;
           digits_o    = b_digits;
@@ -548,8 +576,7 @@ module pri_mont_half_seq
 
   assign words_o   = words_q;
   assign final_o   = (state_q == HS_OUT);
-  // A context takes its next start in the cycle of its done pulse
-  assign busy_o    = (state_q != HS_IDLE && state_q != HS_DONE);
+  assign busy_o    = (state_q != HS_IDLE);
   assign done_o    = (state_q == HS_DONE);
   assign state_o   = state_q;
   assign state_n_o = state_n_q;

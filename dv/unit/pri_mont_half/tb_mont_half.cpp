@@ -292,6 +292,7 @@ class Harness {
 
   uint64_t wipe_cycles = 0;
   std::vector<Op> finished[2];
+  bool done_hold_[2] = {false, false};
 
  private:
   double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_); }
@@ -313,7 +314,7 @@ class Harness {
     // Alternate which context may start first
     for (int k = 0; k < 2; ++k) {
       int c = (start_turn_ + k) % 2;
-      if (running_[c] || pending_[c].empty()) continue;
+      if (running_[c] || pending_[c].empty() || done_hold_[c]) continue;
       if (pending_[c].front().not_before > cycles_) continue;
       const Op& next = pending_[c].front();
       // Context 1 shares the files with a context 0 of at most a quarter of the words
@@ -392,6 +393,7 @@ class Harness {
   }
 
   void sample() {
+    done_hold_[0] = done_hold_[1] = false;
     if (dut_->state_o != static_cast<uint16_t>(~dut_->state_n_o)) {
       error("state copy mismatch%s%s");
     }
@@ -430,6 +432,7 @@ class Harness {
       Op& op = current_[c];
       op.done_cycle = cycles_;
       running_[c] = false;
+      done_hold_[c] = true;  // the context is busy until the cycle after done
       if (!beats_[c].empty()) error("done before every word was written%s%s");
       if (op.op == kOpProduct) {
         int rows = (op.s + kPorts - 1) / kPorts;
