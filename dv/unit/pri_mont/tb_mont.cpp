@@ -12,6 +12,8 @@
 #include <cstdlib>
 #include <cstring>
 #include <deque>
+#include <functional>
+#include <map>
 #include <memory>
 #include <random>
 #include <set>
@@ -41,6 +43,7 @@ constexpr uint64_t kWipeCycles = 32;
 constexpr uint64_t kFaultWindow = 4;  // fault_o may follow the accepting edge by this much
 constexpr uint64_t kIdleDelay = 8;
 constexpr int kSlotOwner = 0x4b;
+constexpr int kOpmemParity = 0x42;
 constexpr int kMaxReports = 30;
 
 // Operand-memory layout, one block of regions per slot
@@ -49,6 +52,12 @@ constexpr int kRegionWords = 64;
 enum Region { kRegionN = 0, kRegionA = 1, kRegionB = 2, kRegionC = 3, kRegionDest = 4, kRegionSpare = 5 };
 
 enum Op { kModLoad = 0, kMul = 1, kPair = 2, kClear = 3 };
+
+// Producers of chained results: the four slots and the ALU
+constexpr int kAlu = 4;
+constexpr int kProducers = 5;
+constexpr int kSeqCount = 16;
+constexpr int kAluWords = 16;  // largest chained ALU result
 enum Owner { kOwnMexp = 0, kOwnEcc = 1 };
 
 using Words = std::vector<uint64_t>;
@@ -302,6 +311,17 @@ class OperandMemory {
 // Commands and expectations
 // =============================================================================
 
+// Name of a result in a store: issuing owner, producer and sequence number
+struct Tag {
+  int owner = kOwnMexp;
+  int producer = 0;
+  int seq = 0;
+  bool operator==(const Tag& other) const {
+    return owner == other.owner && producer == other.producer && seq == other.seq;
+  }
+};
+
+// A chained source names two candidate producers and picks one
 struct Command {
   int op = kMul;
   int owner = kOwnMexp;
@@ -313,7 +333,18 @@ struct Command {
   int half[3] = {0, 0, 0};
   int src[3] = {0, 0, 0};
   int dest[2] = {0, 0};
+  bool chained[3] = {false, false, false};
+  Tag candidate[3][2];
+  int pick[3] = {0, 0, 0};
+  int seq = -1;  // the harness picks a free one
 };
+
+int encode(const Tag& tag) { return (tag.owner & 1) << 7 | (tag.producer & 7) << 4 | (tag.seq & 0xf); }
+Tag decode(unsigned bits) {
+  return {static_cast<int>(bits >> 7 & 1), static_cast<int>(bits >> 4 & 7), static_cast<int>(bits & 0xf)};
+}
+
+Tag picked(const Command& cmd, int index) { return cmd.candidate[index][cmd.pick[index] & 1]; }
 
 const char* op_name(int op) {
   static const char* const names[] = {"MOD_LOAD", "MUL", "PAIR", "CLEAR"};
@@ -327,8 +358,19 @@ std::string describe(const Command& cmd) {
   std::string out = text;
   int sources = cmd.op == kPair ? 3 : (cmd.op == kMul ? 2 : (cmd.op == kModLoad ? 1 : 0));
   for (int i = 0; i < sources; ++i) {
-    std::snprintf(text, sizeof text, " %c=%s%03x", "abc"[i], cmd.forward[i] ? (cmd.half[i] ? "h1:" : "h0:") : "",
-                  cmd.src[i]);
+    if (cmd.chained[i] && cmd.op != kModLoad) {
+      const Tag& t0 = cmd.candidate[i][0];
+      const Tag& t1 = cmd.candidate[i][1];
+      std::snprintf(text, sizeof text, " %c=chain(%d:%d.%d|%d:%d.%d pick %d)", "abc"[i], t0.owner,
+                    t0.producer, t0.seq, t1.owner, t1.producer, t1.seq, cmd.pick[i]);
+    } else {
+      std::snprintf(text, sizeof text, " %c=%s%03x", "abc"[i],
+                    cmd.forward[i] ? (cmd.half[i] ? "h1:" : "h0:") : "", cmd.src[i]);
+    }
+    out += text;
+  }
+  if (cmd.op == kMul || cmd.op == kPair) {
+    std::snprintf(text, sizeof text, " seq %d", cmd.seq);
     out += text;
   }
   if (cmd.op == kMul || cmd.op == kPair) {
@@ -352,9 +394,48 @@ struct SlotModel {
 // Last result written back on a half, with its tag
 struct Buffer {
   bool valid = false;
+  int slot = -1;
   int tag = -1;
   Words value;
 };
+
+// Last result selected by a producer, with its tag
+struct Stored {
+  bool valid = false;
+  Tag tag;
+  Words value;
+};
+
+// The ALU's side of the chain as the array sees it: four stored entries with
+// their words, and the tags of its running and waiting commands
+struct AluRead {
+  uint64_t cycle;
+  int port;
+  int slot;
+  int row;
+  bool at_last;  // checked only in the cycle of the slot's last select
+};
+
+struct AluModel {
+  std::array<Stored, 4> stored;
+  bool running = false;
+  Tag running_tag;
+  Words running_value;
+  uint64_t select_at = 0;
+  bool waiting = false;
+  Tag waiting_tag;
+  Words waiting_value;
+  std::array<int, 4> bad_parity{-1, -1, -1, -1};  // word of an entry given the wrong parity
+  std::deque<AluRead> reads;
+  int rows_read = 0;
+  int rows_served = 0;
+};
+
+int alu_entry(const Tag& tag) { return (tag.owner & 1) << 1 | (tag.seq & 1); }
+
+uint64_t wide_word(const uint32_t* data, int index) {
+  return static_cast<uint64_t>(data[2 * index]) | static_cast<uint64_t>(data[2 * index + 1]) << 32;
+}
 
 // One slot's share of an accepted command
 struct Task {
@@ -364,6 +445,20 @@ struct Task {
   Words expected;
   Words modulus;
   std::vector<char> written;
+  std::vector<std::pair<int, int>> reads;  // operand-memory sources, address and words
+  Tag result;
+  std::vector<Tag> copies;        // candidates of its chained sources
+  std::vector<uint64_t> waits_for;  // tasks whose results its candidates name
+  uint64_t id = 0;
+  bool chained_pair = false;
+  bool optional = false;  // may write back in full or not at all
+  bool expect_drop = false;  // dropped while it waits, by a deliberate fault
+  bool shadow = false;       // the place a MOD_LOAD takes on the context it unloads
+  int slot = 0;
+  bool started = false;
+  uint64_t start_cycle = 0;
+  bool selected = false;
+  uint64_t select_cycle = 0;
   uint64_t accepted = 0;
   std::string what;
 };
@@ -376,9 +471,16 @@ struct Prepared {
   std::array<Task, kSlots> tasks;
 };
 
+struct ExpectedFault {
+  uint64_t deadline;
+  std::string what;
+  int drop_slot;  // slot whose waiting command the fault drops
+  int status;
+};
+
 struct Event {
   uint64_t cycle;
-  int kind;  // 0 accept, 1 done, 2 fault
+  int kind;  // 0 accept, 1 done, 2 fault, 3 last select
   int value;
 };
 
@@ -413,6 +515,7 @@ class Harness {
   uint64_t cycle() const { return cycle_; }
   int errors() const { return errors_; }
   int products() const { return products_; }
+  int waited() const { return waited_; }  // commands accepted behind a product on their slot
   const SlotModel& slot(int k) const { return slot_[k]; }
   const Buffer& buffer(int half) const { return buffer_[half]; }
   int owner(int slot) const { return (owner_map_ >> slot) & 1; }
@@ -421,6 +524,14 @@ class Harness {
   void set_refusal(double rate, uint64_t seed) { memory_.set_refusal(rate, seed); }
   void set_refusal(double rate) { memory_.set_refusal(rate, rng_()); }
   void set_log(bool log) { log_ = log; }
+  bool log() const { return log_; }
+
+  // Banks requested and their direction, one entry a cycle
+  void record_requests(bool on) {
+    recording_ = on;
+    if (on) requests_.clear();
+  }
+  const std::vector<uint8_t>& requests() const { return requests_; }
 
   void begin_group(const std::string& name) {
     group_ = name;
@@ -490,10 +601,13 @@ class Harness {
   void set_owner_map(unsigned map) {
     if ((map & 0xf) != owner_map_) {
       for (auto& slot : slot_) slot.loaded = false;
+      for (auto& stored : store_) stored = Stored{};
     }
     owner_map_ = map & 0xf;
     dut_->owner_map_i = owner_map_;
   }
+
+  bool stored_shown(int k) const { return (dut_->stored_valid_o >> k) & 1; }
 
   void set_halt(bool halt) {
     if (halt && !halt_) {
@@ -502,6 +616,7 @@ class Harness {
       halt_idle_ = false;
     } else if (!halt && halt_) {
       halt_ = false;
+      stale_reads_.clear();
       for (int k = 0; k < kSlots; ++k) busy_free_from_[k] = cycle_ + 1;
     }
     dut_->halt_i = halt;
@@ -555,6 +670,7 @@ class Harness {
           drop("unloads slot " + std::to_string(sibling) + " of the other owner");
         }
       }
+      if (cmd.chained[0]) drop("MOD_LOAD with a chained modulus");
       if (p.fault) return p;
       check_aligned(cmd.src[0], s, "modulus");
       Words n = read_golden(cmd.src[0], s);
@@ -562,7 +678,9 @@ class Harness {
       for (int k : p.slots) {
         Task& t = p.tasks[k];
         t.active = true;
+        t.slot = k;
         t.modulus = n;
+        t.reads = {{cmd.src[0], s}};
         t.what = describe(cmd);
       }
       return p;
@@ -580,24 +698,57 @@ class Harness {
     }
     if (p.fault) return p;
 
-    Words a = source(cmd, 0, s), b = source(cmd, 1, s);
+    // Both candidates of a chained source must be held or coming, and the
+    // picked one gives the operand
+    Words value[3];
+    std::vector<uint64_t> waits;
+    int sources = cmd.op == kPair ? 3 : 2;
+    for (int i = 0; i < sources; ++i) {
+      if (!cmd.chained[i]) {
+        value[i] = source(cmd, i, s);
+        continue;
+      }
+      if (cmd.forward[i]) drop(std::string("source ") + "abc"[i] + " both chained and forwarded");
+      for (int c = 0; c < 2; ++c) {
+        std::string why = classify(cmd.candidate[i][c], cmd.owner, s, waits);
+        if (!why.empty()) drop(std::string("source ") + "abc"[i] + " candidate " + std::to_string(c) + ": " + why);
+      }
+      if (!p.fault && !lookup(picked(cmd, i), s, value[i])) fatal("testbench: picked candidate not found");
+    }
+    if (p.fault) return p;
+
+    const Words& a = value[0];
     for (size_t i = 0; i < p.slots.size(); ++i) {
       int k = p.slots[i];
-      Words other = i == 0 ? b : source(cmd, 2, s);
+      const Words& other = value[i == 0 ? 1 : 2];
       const Words& n = slot_[k].modulus;
       if (!product_fits(a, other, n)) fatal("testbench: product precondition broken");
       Task& t = p.tasks[k];
       t.active = true;
+      t.slot = k;
       t.product = true;
       t.dest = cmd.dest[i];
       t.modulus = n;
       t.expected = mont_ref(a, other, n);
       t.written.assign(s, 0);
+      for (int j : {0, i == 0 ? 1 : 2}) {
+        if (cmd.chained[j]) {
+          t.copies.push_back(cmd.candidate[j][0]);
+          t.copies.push_back(cmd.candidate[j][1]);
+        } else {
+          t.reads.push_back({cmd.src[j], s});
+        }
+      }
+      t.result = {cmd.owner, k, cmd.seq};
+      t.waits_for = waits;
+      t.chained_pair = cmd.op == kPair;
       t.what = describe(cmd) + (cmd.op == kPair ? (i == 0 ? " half 0" : " half 1") : "");
       check_aligned(t.dest, s, "destination");
-      for (const auto& q : pending_) {
-        if (q.product && overlaps(t.dest, q.dest, s, static_cast<int>(q.expected.size()))) {
-          fatal("testbench: destination overlaps one in flight");
+      for (const auto& queue : queue_) {
+        for (const auto& q : queue) {
+          if (q.product && overlaps(t.dest, q.dest, s, static_cast<int>(q.expected.size()))) {
+            fatal("testbench: destination overlaps one in flight");
+          }
         }
       }
     }
@@ -612,7 +763,9 @@ class Harness {
   // ===========================================================================
 
   // Offer a command and clock until it is accepted; returns the accepting cycle
-  uint64_t issue(const Command& cmd, bool expect_fault = false) {
+  uint64_t issue(const Command& given, bool expect_fault = false) {
+    Command cmd = given;
+    if ((cmd.op == kMul || cmd.op == kPair) && cmd.seq < 0) cmd.seq = fresh_seq(cmd.owner, named_slots(cmd));
     drive(cmd);
     offered_ = &cmd;
     uint64_t start = cycle_;
@@ -633,6 +786,51 @@ class Harness {
     return accept_cycle_;
   }
 
+  // A command waiting on the slot is dropped, with a fault, within the given
+  // cycles
+  void expect_waiting_fault(int slot, uint64_t within) {
+    Task* w = unstarted(slot);
+    if (w == nullptr) fatal("testbench: no command waits on slot %d", slot);
+    w->expect_drop = true;
+    faults_expected_.push_back({cycle_ + within, w->what + " (waits for a result that cannot come)", slot,
+                                kSlotOwner});
+  }
+
+  // A fault that does not drop a command, such as bad parity in a store copy
+  void expect_fault_status(int status, uint64_t within, const std::string& what) {
+    faults_expected_.push_back({cycle_ + within, what, -1, status});
+  }
+
+  static std::vector<int> named_slots(const Command& cmd) {
+    if (cmd.op == kClear) return {};
+    if (cmd.op == kPair || (cmd.op == kModLoad && cmd.both_halves)) {
+      return {context_of(cmd.slot), 2 + context_of(cmd.slot)};
+    }
+    return {cmd.slot};
+  }
+
+  // The owner's next sequence number that no result stored, running or
+  // waiting on the command's slots carries
+  int fresh_seq(int owner, const std::vector<int>& slots) {
+    int& counter = seq_counter_[owner & 1];
+    for (int tries = 0; tries < kSeqCount; ++tries) {
+      counter = (counter + 1) % kSeqCount;
+      if (!seq_live(counter, slots)) return counter;
+    }
+    fatal("testbench: every sequence number is live");
+  }
+
+  bool seq_live(int seq, const std::vector<int>& slots) const {
+    for (int k : slots) {
+      if (seen_tag_[k] >= 0 && (seen_tag_[k] & 0xf) == seq) return true;
+      if (store_[k].valid && store_[k].tag.seq == seq) return true;
+      for (const auto& t : queue_[k]) {
+        if (t.product && t.result.seq == seq) return true;
+      }
+    }
+    return false;
+  }
+
   // Offer a command for a number of cycles in which it must not be accepted
   void offer_refused(const Command& cmd, int cycles) {
     drive(cmd);
@@ -646,22 +844,64 @@ class Harness {
 
   // Free, and past the cycle after its last done pulse
   bool slot_free(int k) const {
-    return !pending_[k].active && !((dut_->slot_busy_o >> k) & 1) && !wipe_running() &&
+    return queue_[k].empty() && !((dut_->slot_busy_o >> k) & 1) && !wipe_running() &&
            cycle_ > done_cycle_[k] + 1;
   }
 
   bool wipe_running() const { return clear_pending_ || halt_; }
 
-  bool slot_pending(int k) const { return pending_[k].active; }
+  bool slot_pending(int k) const { return !queue_[k].empty(); }
+  size_t queued(int k) const { return queue_[k].size(); }
+
+  // A slot takes a command behind the one it runs
+  bool place_free(int k) const {
+    return queue_[k].size() < 2 && !wipe_running() && store_safe(k);
+  }
+
+  // An aligned place of s words outside the moduli, every source and
+  // destination in flight and the places already handed out for the next
+  // command
+  int free_place(int s) {
+    int span = (s + kBanks - 1) / kBanks * kBanks;
+    for (int tries = 0; tries < kMemWords / kBanks; ++tries) {
+      int addr = place_cursor_;
+      place_cursor_ = (place_cursor_ + span) % kMemWords;
+      if (addr + span > kMemWords) continue;
+      if (addr % kSlotSpan < kRegionWords) continue;
+      if (addr / kSlotSpan != (addr + span - 1) / kSlotSpan &&
+          (addr + span - 1) % kSlotSpan < kRegionWords) {
+        continue;
+      }
+      bool clash = false;
+      for (auto [base, words] : held_) clash = clash || overlaps(addr, base, span, words);
+      for (const auto& t : draining_) clash = clash || overlaps(addr, t.dest, span, static_cast<int>(t.expected.size()));
+      for (const auto& queue : queue_) {
+        for (const auto& t : queue) {
+          if (t.product) clash = clash || overlaps(addr, t.dest, span, static_cast<int>(t.expected.size()));
+          for (auto [base, words] : t.reads) clash = clash || overlaps(addr, base, span, words);
+        }
+      }
+      if (clash) continue;
+      held_.push_back({addr, span});
+      return addr;
+    }
+    fatal("testbench: no free place of %d words", s);
+  }
+  void release_places() { held_.clear(); }
 
   bool half_quiet(int half) const {
-    return !pending_[2 * half].active && !pending_[2 * half + 1].active;
+    return queue_[2 * half].empty() && queue_[2 * half + 1].empty();
   }
 
   bool in_flight_window(int addr) const {
-    for (const auto& t : pending_) {
-      if (!t.product) continue;
+    for (const auto& t : draining_) {
       if ((addr - t.dest + kMemWords) % kMemWords < static_cast<int>(t.expected.size())) return true;
+    }
+    for (const auto& queue : queue_) {
+      for (const auto& t : queue) {
+        if (!t.product) continue;
+        if ((addr - t.dest + kMemWords) % kMemWords < static_cast<int>(t.expected.size())) return true;
+      }
     }
     return false;
   }
@@ -697,8 +937,8 @@ class Harness {
   }
 
   bool any_pending() const {
-    for (const auto& t : pending_) {
-      if (t.active) return true;
+    for (const auto& queue : queue_) {
+      if (!queue.empty()) return true;
     }
     return false;
   }
@@ -739,7 +979,10 @@ class Harness {
     }
     dut_->rsp_valid_i = rvalid;
     dut_->gnt_i = 0;
+    bool alu_select = drive_alu();
     dut_->eval();
+    if (serve_alu_rows(alu_select)) dut_->eval();
+    check_alu_rows();
 
     // Grants in the request cycle
     unsigned req_valid = dut_->req_valid_o, req_write = dut_->req_write_o;
@@ -749,11 +992,15 @@ class Harness {
       if (!((req_valid >> b) & 1)) continue;
       int addr = static_cast<int>((req_addr >> (kAddrBits * b)) & (kMemWords - 1));
       if (!OperandMemory::bank_ok(b, addr)) error("bank %d requested address %03x", b, addr);
+      if (!((req_write >> b) & 1) && dut_->rst_ni && !readable(addr)) {
+        error("read of %03x outside every source of a command in flight", addr);
+      }
       if (memory_.refuse()) continue;
       gnt |= 1u << b;
     }
     dut_->gnt_i = gnt;
     dut_->eval();
+    if (recording_) requests_.push_back(static_cast<uint8_t>((req_valid & 0xf) | (req_write & 0xf) << 4));
     if (dut_->req_valid_o != req_valid || dut_->req_addr_o != req_addr ||
         dut_->req_write_o != req_write) {
       error("operand-memory request changed with the grant in the same cycle");
@@ -766,7 +1013,13 @@ class Harness {
       if ((req_write >> b) & 1) {
         uint64_t value = static_cast<uint64_t>(dut_->req_wdata_o[2 * b]) |
                          (static_cast<uint64_t>(dut_->req_wdata_o[2 * b + 1]) << 32);
-        if (dut_->rst_ni) check_write(addr, value);
+        if (dut_->rst_ni) {
+          check_write(addr, value);
+          if (((dut_->req_wparity_o >> b) & 1) != static_cast<unsigned>(__builtin_parityll(value))) {
+            error("write of %016llx to %03x carries parity %u", static_cast<unsigned long long>(value), addr,
+                  (dut_->req_wparity_o >> b) & 1);
+          }
+        }
         memory_.grant_write(addr, value);
         ++writes_;
       } else {
@@ -784,8 +1037,154 @@ class Harness {
     dut_->clk_i = 1;
     dut_->eval();
     memory_.advance();
+    if (alu_select) {
+      alu_.stored[alu_entry(alu_.running_tag)] = {true, alu_.running_tag, alu_.running_value};
+      alu_.running = false;
+    }
     ++cycle_;
   }
+
+  // ===========================================================================
+  // The ALU side of the chain
+  // ===========================================================================
+
+  // The ALU's result in flight: announced as running now, selected after the
+  // given cycles
+  void alu_run(const Tag& tag, const Words& value, int cycles) {
+    if (alu_.running) fatal("testbench: the ALU model already runs a command");
+    alu_.running = true;
+    alu_.running_tag = tag;
+    alu_.running_value = value;
+    alu_.select_at = cycle_ + cycles;
+  }
+
+  bool alu_busy() const { return alu_.running; }
+
+  void alu_bad_parity(int entry, int word) { alu_.bad_parity[entry] = word; }
+
+  // Rows of a slot's store read through an ALU port, one a cycle from the
+  // next cycle on
+  void alu_read(int port, int slot, int rows) {
+    for (int row = 0; row < rows; ++row) alu_.reads.push_back({cycle_ + 1 + row, port, slot, row, false});
+  }
+
+  // A row asked every cycle until the slot selects the last row of its
+  // running product, and checked in that cycle, when the store writes it
+  // through
+  void alu_read_at_last(int port, int slot, int row) { alu_.reads.push_back({cycle_ + 1, port, slot, row, true}); }
+
+  int alu_rows_checked() const { return alu_.rows_read; }
+  int alu_rows_served() const { return alu_.rows_served; }
+  void expect_alu_rows(bool on) { alu_rows_expected_ = on; }
+
+ private:
+  // Status of the ALU and its row requests into the array's stores
+  bool drive_alu() {
+    bool select = alu_.running && cycle_ >= alu_.select_at;
+    dut_->malu_last_i = select;
+    dut_->malu_last_tag_i = select ? encode(alu_.running_tag) : 0;
+    unsigned valid = 0;
+    uint32_t tags = 0;
+    for (int e = 0; e < 4; ++e) {
+      if (!alu_.stored[e].valid) continue;
+      valid |= 1u << e;
+      tags |= static_cast<uint32_t>(encode(alu_.stored[e].tag)) << (8 * e);
+    }
+    dut_->malu_stored_valid_i = valid;
+    dut_->malu_stored_tag_i = tags;
+    dut_->malu_running_valid_i = alu_.running;
+    dut_->malu_running_tag_i = alu_.running ? encode(alu_.running_tag) : 0;
+    dut_->malu_waiting_valid_i = 0;
+    dut_->malu_waiting_tag_i = 0;
+
+    unsigned read_valid = 0, read_store = 0, read_row = 0;
+    for (const auto& read : alu_.reads) {
+      if (read.cycle != cycle_) continue;
+      read_valid |= 1u << read.port;
+      read_store |= static_cast<unsigned>(read.slot) << (2 * read.port);
+      read_row |= static_cast<unsigned>(read.row) << (4 * read.port);
+    }
+    dut_->alu_read_valid_i = read_valid;
+    dut_->alu_read_store_i = read_store;
+    dut_->alu_read_row_i = read_row;
+    return select;
+  }
+
+  // A row of the ALU's entries, answered in the cycle of the request. A row
+  // of the result selected in this cycle is written through.
+  bool serve_alu_rows(bool select) {
+    if (!dut_->malu_read_valid_o) return false;
+    int entry = static_cast<int>(dut_->malu_read_store_o & 3);
+    int row = static_cast<int>(dut_->malu_read_row_o & 0xf);
+    const Words* value = nullptr;
+    if (alu_.stored[entry].valid) value = &alu_.stored[entry].value;
+    if (select && alu_entry(alu_.running_tag) == entry) value = &alu_.running_value;
+    if (value == nullptr) {
+      error("malu_read_o asks row %d of ALU entry %d, which holds no result", row, entry);
+      return false;
+    }
+    ++alu_.rows_served;
+    unsigned parities = 0;
+    for (int b = 0; b < kBanks; ++b) {
+      int index = kBanks * row + b;
+      uint64_t word = index < static_cast<int>(value->size()) ? (*value)[index] : 0;
+      unsigned parity = static_cast<unsigned>(__builtin_parityll(word));
+      if (alu_.bad_parity[entry] == index) parity ^= 1;
+      parities |= parity << b;
+      dut_->malu_row_data_i[2 * b] = static_cast<uint32_t>(word);
+      dut_->malu_row_data_i[2 * b + 1] = static_cast<uint32_t>(word >> 32);
+    }
+    dut_->malu_row_parity_i = parities;
+    return true;
+  }
+
+  // Rows of the array's stores on alu_row_o, in the cycle of the request
+  void check_alu_rows() {
+    unsigned last = dut_->last_o;
+    alu_.reads.erase(std::remove_if(alu_.reads.begin(), alu_.reads.end(),
+                                    [this](const AluRead& read) { return read.cycle < cycle_; }),
+                     alu_.reads.end());
+    std::vector<AluRead> again;
+    for (const auto& read : alu_.reads) {
+      if (read.cycle != cycle_) continue;
+      const Words* value = nullptr;
+      if (read.at_last) {
+        if (!((last >> read.slot) & 1)) {
+          again.push_back({cycle_ + 1, read.port, read.slot, read.row, true});
+          continue;
+        }
+        for (const auto& t : queue_[read.slot]) {
+          if (t.product && t.started && !t.selected) {
+            value = &t.expected;
+            break;
+          }
+        }
+      } else if (store_[read.slot].valid) {
+        value = &store_[read.slot].value;
+      }
+      if (value == nullptr) {
+        error("testbench: ALU read of slot %d with no result there", read.slot);
+        continue;
+      }
+      ++alu_.rows_read;
+      for (int b = 0; b < kBanks; ++b) {
+        int index = kBanks * read.row + b;
+        if (index >= static_cast<int>(value->size())) continue;
+        int lane = read.port * kBanks + b;
+        uint64_t word = wide_word(dut_->alu_row_data_o.data(), lane);
+        unsigned parity = (dut_->alu_row_parity_o >> lane) & 1;
+        if (word != (*value)[index] || parity != static_cast<unsigned>(__builtin_parityll(word))) {
+          error("alu_row_o[%d], slot %d row %d word %d%s: %016llx parity %u, expected %016llx", read.port,
+                read.slot, read.row, index, read.at_last ? " in its last select" : "",
+                static_cast<unsigned long long>(word), parity,
+                static_cast<unsigned long long>((*value)[index]));
+        }
+      }
+    }
+    for (const auto& read : again) alu_.reads.push_back(read);
+  }
+
+ public:
 
  private:
   // ===========================================================================
@@ -796,15 +1195,27 @@ class Harness {
     unsigned done = dut_->done_o;
     unsigned busy = dut_->slot_busy_o;
     bool idle = dut_->idle_o;
+    observe_chain();
 
     // Done pulses
     if (done) {
       if (halt_) {
         error("done_o %x during halt", done);
       } else if (clear_pending_) {
-        if (done != 0xf) {
+        unsigned draining = 0;
+        for (const auto& t : draining_) draining |= 1u << t.slot;
+        if (done != 0xf && (done & ~draining) != 0) {
           error("done_o %x during the CLEAR wipe, expected all four at its end", done);
-        } else {
+        } else if (done == 0xf) {
+          for (const auto& t : draining_) {
+            int written = static_cast<int>(std::count(t.written.begin(), t.written.end(), 1));
+            int s = static_cast<int>(t.written.size());
+            if (written != s && !(t.optional && written == 0)) {
+              error("%s selected before the CLEAR wrote %d of its %d words", t.what.c_str(), written, s);
+            }
+          }
+          draining_.clear();
+          stale_reads_.clear();
           clear_pending_ = false;
           for (int k = 0; k < kSlots; ++k) busy_free_from_[k] = cycle_ + 2;
           trace_.push_back({cycle_, 1, 0xf});
@@ -824,6 +1235,11 @@ class Harness {
 
     // Acceptance
     accepted_ = dut_->cmd_valid_i && dut_->cmd_ready_o;
+    bool clear_accepted = accepted_ && dut_->cmd_op_i == kClear && dut_->cmd_owner_i == kOwnMexp;
+    if (dut_->clear_o != clear_accepted) {
+      error("clear_o is %d in a cycle %s a CLEAR accepted", dut_->clear_o,
+            clear_accepted ? "with" : "without");
+    }
     if (accepted_) {
       accept_cycle_ = cycle_;
       if (halt_) error("command accepted during halt");
@@ -837,22 +1253,27 @@ class Harness {
       if (faults_expected_.empty()) {
         error("fault_o status %02x with no command to drop", dut_->fault_status_o);
       } else {
-        if (dut_->fault_status_o != kSlotOwner) {
-          error("fault_o status %02x, expected ST_SLOT_OWNER", dut_->fault_status_o);
+        if (dut_->fault_status_o != faults_expected_.front().status) {
+          error("fault_o status %02x, expected %02x for %s", dut_->fault_status_o,
+                faults_expected_.front().status, faults_expected_.front().what.c_str());
         }
         trace_.push_back({cycle_, 2, 0});
+        ExpectedFault seen = faults_expected_.front();
         faults_expected_.pop_front();
+        if (seen.drop_slot >= 0) drop_waiting(seen.drop_slot);
       }
     }
-    while (!faults_expected_.empty() && cycle_ > faults_expected_.front().first + kFaultWindow) {
-      error("no fault_o for dropped %s", faults_expected_.front().second.c_str());
+    while (!faults_expected_.empty() && cycle_ > faults_expected_.front().deadline) {
+      error("no fault_o for dropped %s", faults_expected_.front().what.c_str());
+      if (faults_expected_.front().drop_slot >= 0) drop_waiting(faults_expected_.front().drop_slot);
       faults_expected_.pop_front();
     }
 
     // Watchdog
     for (int k = 0; k < kSlots; ++k) {
-      const Task& t = pending_[k];
-      if (t.active && cycle_ - t.accepted > kDoneWatchdog) {
+      if (queue_[k].empty()) continue;
+      const Task& t = queue_[k].front();
+      if (cycle_ - t.accepted > kDoneWatchdog) {
         fatal("watchdog: %s on slot %d accepted at cycle %llu not done within %llu cycles",
               t.what.c_str(), k, static_cast<unsigned long long>(t.accepted),
               static_cast<unsigned long long>(kDoneWatchdog));
@@ -882,7 +1303,8 @@ class Harness {
       bool running = false;
       for (int k = 0; k < kSlots; ++k) {
         bool bit = (busy >> k) & 1;
-        const Task& t = pending_[k];
+        static const Task none;
+        const Task& t = queue_[k].empty() ? none : queue_[k].front();
         if (t.active && t.accepted < cycle_) {
           running = true;
           if (!bit && !busy_reported_[k]) {
@@ -898,8 +1320,154 @@ class Harness {
     }
   }
 
+  const Task* unstarted(int k) const {
+    for (const auto& t : queue_[k]) {
+      if (!t.started) return &t;
+    }
+    return nullptr;
+  }
+
+  Task* unstarted(int k) {
+    for (auto& t : queue_[k]) {
+      if (!t.started) return &t;
+    }
+    return nullptr;
+  }
+
+  // Starts, last selects and stored tags as chain_o and place_busy_o show them
+  void observe_chain() {
+    unsigned place = dut_->place_busy_o;
+    unsigned last = dut_->last_o;
+    unsigned stored_valid = dut_->stored_valid_o;
+    uint32_t stored_tag = dut_->stored_tag_o;
+
+    // A place that empties after holding a command: the command was launched
+    // in the cycle before
+    if (!wipe_running()) {
+      for (int k = 0; k < kSlots; ++k) {
+        if (((place_before_ >> k) & 1) && !((place >> k) & 1)) start_on(k, cycle_ - 1);
+      }
+    }
+    for (int k = 0; k < kSlots; ++k) {
+      if (((place >> k) & 1) && unstarted(k) == nullptr && !wipe_running() && !place_reported_[k] &&
+          cycle_ > place_grace_[k]) {
+        error("place_busy_o[%d] high with no command waiting on the slot", k);
+        place_reported_[k] = true;
+      }
+    }
+    place_before_ = place;
+
+    // PAIR halves start together
+    for (int c = 0; c < 2; ++c) {
+      const Task* low = nullptr;
+      const Task* high = nullptr;
+      for (const auto& t : queue_[c]) {
+        if (t.chained_pair && t.started && t.start_cycle + 1 == cycle_) low = &t;
+      }
+      for (const auto& t : queue_[2 + c]) {
+        if (t.chained_pair && t.started && t.start_cycle + 1 == cycle_) high = &t;
+      }
+      if ((low != nullptr) != (high != nullptr) || (low && high && low->id != high->id)) {
+        error("the halves of a PAIR on context %d did not start in one cycle", c);
+      }
+    }
+
+    // Stored tags: only the last selected result of the slot, and that one
+    // from the cycle after its last select. A CLEAR or halt empties every
+    // store by the end of its wipe.
+    for (int k = 0; k < kSlots; ++k) {
+      bool valid = (stored_valid >> k) & 1;
+      int tag = static_cast<int>((stored_tag >> (8 * k)) & 0xff);
+      if (valid) seen_tag_[k] = tag;
+      if (valid && tag != expect_stored_[k] && !stored_reported_[k] && !wipe_running()) {
+        error("chain_o.stored[%d] shows tag %02x, the last result selected there is %02x", k, tag,
+              expect_stored_[k] & 0xff);
+        stored_reported_[k] = true;
+      }
+      if (last_select_[k] + 1 == cycle_ && cycle_ > 1 && !wipe_running() && expect_stored_[k] >= 0 &&
+          (!valid || tag != expect_stored_[k])) {
+        error("chain_o.stored[%d] not valid with tag %02x in the cycle after the last select", k,
+              expect_stored_[k] & 0xff);
+      }
+    }
+
+    // Last selects
+    for (int k = 0; k < kSlots; ++k) {
+      if (!((last >> k) & 1)) continue;
+      Task* running = nullptr;
+      for (auto& t : queue_[k]) {
+        if (t.product && !t.selected) {
+          running = &t;
+          break;
+        }
+      }
+      if (running == nullptr || !running->started) {
+        error("last_o[%d] with no product running on the slot", k);
+        continue;
+      }
+      running->selected = true;
+      running->select_cycle = cycle_;
+      trace_.push_back({cycle_, 3, 1 << k});
+      select_of_[running->id * kSlots + k] = cycle_;
+      store_[k] = {true, running->result, running->expected};
+      expect_stored_[k] = encode(running->result);
+      last_select_[k] = cycle_;
+    }
+
+    // No row is asked of the ALU's store unless a command names an ALU result
+    if (dut_->malu_read_valid_o && !alu_rows_expected_) error("malu_read_o valid with no ALU source");
+  }
+
+  void drop_waiting(int k) {
+    for (auto it = queue_[k].begin(); it != queue_[k].end(); ++it) {
+      if (it->expect_drop) {
+        queue_[k].erase(it);
+        place_grace_[k] = cycle_ + kFaultWindow;
+        return;
+      }
+    }
+  }
+
+  void start_on(int k, uint64_t t) {
+    Task* w = unstarted(k);
+    if (w == nullptr || w->expect_drop) return;
+    if (w->shadow) {
+      for (auto it = queue_[k].begin(); it != queue_[k].end(); ++it) {
+        if (&*it == w) {
+          queue_[k].erase(it);
+          break;
+        }
+      }
+      return;
+    }
+    w->started = true;
+    w->start_cycle = t;
+    if (t < w->accepted + 1) error("%s launched in its acceptance cycle", w->what.c_str());
+
+    // The slot's previous product selects its last row in the launch cycle
+    // or before, and no MOD_LOAD runs
+    for (const auto& ahead : queue_[k]) {
+      if (&ahead == w) break;
+      if (ahead.product && (!ahead.selected || ahead.select_cycle > t)) {
+        error("%s launched in cycle %llu before %s selected its last row", w->what.c_str(),
+              static_cast<unsigned long long>(t), ahead.what.c_str());
+      } else if (!ahead.product) {
+        error("%s launched while %s runs", w->what.c_str(), ahead.what.c_str());
+      }
+    }
+
+    // Every candidate held or selecting its last row, whichever is picked
+    for (uint64_t key : w->waits_for) {
+      auto it = select_of_.find(key);
+      if (it == select_of_.end() || it->second > t) {
+        error("%s launched in cycle %llu before a candidate's last select", w->what.c_str(),
+              static_cast<unsigned long long>(t));
+      }
+    }
+  }
+
   bool sibling_busy(int k) {
-    if (pending_[k].active) return true;
+    if (!queue_[k].empty()) return true;
     if (done_cycle_[k] != 0 && done_cycle_[k] + 1 >= cycle_) {
       fatal("testbench: load beside slot %d in the cycle after its done pulse", k);
     }
@@ -914,51 +1482,92 @@ class Harness {
                   describe(cmd).c_str(), p.fault ? (" (fault: " + p.reason + ")").c_str() : "");
     }
     if (p.fault) {
-      faults_expected_.push_back({cycle_, describe(cmd) + " (" + p.reason + ")"});
+      faults_expected_.push_back({cycle_ + kFaultWindow, describe(cmd) + " (" + p.reason + ")", -1, kSlotOwner});
+      for (int k : named_slots(cmd)) place_grace_[k] = cycle_ + kFaultWindow;
       for (int k : p.slots) busy_free_from_[k] = std::max(busy_free_from_[k], cycle_ + kFaultWindow + 1);
       return;
     }
     if (cmd.op == kClear) {
-      drop_all();
+      // Results selected before the CLEAR still write back. One selected in
+      // the cycle of the CLEAR may go either way.
+      draining_.clear();
+      for (auto& queue : queue_) {
+        for (auto& t : queue) {
+          if (t.product && t.selected) {
+            t.optional = t.select_cycle == cycle_;
+            draining_.push_back(t);
+          }
+        }
+      }
+      drop_all(false);
       clear_pending_ = true;
       clear_accept_ = cycle_;
       return;
     }
+    uint64_t id = next_id_++;
+    bool chained = cmd.chained[0] || cmd.chained[1] || cmd.chained[2];
+    for (int k : p.slots) waited_ += chained && !queue_[k].empty();
     for (int k : p.slots) {
-      if (pending_[k].active) {
-        error("%s accepted while slot %d still runs %s", describe(cmd).c_str(), k,
-              pending_[k].what.c_str());
-      } else if (done_cycle_[k] == cycle_ && cycle_ != 0) {
-        error("%s accepted in the cycle of the done pulse of slot %d", describe(cmd).c_str(), k);
+      if (!chained && !queue_[k].empty()) {
+        error("%s, with no chained source, accepted while slot %d runs %s", describe(cmd).c_str(), k,
+              queue_[k].front().what.c_str());
+      } else if (const Task* w = unstarted(k)) {
+        error("%s accepted while the waiting place of slot %d holds %s", describe(cmd).c_str(), k,
+              w->what.c_str());
+      } else if ((dut_->place_busy_o >> k) & 1) {
+        error("%s accepted while place_busy_o[%d] is high", describe(cmd).c_str(), k);
       }
-      pending_[k] = p.tasks[k];
-      pending_[k].accepted = cycle_;
+      queue_[k].push_back(p.tasks[k]);
+      queue_[k].back().accepted = cycle_;
+      queue_[k].back().id = id;
       busy_reported_[k] = false;
     }
     if (cmd.op == kModLoad) {
+      for (int k : p.slots) {
+        int sibling = k ^ 1;
+        bool unloads = context_of(k) == 0 ? cmd.words > kNarrowWords
+                                          : slot_[sibling].loaded && slot_[sibling].words > kNarrowWords;
+        if (!unloads || std::count(p.slots.begin(), p.slots.end(), sibling)) continue;
+        Task place;
+        place.active = true;
+        place.shadow = true;
+        place.slot = sibling;
+        place.id = id;
+        place.accepted = cycle_;
+        place.what = "place of " + describe(cmd);
+        queue_[sibling].push_back(place);
+      }
       for (int k : p.slots) load_slot(k, cmd.mod_id, cmd.words, p.tasks[k].modulus);
     }
   }
 
+  // A MOD_LOAD empties the store of its slot and of the context it unloads
+  void empty_slot(int k) {
+    slot_[k] = {};
+    store_[k] = Stored{};
+    Buffer& buffer = buffer_[half_of(k)];
+    if (buffer.slot == k) buffer.valid = false;
+  }
+
   void load_slot(int k, int mod_id, int s, const Words& n) {
     int base = 2 * half_of(k);
-    if (context_of(k) == 0 && s > kNarrowWords) slot_[base + 1] = {};
-    if (context_of(k) == 1 && slot_[base].loaded && slot_[base].words > kNarrowWords) {
-      slot_[base] = {};
-    }
+    if (context_of(k) == 0 && s > kNarrowWords) empty_slot(base + 1);
+    if (context_of(k) == 1 && slot_[base].loaded && slot_[base].words > kNarrowWords) empty_slot(base);
+    empty_slot(k);
     slot_[k] = {true, mod_id, s, n};
   }
 
   void finish(int k) {
     trace_.push_back({cycle_, 1, 1 << k});
     if (log_) std::printf("cycle %llu done slot %d\n", static_cast<unsigned long long>(cycle_), k);
-    Task& t = pending_[k];
     done_cycle_[k] = cycle_;
     busy_free_from_[k] = cycle_ + 2;
-    if (!t.active) {
+    if (queue_[k].empty()) {
       error("done_o[%d] with no command accepted on the slot", k);
       return;
     }
+    Task t = queue_[k].front();
+    queue_[k].pop_front();
     if (t.accepted == cycle_) error("done_o[%d] in the cycle of acceptance", k);
     if (t.product) {
       int s = static_cast<int>(t.expected.size());
@@ -971,31 +1580,55 @@ class Harness {
               hex(t.expected).c_str(), hex(got).c_str());
       }
       for (int i = 0; i < s; ++i) memory_.golden[(t.dest + i) % kMemWords] = t.expected[i];
+      if (!t.selected) error("%s: done_o with no last_o before it", t.what.c_str());
       Buffer& buffer = buffer_[half_of(k)];
       buffer.valid = true;
       buffer.value = t.expected;
       buffer.tag = t.dest;
+      buffer.slot = k;
       ++products_;
     }
-    t = Task{};
   }
 
-  // CLEAR or halt: nothing in flight may write or finish
-  void drop_all() {
-    for (auto& t : pending_) t = Task{};
+  // CLEAR or halt: nothing in flight may write or finish, but for the
+  // write-backs a CLEAR lets finish
+  void drop_all(bool drain_too = true) {
+    if (drain_too) draining_.clear();
+    for (const auto& queue : queue_) {
+      for (const auto& t : queue) stale_reads_.insert(stale_reads_.end(), t.reads.begin(), t.reads.end());
+    }
+    for (auto& queue : queue_) queue.clear();
     for (auto& m : slot_) m = SlotModel{};
     for (auto& b : buffer_) b.valid = false;
+    for (auto& stored : store_) stored = Stored{};
+    for (auto& tag : expect_stored_) tag = -1;
+    alu_ = AluModel{};
   }
 
   void check_write(int addr, uint64_t value) {
-    for (auto& t : pending_) {
-      if (!t.product) continue;
+    for (auto& queue : queue_) {
+      for (auto& t : queue) {
+        if (!t.product) continue;
+        int s = static_cast<int>(t.expected.size());
+        int index = (addr - t.dest + kMemWords) % kMemWords;
+        if (index >= s) continue;
+        if (value != t.expected[index]) {
+          error("%s wrote word %d at %03x: %016llx, expected %016llx", t.what.c_str(), index, addr,
+                static_cast<unsigned long long>(value),
+                static_cast<unsigned long long>(t.expected[index]));
+        }
+        t.written[index] = 1;
+        memory_.golden[addr] = t.expected[index];
+        return;
+      }
+    }
+    for (auto& t : draining_) {
       int s = static_cast<int>(t.expected.size());
       int index = (addr - t.dest + kMemWords) % kMemWords;
       if (index >= s) continue;
       if (value != t.expected[index]) {
-        error("%s wrote word %d at %03x: %016llx, expected %016llx", t.what.c_str(), index, addr,
-              static_cast<unsigned long long>(value),
+        error("%s, selected before the CLEAR, wrote word %d at %03x: %016llx, expected %016llx",
+              t.what.c_str(), index, addr, static_cast<unsigned long long>(value),
               static_cast<unsigned long long>(t.expected[index]));
       }
       t.written[index] = 1;
@@ -1007,6 +1640,138 @@ class Harness {
   }
 
   static bool overlaps(int a, int b, int size_a, int size_b) { return a < b + size_b && b < a + size_a; }
+
+ public:
+  // Held, coming or nothing (section 10.2). A coming candidate adds the task
+  // that produces it.
+  std::string classify(const Tag& tag, int owner, int s, std::vector<uint64_t>& waits) const {
+    if (tag.owner != owner) return "candidate of another owner";
+    if (tag.producer > kAlu) return "producer code above CP_ALU";
+    if (tag.producer == kAlu) {
+      if (s > kAluWords) return "ALU candidate above 16 words";
+      int live = alu_names(tag);
+      if (live > 1) return "names more than one live ALU result";
+      return live ? "" : "names no ALU result";
+    }
+    if (this->owner(tag.producer) != owner) return "producer slot of another owner";
+
+    // A tag must name exactly one live result of its producer
+    const Stored& stored = store_[tag.producer];
+    bool held = stored.valid && stored.tag == tag;
+    const Task* coming = nullptr;
+    int live = held ? 1 : 0;
+    for (const auto& t : queue_[tag.producer]) {
+      if (t.product && !t.selected && t.result == tag) {
+        coming = coming ? coming : &t;
+        ++live;
+      }
+    }
+    if (live > 1) return "names more than one live result";
+    if (held) return static_cast<int>(stored.value.size()) == s ? "" : "held result of another s";
+    if (coming == nullptr) return "names no result";
+    if (static_cast<int>(coming->expected.size()) != s) fatal_const("coming candidate of another s");
+    waits.push_back(coming->id * kSlots + tag.producer);
+    return "";
+  }
+
+  int alu_names(const Tag& tag) const {
+    int live = 0;
+    for (const auto& entry : alu_.stored) live += entry.valid && entry.tag == tag;
+    live += alu_.running && alu_.running_tag == tag;
+    live += alu_.waiting && alu_.waiting_tag == tag;
+    return live;
+  }
+
+  AluModel& alu() { return alu_; }
+
+  // The result a tag names: a product in flight on its slot, or the one in
+  // the slot's store
+  bool lookup(const Tag& tag, int s, Words& out) const {
+    if (tag.producer < 0 || tag.producer >= kProducers) return false;
+    if (tag.producer == kAlu) {
+      for (const auto& entry : alu_.stored) {
+        if (entry.valid && entry.tag == tag) out = entry.value;
+      }
+      if (alu_.running && alu_.running_tag == tag) out = alu_.running_value;
+      if (alu_.waiting && alu_.waiting_tag == tag) out = alu_.waiting_value;
+      if (out.empty()) return false;
+      if (static_cast<int>(out.size()) != s) fatal_const("chained ALU source of another s");
+      return true;
+    }
+    if (tag.producer < kSlots) {
+      for (const auto& t : queue_[tag.producer]) {
+        if (t.product && t.result == tag) {
+          if (static_cast<int>(t.expected.size()) != s) fatal_const("chained source of another s");
+          out = t.expected;
+          return true;
+        }
+      }
+    }
+    const Stored& stored = store_[tag.producer];
+    if (!stored.valid || !(stored.tag == tag)) return false;
+    if (static_cast<int>(stored.value.size()) != s) fatal_const("chained source of another s");
+    out = stored.value;
+    return true;
+  }
+
+  // A consumer stops naming its candidates once it is launched. Its rows
+  // are then read within a few cycles, long before a product launched later
+  // on the producer's slot selects its first row.
+  bool surely_started(int slot, size_t position) const { return queue_[slot][position].started; }
+
+  // A new result on the producer may be selected only after every consumer
+  // on another slot that names one of its results has copied it
+  // Relaxed, a new command may also follow a result still in flight, which
+  // it cannot overwrite before that result is selected. Crossed chains of one
+  // size rely on this.
+  bool store_safe(int producer) const {
+    for (int x = 0; x < kSlots; ++x) {
+      if (x == producer) continue;
+      for (size_t i = 0; i < queue_[x].size(); ++i) {
+        for (const Tag& tag : queue_[x][i].copies) {
+          if (tag.producer != producer || surely_started(x, i)) continue;
+          if (relaxed_stores_ && in_flight(tag)) continue;
+          return false;
+        }
+      }
+    }
+    return true;
+  }
+
+  bool in_flight(const Tag& tag) const {
+    if (tag.producer >= kSlots) return false;
+    for (const auto& t : queue_[tag.producer]) {
+      if (t.product && t.result == tag) return true;
+    }
+    return false;
+  }
+
+  void set_relaxed_stores(bool relaxed) { relaxed_stores_ = relaxed; }
+
+ private:
+
+  [[noreturn]] void fatal_const(const char* what) const {
+    std::printf("FAIL testbench: %s\n", what);
+    std::fflush(stdout);
+    std::exit(1);
+  }
+
+  // A read may fall on a source of a command in flight, rounded up to whole
+  // groups of four words, or of a command dropped by a wipe still running
+  bool readable(int addr) const {
+    for (auto [base, words] : stale_reads_) {
+      if ((addr - base + kMemWords) % kMemWords < words) return true;
+    }
+    for (const auto& queue : queue_) {
+      for (const auto& t : queue) {
+        for (auto [base, words] : t.reads) {
+          int rounded = (words + kBanks - 1) / kBanks * kBanks;
+          if ((addr - base + kMemWords) % kMemWords < rounded) return true;
+        }
+      }
+    }
+    return false;
+  }
 
   void check_aligned(int addr, int s, const char* what) {
     if (addr & 3) fatal("testbench: %s address %03x not aligned", what, addr);
@@ -1027,7 +1792,12 @@ class Harness {
     int addr = cmd.src[index];
     check_aligned(addr, s, "source");
     Words memory = read_golden(addr, s);
-    if (!cmd.forward[index]) return memory;
+    if (!cmd.forward[index]) {
+      for (int i = 0; i < s; ++i) {
+        if (in_flight_window(addr + i)) fatal("testbench: memory source in a destination in flight");
+      }
+      return memory;
+    }
     int half = cmd.half[index] & 1;
     const Buffer& buffer = buffer_[half];
     if (!buffer.valid || buffer.tag != addr) return memory;
@@ -1059,6 +1829,19 @@ class Harness {
     dut_->cmd_forward_i = forward;
     dut_->cmd_half_i = half;
     dut_->cmd_src_i = src;
+    unsigned chain = 0, pick = 0;
+    uint64_t candidates = 0;
+    for (int i = 0; i < 3; ++i) {
+      chain |= (cmd.chained[i] ? 1u : 0u) << i;
+      pick |= static_cast<unsigned>(cmd.pick[i] & 1) << i;
+      for (int c = 0; c < 2; ++c) {
+        candidates |= static_cast<uint64_t>(encode(cmd.candidate[i][c])) << (16 * i + 8 * c);
+      }
+    }
+    dut_->cmd_chain_i = chain;
+    dut_->cmd_pick_i = pick;
+    dut_->cmd_candidate_i = candidates;
+    dut_->cmd_seq_i = cmd.seq < 0 ? 0 : cmd.seq & 0xf;
     dut_->cmd_dest_i = (cmd.dest[0] & (kMemWords - 1)) |
                        ((cmd.dest[1] & (kMemWords - 1)) << kAddrBits);
   }
@@ -1069,12 +1852,32 @@ class Harness {
   OperandMemory memory_;
   std::array<SlotModel, kSlots> slot_;
   std::array<Buffer, 2> buffer_;
-  std::array<Task, kSlots> pending_;
+  std::array<std::deque<Task>, kSlots> queue_;
+  std::array<Stored, kProducers> store_;
+  AluModel alu_;
+  std::array<int, kSlots> seen_tag_{-1, -1, -1, -1};       // last tag shown stored on each slot
+  std::array<int, kSlots> expect_stored_{-1, -1, -1, -1};  // tag a store may show
+  std::array<int, 2> seq_counter_{};
+  unsigned place_before_ = 0;
+  std::array<bool, kSlots> place_reported_{};
+  std::array<uint64_t, kSlots> place_grace_{};  // a dropped command may hold its place until then
+  std::array<bool, kSlots> stored_reported_{};
+  std::array<uint64_t, kSlots> last_select_{};
+  bool alu_rows_expected_ = false;
+  uint64_t next_id_ = 1;
+  std::map<uint64_t, uint64_t> select_of_;  // task id to the cycle of its last select
+  std::vector<Task> draining_;              // selected before a CLEAR, still writing back
+  std::vector<std::pair<int, int>> stale_reads_;  // sources of commands a wipe dropped
+  std::vector<std::pair<int, int>> held_;
+  bool relaxed_stores_ = false;
+  int place_cursor_ = kRegionWords;
   std::array<uint64_t, kSlots> done_cycle_{};
   std::array<uint64_t, kSlots> busy_free_from_{};
   std::array<bool, kSlots> busy_reported_{};
-  std::deque<std::pair<uint64_t, std::string>> faults_expected_;
+  std::deque<ExpectedFault> faults_expected_;
   std::vector<Event> trace_;
+  std::vector<uint8_t> requests_;
+  bool recording_ = false;
   const Command* offered_ = nullptr;
   Prepared last_;
   unsigned owner_map_ = 0;
@@ -1090,6 +1893,7 @@ class Harness {
   uint64_t cycle_ = 0;
   uint64_t writes_ = 0;
   int products_ = 0;
+  int waited_ = 0;
   int errors_ = 0;
   int group_errors_ = 0;
   int reports_ = 0;
@@ -1107,12 +1911,14 @@ class Stimulus {
   explicit Stimulus(Harness& h) : h_(h), rng_(h.rng()) {}
 
   std::mt19937_64& rng() { return rng_; }
+  Harness& harness() { return h_; }
 
   // Fixed places and slot fields keep a command pattern identical between runs
   void set_fixed(bool fixed) { fixed_ = fixed; }
 
-  // A command offered while its slot still reads operands keeps its own in
-  // the spare region, two halves of 32 words
+  // A command offered while its slot runs waits behind it, so it keeps its
+  // operands in the spare region, two halves of 32 words, and its
+  // destination above the slots' regions
   void set_waiting(bool waiting) { waiting_ = waiting; }
 
   // An aligned place for s words inside a region
@@ -1121,6 +1927,7 @@ class Stimulus {
       if (s > kRegionWords / 2) std::abort();
       return region(slot, kRegionSpare) + (r == kRegionB ? kRegionWords / 2 : 0);
     }
+    if (waiting_ && r == kRegionDest) return kSlots * kSlotSpan + slot * kRegionWords;
     if (fixed_) return region(slot, r);
     int room = (kRegionWords - s) / 4;
     return region(slot, r) + 4 * static_cast<int>(rng_() % (room + 1));
@@ -1829,7 +2636,8 @@ void group_measure(Harness& h) {
   h.drain();
   uint64_t accepted = st.mul(0, Words(), random_below(rng, n4), 0, -1);
   h.drain();
-  report("L_m s=4 one operand forwarded", h.last_done(0) - accepted, 32);
+  std::printf("MEASURE product s=4, one operand forwarded by address, acceptance to done: %llu cycles\n",
+              static_cast<unsigned long long>(h.last_done(0) - accepted));
 
   // One block more
   std::array<uint64_t, kMaxWords + 1> alone{};
@@ -1840,7 +2648,8 @@ void group_measure(Harness& h) {
     h.drain();
     alone[s] = h.last_done(0) - accepted;
   }
-  report("extra cycles per block, product s=8 minus s=4", alone[8] - alone[4], 21);
+  std::printf("MEASURE extra cycles per block, product s=8 minus s=4, acceptance to done: %llu cycles\n",
+              static_cast<unsigned long long>(alone[8] - alone[4]));
   for (int s : {4, 16, 32, 64}) {
     std::printf("MEASURE product s=%d alone: %llu cycles\n", s,
                 static_cast<unsigned long long>(alone[s]));
@@ -1856,7 +2665,8 @@ void group_measure(Harness& h) {
   h.drain();
   uint64_t last = 0;
   for (int k = 0; k < kSlots; ++k) last = std::max(last, h.last_done(k));
-  report("PAIR s=16 on context 0 and on context 1, both done", last - first, 150);
+  std::printf("MEASURE PAIR s=16 on context 0 and on context 1, acceptance to both done: %llu cycles\n",
+              static_cast<unsigned long long>(last - first));
   for (int k = 0; k < kSlots; ++k) {
     std::printf("MEASURE PAIR s=16 slot %d done %llu cycles after the first acceptance\n", k,
                 static_cast<unsigned long long>(h.last_done(k) - first));
@@ -1905,6 +2715,677 @@ void group_measure(Harness& h) {
               "%llu cycles on two halves, computed from the products' needs)\n",
               static_cast<double>(need) / (2.0 * static_cast<double>(elapsed)), need,
               static_cast<unsigned long long>(elapsed));
+  h.end_group();
+}
+
+// =============================================================================
+// Chained issue
+// =============================================================================
+
+// An operand from memory, or chained from one of two candidate results
+struct Operand {
+  bool chained = false;
+  Tag candidate[2];
+  int pick = 0;
+  Words value;
+};
+
+Operand in_memory(const Words& value) {
+  Operand o;
+  o.value = value;
+  return o;
+}
+
+Operand chained(const Tag& tag) {
+  Operand o;
+  o.chained = true;
+  o.candidate[0] = o.candidate[1] = tag;
+  return o;
+}
+
+Operand chosen(const Tag& first, const Tag& second, int pick) {
+  Operand o;
+  o.chained = true;
+  o.candidate[0] = first;
+  o.candidate[1] = second;
+  o.pick = pick & 1;
+  return o;
+}
+
+class ChainStimulus {
+ public:
+  explicit ChainStimulus(Harness& h) : h_(h), st_(h), rng_(h.rng()) {}
+
+  Stimulus& base() { return st_; }
+  std::mt19937_64& rng() { return rng_; }
+
+  bool ready(const std::vector<int>& slots) const {
+    for (int k : slots) {
+      if (!h_.place_free(k)) return false;
+    }
+    return true;
+  }
+
+  void wait_ready(const std::vector<int>& slots) {
+    uint64_t start = h_.cycle();
+    while (!ready(slots)) {
+      h_.step();
+      if (h_.cycle() - start > kDoneWatchdog) h_.fatal("no waiting place became free");
+    }
+  }
+
+  void set_source(Command& cmd, int index, const Operand& o) {
+    if (o.chained) {
+      cmd.chained[index] = true;
+      cmd.candidate[index][0] = o.candidate[0];
+      cmd.candidate[index][1] = o.candidate[1];
+      cmd.pick[index] = o.pick;
+      cmd.src[index] = 0;
+      return;
+    }
+    int addr = h_.free_place(cmd.words);
+    h_.put(addr, o.value);
+    cmd.src[index] = addr;
+  }
+
+  Command mul_command(int slot, const Operand& a, const Operand& b) {
+    const SlotModel& m = h_.slot(slot);
+    Command cmd;
+    cmd.op = kMul;
+    cmd.owner = h_.owner(slot);
+    cmd.slot = slot;
+    cmd.mod_id = m.mod_id;
+    cmd.words = m.words;
+    set_source(cmd, 0, a);
+    set_source(cmd, 1, b);
+    cmd.dest[0] = h_.free_place(m.words);
+    cmd.seq = h_.fresh_seq(cmd.owner, {slot});
+    return cmd;
+  }
+
+  // Half 0 takes a * b and half 1 takes a * c, both on one context
+  Command pair_command(int context, const Operand& a, const Operand& b, const Operand& c) {
+    const SlotModel& m = h_.slot(context);
+    Command cmd;
+    cmd.op = kPair;
+    cmd.owner = h_.owner(context);
+    cmd.slot = context;
+    cmd.mod_id = m.mod_id;
+    cmd.words = m.words;
+    set_source(cmd, 0, a);
+    set_source(cmd, 1, b);
+    set_source(cmd, 2, c);
+    cmd.dest[0] = h_.free_place(m.words);
+    cmd.dest[1] = h_.free_place(m.words);
+    cmd.seq = h_.fresh_seq(cmd.owner, {context, 2 + context});
+    return cmd;
+  }
+
+  Tag tag_of(const Command& cmd, int slot) const { return {cmd.owner, slot, cmd.seq}; }
+
+  // Issue as soon as the waiting places allow; returns the accepting cycle
+  uint64_t issue(const Command& cmd, bool expect_fault = false) {
+    uint64_t cycle = h_.issue(cmd, expect_fault);
+    h_.release_places();
+    return cycle;
+  }
+
+  // A command without a chained source is taken only by idle slots
+  void wait_for(const std::vector<int>& slots, bool chained) {
+    if (chained) {
+      wait_ready(slots);
+    } else {
+      h_.wait_free(slots);
+    }
+  }
+
+  Tag mul(int slot, const Operand& a, const Operand& b) {
+    wait_for({slot}, a.chained || b.chained);
+    Command cmd = mul_command(slot, a, b);
+    issue(cmd);
+    return tag_of(cmd, slot);
+  }
+
+  std::pair<Tag, Tag> pair(int context, const Operand& a, const Operand& b, const Operand& c) {
+    wait_for({context, 2 + context}, a.chained || b.chained || c.chained);
+    Command cmd = pair_command(context, a, b, c);
+    issue(cmd);
+    return {tag_of(cmd, context), tag_of(cmd, 2 + context)};
+  }
+
+  Words value(const Tag& tag) {
+    Words out;
+    if (!h_.lookup(tag, h_.slot(tag.producer < kSlots ? tag.producer : 0).words, out)) {
+      h_.fatal("testbench: tag %d:%d.%d names no result", tag.owner, tag.producer, tag.seq);
+    }
+    return out;
+  }
+
+ private:
+  Harness& h_;
+  Stimulus st_;
+  std::mt19937_64& rng_;
+};
+
+// Chains that issue one command a step, as soon as their slots take it
+struct ChainTask {
+  std::vector<int> slots;
+  int steps = 16;
+  int issued = 0;
+  int plain_steps = 1;  // leading steps without a chained source
+  std::function<bool()> can_issue = [] { return true; };
+  std::function<void(int)> issue_step;
+};
+
+void run_chains(Harness& h, ChainStimulus& cs, std::vector<ChainTask>& chains) {
+  size_t next = 0;
+  uint64_t waiting_since = h.cycle();
+  while (true) {
+    bool all_done = true, progressed = false;
+    for (size_t n = 0; n < chains.size() && !progressed; ++n) {
+      size_t index = (next + n) % chains.size();
+      ChainTask& c = chains[index];
+      if (c.issued >= c.steps) continue;
+      all_done = false;
+      bool plain = c.issued < c.plain_steps;
+      bool idle = true;
+      for (int k : c.slots) idle = idle && h.slot_free(k);
+      if (!cs.ready(c.slots) || (plain && !idle) || !c.can_issue()) continue;
+      c.issue_step(c.issued++);
+      next = (index + 1) % chains.size();
+      progressed = true;
+    }
+    if (all_done) break;
+    if (progressed) {
+      waiting_since = h.cycle();
+    } else {
+      h.step();
+      if (h.cycle() - waiting_since > kDoneWatchdog) h.fatal("chains made no progress");
+    }
+  }
+  h.drain();
+}
+
+// Sixteen dependent products on one slot, each taking the previous result as
+// A, as B or as both
+ChainTask own_chain(ChainStimulus& cs, int slot, int steps, std::vector<Tag>& tags) {
+  ChainTask c;
+  c.slots = {slot};
+  c.steps = steps;
+  c.issue_step = [&cs, &tags, slot](int step) {
+    const Words& n = cs.base().harness().slot(slot).modulus;
+    Words fresh = pick_operand(cs.rng(), n);
+    if (step == 0) {
+      tags.push_back(cs.mul(slot, in_memory(random_below(cs.rng(), n)), in_memory(fresh)));
+      return;
+    }
+    Tag previous = tags.back();
+    switch (step % 3) {
+      case 0:
+        tags.push_back(cs.mul(slot, chained(previous), in_memory(fresh)));
+        break;
+      case 1:
+        tags.push_back(cs.mul(slot, in_memory(fresh), chained(previous)));
+        break;
+      default:
+        tags.push_back(cs.mul(slot, chained(previous), chained(previous)));
+        break;
+    }
+  };
+  return c;
+}
+
+// A context of its own modulus on every slot that takes s
+std::vector<int> load_chain_slots(Stimulus& st, int s) {
+  auto& rng = st.rng();
+  std::vector<int> slots = s <= kNarrowWords ? std::vector<int>{0, 1, 2, 3} : std::vector<int>{0, 2};
+  for (int k : slots) st.load(k, k, make_modulus(rng, s, random_style(rng)));
+  return slots;
+}
+
+void group_chain_sizes(Harness& h, int rounds) {
+  h.begin_group("chain-sizes");
+  ChainStimulus cs(h);
+  h.set_refusal(0.1);
+  int waited = h.waited();
+
+  // Sequence numbers wrap past the result an idle slot keeps: one product on
+  // slot 1, fifteen chained on slot 0, then a product on slot 1 and one that
+  // takes both slots' results
+  for (int round = 0; round < 2; ++round) {
+    cs.base().clear();
+    auto& rng = cs.rng();
+    Words n = make_modulus(rng, 6, random_style(rng));
+    cs.base().load(0, 1, n);
+    cs.base().load(1, 2, n);
+    h.drain();
+    Tag kept = cs.mul(1, in_memory(random_below(rng, n)), in_memory(random_below(rng, n)));
+    Tag last = cs.mul(0, in_memory(random_below(rng, n)), in_memory(random_below(rng, n)));
+    for (int i = 0; i < 14 + round; ++i) last = cs.mul(0, chained(last), chained(last));
+    Tag next = cs.mul(1, chained(kept), in_memory(random_below(rng, n)));
+    cs.mul(0, chosen(last, next, round), chained(last));
+    h.drain();
+  }
+
+  for (int round = 0; round < rounds; ++round) {
+    for (int s : {3, 4, 8, 9, 16, 17, 32, 64}) {
+      cs.base().clear();
+      std::vector<int> slots = load_chain_slots(cs.base(), s);
+      h.drain();
+      std::array<std::vector<Tag>, kSlots> tags;
+      std::vector<ChainTask> chains;
+      for (int k : slots) chains.push_back(own_chain(cs, k, 16, tags[k]));
+      run_chains(h, cs, chains);
+    }
+  }
+  std::printf("chain-sizes: %d commands accepted behind a product on their slot\n", h.waited() - waited);
+  if (h.waited() == waited) h.error("no chained command waited behind a running product");
+  h.set_refusal(0.0);
+  h.end_group();
+}
+
+// Two chains that take each other's results
+void crossed(Harness& h, ChainStimulus& cs, int x, int y, int steps) {
+  std::vector<Tag> xs, ys;
+  ChainTask cx, cy;
+  cx.slots = {x};
+  cy.slots = {y};
+  cx.steps = cy.steps = steps;
+  cx.can_issue = [&] { return ys.size() >= xs.size(); };
+  cy.can_issue = [&] { return xs.size() >= ys.size(); };
+  auto fresh = [&](int slot) { return pick_operand(cs.rng(), h.slot(slot).modulus); };
+  cx.issue_step = [&](int step) {
+    if (step == 0) {
+      xs.push_back(cs.mul(x, in_memory(fresh(x)), in_memory(fresh(x))));
+    } else if (step % 2) {
+      xs.push_back(cs.mul(x, chained(ys[step - 1]), in_memory(fresh(x))));
+    } else {
+      xs.push_back(cs.mul(x, chained(xs[step - 1]), chained(ys[step - 1])));
+    }
+  };
+  cy.issue_step = [&](int step) {
+    if (step == 0) {
+      ys.push_back(cs.mul(y, in_memory(fresh(y)), in_memory(fresh(y))));
+    } else {
+      ys.push_back(cs.mul(y, chained(xs[step - 1]), chained(ys[step - 1])));
+    }
+  };
+  std::vector<ChainTask> chains = {cx, cy};
+  run_chains(h, cs, chains);
+}
+
+void group_chain_cross(Harness& h) {
+  h.begin_group("chain-cross");
+  ChainStimulus cs(h);
+  auto& rng = cs.rng();
+  int waited = h.waited();
+  h.set_refusal(0.1);
+  h.set_relaxed_stores(true);
+  for (int s : {4, 16}) {
+    for (auto [x, y] : std::vector<std::pair<int, int>>{{0, 2}, {1, 3}, {0, 1}, {2, 3}, {0, 3}, {1, 2}}) {
+      cs.base().clear();
+      Words n = make_modulus(rng, s, random_style(rng));
+      cs.base().load(x, 1, n);
+      cs.base().load(y, 2, n);
+      crossed(h, cs, x, y, 12);
+    }
+  }
+  for (int s : {32, 64}) {
+    cs.base().clear();
+    Words n = make_modulus(rng, s, random_style(rng));
+    cs.base().load(0, 1, n);
+    cs.base().load(2, 2, n);
+    crossed(h, cs, 0, 2, 8);
+  }
+  if (h.waited() == waited) h.error("no chained command waited behind a running product");
+  h.set_relaxed_stores(false);
+  h.set_refusal(0.0);
+  h.end_group();
+}
+
+// Unchained products issued back to back on other slots
+ChainTask background_muls(ChainStimulus& cs, int slot, int steps) {
+  ChainTask c;
+  c.slots = {slot};
+  c.steps = steps;
+  c.plain_steps = steps;
+  c.issue_step = [&cs, slot](int) {
+    const Words& n = cs.base().harness().slot(slot).modulus;
+    cs.mul(slot, in_memory(pick_operand(cs.rng(), n)), in_memory(pick_operand(cs.rng(), n)));
+  };
+  return c;
+}
+
+ChainTask background_pairs(ChainStimulus& cs, int context, int steps) {
+  ChainTask c;
+  c.slots = {context, 2 + context};
+  c.steps = steps;
+  c.plain_steps = steps;
+  c.issue_step = [&cs, context](int) {
+    const Words& low = cs.base().pair_modulus(context);
+    cs.pair(context, in_memory(pick_operand(cs.rng(), low)), in_memory(pick_operand(cs.rng(), low)),
+            in_memory(pick_operand(cs.rng(), low)));
+  };
+  return c;
+}
+
+// Paired ladder on one context: R0 on half 0 and R1 on half 1. The bit picks
+// the shared multiplicand among the two previous results, so step k gives
+// R0 = R0^2, R1 = R0 R1 for a zero bit and R0 = R0 R1, R1 = R1^2 for a one.
+struct Ladder {
+  int context = 0;
+  std::vector<int> bits;
+  std::vector<std::pair<Tag, Tag>> steps;
+};
+
+ChainTask ladder_chain(ChainStimulus& cs, Ladder& ladder) {
+  ChainTask c;
+  int context = ladder.context;
+  c.slots = {context, 2 + context};
+  c.steps = static_cast<int>(ladder.bits.size());
+  c.issue_step = [&cs, &ladder, context](int step) {
+    int bit = ladder.bits[step];
+    if (step == 0) {
+      const Words& low = cs.base().pair_modulus(context);
+      Words r0 = random_below(cs.rng(), low);
+      Words r1 = random_below(cs.rng(), low);
+      ladder.steps.push_back(cs.pair(context, in_memory(bit ? r1 : r0), in_memory(r0), in_memory(r1)));
+      return;
+    }
+    auto [r0, r1] = ladder.steps.back();
+    ladder.steps.push_back(cs.pair(context, chosen(r0, r1, bit), chained(r0), chained(r1)));
+  };
+  return c;
+}
+
+void group_chain_beside(Harness& h) {
+  h.begin_group("chain-beside");
+  ChainStimulus cs(h);
+  Stimulus& st = cs.base();
+  auto& rng = cs.rng();
+  h.set_refusal(0.1);
+
+  // Chains on context 1 of both halves beside PAIRs on context 0
+  for (int s : {5, 16}) {
+    st.clear();
+    Words n = make_modulus(rng, s, random_style(rng));
+    st.load(0, 1, make_modulus(rng, s, random_style(rng)), true);
+    st.load(1, 2, n, true);
+    h.drain();
+    std::array<std::vector<Tag>, kSlots> tags;
+    std::vector<ChainTask> chains = {own_chain(cs, 1, 16, tags[1]), own_chain(cs, 3, 16, tags[3]),
+                                     background_pairs(cs, 0, 10)};
+    run_chains(h, cs, chains);
+  }
+
+  // A chain on one slot beside MULs on the three others
+  for (int s : {8, 13}) {
+    for (int k : {0, 3}) {
+      st.clear();
+      std::vector<int> slots = load_chain_slots(st, s);
+      h.drain();
+      std::vector<Tag> tags;
+      std::vector<ChainTask> chains = {own_chain(cs, k, 16, tags)};
+      for (int other : slots) {
+        if (other != k) chains.push_back(background_muls(cs, other, 8));
+      }
+      run_chains(h, cs, chains);
+    }
+  }
+
+  // A chained ladder on context 0 beside a MUL chain on slot 1 and MULs on
+  // slot 3, and the reverse, at a wide size on context 0 alone
+  for (int context : {0, 1}) {
+    st.clear();
+    int s = 12;
+    st.load(0, 1, make_modulus(rng, s, random_style(rng)), true);
+    st.load(1, 2, make_modulus(rng, s, random_style(rng)), true);
+    h.drain();
+    Ladder ladder;
+    ladder.context = context;
+    for (int i = 0; i < 16; ++i) ladder.bits.push_back(static_cast<int>(rng() % 2));
+    std::vector<Tag> tags;
+    int other = 1 - context;
+    std::vector<ChainTask> chains = {ladder_chain(cs, ladder), own_chain(cs, other, 16, tags),
+                                     background_muls(cs, 2 + other, 8)};
+    run_chains(h, cs, chains);
+  }
+  st.clear();
+  st.load(0, 1, make_modulus(rng, 40, random_style(rng)), true);
+  h.drain();
+  Ladder ladder;
+  for (int i = 0; i < 8; ++i) ladder.bits.push_back(static_cast<int>(rng() % 2));
+  std::vector<ChainTask> chains = {ladder_chain(cs, ladder)};
+  run_chains(h, cs, chains);
+  h.set_refusal(0.0);
+  h.end_group();
+}
+
+// Two dependent MUL chains on opposite halves at s = 4, as in a co-Z ladder
+// bit: the bit picks each source among the two previous results, so the
+// consumer takes either its own slot's result or the other half's
+struct Swap {
+  int first = 0;
+  int second = 3;
+  std::vector<int> bits;
+  std::vector<std::pair<Tag, Tag>> steps;
+};
+
+ChainTask swap_chain(ChainStimulus& cs, Swap& swap) {
+  ChainTask c;
+  c.slots = {swap.first, swap.second};
+  c.steps = static_cast<int>(swap.bits.size());
+  c.issue_step = [&cs, &swap](int step) {
+    int bit = swap.bits[step];
+    if (step == 0) {
+      const Words& n = cs.base().harness().slot(swap.first).modulus;
+      Words x = random_below(cs.rng(), n), y = random_below(cs.rng(), n);
+      Tag a = cs.mul(swap.first, in_memory(bit ? y : x), in_memory(x));
+      Tag b = cs.mul(swap.second, in_memory(bit ? x : y), in_memory(y));
+      swap.steps.push_back({a, b});
+      return;
+    }
+    auto [x, y] = swap.steps.back();
+    Tag a = cs.mul(swap.first, chosen(x, y, bit), chosen(y, x, bit));
+    Tag b = cs.mul(swap.second, chosen(y, x, bit), chained(x));
+    swap.steps.push_back({a, b});
+  };
+  return c;
+}
+
+struct LadderRun {
+  std::vector<Event> events;
+  std::vector<uint8_t> requests;
+};
+
+// One run of the ladder programs with given bits, recorded from the first
+// command to the last done pulse
+LadderRun run_ladders(Harness& h, const std::vector<int>& bits, double refusal, bool swap_too) {
+  ChainStimulus cs(h);
+  Stimulus& st = cs.base();
+  auto& rng = cs.rng();
+  st.clear();
+  Words p = make_modulus(rng, 16, Style::kRandom), q = make_modulus(rng, 16, Style::kRandom);
+  st.load(0, 1, p, true);
+  st.load(1, 2, q, true);
+  h.drain();
+  h.step(4);
+  h.set_refusal(refusal, 99);
+  h.trace().clear();
+  h.record_requests(true);
+  uint64_t base = h.cycle();
+
+  Ladder lp, lq;
+  lp.context = 0;
+  lq.context = 1;
+  lp.bits = bits;
+  lq.bits.assign(bits.rbegin(), bits.rend());
+  std::vector<ChainTask> chains = {ladder_chain(cs, lp), ladder_chain(cs, lq)};
+  run_chains(h, cs, chains);
+
+  if (swap_too) {
+    st.clear();
+    Words n = make_modulus(rng, 4, Style::kRandom);
+    st.load(0, 1, n);
+    st.load(3, 2, n);
+    h.drain();
+    Swap swap;
+    swap.bits = bits;
+    std::vector<ChainTask> swaps = {swap_chain(cs, swap)};
+    run_chains(h, cs, swaps);
+  }
+
+  LadderRun run;
+  run.events = h.trace();
+  for (auto& e : run.events) e.cycle -= base;
+  run.requests = h.requests();
+  h.record_requests(false);
+  h.set_refusal(0.0);
+  return run;
+}
+
+void compare_runs(Harness& h, const LadderRun& first, const LadderRun& other, const char* what) {
+  bool reads = false, writes = false;
+  for (uint8_t r : first.requests) {
+    reads = reads || (r & ~(r >> 4) & 0xf);
+    writes = writes || (r >> 4);
+  }
+  if (!reads || !writes) h.error("%s: the first run made no %s", what, reads ? "write" : "read");
+  size_t i = 0;
+  while (i < first.requests.size() && i < other.requests.size() && first.requests[i] == other.requests[i]) ++i;
+  if (i != first.requests.size() || i != other.requests.size()) {
+    h.error("%s: operand-memory requests differ from cycle %zu (banks and writes %02x, first run %02x; "
+            "%zu and %zu cycles)",
+            what, i, i < other.requests.size() ? other.requests[i] : 0,
+            i < first.requests.size() ? first.requests[i] : 0, other.requests.size(),
+            first.requests.size());
+  }
+  i = 0;
+  while (i < first.events.size() && i < other.events.size() &&
+         first.events[i].cycle == other.events[i].cycle && first.events[i].kind == other.events[i].kind &&
+         first.events[i].value == other.events[i].value) {
+    ++i;
+  }
+  if (i != first.events.size() || i != other.events.size()) {
+    h.error("%s: event %zu at cycle %lld, first run %lld", what, i,
+            i < other.events.size() ? static_cast<long long>(other.events[i].cycle) : -1LL,
+            i < first.events.size() ? static_cast<long long>(first.events[i].cycle) : -1LL);
+  }
+}
+
+void group_chain_ladder(Harness& h) {
+  h.begin_group("chain-ladder");
+  auto& rng = h.rng();
+  const int steps = 16;
+  std::vector<int> zeros(steps, 0), ones(steps, 1), alternate(steps), random(steps);
+  for (int i = 0; i < steps; ++i) {
+    alternate[i] = i % 2;
+    random[i] = static_cast<int>(rng() % 2);
+  }
+  for (double refusal : {0.0, 0.15}) {
+    LadderRun first = run_ladders(h, zeros, refusal, true);
+    const std::vector<std::pair<const char*, const std::vector<int>*>> others = {
+        {"bits all one", &ones}, {"bits alternating", &alternate}, {"bits random", &random}};
+    for (const auto& [name, bits] : others) {
+      std::string what = std::string(name) + (refusal > 0 ? ", refusal 0.15" : ", no refusal");
+      compare_runs(h, first, run_ladders(h, *bits, refusal, true), what.c_str());
+    }
+  }
+  h.end_group();
+}
+
+// Last selects of one slot since a cycle, as chain_o.last shows them
+std::vector<uint64_t> last_cycles(Harness& h, int slot, uint64_t since) {
+  std::vector<uint64_t> out;
+  for (const auto& e : h.trace()) {
+    if (e.kind == 3 && e.cycle >= since && ((e.value >> slot) & 1)) out.push_back(e.cycle);
+  }
+  return out;
+}
+
+// Mean distance between the last selects of a chain's results, from the
+// first to the last
+double chain_step(Harness& h, int slot, uint64_t since) {
+  std::vector<uint64_t> done = last_cycles(h, slot, since);
+  if (done.size() < 2) h.fatal("testbench: chain of fewer than two results measured");
+  return static_cast<double>(done.back() - done.front()) / static_cast<double>(done.size() - 1);
+}
+
+void report_step(const char* item, double value, int budget) {
+  std::printf("MEASURE %s: %.1f cycles (budget %d%s)\n", item, value, budget,
+              value > budget ? ", over budget" : "");
+}
+
+// Products on one slot, each taking the previous result as A
+double measure_chain(Harness& h, ChainStimulus& cs, int s, int products) {
+  Stimulus& st = cs.base();
+  st.clear();
+  st.load(0, 0, make_modulus(cs.rng(), s, Style::kRandom));
+  h.drain();
+  h.trace().clear();
+  uint64_t since = h.cycle();
+  const Words& n = h.slot(0).modulus;
+  Tag previous = cs.mul(0, in_memory(random_below(cs.rng(), n)), in_memory(random_below(cs.rng(), n)));
+  for (int i = 1; i < products; ++i) {
+    previous = cs.mul(0, chained(previous), in_memory(random_below(cs.rng(), n)));
+  }
+  h.drain();
+  return chain_step(h, 0, since);
+}
+
+void group_chain_measure(Harness& h) {
+  h.begin_group("chain-measure");
+  ChainStimulus cs(h);
+  Stimulus& st = cs.base();
+  h.set_refusal(0.0);
+
+  // L_m and the quotient loop from chains of 16
+  std::map<int, double> step;
+  for (int s : {4, 8, 16, 32}) step[s] = measure_chain(h, cs, s, 16);
+  report_step("chained L_m s=4, last select to last select in a chain of 16", step[4], 40);
+  for (int s : {8, 16, 32}) {
+    double per_block = (step[s] - step[4]) / (s / 4 - 1);
+    std::string item = "cycles a block s=" + std::to_string(s) + ", chained product less s=4 over " +
+                       std::to_string(s / 4 - 1) + " blocks";
+    report_step(item.c_str(), per_block, s <= 8 ? 21 : 24);
+  }
+
+  // Paired ladder at s = 16, the q ladder half a step behind p
+  st.clear();
+  st.load(0, 1, make_modulus(cs.rng(), 16, Style::kRandom), true);
+  st.load(1, 2, make_modulus(cs.rng(), 16, Style::kRandom), true);
+  h.drain();
+  Ladder single;
+  single.bits.assign(4, 0);
+  std::vector<ChainTask> warm = {ladder_chain(cs, single)};
+  h.trace().clear();
+  uint64_t since = h.cycle();
+  run_chains(h, cs, warm);
+  int half_step = static_cast<int>(chain_step(h, 0, since) / 2);
+
+  Ladder lp, lq;
+  lp.context = 0;
+  lq.context = 1;
+  for (int i = 0; i < 16; ++i) {
+    lp.bits.push_back(static_cast<int>(cs.rng()() % 2));
+    lq.bits.push_back(static_cast<int>(cs.rng()() % 2));
+  }
+  h.trace().clear();
+  since = h.cycle();
+  uint64_t started = 0;
+  ChainTask p = ladder_chain(cs, lp), q = ladder_chain(cs, lq);
+  auto issue_p = p.issue_step;
+  p.issue_step = [&, issue_p](int k) {
+    issue_p(k);
+    if (k == 0) started = h.cycle();
+  };
+  q.can_issue = [&] { return started != 0 && h.cycle() >= started + half_step; };
+  std::vector<ChainTask> ladders = {p, q};
+  run_chains(h, cs, ladders);
+  double p_step = chain_step(h, 0, since), q_step = chain_step(h, 1, since);
+  std::printf("MEASURE PAIR ladder s=16 on one context alone: %.1f cycles a step\n", 2.0 * half_step);
+  report_step("PAIR step s=16, p and q ladders of 16 steps, q half a step behind", std::max(p_step, q_step),
+              150);
   h.end_group();
 }
 
@@ -2019,23 +3500,30 @@ void group_faults(Harness& h) {
   st.pair_random(0);
   h.drain();
 
-  // A wide load beside a running context, or beside one of the other owner
+  // A wide load beside a running context is held back until that context is
+  // idle and then unloads it. Beside one of the other owner it is dropped.
   for (int s : {17, 32, 64}) {
     st.clear();
     st.load(1, 2, n8);
     background(st, h, 3, 16);
     st.mul_random(1);
-    expect_fault(h, st.load_command(0, 1, make_modulus(rng, s, Style::kRandom)));
+    Command wide = st.load_command(0, 1, make_modulus(rng, s, Style::kRandom));
+    h.offer_refused(wide, 12);
+    h.wait_free({0, 1});
+    h.issue(wide);
     h.drain();
-    st.mul_random(1);  // context 1 was not unloaded
+    expect_fault(h, st.bare_mul(1, 2, 8));
   }
   st.clear();
   st.load(0, 1, make_modulus(rng, 40, Style::kRandom));
   background(st, h, 2, 8);
   st.mul_random(0);
-  expect_fault(h, st.load_command(1, 2, n8));
+  Command narrow = st.load_command(1, 2, n8);
+  h.offer_refused(narrow, 12);
+  h.wait_free({0, 1});
+  h.issue(narrow);
   h.drain();
-  st.mul_random(0);
+  expect_fault(h, st.bare_mul(0, 1, 40));
   st.clear();
   h.set_owner_map(0b1000);
   background(st, h, 0, 8);
@@ -2181,6 +3669,287 @@ void group_wipe(Harness& h) {
 }
 
 // =============================================================================
+// Chained issue: faults and wipes
+// =============================================================================
+
+// A chained command that must be dropped. Its destination is not in flight,
+// so a write there fails the write check.
+void chain_drop(Harness& h, ChainStimulus& cs, Command cmd, const char* what) {
+  cs.wait_ready(Harness::named_slots(cmd));
+  if (h.log()) std::printf("cycle %llu drop expected: %s\n", static_cast<unsigned long long>(h.cycle()), what);
+  cs.issue(cmd, true);
+  h.step(static_cast<int>(kFaultWindow) + 2);
+}
+
+void group_chain_fault(Harness& h) {
+  h.begin_group("chain-fault");
+  ChainStimulus cs(h);
+  Stimulus& st = cs.base();
+  auto& rng = cs.rng();
+  h.set_refusal(0.1);
+  st.clear();
+  h.set_owner_map(0b1000);
+  for (int k = 0; k < kSlots; ++k) st.load(k, k, make_modulus(rng, 8, random_style(rng)));
+  h.drain();
+  auto fresh = [&](int slot) { return in_memory(random_below(rng, h.slot(slot).modulus)); };
+  Tag t0 = cs.mul(0, fresh(0), fresh(0));
+  Tag t2 = cs.mul(2, fresh(2), fresh(2));
+  Tag t3 = cs.mul(3, fresh(3), fresh(3));
+  h.drain();
+
+  // A candidate that names no result: an unused sequence number, the other
+  // owner, an unused producer code, a slot of the other owner, no ALU result
+  Tag unused = t0;
+  unused.seq = (t0.seq + 7) % kSeqCount;
+  Tag other_owner = t0;
+  other_owner.owner = kOwnEcc;
+  Tag bad_code = t0;
+  bad_code.producer = 5;
+  Tag foreign = t3;
+  foreign.owner = kOwnMexp;
+  Tag no_alu = {kOwnMexp, kAlu, 3};
+  const std::vector<std::pair<Tag, const char*>> nothing = {{unused, "unused seq"},
+                                                            {other_owner, "candidate of the other owner"},
+                                                            {bad_code, "producer code 5"},
+                                                            {foreign, "slot of the other owner"},
+                                                            {no_alu, "no ALU result"}};
+  for (const auto& [tag, what] : nothing) {
+    chain_drop(h, cs, cs.mul_command(1, chained(tag), fresh(1)), what);
+    chain_drop(h, cs, cs.mul_command(1, chosen(t2, tag, 0), fresh(1)), what);
+    chain_drop(h, cs, cs.mul_command(1, fresh(1), chosen(tag, t0, 1)), what);
+  }
+
+  // Chain and forward both set, and a chained modulus
+  Command both = cs.mul_command(1, chained(t0), fresh(1));
+  both.forward[0] = true;
+  chain_drop(h, cs, both, "chain and forward");
+  Command load = st.load_command(1, 1, h.slot(1).modulus);
+  load.chained[0] = true;
+  load.candidate[0][0] = load.candidate[0][1] = t0;
+  chain_drop(h, cs, load, "chained modulus");
+
+  // A tag that names two live results: a product given the sequence number
+  // of the slot's stored result, and a consumer naming it while both live
+  Command twin = cs.mul_command(0, fresh(0), fresh(0));
+  twin.seq = t0.seq;
+  h.wait_free({0});
+  cs.issue(twin);
+  chain_drop(h, cs, cs.mul_command(1, chained(t0), fresh(1)), "tag of two live results");
+  chain_drop(h, cs, cs.mul_command(1, chosen(t2, t0, 0), fresh(1)), "candidate of two live results");
+
+  // A held result of another s, and an ALU candidate above 16 words
+  st.load(2, 2, make_modulus(rng, 12, random_style(rng)));
+  h.drain();
+  Tag t2_wide = cs.mul(2, fresh(2), fresh(2));
+  h.drain();
+  chain_drop(h, cs, cs.mul_command(0, chained(t2_wide), fresh(0)), "held result of another s");
+  st.load(2, 2, make_modulus(rng, 8, random_style(rng)));
+  h.drain();
+  t2 = cs.mul(2, fresh(2), fresh(2));
+  h.drain();
+  st.load(0, 0, make_modulus(rng, 20, random_style(rng)));
+  h.drain();
+  chain_drop(h, cs, cs.mul_command(0, chosen(no_alu, no_alu, 0), fresh(0)), "ALU candidate at s = 20");
+
+  // The result of a dropped command
+  Command dropped = cs.mul_command(2, fresh(2), fresh(2));
+  dropped.mod_id = 3;
+  Tag lost = cs.tag_of(dropped, 2);
+  chain_drop(h, cs, dropped, "producer with a wrong mod_id");
+  chain_drop(h, cs, cs.mul_command(2, chained(lost), fresh(2)), "result of a dropped command");
+
+  // A wide MOD_LOAD takes the place of the context it unloads: a chained
+  // command for that context is held back until the load has launched, and
+  // then finds the context empty
+  st.load(1, 1, make_modulus(rng, 8, random_style(rng)));
+  h.drain();
+  Tag t1_kept = cs.mul(1, fresh(1), fresh(1));
+  h.drain();
+  Command late = cs.mul_command(1, chained(t1_kept), fresh(1));
+  h.wait_free({0, 1});
+  h.issue(st.load_command(0, 0, make_modulus(rng, 32, random_style(rng))));
+  cs.issue(late, true);
+  h.drain();
+
+  // Products still run on every slot after the faults
+  st.load(0, 0, make_modulus(rng, 8, random_style(rng)));
+  st.load(1, 1, make_modulus(rng, 8, random_style(rng)));
+  h.drain();
+  t0 = cs.mul(0, fresh(0), fresh(0));
+  Tag t1 = cs.mul(1, chained(t0), fresh(1));
+  cs.mul(2, chained(t1), chained(t2));
+  h.drain();
+
+  // A producer dropped while it waits: it names slot 0's stored result, which
+  // a MOD_LOAD empties before the producer can start, and its consumer
+  // faults in turn
+  t0 = cs.mul(0, fresh(0), fresh(0));
+  h.drain();
+  cs.mul(2, fresh(2), fresh(2));
+  Tag waiting = cs.mul(2, chained(t0), fresh(2));
+  cs.mul(1, chained(waiting), fresh(1));
+  h.wait_free({0});
+  h.expect_waiting_fault(2, 64);
+  h.expect_waiting_fault(1, 64);
+  h.issue(st.load_command(0, 0, h.slot(0).modulus));
+  h.drain();
+  cs.mul(1, fresh(1), fresh(1));
+  cs.mul(2, fresh(2), fresh(2));
+  h.drain();
+  h.set_owner_map(0);
+  h.set_refusal(0.0);
+  h.end_group();
+}
+
+// Commands running and waiting on every slot, then CLEAR or halt: no waiting
+// command may start or write. The same with a new owner map once the slots
+// are idle. Afterwards every store is empty, every slot unloaded, and a new
+// job runs.
+void group_chain_wipe(Harness& h) {
+  ChainStimulus cs(h);
+  Stimulus& st = cs.base();
+  auto& rng = cs.rng();
+  for (const char* how : {"clear", "halt", "owner map"}) {
+    for (int delay : {3, 45, 120}) {
+      h.begin_group(std::string("chain-wipe ") + how + " after " + std::to_string(delay));
+      h.set_refusal(0.1);
+      st.clear();
+      for (int k = 0; k < kSlots; ++k) st.load(k, k, make_modulus(rng, 12, random_style(rng)));
+      h.drain();
+      auto fresh = [&](int slot) { return in_memory(random_below(rng, h.slot(slot).modulus)); };
+      std::array<Tag, kSlots> first;
+      for (int k = 0; k < kSlots; ++k) first[k] = cs.mul(k, fresh(k), fresh(k));
+      for (int k = 0; k < kSlots; ++k) cs.mul(k, chained(first[k ^ 2]), chained(first[k]));
+      h.step(delay);
+
+      if (std::strcmp(how, "clear") == 0) {
+        Command clear;
+        clear.op = kClear;
+        h.issue(clear);
+        h.drain();
+      } else if (std::strcmp(how, "halt") == 0) {
+        h.set_halt(true);
+        h.step(static_cast<int>(kWipeCycles) + 4);
+        if (!h.halt_reached_idle()) h.error("halt never reached idle_o");
+        h.set_halt(false);
+        h.step(2);
+      } else {
+        // The map changes only between jobs, so the slots are idle and keep
+        // their results when it changes
+        h.drain();
+        h.set_owner_map(0b0101);
+        h.step(2);
+      }
+      for (int k = 0; k < kSlots; ++k) {
+        if (h.stored_shown(k)) h.error("slot %d still shows a stored result after the %s", k, how);
+      }
+
+      // Every slot unloaded, then a new job
+      for (int k = 0; k < kSlots; ++k) expect_fault(h, st.bare_mul(k, k, 12));
+      for (int k = 0; k < kSlots; ++k) st.load(k, k, make_modulus(rng, 12, random_style(rng)));
+      h.drain();
+      Tag t = cs.mul(0, fresh(0), fresh(0));
+      cs.mul(2, chained(t), fresh(2));
+      h.drain();
+      h.set_owner_map(0);
+      h.set_refusal(0.0);
+      h.end_group();
+    }
+  }
+}
+
+// =============================================================================
+// Chained issue through the ALU's ports
+// =============================================================================
+
+// The ALU is a model here: it reads array results through alu_read_i,
+// checking every row, and offers its own results, a + b mod N, through
+// malu_chain_i and malu_row_i
+Words add_mod(const Words& a, const Words& b, const Words& n) {
+  Bn bn_a = to_bn(a), bn_b = to_bn(b), bn_n = to_bn(n), sum(BN_new());
+  BN_mod_add(sum.get(), bn_a.get(), bn_b.get(), bn_n.get(), g_ctx);
+  return from_bn(sum.get(), static_cast<int>(n.size()));
+}
+
+void group_chain_alu(Harness& h) {
+  h.begin_group("chain-alu");
+  ChainStimulus cs(h);
+  Stimulus& st = cs.base();
+  auto& rng = cs.rng();
+  h.set_refusal(0.1);
+  h.expect_alu_rows(true);
+  int alu_seq = 0;
+  auto alu_tag = [&](int owner) {
+    alu_seq = (alu_seq + 1) % kSeqCount;
+    return Tag{owner, kAlu, alu_seq};
+  };
+
+  for (int s : {4, 8, 16}) {
+    st.clear();
+    Words n = make_modulus(rng, s, random_style(rng));
+    for (int k = 0; k < kSlots; ++k) st.load(k, k, n);
+    h.drain();
+    int rows = (s + kBanks - 1) / kBanks;
+
+    // Array, ALU and array again, alternating halves: the ALU reads each
+    // array result from its store, in the cycle of its last select for the
+    // last row, and the next product takes the ALU's result while the ALU
+    // still runs and after it stored it
+    Tag x = cs.mul(0, in_memory(random_below(rng, n)), in_memory(random_below(rng, n)));
+    h.alu_read_at_last(2, 0, rows - 1);
+    for (int round = 0; round < 8; ++round) {
+      int producer = round % 2 ? 3 : 0;
+      int consumer = round % 2 ? 0 : 3;
+      while (!h.stored_shown(producer) || h.queued(producer) != 0) h.step();
+      h.alu_read(0, producer, rows);
+      h.step(rows + 1);
+      Tag ya = alu_tag(h.owner(consumer));
+      h.alu_run(ya, add_mod(cs.value(x), cs.value(x), n), 6 + round % 3);
+      h.step(1);
+      Tag z = cs.mul(consumer, chained(ya), chosen(x, ya, round % 2));
+      h.alu_read_at_last(2, consumer, rows - 1);
+      while (h.alu_busy()) h.step();
+      cs.mul(producer, chosen(ya, z, round % 2), in_memory(random_below(rng, n)));
+      x = z;
+    }
+    h.drain();
+    if (h.alu_rows_checked() == 0 || h.alu_rows_served() == 0) h.error("no rows crossed the ALU's ports");
+
+    // ALU candidates on products above 16 words name no result
+    if (s == 16) {
+      Tag held = alu_tag(kOwnMexp);
+      h.alu_run(held, random_below(rng, n), 1);
+      h.step(3);
+      st.load(0, 0, make_modulus(rng, 17, random_style(rng)));
+      st.load(2, 2, make_modulus(rng, 32, random_style(rng)));
+      h.drain();
+      for (int k : {0, 2}) {
+        Command cmd = cs.mul_command(k, chained(held), in_memory(random_below(rng, h.slot(k).modulus)));
+        chain_drop(h, cs, cmd, "ALU candidate above 16 words");
+      }
+    }
+  }
+
+  // A stored ALU word with bad parity fails the job with ST_OPMEM_PARITY,
+  // and the copy goes on
+  st.clear();
+  Words n = make_modulus(rng, 8, random_style(rng));
+  st.load(2, 2, n);
+  h.drain();
+  Tag bad = alu_tag(kOwnMexp);
+  h.alu_run(bad, random_below(rng, n), 1);
+  h.step(3);
+  h.alu_bad_parity(alu_entry(bad), 5);
+  h.expect_fault_status(kOpmemParity, 400, "copy of an ALU row with bad parity");
+  cs.mul(2, chained(bad), in_memory(random_below(rng, n)));
+  h.drain();
+  h.alu_bad_parity(alu_entry(bad), -1);
+  h.expect_alu_rows(false);
+  h.set_refusal(0.0);
+  h.end_group();
+}
+
+// =============================================================================
 // Main
 // =============================================================================
 
@@ -2204,9 +3973,11 @@ int main(int argc, char** argv) {
   const char* groups_arg = plusarg(argc, argv, "groups");
   const char* commands_arg = plusarg(argc, argv, "commands");
   const char* products_arg = plusarg(argc, argv, "products");
+  const char* chains_arg = plusarg(argc, argv, "chains");
   uint64_t seed = seed_arg ? std::strtoull(seed_arg, nullptr, 0) : 1;
   int commands = commands_arg ? std::atoi(commands_arg) : 300;
   int products = products_arg ? std::atoi(products_arg) : 1;
+  int chains = chains_arg ? std::atoi(chains_arg) : 1;
   bool faults_allowed = plusarg(argc, argv, "pri_mont_expect_fault") != nullptr;
   std::string groups = groups_arg ? groups_arg : "reference,sizes,all-ones,forward,random,constant-time,measure";
   std::printf("seed %llu, groups %s\n", static_cast<unsigned long long>(seed), groups.c_str());
@@ -2218,7 +3989,19 @@ int main(int argc, char** argv) {
     wanted.insert(groups.substr(start, end - start));
     start = end + 1;
   }
-  if ((wanted.count("faults") || wanted.count("wipe")) && !faults_allowed) {
+  static const std::set<std::string> known = {
+      "reference", "sizes",       "all-ones",     "forward",       "random",     "constant-time",
+      "measure",   "faults",      "wipe",         "chain-sizes",   "chain-cross", "chain-beside",
+      "chain-ladder", "chain-measure", "chain-fault", "chain-wipe", "chain-alu"};
+  for (const auto& name : wanted) {
+    if (!known.count(name)) {
+      std::printf("FAIL groups: no group named %s\n", name.c_str());
+      return 1;
+    }
+  }
+  if ((wanted.count("faults") || wanted.count("wipe") || wanted.count("chain-fault") ||
+       wanted.count("chain-wipe") || wanted.count("chain-alu")) &&
+      !faults_allowed) {
     std::printf("FAIL faults: the fault groups need +pri_mont_expect_fault\n");
     return 1;
   }
@@ -2235,8 +4018,16 @@ int main(int argc, char** argv) {
     if (wanted.count("random")) group_random(h, commands, 0.2);
     if (wanted.count("constant-time")) group_constant_time(h);
     if (wanted.count("measure")) group_measure(h);
+    if (wanted.count("chain-sizes")) group_chain_sizes(h, chains);
+    if (wanted.count("chain-cross")) group_chain_cross(h);
+    if (wanted.count("chain-beside")) group_chain_beside(h);
+    if (wanted.count("chain-ladder")) group_chain_ladder(h);
+    if (wanted.count("chain-measure")) group_chain_measure(h);
     if (wanted.count("faults")) group_faults(h);
     if (wanted.count("wipe")) group_wipe(h);
+    if (wanted.count("chain-fault")) group_chain_fault(h);
+    if (wanted.count("chain-wipe")) group_chain_wipe(h);
+    if (wanted.count("chain-alu")) group_chain_alu(h);
     std::printf("%d products checked in %llu cycles, %d mismatches\n", h.products(),
                 static_cast<unsigned long long>(h.cycle()), h.errors());
     failed = h.errors();

@@ -19,17 +19,21 @@ $(MONT_BIN): $(MONT_RTL) $(ROOT)/rtl/pri_assert.svh $(MONT_DIR)/tb_mont.sv $(MON
 	  -f rtl/pri_mont.f dv/unit/pri_mont/tb_mont.sv $(MONT_DIR)/tb_mont.cpp \
 	  --top-module tb_mont -Mdir $(MONT_BUILD)/tb $(MONT_CFLAGS)
 
-# One seed on two cores: the main groups in two runs side by side, then the
-# fault run, which alone turns off the MontSlotOwner assertion
-mont_run = +verilator+rand+reset+2 +verilator+seed+$(1) +seed=$(1)
+# One seed, two runs at a time. Each run names its groups, and the runs that
+# test faults alone turn off the MontSlotOwner assertion. A run listed in the
+# known failures as test-pri_mont-NAME is reported and does not fail the
+# target.
+mont_runs = \
+  'sizes:+groups=reference,sizes +products=$(3)' \
+  'main:+groups=all-ones,forward,random,constant-time,measure +commands=$(2)' \
+  'chain:+groups=chain-sizes,chain-cross,chain-beside +chains=$(3)' \
+  'chain-ladder:+groups=chain-ladder,chain-measure' \
+  'faults:+groups=faults,wipe +pri_mont_expect_fault' \
+  'chain-faults:+groups=chain-fault,chain-wipe +pri_mont_expect_fault' \
+  'chain-alu:+groups=chain-alu +pri_mont_expect_fault'
 
 define mont_seed
-cd $(MONT_BUILD) && { ./tb/Vtb_mont $(call mont_run,$(1)) +groups=reference,sizes \
-	  +products=$(3) > seed$(1)-sizes.log 2>&1 & sizes=$$!; }; \
-	  ./tb/Vtb_mont $(call mont_run,$(1)) +groups=all-ones,forward,random,constant-time,measure \
-	  +commands=$(2) || status=1; \
-	  wait $$sizes || status=1; cat seed$(1)-sizes.log; \
-	  ./tb/Vtb_mont $(call mont_run,$(1)) +groups=faults,wipe +pri_mont_expect_fault || status=1;
+MONT_PARALLEL=2 $(MONT_DIR)/run_mont.sh $(MONT_BIN) $(1) $(call mont_runs,$(1),$(2),$(3)) || status=1;
 endef
 
 test-pri_mont: $(MONT_BIN)
