@@ -853,10 +853,9 @@ class Harness {
   bool slot_pending(int k) const { return !queue_[k].empty(); }
   size_t queued(int k) const { return queue_[k].size(); }
 
-  // A slot takes a command behind the one it runs
-  bool place_free(int k) const {
-    return queue_[k].size() < 2 && !wipe_running() && store_safe(k);
-  }
+  // A slot takes a chained command into its place once the command before
+  // it there has been launched
+  bool place_free(int k) const { return unstarted(k) == nullptr && !wipe_running() && store_safe(k); }
 
   // An aligned place of s words outside the moduli, every source and
   // destination in flight and the places already handed out for the next
@@ -2830,12 +2829,21 @@ class ChainStimulus {
     return cycle;
   }
 
-  // A command without a chained source is taken only by idle slots
+  // A command without a chained source is taken only by idle slots. Either
+  // kind waits until no consumer still names a result it would overwrite.
+  bool ready_for(const std::vector<int>& slots, bool chained) const {
+    if (chained) return ready(slots);
+    for (int k : slots) {
+      if (!h_.slot_free(k) || !h_.store_safe(k)) return false;
+    }
+    return true;
+  }
+
   void wait_for(const std::vector<int>& slots, bool chained) {
-    if (chained) {
-      wait_ready(slots);
-    } else {
-      h_.wait_free(slots);
+    uint64_t start = h_.cycle();
+    while (!ready_for(slots, chained)) {
+      h_.step();
+      if (h_.cycle() - start > kDoneWatchdog) h_.fatal("no slot became ready");
     }
   }
 
@@ -2887,10 +2895,7 @@ void run_chains(Harness& h, ChainStimulus& cs, std::vector<ChainTask>& chains) {
       ChainTask& c = chains[index];
       if (c.issued >= c.steps) continue;
       all_done = false;
-      bool plain = c.issued < c.plain_steps;
-      bool idle = true;
-      for (int k : c.slots) idle = idle && h.slot_free(k);
-      if (!cs.ready(c.slots) || (plain && !idle) || !c.can_issue()) continue;
+      if (!cs.ready_for(c.slots, c.issued >= c.plain_steps) || !c.can_issue()) continue;
       c.issue_step(c.issued++);
       next = (index + 1) % chains.size();
       progressed = true;
@@ -3386,6 +3391,86 @@ void group_chain_measure(Harness& h) {
   std::printf("MEASURE PAIR ladder s=16 on one context alone: %.1f cycles a step\n", 2.0 * half_step);
   report_step("PAIR step s=16, p and q ladders of 16 steps, q half a step behind", std::max(p_step, q_step),
               150);
+  h.end_group();
+}
+
+// Random chained commands on every slot: each source from memory, from the
+// latest result of any slot, or picked between the latest results of two
+// slots, issued as soon as the places allow. One modulus for all slots keeps
+// every result an operand of every slot.
+void group_chain_random(Harness& h, int commands) {
+  h.begin_group("chain-random");
+  ChainStimulus cs(h);
+  Stimulus& st = cs.base();
+  auto& rng = cs.rng();
+  h.set_refusal(0.15);
+  int issued = 0, chained_sources = 0, picked_second = 0, pairs = 0;
+  while (issued < commands) {
+    static const int sizes[] = {3, 4, 5, 8, 9, 12, 16, 17, 24, 32, 33, 64};
+    int s = sizes[rng() % 12];
+    st.clear();
+    Words n = make_modulus(rng, s, random_style(rng));
+    std::vector<int> slots = s <= kNarrowWords ? std::vector<int>{0, 1, 2, 3} : std::vector<int>{0, 2};
+    if (s <= kNarrowWords) {
+      st.load(0, 1, n, true);
+      st.load(1, 2, n, true);
+    } else {
+      st.load(0, 1, n, true);
+    }
+    h.drain();
+    std::array<bool, kSlots> has{};
+    std::array<Tag, kSlots> latest;
+    auto source = [&](void) -> Operand {
+      std::vector<int> live;
+      for (int k : slots) {
+        if (has[k]) live.push_back(k);
+      }
+      int choice = static_cast<int>(rng() % 4);
+      if (live.empty() || choice == 0) return in_memory(pick_operand(rng, n));
+      int first = live[rng() % live.size()];
+      if (choice == 1) return chained(latest[first]);
+      int second = live[rng() % live.size()];
+      return chosen(latest[first], latest[second], static_cast<int>(rng() % 2));
+    };
+    auto count = [&](const Operand& o) {
+      chained_sources += o.chained;
+      picked_second += o.chained && o.pick;
+    };
+    int budget = std::min(commands - issued, 40 + static_cast<int>(rng() % 40));
+    uint64_t waiting_since = h.cycle();
+    for (int i = 0; i < budget;) {
+      bool pair = rng() % 4 == 0;
+      int k = slots[rng() % slots.size()];
+      std::vector<int> named = pair ? std::vector<int>{k & 1, 2 + (k & 1)} : std::vector<int>{k};
+      Operand a = source(), b = source(), c = source();
+      bool chained_any = a.chained || b.chained || (pair && c.chained);
+      if (!cs.ready_for(named, chained_any)) {
+        h.step();
+        if (h.cycle() - waiting_since > kDoneWatchdog) h.fatal("random chains made no progress");
+        continue;
+      }
+      count(a);
+      count(b);
+      if (pair) count(c);
+      if (pair) {
+        auto [low, high] = cs.pair(k & 1, a, b, c);
+        latest[k & 1] = low;
+        latest[2 + (k & 1)] = high;
+        has[k & 1] = has[2 + (k & 1)] = true;
+        ++pairs;
+      } else {
+        latest[k] = cs.mul(k, a, b);
+        has[k] = true;
+      }
+      ++i;
+      waiting_since = h.cycle();
+    }
+    issued += budget;
+    h.drain();
+  }
+  std::printf("chain-random: %d commands, %d PAIR, %d chained sources, %d picking the second candidate\n",
+              issued, pairs, chained_sources, picked_second);
+  h.set_refusal(0.0);
   h.end_group();
 }
 
@@ -3992,7 +4077,7 @@ int main(int argc, char** argv) {
   static const std::set<std::string> known = {
       "reference", "sizes",       "all-ones",     "forward",       "random",     "constant-time",
       "measure",   "faults",      "wipe",         "chain-sizes",   "chain-cross", "chain-beside",
-      "chain-ladder", "chain-measure", "chain-fault", "chain-wipe", "chain-alu"};
+      "chain-ladder", "chain-measure", "chain-fault", "chain-wipe", "chain-alu", "chain-random"};
   for (const auto& name : wanted) {
     if (!known.count(name)) {
       std::printf("FAIL groups: no group named %s\n", name.c_str());
@@ -4021,6 +4106,7 @@ int main(int argc, char** argv) {
     if (wanted.count("chain-sizes")) group_chain_sizes(h, chains);
     if (wanted.count("chain-cross")) group_chain_cross(h);
     if (wanted.count("chain-beside")) group_chain_beside(h);
+    if (wanted.count("chain-random")) group_chain_random(h, commands);
     if (wanted.count("chain-ladder")) group_chain_ladder(h);
     if (wanted.count("chain-measure")) group_chain_measure(h);
     if (wanted.count("faults")) group_faults(h);

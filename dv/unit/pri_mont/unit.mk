@@ -28,6 +28,7 @@ mont_runs = \
   'main:+groups=all-ones,forward,random,constant-time,measure +commands=$(2)' \
   'chain:+groups=chain-sizes,chain-cross,chain-beside +chains=$(3)' \
   'chain-ladder:+groups=chain-ladder,chain-measure' \
+  'chain-random:+groups=chain-random +commands=$(2)' \
   'faults:+groups=faults,wipe +pri_mont_expect_fault' \
   'chain-faults:+groups=chain-fault,chain-wipe +pri_mont_expect_fault' \
   'chain-alu:+groups=chain-alu +pri_mont_expect_fault'
