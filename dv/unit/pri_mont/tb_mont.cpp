@@ -3943,6 +3943,38 @@ void group_chain_wipe(Harness& h) {
   }
 }
 
+// The store rule broken on purpose: a consumer waits for a late second
+// candidate, the second product of a chain on slot 2, while slot 0 selects
+// the result after the one it names. The consumer must find the tag gone and
+// fault, never take the new words.
+void group_chain_lifetime(Harness& h) {
+  h.begin_group("chain-lifetime");
+  ChainStimulus cs(h);
+  Stimulus& st = cs.base();
+  auto& rng = cs.rng();
+  for (int round = 0; round < 3; ++round) {
+    st.clear();
+    Words n = make_modulus(rng, 16, random_style(rng));
+    st.load(0, 1, n, true);
+    st.load(1, 2, n, true);
+    h.drain();
+    auto fresh = [&]() { return in_memory(random_below(rng, n)); };
+    Tag kept = cs.mul(0, fresh(), fresh());
+    h.drain();
+
+    Tag first = cs.mul(2, fresh(), fresh());
+    Tag late = cs.mul(2, chained(first), fresh());
+    h.step(round * 5);
+    Command consumer = cs.mul_command(3, chosen(kept, late, round % 2), fresh());
+    cs.issue(consumer);
+    h.expect_waiting_fault(3, kDoneWatchdog);
+    h.wait_free({0});
+    cs.issue(cs.mul_command(0, fresh(), fresh()));
+    h.drain();
+  }
+  h.end_group();
+}
+
 // =============================================================================
 // Chained issue through the ALU's ports
 // =============================================================================
@@ -4077,7 +4109,8 @@ int main(int argc, char** argv) {
   static const std::set<std::string> known = {
       "reference", "sizes",       "all-ones",     "forward",       "random",     "constant-time",
       "measure",   "faults",      "wipe",         "chain-sizes",   "chain-cross", "chain-beside",
-      "chain-ladder", "chain-measure", "chain-fault", "chain-wipe", "chain-alu", "chain-random"};
+      "chain-ladder", "chain-measure", "chain-fault", "chain-wipe", "chain-alu", "chain-random",
+      "chain-lifetime"};
   for (const auto& name : wanted) {
     if (!known.count(name)) {
       std::printf("FAIL groups: no group named %s\n", name.c_str());
@@ -4085,7 +4118,7 @@ int main(int argc, char** argv) {
     }
   }
   if ((wanted.count("faults") || wanted.count("wipe") || wanted.count("chain-fault") ||
-       wanted.count("chain-wipe") || wanted.count("chain-alu")) &&
+       wanted.count("chain-wipe") || wanted.count("chain-alu") || wanted.count("chain-lifetime")) &&
       !faults_allowed) {
     std::printf("FAIL faults: the fault groups need +pri_mont_expect_fault\n");
     return 1;
@@ -4114,6 +4147,7 @@ int main(int argc, char** argv) {
     if (wanted.count("chain-fault")) group_chain_fault(h);
     if (wanted.count("chain-wipe")) group_chain_wipe(h);
     if (wanted.count("chain-alu")) group_chain_alu(h);
+    if (wanted.count("chain-lifetime")) group_chain_lifetime(h);
     std::printf("%d products checked in %llu cycles, %d mismatches\n", h.products(),
                 static_cast<unsigned long long>(h.cycle()), h.errors());
     failed = h.errors();

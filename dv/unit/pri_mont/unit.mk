@@ -31,7 +31,8 @@ mont_runs = \
   'chain-random:+groups=chain-random +commands=$(2)' \
   'faults:+groups=faults,wipe +pri_mont_expect_fault' \
   'chain-faults:+groups=chain-fault,chain-wipe +pri_mont_expect_fault' \
-  'chain-alu:+groups=chain-alu +pri_mont_expect_fault'
+  'chain-alu:+groups=chain-alu +pri_mont_expect_fault' \
+  'chain-life:+groups=chain-lifetime +pri_mont_expect_fault'
 
 define mont_seed
 MONT_PARALLEL=2 $(MONT_DIR)/run_mont.sh $(MONT_BIN) $(1) $(call mont_runs,$(1),$(2),$(3)) || status=1;
