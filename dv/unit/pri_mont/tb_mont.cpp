@@ -340,9 +340,6 @@ struct Command {
 };
 
 int encode(const Tag& tag) { return (tag.owner & 1) << 7 | (tag.producer & 7) << 4 | (tag.seq & 0xf); }
-Tag decode(unsigned bits) {
-  return {static_cast<int>(bits >> 7 & 1), static_cast<int>(bits >> 4 & 7), static_cast<int>(bits & 0xf)};
-}
 
 Tag picked(const Command& cmd, int index) { return cmd.candidate[index][cmd.pick[index] & 1]; }
 
@@ -1680,8 +1677,6 @@ class Harness {
     live += alu_.waiting && alu_.waiting_tag == tag;
     return live;
   }
-
-  AluModel& alu() { return alu_; }
 
   // The result a tag names: a product in flight on its slot, or the one in
   // the slot's store
