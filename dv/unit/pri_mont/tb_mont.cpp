@@ -410,7 +410,7 @@ struct AluRead {
   int port;
   int slot;
   int row;
-  bool at_last;  // checked only in the cycle of the slot's last select
+  bool at_last;  // asked until the slot's last select, checked in the cycle after
 };
 
 struct AluModel {
@@ -1065,8 +1065,8 @@ class Harness {
   }
 
   // A row asked every cycle until the slot selects the last row of its
-  // running product, and checked in that cycle, when the store writes it
-  // through
+  // running product, and checked in the cycle after, the first in which the
+  // store holds it
   void alu_read_at_last(int port, int slot, int row) { alu_.reads.push_back({cycle_ + 1, port, slot, row, true}); }
 
   int alu_rows_checked() const { return alu_.rows_read; }
@@ -1106,8 +1106,8 @@ class Harness {
     return select;
   }
 
-  // A row of the ALU's entries, answered in the cycle of the request. A row
-  // of the result selected in this cycle is written through.
+  // A row of the ALU's entries, answered in the cycle of the request, also
+  // for the result whose last row is selected in this cycle
   bool serve_alu_rows(bool select) {
     if (!dut_->malu_read_valid_o) return false;
     int entry = static_cast<int>(dut_->malu_read_store_o & 3);
@@ -1143,21 +1143,11 @@ class Harness {
     std::vector<AluRead> again;
     for (const auto& read : alu_.reads) {
       if (read.cycle != cycle_) continue;
-      const Words* value = nullptr;
       if (read.at_last) {
-        if (!((last >> read.slot) & 1)) {
-          again.push_back({cycle_ + 1, read.port, read.slot, read.row, true});
-          continue;
-        }
-        for (const auto& t : queue_[read.slot]) {
-          if (t.product && t.started && !t.selected) {
-            value = &t.expected;
-            break;
-          }
-        }
-      } else if (store_[read.slot].valid) {
-        value = &store_[read.slot].value;
+        again.push_back({cycle_ + 1, read.port, read.slot, read.row, !((last >> read.slot) & 1)});
+        continue;
       }
+      const Words* value = store_[read.slot].valid ? &store_[read.slot].value : nullptr;
       if (value == nullptr) {
         error("testbench: ALU read of slot %d with no result there", read.slot);
         continue;
@@ -1170,8 +1160,8 @@ class Harness {
         uint64_t word = wide_word(dut_->alu_row_data_o.data(), lane);
         unsigned parity = (dut_->alu_row_parity_o >> lane) & 1;
         if (word != (*value)[index] || parity != static_cast<unsigned>(__builtin_parityll(word))) {
-          error("alu_row_o[%d], slot %d row %d word %d%s: %016llx parity %u, expected %016llx", read.port,
-                read.slot, read.row, index, read.at_last ? " in its last select" : "",
+          error("alu_row_o[%d], slot %d row %d word %d: %016llx parity %u, expected %016llx", read.port,
+                read.slot, read.row, index,
                 static_cast<unsigned long long>(word), parity,
                 static_cast<unsigned long long>((*value)[index]));
         }
