@@ -451,6 +451,7 @@ struct Task {
   bool optional = false;  // may write back in full or not at all
   bool expect_drop = false;  // dropped while it waits, by a deliberate fault
   bool shadow = false;       // the place a MOD_LOAD takes on the context it unloads
+  bool has_chain = false;    // names a chained source, so it always takes a place
   int slot = 0;
   bool started = false;
   uint64_t start_cycle = 0;
@@ -1328,10 +1329,16 @@ class Harness {
     uint32_t stored_tag = dut_->stored_tag_o;
 
     // A place that empties after holding a command: the command was launched
-    // in the cycle before
+    // in the cycle before. A command without chained sources whose place
+    // stays empty in the cycle after its acceptance was launched at once.
     if (!wipe_running()) {
       for (int k = 0; k < kSlots; ++k) {
-        if (((place_before_ >> k) & 1) && !((place >> k) & 1)) start_on(k, cycle_ - 1);
+        if (((place_before_ >> k) & 1) && !((place >> k) & 1)) {
+          start_on(k, cycle_ - 1);
+        } else if (!((place >> k) & 1)) {
+          const Task* w = unstarted(k);
+          if (w != nullptr && !w->has_chain && w->accepted + 1 == cycle_) start_on(k, cycle_ - 1);
+        }
       }
     }
     for (int k = 0; k < kSlots; ++k) {
@@ -1428,7 +1435,9 @@ class Harness {
     }
     w->started = true;
     w->start_cycle = t;
-    if (t < w->accepted + 1) error("%s launched in its acceptance cycle", w->what.c_str());
+    if (t < w->accepted + (w->has_chain ? 1 : 0)) {
+      error("%s launched in its acceptance cycle", w->what.c_str());
+    }
 
     // The slot's previous product selects its last row in the launch cycle
     // or before, and no MOD_LOAD runs
@@ -1506,6 +1515,7 @@ class Harness {
       queue_[k].push_back(p.tasks[k]);
       queue_[k].back().accepted = cycle_;
       queue_[k].back().id = id;
+      queue_[k].back().has_chain = chained;
       busy_reported_[k] = false;
     }
     if (cmd.op == kModLoad) {
