@@ -3580,30 +3580,7 @@ void group_faults(Harness& h) {
   st.pair_random(0);
   h.drain();
 
-  // A wide load beside a running context is held back until that context is
-  // idle and then unloads it. Beside one of the other owner it is dropped.
-  for (int s : {17, 32, 64}) {
-    st.clear();
-    st.load(1, 2, n8);
-    background(st, h, 3, 16);
-    st.mul_random(1);
-    Command wide = st.load_command(0, 1, make_modulus(rng, s, Style::kRandom));
-    h.offer_refused(wide, 12);
-    h.wait_free({0, 1});
-    h.issue(wide);
-    h.drain();
-    expect_fault(h, st.bare_mul(1, 2, 8));
-  }
-  st.clear();
-  st.load(0, 1, make_modulus(rng, 40, Style::kRandom));
-  background(st, h, 2, 8);
-  st.mul_random(0);
-  Command narrow = st.load_command(1, 2, n8);
-  h.offer_refused(narrow, 12);
-  h.wait_free({0, 1});
-  h.issue(narrow);
-  h.drain();
-  expect_fault(h, st.bare_mul(0, 1, 40));
+  // Beside a context of the other owner a wide load is dropped
   st.clear();
   h.set_owner_map(0b1000);
   background(st, h, 0, 8);
@@ -3642,6 +3619,41 @@ void group_faults(Harness& h) {
   st.load(1, 2, n8);
   expect_fault(h, st.bare_mul(0, 1, 20));
   st.mul_random(1);
+  h.set_refusal(0.0);
+  h.end_group();
+}
+
+// A load that unloads the other context of its half is held back while that
+// context is busy, then accepted, and unloads it
+void group_load_beside(Harness& h) {
+  h.begin_group("load-beside");
+  Stimulus st(h);
+  auto& rng = st.rng();
+  h.set_refusal(0.1);
+  Words n8 = make_modulus(rng, 8, Style::kRandom);
+  for (int s : {17, 32, 64}) {
+    st.clear();
+    st.load(1, 2, n8);
+    background(st, h, 3, 16);
+    st.mul_random(1);
+    Command wide = st.load_command(0, 1, make_modulus(rng, s, Style::kRandom));
+    h.offer_refused(wide, 12);
+    h.wait_free({0, 1});
+    h.issue(wide);
+    h.drain();
+    expect_fault(h, st.bare_mul(1, 2, 8));
+  }
+  st.clear();
+  st.load(0, 1, make_modulus(rng, 40, Style::kRandom));
+  background(st, h, 2, 8);
+  st.mul_random(0);
+  Command narrow = st.load_command(1, 2, n8);
+  h.offer_refused(narrow, 12);
+  h.wait_free({0, 1});
+  h.issue(narrow);
+  h.drain();
+  expect_fault(h, st.bare_mul(0, 1, 40));
+  h.drain();
   h.set_refusal(0.0);
   h.end_group();
 }
@@ -4103,7 +4115,7 @@ int main(int argc, char** argv) {
   }
   static const std::set<std::string> known = {
       "reference", "sizes",       "all-ones",     "forward",       "random",     "constant-time",
-      "measure",   "faults",      "wipe",         "chain-sizes",   "chain-cross", "chain-beside",
+      "measure",   "faults",      "wipe",         "load-beside",         "chain-sizes",   "chain-cross", "chain-beside",
       "chain-ladder", "chain-measure", "chain-fault", "chain-wipe", "chain-alu", "chain-random",
       "chain-lifetime"};
   for (const auto& name : wanted) {
@@ -4112,7 +4124,8 @@ int main(int argc, char** argv) {
       return 1;
     }
   }
-  if ((wanted.count("faults") || wanted.count("wipe") || wanted.count("chain-fault") ||
+  if ((wanted.count("faults") || wanted.count("wipe") || wanted.count("load-beside") ||
+       wanted.count("chain-fault") ||
        wanted.count("chain-wipe") || wanted.count("chain-alu") || wanted.count("chain-lifetime")) &&
       !faults_allowed) {
     std::printf("FAIL faults: the fault groups need +pri_mont_expect_fault\n");
@@ -4139,6 +4152,7 @@ int main(int argc, char** argv) {
     if (wanted.count("chain-measure")) group_chain_measure(h);
     if (wanted.count("faults")) group_faults(h);
     if (wanted.count("wipe")) group_wipe(h);
+    if (wanted.count("load-beside")) group_load_beside(h);
     if (wanted.count("chain-fault")) group_chain_fault(h);
     if (wanted.count("chain-wipe")) group_chain_wipe(h);
     if (wanted.count("chain-alu")) group_chain_alu(h);
