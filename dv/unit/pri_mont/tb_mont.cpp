@@ -833,6 +833,7 @@ class Harness {
   void offer_refused(const Command& cmd, int cycles) {
     drive(cmd);
     offered_ = &cmd;
+    accepted_ = false;  // still set by the command accepted just before
     for (int i = 0; i < cycles && !accepted_; ++i) step();
     if (accepted_) error("%s accepted while it must wait", describe(cmd).c_str());
     offered_ = nullptr;
@@ -1461,13 +1462,9 @@ class Harness {
     }
   }
 
-  bool sibling_busy(int k) {
-    if (!queue_[k].empty()) return true;
-    if (done_cycle_[k] != 0 && done_cycle_[k] + 1 >= cycle_) {
-      fatal("testbench: load beside slot %d in the cycle after its done pulse", k);
-    }
-    return false;
-  }
+  // A load is taken only while the context it unloads is idle, so from the
+  // done pulse on the context no longer counts as busy
+  bool sibling_busy(int k) const { return !queue_[k].empty(); }
 
   void accept(const Prepared& p) {
     const Command& cmd = p.cmd;
@@ -3623,8 +3620,9 @@ void group_faults(Harness& h) {
   h.end_group();
 }
 
-// A load that unloads the other context of its half is held back while that
-// context is busy, then accepted, and unloads it
+// A load that unloads the other context of its half is offered while that
+// context is busy. It must be accepted only once the context is idle, and
+// then unload it.
 void group_load_beside(Harness& h) {
   h.begin_group("load-beside");
   Stimulus st(h);
@@ -3637,9 +3635,12 @@ void group_load_beside(Harness& h) {
     background(st, h, 3, 16);
     st.mul_random(1);
     Command wide = st.load_command(0, 1, make_modulus(rng, s, Style::kRandom));
-    h.offer_refused(wide, 12);
-    h.wait_free({0, 1});
-    h.issue(wide);
+    h.wait_free({0});
+    uint64_t accepted = h.issue(wide);
+    if (accepted <= h.last_done(1)) {
+      h.error("MOD_LOAD s=%d accepted in cycle %llu, before slot 1 was idle", s,
+              static_cast<unsigned long long>(accepted));
+    }
     h.drain();
     expect_fault(h, st.bare_mul(1, 2, 8));
   }
@@ -3648,9 +3649,12 @@ void group_load_beside(Harness& h) {
   background(st, h, 2, 8);
   st.mul_random(0);
   Command narrow = st.load_command(1, 2, n8);
-  h.offer_refused(narrow, 12);
-  h.wait_free({0, 1});
-  h.issue(narrow);
+  h.wait_free({1});
+  uint64_t accepted = h.issue(narrow);
+  if (accepted <= h.last_done(0)) {
+    h.error("MOD_LOAD of context 1 accepted in cycle %llu, before slot 0 was idle",
+            static_cast<unsigned long long>(accepted));
+  }
   h.drain();
   expect_fault(h, st.bare_mul(0, 1, 40));
   h.drain();
