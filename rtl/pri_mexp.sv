@@ -45,8 +45,7 @@ module pri_mexp
 
   localparam int unsigned StateW = StateChkW;
 
-  // RSA_CRT and DH run in pri_mexp_priv, which calls the public sequencer
-  // back for the verify-after-sign exponentiation
+  // RSA_CRT and DH run in pri_mexp_priv and its ladder
   logic private_job;
   logic public_start;
 
@@ -56,9 +55,6 @@ module pri_mexp
   compute_done_t              private_done;
   logic                       private_idle;
   logic                       ladder_idle;
-  logic                       verify_start;
-  verify_cfg_t                verify_cfg;
-  verify_done_t               verify_done;
 
   // ===========================================================================
   // Public sequencer and inversion service
@@ -82,9 +78,6 @@ module pri_mexp
       .halt_i          (halt_i),
       .idle_o          (public_idle),
       .others_idle_i   (private_idle && ladder_idle),
-      .verify_start_i  (verify_start),
-      .verify_cfg_i    (verify_cfg),
-      .verify_done_o   (verify_done),
       .svc_valid_i     (svc_valid_i),
       .svc_ready_o     (svc_ready_o),
       .svc_req_i       (svc_req_i),
@@ -154,9 +147,6 @@ module pri_mexp
       .ladder_enable_o (ladder_enable),
       .ladder_cfg_o    (ladder_cfg),
       .ladder_done_i   (ladder_done),
-      .verify_start_o  (verify_start),
-      .verify_cfg_o    (verify_cfg),
-      .verify_done_i   (verify_done),
       .state_o         (private_state),
       .state_n_o       (private_state_n)
   );

@@ -11,8 +11,6 @@ module pri_mexp_addr
     input  logic              rst_ni,
     input  logic              load_job_i,
     input  job_t              job_i,
-    input  logic              load_verify_i,
-    input  verify_cfg_t       verify_cfg_i,
     input  logic              load_svc_i,
     input  svc_req_t          svc_req_i,
     input  phase_e            phase_i,
@@ -22,7 +20,6 @@ module pri_mexp_addr
     input  size_bits_t        count_i,
     input  logic              first_i,
     input  logic              acc_in_acc_i,
-    input  logic              verify_i,
     input  logic              svc_i,
     input  logic              token_take_i,
     input  logic        [5:0] token_digit_i,
@@ -77,11 +74,6 @@ module pri_mexp_addr
       in2_bits_q  <= size_bits_t'(job_i.in2_bits);
       width_q     <= job_i.width;
       stride_q    <= opmem_addr_t'(pad4(job_i.words));
-    end else if (load_verify_i) begin
-      opcode_q <= OP_RSA_CRT;
-      words_q  <= verify_cfg_i.words;
-      width_q  <= VerifyWidth;
-      stride_q <= opmem_addr_t'(pad4(verify_cfg_i.words));
     end else if (load_svc_i) begin
       opcode_q     <= OP_MOD_EXP;
       words_q      <= svc_req_i.words;
@@ -111,25 +103,10 @@ module pri_mexp_addr
   opmem_addr_t addr_one;
   opmem_addr_t addr_table;
   opmem_addr_t addr_high;
-  opmem_addr_t addr_dummy;
-  opmem_addr_t addr_message;
   opmem_addr_t acc_other;
 
   // Region bases are fixed for the job, so they are computed once at start
   always_ff @(posedge clk_i) begin
-    if (load_verify_i) begin
-      addr_n       <= verify_cfg_i.n;
-      addr_a       <= verify_cfg_i.a;
-      addr_b       <= verify_cfg_i.b;
-      addr_r2      <= verify_cfg_i.r2;
-      addr_acc     <= verify_cfg_i.acc;
-      addr_tmp     <= verify_cfg_i.tmp;
-      addr_res     <= verify_cfg_i.res;
-      addr_one     <= verify_cfg_i.one;
-      addr_table   <= verify_cfg_i.table_base;
-      addr_dummy   <= verify_cfg_i.dummy;
-      addr_message <= verify_cfg_i.message;
-    end
     if (load_job_i) begin
       addr_n     <= region_base(job_i.window, int'(RG_N), job_i.words);
       addr_a     <= region_base(job_i.window, int'(RG_A), job_i.words);
@@ -198,8 +175,7 @@ module pri_mexp_addr
       .digit_addr_i(digit_addr_q),
       .last_valid_i(last_valid_i),
       .last_dest_i (last_dest_i),
-      .addr_dummy_i(addr_dummy),
-      .addr_range_i(verify_i ? addr_message : addr_n),
+      .addr_range_i(addr_n),
       .unit_o      (unit_o),
       .alu_cmd_o   (alu_cmd),
       .mul_cmd_o   (mul_cmd)
@@ -234,7 +210,7 @@ module pri_mexp_addr
     scan_req_o.signed_digits = 1'b0;
     if (svc_i) begin
       scan_req_o.bits = size_bits_t'({words_q, 6'd0});
-    end else if (opcode_q inside {OP_MOD_INV, OP_RSA_CRT}) begin
+    end else if (opcode_q == OP_MOD_INV) begin
       scan_req_o.bits = exp_bits_q;
     end
   end
@@ -244,8 +220,6 @@ module pri_mexp_addr
   always_ff @(posedge clk_i) begin
     if ((phase_i == PH_INV_LENGTH) && wait_i && malu_done_i.valid) begin
       exp_bits_q <= malu_done_i.less ? top_bit : in0_bits_q;
-    end else if (load_verify_i) begin
-      exp_bits_q <= verify_cfg_i.exp_bits;
     end
   end
 
@@ -302,8 +276,8 @@ module pri_mexp_addr
   // Assertions
   // ===========================================================================
 
-  `PRI_ASSERT_KNOWN(load_known, load_job_i || load_verify_i || load_svc_i)
-  `PRI_ASSERT(one_load, $onehot0({load_job_i, load_verify_i, load_svc_i}))
+  `PRI_ASSERT_KNOWN(load_known, load_job_i || load_svc_i)
+  `PRI_ASSERT(one_load, !(load_job_i && load_svc_i))
 
   // Service products write only dest and the four scratch registers
   opmem_addr_t svc_dest;

@@ -27,7 +27,6 @@ module pri_mexp_cmd
     input  opmem_addr_t digit_addr_i,
     input  logic        last_valid_i,
     input  opmem_addr_t last_dest_i,
-    input  opmem_addr_t addr_dummy_i,
     input  opmem_addr_t addr_range_i,
     output unit_e       unit_o,
     output malu_cmd_t   alu_cmd_o,
@@ -204,12 +203,6 @@ module pri_mexp_cmd
         mul_a    = acc_addr_i;
         mul_b    = digit_addr_i;
         mul_dest = acc_other_i;
-      end
-      PH_PAD: begin
-        unit_o   = UNIT_MONT;
-        mul_a    = acc_addr_i;
-        mul_b    = acc_addr_i;
-        mul_dest = addr_dummy_i;
       end
       PH_EXIT: begin
         unit_o   = UNIT_MONT;

@@ -37,6 +37,7 @@ module pri_mexp_ladder
 
   localparam int unsigned NumLadders = 2;
   localparam int unsigned BitPosW = 6;
+  localparam int unsigned LagW = 8;
 
   // ===========================================================================
   // Registers
@@ -75,6 +76,12 @@ module pri_mexp_ladder
   logic                                      read_wait_d;
   logic                                      read_owner_q;
   logic                                      read_owner_d;
+
+  // Second ladder held back from the first one's first step
+  logic                                      lag_wait_q;
+  logic                                      lag_wait_d;
+  logic        [      LagW-1:0]              lag_q;
+  logic        [      LagW-1:0]              lag_d;
 
   // Array command register and the ladder whose step it carries
   logic                                      cmd_valid_q;
@@ -130,8 +137,9 @@ module pri_mexp_ladder
   logic                  read_accept;
 
   for (genvar k = 0; k < NumLadders; k++) begin : g_ladder
-    assign bit_value[k]  = current_q[k][position_q[k]];
-    assign can_issue[k]  = run_q[k] && !busy_q[k] && current_valid_q[k] && (steps_q[k] != '0);
+    assign bit_value[k] = current_q[k][position_q[k]];
+    assign can_issue[k] = run_q[k] && !busy_q[k] && current_valid_q[k] && (steps_q[k] != '0) &&
+        ((k == 0) || (!lag_wait_q && (lag_q == '0)));
     assign needs_word[k] = run_q[k] && fetch_more_q[k] && !next_valid_q[k];
   end
 
@@ -165,20 +173,28 @@ module pri_mexp_ladder
     cmd_d           = cmd_q;
     active_d        = active_q;
     done_d          = 1'b0;
+    lag_wait_d      = lag_wait_q;
+    lag_d           = (!lag_wait_q && (lag_q != '0)) ? lag_q - LagW'(1) : lag_q;
 
-    // Start: the top word index is words + 1, whose bit 0 is the first step
+    // Start at bit top_bit of word top_word
+    // Side by side, the second ladder starts half a step behind the first
     if (start_i && !active_q) begin
-      active_d = 1'b1;
+      active_d   = 1'b1;
+      lag_wait_d = (enable_i == 2'b11);
+      lag_d      = '0;
+      if ((enable_i == 2'b11) && (cfg_i[1].words > word_count_t'(LagFreeWords))) begin
+        lag_d = LagW'({cfg_i[1].words - word_count_t'(LagFreeWords), 3'b000});
+      end
       for (int unsigned k = 0; k < NumLadders; k++) begin
         run_d[k]           = enable_i[k];
         busy_d[k]          = 1'b0;
         pending_d[k]       = '0;
         set_d[k]           = 1'b0;
-        steps_d[k]         = size_bits_t'({cfg_i[k].words, 6'd0}) + size_bits_t'(65);
-        position_d[k]      = '0;
+        steps_d[k]         = cfg_i[k].steps;
+        position_d[k]      = cfg_i[k].top_bit;
         current_valid_d[k] = 1'b0;
         next_valid_d[k]    = 1'b0;
-        fetch_index_d[k]   = cfg_i[k].words + word_count_t'(1);
+        fetch_index_d[k]   = cfg_i[k].top_word;
         fetch_more_d[k]    = 1'b1;
       end
     end
@@ -217,6 +233,7 @@ module pri_mexp_ladder
         bit_value[issue_owner]
       );
     end
+    if (cmd_accept && !cmd_owner_q) lag_wait_d = 1'b0;
     if (cmd_accept) begin
       busy_d[cmd_owner_q]    = 1'b1;
       pending_d[cmd_owner_q] = 2'b11;
@@ -259,6 +276,8 @@ module pri_mexp_ladder
       cmd_valid_d  = 1'b0;
       active_d     = 1'b0;
       done_d       = 1'b0;
+      lag_wait_d   = 1'b0;
+      lag_d        = '0;
     end
   end
 
@@ -288,6 +307,8 @@ module pri_mexp_ladder
       cmd_owner_q     <= 1'b0;
       active_q        <= 1'b0;
       done_q          <= 1'b0;
+      lag_wait_q      <= 1'b0;
+      lag_q           <= '0;
     end else begin
       run_q           <= run_d;
       busy_q          <= busy_d;
@@ -304,6 +325,8 @@ module pri_mexp_ladder
       cmd_owner_q     <= cmd_owner_d;
       active_q        <= active_d;
       done_q          <= done_d;
+      lag_wait_q      <= lag_wait_d;
+      lag_q           <= lag_d;
     end
   end
 
@@ -346,7 +369,9 @@ module pri_mexp_ladder
     cmd_valid_q,
     cmd_owner_q,
     active_q,
-    done_q
+    done_q,
+    lag_wait_q,
+    lag_q
   });
   assign state_d = StateChkW'({
     run_d,
@@ -362,7 +387,9 @@ module pri_mexp_ladder
     cmd_valid_d,
     cmd_owner_d,
     active_d,
-    done_d
+    done_d,
+    lag_wait_d,
+    lag_d
   });
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

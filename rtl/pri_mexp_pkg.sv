@@ -49,7 +49,6 @@ package pri_mexp_pkg;
     PH_SQUARE,
     PH_MULTIPLY,
     PH_EXIT,
-    PH_PAD,
     PH_RANGE,
     PH_DONE
   } phase_e;
@@ -74,25 +73,14 @@ package pri_mexp_pkg;
   // size, and one after the other on context 0 above it
   localparam int unsigned DualMaxWords = 16;
 
-  // A MOD_LOAD with both_halves loads both halves up to this size, which is
-  // every size, because each half takes products of up to 64 words
-  localparam int unsigned BothHalvesMaxWords = MaxWords;
+  // Side by side, the second ladder's first step waits 8 (s - LagFreeWords)
+  // cycles after the first ladder's, so the step boundaries of the two
+  // contexts fall apart. Up to LagFreeWords the steps are latency bound and
+  // gain nothing from the lag.
+  localparam int unsigned LagFreeWords = 8;
 
-  // Verify-after-sign: width 2 and a fixed product count, enough for any
-  // e of up to 64 bits (at most 63 squarings and 31 multiplies)
-  localparam logic [2:0] VerifyWidth = 3'd2;
-  localparam int unsigned PadProducts = 94;
-  localparam int unsigned PadCountW = 7;
-
-  // The verify ends at a deadline set from the measured length of one
-  // product at its size, so the token timing of e does not show either:
-  // products of the verify (table, padded loop, exit), with a slack per
-  // product for the sequencer's own cycles and a fixed part for its ALU
-  // commands
-  localparam int unsigned VerifyProducts = PadProducts + 4;
-  localparam int unsigned VerifySlack = 8;
-  localparam int unsigned VerifyFixed = 256;
-  localparam int unsigned CycleW = 20;
+  // Verify-after-sign: one ladder step for each bit of the 64-bit e field
+  localparam int unsigned VerifySteps = 64;
 
   // Regions of a program. RSA_CRT uses every name. DH maps the first-prime
   // names onto its own registers (see the region table in pri_mexp_priv).
@@ -144,9 +132,9 @@ package pri_mexp_pkg;
     SK_MUL,
     SK_LOAD,
     SK_BLIND,
-    SK_READ,
+    SK_PAIR,
+    SK_SYNC,
     SK_LADDER,
-    SK_VERIFY,
     SK_CHECK,
     SK_END
   } step_kind_e;
@@ -195,13 +183,16 @@ package pri_mexp_pkg;
     CD_ALWAYS,
     CD_PARTIAL,  // size_bits not a multiple of 64
     CD_DUAL,     // ladders side by side
-    CD_SINGLE    // ladders one after the other
+    CD_SINGLE,   // ladders one after the other
+    CD_SPLIT,    // 2 sp differs from sn
+    CD_EVEN      // 2 sp equals sn, so R_p^4 mod N is R^2 mod N
   } step_cond_e;
 
   typedef enum logic [1:0] {
     LD_BOTH,
     LD_FIRST,
-    LD_SECOND
+    LD_SECOND,
+    LD_VERIFY   // s^e mod N over the 64 bits of e, on the first ladder
   } step_ladder_e;
 
   typedef struct packed {
@@ -211,11 +202,12 @@ package pri_mexp_pkg;
     prog_region_e  b;
     prog_region_e  c;
     prog_region_e  dest;
+    prog_region_e  dest_b;
     step_size_e    size;
     step_imm_e     imm;
     flag_rule_e    rule;
     step_modulus_e modulus;
-    logic          context1;
+    logic          posted;       // go on once issued, without the done
     step_repeat_e  repeat_mode;
     step_cond_e    cond;
     step_ladder_e  ladders;
@@ -223,36 +215,17 @@ package pri_mexp_pkg;
 
   localparam int unsigned ProgCounterW = 7;
 
-  // Regions handed to the public sequencer for the verify-after-sign
-  typedef struct packed {
-    word_count_t words;
-    size_bits_t  exp_bits;
-    opmem_addr_t n;
-    opmem_addr_t a;
-    opmem_addr_t b;
-    opmem_addr_t r2;
-    opmem_addr_t acc;
-    opmem_addr_t tmp;
-    opmem_addr_t res;
-    opmem_addr_t one;
-    opmem_addr_t table_base;
-    opmem_addr_t dummy;
-    opmem_addr_t message;
-  } verify_cfg_t;
-
-  typedef struct packed {
-    logic valid;
-    logic equal;
-  } verify_done_t;
-
-  // One ladder: exponent, four registers (two sets of R0 and R1), size and
-  // array context
+  // One ladder: exponent, four registers (two sets of R0 and R1), size,
+  // array context, and the word, bit and count of its steps
   typedef struct packed {
     opmem_addr_t       exponent;
     opmem_addr_t [3:0] regs;
     word_count_t       words;
     logic              context1;
     logic [1:0]        mod_id;
+    word_count_t       top_word;
+    logic [5:0]        top_bit;
+    size_bits_t        steps;
   } ladder_cfg_t;
 
 endpackage

@@ -41,10 +41,6 @@ module pri_mexp_priv
     output ladder_cfg_t [1:0] ladder_cfg_o,
     input  logic              ladder_done_i,
 
-    output logic         verify_start_o,
-    output verify_cfg_t  verify_cfg_o,
-    input  verify_done_t verify_done_i,
-
     output logic [StateChkW-1:0] state_o,
     output logic [StateChkW-1:0] state_n_o
 );
@@ -134,12 +130,8 @@ module pri_mexp_priv
   logic                             verify_ok_d;
   logic                             range_ok_q;
   logic                             range_ok_d;
-  size_bits_t                       exp_bits_q;
-  logic        [        CycleW-1:0] timer_q;
-  logic        [        CycleW-1:0] product_q;
-  logic        [        CycleW-1:0] deadline_q;
-  logic                             verify_seen_q;
-  logic                             verify_seen_d;
+  logic                             blind_busy_q;
+  logic                             blind_busy_d;
 
   // ===========================================================================
   // Region addresses and step command
@@ -198,8 +190,6 @@ module pri_mexp_priv
   logic             blind_valid_d;
   logic             ladder_start_q;
   logic             ladder_start_d;
-  logic             verify_start_q;
-  logic             verify_start_d;
   logic       [3:0] pending_load_q;  // done pulses a load waits for
   logic             issue;
   logic             accepted;
@@ -250,14 +240,13 @@ module pri_mexp_priv
     range_in_d     = range_in_q;
     exponent_d     = exponent_q;
     verify_ok_d    = verify_ok_q;
-    verify_seen_d  = verify_seen_q && (state_q == PS_WAIT);
     range_ok_d     = range_ok_q;
+    blind_busy_d   = blind_busy_q && !blind_done_i.valid;
     issue          = 1'b0;
     malu_valid_d   = malu_valid_q && !malu_cmd_ready_i;
     mont_valid_d   = mont_valid_q && !mont_cmd_ready_i;
     blind_valid_d  = blind_valid_q && !blind_ready_i;
     ladder_start_d = 1'b0;
-    verify_start_d = 1'b0;
 
     unique case (state_q)
       PS_IDLE: begin
@@ -300,25 +289,34 @@ module pri_mexp_priv
                 state_d  = PS_DONE;
               end
             end
-            SK_END: state_d = PS_DONE;
+            SK_END:  state_d = PS_DONE;
+            SK_SYNC: state_d = PS_WAIT;
             SK_LADDER: begin
               ladder_start_d = 1'b1;
               wait_alu_d     = 1'b0;
               state_d        = PS_WAIT;
             end
-            SK_VERIFY: begin
-              verify_start_d = 1'b1;
-              state_d        = PS_WAIT;
-            end
+            // Done pulses name only the slot, so an array step waits in
+            // decode until a posted load before it is done
             default: begin
-              issue   = 1'b1;
-              state_d = PS_ISSUE;
+              if (!(step_q.kind inside {SK_MUL, SK_PAIR, SK_LOAD}) || (pending_d == '0)) begin
+                issue   = 1'b1;
+                state_d = PS_ISSUE;
+              end
             end
           endcase
         end
       end
+      // A posted load or blinding goes on once accepted. Later products
+      // wait for the load through the slot, and SK_SYNC for the blinding.
       PS_ISSUE: begin
-        if (accepted) state_d = PS_WAIT;
+        if (accepted) begin
+          state_d = PS_WAIT;
+          if (step_q.posted) begin
+            pc_d    = pc_q + pc_t'(1);
+            state_d = PS_FETCH;
+          end
+        end
       end
       PS_WAIT: begin
         unique case (step_q.kind)
@@ -340,20 +338,12 @@ module pri_mexp_priv
             end
           end
           SK_LADDER: if (ladder_done_i) state_d = PS_FETCH;
-          SK_VERIFY: begin
-            if (verify_done_i.valid) begin
-              verify_ok_d   = verify_done_i.equal;
-              verify_seen_d = 1'b1;
-            end
-            if ((verify_seen_q || verify_done_i.valid) && (timer_q >= deadline_q)) begin
-              state_d = PS_FETCH;
-            end
-          end
+          SK_SYNC:   if (!blind_busy_d) state_d = PS_FETCH;
           default:   ;
         endcase
 
-        if ((step_q.kind inside {SK_ALU, SK_MUL, SK_LOAD} && unit_done) ||
-            (step_q.kind inside {SK_BLIND, SK_READ} && blind_done_i.valid)) begin
+        if ((step_q.kind inside {SK_ALU, SK_MUL, SK_PAIR, SK_LOAD} && unit_done) ||
+            (step_q.kind == SK_BLIND && blind_done_i.valid)) begin
           if (repeat_q != '0) begin
             repeat_d    = repeat_q - size_bits_t'(1);
             alternate_d = (step_q.repeat_mode == RP_SQUARE) && !alternate_q;
@@ -374,12 +364,15 @@ module pri_mexp_priv
     // Issue raises the valid of the step's unit
     if (issue) begin
       malu_valid_d  = (step_q.kind == SK_ALU);
-      mont_valid_d  = (step_q.kind inside {SK_MUL, SK_LOAD});
-      blind_valid_d = (step_q.kind inside {SK_BLIND, SK_READ});
+      mont_valid_d  = (step_q.kind inside {SK_MUL, SK_PAIR, SK_LOAD});
+      blind_valid_d = (step_q.kind == SK_BLIND);
       wait_alu_d    = (step_q.kind == SK_ALU);
     end
     if (mont_cmd_valid_o && mont_cmd_ready_i) begin
-      pending_d = mont_cmd_q.op == MC_MOD_LOAD ? pending_load_q : 4'b0001;
+      pending_d = pending_d | pending_load_q;
+    end
+    if (blind_valid_o && blind_ready_i && step_q.posted) begin
+      blind_busy_d = 1'b1;
     end
 
     if (halt_i) begin
@@ -388,33 +381,14 @@ module pri_mexp_priv
       mont_valid_d   = 1'b0;
       blind_valid_d  = 1'b0;
       ladder_start_d = 1'b0;
-      verify_start_d = 1'b0;
       pending_d      = '0;
-    end
-  end
-
-  // Cycles of a product at the modulus size, from issue to done, and the
-  // verify deadline derived from it
-  always_ff @(posedge clk_i) begin
-    timer_q <= (issue || verify_start_d) ? '0 : timer_q + CycleW'(1);
-    if ((state_q == PS_WAIT) && (step_q.kind == SK_MUL) && (step_q.size == SZ_N) && unit_done) begin
-      product_q <= timer_q;
-    end
-    if (verify_start_d) begin
-      deadline_q <= CycleW'(VerifyProducts) * (product_q + CycleW'(VerifySlack)) +
-          CycleW'(VerifyFixed);
+      blind_busy_d   = 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (issue) pending_load_q <= mul_targets;
     if (state_q == PS_FETCH) step_q <= step;
-    if ((state_q == PS_WAIT) && (step_q.kind == SK_READ) && blind_done_i.valid) begin
-      exp_bits_q <= '0;
-      for (int unsigned bit_index = 0; bit_index < WordW; bit_index++) begin
-        if (blind_done_i.data[bit_index]) exp_bits_q <= size_bits_t'(bit_index + 1);
-      end
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -432,13 +406,12 @@ module pri_mexp_priv
       range_in_q     <= 1'b0;
       exponent_q     <= 1'b0;
       verify_ok_q    <= 1'b0;
-      verify_seen_q  <= 1'b0;
       range_ok_q     <= 1'b0;
+      blind_busy_q   <= 1'b0;
       malu_valid_q   <= 1'b0;
       mont_valid_q   <= 1'b0;
       blind_valid_q  <= 1'b0;
       ladder_start_q <= 1'b0;
-      verify_start_q <= 1'b0;
     end else begin
       state_q        <= state_d;
       pc_q           <= pc_d;
@@ -453,13 +426,12 @@ module pri_mexp_priv
       range_in_q     <= range_in_d;
       exponent_q     <= exponent_d;
       verify_ok_q    <= verify_ok_d;
-      verify_seen_q  <= verify_seen_d;
       range_ok_q     <= range_ok_d;
+      blind_busy_q   <= blind_busy_d;
       malu_valid_q   <= malu_valid_d;
       mont_valid_q   <= mont_valid_d;
       blind_valid_q  <= blind_valid_d;
       ladder_start_q <= ladder_start_d;
-      verify_start_q <= verify_start_d;
     end
   end
 
@@ -475,9 +447,11 @@ module pri_mexp_priv
   assign blind_req_o = blind_req_q;
 
   assign ladder_start_o = ladder_start_q;
-  assign ladder_enable_o  = (step_q.ladders == LD_FIRST) ? 2'b01 :
-                            (step_q.ladders == LD_SECOND) ? 2'b10 : 2'b11;
+  assign ladder_enable_o = (step_q.ladders inside {LD_FIRST, LD_VERIFY}) ? 2'b01 :
+                           (step_q.ladders == LD_SECOND) ? 2'b10 : 2'b11;
 
+  // Secret ladders run 64 s + 65 steps from bit 0 of word s + 1, the
+  // verify 64 steps from bit 63 of e
   always_comb begin
     ladder_cfg_o = '0;
     ladder_cfg_o[0].exponent = region_q[PR_DPB];
@@ -485,27 +459,27 @@ module pri_mexp_priv
     ladder_cfg_o[0].words = is_dh_q ? words_n_q : words_p_q;
     ladder_cfg_o[0].context1 = 1'b0;
     ladder_cfg_o[0].mod_id = ModIdP;
+    ladder_cfg_o[0].top_word = ladder_cfg_o[0].words + word_count_t'(1);
+    ladder_cfg_o[0].top_bit = '0;
+    ladder_cfg_o[0].steps = size_bits_t'({ladder_cfg_o[0].words, 6'd0}) + size_bits_t'(65);
+    if (step_q.ladders == LD_VERIFY) begin
+      ladder_cfg_o[0].exponent = region_q[PR_KE];
+      ladder_cfg_o[0].regs = {region_q[PR_T3], region_q[PR_T2], region_q[PR_T1], region_q[PR_T0]};
+      ladder_cfg_o[0].words = words_n_q;
+      ladder_cfg_o[0].mod_id = ModIdN;
+      ladder_cfg_o[0].top_word = '0;
+      ladder_cfg_o[0].top_bit = 6'(WordW - 1);
+      ladder_cfg_o[0].steps = size_bits_t'(VerifySteps);
+    end
     ladder_cfg_o[1].exponent = region_q[PR_DQB];
     ladder_cfg_o[1].regs = {region_q[PR_LQ3], region_q[PR_LQ2], region_q[PR_LQ1], region_q[PR_LQ0]};
     ladder_cfg_o[1].words = words_p_q;
     ladder_cfg_o[1].context1 = dual_q;
     ladder_cfg_o[1].mod_id = ModIdQ;
+    ladder_cfg_o[1].top_word = words_p_q + word_count_t'(1);
+    ladder_cfg_o[1].top_bit = '0;
+    ladder_cfg_o[1].steps = size_bits_t'({words_p_q, 6'd0}) + size_bits_t'(65);
   end
-
-  assign verify_start_o          = verify_start_q;
-  assign verify_cfg_o.words      = words_n_q;
-  assign verify_cfg_o.exp_bits   = exp_bits_q;
-  assign verify_cfg_o.n          = region_q[PR_KN];
-  assign verify_cfg_o.a          = region_q[PR_SIG];
-  assign verify_cfg_o.b          = region_q[PR_KE];
-  assign verify_cfg_o.r2         = region_q[PR_R2N];
-  assign verify_cfg_o.one        = region_q[PR_T0];
-  assign verify_cfg_o.acc        = region_q[PR_T1];
-  assign verify_cfg_o.tmp        = region_q[PR_T2];
-  assign verify_cfg_o.res        = region_q[PR_T3];
-  assign verify_cfg_o.table_base = region_q[PR_T4];
-  assign verify_cfg_o.dummy      = region_q[PR_T6];
-  assign verify_cfg_o.message    = region_q[PR_M];
 
   always_comb begin
     done_o                = '0;
@@ -519,10 +493,12 @@ module pri_mexp_priv
 
   assign idle_o = (state_q == PS_IDLE);
 
-  // Fields of the job that the programs do not need
-  logic unused_job;
-  assign unused_job = ^{job_i.ring, job_i.index, job_i.tag, job_i.curve, job_i.slot, job_i.words,
-                        job_i.width, job_i.in0_bits, job_i.in1_bits, job_i.in2_bits};
+  // Fields of the job and of the blinding result that the programs do not
+  // need
+  logic unused_inputs;
+  assign unused_inputs = ^{job_i.ring, job_i.index, job_i.tag, job_i.curve, job_i.slot,
+                           job_i.words, job_i.width, job_i.in0_bits, job_i.in1_bits,
+                           job_i.in2_bits, blind_done_i.data};
 
   // ===========================================================================
   // Complement state copy
@@ -545,11 +521,11 @@ module pri_mexp_priv
     exponent_q,
     verify_ok_q,
     range_ok_q,
+    blind_busy_q,
     malu_valid_q,
     mont_valid_q,
     blind_valid_q,
     ladder_start_q,
-    verify_start_q,
     status_q[3:0]
   });
   assign state_value_d = StateChkW'({
@@ -565,11 +541,11 @@ module pri_mexp_priv
     exponent_d,
     verify_ok_d,
     range_ok_d,
+    blind_busy_d,
     malu_valid_d,
     mont_valid_d,
     blind_valid_d,
     ladder_start_d,
-    verify_start_d,
     status_d[3:0]
   });
 
@@ -595,12 +571,13 @@ module pri_mexp_priv
   `PRI_ASSERT_HANDSHAKE(priv_blind, blind_valid_o, blind_ready_i, blind_req_o, clk_i,
                         (rst_ni && !halt_i))
   `PRI_ASSERT(priv_start_idle, start_i |-> idle_o)
+  `PRI_ASSERT(priv_one_blinding,
+              blind_valid_o && blind_ready_i |-> !blind_busy_q || blind_done_i.valid)
   `PRI_ASSERT(priv_one_unit, $onehot0({malu_cmd_valid_o, mont_cmd_valid_o, blind_valid_o}))
   `PRI_ASSERT(
       priv_mul_aligned,
       mont_cmd_valid_o |-> (mont_cmd_o.src_a.addr[1:0] == '0) && (mont_cmd_o.src_b.addr[1:0] == '0) && (mont_cmd_o.dest_a[1:0] == '0))
   `PRI_ASSERT(priv_window, mont_cmd_valid_o |-> (mont_cmd_o.src_a.addr[OpmemAddrW-1] == window_q))
   `PRI_ASSERT(priv_state_copy, state_copy_n_q == ~state_value_q)
-  `PRI_ASSERT(priv_verify_deadline, verify_done_i.valid |-> (timer_q < deadline_q))
 
 endmodule

@@ -137,6 +137,8 @@ module pri_mexp_priv_addr
       CD_PARTIAL: cond_true_o = (size_bits_i[5:0] != '0);
       CD_DUAL:    cond_true_o = dual_i;
       CD_SINGLE:  cond_true_o = !dual_i;
+      CD_SPLIT:   cond_true_o = delta_i;
+      CD_EVEN:    cond_true_o = !delta_i;
       default:    cond_true_o = 1'b1;
     endcase
 
@@ -193,6 +195,12 @@ module pri_mexp_priv_addr
     endcase
   end
 
+  // With the ladders side by side, q lives on context 1 from its entry to
+  // Garner, so every q step goes there
+  logic q_context;
+
+  assign q_context = (step_i.modulus == MD_Q) && dual_i;
+
   always_comb begin
     mul_cmd_o            = '0;
     mul_cmd_o.owner      = OWN_MEXP;
@@ -203,23 +211,26 @@ module pri_mexp_priv_addr
     mul_cmd_o.dest_a     = addr_dest;
     mul_targets_o        = 4'b0001;
     if (step_i.kind == SK_LOAD) begin
-      mul_cmd_o.op = MC_MOD_LOAD;
-      mul_cmd_o.slot = {1'b0, step_i.context1};
-      mul_cmd_o.both_halves = (step_i.modulus != MD_N) ||
-          (step_words > word_count_t'(BothHalvesMaxWords));
-      mul_targets_o = 4'b0001 << step_i.context1;
-      if (mul_cmd_o.both_halves && (step_words <= word_count_t'(BothHalvesMaxWords))) begin
-        mul_targets_o = 4'b0101 << step_i.context1;
-      end
+      mul_cmd_o.op          = MC_MOD_LOAD;
+      mul_cmd_o.slot        = {1'b0, q_context};
+      mul_cmd_o.both_halves = 1'b1;
+      mul_targets_o         = 4'b0101 << q_context;
+    end else if (step_i.kind == SK_PAIR) begin
+      mul_cmd_o.op         = MC_PAIR;
+      mul_cmd_o.slot       = {1'b0, q_context};
+      mul_cmd_o.src_c.addr = addr_c;
+      mul_cmd_o.dest_b     = region_q[step_i.dest_b];
+      mul_targets_o        = 4'b0101 << q_context;
     end else begin
       mul_cmd_o.op   = MC_MUL;
-      mul_cmd_o.slot = MontSlot;
+      mul_cmd_o.slot = {1'b0, q_context};
+      mul_targets_o  = 4'b0001 << q_context;
     end
   end
 
   always_comb begin
     blind_req_o          = '0;
-    blind_req_o.op       = (step_i.kind == SK_READ) ? BL_READ : BL_BLIND;
+    blind_req_o.op       = BL_BLIND;
     blind_req_o.words    = step_words;
     blind_req_o.exponent = addr_a;
     blind_req_o.modulus  = addr_b;

@@ -70,15 +70,12 @@ package pri_mexp_prog_pkg;
   endfunction
 
   function automatic prog_step_t load(prog_region_e modulus_region, step_size_e size,
-                                      step_modulus_e modulus, logic context1 = 1'b0,
-                                      step_cond_e cond = CD_ALWAYS);
+                                      step_modulus_e modulus);
     prog_step_t step;
-    step          = blank_step(SK_LOAD);
-    step.a        = modulus_region;
-    step.size     = size;
-    step.modulus  = modulus;
-    step.context1 = context1;
-    step.cond     = cond;
+    step         = blank_step(SK_LOAD);
+    step.a       = modulus_region;
+    step.size    = size;
+    step.modulus = modulus;
     return step;
   endfunction
 
@@ -94,11 +91,33 @@ package pri_mexp_prog_pkg;
     return step;
   endfunction
 
-  function automatic prog_step_t read_word(prog_region_e a);
+  function automatic prog_step_t pair(prog_region_e a, prog_region_e b, prog_region_e c,
+                                      prog_region_e dest, prog_region_e dest_b, step_size_e size,
+                                      step_modulus_e modulus);
     prog_step_t step;
-    step   = blank_step(SK_READ);
-    step.a = a;
+    step         = blank_step(SK_PAIR);
+    step.a       = a;
+    step.b       = b;
+    step.c       = c;
+    step.dest    = dest;
+    step.dest_b  = dest_b;
+    step.size    = size;
+    step.modulus = modulus;
     return step;
+  endfunction
+
+  function automatic prog_step_t when(step_cond_e cond, prog_step_t step);
+    prog_step_t conditional;
+    conditional      = step;
+    conditional.cond = cond;
+    return conditional;
+  endfunction
+
+  function automatic prog_step_t posted(prog_step_t step);
+    prog_step_t unwaited;
+    unwaited        = step;
+    unwaited.posted = 1'b1;
+    return unwaited;
   endfunction
 
   function automatic prog_step_t ladder(step_ladder_e ladders, step_cond_e cond);
@@ -135,83 +154,85 @@ package pri_mexp_prog_pkg;
       7'd13: return test(MA_ZERO, PR_KE, PR_KE, SZ_FOUR, FR_EXPONENT);
       7'd14: return blank_step(SK_CHECK);
 
-      // Length of e, R^2 mod N
-      7'd15: return read_word(PR_KE);
-      7'd16: return alu(MA_LOAD_MOD, PR_KN, PR_KN, PR_KN, SZ_N);
-      7'd17: return load(PR_KN, SZ_N, MD_N);
+      // R^2 mod N, with the load of N and both blindings beside it
+      7'd15: return alu(MA_LOAD_MOD, PR_KN, PR_KN, PR_KN, SZ_N);
+      7'd16: return posted(load(PR_KN, SZ_N, MD_N));
+      7'd17: return posted(blind(PR_KDP, PR_KP, PR_RAND0, PR_DPB, SZ_P));
       7'd18: return imm(PR_R2N, SZ_N, IM_TOP);
       7'd19:
       return alu(MA_ADD, PR_R2N, PR_R2N, PR_R2N, SZ_N, FR_NONE, IM_ZERO, CD_ALWAYS, RP_DOUBLE);
-      7'd20: return mul(PR_R2N, PR_R2N, PR_T0, SZ_N, MD_N, RP_SQUARE);
+      7'd20: return posted(blind(PR_KDQ, PR_KQ, PR_RAND1, PR_DQB, SZ_P));
+      7'd21: return mul(PR_R2N, PR_R2N, PR_SIG, SZ_N, MD_N, RP_SQUARE);
 
-      // y = R_p^4 mod N into the result region, which is free until Garner
-      7'd21: return imm(PR_SIG, SZ_N_PAD, IM_ZERO);
-      7'd22: return imm(PR_T0, SZ_N, IM_SEED);
-      7'd23: return mul(PR_T0, PR_R2N, PR_T1, SZ_N, MD_N);
-      7'd24: return mul(PR_T1, PR_R2N, PR_SIG, SZ_N, MD_N);
-      7'd25: return alu(MA_COPY, PR_YHI, PR_YHI, PR_YH, SZ_P);
-      7'd26: return alu(MA_COPY, PR_MHI, PR_MHI, PR_MH, SZ_P);
-      7'd27: return imm(PR_ONEP, SZ_P, IM_ONE);
+      // y = R_p^4 mod N into the result region, which is free until Garner.
+      // y is R^2 mod N itself when 2 sp = sn. The scratch registers lie
+      // above the blinded exponents.
+      7'd22: return imm(PR_SIG, SZ_N_PAD, IM_ZERO);
+      7'd23: return imm(PR_T2, SZ_N, IM_SEED, CD_SPLIT);
+      7'd24: return when(CD_SPLIT, mul(PR_T2, PR_R2N, PR_T3, SZ_N, MD_N));
+      7'd25: return when(CD_SPLIT, mul(PR_T3, PR_R2N, PR_SIG, SZ_N, MD_N));
+      7'd26: return alu(MA_COPY, PR_R2N, PR_R2N, PR_SIG, SZ_N, FR_NONE, IM_ZERO, CD_EVEN);
+      7'd27: return alu(MA_COPY, PR_YHI, PR_YHI, PR_YH, SZ_P);
+      7'd28: return alu(MA_COPY, PR_MHI, PR_MHI, PR_MH, SZ_P);
+      7'd29: return imm(PR_ONEP, SZ_P, IM_ONE);
 
-      // Blinded exponents
-      7'd28: return blind(PR_KDP, PR_KP, PR_RAND0, PR_DPB, SZ_P);
-      7'd29: return blind(PR_KDQ, PR_KQ, PR_RAND1, PR_DQB, SZ_P);
-
-      // p: R^2, m R and R, the ladder's first registers
+      // p: R_p^2 = y_hi R_p^-1 + y_lo R_p^-2, m R_p = (m_hi R_p + m_lo) R_p
+      // and R_p, the ladder's first registers
       7'd30: return alu(MA_LOAD_MOD, PR_KP, PR_KP, PR_KP, SZ_P);
       7'd31: return load(PR_KP, SZ_P, MD_P);
-      7'd32: return mul(PR_YH, PR_ONEP, PR_LP2, SZ_P, MD_P);
-      7'd33: return mul(PR_SIG, PR_ONEP, PR_LP3, SZ_P, MD_P);
-      7'd34: return mul(PR_LP3, PR_ONEP, PR_LQ2, SZ_P, MD_P);
-      7'd35: return alu(MA_ADD, PR_LP2, PR_LQ2, PR_R2P, SZ_P);
-      7'd36: return mul(PR_MH, PR_R2P, PR_LP2, SZ_P, MD_P);
-      7'd37: return mul(PR_LP2, PR_R2P, PR_LP3, SZ_P, MD_P);
-      7'd38: return mul(PR_M, PR_R2P, PR_LQ2, SZ_P, MD_P);
-      7'd39: return alu(MA_ADD, PR_LP3, PR_LQ2, PR_LP1, SZ_P);
-      7'd40: return mul(PR_R2P, PR_ONEP, PR_LP0, SZ_P, MD_P);
+      7'd32: return pair(PR_ONEP, PR_YH, PR_SIG, PR_LP2, PR_LP3, SZ_P, MD_P);
+      7'd33: return mul(PR_LP3, PR_ONEP, PR_LP0, SZ_P, MD_P);
+      7'd34: return alu(MA_ADD, PR_LP2, PR_LP0, PR_R2P, SZ_P);
+      7'd35: return pair(PR_R2P, PR_MH, PR_M, PR_LP2, PR_LP3, SZ_P, MD_P);
+      7'd36: return pair(PR_R2P, PR_LP2, PR_ONEP, PR_LP1, PR_LP0, SZ_P, MD_P);
+      7'd37: return alu(MA_ADD, PR_LP1, PR_LP3, PR_LP1, SZ_P);
 
-      // q, the same
-      7'd41: return alu(MA_LOAD_MOD, PR_KQ, PR_KQ, PR_KQ, SZ_P);
-      7'd42: return load(PR_KQ, SZ_P, MD_Q);
-      7'd43: return mul(PR_YH, PR_ONEP, PR_LP2, SZ_P, MD_Q);
-      7'd44: return mul(PR_SIG, PR_ONEP, PR_LP3, SZ_P, MD_Q);
-      7'd45: return mul(PR_LP3, PR_ONEP, PR_LQ2, SZ_P, MD_Q);
-      7'd46: return alu(MA_ADD, PR_LP2, PR_LQ2, PR_R2Q, SZ_P);
-      7'd47: return mul(PR_MH, PR_R2Q, PR_LP2, SZ_P, MD_Q);
-      7'd48: return mul(PR_LP2, PR_R2Q, PR_LP3, SZ_P, MD_Q);
-      7'd49: return mul(PR_M, PR_R2Q, PR_LQ2, SZ_P, MD_Q);
-      7'd50: return alu(MA_ADD, PR_LP3, PR_LQ2, PR_LQ1, SZ_P);
-      7'd51: return mul(PR_R2Q, PR_ONEP, PR_LQ0, SZ_P, MD_Q);
+      // q, the same, on context 1 when the ladders run side by side
+      7'd38: return alu(MA_LOAD_MOD, PR_KQ, PR_KQ, PR_KQ, SZ_P);
+      7'd39: return load(PR_KQ, SZ_P, MD_Q);
+      7'd40: return pair(PR_ONEP, PR_YH, PR_SIG, PR_LQ2, PR_LQ3, SZ_P, MD_Q);
+      7'd41: return mul(PR_LQ3, PR_ONEP, PR_LQ0, SZ_P, MD_Q);
+      7'd42: return alu(MA_ADD, PR_LQ2, PR_LQ0, PR_R2Q, SZ_P);
+      7'd43: return pair(PR_R2Q, PR_MH, PR_M, PR_LQ2, PR_LQ3, SZ_P, MD_Q);
+      7'd44: return pair(PR_R2Q, PR_LQ2, PR_ONEP, PR_LQ1, PR_LQ0, SZ_P, MD_Q);
+      7'd45: return alu(MA_ADD, PR_LQ1, PR_LQ3, PR_LQ1, SZ_P);
 
-      // Ladders
-      7'd52: return load(PR_KP, SZ_P, MD_P);
-      7'd53: return load(PR_KQ, SZ_P, MD_Q, 1'b1, CD_DUAL);
-      7'd54: return ladder(LD_BOTH, CD_DUAL);
-      7'd55: return ladder(LD_FIRST, CD_SINGLE);
-      7'd56: return load(PR_KQ, SZ_P, MD_Q, 1'b0, CD_SINGLE);
-      7'd57: return ladder(LD_SECOND, CD_SINGLE);
+      // Ladders, once the blinded exponents are written
+      7'd46: return blank_step(SK_SYNC);
+      7'd47: return when(CD_SINGLE, load(PR_KP, SZ_P, MD_P));
+      7'd48: return ladder(LD_BOTH, CD_DUAL);
+      7'd49: return ladder(LD_FIRST, CD_SINGLE);
+      7'd50: return when(CD_SINGLE, load(PR_KQ, SZ_P, MD_Q));
+      7'd51: return ladder(LD_SECOND, CD_SINGLE);
 
-      // Garner: s_q, h = qinv (s_p - s_q) mod p, s = s_q + h q mod N
-      7'd58: return imm(PR_T0, SZ_N_PAD, IM_ZERO);
-      7'd59: return imm(PR_T1, SZ_N_PAD, IM_ZERO);
-      7'd60: return imm(PR_T2, SZ_N_PAD, IM_ZERO);
-      7'd61: return load(PR_KQ, SZ_P, MD_Q);
-      7'd62: return mul(PR_LQ2, PR_ONEP, PR_T0, SZ_P, MD_Q);
-      7'd63: return alu(MA_LOAD_MOD, PR_KP, PR_KP, PR_KP, SZ_P);
-      7'd64: return load(PR_KP, SZ_P, MD_P);
-      7'd65: return mul(PR_T0, PR_R2P, PR_LP3, SZ_P, MD_P);
-      7'd66: return alu(MA_SUB, PR_LP2, PR_LP3, PR_LQ3, SZ_P);
-      7'd67: return mul(PR_LQ3, PR_KQINV, PR_T1, SZ_P, MD_P);
-      7'd68: return alu(MA_COPY, PR_KQ, PR_KQ, PR_T2, SZ_P);
-      7'd69: return alu(MA_LOAD_MOD, PR_KN, PR_KN, PR_KN, SZ_N);
-      7'd70: return load(PR_KN, SZ_N, MD_N);
-      7'd71: return mul(PR_T1, PR_T2, PR_T3, SZ_N, MD_N);
-      7'd72: return mul(PR_T3, PR_R2N, PR_T1, SZ_N, MD_N);
-      7'd73: return alu(MA_ADD, PR_T1, PR_T0, PR_SIG, SZ_N);
+      // Garner: s_q, h = qinv (s_p - s_q) mod p, s = s_q + h q mod N. Each
+      // prime is still loaded from its ladder, except p when they ran one
+      // after the other.
+      7'd52: return imm(PR_T0, SZ_N_PAD, IM_ZERO);
+      7'd53: return imm(PR_T1, SZ_N_PAD, IM_ZERO);
+      7'd54: return imm(PR_T2, SZ_N_PAD, IM_ZERO);
+      7'd55: return mul(PR_LQ2, PR_ONEP, PR_T0, SZ_P, MD_Q);
+      7'd56: return alu(MA_LOAD_MOD, PR_KP, PR_KP, PR_KP, SZ_P);
+      7'd57: return when(CD_SINGLE, load(PR_KP, SZ_P, MD_P));
+      7'd58: return mul(PR_T0, PR_R2P, PR_LP3, SZ_P, MD_P);
+      7'd59: return alu(MA_SUB, PR_LP2, PR_LP3, PR_LQ3, SZ_P);
+      7'd60: return mul(PR_LQ3, PR_KQINV, PR_T1, SZ_P, MD_P);
+      7'd61: return posted(load(PR_KN, SZ_N, MD_N));
+      7'd62: return alu(MA_COPY, PR_KQ, PR_KQ, PR_T2, SZ_P);
+      7'd63: return alu(MA_LOAD_MOD, PR_KN, PR_KN, PR_KN, SZ_N);
+      7'd64: return mul(PR_T1, PR_T2, PR_T3, SZ_N, MD_N);
+      7'd65: return mul(PR_T3, PR_R2N, PR_T1, SZ_N, MD_N);
+      7'd66: return alu(MA_ADD, PR_T1, PR_T0, PR_SIG, SZ_N);
 
-      // Verify-after-sign, then the range of s
-      7'd74:   return blank_step(SK_VERIFY);
-      7'd75:   return test(MA_CMP, PR_SIG, PR_KN, SZ_N, FR_RANGE_OUT);
+      // Verify-after-sign: R mod N and s R, 64 ladder steps over e, exit
+      // and compare with m, then the range of s. Every operand of the checks
+      // comes from operand memory.
+      7'd67:   return imm(PR_T5, SZ_N, IM_ONE);
+      7'd68:   return pair(PR_R2N, PR_T5, PR_SIG, PR_T0, PR_T1, SZ_N, MD_N);
+      7'd69:   return ladder(LD_VERIFY, CD_ALWAYS);
+      7'd70:   return mul(PR_T0, PR_T5, PR_T4, SZ_N, MD_N);
+      7'd71:   return test(MA_CMP, PR_T4, PR_M, SZ_N, FR_EQUAL);
+      7'd72:   return test(MA_CMP, PR_SIG, PR_KN, SZ_N, FR_RANGE_OUT);
       default: return blank_step(SK_END);
     endcase
   endfunction

@@ -17,9 +17,6 @@ module pri_mexp_seq
     input  logic                          halt_i,
     output logic                          idle_o,
     input  logic                          others_idle_i,
-    input  logic                          verify_start_i,
-    input  verify_cfg_t                   verify_cfg_i,
-    output verify_done_t                  verify_done_o,
     input  logic                          svc_valid_i,
     output logic                          svc_ready_o,
     input  svc_req_t                      svc_req_i,
@@ -72,8 +69,6 @@ module pri_mexp_seq
   status_e     status_d;
   logic        range_ok_q;
   logic        range_ok_d;
-  logic        verify_q;
-  logic        equal_q;
   logic        last_valid_q;
   opmem_addr_t last_dest_q;
 
@@ -112,8 +107,6 @@ module pri_mexp_seq
       .rst_ni       (rst_ni),
       .load_job_i   (start_i && (phase_q == PH_IDLE)),
       .job_i        (job_i),
-      .load_verify_i(verify_start_i && (phase_q == PH_IDLE)),
-      .verify_cfg_i (verify_cfg_i),
       .load_svc_i   (svc_take),
       .svc_req_i    (svc_req_i),
       .phase_i      (phase_q),
@@ -123,7 +116,6 @@ module pri_mexp_seq
       .count_i      (count_q),
       .first_i      (first_q),
       .acc_in_acc_i (acc_in_acc_q),
-      .verify_i     (verify_q),
       .svc_i        (svc_q),
       .token_take_i (token_take),
       .token_digit_i(token_i.digit),
@@ -208,20 +200,13 @@ module pri_mexp_seq
   // Sequence
   // ===========================================================================
 
-  logic                   accepted;
-  logic   [          5:0] table_last;
-  logic   [PadCountW-1:0] pad_count_q;
-  logic   [PadCountW-1:0] pad_count_d;
-  phase_e                 exit_now;
-  phase_e                 exit_next;
+  logic         accepted;
+  logic   [5:0] table_last;
+  phase_e       exit_next;
 
-  // The verify pads the exponent loop with dummy squarings to a fixed
-  // product count, so its length does not depend on e
-  assign exit_now = (verify_q && (pad_count_q != PadCountW'(PadProducts))) ? PH_PAD : PH_EXIT;
-  assign exit_next = svc_q ? PH_DONE :
-      (verify_q && (pad_count_q + PadCountW'(1) != PadCountW'(PadProducts))) ? PH_PAD : PH_EXIT;
+  assign exit_next  = svc_q ? PH_DONE : PH_EXIT;
 
-  assign accepted = (pub_malu_valid && malu_cmd_ready_i) || (pub_mont_valid && mont_cmd_ready_i);
+  assign accepted   = (pub_malu_valid && malu_cmd_ready_i) || (pub_mont_valid && mont_cmd_ready_i);
   assign table_last = 6'((7'd1 << (width - 3'd1)) - 7'd1);
 
   always_comb begin
@@ -236,7 +221,6 @@ module pri_mexp_seq
     acc_in_acc_d = acc_in_acc_q;
     status_d     = status_q;
     range_ok_d   = range_ok_q;
-    pad_count_d  = pad_count_q;
 
     if (prepare_q) begin
       prepare_d = 1'b0;
@@ -247,15 +231,6 @@ module pri_mexp_seq
 
     case (phase_q)
       PH_IDLE: begin
-        if (verify_start_i) begin
-          status_d    = ST_OK;
-          first_d     = 1'b1;
-          last_d      = 1'b0;
-          prepare_d   = 1'b1;
-          wait_d      = 1'b0;
-          pad_count_d = '0;
-          phase_d     = PH_ONE;
-        end
         if (start_i) begin
           status_d   = ST_OK;
           range_ok_d = 1'b0;
@@ -300,14 +275,14 @@ module pri_mexp_seq
           if (first_q) begin
             // The first token starts the accumulator at its table entry
             acc_in_acc_d = 1'b0;
-            phase_d      = token_i.last ? exit_now : PH_TOKEN;
+            phase_d      = token_i.last ? PH_EXIT : PH_TOKEN;
             prepare_d    = token_i.last;
           end else if (token_i.shift != '0) begin
             phase_d = PH_SQUARE;
           end else if (token_i.digit != '0) begin
             phase_d = PH_MULTIPLY;
           end else begin
-            phase_d   = token_i.last ? exit_now : PH_TOKEN;
+            phase_d   = token_i.last ? PH_EXIT : PH_TOKEN;
             prepare_d = token_i.last;
           end
         end
@@ -437,7 +412,6 @@ module pri_mexp_seq
             PH_SQUARE: begin
               acc_in_acc_d = !acc_in_acc_q;
               count_d      = count_q - size_bits_t'(1);
-              pad_count_d  = pad_count_q + PadCountW'(1);
               if (count_q == size_bits_t'(1)) begin
                 if (multiply_q) begin
                   phase_d = PH_MULTIPLY;
@@ -451,17 +425,12 @@ module pri_mexp_seq
             end
             PH_MULTIPLY: begin
               acc_in_acc_d = !acc_in_acc_q;
-              pad_count_d  = pad_count_q + PadCountW'(1);
               if (last_q) begin
                 phase_d = exit_next;
               end else begin
                 prepare_d = 1'b0;
                 phase_d   = PH_TOKEN;
               end
-            end
-            PH_PAD: begin
-              pad_count_d = pad_count_q + PadCountW'(1);
-              phase_d     = exit_next;
             end
             PH_EXIT:         phase_d = svc_q ? PH_DONE : PH_RANGE;
             PH_RANGE: begin
@@ -493,24 +462,12 @@ module pri_mexp_seq
 
   assign svc_d = !halt_i && (phase_q != PH_DONE) && (svc_q || svc_take);
 
-  // Verify mode and its compare, and service mode
+  // Service mode
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      verify_q    <= 1'b0;
-      equal_q     <= 1'b0;
-      svc_q       <= 1'b0;
-      pad_count_q <= '0;
+      svc_q <= 1'b0;
     end else begin
-      pad_count_q <= halt_i ? '0 : pad_count_d;
-      svc_q       <= svc_d;
-      if (halt_i || (phase_q == PH_DONE)) begin
-        verify_q <= 1'b0;
-      end else if (verify_start_i && (phase_q == PH_IDLE)) begin
-        verify_q <= 1'b1;
-        equal_q  <= 1'b0;
-      end else if ((phase_q == PH_RANGE) && wait_q && malu_done_i.valid) begin
-        equal_q <= malu_done_i.equal;
-      end
+      svc_q <= svc_d;
     end
   end
 
@@ -550,20 +507,18 @@ module pri_mexp_seq
 
   always_comb begin
     done_o               = '0;
-    done_o.valid         = (phase_q == PH_DONE) && !verify_q && !svc_q && !halt_i;
+    done_o.valid         = (phase_q == PH_DONE) && !svc_q && !halt_i;
     done_o.status        = status_q;
     done_o.range_checked = (status_q == ST_OK);
     done_o.range_ok      = (status_q == ST_OK) && range_ok_q;
   end
 
-  assign verify_done_o.valid = (phase_q == PH_DONE) && verify_q && !halt_i;
-  assign verify_done_o.equal = equal_q;
 
-  assign idle                = (phase_q == PH_IDLE);
-  assign idle_o              = idle;
-  assign svc_ready_o         = idle && others_idle_i && !halt_i;
-  assign svc_done_o.valid    = (phase_q == PH_DONE) && svc_q && !halt_i;
-  assign svc_done_o.status   = status_q;
+  assign idle              = (phase_q == PH_IDLE);
+  assign idle_o            = idle;
+  assign svc_ready_o       = idle && others_idle_i && !halt_i;
+  assign svc_done_o.valid  = (phase_q == PH_DONE) && svc_q && !halt_i;
+  assign svc_done_o.status = status_q;
 
   // Fields that the sequence does not need
   logic unused_inputs;
@@ -631,7 +586,6 @@ module pri_mexp_seq
                         (rst_ni && !halt_i))
   `PRI_ASSERT(one_unit_at_a_time, !(pub_malu_valid && pub_mont_valid))
   `PRI_ASSERT(start_when_idle_seq, start_i |-> idle)
-  `PRI_ASSERT(verify_start_idle, verify_start_i |-> idle)
   `PRI_ASSERT(token_binary, token_take |-> !token_i.negative)
   `PRI_ASSERT(token_digit_odd, token_take && (token_i.digit != '0) |-> token_i.digit[0])
   `PRI_ASSERT(first_token_digit,
