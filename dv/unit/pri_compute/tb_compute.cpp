@@ -1303,12 +1303,12 @@ int main(int argc, char **argv) {
 
   printf("%d of %d jobs passed, %llu cycles\n", bench.jobs_passed, bench.jobs_run,
          (unsigned long long)bench.cycle);
-  if (bench.jobs_run == 0) {
-    printf("FAIL test-pri_compute: no job ran, steps '%s'\n", steps.c_str());
-    return 1;
-  }
   if (!bench.failure.empty()) {
     printf("FAIL test-pri_compute: %s\n", bench.failure.c_str());
+    return 1;
+  }
+  if (bench.jobs_run == 0) {
+    printf("FAIL test-pri_compute: no job ran, steps '%s'\n", steps.c_str());
     return 1;
   }
   if (!bench.failed_jobs.empty()) {

@@ -36,12 +36,12 @@ module tb_compute
     output logic            svc_ready_o,
     input  svc_req_t        svc_req_i,
     output logic            svc_done_valid_o,
-    output logic [     7:0] svc_done_status_o,
-    input  logic [     3:0] owner_map_i,
+    output logic      [7:0] svc_done_status_o,
+    input  logic      [3:0] owner_map_i,
     input  logic            other_cmd_valid_i,
     output logic            other_cmd_ready_o,
     input  mont_cmd_t       other_cmd_i,
-    output logic [     3:0] mont_done_o,
+    output logic      [3:0] mont_done_o,
 
     // Load-side port of the testbench
     input  logic [NumBanks-1:0]                 dma_valid_i,
@@ -123,14 +123,14 @@ module tb_compute
     end
   end
 
-  assign dma_gnt_o            = opmem_gnt[RQ_DMA];
-  assign done_valid_o         = done.valid;
-  assign done_status_o        = done.status;
-  assign done_range_checked_o = done.range_checked;
-  assign done_range_ok_o      = done.range_ok;
+  assign dma_gnt_o             = opmem_gnt[RQ_DMA];
+  assign done_valid_o          = done.valid;
+  assign done_status_o         = done.status;
+  assign done_range_checked_o  = done.range_checked;
+  assign done_range_ok_o       = done.range_ok;
   assign done_verify_checked_o = done.verify_checked;
   assign done_verify_ok_o      = done.verify_ok;
-  assign fault_o              = mont_fault.valid || opmem_fault.parity || opmem_fault.window_addr;
+  assign fault_o               = mont_fault.valid || opmem_fault.parity || opmem_fault.window_addr;
 
   always_comb begin
     state_ok_o = 1'b1;
@@ -290,7 +290,7 @@ module tb_compute
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign mont_done_o = mont_done;
+  assign mont_done_o       = mont_done;
 
   assign svc_done_valid_o  = svc_done.valid;
   assign svc_done_status_o = svc_done.status;
@@ -341,6 +341,52 @@ module tb_compute
           $display("%t mont issue half %0d context %0d", $time, h, c);
         end
       end
+    end
+  end
+
+  // ===========================================================================
+  // Stages of RSA_CRT, with +stages
+  // ===========================================================================
+
+  // Program counters where each stage of the RSA_CRT program begins, in the
+  // order of the stage names below
+  localparam int NumStages = 10;
+  localparam int StageStart[NumStages] = '{0, 15, 22, 30, 38, 46, 48, 52, 67, 72};
+  localparam string StageName[NumStages] = '{
+      "checks",
+      "r2_n",
+      "y",
+      "entry_p",
+      "entry_q",
+      "loads",
+      "ladder",
+      "garner",
+      "verify",
+      "range_end"
+  };
+
+  logic stages;
+  int   stage_cycles[NumStages];
+  int   stage_now;
+  initial stages = $test$plusargs("stages");
+
+  always_comb begin
+    stage_now = 0;
+    for (int k = 0; k < NumStages; k++) begin
+      if (int'(u_mexp.u_priv.pc_q) >= StageStart[k]) stage_now = k;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      for (int k = 0; k < NumStages; k++) stage_cycles[k] <= 0;
+    end else if (!u_mexp.u_priv.idle_o) begin
+      stage_cycles[stage_now] <= stage_cycles[stage_now] + 1;
+    end
+    if (stages && rst_ni && u_mexp.u_priv.done_o.valid && !u_mexp.u_priv.is_dh_q) begin
+      $write("STAGES RSA_CRT-%0d", u_mexp.u_priv.size_bits_q);
+      for (int k = 0; k < NumStages; k++) $write(" %s %0d", StageName[k], stage_cycles[k]);
+      $write("\n");
     end
   end
 

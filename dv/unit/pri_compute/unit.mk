@@ -27,8 +27,9 @@ test-pri_compute: $(COMPUTE_BUILD)/obj/Vtb_compute
 	  +verilator+seed+$(COMPUTE_SEED)
 
 # RSA_CRT and DH at 2,048 bits, the full corner set at 1,024 and the
-# inversion service on every curve modulus, outside CI
+# inversion service on every curve modulus, outside CI. Each RSA_CRT job
+# prints the cycles of its program stages.
 .PHONY: test-pri_compute-long
 test-pri_compute-long: $(COMPUTE_BUILD)/obj/Vtb_compute
 	cd $(COMPUTE_BUILD) && ./obj/Vtb_compute +verilator+rand+reset+2 \
-	  +verilator+seed+$(COMPUTE_SEED) +long "+only=$(COMPUTE_ONLY)"
+	  +verilator+seed+$(COMPUTE_SEED) +long +stages "+only=$(COMPUTE_ONLY)"
