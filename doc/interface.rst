@@ -597,34 +597,37 @@ RSA_CRT, 2,049..4,096      s_p > 16    p, then q, both on context 0
 DH                         any         one ladder on context 0
 =========================  ==========  =====================================
 
-The steps of a ladder are chained (Primrose-PKA Architecture, section 5,
-Dependent products). Step k + 1 waits in its slot behind step k and takes
-its three sources from the result stores of step k, never from operand
-memory. Only the first step reads its sources, the entry registers, from
-operand memory. Step k leaves its new R_(1-b) in the store of half 0 and its
-new R_b in the store of half 1. Each chained source of step k + 1 names both
-results as candidates, and the bits of steps k and k + 1 select R_b (sources
-A and C) and R_(1-b) (source B) between the two stores in one multiplexer
-stage. Both halves of a pair start together and end in the same cycle, so
-step k + 1 starts a fixed number of cycles after the last selected word of
-step k for both values of the bit. Every result is also written back to the
-ladder registers in operand memory, half 0 first, and the ladder reads
-nothing back from operand memory but the exponent words, which pri_recode
-reads at fixed steps. The cycles of every step and its operand-memory
-traffic therefore depend only on the size.
+Each ladder issues its next step once the done pulses of both halves of its
+step before have been seen, and every step reads its three sources from the
+ladder registers in operand memory, at addresses selected by the bit. Both
+halves of a pair start together and end in the same cycle, so the cycles of
+every step and its operand-memory traffic depend only on the size. The
+exponent words are read by pri_recode at fixed steps.
 
 With p and q side by side, the first step of the q ladder is offered
 exactly D = 8 (s_p - 8) cycles after the first step of the p ladder is
 accepted, which is 64 cycles at s_p = 16 and 0 up to s_p = 8, where the
-steps are bound by latency and gain nothing from the offset. Every later step of
-either ladder starts on its own chain, so the step boundaries of the two
-contexts fall half a step apart and each half always has one context in the
-middle of a product. Both ladders run the same number of steps.
+steps are bound by latency and gain nothing from the offset. Every later step
+of either ladder follows its own step before, so the step boundaries of the
+two contexts fall apart and the lanes of a half are less often idle at both
+boundaries at once. Both ladders run the same number of steps.
+
+Chained ladder steps (Primrose-PKA Architecture, section 5, Dependent
+products) are specified as follows and are not built in this release. Step
+k + 1 waits in its slot behind step k and takes its three sources from the
+result stores of step k. Only the first step reads its sources, the entry
+registers, from operand memory. Step k leaves its new R_(1-b) in the store of
+half 0 and its new R_b in the store of half 1. Each chained source of step
+k + 1 names both results as candidates, and the bits of steps k and k + 1
+select R_b (sources A and C) and R_(1-b) (source B) between the two stores in
+one multiplexer stage. Step k + 1 then starts a fixed number of cycles after
+the last selected word of step k for both values of the bit, and every
+result is still written back to the ladder registers, half 0 first.
 
 The verify-after-sign computes s^e mod N with a Montgomery ladder over all 64
 bit positions of the e field of the slot, bit 63 first, whatever the length
-of e. It runs exactly 64 steps of one chained MC_PAIR on context 0 at s_n,
-selected by the bits of e in the same way as the ladder steps. It starts from
+of e. It runs exactly 64 steps of one MC_PAIR on context 0 at s_n, issued
+and selected by the bits of e in the same way as the ladder steps. It starts from
 R0 = R mod N and R1 = s R mod N, both given by one MC_PAIR of R^2 mod N with
 1 and with s, and ends with one product of R0 and 1. The verify therefore
 takes 66 array commands at every e, and it no longer pads to a deadline.
@@ -639,50 +642,55 @@ compares it with R1 from operand memory. A flipped word between a result
 store and its write-back is therefore seen by the checks.
 
 The Fermat inversion that pri_mexp runs as a service for pri_ecc (k^-1 mod n
-of ECDSA_SIGN and the inversions of Z) is chained in the same way. Each
-squaring and multiply of its sliding window waits in the service's slot
-behind the product before it and takes that product's result from the store
-of the slot, and the table entries and the input come from operand memory.
-Its result is written to operand memory, where pri_ecc reads it after the
+of ECDSA_SIGN and the inversions of Z) is specified to be chained in the same
+way, and this is not built in this release. Chained, each squaring and
+multiply of its sliding window waits in the service's slot behind the
+product before it and takes that product's result from the store of the
+slot, and the table entries and the input come from operand memory. Built,
+each product is issued after the done of the one before. Either way its
+result is written to operand memory, where pri_ecc reads it after the
 service's done.
 
-The compute cycles of RSA-2048 CRT are accounted below by stage. The present
-figures were measured by ``make test-pri_compute-long`` on one job, whose
-trace marks the boundaries of the stages, and the planned figures are the
-budget of each stage with the changes of this section. The ladder runs 1,089
-steps of p and q side by side.
+The compute cycles of RSA-2048 CRT are accounted below by stage. The first
+column was measured by the compute bench on one job before the changes of
+this section, with the stage boundaries taken from the private-key
+sequencer's program counter. The measured column is the stage report of
+``make test-pri_compute-long COMPUTE_ONLY="RSA_CRT 2048"``, whose eight jobs
+of one size take the same count. The planned column is the budget of each stage with chained
+steps, which are not built.
 
-=====================================  =========  =========  ==========================
-Stage                                  Present    Planned    Change
-=====================================  =========  =========  ==========================
-Input checks                           149        149
-R^2 mod N (doublings, six squarings)   3,385      3,280      MOD_LOAD of N beside the
-                                                             doublings, no read of e
-y = R_p^4 mod N                        724        0          equal to R^2 mod N when
-                                                             s_n = 2 s_p
-Blinding of dp and dq                  574        0          beside R^2 mod N
-Entry of p and of q                    2,536      1,400      p and q side by side on
-                                                             contexts 0 and 1
-MOD_LOAD of p and q, ladder switch     202        100        both loads in flight
-Garner                                 1,582      1,250      p and q stay loaded,
-                                                             chained products
-Verify-after-sign                      31,717     20,700     64 chained MC_PAIR steps
-                                                             at s = 32, entry and exit
-Start, range compare, done             29         29
-Outside the ladder                     40,898     26,908
-Ladder, 1,089 steps and D              199,321    163,414    chained steps, q behind p
-                                       (183.0)    (150)      by D = 64
-RSA-2048 CRT compute cycles            240,219    190,322    budget 207,000, target
-                                                             220,000
-=====================================  =========  =========  ==========================
+=====================================  =========  =========  =========  ========================
+Stage                                  Before     Measured   Planned    Change
+=====================================  =========  =========  =========  ========================
+Input checks                           149        151        149
+R^2 mod N, blinding of dp and dq       3,959      3,289      3,280      load of N and both
+                                                                        blindings posted beside
+                                                                        the doublings
+y = R_p^4 mod N                        724        101        0          copy of R^2 mod N when
+                                                                        s_n = 2 s_p
+Entry of p and of q                    2,536      1,612      1,400      products of each prime
+                                                                        paired, q on context 1
+MOD_LOAD of p and q, ladder switch     202        5          100        p and q stay loaded
+                                                                        from their entry
+Garner                                 1,582      1,356      1,250      no reload of p or q
+Verify-after-sign                      31,717     21,436     20,700     64 MC_PAIR steps at
+                                                                        s = 32, entry and exit
+Start, range compare, done             29         27         29
+Outside the ladder                     40,898     27,977     26,908
+Ladder, 1,089 steps and D              199,321    196,084    163,414    q behind p by D = 64,
+                                       (183.0)    (180.0)    (150)      chained steps planned
+RSA-2048 CRT compute cycles            240,219    224,061    190,322    budget 207,000, target
+                                                                        220,000
+=====================================  =========  =========  =========  ========================
 
-The ladder is counted as 1,089 steps of one context plus D, at the step
-figure of 150 cycles of Primrose-PKA Montgomery Array, section 10.6. The
-step is measured by ``make test-pri_mont`` (PAIR steps on both contexts) and
-the ladder stage by the stage report of ``make test-pri_compute-long``.
-Without chained steps the ladder stays near 180 cycles a step, and the job
-with every other change of the table takes about 224,000 cycles, above the
-target.
+``make test-top-perf_crt2048`` measures the same job at the top level at
+224,063 compute cycles and 224,457 cycles from doorbell to completion, so
+the target of 220,000 is missed by about 4,100 cycles. The ladder holds 87%
+of the job. Without chained steps each of its 1,089 steps waits for the done
+pulses of the step before, about 180 cycles at s_p = 16. The planned ladder
+is counted as 1,089 steps of one context plus D, at the step figure of 150
+cycles of Primrose-PKA Montgomery Array, section 10.6, and its step is
+measured by ``make test-pri_mont`` (PAIR steps on both contexts).
 
 The compute cycle count of RSA_CRT and DH depends only on the opcode and
 size_bits (section 14).
@@ -716,11 +724,11 @@ For a 4,096-bit key (S = 64, P = 32) the layout ends at word 960.
 
 The last region holds fifteen registers of pad4(sp + 2) words: the blinded
 exponents, the entry values of both primes and the ladder registers, two
-sets of R0 and R1 for each prime. Results of chained steps are written back
-to the ladder registers in the fixed order of section 7.6. After Garner the
-verify-after-sign uses the first five registers of S words of the same
-region: two sets of R0 and R1 for its ladder and one for s R and the exit
-product, which the final compare with m reads.
+sets of R0 and R1 for each prime. Garner and the verify-after-sign then
+reuse the region as registers of S words. The verify uses the first six: two
+sets of R0 and R1 for its ladder (R mod N and s R to start), one for the
+exit product, which the final compare with m reads, and one for the constant
+1.
 
 The regions of DH are listed below, with X = pad4(sn + 2).
 

@@ -1073,6 +1073,13 @@ section 9 once the chained design is built.
 11.1 Design
 -----------
 
+This section specifies the ALU's side of chained issue, which is not built in
+this release. pri_malu takes every source from operand memory, has no result
+store and reports no chain status (``malu_chain_i`` of pri_mont is zero), so
+no issuer may give it a chained source or name a CP_ALU candidate. Its L_a
+is that of a command read from operand memory, 7 cycles at s = 4 for the
+fused forms from acceptance to done (``make test-pri_malu``).
+
 pri_malu takes part in chains of dependent commands in the same way as an
 array slot (section 10). A source of an ALU command is either read from
 operand memory or chained, in which case it names a result still in flight by
