@@ -20,6 +20,7 @@ module pri_mexp
     input  logic                mont_cmd_ready_i,
     output mont_cmd_t           mont_cmd_o,
     input  logic          [3:0] mont_done_i,
+    input  logic          [3:0] mont_place_busy_i,
     output logic                malu_cmd_valid_o,
     input  logic                malu_cmd_ready_i,
     output malu_cmd_t           malu_cmd_o,
@@ -52,6 +53,7 @@ module pri_mexp
   assign private_job  = job_i.opcode inside {OP_RSA_CRT, OP_DH};
   assign public_start = start_i && !private_job;
 
+  chain_seq_t                 seq_q;
   compute_done_t              private_done;
   logic                       private_idle;
   logic                       ladder_idle;
@@ -152,38 +154,53 @@ module pri_mexp
   );
 
   pri_mexp_ladder u_ladder (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .start_i         (ladder_start),
-      .enable_i        (ladder_enable),
-      .cfg_i           (ladder_cfg),
-      .done_o          (ladder_done),
-      .halt_i          (halt_i),
-      .idle_o          (ladder_idle),
-      .mont_cmd_valid_o(ladder_mont_valid),
-      .mont_cmd_ready_i(mont_cmd_ready_i),
-      .mont_cmd_o      (ladder_mont_cmd),
-      .mont_done_i     (mont_done_i),
-      .read_valid_o    (ladder_read_valid),
-      .read_ready_i    (blind_ready_i),
-      .read_req_o      (ladder_read_req),
-      .read_done_i     (blind_done_i),
-      .state_o         (ladder_state),
-      .state_n_o       (ladder_state_n)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .start_i          (ladder_start),
+      .enable_i         (ladder_enable),
+      .cfg_i            (ladder_cfg),
+      .done_o           (ladder_done),
+      .halt_i           (halt_i),
+      .idle_o           (ladder_idle),
+      .mont_cmd_valid_o (ladder_mont_valid),
+      .mont_cmd_ready_i (mont_cmd_ready_i),
+      .mont_cmd_o       (ladder_mont_cmd),
+      .mont_done_i      (mont_done_i),
+      .mont_place_busy_i(mont_place_busy_i),
+      .mont_seq_i       (seq_q),
+      .read_valid_o     (ladder_read_valid),
+      .read_ready_i     (blind_ready_i),
+      .read_req_o       (ladder_read_req),
+      .read_done_i      (blind_done_i),
+      .state_o          (ladder_state),
+      .state_n_o        (ladder_state_n)
   );
 
-  // Issuers take turns, so their commands merge by valid
+  // Issuers take turns, so their commands merge by valid. Every product
+  // gets the next number of the owner's sequence, which the ladder keeps to
+  // name it.
   always_comb begin
     mont_cmd_valid_o = pub_mont_valid || private_mont_valid || ladder_mont_valid;
     mont_cmd_o       = pub_mont_cmd;
     if (private_mont_valid) mont_cmd_o = private_mont_cmd;
     if (ladder_mont_valid) mont_cmd_o = ladder_mont_cmd;
+    mont_cmd_o.seq   = seq_q;
 
     malu_cmd_valid_o = pub_malu_valid || private_malu_valid;
     malu_cmd_o       = private_malu_valid ? private_malu_cmd : pub_malu_cmd;
 
     blind_valid_o    = private_blind_valid || ladder_read_valid;
     blind_req_o      = ladder_read_valid ? ladder_read_req : private_blind_req;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_q <= '0;
+    end else if (start_i || halt_i) begin
+      seq_q <= '0;
+    end else if (mont_cmd_valid_o && mont_cmd_ready_i && (mont_cmd_o.op inside {MC_MUL, MC_PAIR})) begin
+      seq_q <= seq_q + chain_seq_t'(1);
+    end
   end
 
   assign done_o              = private_done.valid ? private_done : public_done;
@@ -211,10 +228,11 @@ module pri_mexp
   `PRI_ASSERT(one_reader, $onehot0({private_blind_valid, ladder_read_valid}))
 
   // Done pulses that pri_mexp issued. During a curve job slots 1 to 3 belong
-  // to the point sequencer, so only slot 0 is tracked. Slot 0 takes one
-  // command at a time, and the ALU finishes commands in issue order.
+  // to the point sequencer, so only slot 0 is tracked. Slot 0 holds at
+  // most a running and a waiting command, and the ALU finishes commands in
+  // issue order.
 `ifndef PRI_NO_ASSERT
-  logic       slot_zero_busy_q;
+  logic [1:0] slot_zero_count_q;
   logic [2:0] alu_pending_q;
   logic       names_slot_zero;
   logic       mont_take;
@@ -227,22 +245,19 @@ module pri_mexp
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_zero_busy_q <= 1'b0;
-      alu_pending_q    <= '0;
+      slot_zero_count_q <= '0;
+      alu_pending_q     <= '0;
     end else if (halt_i) begin
-      slot_zero_busy_q <= 1'b0;
-      alu_pending_q    <= '0;
+      slot_zero_count_q <= '0;
+      alu_pending_q     <= '0;
     end else begin
-      if (mont_take && names_slot_zero) begin
-        slot_zero_busy_q <= 1'b1;
-      end else if (mont_done_i[0]) begin
-        slot_zero_busy_q <= 1'b0;
-      end
+      slot_zero_count_q <= slot_zero_count_q + 2'(mont_take && names_slot_zero) -
+          2'(mont_done_i[0]);
       alu_pending_q <= alu_pending_q + 3'(malu_take) - 3'(malu_done_i.valid);
     end
   end
 
-  `PRI_ASSERT(slot_zero_done_issued, mont_done_i[0] |-> slot_zero_busy_q)
+  `PRI_ASSERT(slot_zero_done_issued, mont_done_i[0] |-> (slot_zero_count_q != '0))
   `PRI_ASSERT(alu_done_issued, malu_done_i.valid |-> (alu_pending_q != '0))
   `PRI_ASSERT(alu_pending_fits, malu_take |-> (alu_pending_q != '1))
 `endif

@@ -21,10 +21,12 @@ module pri_mexp_ladder
     input  logic              halt_i,
     output logic              idle_o,
 
-    output logic            mont_cmd_valid_o,
-    input  logic            mont_cmd_ready_i,
-    output mont_cmd_t       mont_cmd_o,
-    input  logic      [3:0] mont_done_i,
+    output logic             mont_cmd_valid_o,
+    input  logic             mont_cmd_ready_i,
+    output mont_cmd_t        mont_cmd_o,
+    input  logic       [3:0] mont_done_i,
+    input  logic       [3:0] mont_place_busy_i,
+    input  chain_seq_t       mont_seq_i,
 
     output logic        read_valid_o,
     input  logic        read_ready_i,
@@ -43,57 +45,64 @@ module pri_mexp_ladder
   // Registers
   // ===========================================================================
 
-  ladder_cfg_t [NumLadders-1:0]              cfg_q;
-  logic        [NumLadders-1:0]              run_q;
-  logic        [NumLadders-1:0]              run_d;
-  logic        [NumLadders-1:0]              busy_q;
-  logic        [NumLadders-1:0]              busy_d;
-  logic        [NumLadders-1:0][        1:0] pending_q;
-  logic        [NumLadders-1:0][        1:0] pending_d;
-  logic        [NumLadders-1:0]              set_q;
-  logic        [NumLadders-1:0]              set_d;
-  size_bits_t  [NumLadders-1:0]              steps_q;
-  size_bits_t  [NumLadders-1:0]              steps_d;
-  logic        [NumLadders-1:0][BitPosW-1:0] position_q;
-  logic        [NumLadders-1:0][BitPosW-1:0] position_d;
-  word_t       [NumLadders-1:0]              current_q;
-  word_t       [NumLadders-1:0]              current_d;
-  logic        [NumLadders-1:0]              current_valid_q;
-  logic        [NumLadders-1:0]              current_valid_d;
-  word_t       [NumLadders-1:0]              next_q;
-  word_t       [NumLadders-1:0]              next_d;
-  logic        [NumLadders-1:0]              next_valid_q;
-  logic        [NumLadders-1:0]              next_valid_d;
-  word_count_t [NumLadders-1:0]              fetch_index_q;
-  word_count_t [NumLadders-1:0]              fetch_index_d;
-  logic        [NumLadders-1:0]              fetch_more_q;
-  logic        [NumLadders-1:0]              fetch_more_d;
+  ladder_cfg_t [NumLadders-1:0]                   cfg_q;
+  logic        [NumLadders-1:0]                   run_q;
+  logic        [NumLadders-1:0]                   run_d;
+  // Done pulses still owed by each half, the bit and sequence number of
+  // the last step issued, and whether a step was issued at all
+  logic        [NumLadders-1:0][        1:0][1:0] owed_q;
+  logic        [NumLadders-1:0][        1:0][1:0] owed_d;
+  logic        [NumLadders-1:0]                   chained_q;
+  logic        [NumLadders-1:0]                   chained_d;
+  logic        [NumLadders-1:0]                   last_bit_q;
+  logic        [NumLadders-1:0]                   last_bit_d;
+  chain_seq_t  [NumLadders-1:0]                   last_seq_q;
+  chain_seq_t  [NumLadders-1:0]                   last_seq_d;
+  logic                                           accepted_q;
+  logic        [NumLadders-1:0]                   set_q;
+  logic        [NumLadders-1:0]                   set_d;
+  size_bits_t  [NumLadders-1:0]                   steps_q;
+  size_bits_t  [NumLadders-1:0]                   steps_d;
+  logic        [NumLadders-1:0][BitPosW-1:0]      position_q;
+  logic        [NumLadders-1:0][BitPosW-1:0]      position_d;
+  word_t       [NumLadders-1:0]                   current_q;
+  word_t       [NumLadders-1:0]                   current_d;
+  logic        [NumLadders-1:0]                   current_valid_q;
+  logic        [NumLadders-1:0]                   current_valid_d;
+  word_t       [NumLadders-1:0]                   next_q;
+  word_t       [NumLadders-1:0]                   next_d;
+  logic        [NumLadders-1:0]                   next_valid_q;
+  logic        [NumLadders-1:0]                   next_valid_d;
+  word_count_t [NumLadders-1:0]                   fetch_index_q;
+  word_count_t [NumLadders-1:0]                   fetch_index_d;
+  logic        [NumLadders-1:0]                   fetch_more_q;
+  logic        [NumLadders-1:0]                   fetch_more_d;
 
   // Exponent word read in flight and the ladder it belongs to
-  logic                                      read_valid_q;
-  logic                                      read_valid_d;
-  logic                                      read_wait_q;
-  logic                                      read_wait_d;
-  logic                                      read_owner_q;
-  logic                                      read_owner_d;
+  logic                                           read_valid_q;
+  logic                                           read_valid_d;
+  logic                                           read_wait_q;
+  logic                                           read_wait_d;
+  logic                                           read_owner_q;
+  logic                                           read_owner_d;
 
   // Second ladder held back from the first one's first step
-  logic                                      lag_wait_q;
-  logic                                      lag_wait_d;
-  logic        [      LagW-1:0]              lag_q;
-  logic        [      LagW-1:0]              lag_d;
+  logic                                           lag_wait_q;
+  logic                                           lag_wait_d;
+  logic        [      LagW-1:0]                   lag_q;
+  logic        [      LagW-1:0]                   lag_d;
 
   // Array command register and the ladder whose step it carries
-  logic                                      cmd_valid_q;
-  logic                                      cmd_valid_d;
-  logic                                      cmd_owner_q;
-  logic                                      cmd_owner_d;
-  mont_cmd_t                                 cmd_q;
-  mont_cmd_t                                 cmd_d;
-  logic                                      active_q;
-  logic                                      active_d;
-  logic                                      done_q;
-  logic                                      done_d;
+  logic                                           cmd_valid_q;
+  logic                                           cmd_valid_d;
+  logic                                           cmd_owner_q;
+  logic                                           cmd_owner_d;
+  mont_cmd_t                                      cmd_q;
+  mont_cmd_t                                      cmd_d;
+  logic                                           active_q;
+  logic                                           active_d;
+  logic                                           done_q;
+  logic                                           done_d;
 
   // ===========================================================================
   // Step commands
@@ -102,9 +111,20 @@ module pri_mexp_ladder
   // Bit b of the step selects the operand addresses only: A = R_b, B =
   // R_(1-b), C = R_b. Half 0 writes A*B to the new R_(1-b) and half 1 writes
   // A*C to the new R_b, in the other register set.
-  function automatic mont_cmd_t step_cmd(opmem_addr_t [3:0] regs, word_count_t words,
-                                         logic context1, logic [1:0] mod_id, logic set,
-                                         logic bit_value);
+  function automatic chain_tag_t half_tag(logic half, logic context1, chain_seq_t seq);
+    chain_tag_t tag;
+    tag.owner    = OWN_MEXP;
+    tag.producer = chain_producer_e'({1'b0, half, context1});
+    tag.seq      = seq;
+    return tag;
+  endfunction
+
+  // After the first step every source is the previous step's result, which
+  // half 0 holds for R_(1-b) and half 1 for R_b of the previous bit b. The
+  // step's own bit picks between them, so only the pick depends on it.
+  function automatic mont_cmd_t step_cmd(
+      opmem_addr_t [3:0] regs, word_count_t words, logic context1, logic [1:0] mod_id, logic set,
+      logic bit_value, logic chained, logic last_bit, chain_seq_t last_seq);
     mont_cmd_t   cmd;
     opmem_addr_t r_bit;
     opmem_addr_t r_other;
@@ -125,6 +145,16 @@ module pri_mexp_ladder
     cmd.src_c.addr = r_bit;
     cmd.dest_a     = n_other;
     cmd.dest_b     = n_bit;
+    if (chained) begin
+      cmd.src_a.chain        = 1'b1;
+      cmd.src_a.candidate[0] = half_tag(1'b0, context1, last_seq);
+      cmd.src_a.candidate[1] = half_tag(1'b1, context1, last_seq);
+      cmd.src_a.pick         = (bit_value == last_bit);
+      cmd.src_b              = cmd.src_a;
+      cmd.src_b.pick         = (bit_value != last_bit);
+      cmd.src_b.addr         = r_other;
+      cmd.src_c              = cmd.src_a;
+    end
     return cmd;
   endfunction
 
@@ -138,8 +168,12 @@ module pri_mexp_ladder
 
   for (genvar k = 0; k < NumLadders; k++) begin : g_ladder
     assign bit_value[k] = current_q[k][position_q[k]];
-    assign can_issue[k] = run_q[k] && !busy_q[k] && current_valid_q[k] && (steps_q[k] != '0) &&
-        ((k == 0) || (!lag_wait_q && (lag_q == '0)));
+    // A step is offered once the places of both its slots are empty, one
+    // cycle after the step before was taken, so the place shows it
+    assign can_issue[k] = run_q[k] && current_valid_q[k] && (steps_q[k] != '0) && !accepted_q &&
+        !mont_place_busy_i[{1'b0, cfg_q[k].context1}] &&
+        !mont_place_busy_i[{1'b1, cfg_q[k].context1}] && (owed_q[k][0] != 2'd3) &&
+        (owed_q[k][1] != 2'd3) && ((k == 0) || (!lag_wait_q && (lag_q == '0)));
     assign needs_word[k] = run_q[k] && fetch_more_q[k] && !next_valid_q[k];
   end
 
@@ -154,8 +188,10 @@ module pri_mexp_ladder
 
   always_comb begin
     run_d           = run_q;
-    busy_d          = busy_q;
-    pending_d       = pending_q;
+    owed_d          = owed_q;
+    chained_d       = chained_q;
+    last_bit_d      = last_bit_q;
+    last_seq_d      = last_seq_q;
     set_d           = set_q;
     steps_d         = steps_q;
     position_d      = position_q;
@@ -187,8 +223,8 @@ module pri_mexp_ladder
       end
       for (int unsigned k = 0; k < NumLadders; k++) begin
         run_d[k]           = enable_i[k];
-        busy_d[k]          = 1'b0;
-        pending_d[k]       = '0;
+        owed_d[k]          = '0;
+        chained_d[k]       = 1'b0;
         set_d[k]           = 1'b0;
         steps_d[k]         = cfg_i[k].steps;
         position_d[k]      = cfg_i[k].top_bit;
@@ -230,15 +266,19 @@ module pri_mexp_ladder
         cfg_q[issue_owner].context1,
         cfg_q[issue_owner].mod_id,
         set_q[issue_owner],
-        bit_value[issue_owner]
+        bit_value[issue_owner],
+        chained_q[issue_owner],
+        last_bit_q[issue_owner],
+        last_seq_q[issue_owner]
       );
     end
     if (cmd_accept && !cmd_owner_q) lag_wait_d = 1'b0;
     if (cmd_accept) begin
-      busy_d[cmd_owner_q]    = 1'b1;
-      pending_d[cmd_owner_q] = 2'b11;
-      set_d[cmd_owner_q]     = !set_q[cmd_owner_q];
-      steps_d[cmd_owner_q]   = steps_q[cmd_owner_q] - size_bits_t'(1);
+      chained_d[cmd_owner_q]  = 1'b1;
+      last_bit_d[cmd_owner_q] = bit_value[cmd_owner_q];
+      last_seq_d[cmd_owner_q] = mont_seq_i;
+      set_d[cmd_owner_q]      = !set_q[cmd_owner_q];
+      steps_d[cmd_owner_q]    = steps_q[cmd_owner_q] - size_bits_t'(1);
       // A word returning in this cycle has already gone to next_d
       if (position_q[cmd_owner_q] == '0) begin
         position_d[cmd_owner_q]      = BitPosW'(WordW - 1);
@@ -252,10 +292,9 @@ module pri_mexp_ladder
 
     // Both halves of a pair report on their own slot
     for (int unsigned k = 0; k < NumLadders; k++) begin
-      if (busy_q[k]) begin
-        if (mont_done_i[{1'b0, cfg_q[k].context1}]) pending_d[k][0] = 1'b0;
-        if (mont_done_i[{1'b1, cfg_q[k].context1}]) pending_d[k][1] = 1'b0;
-        if (pending_d[k] == '0) busy_d[k] = 1'b0;
+      for (int unsigned h = 0; h < 2; h++) begin
+        owed_d[k][h] = owed_q[k][h] + 2'((cmd_accept && (cmd_owner_q == 1'(k)))) -
+            2'(mont_done_i[{1'(h), cfg_q[k].context1}] && (owed_q[k][h] != '0));
       end
     end
 
@@ -264,13 +303,13 @@ module pri_mexp_ladder
       done_d   = 1'b1;
     end
     for (int unsigned k = 0; k < NumLadders; k++) begin
-      if (run_q[k] && (steps_q[k] == '0) && !busy_q[k]) run_d[k] = 1'b0;
+      if (run_q[k] && (steps_q[k] == '0) && (owed_q[k] == '0)) run_d[k] = 1'b0;
     end
 
     if (halt_i) begin
       run_d        = '0;
-      busy_d       = '0;
-      pending_d    = '0;
+      owed_d       = '0;
+      chained_d    = '0;
       read_valid_d = 1'b0;
       read_wait_d  = 1'b0;
       cmd_valid_d  = 1'b0;
@@ -286,6 +325,7 @@ module pri_mexp_ladder
     current_q     <= current_d;
     next_q        <= next_d;
     cmd_q         <= cmd_d;
+    last_seq_q    <= last_seq_d;
     steps_q       <= steps_d;
     fetch_index_q <= fetch_index_d;
   end
@@ -293,8 +333,10 @@ module pri_mexp_ladder
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run_q           <= '0;
-      busy_q          <= '0;
-      pending_q       <= '0;
+      owed_q          <= '0;
+      chained_q       <= '0;
+      last_bit_q      <= '0;
+      accepted_q      <= 1'b0;
       set_q           <= '0;
       position_q      <= '0;
       current_valid_q <= '0;
@@ -311,8 +353,10 @@ module pri_mexp_ladder
       lag_q           <= '0;
     end else begin
       run_q           <= run_d;
-      busy_q          <= busy_d;
-      pending_q       <= pending_d;
+      owed_q          <= owed_d;
+      chained_q       <= chained_d;
+      last_bit_q      <= last_bit_d;
+      accepted_q      <= cmd_accept;
       set_q           <= set_d;
       position_q      <= position_d;
       current_valid_q <= current_valid_d;
@@ -350,15 +394,23 @@ module pri_mexp_ladder
   assign done_o = done_q;
   assign idle_o = !active_q;
 
-  // Control state and its complement copy
-  logic [StateChkW-1:0] state_q;
-  logic [StateChkW-1:0] state_d;
-  (* keep *)logic [StateChkW-1:0] state_copy_n_q;
+  // Control state and its complement copy. The state is wider than the
+  // copy port, so its top bits are folded onto the low ones, the complement
+  // side with the top bits inverted back, which keeps the pair complementary.
+  localparam int unsigned LadderStateW = 40;
 
-  assign state_q = StateChkW'({
+  logic [LadderStateW-1:0] state_full_q;
+  logic [LadderStateW-1:0] state_full_d;
+  (* keep *)logic [LadderStateW-1:0] state_copy_n_q;
+  logic [   StateChkW-1:0] state_q;
+  logic [   StateChkW-1:0] state_n;
+
+  assign state_full_q = LadderStateW'({
     run_q,
-    busy_q,
-    pending_q,
+    owed_q,
+    chained_q,
+    last_bit_q,
+    accepted_q,
     set_q,
     current_valid_q,
     next_valid_q,
@@ -373,10 +425,12 @@ module pri_mexp_ladder
     lag_wait_q,
     lag_q
   });
-  assign state_d = StateChkW'({
+  assign state_full_d = LadderStateW'({
     run_d,
-    busy_d,
-    pending_d,
+    owed_d,
+    chained_d,
+    last_bit_d,
+    cmd_accept,
     set_d,
     current_valid_d,
     next_valid_d,
@@ -396,12 +450,20 @@ module pri_mexp_ladder
     if (!rst_ni) begin
       state_copy_n_q <= '1;
     end else begin
-      state_copy_n_q <= ~state_d;
+      state_copy_n_q <= ~state_full_d;
     end
   end
 
-  assign state_o   = state_q;
-  assign state_n_o = state_copy_n_q;
+  logic [LadderStateW-StateChkW-1:0] state_top;
+  logic [LadderStateW-StateChkW-1:0] state_top_n;
+
+  assign state_top   = state_full_q[LadderStateW-1:StateChkW];
+  assign state_top_n = ~state_copy_n_q[LadderStateW-1:StateChkW];
+  assign state_q     = state_full_q[StateChkW-1:0] ^ StateChkW'(state_top);
+  assign state_n     = state_copy_n_q[StateChkW-1:0] ^ StateChkW'(state_top_n);
+
+  assign state_o     = state_q;
+  assign state_n_o   = state_n;
 
   // ===========================================================================
   // Assertions
@@ -416,6 +478,6 @@ module pri_mexp_ladder
       ladder_pair_size,
       cmd_valid_q |-> (cmd_q.words <= word_count_t'(MaxWords)) && (!cmd_q.slot[0] || cmd_q.words <= word_count_t'(DualMaxWords)))
   `PRI_ASSERT(ladder_word_ready, cmd_accept |-> current_valid_q[cmd_owner_q])
-  `PRI_ASSERT(ladder_state_copy, state_copy_n_q == ~state_q)
+  `PRI_ASSERT(ladder_state_copy, state_copy_n_q == ~state_full_q)
 
 endmodule

@@ -239,6 +239,7 @@ module primrose_pka
   logic                                mont_cmd_ready;
   mont_cmd_t                           mont_cmd;
   logic            [              3:0] mont_slot_busy;
+  logic            [              3:0] mont_place_busy;
   logic            [              3:0] mont_done;
   fault_t                              mont_fault;
   logic                                malu_cmd_valid;
@@ -552,36 +553,37 @@ module primrose_pka
   // ===========================================================================
 
   pri_mexp u_mexp (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .start_i         (compute_start && !curve_job),
-      .job_i           (compute_job),
-      .done_o          (mexp_done),
-      .halt_i          (halt),
-      .idle_o          (mexp_idle),
-      .mont_cmd_valid_o(mont_issue_valid[0]),
-      .mont_cmd_ready_i(mont_issue_ready[0]),
-      .mont_cmd_o      (mont_issue[0]),
-      .mont_done_i     (mont_done),
-      .malu_cmd_valid_o(malu_issue_valid[0]),
-      .malu_cmd_ready_i(malu_issue_ready[0]),
-      .malu_cmd_o      (malu_issue[0]),
-      .malu_done_i     (malu_issue_done[0]),
-      .scan_valid_o    (scan_issue_valid[0]),
-      .scan_ready_i    (scan_issue_ready[0]),
-      .scan_req_o      (scan_issue[0]),
-      .token_valid_i   (token_issue_valid[0]),
-      .token_ready_o   (token_issue_ready[0]),
-      .token_i         (token),
-      .blind_valid_o   (blind_issue_valid[0]),
-      .blind_ready_i   (blind_issue_ready[0]),
-      .blind_req_o     (blind_issue[0]),
-      .blind_done_i    (blind_issue_done[0]),
-      .svc_valid_i     (svc_valid),
-      .svc_ready_o     (svc_ready),
-      .svc_req_i       (svc_req),
-      .svc_done_o      (svc_done),
-      .state_chk_o     (state_chk[SC_MEXP])
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .start_i          (compute_start && !curve_job),
+      .job_i            (compute_job),
+      .done_o           (mexp_done),
+      .halt_i           (halt),
+      .idle_o           (mexp_idle),
+      .mont_cmd_valid_o (mont_issue_valid[0]),
+      .mont_cmd_ready_i (mont_issue_ready[0]),
+      .mont_cmd_o       (mont_issue[0]),
+      .mont_done_i      (mont_done),
+      .mont_place_busy_i(mont_place_busy),
+      .malu_cmd_valid_o (malu_issue_valid[0]),
+      .malu_cmd_ready_i (malu_issue_ready[0]),
+      .malu_cmd_o       (malu_issue[0]),
+      .malu_done_i      (malu_issue_done[0]),
+      .scan_valid_o     (scan_issue_valid[0]),
+      .scan_ready_i     (scan_issue_ready[0]),
+      .scan_req_o       (scan_issue[0]),
+      .token_valid_i    (token_issue_valid[0]),
+      .token_ready_o    (token_issue_ready[0]),
+      .token_i          (token),
+      .blind_valid_o    (blind_issue_valid[0]),
+      .blind_ready_i    (blind_issue_ready[0]),
+      .blind_req_o      (blind_issue[0]),
+      .blind_done_i     (blind_issue_done[0]),
+      .svc_valid_i      (svc_valid),
+      .svc_ready_o      (svc_ready),
+      .svc_req_i        (svc_req),
+      .svc_done_o       (svc_done),
+      .state_chk_o      (state_chk[SC_MEXP])
   );
 
   pri_ecc u_ecc (
@@ -714,10 +716,10 @@ module primrose_pka
       .cmd_ready_o   (mont_cmd_ready),
       .cmd_i         (mont_cmd),
       .slot_busy_o   (mont_slot_busy),
+      .place_busy_o  (mont_place_busy),
       .done_o        (mont_done),
       // The chain ports are not joined to pri_malu in this configuration
       /* verilator lint_off PINCONNECTEMPTY */
-      .place_busy_o  (),
       .read_pending_o(),
       .chain_o       (),
       .malu_read_o   (),

@@ -51,16 +51,33 @@ constexpr int kOwnEcc = 1;
 // mont_cmd_t, last field at bit 0: dest_b, dest_a (11), src_c, src_b, src_a
 // (forward, half, addr: 13), words (7), both_halves, mod_id (2), slot (2),
 // owner, op (2)
-void pack_mont(VlWide<3> &wide, int op, int slot, int mod_id, int words, int a, int b, int dest) {
-  for (int i = 0; i < 3; i++) wide[i] = 0;
-  set_bits(wide, 11, 11, dest);
-  set_bits(wide, 35, 11, b);
-  set_bits(wide, 48, 11, a);
-  set_bits(wide, 61, 7, words);
-  set_bits(wide, 69, 2, mod_id);
-  set_bits(wide, 71, 2, slot);
-  set_bits(wide, 73, 1, kOwnEcc);
-  set_bits(wide, 74, 2, op);
+// Field offsets of mont_cmd_t, least significant first: dest_b, dest_a,
+// src_c, src_b, src_a (chain, pick, two tags, forward, half, addr each),
+// seq, words, both_halves, mod_id, slot, owner, op
+constexpr int kAddrW = 11;
+constexpr int kSrcW = 2 + 2 * 8 + 2 + kAddrW;
+constexpr int kSrcC = 2 * kAddrW;
+constexpr int kSrcB = kSrcC + kSrcW;
+constexpr int kSrcA = kSrcB + kSrcW;
+constexpr int kSeq = kSrcA + kSrcW;
+constexpr int kWords = kSeq + 4;
+constexpr int kModId = kWords + 7 + 1;
+constexpr int kSlot = kModId + 2;
+constexpr int kOwner = kSlot + 2;
+constexpr int kOp = kOwner + 1;
+
+template <std::size_t N>
+void pack_mont(VlWide<N> &wide, int op, int slot, int mod_id, int words, int a, int b, int dest) {
+  static_assert(32 * N >= kOp + 2, "mont_cmd_t wider than the port");
+  for (std::size_t i = 0; i < N; i++) wide[i] = 0;
+  set_bits(wide, kAddrW, kAddrW, dest);
+  set_bits(wide, kSrcB, kAddrW, b);
+  set_bits(wide, kSrcA, kAddrW, a);
+  set_bits(wide, kWords, 7, words);
+  set_bits(wide, kModId, 2, mod_id);
+  set_bits(wide, kSlot, 2, slot);
+  set_bits(wide, kOwner, 1, kOwnEcc);
+  set_bits(wide, kOp, 2, op);
 }
 
 // =============================================================================
