@@ -1417,6 +1417,7 @@ Operation                      Cycles   Target
 =============================  =======  ========================================
 ECDSA_SIGN                     124,122  ``make test-top-perf_ecdsa256``
 ECDSA_VERIFY, WIDTH 4          118,549  ``make test-top-perf_ecdsa256``
+ECDH                           123,252  ``make test-top-ecc_edge_scalars_p256``
 ECDSA_SIGN                     116,948  ``make test-pri_ecc``
 ECDH                           116,586  ``make test-pri_ecc``
 X25519                         72,017   ``make test-pri_ecc``
