@@ -836,27 +836,26 @@ the consumer's own last selected row, with no grant refused, in a chain of
 16 products. The block figure is a chained product at s = 8 or 16 less one
 at s = 4, divided by the extra blocks, and the PAIR step is a ladder of 16
 steps on each context with the q steps half a step behind the p steps. The
-chained column was measured by the chain-measure group of the pri_mont unit
+chained column was measured by the chain-measure and measure groups of the pri_mont unit
 testbench (``make test-pri_mont``) on this front end with the half engine of
-the earlier design. The earlier column holds the figures of the design
-before chained issue, counted from acceptance to the done pulse.
+section 4. The earlier column holds the figures of the design before
+chained issue, counted from acceptance to the done pulse.
 
 =========================================================  ======  =======  ========
 Item                                                       Budget  Chained  Earlier
 =========================================================  ======  =======  ========
-L_m, s = 4, inside a chain of dependent products           40      53       54
-Cycles a block, s = 8                                      21      34       34
-Cycles a block, s = 16                                     24      34       31
-PAIR step at s = 16, p and q on two contexts, both         150     165.9    183.6
-MOD_LOAD at any s (s = 4 and s = 64)                       100     96       95
+L_m, s = 4, inside a chain of dependent products           40      46       54
+Cycles a block, s = 8                                      21      27       34
+Cycles a block, s = 16                                     24      27       31
+PAIR step at s = 16, p and q on two contexts, both         150     161.9    183.6
+MOD_LOAD at any s (s = 4 and s = 64)                       100     83       95
 =========================================================  ======  =======  ========
 
-Of the 53 cycles of the chained L_m, the front end takes 3 with the earlier
-half engine, whose context stays busy for a cycle after its last select. It
-takes 2 with a half that frees the context in the cycle after its last
-select (section 10.6). The rest, and the whole of the block figures, are the
-half engine's. Every figure above the budget is a miss and is listed in the
-known issues with its figure.
+Of the 46 cycles of the chained L_m, the front end takes 3, because the half
+keeps a context busy through the cycle of its done pulse, one cycle after
+the last select, and the launch is registered (section 3.3). The rest, and
+the whole of the block figures, are the half engine's. Every figure above
+the budget is a miss and is listed in the known issues with its figure.
 
 10 Chained Issue
 ================
@@ -1065,9 +1064,9 @@ consumer's ``start_i`` with its first row on the load port. The half takes
 39 cycles from ``start_i``, with its first row in that cycle and the second
 in the next, to its last select at s = 4 (section 4). The chained L_m sums to
 41 and misses the budget of 40 by the cycle of the registered launch (section
-3.3). With the half engine of the earlier design, whose context is free only
-two cycles after its last select and which takes about 50 cycles from
-``start_i`` to its last select, the measured L_m is 53 (section 9).
+3.3). The half engine of section 4 keeps a context busy through the cycle of
+its done pulse, one cycle after the last select, so the launch comes a cycle
+later than this account assumes, and the measured L_m is 46 (section 9).
 
 The quotient loop per block runs inside the half and takes nothing from the
 front end. Its account is that of section 4: 21 cycles at s = 8 against a
