@@ -724,12 +724,11 @@ started is dropped when it returns, and an assertion checks that no file is
 written during the wipe with anything but zero.
 
 Every sequencer state of both halves and the command and write-back states
-have complement-encoded copies, which leave through ``state_chk_o`` and are
-compared by pri_guard every cycle. The two halves' 16-bit states fill the
-32 bits of the copy, and the seven front-end state bits are folded onto its
-low bits. A folded bit of ``value`` is the XOR of the two states and the
-same bit of ``value_n`` is the XNOR of their complements, so the two words
-stay complementary and a flipped bit in either state shows.
+have complement-encoded copies, which pri_guard compares every cycle. The
+two halves' 16-bit states fill the 32 bits of ``state_chk_o``. The
+front-end state bits leave in a pair of their own, ``front_state_chk_o``,
+whose unused high bits are zero in ``value`` and one in ``value_n``. No bit
+carries two states, so flips in two states can never cancel.
 
 7 Ports
 =======
@@ -769,7 +768,8 @@ opmem_gnt_i            in     grant per bank in the cycle of the request
 opmem_rsp_i            in     read data two cycles after the grant
 fault_o                out    ST_SLOT_OWNER or ST_OPMEM_PARITY pulse
                               (section 3.4)
-state_chk_o            out    complement-encoded state copies
+state_chk_o            out    complement-encoded copy of the halves' states
+front_state_chk_o      out    complement-encoded copy of the front-end states
 =====================  =====  =================================================
 
 8 Internal Split

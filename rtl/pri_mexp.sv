@@ -39,7 +39,9 @@ module pri_mexp
     output logic                svc_ready_o,
     input  svc_req_t            svc_req_i,
     output svc_done_t           svc_done_o,
-    output state_chk_t          state_chk_o
+    output state_chk_t          state_chk_o,
+    output state_chk_t          priv_state_chk_o,
+    output state_chk_t          ladder_state_chk_o
 );
 
   `include "pri_assert.svh"
@@ -203,18 +205,22 @@ module pri_mexp
     end
   end
 
-  assign done_o              = private_done.valid ? private_done : public_done;
-  assign idle_o              = public_idle && private_idle && ladder_idle;
+  assign done_o = private_done.valid ? private_done : public_done;
+  assign idle_o = public_idle && private_idle && ladder_idle;
 
   // ===========================================================================
   // Complement state copy
   // ===========================================================================
 
-  // The three sequencers' copies are folded into one pair. An odd number of
-  // complemented terms keeps the pair complementary, and a flip in any one
-  // of them still shows.
-  assign state_chk_o.value   = public_state ^ private_state ^ ladder_state;
-  assign state_chk_o.value_n = public_state_n ^ private_state_n ^ ladder_state_n;
+  // Each sequencer's copy leaves as a pair of its own
+  always_comb begin
+    state_chk_o.value          = public_state;
+    state_chk_o.value_n        = public_state_n;
+    priv_state_chk_o.value     = private_state;
+    priv_state_chk_o.value_n   = private_state_n;
+    ladder_state_chk_o.value   = ladder_state;
+    ladder_state_chk_o.value_n = ladder_state_n;
+  end
 
   // ===========================================================================
   // Assertions

@@ -39,7 +39,8 @@ module pri_mont
     input  opmem_port_gnt_t          opmem_gnt_i,
     input  opmem_port_rsp_t          opmem_rsp_i,
     output fault_t                   fault_o,
-    output state_chk_t               state_chk_o
+    output state_chk_t               state_chk_o,
+    output state_chk_t               front_state_chk_o
 );
 
   localparam int unsigned IndexW = $clog2(MaxWords);
@@ -348,9 +349,7 @@ module pri_mont
   // State copies
   // ===========================================================================
 
-  // The front-end states are folded onto the low bits of the halves' states.
-  // Each folded bit is an XOR of two states, so its copy is the XNOR of the
-  // two complements and every pair stays complementary.
+  // The halves and the front end leave as two pairs
   localparam int unsigned FrontStateW = 7;
 
   logic [ FrontStateW-1:0] front_state;
@@ -358,19 +357,15 @@ module pri_mont
   logic [2*HalfStateW-1:0] halves_state;
   logic [2*HalfStateW-1:0] halves_state_n;
 
-  assign front_state    = {write_state, read_state, cmd_state};
-  assign front_state_n  = {write_state_n, read_state_n, cmd_state_n};
-  assign halves_state   = {half_state[1], half_state[0]};
-  assign halves_state_n = {half_state_n[1], half_state_n[0]};
+  assign front_state               = {write_state, read_state, cmd_state};
+  assign front_state_n             = {write_state_n, read_state_n, cmd_state_n};
+  assign halves_state              = {half_state[1], half_state[0]};
+  assign halves_state_n            = {half_state_n[1], half_state_n[0]};
 
-  always_comb begin
-    state_chk_o.value   = StateChkW'(halves_state);
-    state_chk_o.value_n = StateChkW'(halves_state_n);
-    for (int unsigned k = 0; k < FrontStateW; k++) begin
-      state_chk_o.value[k]   = halves_state[k] ^ front_state[k];
-      state_chk_o.value_n[k] = ~(halves_state_n[k] ^ front_state_n[k]);
-    end
-  end
+  assign state_chk_o.value         = StateChkW'(halves_state);
+  assign state_chk_o.value_n       = StateChkW'(halves_state_n);
+  assign front_state_chk_o.value   = StateChkW'(front_state);
+  assign front_state_chk_o.value_n = {{(StateChkW - FrontStateW) {1'b1}}, front_state_n};
 
   // ===========================================================================
   // Assertions

@@ -506,18 +506,22 @@ package pri_pkg;
     logic [StateChkW-1:0] value_n;
   } state_chk_t;
 
-  typedef enum logic [2:0] {
-    SC_RING   = 3'd0,
-    SC_MEXP   = 3'd1,
-    SC_MONT   = 3'd2,
-    SC_MALU   = 3'd3,
-    SC_RECODE = 3'd4,
-    SC_KEY    = 3'd5,
-    SC_DMA    = 3'd6,
-    SC_ECC    = 3'd7
+  // Every sequencer has a pair of its own, so no two states share a bit
+  typedef enum logic [3:0] {
+    SC_RING        = 4'd0,
+    SC_MEXP        = 4'd1,
+    SC_MONT        = 4'd2,
+    SC_MALU        = 4'd3,
+    SC_RECODE      = 4'd4,
+    SC_KEY         = 4'd5,
+    SC_DMA         = 4'd6,
+    SC_ECC         = 4'd7,
+    SC_MEXP_PRIV   = 4'd8,
+    SC_MEXP_LADDER = 4'd9,
+    SC_MONT_FRONT  = 4'd10
   } state_source_e;
 
-  localparam int unsigned NumStateChk = 8;
+  localparam int unsigned NumStateChk = 11;
 
   // ===========================================================================
   // Interface: pri_mont commands

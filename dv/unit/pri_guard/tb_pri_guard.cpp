@@ -22,7 +22,7 @@ namespace {
 // =============================================================================
 
 constexpr uint64_t kDefaultSeed = 20261221;
-constexpr unsigned kStateSources = 8;
+constexpr unsigned kStateSources = 11;
 constexpr unsigned kUnits = 5;
 constexpr unsigned kAllIdle = (1u << kUnits) - 1;
 
@@ -160,6 +160,7 @@ class Bench {
   };
   Entry state_[kStateSources];
   int corrupt_source = -1;
+  int corrupt_other = -1;
   uint32_t corrupt_mask = 0;
 
   void reset() {
@@ -208,7 +209,7 @@ class Bench {
     for (unsigned k = 0; k < kStateSources; ++k) {
       uint32_t value = state_[k].value;
       uint32_t value_n = state_[k].value_n;
-      if (int(k) == corrupt_source) value_n ^= corrupt_mask;
+      if (int(k) == corrupt_source || int(k) == corrupt_other) value_n ^= corrupt_mask;
       dut_->state_chk_i[2 * k] = value_n;
       dut_->state_chk_i[2 * k + 1] = value;
     }
@@ -234,6 +235,7 @@ class Bench {
     dut_->opmem_fault_i = 0;
     dut_->compute_abort_i = 0;
     corrupt_source = -1;
+    corrupt_other = -1;
     dut_->eval();
     ++cycle_;
     CHECK(!context_->gotError(), "assertion failed in the design");
@@ -328,6 +330,7 @@ struct FaultCase {
   Source source;
   unsigned expected;
   int state_entry;
+  int other_entry = -1;
 };
 
 void apply_fault(Bench& bench, const FaultCase& fault, unsigned window) {
@@ -340,6 +343,7 @@ void apply_fault(Bench& bench, const FaultCase& fault, unsigned window) {
     case Source::Watchdog: dut.compute_abort_i = (1u << 8) | kStWatchdog; break;
     case Source::Mismatch:
       bench.corrupt_source = fault.state_entry;
+      bench.corrupt_other = fault.other_entry;
       bench.corrupt_mask = 1u << (bench.rng()() % 32);
       break;
   }
@@ -418,6 +422,13 @@ void test_faults(Bench& bench) {
   };
   for (unsigned k = 0; k < kStateSources; ++k) {
     cases.push_back({Source::Mismatch, kStStateMismatch, int(k)});
+  }
+
+  // The same bit flipped in two pairs of one unit, which must not cancel:
+  // the exponent sequencers (1, 8, 9) and the array halves and front end (2, 10)
+  const int kSameUnit[][2] = {{1, 8}, {1, 9}, {8, 9}, {2, 10}};
+  for (const auto& pair : kSameUnit) {
+    cases.push_back({Source::Mismatch, kStStateMismatch, pair[0], pair[1]});
   }
   unsigned jobs = 0;
   for (unsigned repeat = 0; repeat < 8; ++repeat) {

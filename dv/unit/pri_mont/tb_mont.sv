@@ -67,7 +67,9 @@ module tb_mont
     output logic                           fault_valid_o,
     output logic [                    7:0] fault_status_o,
     output logic [          StateChkW-1:0] state_value_o,
-    output logic [          StateChkW-1:0] state_value_n_o
+    output logic [          StateChkW-1:0] state_value_n_o,
+    output logic [          StateChkW-1:0] front_state_value_o,
+    output logic [          StateChkW-1:0] front_state_value_n_o
 );
 
   mont_cmd_t                   cmd;
@@ -76,6 +78,7 @@ module tb_mont
   opmem_port_rsp_t             rsp;
   fault_t                      fault;
   state_chk_t                  state_chk;
+  state_chk_t                  front_state_chk;
   mont_chain_status_t          chain;
   malu_chain_status_t          malu_chain;
   chain_read_t                 malu_read;
@@ -191,12 +194,21 @@ module tb_mont
       .opmem_gnt_i   (gnt_i),
       .opmem_rsp_i   (rsp),
       .fault_o       (fault),
-      .state_chk_o   (state_chk)
+      .state_chk_o   (state_chk),
+      .front_state_chk_o(front_state_chk)
   );
 
   assign fault_valid_o   = fault.valid;
   assign fault_status_o  = fault.status;
   assign state_value_o   = state_chk.value;
   assign state_value_n_o = state_chk.value_n;
+  assign front_state_value_o   = front_state_chk.value;
+  assign front_state_value_n_o = front_state_chk.value_n;
+
+  // The front end's own state copy
+  FrontStateCopy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   front_state_chk.value == ~front_state_chk.value_n)
+  else $error("front-end state copy mismatch");
 
 endmodule
