@@ -89,7 +89,7 @@ module tb_compute
   opmem_port_gnt_t [NumRequesters-1:0] opmem_gnt;
   opmem_port_rsp_t [NumRequesters-1:0] opmem_rsp;
   opmem_fault_t                        opmem_fault;
-  state_chk_t      [              3:0] state_chk;
+  state_chk_t      [              6:0] state_chk;
   logic                                fill_ready;
   unit_done_t                          fill_done;
   logic                                ent_ready;
@@ -136,7 +136,7 @@ module tb_compute
 
   always_comb begin
     state_ok_o = 1'b1;
-    for (int unsigned unit = 0; unit < 4; unit++) begin
+    for (int unsigned unit = 0; unit < 7; unit++) begin
       if (state_chk[unit].value != ~state_chk[unit].value_n) begin
         state_ok_o = 1'b0;
       end
@@ -171,55 +171,58 @@ module tb_compute
   end
 
   pri_mexp u_mexp (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .start_i          (start_i),
-      .job_i            (job),
-      .done_o           (done),
-      .halt_i           (halt_i),
-      .idle_o           (idle_o[0]),
-      .mont_cmd_valid_o (mexp_cmd_valid),
-      .mont_cmd_ready_i (mexp_cmd_ready),
-      .mont_cmd_o       (mexp_cmd),
-      .mont_done_i      (mont_done),
-      .mont_place_busy_i(mont_place_busy),
-      .malu_cmd_valid_o (malu_cmd_valid),
-      .malu_cmd_ready_i (malu_cmd_ready),
-      .malu_cmd_o       (malu_cmd),
-      .malu_done_i      (malu_done),
-      .scan_valid_o     (scan_valid),
-      .scan_ready_i     (scan_ready),
-      .scan_req_o       (scan_req),
-      .token_valid_i    (token_valid),
-      .token_ready_o    (token_ready),
-      .token_i          (token),
-      .blind_valid_o    (blind_valid),
-      .blind_ready_i    (blind_ready),
-      .blind_req_o      (blind_req),
-      .blind_done_i     (blind_done),
-      .svc_valid_i      (svc_valid_i),
-      .svc_ready_o      (svc_ready_o),
-      .svc_req_i        (svc_req_i),
-      .svc_done_o       (svc_done),
-      .state_chk_o      (state_chk[0])
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .start_i           (start_i),
+      .job_i             (job),
+      .done_o            (done),
+      .halt_i            (halt_i),
+      .idle_o            (idle_o[0]),
+      .mont_cmd_valid_o  (mexp_cmd_valid),
+      .mont_cmd_ready_i  (mexp_cmd_ready),
+      .mont_cmd_o        (mexp_cmd),
+      .mont_done_i       (mont_done),
+      .mont_place_busy_i (mont_place_busy),
+      .malu_cmd_valid_o  (malu_cmd_valid),
+      .malu_cmd_ready_i  (malu_cmd_ready),
+      .malu_cmd_o        (malu_cmd),
+      .malu_done_i       (malu_done),
+      .scan_valid_o      (scan_valid),
+      .scan_ready_i      (scan_ready),
+      .scan_req_o        (scan_req),
+      .token_valid_i     (token_valid),
+      .token_ready_o     (token_ready),
+      .token_i           (token),
+      .blind_valid_o     (blind_valid),
+      .blind_ready_i     (blind_ready),
+      .blind_req_o       (blind_req),
+      .blind_done_i      (blind_done),
+      .svc_valid_i       (svc_valid_i),
+      .svc_ready_o       (svc_ready_o),
+      .svc_req_i         (svc_req_i),
+      .svc_done_o        (svc_done),
+      .state_chk_o       (state_chk[0]),
+      .priv_state_chk_o  (state_chk[4]),
+      .ladder_state_chk_o(state_chk[5])
   );
 
   pri_mont u_mont (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .cmd_valid_i (mont_cmd_valid),
-      .cmd_ready_o (mont_cmd_ready),
-      .cmd_i       (mont_cmd),
-      .done_o      (mont_done),
-      .place_busy_o(mont_place_busy),
-      .owner_map_i (owner_map_i),
-      .halt_i      (halt_i),
-      .idle_o      (idle_o[1]),
-      .opmem_req_o (mont_req),
-      .opmem_gnt_i (opmem_gnt[RQ_MONT]),
-      .opmem_rsp_i (opmem_rsp[RQ_MONT]),
-      .fault_o     (mont_fault),
-      .state_chk_o (state_chk[1])
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cmd_valid_i      (mont_cmd_valid),
+      .cmd_ready_o      (mont_cmd_ready),
+      .cmd_i            (mont_cmd),
+      .done_o           (mont_done),
+      .place_busy_o     (mont_place_busy),
+      .owner_map_i      (owner_map_i),
+      .halt_i           (halt_i),
+      .idle_o           (idle_o[1]),
+      .opmem_req_o      (mont_req),
+      .opmem_gnt_i      (opmem_gnt[RQ_MONT]),
+      .opmem_rsp_i      (opmem_rsp[RQ_MONT]),
+      .fault_o          (mont_fault),
+      .state_chk_o      (state_chk[1]),
+      .front_state_chk_o(state_chk[6])
   );
 
   pri_malu u_malu (

@@ -131,7 +131,7 @@ module tb_ecc
   opmem_port_gnt_t [NumRequesters-1:0] opmem_gnt;
   opmem_port_rsp_t [NumRequesters-1:0] opmem_rsp;
   opmem_fault_t                        opmem_fault;
-  state_chk_t      [              2:0] state_chk;
+  state_chk_t      [              3:0] state_chk;
   logic                                zeroize_done;
   const_req_t                          const_req;
   unit_done_t                          const_done;
@@ -206,7 +206,7 @@ module tb_ecc
 
   always_comb begin
     state_ok_o = 1'b1;
-    for (int unsigned unit = 0; unit < 3; unit++) begin
+    for (int unsigned unit = 0; unit < 4; unit++) begin
       if (state_chk[unit].value != ~state_chk[unit].value_n) begin
         state_ok_o = 1'b0;
       end
@@ -369,21 +369,22 @@ module tb_ecc
   );
 
   pri_mont u_mont (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .cmd_valid_i(mont_cmd_valid),
-      .cmd_ready_o(mont_cmd_ready),
-      .cmd_i      (mont_cmd),
-      .done_o     (mont_done),
-      .slot_busy_o(mont_slot_busy),
-      .owner_map_i(owner_map),
-      .halt_i     (halt_i),
-      .idle_o     (idle_o[1]),
-      .opmem_req_o(mont_req),
-      .opmem_gnt_i(opmem_gnt[RQ_MONT]),
-      .opmem_rsp_i(opmem_rsp[RQ_MONT]),
-      .fault_o    (mont_fault),
-      .state_chk_o(state_chk[1])
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cmd_valid_i      (mont_cmd_valid),
+      .cmd_ready_o      (mont_cmd_ready),
+      .cmd_i            (mont_cmd),
+      .done_o           (mont_done),
+      .slot_busy_o      (mont_slot_busy),
+      .owner_map_i      (owner_map),
+      .halt_i           (halt_i),
+      .idle_o           (idle_o[1]),
+      .opmem_req_o      (mont_req),
+      .opmem_gnt_i      (opmem_gnt[RQ_MONT]),
+      .opmem_rsp_i      (opmem_rsp[RQ_MONT]),
+      .fault_o          (mont_fault),
+      .state_chk_o      (state_chk[1]),
+      .front_state_chk_o(state_chk[3])
   );
 
   pri_malu u_malu (
