@@ -35,18 +35,22 @@ module pri_mont_half_seq
     // issue
     output logic                      request_o,
     output logic                      lock_o,
+    output logic                      late_o,
     output issue_tag_t                tag_o,
     output logic         [DigitW-1:0] digits_o      [BlockDigits],
     output logic         [BlockW-1:0] factor_x_o,
     output logic         [BlockW-1:0] factor_y_o,
+    output logic         [DigitW-1:0] m_digits_o    [BlockDigits],
     input  logic                      grant_i,
     // digits of B, read one cycle after the entry
     output logic         [EntryW-1:0] b_entry_o,
     input  logic         [DigitW-1:0] b_data_i      [     Groups],
     // results for this context
     input  logic                      low_valid_i,
+    input  logic                      low_soon_i,
     input  logic         [BlockW-1:0] low_i,
     input  logic                      block_valid_i,
+    input  logic                      block_soon_i,
     input  logic         [BlockW-1:0] block_i,
     input  logic                      short_valid_i,
     input  logic         [DigitW-1:0] short_i,
@@ -110,7 +114,6 @@ module pri_mont_half_seq
   logic [BlockIdxW-1:0] block_q;
   logic [   CycleW-1:0] cycle_q;
   logic [   CycleW-1:0] pass_cycles;
-  logic [BlockIdxW-1:0] blocks;
   logic                 last_block;
   logic [          2:0] last_shift;
   logic [   CycleW-1:0] operand_cycles;
@@ -120,12 +123,41 @@ module pri_mont_half_seq
   // A pass issues its operand cycles only, and the accumulator retires its
   // top columns on its own tail adders, except in the M*N pass of the last
   // block, whose columns feed the final subtraction in order.
+  // The counts of a size are registered at the start, to keep their adds off
+  // the request and issue paths
+  logic [   CycleW-1:0] pass_cycles_q;
+  logic [   CycleW-1:0] operand_cycles_q;
+  logic [BlockIdxW-1:0] last_index_q;
+  logic [          2:0] last_shift_q;
+
+  function automatic logic [BlockIdxW-1:0] blocks_of(logic [WordsW-1:0] size);
+    return BlockIdxW'((32'(size) + K - 1) / K);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_cycles_q    <= '0;
+      operand_cycles_q <= '0;
+      last_index_q     <= '0;
+      last_shift_q     <= '0;
+    end else if (wipe_i) begin
+      pass_cycles_q    <= '0;
+      operand_cycles_q <= '0;
+      last_index_q     <= '0;
+      last_shift_q     <= '0;
+    end else if (state_q == HS_IDLE && start_i) begin
+      pass_cycles_q    <= CycleW'((32'(start_words_i) + K + Groups) / Groups);
+      operand_cycles_q <= CycleW'((32'(start_words_i) + Groups - 1) / Groups);
+      last_index_q     <= blocks_of(start_words_i) - 1'b1;
+      last_shift_q     <= 3'(32'(start_words_i) - K * (32'(blocks_of(start_words_i)) - 1));
+    end
+  end
+
   always_comb begin
-    pass_cycles    = CycleW'((32'(words_q) + K + Groups) / Groups);
-    operand_cycles = CycleW'((32'(words_q) + Groups - 1) / Groups);
-    blocks         = BlockIdxW'((32'(words_q) + K - 1) / K);
-    last_block     = (block_q == blocks - 1'b1);
-    last_shift     = 3'(32'(words_q) - K * (32'(blocks) - 1));
+    pass_cycles    = pass_cycles_q;
+    operand_cycles = operand_cycles_q;
+    last_block     = (block_q == last_index_q);
+    last_shift     = last_shift_q;
     tail_apart     = (state_q == HS_A) || !last_block;
     issue_cycles   = tail_apart ? operand_cycles : pass_cycles;
   end
@@ -189,10 +221,17 @@ module pri_mont_half_seq
   logic       early_q1;
   logic       early_q2;
   logic       low_ready_q;
+  logic       low_taken_q;
+  logic       low_late;
   logic       a_row_grant;
 
+  // A first Q cycle may be granted a cycle before its low sum arrives, and
+  // the lanes then take the low sum as it arrives
+  assign low_late = !low_ready_q && !low_valid_i;
+
   assign early_q2 = state_q == HS_A && early_q_q == 2'd1;
-  assign early_q1 = state_q == HS_A && early_q_q == 2'd0 && (low_ready_q || low_valid_i);
+  assign early_q1 = state_q == HS_A && early_q_q == 2'd0 &&
+      (low_ready_q || (low_valid_i && !low_taken_q) || low_soon_i);
   assign a_row_grant = grant_i && state_q == HS_A && !early_q1 && !early_q2;
   assign a_last_grant = a_row_grant && cycle_q == issue_cycles - 1'b1;
   assign b_start      = (state_q == HS_IDLE && start_i && start_op_i == CO_PRODUCT) ||
@@ -295,8 +334,9 @@ module pri_mont_half_seq
     end
     newton_last = step_q && iter_q == IterW'(NewtonSteps - 1);
     low_now     = low_valid_i ? low_i : low_q;
-    m_now       = m_ready_q ? m_q : (block_i & digit_mask);
+    m_now       = (m_ready_q || !block_valid_i) ? m_q : (block_i & digit_mask);
     m_available = m_ready_q || block_valid_i;
+    for (int unsigned k = 0; k < K; k++) m_digits_o[k] = m_now[DigitW*k+:DigitW];
   end
 
   // ===========================================================================
@@ -370,6 +410,7 @@ module pri_mont_half_seq
       ahead_q     <= '0;
       early_q_q   <= 2'd0;
       low_ready_q <= 1'b0;
+      low_taken_q <= 1'b0;
       m_ready_q   <= 1'b0;
       iter_q      <= '0;
       step_q      <= 1'b0;
@@ -383,6 +424,7 @@ module pri_mont_half_seq
         ahead_q     <= '0;
         early_q_q   <= 2'd0;
         low_ready_q <= 1'b0;
+        low_taken_q <= 1'b0;
         m_ready_q   <= 1'b0;
         iter_q      <= '0;
         step_q      <= 1'b0;
@@ -407,9 +449,10 @@ module pri_mont_half_seq
             ahead_q <= '0;
           end
         end
+        low_taken_q <= (state_q == HS_LOW || early_q1) && grant_i && low_late;
         if ((state_q == HS_LOW || early_q1) && grant_i) begin
           low_ready_q <= 1'b0;
-        end else if (low_valid_i) begin
+        end else if (low_valid_i && !low_taken_q) begin
           low_ready_q <= 1'b1;
         end
         if (early_q1 && grant_i) early_q_q <= TwoQ ? 2'd1 : 2'd2;
@@ -437,7 +480,10 @@ module pri_mont_half_seq
       newton_t_q <= '0;
     end else begin
       if (low_valid_i) low_q <= low_i;
-      if (block_valid_i && (state_q == HS_M_WAIT || state_q == HS_A)) m_q <= block_i & digit_mask;
+      // M that arrives after its first M*N row was granted is taken in HS_MN
+      if (block_valid_i && (state_q == HS_M_WAIT || state_q == HS_A || state_q == HS_MN)) begin
+        m_q <= block_i & digit_mask;
+      end
       if (state_q == HS_SEED && seed_done) newton_y_q <= seed_value;
       if (state_q == HS_NP_WAIT && newton_result) begin
         if (step_q) newton_y_q <= newton_value;
@@ -455,6 +501,7 @@ module pri_mont_half_seq
   always_comb begin
     request_o   = 1'b0;
     lock_o      = 1'b0;
+    late_o      = 1'b0;
     tag_o       = '0;
     factor_x_o  = low_now;
     factor_y_o  = nprime_q;
@@ -472,11 +519,13 @@ module pri_mont_half_seq
           tag_o.kind = IK_Q2;
         end else if (early_q1) begin
           request_o  = 1'b1;
+          late_o     = low_late;
           tag_o.kind = IK_Q1;
         end
       end
       HS_LOW: begin
-        request_o  = low_ready_q || low_valid_i;
+        request_o  = low_ready_q || (low_valid_i && !low_taken_q) || low_soon_i;
+        late_o     = low_late;
         tag_o.kind = IK_Q1;
       end
       HS_Q2: begin
@@ -485,19 +534,21 @@ module pri_mont_half_seq
         tag_o.kind = IK_Q2;
       end
       HS_M_WAIT, HS_MN: begin
-        request_o   = columns_ready && (state_q == HS_MN || m_available);
+        request_o   = columns_ready && (state_q == HS_MN || m_available || block_soon_i);
+        late_o      = state_q == HS_M_WAIT && !m_available;
         tag_o.kind  = IK_MN;
         tag_o.shift = last_block ? last_shift : 3'(K);
         for (int unsigned k = 0; k < K; k++) begin
-          digits_o[k] = (state_q == HS_MN) ? m_q[DigitW*k+:DigitW] : m_now[DigitW*k+:DigitW];
+          digits_o[k] = m_now[DigitW*k+:DigitW];
         end
         if (ahead_ok) begin
           request_o   = 1'b1;
           tag_o.kind  = IK_A;
           tag_o.cycle = ahead_q;
           tag_o.first = 1'b0;
-          tag_o.last  = (block_q + 1'b1 == blocks - 1'b1);
+          tag_o.last  = (block_q + 1'b1 == last_index_q);
           tag_o.shift = '0;
+          late_o      = 1'b0;
           digits_o    = b_digits;
         end
       end
@@ -539,6 +590,10 @@ module pri_mont_half_seq
   `PRI_ASSERT(SeqGrantRequested, !grant_i || request_o)
   `PRI_ASSERT(SeqWordsInRange,
               !start_i || (32'(start_words_i) >= 3 && 32'(start_words_i) <= MaxDigits))
+  // A row granted ahead of its late factor finds the factor in the next cycle
+  `PRI_ASSERT(SeqLateLow, !$past(grant_i && late_o && tag_o.kind == IK_Q1) || low_valid_i)
+  `PRI_ASSERT(SeqLateM, !$past(grant_i && late_o && tag_o.kind == IK_MN) || block_valid_i)
+  `PRI_ASSERT(SeqLateKind, !late_o || tag_o.kind == IK_Q1 || tag_o.kind == IK_MN)
   `PRI_ASSERT(SeqAheadNotLast, !ahead_grant || ahead_q != operand_cycles - 1'b1)
   // Words of a running operation only for the product just started
   `PRI_ASSERT(
