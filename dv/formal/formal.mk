@@ -4,7 +4,7 @@
 
 FORMAL_DIR     := $(ROOT)/dv/formal
 FORMAL_BUILD   := $(BUILD)/formal
-FORMAL_PROOFS  := ring mont_k4 mont_k2
+FORMAL_PROOFS  := ring mont_k4 mont_k2 mont_k2_nprime mont_k2_chain
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
 SBY            ?= sby
 
@@ -12,6 +12,8 @@ SBY            ?= sby
 FORMAL_LIST_ring    := pri_ring.f
 FORMAL_LIST_mont_k4 := pri_mont.f
 FORMAL_LIST_mont_k2 := pri_mont.f
+FORMAL_LIST_mont_k2_nprime := pri_mont.f
+FORMAL_LIST_mont_k2_chain  := pri_mont.f
 
 .PHONY: formal $(FORMAL_TARGETS)
 

@@ -1,5 +1,5 @@
 // =============================================================================
-// fv_mont_core.sv : Montgomery half engine product proof harness
+// fv_mont_core.sv : Montgomery half engine proof harness
 // =============================================================================
 
 `include "pri_assert.svh"
@@ -10,9 +10,15 @@ module fv_mont_core
     parameter  int unsigned DigitW      = 4,
     parameter  int unsigned BlockDigits = 2,
     parameter  int unsigned Lanes       = 4,
-    parameter  int unsigned MaxDigits   = 4,
+    parameter  int unsigned MaxDigits   = 16,
     parameter  int unsigned Words       = 3,
-    parameter  int unsigned DoneBound   = 120,
+    // 0: one product, 1: two chained products, 2: N' of a MOD_LOAD
+    parameter  int unsigned Mode        = 0,
+    // Context 1 takes operations at free times when set
+    parameter  bit          Other       = 1'b1,
+    // Results are checked when set, the progress bound alone otherwise
+    parameter  bit          CheckResult = 1'b1,
+    parameter  int unsigned DoneBound   = 60,
     localparam int unsigned ValueW      = DigitW * Words,
     localparam int unsigned WordsW      = $clog2(MaxDigits + 1),
     localparam int unsigned IndexW      = $clog2(MaxDigits)
@@ -24,25 +30,32 @@ module fv_mont_core
     /* verilator lint_on SYNCASYNCNET */
     input logic [ValueW-1:0] n_i,
     input logic [ValueW-1:0] a_i,
-    input logic [ValueW-1:0] b_i
+    input logic [ValueW-1:0] b_i,
+    // context 1
+    input logic              other_start_i,
+    input logic              other_nprime_i,
+    input logic              other_long_i,
+    input logic [DigitW-1:0] other_data_i [4]
 );
 
   localparam int unsigned Ports = 4;
   localparam int unsigned Rows = (Words + Ports - 1) / Ports;
-  localparam int unsigned CountW = $clog2(DoneBound + 2);
+  localparam int unsigned CountW = $clog2(2 * DoneBound + 2);
   localparam int unsigned BlockW = DigitW * BlockDigits;
   localparam int unsigned Blocks = (Words + BlockDigits - 1) / BlockDigits;
   localparam int unsigned QuotientW = BlockW * Blocks;
   localparam int unsigned IdentityW = ValueW + QuotientW + 2;
-  localparam int unsigned BeatW = $clog2(2 * Rows + 1);
+  localparam int unsigned BeatW = 4;
+  localparam int unsigned OtherShort = 3;
+  localparam int unsigned OtherLong = MaxDigits / 4;
 
   typedef enum logic [2:0] {
-    HS_FILL,
-    HS_NPRIME,
-    HS_NPRIME_WAIT,
-    HS_PRODUCT,
-    HS_PRODUCT_WAIT,
-    HS_FINISHED
+    PH_FILL,
+    PH_MODULUS,
+    PH_LOAD,
+    PH_WAIT,
+    PH_GAP,
+    PH_FINISHED
   } phase_e;
 
   // ===========================================================================
@@ -66,74 +79,157 @@ module fv_mont_core
     return sum;
   endfunction
 
+  function automatic logic [DigitW-1:0] digit_of(logic [ValueW-1:0] value, int unsigned index);
+    return (index < Words) ? value[DigitW*index+:DigitW] : '0;
+  endfunction
+
   // ===========================================================================
   // Operands, fixed after the first cycle
   // ===========================================================================
 
   phase_e              phase_q;
+  logic                second_q;
   logic   [ValueW-1:0] n_value;
   logic   [ValueW-1:0] a_value;
   logic   [ValueW-1:0] b_value;
+  logic   [ValueW-1:0] first_value;
   logic   [CountW-1:0] cycles_q;
   logic   [ BeatW-1:0] beat_q;
 
   always_ff @(posedge clk_i) begin
-    if (phase_q == HS_FILL) begin
+    if (phase_q == PH_FILL) begin
       n_value <= n_i;
       a_value <= a_i;
       b_value <= b_i;
     end
   end
 
-  function automatic logic [DigitW-1:0] digit_of(logic [ValueW-1:0] value, int unsigned index);
-    return (index < Words) ? value[DigitW*index+:DigitW] : '0;
-  endfunction
-
   // ===========================================================================
-  // Half engine, context 0
+  // Load port: context 0 first, context 1 in the cycles it leaves
   // ===========================================================================
 
-  // Each command starts with its first row of words. N' takes the rows of N,
-  // a product the rows of B and then of A.
   logic         [       3:0] load_valid;
+  logic                      load_context;
   operand_sel_e              load_operand;
-  logic         [IndexW-1:0] load_index   [Ports];
-  logic         [DigitW-1:0] load_data    [Ports];
+  logic         [IndexW-1:0] load_index        [Ports];
+  logic         [DigitW-1:0] load_data         [Ports];
   logic                      start;
+  logic                      start_context;
   core_op_e                  start_op;
+  logic         [WordsW-1:0] start_words;
+
+  logic                      own_load;
+  logic                      own_start;
+  logic                      other_load;
+  logic                      other_start;
+  logic                      other_loading_q;
+  logic                      other_nprime_q;
+  logic         [WordsW-1:0] other_words_q;
+  logic         [ BeatW-1:0] other_beat_q;
+  logic         [ BeatW-1:0] other_beats;
+
   logic                      result_valid;
   logic                      result_context;
   logic         [IndexW-1:0] result_index;
-  logic         [DigitW-1:0] result_data  [Ports];
+  logic         [DigitW-1:0] result_data       [Ports];
   logic         [       1:0] done;
-  // Context 0 only, and the state copies are checked inside the half
-  /* verilator lint_off UNUSEDSIGNAL */
   logic         [       1:0] busy;
+  // The state copies and idle are checked inside the half
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                      idle;
+  logic         [      15:0] state;
   logic         [      15:0] state_n;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [      15:0] state;
+
+  // A product finds N in its files, written without a start, and N' in its
+  // register (assumption MontNPrimeLoaded)
+  assign own_load = phase_q == PH_LOAD || phase_q == PH_MODULUS;
+  assign own_start = phase_q == PH_LOAD && beat_q == '0;
+  // Context 1 starts only when its context is free and the port is free in
+  // that cycle. A later beat of its words waits while context 0 loads.
+  assign other_start = Other && other_start_i && !other_loading_q && !busy[1] && !own_load;
+  assign other_load = other_start || (other_loading_q && !own_load);
+
+  always_comb begin
+    logic [WordsW-1:0] other_words;
+    logic              other_nprime;
+    other_words  = other_start ? WordsW'(other_long_i ? OtherLong : OtherShort) : other_words_q;
+    other_nprime = other_start ? other_nprime_i : other_nprime_q;
+    other_beats  = BeatW'((other_nprime ? 1 : 2) * ((32'(other_words) + Ports - 1) / Ports));
+  end
 
   always_comb begin
     int unsigned row;
-    logic        loading;
-    loading      = (phase_q == HS_NPRIME || phase_q == HS_PRODUCT);
-    start        = loading && beat_q == '0;
-    start_op     = (phase_q == HS_PRODUCT) ? CO_PRODUCT : CO_NPRIME;
-    row          = 32'(beat_q) % Rows;
-    load_operand = (phase_q == HS_NPRIME) ? OS_N : (32'(beat_q) < Rows) ? OS_B : OS_A;
-    for (int unsigned p = 0; p < Ports; p++) begin
-      int unsigned index;
-      index         = Ports * row + p;
-      load_valid[p] = loading && index < Words;
-      load_index[p] = IndexW'(index);
-      unique case (load_operand)
-        OS_N:    load_data[p] = digit_of(n_value, index);
-        OS_B:    load_data[p] = digit_of(b_value, index);
-        default: load_data[p] = digit_of(a_value, index);
-      endcase
+    logic [ValueW-1:0] a_operand;
+    a_operand     = second_q ? first_value : a_value;
+    start         = own_start || other_start;
+    start_context = !own_start;
+    start_op      = own_start ? ((Mode == 2) ? CO_NPRIME : CO_PRODUCT) :
+        (other_nprime_i ? CO_NPRIME : CO_PRODUCT);
+    start_words   = own_start ? WordsW'(Words) : WordsW'(other_long_i ? OtherLong : OtherShort);
+    load_context  = !own_load;
+    if (own_load) begin
+      row          = 32'(beat_q) % Rows;
+      load_operand = (Mode == 2 || phase_q == PH_MODULUS) ? OS_N :
+          (32'(beat_q) < Rows) ? OS_B : OS_A;
+      for (int unsigned p = 0; p < Ports; p++) begin
+        int unsigned index;
+        index         = Ports * row + p;
+        load_valid[p] = index < Words;
+        load_index[p] = IndexW'(index);
+        unique case (load_operand)
+          OS_N:    load_data[p] = digit_of(n_value, index);
+          OS_B:    load_data[p] = digit_of(b_value, index);
+          default: load_data[p] = digit_of(a_operand, index);
+        endcase
+      end
+    end else begin
+      logic [WordsW-1:0] other_words;
+      logic [ BeatW-1:0] beat;
+      logic              nprime;
+      int unsigned       other_rows;
+      other_words  = other_start ? start_words : other_words_q;
+      nprime       = other_start ? other_nprime_i : other_nprime_q;
+      beat         = other_start ? '0 : other_beat_q;
+      other_rows   = (32'(other_words) + Ports - 1) / Ports;
+      row          = 32'(beat) % other_rows;
+      load_operand = nprime ? OS_N : (32'(beat) < other_rows) ? OS_B : OS_A;
+      for (int unsigned p = 0; p < Ports; p++) begin
+        int unsigned index;
+        index         = Ports * row + p;
+        load_valid[p] = other_load && index < 32'(other_words);
+        load_index[p] = IndexW'(index);
+        load_data[p]  = other_data_i[p];
+      end
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      other_loading_q <= 1'b0;
+      other_nprime_q  <= 1'b0;
+      other_words_q   <= '0;
+      other_beat_q    <= '0;
+    end else begin
+      if (other_start) begin
+        other_nprime_q <= other_nprime_i;
+        other_words_q  <= start_words;
+      end
+      if (other_load) begin
+        if (32'(other_start ? '0 : other_beat_q) + 1 == 32'(other_beats)) begin
+          other_loading_q <= 1'b0;
+          other_beat_q    <= '0;
+        end else begin
+          other_loading_q <= 1'b1;
+          other_beat_q    <= (other_start ? '0 : other_beat_q) + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Half engine
+  // ===========================================================================
 
   pri_mont_half #(
       .DigitW     (DigitW),
@@ -145,14 +241,14 @@ module fv_mont_core
       .rst_ni          (rst_ni),
       .wipe_i          (1'b0),
       .load_valid_i    (load_valid),
-      .load_context_i  (1'b0),
+      .load_context_i  (load_context),
       .load_operand_i  (load_operand),
       .load_index_i    (load_index),
       .load_data_i     (load_data),
       .start_i         (start),
-      .start_context_i (1'b0),
+      .start_context_i (start_context),
       .start_op_i      (start_op),
-      .start_words_i   (WordsW'(Words)),
+      .start_words_i   (start_words),
       .result_valid_o  (result_valid),
       .result_context_o(result_context),
       .result_index_o  (result_index),
@@ -166,48 +262,61 @@ module fv_mont_core
   );
 
   // ===========================================================================
-  // Sequence
+  // Sequence of context 0
   // ===========================================================================
 
   logic [DigitW-1:0] result_q[MaxDigits];
+  logic              last_product;
+
+  assign last_product = Mode != 1 || second_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_q  <= HS_FILL;
+      phase_q  <= PH_FILL;
+      second_q <= 1'b0;
       beat_q   <= '0;
       cycles_q <= '0;
       result_q <= '{default: '0};
     end else begin
-      if (cycles_q <= CountW'(DoneBound)) cycles_q <= cycles_q + 1'b1;
+      if (cycles_q <= CountW'(2 * DoneBound)) cycles_q <= cycles_q + 1'b1;
       if (result_valid && !result_context) begin
         for (int unsigned p = 0; p < Ports; p++) begin
           if (32'(result_index) + p < MaxDigits) result_q[32'(result_index)+p] <= result_data[p];
         end
       end
       unique case (phase_q)
-        HS_FILL: phase_q <= HS_NPRIME;
-        HS_NPRIME: begin
+        PH_FILL: phase_q <= (Mode == 2) ? PH_LOAD : PH_MODULUS;
+        PH_MODULUS: begin
           beat_q <= beat_q + 1'b1;
           if (32'(beat_q) == Rows - 1) begin
             beat_q  <= '0;
-            phase_q <= HS_NPRIME_WAIT;
+            phase_q <= PH_LOAD;
           end
         end
-        HS_NPRIME_WAIT: begin
-          if (done[0]) phase_q <= HS_PRODUCT;
-        end
-        HS_PRODUCT: begin
+        PH_LOAD: begin
           beat_q <= beat_q + 1'b1;
-          if (32'(beat_q) == 2 * Rows - 1) begin
+          if (32'(beat_q) == ((Mode == 2) ? Rows : 2 * Rows) - 1) begin
             beat_q  <= '0;
-            phase_q <= HS_PRODUCT_WAIT;
+            phase_q <= PH_WAIT;
           end
         end
-        HS_PRODUCT_WAIT: begin
-          if (done[0]) phase_q <= HS_FINISHED;
+        PH_WAIT: begin
+          if (done[0]) phase_q <= last_product ? PH_FINISHED : PH_GAP;
+        end
+        // The chained product starts in the cycle after the done pulse,
+        // the first in which the context is free again
+        PH_GAP: begin
+          second_q <= 1'b1;
+          phase_q  <= PH_LOAD;
         end
         default: ;
       endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (phase_q == PH_GAP) begin
+      for (int unsigned k = 0; k < Words; k++) first_value[DigitW*k+:DigitW] <= result_q[k];
     end
   end
 
@@ -215,20 +324,19 @@ module fv_mont_core
   // Quotient witness
   // ===========================================================================
 
-  // The block quotient is taken from context 0's sequencer in the first cycle
-  // after the first M*N issue of each block. It serves only as a witness: any
-  // quotient that satisfies the identity below proves the result, so a wrong
-  // capture can fail the proof but never pass it.
+  // The block quotient is taken from the M of context 0's sequencer in every
+  // cycle of the block's M*N pass. It serves only as a witness: any quotient
+  // that satisfies the identity below proves the result, so a wrong capture
+  // can fail the proof but never pass it.
   logic [QuotientW-1:0] quotient_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       quotient_q <= '0;
-    end else if (phase_q == HS_PRODUCT_WAIT && state[3:0] == HS_MN &&
-                 u_half.g_context[0].u_seq.cycle_q == 7'd1) begin
+    end else if (phase_q == PH_WAIT && state[3:0] == HS_MN) begin
       for (int unsigned k = 0; k < Blocks; k++) begin
         if (32'(u_half.g_context[0].u_seq.block_q) == k) begin
-          quotient_q[BlockW*k+:BlockW] <= u_half.g_context[0].u_seq.m_q;
+          quotient_q[BlockW*k+:BlockW] <= u_half.g_context[0].u_seq.m_now;
         end
       end
     end
@@ -238,10 +346,16 @@ module fv_mont_core
   // Assumptions
   // ===========================================================================
 
-  logic operands_ok;
+  logic              operands_ok;
+  logic [BlockW-1:0] nprime;
+  logic [BlockW-1:0] nprime_check;
+  logic              nprime_ok;
 
   assign operands_ok = n_value[0] &&
       ((2 * ValueW)'(a_value) * (2 * ValueW)'(b_value) < ((2 * ValueW)'(n_value) << ValueW));
+  assign nprime = u_half.g_context[0].u_seq.nprime_q;
+  assign nprime_check = nprime * BlockW'(n_value);
+  assign nprime_ok = nprime_check == '1;
 
 `ifdef FORMAL
   // The solver starts from this declared value, so reset is held in step 0
@@ -258,9 +372,13 @@ module fv_mont_core
   end
 
   MontOperands :
-  assume property (@(posedge clk_i) !rst_ni || phase_q == HS_FILL || operands_ok);
+  assume property (@(posedge clk_i) !rst_ni || phase_q == PH_FILL || operands_ok);
+  // A product runs on the N' that the N' proof shows a MOD_LOAD leaves
+  MontNPrimeLoaded :
+  assume property (@(posedge clk_i) Mode == 2 || phase_q == PH_FILL || nprime_ok);
 `else
-  `PRI_ASSUME(MontOperands, phase_q != HS_FILL |-> operands_ok)
+  `PRI_ASSUME(MontOperands, phase_q != PH_FILL |-> operands_ok)
+  `PRI_ASSUME(MontNPrimeLoaded, Mode == 2 || phase_q == PH_FILL || nprime_ok)
 `endif
 
   // ===========================================================================
@@ -270,43 +388,53 @@ module fv_mont_core
   // result * R equals A*B + M*N, or A*B + M*N - N*R after the final
   // subtraction, and result < N. Together they give result = A*B*R^-1 mod N.
   logic [   ValueW-1:0] result_value;
+  logic [   ValueW-1:0] a_operand;
   logic [IdentityW-1:0] result_scaled;
   logic [IdentityW-1:0] modulus_scaled;
   logic [IdentityW-1:0] reduced_sum;
   logic                 product_done;
   logic                 result_ok;
   logic                 below_modulus;
+  logic                 nprime_done;
+  logic                 finished;
 
   always_comb begin
     for (int unsigned k = 0; k < Words; k++) result_value[DigitW*k+:DigitW] = result_q[k];
   end
 
+  assign a_operand = second_q ? first_value : a_value;
   assign result_scaled = IdentityW'(result_value) << ValueW;
   assign modulus_scaled = IdentityW'(n_value) << ValueW;
   assign reduced_sum = digit_product(
-      QuotientW'(a_value), QuotientW'(b_value)
+      QuotientW'(a_operand), QuotientW'(b_value)
   ) + digit_product(
       quotient_q, QuotientW'(n_value)
   );
-  assign product_done = done[0] && phase_q == HS_PRODUCT_WAIT;
+  assign product_done = CheckResult && Mode != 2 && done[0] && phase_q == PH_WAIT;
+  assign nprime_done = CheckResult && Mode == 2 && done[0] && phase_q == PH_WAIT;
   assign result_ok = result_scaled == reduced_sum || result_scaled + modulus_scaled == reduced_sum;
   assign below_modulus = result_value < n_value;
+
+  assign finished = phase_q == PH_FINISHED || cycles_q < CountW'((Mode == 1 ? 2 : 1) * DoneBound);
 
 `ifdef FORMAL
   MontResult :
   assert property (@(posedge clk_i) !rst_ni || !product_done || result_ok);
   MontBelowModulus :
   assert property (@(posedge clk_i) !rst_ni || !product_done || below_modulus);
+  MontNPrime :
+  assert property (@(posedge clk_i) !rst_ni || !nprime_done || nprime_ok);
   MontFinishes :
-  assert property (@(posedge clk_i) !rst_ni || phase_q == HS_FINISHED ||
-                   cycles_q < CountW'(DoneBound));
+  assert property (@(posedge clk_i) !rst_ni || finished);
+
   MontDoneCover :
-  cover property (@(posedge clk_i) rst_ni && product_done);
+  cover property (@(posedge clk_i) rst_ni && phase_q == PH_WAIT && done[0] && last_product);
 `else
   `PRI_ASSERT(MontResult, product_done |-> result_ok)
   `PRI_ASSERT(MontBelowModulus, product_done |-> below_modulus)
-  `PRI_ASSERT(MontFinishes, phase_q != HS_FINISHED |-> cycles_q < CountW'(DoneBound))
-  `PRI_COVER(MontDoneCover, product_done)
+  `PRI_ASSERT(MontNPrime, nprime_done |-> nprime_ok)
+  `PRI_ASSERT(MontFinishes, finished)
+  `PRI_COVER(MontDoneCover, phase_q == PH_WAIT && done[0] && last_product)
 `endif
 
 endmodule

@@ -4,14 +4,14 @@
 
 [options]
 mode bmc
-depth 122
-timeout 240
+depth 92
+timeout 600
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -I . --top fv_mont_core -G BlockDigits=2 -G Lanes=4 -G MaxDigits=4 -G Words=3 -G DoneBound=120 @RTL_NAMES@ fv_mont_core.sv
+read_slang -D FORMAL -I . --top fv_mont_core -G BlockDigits=2 -G Lanes=4 -G MaxDigits=12 -G Words=3 -G Mode=0 -G Other=1 -G DoneBound=90 @RTL_NAMES@ fv_mont_core.sv
 prep -top fv_mont_core
 
 [files]

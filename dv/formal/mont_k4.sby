@@ -4,14 +4,14 @@
 
 [options]
 mode bmc
-depth 162
-timeout 240
+depth 120
+timeout 600
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -I . --top fv_mont_core -G BlockDigits=4 -G Lanes=8 -G MaxDigits=8 -G Words=5 -G DoneBound=160 @RTL_NAMES@ fv_mont_core.sv
+read_slang -D FORMAL -I . --top fv_mont_core -G BlockDigits=4 -G Lanes=8 -G MaxDigits=8 -G Words=5 -G Mode=0 -G Other=0 -G DoneBound=118 @RTL_NAMES@ fv_mont_core.sv
 prep -top fv_mont_core
 
 [files]
