@@ -6,16 +6,19 @@ FORMAL_DIR     := $(ROOT)/dv/formal
 FORMAL_BUILD   := $(BUILD)/formal
 FORMAL_PROOFS  := ring mont_k4 mont_k2 mont_k2_nprime mont_k2_chain
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
+# Run by hand, outside CI
+FORMAL_EXTRA   := formal-ring_cover
 SBY            ?= sby
 
 # Unit file list that each proof reads its RTL from
 FORMAL_LIST_ring    := pri_ring.f
+FORMAL_LIST_ring_cover := pri_ring.f
 FORMAL_LIST_mont_k4 := pri_mont.f
 FORMAL_LIST_mont_k2 := pri_mont.f
 FORMAL_LIST_mont_k2_nprime := pri_mont.f
 FORMAL_LIST_mont_k2_chain  := pri_mont.f
 
-.PHONY: formal $(FORMAL_TARGETS)
+.PHONY: formal $(FORMAL_TARGETS) $(FORMAL_EXTRA) test-fv_ring
 
 # Every proof runs, longest first, and a failed proof that is not in the
 # known-failures list fails the target
@@ -39,16 +42,26 @@ $(FORMAL_BUILD)/%.sby: $(FORMAL_DIR)/%.sby $(ROOT)/rtl/pri_ring.f $(ROOT)/rtl/pr
 # A proof passes only on the PASS status of its run. The time limit and the
 # depth are those of the .sby file, and a failed, undecided or timed-out run,
 # or an error in the set-up, fails the target with the last step it reached.
-$(FORMAL_TARGETS): formal-%: $(FORMAL_BUILD)/%.sby
+$(FORMAL_TARGETS) $(FORMAL_EXTRA): formal-%: $(FORMAL_BUILD)/%.sby
 	@rm -rf $(FORMAL_BUILD)/$*
 	@depth=$$(sed -n 's/^depth[[:space:]]*//p' $<); \
 	  limit=$$(sed -n 's/^timeout[[:space:]]*//p' $<); \
+	  mode=$$(sed -n 's/^mode[[:space:]]*//p' $<); \
 	  cd $(FORMAL_BUILD) && \
 	  if $(SBY) -d $(FORMAL_BUILD)/$* $< > $(FORMAL_BUILD)/$*.log 2>&1 && \
 	     grep -q 'DONE (PASS' $(FORMAL_BUILD)/$*.log; then \
 	    grep 'summary:' $(FORMAL_BUILD)/$*.log; \
 	    echo "MEASURE formal_$*_depth $$depth"; \
-	    echo "PASS formal-$*: bounded proof to depth $$depth"; \
+	    if [ "$$mode" = prove ]; then \
+	      grep -q 'successful proof by k-induction' $(FORMAL_BUILD)/$*.log || \
+	        { echo "FAIL formal-$*: no induction result in the log"; exit 1; }; \
+	      echo "PASS formal-$*: unbounded proof by k-induction of length $$depth"; \
+	    elif [ "$$mode" = cover ]; then \
+	      grep 'reached cover statement' $(FORMAL_BUILD)/$*.log; \
+	      echo "PASS formal-$*: every cover statement reached within depth $$depth"; \
+	    else \
+	      echo "PASS formal-$*: bounded proof to depth $$depth"; \
+	    fi; \
 	  else \
 	    tail -n 20 $(FORMAL_BUILD)/$*.log; \
 	    status=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(FORMAL_BUILD)/$*.log); \
@@ -59,3 +72,21 @@ $(FORMAL_TARGETS): formal-%: $(FORMAL_BUILD)/%.sby
 	      "time limit $$limit s"; \
 	    exit 1; \
 	  fi
+
+# The harness's concurrent form, run in the simulator under random stimulus
+# that keeps to the assumptions. The ring's own assertions are on as well.
+FV_RING_SIM_BUILD := $(BUILD)/fv_ring
+FV_RING_SIM_SEED  ?= 3
+
+$(FV_RING_SIM_BUILD)/obj/Vtb_fv_ring: $(FORMAL_DIR)/fv_ring.sv $(FORMAL_DIR)/tb_fv_ring.sv \
+    $(FORMAL_DIR)/tb_fv_ring.cpp $(shell sed -n 's|^rtl/|$(ROOT)/rtl/|p' $(ROOT)/rtl/pri_ring.f)
+	mkdir -p $(FV_RING_SIM_BUILD)
+	cd $(ROOT) && $(VERILATOR) --cc --exe --build -j 2 $(VFLAGS_COMMON) \
+	  -f rtl/pri_ring.f dv/formal/fv_ring.sv dv/formal/tb_fv_ring.sv --top-module tb_fv_ring \
+	  --Mdir $(FV_RING_SIM_BUILD)/obj -CFLAGS -std=c++17 $(FORMAL_DIR)/tb_fv_ring.cpp
+
+test-fv_ring: $(FV_RING_SIM_BUILD)/obj/Vtb_fv_ring
+	cd $(FV_RING_SIM_BUILD) && ./obj/Vtb_fv_ring +verilator+rand+reset+2 \
+	  +verilator+seed+$(FV_RING_SIM_SEED) +cycles=400000
+
+UNIT_TESTS += test-fv_ring
