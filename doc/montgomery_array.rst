@@ -467,11 +467,13 @@ waiting for the last tail row. The final borrow is known two cycles after
 the last word of T is resolved. The selected words leave the files four a
 cycle, the first in the cycle after the borrow is known.
 
-Parity of every result word is generated at the final select, from the word
-that the select has chosen, and is given with it on the result port. It is
-even parity over the 64 bits (the XOR of the word), the same parity that
-operand memory keeps beside every word, so the word and its parity travel
-together into operand memory and into the result store.
+Parity of every result word is generated from the word that the final
+select has chosen, in the cycle in which the half offers it. The half's
+result words come straight from the select, and the front end forms the
+parity beside each word as it takes the row. It is even parity over the 64
+bits (the XOR of the word), the same parity that operand memory keeps beside
+every word, so the word and its parity travel together into operand memory
+and into the result store.
 
 The result port serves one context at a time. A context whose result is
 ready while the other's words are leaving waits.
@@ -504,13 +506,11 @@ result_valid_o          out    four selected words offered
 result_context_o        out    context of the words
 result_index_o          out    index of the first of the four words
 result_data_o[3:0]      out    words, zero beyond s
-result_parity_o[3:0]    out    XOR of each word, generated at the final select
 result_ready_i          in     the four words were taken
 ======================  =====  ================================================
 
-The words and their parity hold while ``result_valid_o`` is high and
-``result_ready_i`` low. Assertion ``HalfResultParity`` checks in every cycle
-that each parity bit is the XOR of its word.
+The words hold while ``result_valid_o`` is high and ``result_ready_i`` low
+(assertions ``HalfResultHold`` and ``HalfResultStable``).
 
 4.10 Cycle account
 ------------------
@@ -574,6 +574,24 @@ its next step a context leaves the lanes for about 22 cycles, in which the
 other context, half a step away, has its A rows issued ahead and its M*N
 rows ready. About three of those cycles find no row ready, so the step is
 144 + 2 * 3 = 150 cycles.
+
+The half engine as built implements the quotient pass, the low sum from the
+column tree and the first Q cycle and first M*N row granted ahead of their
+factor (section 4.4). It does not yet address the running sum by absolute
+column (section 4.2), issue the next A pass ahead of the M*N columns, retire
+the top rows of the last M*N pass on the tail adders (section 4.3) or take
+the shortcuts of the final step (section 4.7). Its figures, measured by
+``make test-pri_mont_half``, are listed below.
+
+======================================================  ========  ========
+Item                                                    Account   Measured
+======================================================  ========  ========
+Quotient loop, s = 8 (block period)                     21        24.0
+Quotient loop, s = 16, one context                      21        24.3
+``start_i`` to the last selected word, s = 4            39        42
+``start_i`` to the last selected word, s = 16           111       123
+Chained steps, s = 16, second context 75 cycles behind  150       162.1
+======================================================  ========  ========
 
 5 Operands and Results
 ======================
