@@ -582,6 +582,116 @@ ST_VERIFY_FAIL, and R0 must be below p, otherwise it fails with
 ST_RESULT_RANGE. The result is R0, which is g^x mod p when p is prime. The
 range check comes first when both fail.
 
+Every ladder step is one MC_PAIR whose shared multiplicand is R_b, the
+register selected by the step's bit b. Half 0 computes R_b R_(1-b) and half 1
+computes R_b^2, so a step gives both new registers at once. The step form
+depends on the job and the size, as listed below.
+
+=========================  ==========  =====================================
+Job                        Prime size  Steps
+=========================  ==========  =====================================
+RSA_CRT, 1,024..2,048      s_p <= 16   p on context 0 and q on context 1,
+                                       side by side, q a fixed D cycles
+                                       behind p
+RSA_CRT, 2,049..4,096      s_p > 16    p, then q, both on context 0
+DH                         any         one ladder on context 0
+=========================  ==========  =====================================
+
+Each ladder issues its next step once the done pulses of both halves of its
+step before have been seen, and every step reads its three sources from the
+ladder registers in operand memory, at addresses selected by the bit. Both
+halves of a pair start together and end in the same cycle, so the cycles of
+every step and its operand-memory traffic depend only on the size. The
+exponent words are read by pri_recode at fixed steps.
+
+With p and q side by side, the first step of the q ladder is offered
+exactly D = 8 (s_p - 8) cycles after the first step of the p ladder is
+accepted, which is 64 cycles at s_p = 16 and 0 up to s_p = 8, where the
+steps are bound by latency and gain nothing from the offset. Every later step
+of either ladder follows its own step before, so the step boundaries of the
+two contexts fall apart and the lanes of a half are less often idle at both
+boundaries at once. Both ladders run the same number of steps.
+
+Chained ladder steps (Primrose-PKA Architecture, section 5, Dependent
+products) are specified as follows and are not built in this release. Step
+k + 1 waits in its slot behind step k and takes its three sources from the
+result stores of step k. Only the first step reads its sources, the entry
+registers, from operand memory. Step k leaves its new R_(1-b) in the store of
+half 0 and its new R_b in the store of half 1. Each chained source of step
+k + 1 names both results as candidates, and the bits of steps k and k + 1
+select R_b (sources A and C) and R_(1-b) (source B) between the two stores in
+one multiplexer stage. Step k + 1 then starts a fixed number of cycles after
+the last selected word of step k for both values of the bit, and every
+result is still written back to the ladder registers, half 0 first.
+
+The verify-after-sign computes s^e mod N with a Montgomery ladder over all 64
+bit positions of the e field of the slot, bit 63 first, whatever the length
+of e. It runs exactly 64 steps of one MC_PAIR on context 0 at s_n, issued
+and selected by the bits of e in the same way as the ladder steps. It starts from
+R0 = R mod N and R1 = s R mod N, both given by one MC_PAIR of R^2 mod N with
+1 and with s, and ends with one product of R0 and 1. The verify therefore
+takes 66 array commands at every e, and it no longer pads to a deadline.
+
+The release checks take every operand from operand memory after its
+write-back, never from a result store. The range compare of s, the first
+MC_PAIR of the verify and the compare of s^e mod N with m read s, the
+verify's exit product and m from their registers once the done pulse of
+the product that wrote them has been seen. The DH check likewise forms
+g R0 from R0 in operand memory after the last write-back of the ladder and
+compares it with R1 from operand memory. A flipped word between a result
+store and its write-back is therefore seen by the checks.
+
+The Fermat inversion that pri_mexp runs as a service for pri_ecc (k^-1 mod n
+of ECDSA_SIGN and the inversions of Z) is specified to be chained in the same
+way, and this is not built in this release. Chained, each squaring and
+multiply of its sliding window waits in the service's slot behind the
+product before it and takes that product's result from the store of the
+slot, and the table entries and the input come from operand memory. Built,
+each product is issued after the done of the one before. Either way its
+result is written to operand memory, where pri_ecc reads it after the
+service's done.
+
+The compute cycles of RSA-2048 CRT are accounted below by stage. The first
+column was measured by the compute bench on one job before the changes of
+this section, with the stage boundaries taken from the private-key
+sequencer's program counter. The measured column is the stage report of
+``make test-pri_compute-long COMPUTE_ONLY="RSA_CRT 2048"``, whose eight jobs
+of one size take the same count. The planned column is the budget of each stage with chained
+steps, which are not built.
+
+=====================================  =========  =========  =========  ========================
+Stage                                  Before     Measured   Planned    Change
+=====================================  =========  =========  =========  ========================
+Input checks                           149        151        149
+R^2 mod N, blinding of dp and dq       3,959      3,289      3,280      load of N and both
+                                                                        blindings posted beside
+                                                                        the doublings
+y = R_p^4 mod N                        724        101        0          copy of R^2 mod N when
+                                                                        s_n = 2 s_p
+Entry of p and of q                    2,536      1,612      1,400      products of each prime
+                                                                        paired, q on context 1
+MOD_LOAD of p and q, ladder switch     202        5          100        p and q stay loaded
+                                                                        from their entry
+Garner                                 1,582      1,356      1,250      no reload of p or q
+Verify-after-sign                      31,717     21,436     20,700     64 MC_PAIR steps at
+                                                                        s = 32, entry and exit
+Start, range compare, done             29         27         29
+Outside the ladder                     40,898     27,977     26,908
+Ladder, 1,089 steps and D              199,321    196,084    163,414    q behind p by D = 64,
+                                       (183.0)    (180.0)    (150)      chained steps planned
+RSA-2048 CRT compute cycles            240,219    224,061    190,322    budget 207,000, target
+                                                                        220,000
+=====================================  =========  =========  =========  ========================
+
+``make test-top-perf_crt2048`` measures the same job at the top level at
+224,063 compute cycles and 224,457 cycles from doorbell to completion, so
+the target of 220,000 is missed by about 4,100 cycles. The ladder holds 87%
+of the job. Without chained steps each of its 1,089 steps waits for the done
+pulses of the step before, about 180 cycles at s_p = 16. The planned ladder
+is counted as 1,089 steps of one context plus D, at the step figure of 150
+cycles of Primrose-PKA Montgomery Array, section 10.6, and its step is
+measured by ``make test-pri_mont`` (PAIR steps on both contexts).
+
 The compute cycle count of RSA_CRT and DH depends only on the opcode and
 size_bits (section 14).
 
@@ -611,6 +721,14 @@ working registers   4 S + 5 P + 4         15 pad4(sp + 2)
 ==================  ====================  ==============================
 
 For a 4,096-bit key (S = 64, P = 32) the layout ends at word 960.
+
+The last region holds fifteen registers of pad4(sp + 2) words: the blinded
+exponents, the entry values of both primes and the ladder registers, two
+sets of R0 and R1 for each prime. Garner and the verify-after-sign then
+reuse the region as registers of S words. The verify uses the first six: two
+sets of R0 and R1 for its ladder (R mod N and s R to start), one for the
+exit product, which the final compare with m reads, and one for the constant
+1.
 
 The regions of DH are listed below, with X = pad4(sn + 2).
 
@@ -689,7 +807,8 @@ ST_RESULT_RANGE     0x48   A result was not below its modulus.
 ST_CURVE_RECHECK    0x49   An output point failed its on-curve recheck.
 ST_STATE_MISMATCH   0x4A   A control state and its complement copy differed.
 ST_SLOT_OWNER       0x4B   An array command named a slot or modulus its issuer
-                           does not own.
+                           does not own, or a chained result that its
+                           producer does not hold and will not produce.
 ST_WINDOW_ADDR      0x4C   A compute-side access left the computing window.
 ST_SECRET_TAG       0x4D   The result region held a word written from a key
                            slot.
@@ -1032,6 +1151,293 @@ register starts on a four-word boundary and is a whole number of four-word
 groups long, so word i of every register is in bank i mod 4 whatever the
 curve (Primrose-PKA Design Review Findings, DR-16).
 
+9.6 Point programs
+------------------
+
+The point programs issue array products and ALU commands with chained
+sources (Primrose-PKA Montgomery Array, section 10). A chained source names
+a result still in flight by its producer and sequence number, and the
+command starts once that result has been selected. Which sources are chained
+is fixed by the program. A source whose register depends on a secret bit is
+read from operand memory, as in section 14, except where the tables below
+name two candidate producers. There the bit selects one of the two tags in
+a single multiplexer stage, and the command starts a fixed number of cycles
+after the later of the two candidates, so its start does not depend on the
+bit. Every result is also written back to operand memory in program order.
+
+The slot ownership map stays as written at compute start for the whole
+job: slots 1 to 3 belong to pri_ecc and slot 0 to pri_mexp. The point
+sequencer accepts commands in program order, one a cycle. A command waits
+in the waiting place of its unit (one for every slot and one in pri_malu),
+and the next command is accepted only when the place of its own unit is
+free, so a later command never passes a waiting one. The tables below list
+the commands in program order with the cycle in which each is accepted,
+starts and has its result selected.
+
+The cycle figures of this section are an account at the budgets of the
+array and the ALU: a chained product takes L_m = 40 cycles at s = 4 from
+the last word of its latest source to its own last word, a product starts
+no earlier than the cycle after the last select of the product before it on
+its slot, and an ALU command takes L_a = 7 cycles. pri_malu starts a command
+at most every four cycles at s = 4. Measured figures are given in section
+9.7.
+
+9.6.1 Co-Z ladder bit
+~~~~~~~~~~~~~~~~~~~~~
+
+Each bit b of the blinded scalar runs XYCZ-ADDC(R_b, R_1-b) and then
+XYCZ-ADD of the sum and the difference, so that R_1-b becomes R_0 + R_1
+and R_b becomes 2 R_b on a new common Z. A bit leaves the doubled point
+T = (X_T, Y_T) in registers X and Y addressed through b, and the sum
+S = (X_S, Y_S) in X1 and Y1 addressed through b. The next bit reads R_b and
+R_1-b through its own bit. The change bit c is b XOR the bit before, and
+it selects between the candidates of a chained source.
+
+Terms that cancel between the two points are never formed, and the
+commands take their differences straight from the products. The sum of the
+two Y coordinates of a bit is F = h q, where h is the difference of the Y
+coordinates of the sum and the difference point of the bit before and
+q = X_S - X_T, so F is the product itself. The difference h = G - G' of the
+products G = e g and G' = F g' loses the term A_1 common to both Y
+coordinates. The difference of the two X coordinates is D - D' of the
+squares. The fused forms take g' = W_b + W - D' from W = W_b + W_o and
+g = g' + D' - D without forming the X coordinates first, and
+q = X_S + Sigma - D2 comes from the products X_S and Sigma = (X_s + X_d) C2
+directly.
+
+The ECDSA_SIGN bit is listed below. Cycle 0 is the cycle in which the bit
+starts its first products. Y_b and Y_o stand for the Y coordinates of R_b
+and R_1-b, read as T or S through c.
+
+=====  =====  ======================  ====  ======  =====  ====
+No.    Value  Computes                Slot  Accept  Start  Done
+=====  =====  ======================  ====  ======  =====  ====
+P1     F      h q                     1     -6      0      40
+P2     C      q q                     2     -5      0      40
+P3     W_o    X_o C                   2     0       41     81
+P4     D'     F F                     1     1       41     81
+P5     W_b    X_b C                   3     2       40     80
+A1     Y_T    F - Y_S                       3       40     47
+A2     e      Y_b - Y_o                     40      47     54
+P6     D      e e                     3     41      81     121
+A3     V      W_b - W_o                     47      81     88
+A4     W      W_b + W_o                     81      85     92
+A5     g'     W_b + W - D'                  85      92     99
+P7     A_1    Y_b V                   1     86      88     128
+P8     G'     F g'                    3     87      122    162
+A6     g      g' + D' - D                   92      121    128
+P9     G      e g                     1     93      129    169
+A7     d2     D - D'                        121     125    132
+A8     X_s    D - W                         125     129    136
+P10    C2     d2 d2                   2     126     132    172
+A9     X_sd   X_s + D' - W                  129     136    143
+A10    h      G - G'                        136     169    176
+P11    D2     h h                     2     137     176    216
+P12    Sigma  X_sd C2                 3     138     172    212
+P13    X_S    X_s C2                  1     139     172    212
+A11    Y_s    G - A_1                       169     173    180
+A12    V'     X_S + X_S - Sigma             173     212    219
+A13    q      X_S + Sigma - D2              212     216    223
+P14    Y_S    Y_s V'                  3     213     219    259
+A14    X_T    D2 - Sigma                    216     220    227
+=====  =====  ======================  ====  ======  =====  ====
+
+Products P3, P5 and P7 read X_o, X_b and Y_b from operand memory at
+addresses selected by b. A2 takes Y_T from pri_malu or Y_S from the store
+of slot 3 through c. Every other source produced in the bit or the bit
+before is chained while its producer's store still holds it (Primrose-PKA
+Montgomery Array, section 10.3) and is read from operand memory otherwise.
+X_s is the x of R_b + R_1-b on the Z of XYCZ-ADDC, and X_sd adds to it the
+x of R_b - R_1-b. P14 of a bit ends in the next bit before A1 reads it. The
+first bit forms F = Y_T + Y_S and q = X_S - X_T with two ALU commands from
+the output of XYCZ-IDBL, and the tail of the last bit is P1 and A1 on its q.
+
+The bit takes 223 cycles: 14 products and 14 ALU commands. Its chained
+path alone (q, P1, A1, A2, D, g, G, h, D2 and q) holds four products and
+five ALU commands, 197 cycles. Slot 3 holds W_b until cycle 80 and so
+delays D by 27 cycles, and the bit ends 26 cycles after its chained path.
+A bit needs 14 times 41 slot cycles, 191 on each of the three slots.
+
+The ECDSA_SIGN ladder carries no Z. After the last bit, XYCZ-ADDC(R_1, R_0)
+gives the difference R_1 - R_0 = G as (X_G, Y_G) on a Z' that it shares with
+R_0 = (X_0', Y_0'), and 1/Z' = y_G X_G / (x_G Y_G) with the affine (x_G, y_G)
+of the curve table. The affine x and y of R_0 are X_0' (1/Z')^2 and
+Y_0' (1/Z')^3, so the Z inversion becomes the inversion of x_G Y_G, which
+is never zero because x_G and y_G are not zero on the three curves.
+
+The ECDH ladder carries Z, because a peer point may have x = 0
+(section 9.4). Its bit adds Z_t = Z q and Z = Z_t d2, which differ from the
+Z of the formulas at most in sign and so only negate the affine y of the
+result. It is listed below and takes 246 cycles.
+
+=====  =====  ======================  ====  ======  =====  ====
+No.    Value  Computes                Slot  Accept  Start  Done
+=====  =====  ======================  ====  ======  =====  ====
+P1     C      q q                     3     -10     0      40
+P2     F      h q                     2     -9      0      40
+A1     Y_T    F - Y_S                       -7      67     74
+P3     D'     F F                     1     27      68     108
+P4     W_o    X_o C                   3     28      41     81
+P5     W_b    X_b C                   2     29      41     81
+A2     e      Y_b - Y_o                     67      74     81
+P6     D      e e                     2     68      82     122
+A3     V      W_b - W_o                     74      81     88
+P7     A_1    Y_b V                   3     75      88     128
+P8     Z_t    Z q                     1     76      109    149
+A4     W      W_b + W_o                     81      85     92
+A5     g'     W_b + W - D'                  85      108    115
+A6     d2     D - D'                        108     122    129
+A7     g      g' + D' - D                   122     126    133
+P9     C2     d2 d2                   1     123     150    190
+A8     X_s    D - W                         126     130    137
+A9     X_sd   X_s + D' - W                  130     137    144
+P10    G'     F g'                    2     131     132    172
+P11    G      e g                     3     132     133    173
+P12    Sigma  X_sd C2                 1     150     191    231
+P13    X_S    X_s C2                  3     151     190    230
+A10    h      G - G'                        152     173    180
+P14    Z      Z_t d2                  1     191     232    272
+A11    Y_s    G - A_1                       192     193    200
+P15    D2     h h                     2     193     194    234
+A12    V'     X_S + X_S - Sigma             194     231    238
+P16    Y_S    Y_s V'                  1     232     273    313
+A13    X_T    D2 - Sigma                    233     235    242
+A14    q      X_S + Sigma - D2              235     239    246
+=====  =====  ======================  ====  ======  =====  ====
+
+Every step of a bit, the selection through c included, takes the same
+cycles and the same operand-memory requests for both values of b and c.
+
+9.6.2 X25519 ladder step
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The step is that of RFC 7748 with the two points addressed through the
+swap bit, as in section 9.3. It is listed below, with cycle 0 the start of
+its first command, and takes 164 cycles from z3 to z3 on three slots. Its
+10 products need 137 cycles of each slot.
+
+=====  =====  ======================  ====  ======  =====  ====
+No.    Value  Computes                Slot  Accept  Start  Done
+=====  =====  ======================  ====  ======  =====  ====
+A1     B      x2 - z2                       -45     0      7
+A2     A      x2 + z2                       0       4      11
+P1     AA     A A                     3     1       27     67
+P2     BB     B B                     2     2       7      47
+A3     Dm     x3 - z3                       4       32     39
+A4     Cp     x3 + z3                       32      36     43
+A5     E      AA - BB                       36      67     74
+P3     CB     Cp B                    3     37      68     108
+P4     DA     Dm A                    2     38      48     88
+P5     T      a24 E                   1     39      74     114
+A6     t      DA - CB                       67      108    115
+P6     t2     t t                     1     74      115    155
+P7     x2     AA BB                   3     75      109    149
+A7     s      DA + CB                       108     112    119
+P8     z3     u t2                    1     115     156    196
+A8     U      AA + T                        116     117    124
+P9     z2     E U                     2     117     124    164
+P10    x3     s s                     3     118     150    190
+=====  =====  ======================  ====  ======  =====  ====
+
+9.6.3 Double-scalar loop
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+ECDSA_VERIFY builds its two tables on slots 1 to 3 while pri_mexp computes
+w = s^-1 mod n on slot 0, and runs the loop on slots 1 to 3. Each digit
+position doubles the accumulator with the a = -3 formulas in the form
+below, and a nonzero window end adds the table entry. A source produced by
+the doubling or addition before is chained while its producer's store still
+holds it.
+
+1. Y2 = Y + Y, delta = Z Z, delta3 = Z (3Z), G4 = Y2 Y2, Z' = Y2 Z.
+2. u3 = X + X + X - delta3 (two commands), v = X + delta,
+   alpha = u3 v, B4 = X G4, G16 = G4 G4.
+3. X' = alpha alpha - B4 - B4, Y' = alpha (B4 - X') - G16 / 2.
+
+The doubling takes 148 cycles on its critical path from X through u3,
+alpha, alpha squared and X' to Y', and the addition 235. Its nine products
+need 123 cycles of each of the three slots. The general-a routines keep
+their present form. The final test compares X with r Z^2, and with
+(r + n) Z^2 when r + n < p, in place of an inversion of Z, which gives the
+same status as the comparison of section 9.4.
+
+9.6.4 Checks
+~~~~~~~~~~~~
+
+No check command takes a chained source. The on-curve recheck, the
+comparison of s k with e + r d, the range comparisons and the zero test of
+X25519 read their operands from operand memory, after a wait for the
+write-back of every result they read, so a word changed between the
+final select and operand memory is seen by the check.
+
+9.6.5 Cycle budgets
+~~~~~~~~~~~~~~~~~~~
+
+The nonce inversion of ECDSA_SIGN, k^(n-2) mod n, runs in pri_mexp on slot 0
+beside the ladder, and the Z inversion (of x_G Y_G for ECDSA_SIGN) follows
+the ladder on the same slot. The account above gives the compute cycles
+below for P-256 and Curve25519.
+
+=============  =====================================================  =======  =======
+Operation      Account                                                Cycles   Budget
+=============  =====================================================  =======  =======
+ECDSA_SIGN     321 bits of 223, inversion of 268 products,            about    80,000
+               checks, blinding, Z recovery, affine form and s        85,000
+ECDH           321 bits of 246, Z inversion, checks                   about
+                                                                      91,000
+ECDSA_VERIFY   inversion of s, 256 doublings of 148 and the           about    85,000
+               additions of the windows, at width 4                   65,000
+X25519         255 steps of 164, Z inversion, Kummer-line check       about    45,000
+               beside the inversion                                   53,000
+=============  =====================================================  =======  =======
+
+The ECDSA_SIGN account exceeds its budget by about 5,000 cycles and meets
+the requirement of 90,000. The three slots hold the excess: a bit needs 191
+cycles of each slot against the 202 of the budget, and the chained path and
+the slots together give 223. The X25519 account exceeds its budget by about
+8,000 cycles for the same reason. The WIDTH register keeps its reset value
+of 4, because P-256 verification stays below 110,000 cycles at width 4 on
+this account.
+
+9.7 Built programs and measured cycles
+--------------------------------------
+
+The point sequencer does not use chained sources yet: every command is
+issued in program order after the done pulses of its sources, and a command
+whose sources are not ready holds back the commands behind it. The ROM
+holds the co-Z bit of the ECDH table of section 9.6.1, with Z carried, for
+both ECDSA_SIGN and ECDH, in the command order that suits this issue on
+three slots (C, F, W_o, W_b, D', Y_T, e, D, V, Z_t, W, A_1, g', d2, C2, g,
+G', X_s, G, X_S, X_sd, h, Sigma, D2, Z, V', Y_s, q, X_T, Y_S). The Z recovery
+of the ECDSA_SIGN ladder is not built. The X25519 step keeps the product
+a24 E of RFC 7748 and issues B, A, BB, AA, Dm, Cp, DA, CB, E, a24 E, x2, t,
+t2, s, U, z2, x3 and z3 in that order. The double-scalar loop is unchanged.
+A curve job takes one cycle more than before, because the entry address of
+its program is registered before the first fetch.
+
+The compute cycles measured on P-256 and Curve25519 are listed below, with
+the make target that measured each. The pri_ecc testbench answers the
+inversion service with a model of its own, so its figures are those of the
+point sequencer alone and differ from those of the top level.
+
+=============================  =======  ========================================
+Operation                      Cycles   Target
+=============================  =======  ========================================
+ECDSA_SIGN                     124,122  ``make test-top-perf_ecdsa256``
+ECDSA_VERIFY, WIDTH 4          118,549  ``make test-top-perf_ecdsa256``
+ECDH                           123,252  ``make test-top-ecc_edge_scalars_p256``
+ECDSA_SIGN                     116,948  ``make test-pri_ecc``
+ECDH                           116,586  ``make test-pri_ecc``
+X25519                         72,017   ``make test-pri_ecc``
+=============================  =======  ========================================
+
+ECDSA_SIGN misses the requirement of 90,000 cycles and the budget of 80,000.
+The co-Z bit holds the miss, because without chained sources each of its
+products waits for the done pulse of its sources and the in-order issue
+waits with it. ECDSA_VERIFY at width 4 misses the requirement of 110,000
+cycles, held by the double-scalar loop, which has not changed. X25519
+misses its budget of 45,000 cycles for the same reason as ECDSA_SIGN.
+
 10 Key slots
 ============
 
@@ -1194,17 +1600,42 @@ compute cycle count depends only on the opcode, size_bits and curve, and
 not on the key, the operands or the random words. For RSA_CRT this includes
 the public exponent e of the slot, so the verify-after-sign takes the same
 number of products for every e of up to 64 bits. The ladders issue the same
-commands in the same order for both values of every exponent bit, and only
-the operand addresses depend on the bit. An operand whose address
-depends on a secret bit is always read from operand memory, never taken from
-the array's result buffers, so that the bank traffic is the same for both
-values of the bit. The fold of a secret scalar to min(a, n - a) computes
-n - a, compares a with n - a over every word and copies one of the two into
-a fixed register with the ALU's select, so its commands and addresses do not
-depend on a. The compute stage of such
-a job takes the same number of cycles whatever the other window is doing,
-because the compute side has priority on operand memory. The load and store
-stages depend on host memory timing in every operation.
+commands in the same order for both values of every exponent or scalar bit.
+The compute stage of such a job takes the same number of cycles whatever the
+other window is doing, because the compute side has priority on operand
+memory. The load and store stages depend on host memory timing in every
+operation.
+
+Dependent products and ALU commands are chained inside the engine
+(Primrose-PKA Montgomery Array, section 10). The following rules keep a
+chained step independent of the secret:
+
+* Which sources of a command are chained is fixed by the step program and
+  never found by comparing addresses.
+* A chained source names every candidate producer the program allows and
+  the one the secret bit selects. The bit selects among the candidates in
+  one multiplexer stage, as it selects operand addresses.
+* A consumer starts a fixed number of cycles after the last result word of
+  the latest of its candidates, whichever candidate the bit selects.
+* Every path into a consumer (its own half of the array, the other half,
+  the ALU, operand memory) takes the same number of registered cycles.
+* Both halves of a pair start in the same cycle.
+* Results are written to operand memory in a fixed order, that of their
+  last selected words.
+
+The cycles and the operand-memory traffic of a step therefore do not depend
+on the bit. A source that an issuer still forwards by comparing its address
+with the array's last result keeps the earlier rule: an operand whose
+address depends on a secret bit is read from operand memory, never taken
+from a result store, so that the bank traffic is the same for both values of
+the bit.
+
+The fold of a secret scalar to min(a, n - a) computes n - a, compares a with
+n - a over every word and copies one of the two into a fixed register with
+the ALU's select, so its commands and addresses do not depend on a. Every
+check on a private-key result (verify-after-sign, the below-modulus compare,
+the curve rechecks, the X25519 zero test) reads the result from operand
+memory after its write-back.
 
 RSA_PUB, MOD_MUL, MOD_EXP, MOD_INV and MOD_RED handle no secret and are not
 constant time. Their compute cycles depend on the bit length and digit

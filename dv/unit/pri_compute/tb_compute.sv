@@ -36,12 +36,12 @@ module tb_compute
     output logic            svc_ready_o,
     input  svc_req_t        svc_req_i,
     output logic            svc_done_valid_o,
-    output logic [     7:0] svc_done_status_o,
-    input  logic [     3:0] owner_map_i,
+    output logic      [7:0] svc_done_status_o,
+    input  logic      [3:0] owner_map_i,
     input  logic            other_cmd_valid_i,
     output logic            other_cmd_ready_o,
     input  mont_cmd_t       other_cmd_i,
-    output logic [     3:0] mont_done_o,
+    output logic      [3:0] mont_done_o,
 
     // Load-side port of the testbench
     input  logic [NumBanks-1:0]                 dma_valid_i,
@@ -56,6 +56,8 @@ module tb_compute
   // ===========================================================================
   // Nets
   // ===========================================================================
+
+  logic            [              3:0] mont_place_busy;
 
   job_t                                job;
   compute_done_t                       done;
@@ -87,7 +89,7 @@ module tb_compute
   opmem_port_gnt_t [NumRequesters-1:0] opmem_gnt;
   opmem_port_rsp_t [NumRequesters-1:0] opmem_rsp;
   opmem_fault_t                        opmem_fault;
-  state_chk_t      [              3:0] state_chk;
+  state_chk_t      [              6:0] state_chk;
   logic                                fill_ready;
   unit_done_t                          fill_done;
   logic                                ent_ready;
@@ -123,18 +125,18 @@ module tb_compute
     end
   end
 
-  assign dma_gnt_o            = opmem_gnt[RQ_DMA];
-  assign done_valid_o         = done.valid;
-  assign done_status_o        = done.status;
-  assign done_range_checked_o = done.range_checked;
-  assign done_range_ok_o      = done.range_ok;
+  assign dma_gnt_o             = opmem_gnt[RQ_DMA];
+  assign done_valid_o          = done.valid;
+  assign done_status_o         = done.status;
+  assign done_range_checked_o  = done.range_checked;
+  assign done_range_ok_o       = done.range_ok;
   assign done_verify_checked_o = done.verify_checked;
   assign done_verify_ok_o      = done.verify_ok;
-  assign fault_o              = mont_fault.valid || opmem_fault.parity || opmem_fault.window_addr;
+  assign fault_o               = mont_fault.valid || opmem_fault.parity || opmem_fault.window_addr;
 
   always_comb begin
     state_ok_o = 1'b1;
-    for (int unsigned unit = 0; unit < 4; unit++) begin
+    for (int unsigned unit = 0; unit < 7; unit++) begin
       if (state_chk[unit].value != ~state_chk[unit].value_n) begin
         state_ok_o = 1'b0;
       end
@@ -169,53 +171,58 @@ module tb_compute
   end
 
   pri_mexp u_mexp (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .start_i         (start_i),
-      .job_i           (job),
-      .done_o          (done),
-      .halt_i          (halt_i),
-      .idle_o          (idle_o[0]),
-      .mont_cmd_valid_o(mexp_cmd_valid),
-      .mont_cmd_ready_i(mexp_cmd_ready),
-      .mont_cmd_o      (mexp_cmd),
-      .mont_done_i     (mont_done),
-      .malu_cmd_valid_o(malu_cmd_valid),
-      .malu_cmd_ready_i(malu_cmd_ready),
-      .malu_cmd_o      (malu_cmd),
-      .malu_done_i     (malu_done),
-      .scan_valid_o    (scan_valid),
-      .scan_ready_i    (scan_ready),
-      .scan_req_o      (scan_req),
-      .token_valid_i   (token_valid),
-      .token_ready_o   (token_ready),
-      .token_i         (token),
-      .blind_valid_o   (blind_valid),
-      .blind_ready_i   (blind_ready),
-      .blind_req_o     (blind_req),
-      .blind_done_i    (blind_done),
-      .svc_valid_i     (svc_valid_i),
-      .svc_ready_o     (svc_ready_o),
-      .svc_req_i       (svc_req_i),
-      .svc_done_o      (svc_done),
-      .state_chk_o     (state_chk[0])
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .start_i           (start_i),
+      .job_i             (job),
+      .done_o            (done),
+      .halt_i            (halt_i),
+      .idle_o            (idle_o[0]),
+      .mont_cmd_valid_o  (mexp_cmd_valid),
+      .mont_cmd_ready_i  (mexp_cmd_ready),
+      .mont_cmd_o        (mexp_cmd),
+      .mont_done_i       (mont_done),
+      .mont_place_busy_i (mont_place_busy),
+      .malu_cmd_valid_o  (malu_cmd_valid),
+      .malu_cmd_ready_i  (malu_cmd_ready),
+      .malu_cmd_o        (malu_cmd),
+      .malu_done_i       (malu_done),
+      .scan_valid_o      (scan_valid),
+      .scan_ready_i      (scan_ready),
+      .scan_req_o        (scan_req),
+      .token_valid_i     (token_valid),
+      .token_ready_o     (token_ready),
+      .token_i           (token),
+      .blind_valid_o     (blind_valid),
+      .blind_ready_i     (blind_ready),
+      .blind_req_o       (blind_req),
+      .blind_done_i      (blind_done),
+      .svc_valid_i       (svc_valid_i),
+      .svc_ready_o       (svc_ready_o),
+      .svc_req_i         (svc_req_i),
+      .svc_done_o        (svc_done),
+      .state_chk_o       (state_chk[0]),
+      .priv_state_chk_o  (state_chk[4]),
+      .ladder_state_chk_o(state_chk[5])
   );
 
   pri_mont u_mont (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .cmd_valid_i(mont_cmd_valid),
-      .cmd_ready_o(mont_cmd_ready),
-      .cmd_i      (mont_cmd),
-      .done_o     (mont_done),
-      .owner_map_i(owner_map_i),
-      .halt_i     (halt_i),
-      .idle_o     (idle_o[1]),
-      .opmem_req_o(mont_req),
-      .opmem_gnt_i(opmem_gnt[RQ_MONT]),
-      .opmem_rsp_i(opmem_rsp[RQ_MONT]),
-      .fault_o    (mont_fault),
-      .state_chk_o(state_chk[1])
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cmd_valid_i      (mont_cmd_valid),
+      .cmd_ready_o      (mont_cmd_ready),
+      .cmd_i            (mont_cmd),
+      .done_o           (mont_done),
+      .place_busy_o     (mont_place_busy),
+      .owner_map_i      (owner_map_i),
+      .halt_i           (halt_i),
+      .idle_o           (idle_o[1]),
+      .opmem_req_o      (mont_req),
+      .opmem_gnt_i      (opmem_gnt[RQ_MONT]),
+      .opmem_rsp_i      (opmem_rsp[RQ_MONT]),
+      .fault_o          (mont_fault),
+      .state_chk_o      (state_chk[1]),
+      .front_state_chk_o(state_chk[6])
   );
 
   pri_malu u_malu (
@@ -290,7 +297,7 @@ module tb_compute
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign mont_done_o = mont_done;
+  assign mont_done_o       = mont_done;
 
   assign svc_done_valid_o  = svc_done.valid;
   assign svc_done_status_o = svc_done.status;
@@ -341,6 +348,52 @@ module tb_compute
           $display("%t mont issue half %0d context %0d", $time, h, c);
         end
       end
+    end
+  end
+
+  // ===========================================================================
+  // Stages of RSA_CRT, with +stages
+  // ===========================================================================
+
+  // Program counters where each stage of the RSA_CRT program begins, in the
+  // order of the stage names below
+  localparam int NumStages = 10;
+  localparam int StageStart[NumStages] = '{0, 15, 22, 30, 38, 46, 48, 52, 67, 72};
+  localparam string StageName[NumStages] = '{
+      "checks",
+      "r2_n",
+      "y",
+      "entry_p",
+      "entry_q",
+      "loads",
+      "ladder",
+      "garner",
+      "verify",
+      "range_end"
+  };
+
+  logic stages;
+  int   stage_cycles[NumStages];
+  int   stage_now;
+  initial stages = $test$plusargs("stages");
+
+  always_comb begin
+    stage_now = 0;
+    for (int k = 0; k < NumStages; k++) begin
+      if (int'(u_mexp.u_priv.pc_q) >= StageStart[k]) stage_now = k;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      for (int k = 0; k < NumStages; k++) stage_cycles[k] <= 0;
+    end else if (!u_mexp.u_priv.idle_o) begin
+      stage_cycles[stage_now] <= stage_cycles[stage_now] + 1;
+    end
+    if (stages && rst_ni && u_mexp.u_priv.done_o.valid && !u_mexp.u_priv.is_dh_q) begin
+      $write("STAGES RSA_CRT-%0d", u_mexp.u_priv.size_bits_q);
+      for (int k = 0; k < NumStages; k++) $write(" %s %0d", StageName[k], stage_cycles[k]);
+      $write("\n");
     end
   end
 
