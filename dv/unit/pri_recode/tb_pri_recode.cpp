@@ -42,7 +42,7 @@ constexpr unsigned kStEntropy = 0x44;
 constexpr unsigned kStAborted = 0x45;
 
 // Packed field positions (first struct member is the most significant)
-constexpr unsigned kReqBits = 77;  // valid, write, addr[10:0], wdata[63:0]
+constexpr unsigned kReqBits = 78;  // valid, write, addr[10:0], wdata[63:0], wparity
 constexpr unsigned kRspBits = 67;  // rvalid, rdata[63:0], parity_error, secret
 
 // Watchdog bounds in cycles
@@ -109,8 +109,8 @@ struct Request {
 template <typename Wide>
 Request lane_request(const Wide& port, unsigned lane) {
   unsigned base = lane * kReqBits;
-  return {get_field(port, base + 76, 1) != 0, get_field(port, base + 75, 1) != 0,
-          unsigned(get_field(port, base + 64, 11)), get_field(port, base, 64)};
+  return {get_field(port, base + 77, 1) != 0, get_field(port, base + 76, 1) != 0,
+          unsigned(get_field(port, base + 65, 11)), get_field(port, base + 1, 64)};
 }
 
 template <typename Wide>
