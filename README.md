@@ -248,11 +248,15 @@ Each line gives the issue and its reason.
   above the 2,700 s size. Moving `corpus_1` and parts of the point
   sequencer and compute benches to their long targets was proposed and not
   made.
-- Coverage (`make coverage`, in the known failures): lines 96.7% and
-  branches 98.7% over the design, but `pri_ecc_curves`, `pri_mul_tile`,
-  `pri_mul64` and `pri_mont_column` are below 90%, and 15 cover points of
-  the test plan are not reached by the CI tests (11 have their tests
-  outside the CI share, 3 have failing tests, 1 is planned).
+- Coverage (`make coverage`, in the known failures): the test-plan case
+  of the P-256 targets is missed because `perf_ecdsa256` fails, and 14
+  cases whose tests lie outside the CI share are listed under
+  `test-top-long` or `test-top-extended`. The four modules that were below
+  90% (`pri_ecc_curves`, `pri_mul_tile`, `pri_mul64`, `pri_mont_column`)
+  now reach every counted point in their own testbenches
+  (`dv/coverage/README.rst`). The line and branch figures of the final
+  commit, with its new array front end, were not measured before the CI
+  run.
 - Formal (`make formal`): the ring proof is unbounded (k-induction of
   length 3, `make formal-ring`) under the assumptions listed in
   `dv/formal/README.rst`, and its concurrent form runs in `make
