@@ -244,10 +244,10 @@ Each line gives the issue and its reason.
   the key store and the ring manager run only in `make mutants`. From the
   CPU seconds of `make test` targets measured on main c7c895e (`test-top`
   1,496, `mutants-ci` of every unit 3,507), `make test` of the final commit
-  is estimated at about 4,700 CPU seconds and `.ci/run` at about 3,200 s,
-  above the 2,700 s size. Moving `corpus_1` and parts of the point
-  sequencer and compute benches to their long targets was proposed and not
-  made.
+  is estimated at 5,000 to 5,400 CPU seconds and `.ci/run` at 3,300 to
+  3,500 s, above the 2,700 s size. Moving `corpus_1`, `ecc_retry` and parts
+  of the point sequencer and compute benches to their long targets was
+  proposed and not made.
 - Coverage (`make coverage`, in the known failures): the test-plan case
   of the P-256 targets is missed because `perf_ecdsa256` fails, and 14
   cases whose tests lie outside the CI share are listed under
