@@ -597,12 +597,12 @@ RSA_CRT, 2,049..4,096      s_p > 16    p, then q, both on context 0
 DH                         any         one ladder on context 0
 =========================  ==========  =====================================
 
-Each ladder issues its next step once the done pulses of both halves of its
-step before have been seen, and every step reads its three sources from the
-ladder registers in operand memory, at addresses selected by the bit. Both
-halves of a pair start together and end in the same cycle, so the cycles of
-every step and its operand-memory traffic depend only on the size. The
-exponent words are read by pri_recode at fixed steps.
+The first step of each ladder reads its three sources from the entry
+registers in operand memory, and every later step is chained on the step
+before it as described below. Both halves of a pair start together and end
+in the same cycle, so the cycles of every step and its operand-memory
+traffic depend only on the size. The exponent words are read by pri_recode
+at fixed steps.
 
 With p and q side by side, the first step of the q ladder is offered
 exactly D = 8 (s_p - 8) cycles after the first step of the p ladder is
@@ -612,9 +612,9 @@ of either ladder follows its own step before, so the step boundaries of the
 two contexts fall apart and the lanes of a half are less often idle at both
 boundaries at once. Both ladders run the same number of steps.
 
-Chained ladder steps (Primrose-PKA Architecture, section 5, Dependent
-products) are specified as follows and are not built in this release. Step
-k + 1 waits in its slot behind step k and takes its three sources from the
+The ladder steps are chained (Primrose-PKA Architecture, section 5,
+Dependent products). Step k + 1 is offered once the waiting places of its
+slots are empty, so it waits in its slot behind step k and takes its three sources from the
 result stores of step k. Only the first step reads its sources, the entry
 registers, from operand memory. Step k leaves its new R_(1-b) in the store of
 half 0 and its new R_b in the store of half 1. Each chained source of step
@@ -656,8 +656,9 @@ column was measured by the compute bench on one job before the changes of
 this section, with the stage boundaries taken from the private-key
 sequencer's program counter. The measured column is the stage report of
 ``make test-pri_compute-long COMPUTE_ONLY="RSA_CRT 2048"``, whose eight jobs
-of one size take the same count. The planned column is the budget of each stage with chained
-steps, which are not built.
+of one size take the same count, on the design before its ladder steps were
+chained. The planned column is the budget of each stage with chained
+steps.
 
 =====================================  =========  =========  =========  ========================
 Stage                                  Before     Measured   Planned    Change
@@ -683,14 +684,14 @@ RSA-2048 CRT compute cycles            240,219    224,061    190,322    budget 2
                                                                         220,000
 =====================================  =========  =========  =========  ========================
 
-``make test-top-perf_crt2048`` measures the same job at the top level at
-224,063 compute cycles and 224,457 cycles from doorbell to completion, so
-the target of 220,000 is missed by about 4,100 cycles. The ladder holds 87%
-of the job. Without chained steps each of its 1,089 steps waits for the done
-pulses of the step before, about 180 cycles at s_p = 16. The planned ladder
-is counted as 1,089 steps of one context plus D, at the step figure of 150
-cycles of Primrose-PKA Montgomery Array, section 10.6, and its step is
-measured by ``make test-pri_mont`` (PAIR steps on both contexts).
+With the ladder steps chained, the stage report of the same run gives
+178,698 cycles for the ladder (164.1 a step) and 20,616 for
+verify-after-sign, 205,849 in all, on the array before the last change of
+its half engine. On the release design ``make test-top-perf_crt2048``
+measures 202,779 compute cycles and 203,174 cycles from doorbell to
+completion, within the target of 220,000 and the budget of 207,000. The
+ladder step stays above the planned 150 cycles because of the array's
+product latency (Primrose-PKA Montgomery Array, section 9).
 
 The compute cycle count of RSA_CRT and DH depends only on the opcode and
 size_bits (section 14).
@@ -1415,28 +1416,23 @@ t2, s, U, z2, x3 and z3 in that order. The double-scalar loop is unchanged.
 A curve job takes one cycle more than before, because the entry address of
 its program is registered before the first fetch.
 
-The compute cycles measured on P-256 and Curve25519 are listed below, with
-the make target that measured each. The pri_ecc testbench answers the
-inversion service with a model of its own, so its figures are those of the
-point sequencer alone and differ from those of the top level.
+The compute cycles measured at the top level on P-256 and Curve25519 are
+listed below, with the make target that measured each.
 
 =============================  =======  ========================================
 Operation                      Cycles   Target
 =============================  =======  ========================================
-ECDSA_SIGN                     124,122  ``make test-top-perf_ecdsa256``
-ECDSA_VERIFY, WIDTH 4          118,549  ``make test-top-perf_ecdsa256``
-ECDH                           123,252  ``make test-top-ecc_edge_scalars_p256``
-ECDSA_SIGN                     116,948  ``make test-pri_ecc``
-ECDH                           116,586  ``make test-pri_ecc``
-X25519                         72,017   ``make test-pri_ecc``
+ECDSA_SIGN                     109,307  ``make test-top-perf_ecdsa256``
+ECDSA_VERIFY, WIDTH 4          104,183  ``make test-top-perf_ecdsa256``
+X25519                         71,078   ``make test-top-perf_x25519``
 =============================  =======  ========================================
 
 ECDSA_SIGN misses the requirement of 90,000 cycles and the budget of 80,000.
 The co-Z bit holds the miss, because without chained sources each of its
 products waits for the done pulse of its sources and the in-order issue
-waits with it. ECDSA_VERIFY at width 4 misses the requirement of 110,000
-cycles, held by the double-scalar loop, which has not changed. X25519
-misses its budget of 45,000 cycles for the same reason as ECDSA_SIGN.
+waits with it. ECDSA_VERIFY at width 4 meets the requirement of 110,000
+cycles. X25519 misses its budget of 45,000 cycles for the same reason as
+ECDSA_SIGN.
 
 10 Key slots
 ============
