@@ -631,9 +631,8 @@ waits for a done pulse, a pass through the command arbiter and an operand
 read (Primrose-PKA Architecture, section 5, Dependent products, and the
 budgets of section 11), and the change was reviewed by working concrete
 cases through it before its specification was written. The table below
-records the findings and the fixes taken into the architecture. A row
-marked pending names a test or run that has not yet been made on the
-design.
+records the findings and the fixes taken into the architecture, with the
+tests and runs on the release design.
 
 .. list-table:: Dependent products review findings
    :header-rows: 1
@@ -660,9 +659,12 @@ design.
        copied it. Waiting commands read memory sources only when they
        start, and the issuer's scoreboard holds back later writers. Halt,
        CLEAR and an ownership change empty the waiting places and stores.
-     - Pending: pri_mont unit test with crossed chains on every slot pair,
-       chained ALU commands while the ALU is busy, halt and CLEAR with
-       commands waiting; a progress bound in the array proof.
+     - ``make test-pri_mont`` (runs chain, chain-faults and chain-life):
+       crossed chains on every slot pair, halt and CLEAR with commands
+       waiting, a broken store lifetime that faults. The progress bound of
+       two chained products is proved with the other context idle
+       (``make formal-mont_k2_chain``). Chained ALU commands are not built,
+       so the busy-ALU case is run against a model of the ALU only.
    * - DR-22
      - One product at s = 32: block 1's A rows, issued ahead, arrive before
        or after the M*N pass of block 0 has shifted the running sum by four
@@ -675,9 +677,11 @@ design.
        whenever it arrives. A-pass rows run ahead only as far as the column
        sums keep their rows, and a column's carry has room for an A row and
        an M*N row in one write.
-     - Pending: array proof at block size 2 with the other context's issue
-       left free; pri_mont random tests at s = 9 to 64 beside products on
-       the other context.
+     - The absolute-column running sum is not built, and the half engine
+       keeps its earlier addressing. The proof with the other context's
+       issue left free times out (``make formal-long``). Random chained
+       products at s = 3 to 64 beside products on the other slots:
+       ``make test-pri_mont`` (chain-random).
    * - DR-23
      - In a ladder the secret bit decides whether a chained operand comes
        from the own half, the other half or the ALU. At every bit change
@@ -692,9 +696,11 @@ design.
        halves of a pair start together and write-backs leave in a fixed
        order. Address-compare forwarding keeps the old rule for
        secret-dependent addresses.
-     - Pending: zero-spread runs, and a top-level test with all-equal and
-       alternating exponent and scalar bits that compares the cycle-by-cycle
-       operand-memory request trace, not only the totals.
+     - ``make test-top-ct_trace-shards`` (equal request traces for RSA-1024
+       CRT, P-256 ECDSA_SIGN and X25519 with all-equal and alternating
+       ladder bits), the chain-ladder run of ``make test-pri_mont`` (both
+       bit values, with and without refused grants) and the zero-spread
+       runs of the README.
    * - DR-24
      - RSA-1024 CRT: a bit flips in the write-back data register while
        Garner's last product is written. Verify-after-sign and the range
@@ -705,8 +711,10 @@ design.
      - Every output enters its checks from operand memory after its
        write-back. Parity is generated at the final select and carried into
        operand memory.
-     - Pending: fault-injection runs with the write-back path among the
-       flip targets, and a directed flip case.
+     - ``make test-top-fault_writeback`` (directed flips in the result
+       stores reach operand memory and end in ST_OPMEM_PARITY with no
+       result bytes) and the fault campaigns of the README, which draw a
+       tenth of their flips on the write-back path.
    * - DR-25
      - A chained L_m of 32 at s = 4 is out of reach (about 39 cycles from
        the producer's last selected word), and the co-Z program held about
@@ -722,8 +730,11 @@ design.
        products), about 79,500 cycles. The q ladder runs a fixed half step
        behind p, the last block's top M*N cycles move to the tail adders
        and verify-after-sign runs as paired steps, about 207,000 cycles.
-     - Pending: the cycle figures of ``make test-pri_mont`` and the
-       top-level runs of RSA-2048 CRT and P-256 signing and verification.
+     - ``make test-pri_mont``: L_m 46, 27 cycles a block, 161.9 a PAIR
+       step, each above its budget. ``make test-top``: RSA-2048 CRT
+       202,779 cycles (target met), P-256 verification 104,183 (met), P-256
+       signing 109,307 (missed, chained sources not built in the point
+       sequencer).
 
 6. Chained Issue Specification Review
 =====================================

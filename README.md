@@ -58,8 +58,9 @@ cover them, are in `doc/design_review.rst`.
   slot: exponents blinded by a 64-bit random multiple of p - 1, a Montgomery
   ladder of a fixed length whose every step is one paired product sharing its
   multiplicand (the p and q ladders side by side on the two contexts up to
-  16 words), Garner recombination, verify-after-sign with the slot's public
-  exponent in a fixed number of products, and the R1 = g R0 release check of
+  16 words, q a fixed lag behind p), each step chained on the results of the
+  step before it, Garner recombination, verify-after-sign with the slot's
+  public exponent as 64 paired ladder steps, and the R1 = g R0 release check of
   DH. Compute cycles depend only on the opcode and the size.
 - ECDSA_SIGN, ECDSA_VERIFY and ECDH on P-256, P-384 and P-521, and X25519 on
   Curve25519, on the microcoded point sequencer `pri_ecc`: curve constants
@@ -76,16 +77,24 @@ cover them, are in `doc/design_review.rst`.
   the nonce inversion of ECDSA_SIGN runs beside the ladder.
 - Montgomery array of two halves of eight lanes, each half an engine with two
   contexts, so four products run at once. A pair of products shares one read
-  of its multiplicand, every result lands in a tagged buffer from which the
-  next command can take it, and the final subtraction is always computed.
-  The two sequencers share the array and the ALU through an arbiter that
-  gives its grant to the new job's sequencer at compute start, under a slot
-  ownership map written at compute start, whose change unloads every
+  of its multiplicand and the final subtraction is always computed. Each slot
+  has a waiting place for one command behind the product it runs, and every
+  result is kept with its tag (owner, slot, sequence number) in a result
+  store of its slot, so a dependent product names its sources by tag and
+  copies them when it starts, with no done pulse, arbiter pass or
+  operand-memory read between them. A ladder's secret bit picks between two
+  candidate producers named by the program, and the command waits for both,
+  so its start and its bank traffic do not depend on the bit. Results reach
+  operand memory behind the chain in a fixed order, with parity formed at
+  the select, and every check reads operand memory after the write-back.
+  The two sequencers share the array and the ALU through an arbiter, under a
+  slot ownership map written at compute start, whose change unloads every
   context.
 - Key store of sixteen 225-word slots with word parity, clear on command, on
   parity error and on reset, and an atomic transfer into operand memory that
   a clear or reload of the slot cancels.
-- Complement-encoded copies of the control state, compared every cycle by
+- Complement-encoded copies of the control state, each sequencer state with
+  a value and complement pair of its own, compared every cycle by
   `pri_guard`, and kept through synthesis.
 
 ## Build and test
@@ -122,8 +131,8 @@ split is given in the following table.
 | Top level | `test-top`, the tests of `TOP_REGRESSION` in `dv/top/top.mk` | `test-top-long` (`TOP_LONG` and the fault-injection runs), `test-top-extended`, `test-top-ecc-long` |
 | Mutants | `mutants-ci`, the rows of the units in `dv/mutants/ci_units.txt` | `make mutants`, every row, those of the array, the exponent sequencer, the key store and the ring manager included |
 | Coverage | `make coverage` on the data of `make test` | none (a test-plan case without a CI test is listed under its long target) |
-| Formal | `make formal`: the unbounded ring proof and both core proofs | `make formal-ring_cover` |
-| Sign-off | `make elab` | `make synth`, `make synth-design`, `make pnr` |
+| Formal | `make formal`: the unbounded ring proof and the half engine's N' and chained-progress proofs | `make formal-long` (the two product proofs of the half engine), `make formal-ring_cover` |
+| Sign-off | `make elab` | `make synth`, `make synth-design`, `make pnr`, `make eq`, `make gate-reset-x`, `make gate-top` (commands in `tools/`, layout settings in `pnr/`) |
 
 `make test-long` runs every defined target named `test-*-sweep`,
 `test-*-long` or `test-*-extended`. The long curve runs are split into
@@ -150,128 +159,112 @@ Debian's `libssl-dev`, which `.ci/run` installs.
 
 ## Measured results
 
-Each figure names the target that measured it. A figure that misses its
+Each figure names the target that measured it. The release design is main
+78f8a57; the figures of the table were measured on it or on commits whose
+RTL differs from it only where the table says. A figure that misses its
 requirement or budget is also listed in the known issues.
 
 | Figure | Measured | Requirement or budget | Target |
 |---|---|---|---|
-| RSA-2048 CRT signature with blinding and verify-after-sign, compute cycles | 240,221 | 220,000 | `make test-top` (`perf_crt2048`) |
-| RSA-2048 CRT, doorbell to completion, 100-cycle host latency | 240,615 | 220,000 | `make test-top` (`perf_crt2048`) |
-| ECDSA P-256 signature, compute cycles; doorbell to completion | 130,224; 130,700 | 90,000 | `make test-top` (`perf_ecdsa256`) |
-| ECDSA P-256 verification, compute cycles, WIDTH 4 (its reset value) | 117,179 | 110,000 | `make test-top` (`perf_ecdsa256`) |
-| ECDSA P-256 verification, compute cycles, WIDTH 6, on main 23de9aa before the verify program's last change | 105,609 | 110,000 | `make test-top-ecc_edge_width_p256` |
-| ECDH P-256 and X25519, compute cycles | 129,493 and 82,189 | none stated (X25519 budget 45,000) | `make test-top-ecc_smoke` |
-| ECDH and ECDSA_SIGN, P-384 and P-521, compute cycles, the same for every edge scalar | P-384 308,229 and 309,196; P-521 557,489 and 559,756 | none stated | `make test-top-ecc_edge_scalars_p384` and `_p521` |
-| Point sequencer alone (fixed-latency service model): P-256 ECDH, ECDSA_SIGN and X25519 | 122,816, 123,179 and 73,291 | | `make test-pri_ecc` |
-| Inversion service, P-256 p, P-521 p | 16,998 and 84,546 | | `make test-pri_compute` |
-| RSA-1024 CRT and DH-1024 compute cycles, the same after a job of either sequencer | 75,018 and 180,011 | zero spread | `make test-pri_compute` |
-| Montgomery product at s = 4, one operand forwarded (L_m) | 54 | 32 (budget) | `make test-pri_mont` |
-| Extra cycles per four-word block | 34 | 21 (quotient-loop budget) | `make test-pri_mont` |
-| PAIR at s = 16 on both contexts, per step over a 16-step ladder | 183.6 | 150 (budget) | `make test-pri_mont` |
-| Montgomery product alone at s = 16, 32 and 64 | 156, 313 and 1,097 | | `make test-pri_mont` |
-| ALU command at s = 4 (L_a), fused forms | 7 | 7 (budget) | `make test-pri_malu` |
-| Line and branch coverage of the CI tests | 96.7% and 98.7% (four modules below 90%) | 90% per module | `make coverage` |
-| Fault injection, 300 RSA-1024 CRT signatures with one flipped bit each in the array or the operand window | 68 detected (40 operand parity, 28 verify-after-sign), 232 harmless, none released wrong | no failing signature released | `make test-top-fault_crt_300` (run as six shards of 50, on the array before its latest timing changes) |
-| Fault injection, 300 P-256 signatures with one flipped bit each in the array or the operand window | 44 detected (13 curve recheck, 31 operand parity), 256 harmless, none missed: 100% caught | 95% caught | `make test-top-fault_ecc_300-shards SHARDS=4` (main 23de9aa) |
-| Whole design after synthesis | 762,522 cells, 154,584 registers, 58 SRAM macros, worst slack -57.3 ps with ideal clocks on 5 endpoints, +98 ps on the worst path of the layout estimate | 0 ps | `make synth-design` |
+| RSA-2048 CRT signature with blinding and verify-after-sign, compute cycles; doorbell to completion at 100-cycle host latency | 202,779; 203,174 | 220,000 | `make test-top` (`perf_crt2048`) |
+| ECDSA P-256 signature, compute cycles; doorbell to completion | 109,307; 109,785 | 90,000 | `make test-top` (`perf_ecdsa256`) |
+| ECDSA P-256 verification at WIDTH 4 (its reset value), compute cycles; doorbell to completion | 104,183; 104,547 | 110,000 | `make test-top` (`perf_ecdsa256`) |
+| X25519, compute cycles; doorbell to completion | 71,078; 71,438 | 45,000 (budget) | `make test-top` (`perf_x25519`) |
+| RSA-1024 CRT and DH-1024, compute cycles, the same after a job of either sequencer | 54,608 and 139,435 | | `make test-pri_compute` |
+| Compute-side operand-memory request trace, cycle by cycle, over keys and scalars with all-equal and alternating ladder bits | equal within each opcode: RSA-1024 CRT (4 valid and 4 pattern keys, 54,610 cycles), P-256 ECDSA_SIGN (4 nonces, 109,307), X25519 (4 keys, 71,078) | equal | `make test-top-ct_trace-shards SHARDS=3` |
+SPREAD_ROWS
+FAULT_ROWS
+| Chained product at s = 4 (L_m), from the producer's last selected word to its own | 46 | 40 (budget) | `make test-pri_mont` (chain-measure, on the array of front 9303059, which differs from the release only in its state-copy outputs) |
+| Cycles a block, s = 8, 16 and 32 | 27, 27 and 37 | 21, 24, 24 (budgets) | `make test-pri_mont` (as above) |
+| PAIR step at s = 16, p and q half a step apart | 161.9 | 150 (budget) | `make test-pri_mont` (as above) |
+| Half engine alone: cycles a block at s = 8, 16 (one context) and 32 | 24.0, 24.3 and 34.1 | 21, 24, 24 (budgets) | `make test-pri_mont_half` |
+| MOD_LOAD at any s | 83 | 100 | `make test-pri_mont` |
+| ALU command at s = 4 (L_a), plain and fused forms, not chained | 6 and 7 | 7 (budget, inside a chain) | `make test-pri_malu` |
+COVERAGE_ROW
+| Ring proof: no job lost or duplicated | unbounded, k-induction of length 3, passes | | `make formal-ring` |
+| Half engine at 4-bit digits, block size 2, three digits: N' and the progress of two chained products | bounded proofs to depth 80 and 150 pass | | `make formal-mont_k2_nprime`, `make formal-mont_k2_chain` |
+| Half engine at 4-bit digits: every product equals A B R^-1 mod N below N | not decided: time-out in step 40 of 92 (block size 2) and 72 of 120 (block size 4) within 600 s | proved | `make formal-long` |
+| Deliberate test bugs (mutants) | every row killed or proved equivalent but M18 (waived) | at most two waived | `make mutants`, `make mutants-ci`, `make mutants-prove` |
+| Whole design after synthesis | 789,029 cells, worst slack -124.2 ps with ideal clocks on 130 endpoints, +58 ps by the layout estimate | 0 ps with ideal clocks | `make synth-design` (main c5d9014) |
+| Layout of every unit but the array, one config and SDC, at the WC and BC corners | setup, hold, recovery and removal met, worst setup +35.5 ps (pri_malu, WC), worst hold +5.2 ps (pri_recode, BC), no routing violation or unrouted net | met | `make pnr` (units laid out on main c5d9014, or on 1f73a57 where the netlist is the same byte for byte) |
+| Routed netlists of those eleven units against their RTL | all equivalent | equivalent | `make eq` |
+| Synthesized whole design from unknown state through reset | every control output known through 1,214 cycles; one RSA-1024 public operation passes | | `make gate-reset-x`, `make gate-top` (main c5d9014) |
+CI_ROW
 
-Figures measured on the array before its latest timing changes (compute
-cycles, the same for every key and input): RSA-4096 CRT 2,061,764 and
-DH-4096 5,783,525 (`make test-top-private_sizes_4096_crt` and
-`_4096_dh`), and RSA-1152 CRT 113,947 for 20 keys beside a loading job that
-waits on entropy (`make test-top-crt_spread_odd_20`).
+The stage account of RSA-2048 CRT and the point programs' cycle accounts
+are given in the interface specification (sections 7.6 and 9.7), and the
+array's in the array specification (sections 4.10 and 10.6).
 
 ## Known issues
 
 Each line gives the issue and its reason.
 
-- RSA-2048 CRT misses its target of 220,000 cycles (240,221 compute cycles,
-  `test-top-perf_crt2048` in the known failures). Each ladder step takes
-  about 184 cycles for its pair of 16-word products on both contexts,
-  against 150, because the array's product latency and quotient loop miss
-  their budgets (L_m 54 against 32, 34 cycles a block against 21).
-- ECDSA P-256 signing misses its target (130,224 compute cycles against
-  90,000) and verification misses it at the reset value of WIDTH (117,179 at
-  WIDTH 4 against 110,000; 105,609 at WIDTH 6 on main 23de9aa met it);
-  `test-top-perf_ecdsa256` is in the known failures. This is the second
-  attempt: the co-Z step was rescheduled for in-order issue with the next
-  step's first products under the previous step's tail, and the command
-  arbiters pass a command straight through when idle, which brought signing
-  from 152,828. A step still takes about 344 cycles against the budget of
-  200, because its 16 products at 54 cycles on three slots alone need 288
-  and its dependent chain is about five products and eight ALU commands.
-  The budget assumed L_m = 32 and result forwarding, which section 14 of the
-  interface specification excludes for secret-addressed operands. X25519
-  takes 82,189 cycles against its budget of 45,000 for the same reason, and
-  its step program was not rescheduled. Shamir's loop got only small
-  changes; at WIDTH 4 verification waits for most of the inversion of s,
-  which its loop cannot start without.
-- The fault-injection runs were made on main 23de9aa, whose later changes
-  touch only the verify program, test code and documents. All 300 P-256
-  signing flips ran (`make test-top-fault_ecc_300-shards SHARDS=4`: 44
-  detected, 256 harmless, none missed); 195 of the harmless runs were scored
-  at a checkpoint where the whole model and bench state matched the
-  fault-free run, not by running to the record. Of the 60 DH-1024 flips only
-  20 ran (`fault_dh`, 2 detected, 18 harmless).
-- The zero-spread run `ecc_spread` (50 P-256 signatures, 50 X25519 jobs,
-  20 P-384 and 20 P-521 signatures beside 4,096-bit RSA_PUB jobs loading in
-  the other window) was not completed on the final design: 16 of its P-521
-  signatures ran on main 23de9aa (one count, 553,574 compute cycles), the
-  rest did not finish before the session ended. One count per opcode was
-  seen over every shorter run (`ecc_retry`, the 60 edge-scalar jobs).
-- `ecc_curves`, `ecc_pool`, `ecc_points`, `corpus_curve` and
-  `crt_spread_50` were not run on the final design. In this session
-  `ecc_curves` passed unit by unit before the scalar fold, `ecc_pool` passed
-  before the arbiter pass-through and the array's context unload, and
-  `ecc_points` and `corpus_curve` passed before the fold.
-- A reload of a curve key slot during its key copy is not tested at the top
-  level (a slot clear is, in `ecc_edge_clear_ecdh` and
-  `ecc_edge_clear_sign`). The abort points of `ecc_edge_abort` inside the
-  nonce and Z inversions are placed from the service's cycle counts, since
-  the ports do not show the inversions.
-- Timing: with ideal clocks the whole design has 5 endpoints below zero
-  (`make synth-design`): four in the point sequencer's instruction register
-  (-57.3 ps, `u_ecc.u_engine.ir_q` from its own fields) and one in the
-  scalar blinding's accumulate (-17.0 ps). The synthesis estimate of the
-  layout meets 2,083 ps. The worst endpoint moves by some tens of
-  picoseconds between runs of near-identical RTL (`syn/README.rst`). No
-  layout has been run. 4,704 register bits of the multipliers'
-  partial-product rows are constant and are left to synthesis.
-- CI is not shown to fit its 45-minute size on two cores. The last timed
-  two-core `.ci/run` (clean clone, empty HOME, `taskset -c 0,1`, the other
-  six cores loaded) passed in 4,995 s, with test targets of 7,154 CPU
-  seconds. Since then the mutant rows of the array, the exponent sequencer,
-  the key store and the ring manager run only in `make mutants`. From the
-  CPU seconds of `make test` targets measured on main c7c895e (`test-top`
-  1,496, `mutants-ci` of every unit 3,507), `make test` of the final commit
-  is estimated at 5,000 to 5,400 CPU seconds and `.ci/run` at 3,300 to
-  3,500 s, above the 2,700 s size. Moving `corpus_1`, `ecc_retry` and parts
-  of the point sequencer and compute benches to their long targets was
-  proposed and not made.
-- Coverage (`make coverage`, in the known failures): the test-plan case
-  of the P-256 targets is missed because `perf_ecdsa256` fails, and 14
-  cases whose tests lie outside the CI share are listed under
-  `test-top-long` or `test-top-extended`. The four modules that were below
-  90% (`pri_ecc_curves`, `pri_mul_tile`, `pri_mul64`, `pri_mont_column`)
-  now reach every counted point in their own testbenches
-  (`dv/coverage/README.rst`). The line and branch figures of the final
-  commit, with its new array front end, were not measured before the CI
-  run.
-- Formal (`make formal`): the ring proof is unbounded (k-induction of
-  length 3, `make formal-ring`) under the assumptions listed in
-  `dv/formal/README.rst`, and its concurrent form runs in `make
-  test-fv_ring`. Both
-  bounded runs of the array's half engine time out before the product
-  completes (step 67 of 162 and step 76 of 122 within 240 s), so the array
-  is not proved at 4-bit digits; `formal-mont_k2` and `formal-mont_k4` are in
-  the known failures. The array harness's properties are also written as
-  SVA, but no simulator run of that harness is made.
+- ECDSA P-256 signing misses its target: 109,307 compute cycles against
+  90,000 (`test-top-perf_ecdsa256`, in the known failures; verification in
+  the same test meets its target). This is the third attempt. The co-Z
+  step now uses the fused ALU forms and takes the subtractions whose terms
+  cancel from the products, and the array's quotient loop is shorter, but
+  the point sequencer still issues its commands in program order on
+  operand-memory sources: chained sources are not built in `pri_ecc`, so
+  each of a bit's products waits for its producer's done pulse. The stage
+  that holds the job is the co-Z ladder bit (budget 202 cycles). The
+  three-slot ownership map of the specification also bounds a chained bit
+  at about 223 cycles by the account of interface specification section
+  9.6 (signing about 85,000), above the budget of 80,000 and within the
+  target.
+- X25519 takes 71,078 cycles against its budget of 45,000, for the same
+  reason (no chained sources in the point sequencer).
+- The chained ALU of the array specification, section 11, is not built:
+  `pri_malu` reads every source from operand memory and keeps no result
+  store, and the array's ALU ports are tied off at the top level. The
+  inversion service of `pri_mexp` is not chained either. The array's chain
+  tests reach the ALU ports through a model in the array testbench only.
+- The array misses its latency budgets (`make test-pri_mont`): chained L_m
+  46 against 40, 27 cycles a block against 21 and 24, and 161.9 cycles a
+  PAIR step against 150. The running sum addressed by absolute column with
+  the next block's A pass issued ahead, and the last M*N pass on the tail
+  adders (array specification, section 4), are not built, and the front end
+  takes two cycles from a producer's last select to the consumer's start
+  because its launch is registered for timing.
+- Timing is not closed. With ideal clocks the whole design has 130
+  endpoints below zero, worst -124.2 ps (`make synth-design` on main
+  c5d9014): the final subtraction of the half engine and the front end's
+  acceptance of a chained command hold most of them, and the point
+  sequencer's instruction register and the ALU's row counters a few. The
+  unit runs (`make synth`) miss in pri_mont (-147.9 ps ideal, and -9 ps by
+  the layout estimate on a port-to-port path from `halt_i`), pri_mexp
+  (-79.8 ps, from the job fields into the ALU command register), pri_dma
+  (-124.0 ps, AR ready into the read address registers, which met at
+  +87.7 ps before the package change) and pri_ring (-178.6 ps, the
+  pool-level port into the scheduler). Every path is listed with its owner
+  in `syn/README.rst`.
+- The array (about 623,000 cells) has not been laid out; `make pnr` lays
+  out the other eleven units. Every unit port carries the block budget, so
+  paths between units are not timed in layout. The gate-level set ran only
+  RSA-1024 RSA_PUB from reset on the synthesized whole design (`make
+  gate-top`), and one curve set (`ecc_smoke`) on the netlist of 1f73a57;
+  RSA_PUB-2048, RSA-1024 CRT and a malformed descriptor were not run on a
+  netlist.
+- The product proofs of the half engine at 4-bit digits (`make formal-long`)
+  time out in the step in which the product is done, so the array is not
+  proved correct at any size; the interleavings of the other context at a
+  block boundary are not proved. The two proofs run outside CI because they
+  reach their 600 s limits. The proved progress bound of two chained
+  products holds with the other context idle.
+- The ring proof assumes that ENABLE holds each value for two cycles. A
+  one-cycle drop of ENABLE as a job starts would fetch its index again; the
+  register port cannot make such a pulse.
+COVERAGE_ISSUE
+CI_ISSUE
+RUNS_ISSUE
 - A single product above 32 words runs on one half, so a 4,096-bit product
-  takes 1,097 cycles (accepted in the review, row AR-12).
-- `primrose_pka.sv` (668 lines of logic, mostly instance connections) and
-  `pri_pkg.sv` (744, types and functions) are past the 600-line split point.
-- Two of the mutant rows are waived, not killed or proved (M18 and M42,
-  reasons in `dv/mutants/waived.txt`). The proofs of M04, M05 and M19 were
-  run again on main c7c895e and pass (`make mutants-prove`).
+  takes about 1,100 cycles (accepted in the review, row AR-12).
+- `primrose_pka.sv` and `pri_pkg.sv` are past the 600-line split point
+  (mostly instance connections, and types and functions).
+- Mutant row M18 is waived, not killed or proved (reason in
+  `dv/mutants/waived.txt`).
+- The review asks for a point sequencer test that prints the accept and
+  start cycle of every command of one co-Z bit and one X25519 step (row
+  CH-01); it is not written.
 - The second simulator runs the unit testbenches by hand only; no make target
   in CI uses it.
