@@ -975,3 +975,14 @@ run that covers each.
        accounts from it.
      - pri_malu unit test of back-to-back chained commands at s = 4 and
        s = 9 that checks the start cycles.
+
+On the release design, rows CH-03, CH-05, CH-06 and CH-10 are covered by the
+runs chain, chain-alu, chain-faults and load-beside of ``make
+test-pri_mont``, with the ALU side of CH-05 and CH-06 driven by a model of
+pri_malu in the testbench. CH-04 is covered by its all-ones group, and
+CH-13 by its PAIR-step figure and the stage report of ``make
+test-pri_compute-long``. CH-02 and CH-11 are covered by ``perf_ecdsa256``
+in ``make test-top``, and CH-14 by the field tables of the specification,
+from which that testbench's packing was written. The tests named for CH-07,
+CH-08, CH-12 and CH-15 are not written, because the chained ALU is not
+built, and those of CH-01 and CH-09 are not written either.

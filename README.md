@@ -172,11 +172,15 @@ requirement or budget is also listed in the known issues.
 | X25519, compute cycles; doorbell to completion | 71,078; 71,438 | 45,000 (budget) | `make test-top` (`perf_x25519`) |
 | RSA-1024 CRT and DH-1024, compute cycles, the same after a job of either sequencer | 54,608 and 139,435 | | `make test-pri_compute` |
 | Compute-side operand-memory request trace, cycle by cycle, over keys and scalars with all-equal and alternating ladder bits | equal within each opcode: RSA-1024 CRT (4 valid and 4 pattern keys, 54,610 cycles), P-256 ECDSA_SIGN (4 nonces, 109,307), X25519 (4 keys, 71,078) | equal | `make test-top-ct_trace-shards SHARDS=3` |
+| Zero spread, 50 RSA-1024 CRT jobs with random keys and inputs | one compute cycle count, 54,610 | zero spread | `make test-top-crt_spread_50-shards` |
 SPREAD_ROWS
+| Fault injection, 300 RSA-1024 CRT signatures with one flipped bit each in the array pipeline, its write-back path or the operand window | 70 detected (45 operand parity, 24 verify-after-sign, 1 slot ownership), 230 harmless, none released wrong; 40 flips on the write-back path | no failing signature released | `make test-top-fault_crt_300-shards` |
+| Fault injection, 300 P-256 signatures, flips drawn the same way | 47 detected (31 operand parity, 16 curve recheck), 253 harmless, none missed: 100% caught; 40 flips on the write-back path | 95% caught | `make test-top-fault_ecc_300-shards` |
+| Directed flips in the result stores of the last products of RSA-1024 CRT | 8 of 8 reach operand memory flipped and end in ST_OPMEM_PARITY with no result bytes | caught | `make test-top-fault_writeback` |
 FAULT_ROWS
-| Chained product at s = 4 (L_m), from the producer's last selected word to its own | 46 | 40 (budget) | `make test-pri_mont` (chain-measure, on the array of front 9303059, which differs from the release only in its state-copy outputs) |
-| Cycles a block, s = 8, 16 and 32 | 27, 27 and 37 | 21, 24, 24 (budgets) | `make test-pri_mont` (as above) |
-| PAIR step at s = 16, p and q half a step apart | 161.9 | 150 (budget) | `make test-pri_mont` (as above) |
+| Chained product at s = 4 (L_m), from the producer's last selected word to its own | 46 | 40 (budget) | `make test-pri_mont` (chain-measure) |
+| Cycles a block, s = 8, 16 and 32 | 27, 27 and 37 | 21, 24, 24 (budgets) | `make test-pri_mont` (chain-measure) |
+| PAIR step at s = 16, p and q half a step apart | 161.9 | 150 (budget) | `make test-pri_mont` (chain-measure) |
 | Half engine alone: cycles a block at s = 8, 16 (one context) and 32 | 24.0, 24.3 and 34.1 | 21, 24, 24 (budgets) | `make test-pri_mont_half` |
 | MOD_LOAD at any s | 83 | 100 | `make test-pri_mont` |
 | ALU command at s = 4 (L_a), plain and fused forms, not chained | 6 and 7 | 7 (budget, inside a chain) | `make test-pri_malu` |
