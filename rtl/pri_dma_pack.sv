@@ -63,15 +63,16 @@ module pri_dma_pack
   for (genvar lane = 0; lane < NumBanks; lane++) begin : gen_lane
     logic [1:0] first;
 
-    assign first                   = 2'(lane) - base_q[1:0];
-    assign lane_index[lane]        = {lane_count_q[lane], 2'b00} + 8'(first);
-    assign lane_active[lane]       = scanning_q && (lane_index[lane] < {1'b0, words_q});
-    assign lane_granted[lane]      = lane_active[lane] && opmem_gnt_i[lane];
+    assign first                     = 2'(lane) - base_q[1:0];
+    assign lane_index[lane]          = {lane_count_q[lane], 2'b00} + 8'(first);
+    assign lane_active[lane]         = scanning_q && (lane_index[lane] < {1'b0, words_q});
+    assign lane_granted[lane]        = lane_active[lane] && opmem_gnt_i[lane];
 
-    assign opmem_req_o[lane].valid = lane_active[lane];
-    assign opmem_req_o[lane].write = 1'b0;
-    assign opmem_req_o[lane].addr  = base_q + OpmemAddrW'(lane_index[lane]);
-    assign opmem_req_o[lane].wdata = '0;
+    assign opmem_req_o[lane].valid   = lane_active[lane];
+    assign opmem_req_o[lane].write   = 1'b0;
+    assign opmem_req_o[lane].addr    = base_q + OpmemAddrW'(lane_index[lane]);
+    assign opmem_req_o[lane].wdata   = '0;
+    assign opmem_req_o[lane].wparity = 1'b0;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

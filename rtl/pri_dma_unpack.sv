@@ -315,12 +315,13 @@ module pri_dma_unpack
     );
 
     // Words of a cancelled window leave the queue without a write
-    assign discard                 = !empty[bank] && cancel_i[head[bank].addr[OpmemAddrW-1]];
-    assign opmem_req_o[bank].valid = !empty[bank] && !discard;
-    assign opmem_req_o[bank].write = 1'b1;
-    assign opmem_req_o[bank].addr  = head[bank].addr;
-    assign opmem_req_o[bank].wdata = head[bank].data;
-    assign pop[bank]               = discard || (opmem_req_o[bank].valid && opmem_gnt_i[bank]);
+    assign discard                   = !empty[bank] && cancel_i[head[bank].addr[OpmemAddrW-1]];
+    assign opmem_req_o[bank].valid   = !empty[bank] && !discard;
+    assign opmem_req_o[bank].write   = 1'b1;
+    assign opmem_req_o[bank].addr    = head[bank].addr;
+    assign opmem_req_o[bank].wdata   = head[bank].data;
+    assign opmem_req_o[bank].wparity = 1'b0;
+    assign pop[bank]                 = discard || (opmem_req_o[bank].valid && opmem_gnt_i[bank]);
 
     `PRI_ASSERT(bank_lane_match, opmem_req_o[bank].valid |-> head[bank].addr[1:0] == 2'(bank))
     `PRI_ASSERT(bank_push_room, push[bank] |-> !full[bank])

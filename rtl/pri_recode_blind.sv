@@ -179,10 +179,11 @@ module pri_recode_blind
   assign granted = (reading || writing) && opmem_gnt_i[addr_q[1:0]];
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
-    assign opmem_req_o[bank].valid = (reading || writing) && (addr_q[1:0] == 2'(bank));
-    assign opmem_req_o[bank].write = writing;
-    assign opmem_req_o[bank].addr  = addr_q;
-    assign opmem_req_o[bank].wdata = acc_q[WordW-1:0];
+    assign opmem_req_o[bank].valid   = (reading || writing) && (addr_q[1:0] == 2'(bank));
+    assign opmem_req_o[bank].write   = writing;
+    assign opmem_req_o[bank].addr    = addr_q;
+    assign opmem_req_o[bank].wdata   = acc_q[WordW-1:0];
+    assign opmem_req_o[bank].wparity = 1'b0;
   end
 
   // Response of the one read in flight, on the bank of its address

@@ -162,10 +162,11 @@ module pri_recode_scan
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_lane
     localparam int unsigned Lane = bank;
 
-    assign opmem_req_o[bank].valid = fetch_read && (fetch_lane == 2'(Lane));
-    assign opmem_req_o[bank].write = 1'b0;
-    assign opmem_req_o[bank].addr  = fetch_addr;
-    assign opmem_req_o[bank].wdata = '0;
+    assign opmem_req_o[bank].valid   = fetch_read && (fetch_lane == 2'(Lane));
+    assign opmem_req_o[bank].write   = 1'b0;
+    assign opmem_req_o[bank].addr    = fetch_addr;
+    assign opmem_req_o[bank].wdata   = '0;
+    assign opmem_req_o[bank].wparity = 1'b0;
   end
 
   // ===========================================================================
