@@ -159,10 +159,12 @@ Debian's `libssl-dev`, which `.ci/run` installs.
 
 ## Measured results
 
-Each figure names the target that measured it. The release design is main
-78f8a57; the figures of the table were measured on it or on commits whose
-RTL differs from it only where the table says. A figure that misses its
-requirement or budget is also listed in the known issues.
+Each figure names the target that measured it. The figures were measured
+on main c5d9014 and 8d4d374, whose RTL is that of the release except that
+four units (the DMA's pack and unpack, the recoding unit's blinding and
+scan) now drive the write-parity field of their operand-memory requests,
+which operand memory ignores for them. A figure that misses its requirement
+or budget is also listed in the known issues.
 
 | Figure | Measured | Requirement or budget | Target |
 |---|---|---|---|
@@ -173,18 +175,17 @@ requirement or budget is also listed in the known issues.
 | RSA-1024 CRT and DH-1024, compute cycles, the same after a job of either sequencer | 54,608 and 139,435 | | `make test-pri_compute` |
 | Compute-side operand-memory request trace, cycle by cycle, over keys and scalars with all-equal and alternating ladder bits | equal within each opcode: RSA-1024 CRT (4 valid and 4 pattern keys, 54,610 cycles), P-256 ECDSA_SIGN (4 nonces, 109,307), X25519 (4 keys, 71,078) | equal | `make test-top-ct_trace-shards SHARDS=3` |
 | Zero spread, 50 RSA-1024 CRT jobs with random keys and inputs | one compute cycle count, 54,610 | zero spread | `make test-top-crt_spread_50-shards` |
-SPREAD_ROWS
+| Zero spread on the curves, random keys and inputs, beside 4,096-bit RSA_PUB jobs loading in the other window | one count each: P-256 ECDSA_SIGN 109,307 (53 jobs), X25519 71,078 (50), P-384 ECDSA_SIGN 243,901 (20), P-521 ECDSA_SIGN 449,204 (20) | zero spread | `make test-top-ecc_spread-shards SHARDS=12` |
 | Fault injection, 300 RSA-1024 CRT signatures with one flipped bit each in the array pipeline, its write-back path or the operand window | 70 detected (45 operand parity, 24 verify-after-sign, 1 slot ownership), 230 harmless, none released wrong; 40 flips on the write-back path | no failing signature released | `make test-top-fault_crt_300-shards` |
 | Fault injection, 300 P-256 signatures, flips drawn the same way | 47 detected (31 operand parity, 16 curve recheck), 253 harmless, none missed: 100% caught; 40 flips on the write-back path | 95% caught | `make test-top-fault_ecc_300-shards` |
 | Directed flips in the result stores of the last products of RSA-1024 CRT | 8 of 8 reach operand memory flipped and end in ST_OPMEM_PARITY with no result bytes | caught | `make test-top-fault_writeback` |
-FAULT_ROWS
 | Chained product at s = 4 (L_m), from the producer's last selected word to its own | 46 | 40 (budget) | `make test-pri_mont` (chain-measure) |
 | Cycles a block, s = 8, 16 and 32 | 27, 27 and 37 | 21, 24, 24 (budgets) | `make test-pri_mont` (chain-measure) |
 | PAIR step at s = 16, p and q half a step apart | 161.9 | 150 (budget) | `make test-pri_mont` (chain-measure) |
 | Half engine alone: cycles a block at s = 8, 16 (one context) and 32 | 24.0, 24.3 and 34.1 | 21, 24, 24 (budgets) | `make test-pri_mont_half` |
 | MOD_LOAD at any s | 83 | 100 | `make test-pri_mont` |
 | ALU command at s = 4 (L_a), plain and fused forms, not chained | 6 and 7 | 7 (budget, inside a chain) | `make test-pri_malu` |
-COVERAGE_ROW
+| Line and branch coverage of the CI tests | 98.2% and 97.9%; pri_mont_front_read (88.2% and 81.6%) and pri_mont_quotient (branches 75.0%) below 90% | 90% per module | `make coverage` (timed CI run of main 8d4d374) |
 | Ring proof: no job lost or duplicated | unbounded, k-induction of length 3, passes | | `make formal-ring` |
 | Half engine at 4-bit digits, block size 2, three digits: N' and the progress of two chained products | bounded proofs to depth 80 and 150 pass | | `make formal-mont_k2_nprime`, `make formal-mont_k2_chain` |
 | Half engine at 4-bit digits: every product equals A B R^-1 mod N below N | not decided: time-out in step 40 of 92 (block size 2) and 72 of 120 (block size 4) within 600 s | proved | `make formal-long` |
@@ -193,7 +194,7 @@ COVERAGE_ROW
 | Layout of every unit but the array, one config and SDC, at the WC and BC corners | setup, hold, recovery and removal met, worst setup +35.5 ps (pri_malu, WC), worst hold +5.2 ps (pri_recode, BC), no routing violation or unrouted net | met | `make pnr` (units laid out on main c5d9014, or on 1f73a57 where the netlist is the same byte for byte) |
 | Routed netlists of those eleven units against their RTL | all equivalent | equivalent | `make eq` |
 | Synthesized whole design from unknown state through reset | every control output known through 1,214 cycles; one RSA-1024 public operation passes | | `make gate-reset-x`, `make gate-top` (main c5d9014) |
-CI_ROW
+| `.ci/run` on two cores (`taskset -c 0,1`, clean clone, empty HOME) | about 2,150 s: 2,022 s for the packages, lint and `make test` of main 8d4d374, and 128 s for coverage, formal and elab on the same clone | 2,700 s | `.ci/run` |
 
 The stage account of RSA-2048 CRT and the point programs' cycle accounts
 are given in the interface specification (sections 7.6 and 9.7), and the
@@ -258,9 +259,34 @@ Each line gives the issue and its reason.
 - The ring proof assumes that ENABLE holds each value for two cycles. A
   one-cycle drop of ENABLE as a job starts would fetch its index again; the
   register port cannot make such a pulse.
-COVERAGE_ISSUE
-CI_ISSUE
-RUNS_ISSUE
+- Coverage (`make coverage`, in the known failures): pri_mont_front_read and
+  pri_mont_quotient, both changed in this release, are below 90% in the CI
+  tests, and the test-plan case of the P-256 targets is missed because
+  `perf_ecdsa256` fails. Fifteen test-plan cases have their tests in long
+  targets outside CI, named by the report.
+- The timed two-core `.ci/run` of main 8d4d374 failed in `make test`: the
+  recoding unit's testbench still decoded the operand-memory request without
+  its new parity field, so `test-pri_recode` and the recoding rows of
+  `mutants-ci` failed, and make stopped before coverage, formal and elab.
+  The testbench was fixed, the two targets passed and coverage, formal and
+  elab ran on the same clone (elab then found the parity field undriven in
+  the DMA and recoding units, which was fixed). The release commit was not
+  run end to end on two cores, so its CI time is the sum above, not one
+  run.
+- Of the long top-level runs on the release design, `ct_trace`,
+  `crt_spread_50`, `fault_writeback`, `fault_crt_300`, `fault_ecc_300` and
+  `ecc_spread` were run to their ends (table above). Of the 60 DH-1024
+  flips of `fault_dh`, 49 were scored before the run was stopped (8
+  detected, 41 harmless, none missed). `private_sizes_long`,
+  `crt_spread_odd_20`, `ecc_curves`, `ecc_pool`, `ecc_points`,
+  `corpus_curve`, `corpus_full` and the reload test `ecc_edge_reload_sign`
+  were not run on the release design; the whole release set (`make
+  test-top-release`) is six to seven CPU hours.
+- The request-trace test compares banks and write flags, not addresses, and
+  runs each job with nothing loading in the other window. For a valid RSA
+  key only the 65 top ladder bits can be chosen; the fully patterned
+  exponents come from keys that fail verify-after-sign, whose traces are
+  compared up to their end.
 - A single product above 32 words runs on one half, so a 4,096-bit product
   takes about 1,100 cycles (accepted in the review, row AR-12).
 - `primrose_pka.sv` and `pri_pkg.sv` are past the 600-line split point
