@@ -8,6 +8,7 @@ rtl/pri_ecc_rom_verify.sv
 rtl/pri_ecc_rom.sv
 rtl/pri_ecc_scalar.sv
 rtl/pri_ecc_shamir.sv
+rtl/pri_ecc_slots.sv
 rtl/pri_ecc_board.sv
 rtl/pri_ecc_issue.sv
 rtl/pri_ecc_copy.sv

@@ -6,53 +6,61 @@ module pri_ecc_board
   import pri_pkg::*;
   import pri_ecc_pkg::*;
 (
-    input  logic                       clk_i,
+    input  logic                               clk_i,
     // Assertions also read the reset in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                       rst_ni,
+    input  logic                               rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                       clear_i,
-    input  logic                       start_i,
-    input  owner_e     [          3:0] owner_map_i,
-    input  uinstr_t                    instr_i,
-    input  ecc_reg_t                   dest_i,
-    input  ecc_reg_t                   src_a_i,
-    input  ecc_reg_t                   src_b_i,
-    input  ecc_reg_t                   src_c_i,
-    input  logic                       renamed_i,
-    input  logic                       instr_tag_i,
-    input  logic                       step_tag_i,
-    input  logic                       issue_mont_i,
-    input  logic       [          1:0] issue_slot_i,
-    input  logic                       issue_alu_i,
-    input  logic                       issue_svc_i,
-    input  logic       [          3:0] mont_done_i,
-    input  malu_done_t                 malu_done_i,
-    input  svc_done_t                  svc_done_i,
-    output logic                       hazard_o,
-    output logic                       stale_busy_o,
-    output logic       [          3:0] slot_owned_o,
-    output logic       [          3:0] slot_free_o,
-    output logic       [          1:0] free_slot_o,
-    output logic       [          3:0] slot_busy_o,
-    output logic       [AluCountW-1:0] alu_count_o,
-    output logic       [AluCountW-1:0] alu_count_d_o,
-    output logic                       svc_busy_o,
-    output logic                       svc_busy_d_o,
-    output status_e                    svc_status_o,
-    output logic                       zero_o,
-    output logic                       less_o,
-    output logic                       equal_o,
-    output logic                       range_checked_o,
-    output logic                       range_ok_o,
-    output logic                       verify_checked_o,
-    output logic                       verify_ok_o,
-    output status_e                    release_status_o
+    input  logic                               clear_i,
+    input  logic                               start_i,
+    input  owner_e             [          3:0] owner_map_i,
+    input  uinstr_t                            instr_i,
+    input  ecc_reg_t                           dest_i,
+    input  ecc_reg_t                           src_a_i,
+    input  ecc_reg_t                           src_b_i,
+    input  ecc_reg_t                           src_c_i,
+    input  logic                               renamed_i,
+    input  logic                               instr_tag_i,
+    input  logic                               step_tag_i,
+    input  logic                               issue_mont_i,
+    input  logic               [          1:0] issue_slot_i,
+    input  logic                               issue_alu_i,
+    input  logic                               issue_svc_i,
+    input  logic               [          3:0] mont_done_i,
+    input  logic                               mont_accept_i,
+    input  logic               [          1:0] mont_accept_slot_i,
+    input  logic               [          3:0] mont_place_busy_i,
+    input  logic               [          3:0] mont_read_pending_i,
+    input  mont_chain_status_t                 mont_chain_i,
+    output logic                               chained_a_o,
+    output logic                               chained_b_o,
+    output chain_tag_t                         tag_a_o,
+    output chain_tag_t                         tag_b_o,
+    output chain_seq_t                         seq_o,
+    input  malu_done_t                         malu_done_i,
+    input  svc_done_t                          svc_done_i,
+    output logic                               hazard_o,
+    output logic                               stale_busy_o,
+    output logic               [          3:0] slot_owned_o,
+    output logic               [          3:0] slot_free_o,
+    output logic               [          1:0] free_slot_o,
+    output logic               [          3:0] slot_busy_o,
+    output logic               [AluCountW-1:0] alu_count_o,
+    output logic               [AluCountW-1:0] alu_count_d_o,
+    output logic                               svc_busy_o,
+    output logic                               svc_busy_d_o,
+    output status_e                            svc_status_o,
+    output logic                               zero_o,
+    output logic                               less_o,
+    output logic                               equal_o,
+    output logic                               range_checked_o,
+    output logic                               range_ok_o,
+    output logic                               verify_checked_o,
+    output logic                               verify_ok_o,
+    output status_e                            release_status_o
 );
 
   `include "pri_assert.svh"
-
-  localparam int unsigned NumMontSlots = 4;
 
   typedef struct packed {
     reg_mask_t reads;
@@ -74,7 +82,7 @@ module pri_ecc_board
     pair_mask_t writes;
   } pair_entry_t;
 
-  localparam int unsigned PairEntries = NumMontSlots + AluSlots + 1;
+  localparam int unsigned PairEntries = SlotEntries + AluSlots + 1;
 
   typedef logic [$clog2(AluSlots)-1:0] alu_ptr_t;
 
@@ -85,6 +93,8 @@ module pri_ecc_board
   reg_mask_t read_mask;
   reg_mask_t write_mask;
   logic      alu_flags;
+  logic      chained_a;
+  logic      chained_b;
 
   function automatic reg_mask_t onehot(ecc_reg_t index);
     if (index > RegLast) begin
@@ -104,8 +114,10 @@ module pri_ecc_board
     write_mask = '0;
     alu_flags  = 1'b0;
     unique case (instr_i.op)
+      // A chained source is copied from its producer's store, so later
+      // writers of its register need not wait for this product
       UO_MUL: begin
-        read_mask  = onehot(src_a_i) | onehot(src_b_i);
+        read_mask  = (chained_a ? '0 : onehot(src_a_i)) | (chained_b ? '0 : onehot(src_b_i));
         write_mask = onehot(dest_i);
       end
       UO_MODL: begin
@@ -166,50 +178,75 @@ module pri_ecc_board
 
   // A register is busy from the issue of a command that reads or writes it
   // until that command's done pulse. The ALU returns dones in issue order,
-  // so its entries form a queue. The array has one entry per slot.
-  logic        [NumMontSlots-1:0] slot_busy_q;
-  logic        [NumMontSlots-1:0] slot_busy_d;
-  logic        [NumMontSlots-1:0] slot_loaded_q;
-  logic        [NumMontSlots-1:0] slot_loaded_d;
-  logic        [NumMontSlots-1:0] slot_modn_q;
-  logic        [NumMontSlots-1:0] slot_modn_d;
-  logic                           svc_busy_q;
-  logic                           svc_busy_d;
-  reg_mask_t                      svc_reads_q;
-  reg_mask_t                      svc_writes_q;
-  reg_mask_t                      slot_reads_q   [NumMontSlots];
-  reg_mask_t                      slot_writes_q  [NumMontSlots];
-  alu_entry_t                     alu_entry_q    [    AluSlots];
-  alu_ptr_t                       alu_head_q;
-  alu_ptr_t                       alu_head_d;
-  alu_ptr_t                       alu_tail_q;
-  alu_ptr_t                       alu_tail_d;
-  logic        [   AluCountW-1:0] alu_count_q;
-  logic        [   AluCountW-1:0] alu_count_d;
-  logic        [    AluSlots-1:0] alu_live_q;
-  logic        [    AluSlots-1:0] alu_live_d;
+  // so its entries form a queue. Each array slot holds its running command
+  // and the one in its waiting place.
+  logic                          svc_busy_q;
+  logic                          svc_busy_d;
+  reg_mask_t                     svc_reads_q;
+  reg_mask_t                     svc_writes_q;
+  alu_entry_t                    alu_entry_q   [   AluSlots];
+  alu_ptr_t                      alu_head_q;
+  alu_ptr_t                      alu_head_d;
+  alu_ptr_t                      alu_tail_q;
+  alu_ptr_t                      alu_tail_d;
+  logic        [  AluCountW-1:0] alu_count_q;
+  logic        [  AluCountW-1:0] alu_count_d;
+  logic        [   AluSlots-1:0] alu_live_q;
+  logic        [   AluSlots-1:0] alu_live_d;
 
-  reg_mask_t                      busy_reads;
-  reg_mask_t                      busy_writes;
-  logic        [NumMontSlots-1:0] slot_renamed_q;
-  logic        [NumMontSlots-1:0] slot_tag_q;
-  logic        [    AluSlots-1:0] alu_renamed_q;
-  logic        [    AluSlots-1:0] alu_tag_q;
-  logic                           svc_renamed_q;
-  logic                           svc_tag_q;
-  pair_entry_t                    pair_entry     [ PairEntries];
-  logic                           pair_hazard;
-  logic        [NumMontSlots-1:0] slot_owned;
-  logic        [NumMontSlots-1:0] slot_free;
-  logic        [             1:0] free_slot;
+  reg_mask_t                     busy_reads;
+  reg_mask_t                     busy_writes;
+  logic        [   AluSlots-1:0] alu_renamed_q;
+  logic        [   AluSlots-1:0] alu_tag_q;
+  logic                          svc_renamed_q;
+  logic                          svc_tag_q;
+  pair_entry_t                   pair_entry    [PairEntries];
+  logic                          pair_hazard;
+  slot_entry_t [SlotEntries-1:0] slot_entry;
+
+  pri_ecc_slots u_slots (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .owner_map_i   (owner_map_i),
+      .instr_i       (instr_i),
+      .dest_i        (dest_i),
+      .src_a_i       (src_a_i),
+      .src_b_i       (src_b_i),
+      .read_mask_i   (read_mask),
+      .write_mask_i  (write_mask),
+      .renamed_i     (renamed_i),
+      .instr_tag_i   (instr_tag_i),
+      .issue_i       (issue_mont_i),
+      .issue_slot_i  (issue_slot_i),
+      .accept_i      (mont_accept_i),
+      .accept_slot_i (mont_accept_slot_i),
+      .done_i        (mont_done_i),
+      .place_busy_i  (mont_place_busy_i),
+      .read_pending_i(mont_read_pending_i),
+      .chain_i       (mont_chain_i),
+      .entry_o       (slot_entry),
+      .slot_owned_o  (slot_owned_o),
+      .slot_busy_o   (slot_busy_o),
+      .slot_free_o   (slot_free_o),
+      .free_slot_o   (free_slot_o),
+      .chained_a_o   (chained_a),
+      .chained_b_o   (chained_b),
+      .tag_a_o       (tag_a_o),
+      .tag_b_o       (tag_b_o),
+      .seq_o         (seq_o)
+  );
+
+  assign chained_a_o = chained_a;
+  assign chained_b_o = chained_b;
 
   always_comb begin
     busy_reads  = '0;
     busy_writes = '0;
-    for (int unsigned slot = 0; slot < NumMontSlots; slot++) begin
-      if (slot_busy_q[slot]) begin
-        busy_reads  = busy_reads | slot_reads_q[slot];
-        busy_writes = busy_writes | slot_writes_q[slot];
+    for (int unsigned entry = 0; entry < SlotEntries; entry++) begin
+      if (slot_entry[entry].live) begin
+        busy_reads  = busy_reads | slot_entry[entry].reads;
+        busy_writes = busy_writes | slot_entry[entry].writes;
       end
     end
     for (int unsigned entry = 0; entry < AluSlots; entry++) begin
@@ -239,17 +276,17 @@ module pri_ecc_board
   endfunction
 
   always_comb begin
-    for (int unsigned slot = 0; slot < NumMontSlots; slot++) begin
-      pair_entry[slot] = '{
-          live: slot_busy_q[slot],
-          renamed: slot_renamed_q[slot],
-          tag: slot_tag_q[slot],
-          reads: slot_reads_q[slot][RegSwapLow+:PairRegs],
-          writes: slot_writes_q[slot][RegSwapLow+:PairRegs]
+    for (int unsigned entry = 0; entry < SlotEntries; entry++) begin
+      pair_entry[entry] = '{
+          live: slot_entry[entry].live,
+          renamed: slot_entry[entry].renamed,
+          tag: slot_entry[entry].step_tag,
+          reads: slot_entry[entry].reads[RegSwapLow+:PairRegs],
+          writes: slot_entry[entry].writes[RegSwapLow+:PairRegs]
       };
     end
     for (int unsigned entry = 0; entry < AluSlots; entry++) begin
-      pair_entry[NumMontSlots+entry] = '{
+      pair_entry[SlotEntries+entry] = '{
           live: alu_live_q[entry],
           renamed: alu_renamed_q[entry],
           tag: alu_tag_q[entry],
@@ -299,19 +336,6 @@ module pri_ecc_board
   assign hazard_o = |(read_mask & busy_writes & ~PairMask) ||
       |(write_mask & (busy_writes | busy_reads) & ~PairMask) || pair_hazard;
 
-  always_comb begin
-    free_slot = '0;
-    for (int slot = NumMontSlots - 1; slot >= 0; slot--) begin
-      slot_owned[slot] = (owner_map_i[slot] == OWN_ECC);
-      slot_free[slot]  = slot_owned[slot] && slot_loaded_q[slot] && !slot_busy_q[slot] &&
-          (slot_modn_q[slot] == instr_i.modn);
-      if (slot_free[slot]) begin
-        free_slot = 2'(slot);
-      end
-    end
-  end
-
-
   logic    zero_q;
   logic    less_q;
   logic    equal_q;
@@ -333,68 +357,43 @@ module pri_ecc_board
   assign alu_pop = malu_done_i.valid && (alu_count_q != '0);
 
   always_comb begin
-    slot_busy_d   = slot_busy_q & ~mont_done_i;
-    slot_loaded_d = slot_loaded_q;
-    slot_modn_d   = slot_modn_q;
-    svc_busy_d    = (svc_busy_q && !svc_done_i.valid) || issue_svc_i;
-    alu_head_d    = alu_head_q + alu_ptr_t'(alu_pop);
-    alu_tail_d    = alu_tail_q + alu_ptr_t'(issue_alu_i);
-    alu_count_d   = alu_count_q + AluCountW'(issue_alu_i) - AluCountW'(alu_pop);
-    alu_live_d    = alu_live_q;
+    svc_busy_d  = (svc_busy_q && !svc_done_i.valid) || issue_svc_i;
+    alu_head_d  = alu_head_q + alu_ptr_t'(alu_pop);
+    alu_tail_d  = alu_tail_q + alu_ptr_t'(issue_alu_i);
+    alu_count_d = alu_count_q + AluCountW'(issue_alu_i) - AluCountW'(alu_pop);
+    alu_live_d  = alu_live_q;
     if (alu_pop) begin
       alu_live_d[alu_head_q] = 1'b0;
     end
     if (issue_alu_i) begin
       alu_live_d[alu_tail_q] = 1'b1;
     end
-    if (issue_mont_i) begin
-      slot_busy_d[issue_slot_i] = 1'b1;
-      if ((instr_i.op == UO_MODL)) begin
-        slot_loaded_d[issue_slot_i] = 1'b1;
-        slot_modn_d[issue_slot_i]   = instr_i.modn;
-      end
-    end
     if (clear_i) begin
-      slot_busy_d   = '0;
-      slot_loaded_d = '0;
-      slot_modn_d   = '0;
-      svc_busy_d    = 1'b0;
-      alu_head_d    = '0;
-      alu_tail_d    = '0;
-      alu_count_d   = '0;
-      alu_live_d    = '0;
+      svc_busy_d  = 1'b0;
+      alu_head_d  = '0;
+      alu_tail_d  = '0;
+      alu_count_d = '0;
+      alu_live_d  = '0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_busy_q   <= '0;
-      slot_loaded_q <= '0;
-      slot_modn_q   <= '0;
-      svc_busy_q    <= 1'b0;
-      alu_head_q    <= '0;
-      alu_tail_q    <= '0;
-      alu_count_q   <= '0;
-      alu_live_q    <= '0;
+      svc_busy_q  <= 1'b0;
+      alu_head_q  <= '0;
+      alu_tail_q  <= '0;
+      alu_count_q <= '0;
+      alu_live_q  <= '0;
     end else begin
-      slot_busy_q   <= slot_busy_d;
-      slot_loaded_q <= slot_loaded_d;
-      slot_modn_q   <= slot_modn_d;
-      svc_busy_q    <= svc_busy_d;
-      alu_head_q    <= alu_head_d;
-      alu_tail_q    <= alu_tail_d;
-      alu_count_q   <= alu_count_d;
-      alu_live_q    <= alu_live_d;
+      svc_busy_q  <= svc_busy_d;
+      alu_head_q  <= alu_head_d;
+      alu_tail_q  <= alu_tail_d;
+      alu_count_q <= alu_count_d;
+      alu_live_q  <= alu_live_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (issue_mont_i) begin
-      slot_reads_q[issue_slot_i]   <= read_mask;
-      slot_writes_q[issue_slot_i]  <= write_mask;
-      slot_renamed_q[issue_slot_i] <= renamed_i;
-      slot_tag_q[issue_slot_i]     <= instr_tag_i;
-    end
     if (issue_svc_i) begin
       svc_reads_q   <= read_mask;
       svc_writes_q  <= write_mask;
@@ -512,10 +511,6 @@ module pri_ecc_board
     end
   end
 
-  assign slot_owned_o     = slot_owned;
-  assign slot_free_o      = slot_free;
-  assign free_slot_o      = free_slot;
-  assign slot_busy_o      = slot_busy_q;
   assign alu_count_o      = alu_count_q;
   assign alu_count_d_o    = alu_count_d;
   assign svc_busy_o       = svc_busy_q;

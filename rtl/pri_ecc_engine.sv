@@ -6,43 +6,46 @@ module pri_ecc_engine
   import pri_pkg::*;
   import pri_ecc_pkg::*;
 (
-    input  logic                clk_i,
+    input  logic                     clk_i,
     // Assertions also read the reset in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                rst_ni,
+    input  logic                     rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                start_i,
-    input  job_t                job_i,
-    input  ecc_entry_e          entry_i,
-    output compute_done_t       done_o,
-    input  logic                halt_i,
-    output logic                idle_o,
-    input  owner_e        [3:0] owner_map_i,
-    output logic                mont_cmd_valid_o,
-    input  logic                mont_cmd_ready_i,
-    output mont_cmd_t           mont_cmd_o,
-    input  logic          [3:0] mont_done_i,
-    output logic                malu_cmd_valid_o,
-    input  logic                malu_cmd_ready_i,
-    output malu_cmd_t           malu_cmd_o,
-    input  malu_done_t          malu_done_i,
-    output logic                scan_valid_o,
-    input  logic                scan_ready_i,
-    output scan_req_t           scan_req_o,
-    input  logic                token_valid_i,
-    output logic                token_ready_o,
-    input  scan_token_t         token_i,
-    output logic                blind_valid_o,
-    input  logic                blind_ready_i,
-    output blind_req_t          blind_req_o,
-    input  blind_done_t         blind_done_i,
-    output logic                svc_valid_o,
-    input  logic                svc_ready_i,
-    output svc_req_t            svc_req_o,
-    input  svc_done_t           svc_done_i,
-    output curve_e              curve_o,
-    input  curve_info_t         curve_info_i,
-    output state_chk_t          state_chk_o
+    input  logic                     start_i,
+    input  job_t                     job_i,
+    input  ecc_entry_e               entry_i,
+    output compute_done_t            done_o,
+    input  logic                     halt_i,
+    output logic                     idle_o,
+    input  owner_e             [3:0] owner_map_i,
+    output logic                     mont_cmd_valid_o,
+    input  logic                     mont_cmd_ready_i,
+    output mont_cmd_t                mont_cmd_o,
+    input  logic               [3:0] mont_done_i,
+    input  logic               [3:0] mont_place_busy_i,
+    input  logic               [3:0] mont_read_pending_i,
+    input  mont_chain_status_t       mont_chain_i,
+    output logic                     malu_cmd_valid_o,
+    input  logic                     malu_cmd_ready_i,
+    output malu_cmd_t                malu_cmd_o,
+    input  malu_done_t               malu_done_i,
+    output logic                     scan_valid_o,
+    input  logic                     scan_ready_i,
+    output scan_req_t                scan_req_o,
+    input  logic                     token_valid_i,
+    output logic                     token_ready_o,
+    input  scan_token_t              token_i,
+    output logic                     blind_valid_o,
+    input  logic                     blind_ready_i,
+    output blind_req_t               blind_req_o,
+    input  blind_done_t              blind_done_i,
+    output logic                     svc_valid_o,
+    input  logic                     svc_ready_i,
+    output svc_req_t                 svc_req_o,
+    input  svc_done_t                svc_done_i,
+    output curve_e                   curve_o,
+    input  curve_info_t              curve_info_i,
+    output state_chk_t               state_chk_o
 );
 
   `include "pri_assert.svh"
@@ -51,8 +54,7 @@ module pri_ecc_engine
   // Local types
   // ===========================================================================
 
-  localparam int unsigned StateBits = 113 + ShamirStateW;
-  localparam int unsigned NumMontSlots = 4;
+  localparam int unsigned StateBits = 114 + ShamirStateW;
 
   typedef enum logic [1:0] {
     ES_IDLE  = 2'd0,
@@ -84,18 +86,21 @@ module pri_ecc_engine
   word_count_t         words_q;
   logic                window_q;
   curve_info_t         info_q;
+  logic                sign_job_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      curve_q  <= CURVE_P256;
-      words_q  <= word_count_t'(MinWords);
-      window_q <= 1'b0;
-      info_q   <= '0;
+      curve_q    <= CURVE_P256;
+      words_q    <= word_count_t'(MinWords);
+      window_q   <= 1'b0;
+      info_q     <= '0;
+      sign_job_q <= 1'b0;
     end else if (start_i && (state_q == ES_IDLE)) begin
-      curve_q  <= job_i.curve;
-      words_q  <= job_i.words;
-      window_q <= job_i.window;
-      info_q   <= curve_info_i;
+      curve_q    <= job_i.curve;
+      words_q    <= job_i.words;
+      window_q   <= job_i.window;
+      info_q     <= curve_info_i;
+      sign_job_q <= (entry_i == EP_ECDSA_SIGN);
     end
   end
 
@@ -195,27 +200,32 @@ module pri_ecc_engine
   // Scoreboard
   // ===========================================================================
 
-  logic                    hazard;
-  logic                    stale_busy;
-  logic [NumMontSlots-1:0] slot_owned;
-  logic [NumMontSlots-1:0] slot_free;
-  logic [             1:0] free_slot;
-  logic [NumMontSlots-1:0] slot_busy_q;
-  logic [   AluCountW-1:0] alu_count_q;
-  logic [   AluCountW-1:0] alu_count_d;
-  logic                    svc_busy_q;
-  logic                    svc_busy_d;
-  logic                    drained;
-  logic                    alu_drained;
+  logic                          hazard;
+  logic                          stale_busy;
+  logic       [NumMontSlots-1:0] slot_owned;
+  logic       [NumMontSlots-1:0] slot_free;
+  logic       [             1:0] free_slot;
+  logic       [NumMontSlots-1:0] slot_busy_q;
+  logic       [   AluCountW-1:0] alu_count_q;
+  logic       [   AluCountW-1:0] alu_count_d;
+  logic                          svc_busy_q;
+  logic                          svc_busy_d;
+  logic                          drained;
+  logic                          alu_drained;
+  logic                          chained_a;
+  logic                          chained_b;
+  chain_tag_t                    tag_a;
+  chain_tag_t                    tag_b;
+  chain_seq_t                    mont_seq;
 
-  logic                    mont_valid_q;
-  logic                    mont_valid_d;
-  logic                    malu_valid_q;
-  logic                    malu_valid_d;
-  logic                    svc_valid_q;
-  logic                    svc_valid_d;
-  logic                    mont_room;
-  logic                    malu_room;
+  logic                          mont_valid_q;
+  logic                          mont_valid_d;
+  logic                          malu_valid_q;
+  logic                          malu_valid_d;
+  logic                          svc_valid_q;
+  logic                          svc_valid_d;
+  logic                          mont_room;
+  logic                          malu_room;
 
   assign mont_room = !mont_valid_q || mont_cmd_ready_i;
   assign malu_room = (!malu_valid_q || malu_cmd_ready_i) && (alu_count_q < AluCountW'(AluSlots));
@@ -269,6 +279,7 @@ module pri_ecc_engine
       CD_VERIFY_NEG:  condition = verify_flags.negative;
       CD_VERIFY_LAST: condition = verify_flags.last;
       CD_VERIFY_FULL: condition = verify_flags.full;
+      CD_SIGN:        condition = sign_job_q;
       default:        condition = 1'b0;
     endcase
   end
@@ -554,6 +565,11 @@ module pri_ecc_engine
       .issue_slot_i    (issue_slot),
       .issue_alu_i     (issue_alu),
       .issue_svc_i     (issue_svc),
+      .chained_a_i     (chained_a),
+      .chained_b_i     (chained_b),
+      .tag_a_i         (tag_a),
+      .tag_b_i         (tag_b),
+      .seq_i           (mont_seq),
       .scalar_req_o    (scalar_req),
       .verify_cmd_o    (verify_cmd),
       .mont_valid_o    (mont_valid_q),
@@ -578,45 +594,55 @@ module pri_ecc_engine
   // ===========================================================================
 
   pri_ecc_board u_board (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .clear_i         (halt_i || (state_q == ES_IDLE)),
-      .start_i         ((state_q == ES_IDLE) && start_i),
-      .owner_map_i     (owner_map_i),
-      .instr_i         (ir_q),
-      .dest_i          (dest),
-      .src_a_i         (src_a),
-      .src_b_i         (src_b),
-      .src_c_i         (src_c),
-      .renamed_i       (renamed),
-      .instr_tag_i     (instr_tag),
-      .step_tag_i      (step_tag_q),
-      .issue_mont_i    (issue_mont),
-      .issue_slot_i    (issue_slot),
-      .issue_alu_i     (issue_alu),
-      .issue_svc_i     (issue_svc),
-      .mont_done_i     (mont_done_i),
-      .malu_done_i     (malu_done_i),
-      .svc_done_i      (svc_done_i),
-      .hazard_o        (hazard),
-      .stale_busy_o    (stale_busy),
-      .slot_owned_o    (slot_owned),
-      .slot_free_o     (slot_free),
-      .free_slot_o     (free_slot),
-      .slot_busy_o     (slot_busy_q),
-      .alu_count_o     (alu_count_q),
-      .alu_count_d_o   (alu_count_d),
-      .svc_busy_o      (svc_busy_q),
-      .svc_busy_d_o    (svc_busy_d),
-      .svc_status_o    (svc_status_q),
-      .zero_o          (zero_q),
-      .less_o          (less_q),
-      .equal_o         (equal_q),
-      .range_checked_o (range_checked_q),
-      .range_ok_o      (range_ok_q),
-      .verify_checked_o(verify_checked_q),
-      .verify_ok_o     (verify_ok),
-      .release_status_o(release_status)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .clear_i            (halt_i || (state_q == ES_IDLE)),
+      .start_i            ((state_q == ES_IDLE) && start_i),
+      .owner_map_i        (owner_map_i),
+      .instr_i            (ir_q),
+      .dest_i             (dest),
+      .src_a_i            (src_a),
+      .src_b_i            (src_b),
+      .src_c_i            (src_c),
+      .renamed_i          (renamed),
+      .instr_tag_i        (instr_tag),
+      .step_tag_i         (step_tag_q),
+      .issue_mont_i       (issue_mont),
+      .issue_slot_i       (issue_slot),
+      .issue_alu_i        (issue_alu),
+      .issue_svc_i        (issue_svc),
+      .mont_done_i        (mont_done_i),
+      .mont_accept_i      (mont_cmd_valid_o && mont_cmd_ready_i),
+      .mont_accept_slot_i (mont_cmd_o.slot),
+      .mont_place_busy_i  (mont_place_busy_i),
+      .mont_read_pending_i(mont_read_pending_i),
+      .mont_chain_i       (mont_chain_i),
+      .chained_a_o        (chained_a),
+      .chained_b_o        (chained_b),
+      .tag_a_o            (tag_a),
+      .tag_b_o            (tag_b),
+      .seq_o              (mont_seq),
+      .malu_done_i        (malu_done_i),
+      .svc_done_i         (svc_done_i),
+      .hazard_o           (hazard),
+      .stale_busy_o       (stale_busy),
+      .slot_owned_o       (slot_owned),
+      .slot_free_o        (slot_free),
+      .free_slot_o        (free_slot),
+      .slot_busy_o        (slot_busy_q),
+      .alu_count_o        (alu_count_q),
+      .alu_count_d_o      (alu_count_d),
+      .svc_busy_o         (svc_busy_q),
+      .svc_busy_d_o       (svc_busy_d),
+      .svc_status_o       (svc_status_q),
+      .zero_o             (zero_q),
+      .less_o             (less_q),
+      .equal_o            (equal_q),
+      .range_checked_o    (range_checked_q),
+      .range_ok_o         (range_ok_q),
+      .verify_checked_o   (verify_checked_q),
+      .verify_ok_o        (verify_ok),
+      .release_status_o   (release_status)
   );
 
   // ===========================================================================
@@ -682,6 +708,7 @@ module pri_ecc_engine
 
   assign state_bits_q = {
     state_q,
+    sign_job_q,
     entry_addr_q,
     ir_addr_q,
     counter_q,
@@ -702,6 +729,7 @@ module pri_ecc_engine
   };
   assign state_bits_d = {
     state_d,
+    ((start_i && (state_q == ES_IDLE)) ? (entry_i == EP_ECDSA_SIGN) : sign_job_q),
     ((start_i && (state_q == ES_IDLE)) ? entry_addr : entry_addr_q),
     (load_ir ? fetch_addr : ir_addr_q),
     counter_d,

@@ -30,6 +30,11 @@ module pri_ecc_issue
     input  logic        [1:0] issue_slot_i,
     input  logic              issue_alu_i,
     input  logic              issue_svc_i,
+    input  logic              chained_a_i,
+    input  logic              chained_b_i,
+    input  chain_tag_t        tag_a_i,
+    input  chain_tag_t        tag_b_i,
+    input  chain_seq_t        seq_i,
     output blind_req_t        scalar_req_o,
     output verify_cmd_t       verify_cmd_o,
     output logic              mont_valid_o,
@@ -121,6 +126,17 @@ module pri_ecc_issue
     mont_cmd.src_a.addr  = reg_addr(src_a_i, entry_i, window_i, words_i);
     mont_cmd.src_b.addr  = reg_addr(src_b_i, entry_i, window_i, words_i);
     mont_cmd.dest_a      = reg_addr(dest_i, entry_i, window_i, words_i);
+    if (instr_i.op == UO_MUL) begin
+      mont_cmd.seq = seq_i;
+    end
+    if (chained_a_i) begin
+      mont_cmd.src_a.chain     = 1'b1;
+      mont_cmd.src_a.candidate = {tag_a_i, tag_a_i};
+    end
+    if (chained_b_i) begin
+      mont_cmd.src_b.chain     = 1'b1;
+      mont_cmd.src_b.candidate = {tag_b_i, tag_b_i};
+    end
   end
 
   always_comb begin

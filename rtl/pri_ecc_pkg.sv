@@ -23,6 +23,8 @@ package pri_ecc_pkg;
   localparam int unsigned ConstW = 4;
   localparam int unsigned RowW = 2;  // four-word rows of one constant, up to 3
   localparam int unsigned ImmIndexW = 4;
+  localparam int unsigned NumMontSlots = 4;
+  localparam int unsigned SlotEntries = 2 * NumMontSlots;  // running and waiting
 
   // Array modulus identifiers and the ALU context of the point sequencer
   localparam logic [1:0] EccModIdP = 2'd2;
@@ -255,7 +257,8 @@ package pri_ecc_pkg;
     CD_VERIFY_Q    = 4'd8,
     CD_VERIFY_NEG  = 4'd9,
     CD_VERIFY_LAST = 4'd10,
-    CD_VERIFY_FULL = 4'd11
+    CD_VERIFY_FULL = 4'd11,
+    CD_SIGN        = 4'd12   // the job is ECDSA_SIGN, whose ladder carries no Z
   } cond_e;
 
   // Sticky outcome of MA_ZERO and MA_CMP commands
@@ -300,6 +303,8 @@ package pri_ecc_pkg;
     check_e               check;
     logic                 swap;           // ladder pairs addressed through the bit
     logic                 swap_prev;      // through the bit of the step before
+    logic                 chain_a;        // UO_MUL: src_a may name its product in flight
+    logic                 chain_b;
     logic                 modn;           // modulus n, else p
     logic                 from_checks;    // UO_END: the check flags choose the status
     cond_e                cond;
@@ -307,6 +312,19 @@ package pri_ecc_pkg;
     status_e              status;
     rom_addr_t            target;
   } uinstr_t;
+
+  // Array command of the slot table: registers it reads from operand memory
+  // and writes, and the tag of its result
+  typedef struct packed {
+    logic       live;
+    logic       product;
+    logic       renamed;
+    logic       step_tag;
+    reg_mask_t  reads;
+    reg_mask_t  writes;
+    ecc_reg_t   dest;
+    chain_seq_t seq;
+  } slot_entry_t;
 
   // ===========================================================================
   // Double-scalar loop of ECDSA_VERIFY
@@ -487,6 +505,17 @@ package pri_ecc_pkg;
     uinstr_t instr;
     instr      = base;
     instr.swap = 1'b1;
+    return instr;
+  endfunction
+
+  // Product sources that name the result of a product still in flight
+  // instead of waiting for its write-back. Only registers outside the ladder
+  // pairs are chained, so the choice never depends on the scalar bit.
+  function automatic uinstr_t u_chain(uinstr_t base, logic chain_a, logic chain_b);
+    uinstr_t instr;
+    instr         = base;
+    instr.chain_a = chain_a;
+    instr.chain_b = chain_b;
     return instr;
   endfunction
 

@@ -151,124 +151,126 @@ module primrose_pka
   // ===========================================================================
 
   // Registers and rings
-  ring_cfg_t       [     NumRings-1:0] ring_cfg;
-  ring_ctrl_t      [     NumRings-1:0] ring_ctrl;
-  ring_status_t    [     NumRings-1:0] ring_status;
-  logic            [     NumRings-1:0] ring_event;
-  err_event_t                          err_event;
-  global_cfg_t                         global_cfg;
-  logic            [     NumSlots-1:0] slot_clear;
-  slot_info_t      [     NumSlots-1:0] slot_info;
-  logic                                key_load_error;
-  logic                                engine_ready;
-  logic                                opmem_sweep_done;
-  logic                                key_sweep_done;
-  logic                                guard_alarm;
+  ring_cfg_t          [     NumRings-1:0] ring_cfg;
+  ring_ctrl_t         [     NumRings-1:0] ring_ctrl;
+  ring_status_t       [     NumRings-1:0] ring_status;
+  logic               [     NumRings-1:0] ring_event;
+  err_event_t                             err_event;
+  global_cfg_t                            global_cfg;
+  logic               [     NumSlots-1:0] slot_clear;
+  slot_info_t         [     NumSlots-1:0] slot_info;
+  logic                                   key_load_error;
+  logic                                   engine_ready;
+  logic                                   opmem_sweep_done;
+  logic                                   key_sweep_done;
+  logic                                   guard_alarm;
 
   // DMA
-  logic                                dma_cmd_valid;
-  logic                                dma_cmd_ready;
-  dma_cmd_t                            dma_cmd;
-  dma_rsp_t                            dma_rsp;
-  desc_beat_t                          desc_beat;
-  logic            [              1:0] dma_cancel;
-  logic            [              1:0] dma_busy;
+  logic                                   dma_cmd_valid;
+  logic                                   dma_cmd_ready;
+  dma_cmd_t                               dma_cmd;
+  dma_rsp_t                               dma_rsp;
+  desc_beat_t                             desc_beat;
+  logic               [              1:0] dma_cancel;
+  logic               [              1:0] dma_busy;
 
   // Key transfer
-  logic                                key_xfer_valid;
-  logic                                key_xfer_ready;
-  key_xfer_req_t                       key_xfer;
-  unit_done_t                          key_xfer_done;
-  logic                                key_xfer_cancel;
+  logic                                   key_xfer_valid;
+  logic                                   key_xfer_ready;
+  key_xfer_req_t                          key_xfer;
+  unit_done_t                             key_xfer_done;
+  logic                                   key_xfer_cancel;
 
   // Random-word fill
-  logic                                fill_valid;
-  logic                                fill_ready;
-  fill_req_t                           fill;
-  unit_done_t                          fill_done;
-  logic                                fill_cancel;
-  logic            [   PoolLevelW-1:0] pool_level;
+  logic                                   fill_valid;
+  logic                                   fill_ready;
+  fill_req_t                              fill;
+  unit_done_t                             fill_done;
+  logic                                   fill_cancel;
+  logic               [   PoolLevelW-1:0] pool_level;
 
   // Curve constants
-  logic                                const_valid;
-  logic                                const_ready;
-  const_req_t                          const_req;
-  unit_done_t                          const_done;
-  logic                                const_cancel;
+  logic                                   const_valid;
+  logic                                   const_ready;
+  const_req_t                             const_req;
+  unit_done_t                             const_done;
+  logic                                   const_cancel;
 
   // Compute control
-  logic                                compute_start;
-  job_t                                compute_job;
-  logic                                compute_active;
-  logic                                compute_window;
-  fault_t                              compute_abort;
-  compute_done_t                       seq_done;
-  compute_done_t                       mexp_done;
-  compute_done_t                       ecc_done;
-  compute_done_t                       compute_done;
-  logic                                halt;
-  logic                                mexp_idle;
-  logic                                ecc_idle;
-  logic                                blind_valid;
-  logic                                blind_ready;
-  blind_req_t                          blind_req;
-  blind_done_t                         blind_done;
-  logic            [              1:0] blind_issue_valid;
-  logic            [              1:0] blind_issue_ready;
-  blind_req_t      [              1:0] blind_issue;
-  blind_done_t     [              1:0] blind_issue_done;
-  logic                                mont_idle;
-  logic                                malu_idle;
-  logic                                recode_idle;
-  owner_e          [              3:0] owner_map;
+  logic                                   compute_start;
+  job_t                                   compute_job;
+  logic                                   compute_active;
+  logic                                   compute_window;
+  fault_t                                 compute_abort;
+  compute_done_t                          seq_done;
+  compute_done_t                          mexp_done;
+  compute_done_t                          ecc_done;
+  compute_done_t                          compute_done;
+  logic                                   halt;
+  logic                                   mexp_idle;
+  logic                                   ecc_idle;
+  logic                                   blind_valid;
+  logic                                   blind_ready;
+  blind_req_t                             blind_req;
+  blind_done_t                            blind_done;
+  logic               [              1:0] blind_issue_valid;
+  logic               [              1:0] blind_issue_ready;
+  blind_req_t         [              1:0] blind_issue;
+  blind_done_t        [              1:0] blind_issue_done;
+  logic                                   mont_idle;
+  logic                                   malu_idle;
+  logic                                   recode_idle;
+  owner_e             [              3:0] owner_map;
 
   // Window zeroize
-  logic                                zeroize_valid;
-  logic                                zeroize_window;
-  logic                                zeroize_done;
+  logic                                   zeroize_valid;
+  logic                                   zeroize_window;
+  logic                                   zeroize_done;
 
   // Array and ALU commands, indexed by issuer (0 pri_mexp, 1 pri_ecc)
-  logic            [              1:0] mont_issue_valid;
-  logic            [              1:0] mont_issue_ready;
-  mont_cmd_t       [              1:0] mont_issue;
-  logic            [              1:0] malu_issue_valid;
-  logic            [              1:0] malu_issue_ready;
-  malu_cmd_t       [              1:0] malu_issue;
-  malu_done_t      [              1:0] malu_issue_done;
-  logic                                mont_cmd_valid;
-  logic                                mont_cmd_ready;
-  mont_cmd_t                           mont_cmd;
-  logic            [              3:0] mont_slot_busy;
-  logic            [              3:0] mont_place_busy;
-  logic            [              3:0] mont_done;
-  fault_t                              mont_fault;
-  logic                                malu_cmd_valid;
-  logic                                malu_cmd_ready;
-  malu_cmd_t                           malu_cmd;
-  logic                                malu_owner;
-  malu_done_t                          malu_done;
+  logic               [              1:0] mont_issue_valid;
+  logic               [              1:0] mont_issue_ready;
+  mont_cmd_t          [              1:0] mont_issue;
+  logic               [              1:0] malu_issue_valid;
+  logic               [              1:0] malu_issue_ready;
+  malu_cmd_t          [              1:0] malu_issue;
+  malu_done_t         [              1:0] malu_issue_done;
+  logic                                   mont_cmd_valid;
+  logic                                   mont_cmd_ready;
+  mont_cmd_t                              mont_cmd;
+  logic               [              3:0] mont_slot_busy;
+  logic               [              3:0] mont_place_busy;
+  mont_chain_status_t                     mont_chain;
+  logic               [              3:0] mont_read_pending;
+  logic               [              3:0] mont_done;
+  fault_t                                 mont_fault;
+  logic                                   malu_cmd_valid;
+  logic                                   malu_cmd_ready;
+  malu_cmd_t                              malu_cmd;
+  logic                                   malu_owner;
+  malu_done_t                             malu_done;
 
   // Exponent scan, indexed by issuer
-  logic            [              1:0] scan_issue_valid;
-  logic            [              1:0] scan_issue_ready;
-  scan_req_t       [              1:0] scan_issue;
-  logic            [              1:0] token_issue_valid;
-  logic            [              1:0] token_issue_ready;
-  logic                                scan_valid;
-  logic                                scan_ready;
-  scan_req_t                           scan_req;
-  logic                                token_valid;
-  logic                                token_ready;
-  scan_token_t                         token;
+  logic               [              1:0] scan_issue_valid;
+  logic               [              1:0] scan_issue_ready;
+  scan_req_t          [              1:0] scan_issue;
+  logic               [              1:0] token_issue_valid;
+  logic               [              1:0] token_issue_ready;
+  logic                                   scan_valid;
+  logic                                   scan_ready;
+  scan_req_t                              scan_req;
+  logic                                   token_valid;
+  logic                                   token_ready;
+  scan_token_t                            token;
 
   // Operand memory ports
-  opmem_port_req_t [NumRequesters-1:0] opmem_req;
-  opmem_port_gnt_t [NumRequesters-1:0] opmem_gnt;
-  opmem_port_rsp_t [NumRequesters-1:0] opmem_rsp;
-  opmem_fault_t                        opmem_fault;
+  opmem_port_req_t    [NumRequesters-1:0] opmem_req;
+  opmem_port_gnt_t    [NumRequesters-1:0] opmem_gnt;
+  opmem_port_rsp_t    [NumRequesters-1:0] opmem_rsp;
+  opmem_fault_t                           opmem_fault;
 
   // Guard
-  state_chk_t      [  NumStateChk-1:0] state_chk;
+  state_chk_t         [  NumStateChk-1:0] state_chk;
 
   assign engine_ready = opmem_sweep_done && key_sweep_done;
 
@@ -589,45 +591,48 @@ module primrose_pka
   );
 
   pri_ecc u_ecc (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .start_i          (compute_start && curve_job),
-      .job_i            (compute_job),
-      .entry_i          (ecc_entry),
-      .done_o           (ecc_done),
-      .halt_i           (halt),
-      .idle_o           (ecc_idle),
-      .owner_map_i      (owner_map),
-      .mont_cmd_valid_o (mont_issue_valid[1]),
-      .mont_cmd_ready_i (mont_issue_ready[1]),
-      .mont_cmd_o       (mont_issue[1]),
-      .mont_done_i      (mont_done),
-      .malu_cmd_valid_o (malu_issue_valid[1]),
-      .malu_cmd_ready_i (malu_issue_ready[1]),
-      .malu_cmd_o       (malu_issue[1]),
-      .malu_done_i      (malu_issue_done[1]),
-      .scan_valid_o     (scan_issue_valid[1]),
-      .scan_ready_i     (scan_issue_ready[1]),
-      .scan_req_o       (scan_issue[1]),
-      .token_valid_i    (token_issue_valid[1]),
-      .token_ready_o    (token_issue_ready[1]),
-      .token_i          (token),
-      .blind_valid_o    (blind_issue_valid[1]),
-      .blind_ready_i    (blind_issue_ready[1]),
-      .blind_req_o      (blind_issue[1]),
-      .blind_done_i     (blind_issue_done[1]),
-      .svc_valid_o      (svc_valid),
-      .svc_ready_i      (svc_ready),
-      .svc_req_o        (svc_req),
-      .svc_done_i       (ecc_svc_done),
-      .const_valid_i    (const_valid),
-      .const_ready_o    (const_ready),
-      .const_req_i      (const_req),
-      .const_cancel_i   (const_cancel),
-      .const_done_o     (const_done),
-      .curve_opmem_req_o(opmem_req[RQ_CURVE]),
-      .curve_opmem_gnt_i(opmem_gnt[RQ_CURVE]),
-      .state_chk_o      (state_chk[SC_ECC])
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .start_i            (compute_start && curve_job),
+      .job_i              (compute_job),
+      .entry_i            (ecc_entry),
+      .done_o             (ecc_done),
+      .halt_i             (halt),
+      .idle_o             (ecc_idle),
+      .owner_map_i        (owner_map),
+      .mont_cmd_valid_o   (mont_issue_valid[1]),
+      .mont_cmd_ready_i   (mont_issue_ready[1]),
+      .mont_cmd_o         (mont_issue[1]),
+      .mont_done_i        (mont_done),
+      .mont_place_busy_i  (mont_place_busy),
+      .mont_read_pending_i(mont_read_pending),
+      .mont_chain_i       (mont_chain),
+      .malu_cmd_valid_o   (malu_issue_valid[1]),
+      .malu_cmd_ready_i   (malu_issue_ready[1]),
+      .malu_cmd_o         (malu_issue[1]),
+      .malu_done_i        (malu_issue_done[1]),
+      .scan_valid_o       (scan_issue_valid[1]),
+      .scan_ready_i       (scan_issue_ready[1]),
+      .scan_req_o         (scan_issue[1]),
+      .token_valid_i      (token_issue_valid[1]),
+      .token_ready_o      (token_issue_ready[1]),
+      .token_i            (token),
+      .blind_valid_o      (blind_issue_valid[1]),
+      .blind_ready_i      (blind_issue_ready[1]),
+      .blind_req_o        (blind_issue[1]),
+      .blind_done_i       (blind_issue_done[1]),
+      .svc_valid_o        (svc_valid),
+      .svc_ready_i        (svc_ready),
+      .svc_req_o          (svc_req),
+      .svc_done_i         (ecc_svc_done),
+      .const_valid_i      (const_valid),
+      .const_ready_o      (const_ready),
+      .const_req_i        (const_req),
+      .const_cancel_i     (const_cancel),
+      .const_done_o       (const_done),
+      .curve_opmem_req_o  (opmem_req[RQ_CURVE]),
+      .curve_opmem_gnt_i  (opmem_gnt[RQ_CURVE]),
+      .state_chk_o        (state_chk[SC_ECC])
   );
 
   // ===========================================================================
@@ -722,8 +727,8 @@ module primrose_pka
       .done_o           (mont_done),
       // The chain ports are not joined to pri_malu in this configuration
       /* verilator lint_off PINCONNECTEMPTY */
-      .read_pending_o   (),
-      .chain_o          (),
+      .read_pending_o   (mont_read_pending),
+      .chain_o          (mont_chain),
       .malu_read_o      (),
       .alu_row_o        (),
       .clear_o          (),
