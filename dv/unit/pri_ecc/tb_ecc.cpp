@@ -17,6 +17,7 @@
 #include <memory>
 #include <random>
 #include <sstream>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -620,6 +621,9 @@ struct CycleRecord {
 
 std::vector<CycleRecord> g_job_cycles;
 
+// Timed jobs whose ladder schedule was recorded, by curve and opcode
+std::map<std::string, int> g_traced;
+
 void record_cycles(const std::string &label, uint64_t cycles) {
   for (auto &entry : g_job_cycles) {
     if (entry.label == label) {
@@ -642,6 +646,123 @@ void check_release_flags(const Config &config, const std::string &what, const Ru
   check(result.verify_checked && result.verify_ok, config.label + " " + what + ": verify flags");
 }
 
+// =============================================================================
+// Ladder schedule
+// =============================================================================
+
+// Accept, launch and last select of one product, as offsets from the cycle
+// in which the engine took the ladder bit of the product's step
+struct ProductTiming {
+  int slot;
+  int64_t accept, launch, last;
+  bool operator==(const ProductTiming &other) const {
+    return slot == other.slot && accept == other.accept && launch == other.launch &&
+           last == other.last;
+  }
+};
+
+struct BitSchedule {
+  int64_t period = 0;
+  std::vector<ProductTiming> products;
+  std::vector<int64_t> alu;
+  bool operator==(const BitSchedule &other) const {
+    return period == other.period && products == other.products && alu == other.alu;
+  }
+};
+
+// A slot takes its products in the order it accepts them, and a product is
+// accepted only when every earlier product of its slot has launched, so its
+// launch is the next one on its slot and its last select the next after that.
+std::vector<BitSchedule> bit_schedules(const std::vector<ScheduleEvent> &events) {
+  std::vector<uint64_t> bits;
+  for (const auto &event : events) {
+    if (event.kind == 'b') bits.push_back(event.cycle);
+  }
+  std::vector<BitSchedule> schedules;
+  for (size_t bit = 0; bit + 1 < bits.size(); bit++) {
+    BitSchedule schedule;
+    schedule.period = int64_t(bits[bit + 1] - bits[bit]);
+    for (size_t i = 0; i < events.size(); i++) {
+      const ScheduleEvent &event = events[i];
+      if (event.cycle < bits[bit] || event.cycle >= bits[bit + 1]) continue;
+      int64_t base = int64_t(bits[bit]);
+      if (event.kind == 'u') schedule.alu.push_back(int64_t(event.cycle) - base);
+      if (event.kind != 'a') continue;
+      ProductTiming timing{event.slot, int64_t(event.cycle) - base, -1, -1};
+      for (size_t j = i + 1; j < events.size() && timing.last < 0; j++) {
+        if (events[j].slot != event.slot) continue;
+        if (timing.launch < 0 && events[j].kind == 's') {
+          timing.launch = int64_t(events[j].cycle) - base;
+        } else if (timing.launch >= 0 && events[j].kind == 'l') {
+          timing.last = int64_t(events[j].cycle) - base;
+        }
+      }
+      schedule.products.push_back(timing);
+    }
+    schedules.push_back(schedule);
+  }
+  return schedules;
+}
+
+// The first timed job of a curve and opcode prints the schedule of its
+// middle ladder bit, with the products in acceptance order, which is
+// program order, and checks the average counts of products and ALU commands
+// per bit. The second timed job, with another key and other random words,
+// must repeat the schedule of every bit exactly, so a bit's cycles and
+// command order depend on its position in the ladder but not on b or c.
+std::map<std::string, std::vector<BitSchedule>> g_schedules;
+
+void check_schedule(Harness &h, const std::string &label, int products_per_bit,
+                    int alu_per_bit) {
+  std::vector<BitSchedule> schedules = bit_schedules(h.schedule());
+  constexpr size_t kMargin = 8;
+  check(schedules.size() > 3 * kMargin, label + ": too few ladder bits recorded");
+  if (schedules.size() <= 3 * kMargin) return;
+  auto found = g_schedules.find(label);
+  if (found != g_schedules.end()) {
+    size_t differing = 0;
+    for (size_t bit = 0; bit < schedules.size() && bit < found->second.size(); bit++) {
+      if (!(schedules[bit] == found->second[bit])) differing++;
+    }
+    check(schedules.size() == found->second.size() && differing == 0,
+          label + ": " + std::to_string(differing) + " of " + std::to_string(schedules.size()) +
+              " ladder bits differ from the same bits of the first job");
+    std::printf("  %s: %zu ladder bits, schedule of every bit equal to the first job's\n",
+                label.c_str(), schedules.size());
+    return;
+  }
+  g_schedules[label] = schedules;
+  size_t products = 0, alu = 0, bits = 0;
+  for (size_t bit = kMargin; bit + kMargin < schedules.size(); bit++, bits++) {
+    products += schedules[bit].products.size();
+    alu += schedules[bit].alu.size();
+  }
+  check(products == bits * size_t(products_per_bit),
+        label + ": " + std::to_string(products) + " products in " + std::to_string(bits) +
+            " bits, expected " + std::to_string(products_per_bit) + " a bit");
+  check(alu == bits * size_t(alu_per_bit),
+        label + ": " + std::to_string(alu) + " ALU commands in " + std::to_string(bits) +
+            " bits, expected " + std::to_string(alu_per_bit) + " a bit");
+  const BitSchedule &middle = schedules[schedules.size() / 2];
+  std::printf("  %s ladder bit %zu: %lld cycles, %zu products, %zu ALU commands\n",
+              label.c_str(), schedules.size() / 2, (long long)middle.period,
+              middle.products.size(), middle.alu.size());
+  int passed = 0;
+  for (size_t i = 0; i < middle.products.size(); i++) {
+    const ProductTiming &t = middle.products[i];
+    check(t.launch > t.accept && t.last > t.launch,
+          label + ": product " + std::to_string(i + 1) + " of the bit never launched");
+    std::printf("    P%-2zu slot %d  accept %4lld  launch %4lld  last %4lld\n", i + 1, t.slot,
+                (long long)t.accept, (long long)t.launch, (long long)t.last);
+    for (size_t j = 0; j < i; j++) {
+      if (t.launch < middle.products[j].launch) passed++;
+    }
+  }
+  std::printf("    ALU accepts:");
+  for (int64_t offset : middle.alu) std::printf(" %lld", (long long)offset);
+  std::printf("\n    products launched before an earlier accepted one: %d\n", passed);
+}
+
 // ECDH: expected status from the specified check order, then x of d Q from
 // OpenSSL
 void test_ecdh(Harness &h, const Config &config, const BIGNUM *d, const BIGNUM *qx,
@@ -661,7 +782,12 @@ void test_ecdh(Harness &h, const Config &config, const BIGNUM *d, const BIGNUM *
     expected = reference_validate(model, qx, qy);
   }
   RunResult result;
-  if (!run_checked(h, config, kEcdh, what, expected, result) || expected != kOk) return;
+  bool trace = timed && expected == kOk && g_traced[config.label + " ECDH"]++ < 2;
+  h.record_schedule(trace);
+  bool ran = run_checked(h, config, kEcdh, what, expected, result);
+  h.record_schedule(false);
+  if (!ran || expected != kOk) return;
+  if (trace) check_schedule(h, config.label + " ECDH", 16, 14);
   check_release_flags(config, what, result);
   Point q(EC_POINT_new(model.group.get()));
   EC_POINT_set_affine_coordinates(model.group.get(), q.get(), qx, qy, g_ctx.get());
@@ -756,7 +882,12 @@ void test_x25519(Harness &h, const Config &config, const BIGNUM *k, const BIGNUM
   bool zero = false;
   Bn want = reference_x25519(k, u, zero);
   RunResult result;
-  if (!run_checked(h, config, kX25519Job, what, zero ? kX25519Zero : kOk, result)) return;
+  bool trace = timed && !zero && g_traced[config.label + " X25519"]++ < 2;
+  h.record_schedule(trace);
+  bool ran = run_checked(h, config, kX25519Job, what, zero ? kX25519Zero : kOk, result);
+  h.record_schedule(false);
+  if (!ran) return;
+  if (trace) check_schedule(h, config.label + " X25519", 10, 8);
   if (timed) record_cycles(config.label + " X25519", result.cycles);
   if (zero) return;
   check_release_flags(config, what, result);
@@ -852,7 +983,12 @@ void test_sign(Harness &h, const Config &config, const BIGNUM *d, const BIGNUM *
     if (BN_is_zero(r.get()) || BN_is_zero(s.get())) expected = kSignRetry;
   }
   RunResult result;
-  if (!run_checked(h, config, kSign, what, expected, result)) return;
+  bool trace = timed && g_traced[config.label + " ECDSA_SIGN"]++ < 2;
+  h.record_schedule(trace);
+  bool ran = run_checked(h, config, kSign, what, expected, result);
+  h.record_schedule(false);
+  if (!ran) return;
+  if (trace) check_schedule(h, config.label + " ECDSA_SIGN", 14, 14);
   if (timed) record_cycles(config.label + " ECDSA_SIGN", result.cycles);
   if (expected != kOk) return;
   check_release_flags(config, what, result);

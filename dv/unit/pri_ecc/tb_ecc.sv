@@ -31,6 +31,12 @@ module tb_ecc
     output logic                  state_ok_o,
     output logic                  mont_issue_o,
     output logic                  malu_issue_o,
+    // Schedule of the ladder: accepted slot, launch and last select of each
+    // slot, and the cycle in which the engine takes a ladder bit
+    output logic [           1:0] mont_issue_slot_o,
+    output logic [           3:0] mont_launch_o,
+    output logic [           3:0] mont_last_o,
+    output logic                  ladder_bit_o,
     input  logic                  trace_i,
 
     // Blind port, answered by the testbench
@@ -109,6 +115,9 @@ module tb_ecc
   mont_cmd_t                           mont_cmd;
   logic            [              3:0] mont_done;
   logic            [              3:0] mont_slot_busy;
+  logic            [              3:0] mont_place_busy;
+  logic            [              3:0] mont_read_pending;
+  mont_chain_status_t                  mont_chain;
   fault_t                              mont_fault;
   logic                                malu_cmd_valid;
   logic                                malu_cmd_ready;
@@ -203,6 +212,23 @@ module tb_ecc
   assign fault_o              = mont_fault.valid || opmem_fault.parity || opmem_fault.window_addr;
   assign mont_issue_o         = mont_cmd_valid && mont_cmd_ready;
   assign malu_issue_o         = malu_cmd_valid && malu_cmd_ready;
+  assign mont_issue_slot_o    = mont_cmd.slot;
+  assign mont_last_o          = mont_chain.last;
+  assign ladder_bit_o         = u_engine.take_bit;
+
+  // A product shows as running from the cycle after its launch
+  chain_ref_t [3:0] running_q;
+
+  always_ff @(posedge clk_i) begin
+    running_q <= mont_chain.running;
+  end
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < 4; slot++) begin
+      mont_launch_o[slot] = mont_chain.running[slot].valid &&
+          (!running_q[slot].valid || (running_q[slot].tag != mont_chain.running[slot].tag));
+    end
+  end
 
   always_comb begin
     state_ok_o = 1'b1;
@@ -309,6 +335,9 @@ module tb_ecc
       .mont_cmd_ready_i(mont_cmd_ready),
       .mont_cmd_o      (mont_cmd),
       .mont_done_i     (mont_done),
+      .mont_place_busy_i(mont_place_busy),
+      .mont_read_pending_i(mont_read_pending),
+      .mont_chain_i    (mont_chain),
       .malu_cmd_valid_o(malu_cmd_valid),
       .malu_cmd_ready_i(malu_cmd_ready),
       .malu_cmd_o      (malu_cmd),
@@ -375,7 +404,10 @@ module tb_ecc
       .cmd_ready_o      (mont_cmd_ready),
       .cmd_i            (mont_cmd),
       .done_o           (mont_done),
+      .place_busy_o     (mont_place_busy),
+      .read_pending_o   (mont_read_pending),
       .slot_busy_o      (mont_slot_busy),
+      .chain_o          (mont_chain),
       .owner_map_i      (owner_map),
       .halt_i           (halt_i),
       .idle_o           (idle_o[1]),

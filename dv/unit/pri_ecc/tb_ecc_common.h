@@ -354,6 +354,15 @@ inline void wide_set(VlWide<8> &wide, int lane, uint64_t value) {
   wide[2 * lane + 1] = uint32_t(value >> 32);
 }
 
+// One event of the ladder schedule: a product accepted on slot ('a'),
+// launched ('s') or selecting its last row ('l'), an ALU command accepted
+// ('u') or a ladder bit taken ('b')
+struct ScheduleEvent {
+  uint64_t cycle;
+  char kind;
+  int slot;
+};
+
 struct RunResult {
   bool finished = false;
   uint8_t status = 0xff;
@@ -412,6 +421,12 @@ class EccHarness {
   }
 
   Vtb_ecc *top() { return top_.get(); }
+
+  void record_schedule(bool on) {
+    recording_ = on;
+    if (on) schedule_.clear();
+  }
+  const std::vector<ScheduleEvent> &schedule() const { return schedule_; }
   uint64_t cycle() const { return cycle_; }
   int services() const { return services_; }
 
@@ -550,6 +565,15 @@ class EccHarness {
     cycle_++;
     products_ += top_->mont_issue_o;
     alu_commands_ += top_->malu_issue_o;
+    if (recording_) {
+      if (top_->mont_issue_o) schedule_.push_back({cycle_, 'a', int(top_->mont_issue_slot_o)});
+      for (int slot = 0; slot < 4; slot++) {
+        if ((top_->mont_launch_o >> slot) & 1) schedule_.push_back({cycle_, 's', slot});
+        if ((top_->mont_last_o >> slot) & 1) schedule_.push_back({cycle_, 'l', slot});
+      }
+      if (top_->malu_issue_o) schedule_.push_back({cycle_, 'u', -1});
+      if (top_->ladder_bit_o) schedule_.push_back({cycle_, 'b', -1});
+    }
     top_->contextp()->time(cycle_);
     if (top_->rst_ni) {
       if (!top_->state_ok_o && !state_reported_) {
@@ -623,6 +647,8 @@ class EccHarness {
   int products_ = 0;
   int alu_commands_ = 0;
   int services_ = 0;
+  bool recording_ = false;
+  std::vector<ScheduleEvent> schedule_;
 };
 
 }  // namespace ecc_tb
