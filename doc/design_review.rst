@@ -986,3 +986,121 @@ in ``make test-top``, and CH-14 by the field tables of the specification,
 from which that testbench's packing was written. The tests named for CH-07,
 CH-08, CH-12 and CH-15 are not written, because the chained ALU is not
 built, and those of CH-01 and CH-09 are not written either.
+
+
+7. Late Candidate Check Review
+==============================
+
+The candidates of a chained command's sources do not fit into the
+acceptance cycle of the array's command port at 480 MHz, so the
+Primrose-PKA Montgomery Array specification (sections 3.2 and 3.4) was
+changed to check them from the cycle after acceptance, by the check that
+already runs on every waiting command, with one new check for a candidate
+that names the command's own result. The change was reviewed before its RTL
+by working cases cycle by cycle through sections 2, 3.2 to 3.4, 6, 10.2,
+10.4 and 11.5: a bad candidate in the cycle of its launch, a CLEAR in the
+cycle after acceptance, two faults in one cycle, the hand-off between the
+array and the ALU, and a command naming its own tag. The table below
+records the findings, the fix taken into the specification and the test
+that covers each.
+
+.. list-table:: Late candidate check review findings
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LC-01
+     - A held candidate that fails its check is launched in t + 1. Owner
+       map 0b1000, slot 3 holds the stored result {OWN_ECC, 3, 5} at
+       s = 8. pri_mexp's MC_MUL on slot 1 (s = 8, idle) names
+       {OWN_ECC, 3, 5} in src_a and is accepted in t. In t + 1 the
+       candidate is held (stored tag equal), slot 1 is idle and the reader
+       is free, so rules 1 to 5 of section 3.3 hold and D = t + 1, while
+       the check of the same cycle fails (owner differs) and drops the
+       command. Section 3.3 does not say which wins. If the launch stands,
+       the command copies another owner's result and its write-back lands
+       at dest_a about 45 cycles later, against "a dropped command changes
+       no slot, no context, no store and no operand-memory word" (3.4)
+       unless the halt comes first. The same holds for a held CP_ALU
+       candidate on an MC_MUL above 16 words (row 4 of a 16-word entry is
+       read) and for a held result of another s. Under the old text these
+       commands never entered a place.
+     - medium
+     - Section 3.3, rule 3: "every candidate of every chained source is
+       held in D and no check of the command fails in D", so a command is
+       never launched in the cycle in which its check drops it (the check
+       cancels the launch, as a halt in D does).
+     - make test-pri_mont: chain-fault (held result of the other owner,
+       held result of another s) and chain-alu (held ALU result named at
+       s = 17 and 32). A launch shows as a write outside every destination
+       and a done_o with no command.
+   * - LC-02
+     - A check that fails in the cycle a CLEAR is accepted. pri_ecc's
+       MC_MUL with a corrupted candidate (one tag bit flipped) is accepted
+       in t, and pri_mexp's MC_CLEAR in t + 1. Section 6 empties every
+       place in the acceptance cycle of the CLEAR, and 3.4 drops the
+       command at the end of t + 1 with fault_o in t + 2. Neither section
+       says whether the fault is still reported. If the CLEAR empties the
+       place silently, the flipped bit is never reported and the job
+       completes. Under the old text the fault pulsed in t + 1 from the
+       acceptance check whatever followed.
+     - low
+     - State in 3.4 that a candidate check that fails in the cycle of a
+       CLEAR or an ownership change still pulses fault_o in the next cycle
+       (a halt needs nothing, it is already failing the job).
+     - make test-pri_mont: chain-wipe, a command with a candidate of the
+       other owner accepted in t and MC_CLEAR in t + 1, fault_o expected
+       in t + 2.
+   * - LC-03
+     - Two faults in one cycle. MC_MUL on slot 0 with a candidate that
+       names no result is accepted in t, and MC_MUL on slot 1 with a wrong
+       mod_id in t + 1. The first is checked in t + 1 and the second at
+       acceptance in t + 1, so both pulse fault_o in t + 2, which carries
+       one status. A copy with bad parity in the same cycle adds
+       ST_OPMEM_PARITY. With the check one cycle later than the acceptance
+       checks this coincidence follows from any two faulty commands
+       offered back to back, and a testbench that expects one pulse a
+       dropped command counts one too few.
+     - low
+     - State in 3.4 that the faults of one cycle give one pulse, and which
+       status it carries (ST_OPMEM_PARITY before ST_SLOT_OWNER, or the
+       reverse). The job fails on the first either way.
+     - make test-pri_mont: chain-fault, two dropped commands offered in
+       consecutive cycles; the testbench counts pulses by cycle.
+   * - LC-04
+     - Cross-unit hand-off at the least distance of section 10.2. pri_malu
+       accepts X in t - 1 and shows its tag from registers in t. pri_mont
+       registers malu_chain_i, so its own view has X from t + 1. An
+       MC_MUL naming X accepted in t (an earlier cycle, as 10.2 asks) is
+       checked from t + 1 under the new text and finds X coming. Under the
+       old text it was checked in t against the view of t - 1 and was
+       dropped, so the change also makes the rule of 10.2 hold for the ALU
+       as producer. The ALU as consumer checks from its own t + 1 against
+       chain_o registered, with the same result. A dropped ALU producer
+       shows as waiting for one cycle, so an array consumer accepted in
+       t + 1 faults in t + 4, after the producer's fault in t + 2.
+     - none
+     - None needed. A sentence in 10.2 saying that the candidates of both
+       units are checked from the cycle after acceptance would make the
+       reason for the one-cycle rule visible.
+     - The joined testbench of pri_mont and pri_malu (make test-pri_mont,
+       run alu-chain, group alu-handoff): producer and consumer on the two
+       units offered in consecutive cycles, in both directions.
+   * - LC-05
+     - A candidate naming the command's own result. MC_MUL on slot 0 with
+       seq q names {owner, 0, q}, and MC_PAIR on context c names
+       {owner, 2 + c, q}. In t + 1 its own waiting tag matches the
+       candidate, and without the new check it would wait for itself. The
+       new check of 3.4 drops both. A chained command behind a place that
+       is emptied at the end of t + 1 is accepted in t + 2, and one that
+       names the dropped result is checked in t + 3 and faults in t + 4.
+       The seq counter skips the doomed tag while it shows as waiting,
+       which is harmless.
+     - none
+     - None.
+     - make test-pri_mont: chain-fault, own tag on an MC_MUL and on the
+       other half of an MC_PAIR.
