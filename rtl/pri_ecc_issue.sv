@@ -128,9 +128,9 @@ module pri_ecc_issue
     malu_cmd.op          = instr_i.alu_op;
     malu_cmd.mod_context = EccAluContext;
     malu_cmd.words       = words_i;
-    malu_cmd.src_a       = reg_addr(src_a_i, entry_i, window_i, words_i);
-    malu_cmd.src_b       = reg_addr(src_b_i, entry_i, window_i, words_i);
-    malu_cmd.src_c       = reg_addr(src_c_i, entry_i, window_i, words_i);
+    malu_cmd.src_a.addr  = reg_addr(src_a_i, entry_i, window_i, words_i);
+    malu_cmd.src_b.addr  = reg_addr(src_b_i, entry_i, window_i, words_i);
+    malu_cmd.src_c.addr  = reg_addr(src_c_i, entry_i, window_i, words_i);
     malu_cmd.dest        = reg_addr(dest_i, entry_i, window_i, words_i);
     malu_cmd.imm_index   = 6'(instr_i.imm_index);
     unique case (instr_i.imm)

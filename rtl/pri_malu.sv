@@ -138,9 +138,9 @@ module pri_malu
     end
   end
 
-  assign r_source[0] = r_cmd.src_a;
-  assign r_source[1] = r_cmd.src_b;
-  assign r_source[2] = r_cmd.src_c;
+  assign r_source[0] = r_cmd.src_a.addr;
+  assign r_source[1] = r_cmd.src_b.addr;
+  assign r_source[2] = r_cmd.src_c.addr;
 
   always_comb begin
     for (int unsigned slot = 0; slot < NumOperands; slot++) begin
@@ -148,15 +148,15 @@ module pri_malu
     end
     case (r_operand)
       2'd1: begin
-        r_base = r_cmd.src_b[LaneW-1:0];
+        r_base = r_cmd.src_b.addr[LaneW-1:0];
         r_row  = r_rows[1];
       end
       2'd2: begin
-        r_base = r_cmd.src_c[LaneW-1:0];
+        r_base = r_cmd.src_c.addr[LaneW-1:0];
         r_row  = r_rows[2];
       end
       default: begin
-        r_base = r_cmd.src_a[LaneW-1:0];
+        r_base = r_cmd.src_a.addr[LaneW-1:0];
         r_row  = r_rows[0];
       end
     endcase

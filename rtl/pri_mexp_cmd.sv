@@ -45,9 +45,9 @@ module pri_mexp_cmd
     alu_cmd_o.op          = MA_ZERO;
     alu_cmd_o.words       = words_i;
     alu_cmd_o.mod_context = ModContext;
-    alu_cmd_o.src_a       = addr_n_i;
-    alu_cmd_o.src_b       = addr_n_i;
-    alu_cmd_o.src_c       = addr_n_i;
+    alu_cmd_o.src_a.addr  = addr_n_i;
+    alu_cmd_o.src_b.addr  = addr_n_i;
+    alu_cmd_o.src_c.addr  = addr_n_i;
     alu_cmd_o.dest        = addr_tmp_i;
     alu_cmd_o.imm_index   = 6'(top_bit_i >> 6);
     alu_cmd_o.imm_value   = word_t'(1) << top_bit_i[5:0];
@@ -60,22 +60,22 @@ module pri_mexp_cmd
         unit_o = UNIT_ALU;
       end
       PH_CHECK_RANGE_A: begin
-        unit_o          = UNIT_ALU;
-        alu_cmd_o.op    = MA_CMP;
-        alu_cmd_o.src_a = addr_a_i;
+        unit_o               = UNIT_ALU;
+        alu_cmd_o.op         = MA_CMP;
+        alu_cmd_o.src_a.addr = addr_a_i;
       end
       PH_CHECK_RANGE_B: begin
-        unit_o          = UNIT_ALU;
-        alu_cmd_o.op    = MA_CMP;
-        alu_cmd_o.src_a = addr_b_i;
+        unit_o               = UNIT_ALU;
+        alu_cmd_o.op         = MA_CMP;
+        alu_cmd_o.src_a.addr = addr_b_i;
       end
       PH_CHECK_EXPONENT: begin
-        unit_o          = UNIT_ALU;
-        alu_cmd_o.src_a = addr_b_i;
+        unit_o               = UNIT_ALU;
+        alu_cmd_o.src_a.addr = addr_b_i;
       end
       PH_CHECK_INVERSE: begin
-        unit_o          = UNIT_ALU;
-        alu_cmd_o.src_a = addr_a_i;
+        unit_o               = UNIT_ALU;
+        alu_cmd_o.src_a.addr = addr_a_i;
       end
       PH_LOAD_ALU: begin
         unit_o       = UNIT_ALU;
@@ -100,21 +100,21 @@ module pri_mexp_cmd
         alu_cmd_o.imm_value = '0;
       end
       PH_INV_EXPONENT: begin
-        unit_o          = UNIT_ALU;
-        alu_cmd_o.op    = MA_SUB;
-        alu_cmd_o.src_a = addr_res_i;
-        alu_cmd_o.src_b = addr_tmp_i;
-        alu_cmd_o.dest  = addr_b_i;
+        unit_o               = UNIT_ALU;
+        alu_cmd_o.op         = MA_SUB;
+        alu_cmd_o.src_a.addr = addr_res_i;
+        alu_cmd_o.src_b.addr = addr_tmp_i;
+        alu_cmd_o.dest       = addr_b_i;
       end
       PH_INV_TOP: begin
         unit_o       = UNIT_ALU;
         alu_cmd_o.op = MA_IMM;
       end
       PH_INV_LENGTH: begin
-        unit_o          = UNIT_ALU;
-        alu_cmd_o.op    = MA_CMP;
-        alu_cmd_o.src_a = addr_b_i;
-        alu_cmd_o.src_b = addr_tmp_i;
+        unit_o               = UNIT_ALU;
+        alu_cmd_o.op         = MA_CMP;
+        alu_cmd_o.src_a.addr = addr_b_i;
+        alu_cmd_o.src_b.addr = addr_tmp_i;
       end
       PH_SEED: begin
         unit_o         = UNIT_ALU;
@@ -122,11 +122,11 @@ module pri_mexp_cmd
         alu_cmd_o.dest = addr_r2_i;
       end
       PH_DOUBLE: begin
-        unit_o          = UNIT_ALU;
-        alu_cmd_o.op    = MA_ADD;
-        alu_cmd_o.src_a = addr_r2_i;
-        alu_cmd_o.src_b = addr_r2_i;
-        alu_cmd_o.dest  = addr_r2_i;
+        unit_o               = UNIT_ALU;
+        alu_cmd_o.op         = MA_ADD;
+        alu_cmd_o.src_a.addr = addr_r2_i;
+        alu_cmd_o.src_b.addr = addr_r2_i;
+        alu_cmd_o.dest       = addr_r2_i;
       end
       PH_SQUARE_R2: begin
         // Six squarings from RG_R2 that end in RG_R2
@@ -152,9 +152,9 @@ module pri_mexp_cmd
         mul_dest = addr_res_i;
       end
       PH_RED_COPY: begin
-        unit_o          = UNIT_ALU;
-        alu_cmd_o.op    = MA_COPY;
-        alu_cmd_o.src_a = addr_high_i;
+        unit_o               = UNIT_ALU;
+        alu_cmd_o.op         = MA_COPY;
+        alu_cmd_o.src_a.addr = addr_high_i;
       end
       PH_RED_HIGH: begin
         unit_o   = UNIT_MONT;
@@ -171,11 +171,11 @@ module pri_mexp_cmd
         mul_dest = addr_res_i;
       end
       PH_RED_ADD: begin
-        unit_o          = UNIT_ALU;
-        alu_cmd_o.op    = MA_ADD;
-        alu_cmd_o.src_a = addr_acc_i;
-        alu_cmd_o.src_b = addr_res_i;
-        alu_cmd_o.dest  = addr_res_i;
+        unit_o               = UNIT_ALU;
+        alu_cmd_o.op         = MA_ADD;
+        alu_cmd_o.src_a.addr = addr_acc_i;
+        alu_cmd_o.src_b.addr = addr_res_i;
+        alu_cmd_o.dest       = addr_res_i;
       end
       PH_TABLE_ENTER: begin
         unit_o   = UNIT_MONT;
@@ -211,10 +211,10 @@ module pri_mexp_cmd
         mul_dest = addr_res_i;
       end
       PH_RANGE: begin
-        unit_o          = UNIT_ALU;
-        alu_cmd_o.op    = MA_CMP;
-        alu_cmd_o.src_a = addr_res_i;
-        alu_cmd_o.src_b = addr_range_i;
+        unit_o               = UNIT_ALU;
+        alu_cmd_o.op         = MA_CMP;
+        alu_cmd_o.src_a.addr = addr_res_i;
+        alu_cmd_o.src_b.addr = addr_range_i;
       end
       default: unit_o = UNIT_NONE;
     endcase

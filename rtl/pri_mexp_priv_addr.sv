@@ -173,9 +173,9 @@ module pri_mexp_priv_addr
     alu_cmd_o.op          = step_i.alu_op;
     alu_cmd_o.mod_context = ModContext;
     alu_cmd_o.words       = step_words;
-    alu_cmd_o.src_a       = addr_a;
-    alu_cmd_o.src_b       = addr_b;
-    alu_cmd_o.src_c       = addr_c;
+    alu_cmd_o.src_a.addr  = addr_a;
+    alu_cmd_o.src_b.addr  = addr_b;
+    alu_cmd_o.src_c.addr  = addr_c;
     alu_cmd_o.dest        = addr_dest;
     unique case (step_i.imm)
       IM_ONE:  alu_cmd_o.imm_value = word_t'(1);

@@ -660,14 +660,20 @@ package pri_pkg;
     MA_COPY     = 4'd10  // dest = a
   } malu_op_e;
 
-  // Modular forms take operands below N and return a result below N
+  // Modular forms take operands below N and return a result below N. A
+  // source is read from operand memory at addr, or with chain set copied
+  // from the stored result candidate[pick] (forward and half stay zero). The
+  // result is tagged {owner, CP_ALU, seq}, and owner is set by the command
+  // arbiter.
   typedef struct packed {
     malu_op_e    op;
+    owner_e      owner;
     logic        mod_context;
     word_count_t words;
-    opmem_addr_t src_a;
-    opmem_addr_t src_b;
-    opmem_addr_t src_c;
+    chain_seq_t  seq;
+    mont_src_t   src_a;
+    mont_src_t   src_b;
+    mont_src_t   src_c;
     opmem_addr_t dest;
     logic        select;
     logic [5:0]  imm_index;

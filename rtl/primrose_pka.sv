@@ -244,6 +244,7 @@ module primrose_pka
   fault_t                              mont_fault;
   logic                                malu_cmd_valid;
   logic                                malu_cmd_ready;
+  malu_cmd_t                           malu_arb_cmd;
   malu_cmd_t                           malu_cmd;
   logic                                malu_owner;
   malu_done_t                          malu_done;
@@ -670,9 +671,16 @@ module primrose_pka
       .start_grant_i(curve_job),
       .valid_o      (malu_cmd_valid),
       .ready_i      (malu_cmd_ready),
-      .cmd_o        (malu_cmd),
+      .cmd_o        (malu_arb_cmd),
       .owner_o      (malu_owner)
   );
+
+  // The grant names the issuer, so no sequencer can give its ALU results
+  // the other one's tags
+  always_comb begin
+    malu_cmd       = malu_arb_cmd;
+    malu_cmd.owner = owner_e'(malu_owner);
+  end
 
   // pri_malu holds at most two commands and a done in flight
   localparam int unsigned IssuerDepth = 4;

@@ -47,9 +47,9 @@ module tb_malu
     cmd.op          = malu_op_e'(cmd_op_i);
     cmd.mod_context = cmd_context_i;
     cmd.words       = cmd_words_i;
-    cmd.src_a       = cmd_src_a_i;
-    cmd.src_b       = cmd_src_b_i;
-    cmd.src_c       = cmd_src_c_i;
+    cmd.src_a.addr  = cmd_src_a_i;
+    cmd.src_b.addr  = cmd_src_b_i;
+    cmd.src_c.addr  = cmd_src_c_i;
     cmd.dest        = cmd_dest_i;
     cmd.select      = cmd_select_i;
     cmd.imm_index   = cmd_imm_index_i;
