@@ -67,18 +67,28 @@ module pri_ecc_issue
   // Operand addresses
   // ===========================================================================
 
-  // Register k at k pad4(s), random word i at window word 992 + i
+  // Register k at k pad4(s), random word i at window word 992 + i. A curve
+  // has at most 12 words, so k pad4(s) is the sum of k shifted by two and
+  // by three, each taken by one bit of pad4(s) / 4, which keeps a multiplier
+  // off the path into the command registers.
+  function automatic logic [WindowAddrW-1:0] scaled(logic [WindowAddrW-1:0] index,
+                                                    word_count_t words);
+    logic [1:0] rows;
+    rows = 2'(pad4(words) >> 2);
+    return ((index << 2) & {WindowAddrW{rows[0]}}) + ((index << 3) & {WindowAddrW{rows[1]}});
+  endfunction
+
   function automatic opmem_addr_t operand_addr(logic window, ecc_reg_t index, word_count_t words);
     logic [WindowAddrW-1:0] offset;
     if (index == RegScalarHigh) begin
-      offset = WindowAddrW'(RegScalar) * WindowAddrW'(pad4(words)) + WindowAddrW'(words);
+      offset = scaled(WindowAddrW'(RegScalar), words) + WindowAddrW'(words);
     end else if (index >= RegRandomHigh) begin
       offset = WindowAddrW'(RandomOffset) + WindowAddrW'(words) +
           WindowAddrW'(index - RegRandomHigh);
     end else if (index >= RegRandom) begin
       offset = WindowAddrW'(RandomOffset) + WindowAddrW'(index - RegRandom);
     end else begin
-      offset = WindowAddrW'(index) * WindowAddrW'(pad4(words));
+      offset = scaled(WindowAddrW'(index), words);
     end
     return {window, offset};
   endfunction
@@ -88,7 +98,7 @@ module pri_ecc_issue
   function automatic opmem_addr_t reg_addr(ecc_reg_t index, opmem_addr_t entry, logic window,
                                            word_count_t words);
     if ((index >= RegTabX) && (index <= RegTabZ)) begin
-      return entry + (opmem_addr_t'(index) - opmem_addr_t'(RegTabX)) * opmem_addr_t'(pad4(words));
+      return entry + opmem_addr_t'(scaled(WindowAddrW'(index - RegTabX), words));
     end
     return operand_addr(window, index, words);
   endfunction
@@ -261,6 +271,7 @@ module pri_ecc_issue
       mont_cmd_valid_o && (mont_cmd_o.op == MC_MUL) |-> (mont_cmd_o.dest_a != mont_cmd_o.src_a.addr) && (mont_cmd_o.dest_a != mont_cmd_o.src_b.addr))
   `PRI_ASSERT(no_forwarding,
               mont_cmd_valid_o |-> !mont_cmd_o.src_a.forward && !mont_cmd_o.src_b.forward)
+  `PRI_ASSERT(curve_words, running_i |-> words_i <= word_count_t'(12))
   `PRI_ASSERT(registers_below_random, running_i |-> reg_addr(RegLast, entry_i, window_i, words_i
                                       ) < {window_i, WindowAddrW'(RandomOffset)})
 

@@ -119,6 +119,7 @@ module pri_ecc_shamir
   offset_t            q_base_q;
   logic               window_q;
   size_bits_t         bits_q;
+  logic               based_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -126,21 +127,30 @@ module pri_ecc_shamir
       entries_q <= entry_index_t'(1);
       stride_q  <= '0;
       g_base_q  <= '0;
-      q_base_q  <= '0;
       window_q  <= 1'b0;
       bits_q    <= '0;
     end else if (start_i) begin
-      width_q <= verify_width(job_i.width, job_i.words);
+      width_q   <= verify_width(job_i.width, job_i.words);
       entries_q <= table_entries(verify_width(job_i.width, job_i.words));
-      stride_q <= offset_t'(3 * pad4(job_i.words));
-      g_base_q <= offset_t'(FirstTableReg * pad4(job_i.words));
-      q_base_q <= offset_t'((FirstTableReg + 3 * int'(table_entries(
-          verify_width(job_i.width, job_i.words)
-      ))) * int'(pad4(
-          job_i.words
-      )));
-      window_q <= job_i.window;
-      bits_q <= size_bits_t'(curve_n_bits(job_i.curve));
+      stride_q  <= offset_t'(3 * pad4(job_i.words));
+      g_base_q  <= offset_t'(FirstTableReg * pad4(job_i.words));
+      window_q  <= job_i.window;
+      bits_q    <= size_bits_t'(curve_n_bits(job_i.curve));
+    end
+  end
+
+  // The Q table starts after the G table. Its base is formed in the cycle
+  // after the start from the registered width and stride, to keep the width
+  // clamp off the path from the job inputs.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      based_q  <= 1'b0;
+      q_base_q <= '0;
+    end else begin
+      based_q <= start_i;
+      if (based_q) begin
+        q_base_q <= g_base_q + offset_t'(entries_q) * stride_q;
+      end
     end
   end
 

@@ -171,10 +171,13 @@ module pri_ecc_slots
 
   // The counter moves past every value that a store, a running product or a
   // waiting place of our slots shows, and past every product of ours still
-  // on its way to the array, so a new tag never equals a live one.
+  // on its way to the array, so a new tag never equals a live one. The next
+  // value is searched from registered state alone, as if the present one
+  // were issued, and taken only when it is, which keeps the issue decision
+  // off the search.
   chain_seq_t              seq_d;
+  chain_seq_t              seq_next;
   logic       [NumSeq-1:0] live_seq;
-  logic       [NumSeq-1:0] live_before;
 
   always_comb begin
     live_seq = '0;
@@ -196,22 +199,18 @@ module pri_ecc_slots
         live_seq[entry_q[entry].seq] = 1'b1;
       end
     end
-    live_before = live_seq;
-    if (issue_product) begin
-      live_seq[seq_q] = 1'b1;
-    end
   end
 
   always_comb begin
-    chain_seq_t base;
-    base  = seq_q + chain_seq_t'(issue_product);
-    seq_d = base;
-    for (int step = NumSeq - 1; step >= 0; step--) begin
-      if (!live_seq[base+chain_seq_t'(step)]) begin
-        seq_d = base + chain_seq_t'(step);
+    seq_next = seq_q + chain_seq_t'(1);
+    for (int step = NumSeq - 1; step >= 1; step--) begin
+      if (!live_seq[seq_q+chain_seq_t'(step)]) begin
+        seq_next = seq_q + chain_seq_t'(step);
       end
     end
   end
+
+  assign seq_d = issue_product ? seq_next : seq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -420,6 +419,6 @@ module pri_ecc_slots
   `PRI_ASSERT(
       chained_outside_pairs,
       (chained_a_o -> ((src_a_i < RegSwapLow) || (src_a_i > RegSwapHigh))) && (chained_b_o -> ((src_b_i < RegSwapLow) || (src_b_i > RegSwapHigh))))
-  `PRI_ASSERT(new_seq_not_live, issue_product |-> !live_before[seq_q])
+  `PRI_ASSERT(new_seq_not_live, issue_product |-> !live_seq[seq_q])
 
 endmodule
