@@ -1171,9 +1171,11 @@ job: slots 1 to 3 belong to pri_ecc and slot 0 to pri_mexp. The point
 sequencer accepts commands in program order, one a cycle. A command waits
 in the waiting place of its unit (one for every slot and one in pri_malu),
 and the next command is accepted only when the place of its own unit is
-free, so a later command never passes a waiting one. The tables below list
-the commands in program order with the cycle in which each is accepted,
-starts and has its result selected.
+free. A later command is therefore never accepted before an earlier one,
+but it may start before an earlier one that still waits for its sources on
+another unit (W_b starts before W_o in the first table below). The tables
+below list the commands in program order with the cycle in which each is
+accepted, starts and has its result selected.
 
 The cycle figures of this section are an account at the budgets of the
 array and the ALU: a chained product takes L_m = 40 cycles at s = 4 from
@@ -1403,18 +1405,89 @@ this account.
 9.7 Built programs and measured cycles
 --------------------------------------
 
-The point sequencer does not use chained sources yet: every command is
-issued in program order after the done pulses of its sources, and a command
-whose sources are not ready holds back the commands behind it. The ROM
-holds the co-Z bit of the ECDH table of section 9.6.1, with Z carried, for
-both ECDSA_SIGN and ECDH, in the command order that suits this issue on
-three slots (C, F, W_o, W_b, D', Y_T, e, D, V, Z_t, W, A_1, g', d2, C2, g,
-G', X_s, G, X_S, X_sd, h, Sigma, D2, Z, V', Y_s, q, X_T, Y_S). The Z recovery
-of the ECDSA_SIGN ladder is not built. The X25519 step keeps the product
-a24 E of RFC 7748 and issues B, A, BB, AA, Dm, Cp, DA, CB, E, a24 E, x2, t,
-t2, s, U, z2, x3 and z3 in that order. The double-scalar loop is unchanged.
-A curve job takes one cycle more than before, because the entry address of
-its program is registered before the first fetch.
+Products take chained sources. ALU commands read every source from operand
+memory, because the ALU's side of chained issue (Primrose-PKA Montgomery
+Array, section 11) is not joined to the point sequencer in this release. A
+product that names an ALU result therefore waits for the done pulse of the
+ALU command, and an ALU command waits for the done pulse of every product
+it reads.
+
+The program marks each product source that may be chained, and marks only
+registers outside the ladder pairs. The sequencer chains a marked source
+when its register is written by a product in flight that is the newest
+command of its slot, and the source then names that product as both
+candidates. A product with a later command behind it on its slot could lose
+its store to that command before the consumer starts, so such a source, and
+every source whose product has been written back, is read from operand
+memory after the write-back. Whether a source is chained depends only on
+the program and the cycle, never on the scalar bit.
+
+The sequencer keeps the running product and the waiting product of each
+slot. A product with a chained source goes to an idle slot when one is
+free, otherwise behind its own producer, otherwise behind any running
+product whose slot has an empty waiting place. A product without chained
+sources goes to an idle slot only (Primrose-PKA Montgomery Array, section
+3.2). The rules of Primrose-PKA Montgomery Array, section 10.3, are kept as
+follows.
+
+* While an issued product that names a result of slot k has not launched,
+  no product is issued to slot k (rule 2).
+* A product holds back later writers of its memory sources until
+  ``read_pending_o`` of its slot falls after its launch (rule 3).
+* Sequence numbers come from one counter, which moves past every value
+  that ``chain_o`` shows on the slots of pri_ecc and every product of
+  pri_ecc still on its way to the array.
+
+The ROM holds the ECDSA_SIGN bit of section 9.6.1 without Z and the ECDH bit
+with Z, in one program whose bit skips Z_t and Z through a branch on the
+opcode. Their commands are issued in the order C, F, W_o, W_b, D', Y_T, e,
+D, V, Z_t, W, A_1, g', d2, C2, g, G', X_s, G, X_S, X_sd, h, Sigma, D2, Z,
+V', Y_s, q, X_T and Y_S. After the last bit of ECDSA_SIGN, the Z recovery
+of section 9.6.1 forms the difference R_0 - R_1 = -G with XYCZ-ADD, inverts
+x_G Y_3 on the inversion service and multiplies by y_G X_3, which gives
+1/Z' up to its sign. The affine y of the result may therefore be negated,
+which the on-curve recheck allows (section 9.4). The X25519 step and the
+double-scalar loop keep their command order. A curve job takes one cycle
+more than the programs alone, because the entry address of its program is
+registered before the first fetch.
+
+The pri_ecc testbench records the acceptance, the launch and the last select
+of every product and the acceptance of every ALU command in every ladder
+bit. A second job with another key must repeat the schedule of every bit
+exactly, and the middle bit is printed (``make test-pri_ecc``). The P-256
+ECDSA_SIGN bit is listed below, with cycle 0 the cycle in which the bit
+instruction is taken and the products in acceptance order, which is program
+order. A product that has not launched by the acceptance of the next one
+waits in its slot's place or for a source.
+
+=====  ======  ====  ======  ======  ====
+No.    Value   Slot  Accept  Launch  Last
+=====  ======  ====  ======  ======  ====
+P1     C       2     5       6       51
+P2     F       3     6       10      55
+P3     W_o     1     7       52      95
+P4     W_b     3     12      57      101
+P5     D'      2     59      60      105
+P6     D       1     99      100     144
+P7     A_1     2     114     115     159
+P8     C2      1     156     157     201
+P9     G'      3     158     161     207
+P10    G       2     171     172     217
+P11    X_S     1     173     203     246
+P12    Sigma   2     222     223     267
+P13    D2      3     229     230     274
+P14    Y_S     1     283     284     328
+=====  ======  ====  ======  ======  ====
+
+The ALU commands of the same bit are accepted at cycles 60 (Y_T), 70, 105,
+108, 116, 148, 157, 165, 174, 221, 271, 274, 278 and 282 (X_T). The bit
+takes 284 cycles, and so does the ECDH bit with its 16 products. Both miss
+the 223 and 246 cycles of section 9.6.1 for two reasons. Every ALU hop of
+the chained path F, Y_T, e, D, d2, g, G, h, D2 and q passes through a
+write-back and an operand-memory read. The products D, G and D2, whose
+sources are ALU results, are not chained and so wait for an idle slot: D is
+accepted 29 cycles after e, because W_o, W_b and D' occupy the three
+slots. The X25519 step takes 167 cycles.
 
 The compute cycles measured at the top level on P-256 and Curve25519 are
 listed below, with the make target that measured each.
@@ -1422,17 +1495,14 @@ listed below, with the make target that measured each.
 =============================  =======  ========================================
 Operation                      Cycles   Target
 =============================  =======  ========================================
-ECDSA_SIGN                     109,307  ``make test-top-perf_ecdsa256``
-ECDSA_VERIFY, WIDTH 4          104,183  ``make test-top-perf_ecdsa256``
-X25519                         71,078   ``make test-top-perf_x25519``
+ECDSA_SIGN                     108,170  ``make test-top-perf_ecdsa256``
+ECDSA_VERIFY, WIDTH 4          105,878  ``make test-top-perf_ecdsa256``
+X25519                         70,313   ``make test-top-perf_x25519``
 =============================  =======  ========================================
 
-ECDSA_SIGN misses the requirement of 90,000 cycles and the budget of 80,000.
-The co-Z bit holds the miss, because without chained sources each of its
-products waits for the done pulse of its sources and the in-order issue
-waits with it. ECDSA_VERIFY at width 4 meets the requirement of 110,000
-cycles. X25519 misses its budget of 45,000 cycles for the same reason as
-ECDSA_SIGN.
+ECDSA_SIGN misses the requirement of 90,000 cycles and the budget of 80,000,
+and X25519 misses its budget of 45,000, for the reasons above.
+ECDSA_VERIFY at width 4 meets the requirement of 110,000 cycles.
 
 10 Key slots
 ============
