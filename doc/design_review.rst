@@ -1104,3 +1104,83 @@ that covers each.
      - None.
      - make test-pri_mont: chain-fault, own tag on an MC_MUL and on the
        other half of an MC_PAIR.
+
+The same specification then narrowed ``read_pending_o``: each output is held
+only for the slots that the launched or waiting command names, no longer by
+any command in the operand reader, so that an issuer's writers wait only on
+the reads of its own registers. The review worked an issuer writing a
+register that the other issuer's slot reads, the acceptance cycle, refused
+banks, pairs, wide loads, forwarding and dropped commands. The table below
+records its findings.
+
+.. list-table:: Pending-read output review findings
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LC-06
+     - A register of one issuer read by the other issuer's slot. During
+       ECDSA_SIGN pri_mexp's inversion service runs on slot 0 and reads
+       pri_ecc's Z (the Z inversion after the ladder) or the nonce from
+       operand memory, while slots 1 to 3 belong to pri_ecc. At s = 4 an
+       MC_MUL of the service on slot 0 is launched in D and requests its
+       rows in D + 1 and D + 2, later if a bank is refused. Under the old
+       text every read_pending_o output was high while the reader worked,
+       so a scoreboard of pri_ecc that watches only its own slots 1 to 3
+       also held back its next write of Z. Under the new text only
+       read_pending_o[0] is high, and such a scoreboard lets an ALU
+       command of pri_ecc write Z in D + 1, before the service's row of Z
+       is granted. The product then takes a mix of old and new words. The
+       job fails at the s k = e + r d check or the curve recheck, so no
+       wrong result leaves, but a good job fails.
+     - medium
+     - State in section 10.3, rule 3, that the writer waits on
+       read_pending_o of the slot of the reading command, whichever
+       issuer owns that slot, so an issuer that writes a register another
+       issuer's command reads watches that slot too. ecc and mexp confirm
+       in their notes that their scoreboards do so (the board asked them).
+     - The pri_mont testbench checks in every cycle that read_pending_o[k]
+       is high while a command naming k waits or its launched command on
+       k has a memory row not yet granted; a top-level ECDSA_SIGN run
+       with refused banks (vtop) covers the issuers.
+   * - LC-07
+     - The cycle of acceptance. A command without chained sources accepted
+       in t on idle slots with the reader free is launched in t without a
+       place. read_pending_o[k] is low in t, because no command waits in
+       the place and the launched part counts from the cycle after the
+       launch decision, and high from t + 1. A chained command accepted in
+       t occupies its place from t + 1, so the output is low in t as well.
+       A writer offered by the same issuer in t to the other unit (an ALU
+       command writing the register the product reads) sees the output
+       low. Whether an issuer may offer a command to each unit in one
+       cycle is not stated. The old text had the same gap for the place
+       part, and was ambiguous for the launched part.
+     - low
+     - Say in 3.2 that read_pending_o rises in the cycle after the
+       acceptance, and in 10.3 that an issuer counts a command as pending
+       from the cycle it offers it, so a writer offered in the same cycle
+       to either unit is held back by the issuer itself.
+     - Top-level tests of the point programs (vtop); no unit test can see
+       an issuer's same-cycle offers.
+   * - LC-08
+     - The launch edge and the end. A waiting command launched in D holds
+       read_pending_o[k] through its place in D, and the launched part
+       holds it from D + 1, so the output does not drop between them. A
+       refused bank keeps it high until the repeated request is granted,
+       and the read data of a granted row cannot be changed by a later
+       write because the bank is one port and the grant is the read. A
+       PAIR and a MOD_LOAD with both_halves hold both slots, and a wide
+       MOD_LOAD also the context it unloads (3.2 counts it as named). A
+       forwarded source that takes the memory path counts as a memory row.
+       Chained rows read stores, not operand memory, and rule 2 of 10.3
+       protects them instead. A command dropped while it waits releases
+       the output with its place, and under LC-01 a command whose check
+       fails in D is not launched, so no dropped command holds it.
+     - none
+     - None.
+     - The same per-cycle check of read_pending_o in the pri_mont
+       testbench, with refused grants in every chain group.
