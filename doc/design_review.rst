@@ -1184,3 +1184,124 @@ records its findings.
      - None.
      - The same per-cycle check of read_pending_o in the pri_mont
        testbench, with refused grants in every chain group.
+
+
+8. Chained ALU Review
+=====================
+
+Section 11 of the Primrose-PKA Montgomery Array specification was rewritten
+to the ALU on the chain as built: launch from the registered status of the
+array, chained rows read from the tag register, store entries emptied by
+commands without a stored result, a write queue of four rows, and L_a of 2
+cycles from an ALU result and 3 from an array result at s = 4. Before its RTL
+landed the text was reviewed by working cases through sections 10.2, 10.3
+and 11.1 to 11.5: jobs back to back with the same owner, a read at the last
+cycle of a lifetime, the write queue full behind the array's write-back, a
+CLEAR with another owner's commands held and the index of the stored tags.
+The table below records the findings.
+
+.. list-table:: Chained ALU review findings
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CA-01
+     - A stale ALU entry is held for a new job. RSA_CRT job 1 ends with its
+       last even-numbered ALU command at seq 0 (17 ALU commands, or any
+       count whose last even seq wraps to 0), so entry 0 keeps the valid
+       tag {OWN_MEXP, CP_ALU, 0}. Job 2 has the same ownership map, so no
+       map change empties the store, and pri_mexp's ALU counter starts at
+       0. Its first ALU command A (seq 0) is accepted in t, and a consumer
+       C naming {OWN_MEXP, CP_ALU, 0} in t + 1. In t + 2 A has not yet
+       selected its first row, so entry 0 is still valid with an equal
+       tag, and section 10.2 classifies the candidate as held (the stored
+       rule is listed before the coming rule). C starts and copies job 1's
+       words. Section 11 says which events empty the store (CLEAR, halt,
+       a command without a stored result) but not the end of compute, and
+       the ALU counter has no skip rule like that of section 10.1.
+     - medium
+     - State that the end of compute (idle after the last write-back)
+       empties both ALU entries and their tags, as the release of a job's
+       window does for its words, or that a candidate equal to the tag of
+       the ALU's running or waiting command is coming even when an equal
+       tag is stored. Say which in 10.2 and 11.3.
+     - pri_malu chain unit test: two jobs back to back with the same owner,
+       the first ending with seq 0 stored, the second naming seq 0 one
+       cycle after its producer; top level: two RSA_CRT jobs in a row
+       (``crt_spread``), each verified.
+   * - CA-02
+     - Write-through at the last cycle of a lifetime. Result A (seq 4,
+       entry 0). Section 11.3: A can be copied until the first row of the
+       owner's second ALU command after it (seq 6, entry 0) is selected.
+       An ALU consumer C reads row r of A from entry 0 in cycle X, in which
+       the carry stage selects row 0 of seq 6 into entry 0. For an array
+       consumer the read in X comes from the flops and returns A's row,
+       but section 11.2 writes the row selected in that cycle through to
+       the ALU's own reads, so C gets seq 6's row instead of A's. "Until
+       ... is selected" does not say whether X is inside the lifetime, and
+       the answer differs by consumer kind. At s = 9 the same holds for
+       every second-pass reread of C.
+     - medium
+     - Give the last cycle of the lifetime in 11.3 per consumer: an ALU
+       consumer's last read is in the cycle before the next result's first
+       select into the entry (or the write-through applies only when the
+       selected tag equals the tag read). Extend the ST_SLOT_OWNER check of
+       11.5 and ``MaluStoreLive`` to that cycle.
+     - pri_malu chain unit test with an ALU consumer whose read lands in
+       the cycle of the next result's first select, at s = 4 and s = 9.
+   * - CA-03
+     - The four-row write queue full. Chained ALU commands of one group
+       start in consecutive cycles (section 11.2), so at s = 4 the carry
+       stage selects a row in every cycle, and a row needs all four banks.
+       pri_mont has priority on the banks, and the write-backs of products
+       that end together (both halves, or a pair and the other context)
+       can hold them for more than four cycles. Section 11.3 gives the
+       queue four rows and does not say what the carry stage does when it
+       is full. If it stalls, the final select of the producer moves from
+       P to P + k, but its ALU consumer already started in P - 1 ("held
+       from the cycle before its final select", section 11.2) and reads
+       row 0 written through in P, which is not selected yet. If it does
+       not stall, a row is lost. Either way the L_a tables of 11.4 assume
+       a select every cycle.
+     - medium
+     - State in 11.3 that the queue cannot fill (give the bound: the
+       longest run of refused ALU write cycles against four rows) or that
+       the carry stage stalls, and then that a consumer is held only from
+       the cycle the final row is sure to be selected. An assertion on the
+       queue never overflowing.
+     - pri_malu unit test with the array's write-back holding the banks for
+       the longest run the array can make, behind back-to-back chained
+       commands at s = 4 and s = 9, each with a chained ALU consumer.
+   * - CA-04
+     - MC_CLEAR with another owner's ALU commands held. Section 11.5: a
+       CLEAR empties the ALU's waiting commands and both entries without a
+       fault or done, and no running command is cut because pri_mexp
+       issues MC_CLEAR only when its own ALU commands are done. In
+       ECDSA_SIGN pri_ecc issues the ALU commands and pri_mexp runs the
+       nonce inversion beside the ladder. An MC_CLEAR from pri_mexp there
+       (for example after the inversion) would drop pri_ecc's waiting ALU
+       commands with no done, so the point sequencer waits for the
+       watchdog, or its chained consumer faults.
+     - low
+     - State that MC_CLEAR is issued only when no ALU command of any owner
+       is held (or that pri_mexp issues none in a curve job), and let
+       ``MaluClearQuiet`` check every held command, not only pri_mexp's.
+     - pri_ecc / compute test of ECDSA_SIGN with the inversion ending while
+       pri_ecc has two ALU commands held; the assertion.
+   * - CA-05
+     - Index of the ALU's stored tags. Section 11.3 gives the store two
+       entries, chosen by seq[0], but reports the stored tags to the array
+       "under the index {owner, seq[0]}" and reads the entry {owner,
+       seq[0]} through ``malu_read_o``, which implies four entries. With
+       two owners in one job (ECDSA_SIGN) a consumer naming {OWN_MEXP,
+       CP_ALU, 3} must not match {OWN_ECC, CP_ALU, 3} in entry 1.
+     - low
+     - Say in 11.3 and in the field table of ``malu_chain_status_t`` how
+       many entries there are, that the owner is part of every tag
+       compare, and what the index {owner, seq[0]} selects when only one
+       owner issues ALU commands.
+     - Review of the unit test's package against the field table.
