@@ -8,6 +8,7 @@
 #include <unistd.h>
 
 #include <algorithm>
+#include <cerrno>
 #include <chrono>
 #include <cstring>
 #include <map>
@@ -158,6 +159,54 @@ std::string flip_bit(Rng& rng, const Targets& targets, Group group) {
 }
 
 // =============================================================================
+// Child processes
+// =============================================================================
+
+bool run_child_bytes(const std::function<std::string()>& body, std::string& bytes) {
+  std::fflush(stdout);
+  int ends[2];
+  TB_CHECK(pipe(ends) == 0, "no pipe for a child process");
+  pid_t child = fork();
+  TB_CHECK(child >= 0, "fork of a child process failed");
+
+  if (child == 0) {
+    close(ends[0]);
+    std::string out;
+    try {
+      out = body();
+    } catch (...) {
+      std::fflush(stdout);
+      _exit(1);
+    }
+    std::fflush(stdout);
+    const char* at = out.data();
+    size_t left = out.size();
+    while (left) {
+      ssize_t written = write(ends[1], at, left);
+      if (written < 0 && errno == EINTR) continue;
+      if (written <= 0) _exit(1);
+      at += written;
+      left -= size_t(written);
+    }
+    _exit(0);
+  }
+
+  close(ends[1]);
+  bytes.clear();
+  char buffer[4096];
+  for (;;) {
+    ssize_t got = read(ends[0], buffer, sizeof buffer);
+    if (got < 0 && errno == EINTR) continue;
+    if (got <= 0) break;
+    bytes.append(buffer, size_t(got));
+  }
+  close(ends[0]);
+  int status = 0;
+  while (waitpid(child, &status, 0) < 0 && errno == EINTR) continue;
+  return WIFEXITED(status) && WEXITSTATUS(status) == 0;
+}
+
+// =============================================================================
 // Campaigns
 // =============================================================================
 
@@ -240,140 +289,100 @@ void advance(Bench& bench, const Job& job, uint64_t target) {
 // this run's at a checkpoint has the fault-free future, so it ends there.
 Mirror mirror_run(Bench& bench, const Campaign& campaign, uint32_t watchdog, const Bytes& expected) {
   Harness& h = bench.h;
-  std::fflush(stdout);
-  int pipe_ends[2];
-  TB_CHECK(pipe(pipe_ends) == 0, "no pipe for the checkpoint run");
-  pid_t child = fork();
-  TB_CHECK(child >= 0, "fork of the checkpoint run failed");
+  std::string bytes;
+  bool ended = run_child_bytes(
+      [&]() -> std::string {
+        std::vector<uint64_t> words;
+        try {
+          Job& job = campaign.start(watchdog);
+          while (!job.done) {
+            advance(bench, job, (h.cycle() / kCheckpoint + 1) * kCheckpoint);
+            if (job.done) break;
+            State state = capture(h);
+            words.insert(words.end(), {h.cycle(), state.model, state.bench});
+          }
+          bench.sw.wait_jobs({&job}, kJobBound);
+          bool same = job.status == pri::ST_OK &&
+                      h.mem.peek(job.fields.result_addr, campaign.result_bytes) == expected;
+          if (!same) words.clear();
+        } catch (const std::exception&) {
+          words.clear();
+        }
+        return std::string(reinterpret_cast<const char*>(words.data()),
+                           words.size() * sizeof(uint64_t));
+      },
+      bytes);
 
-  if (child == 0) {
-    close(pipe_ends[0]);
-    std::vector<uint64_t> words;
-    try {
-      Job& job = campaign.start(watchdog);
-      while (!job.done) {
-        advance(bench, job, (h.cycle() / kCheckpoint + 1) * kCheckpoint);
-        if (job.done) break;
-        State state = capture(h);
-        words.insert(words.end(), {h.cycle(), state.model, state.bench});
-      }
-      bench.sw.wait_jobs({&job}, kJobBound);
-      bool same = job.status == pri::ST_OK &&
-                  h.mem.peek(job.fields.result_addr, campaign.result_bytes) == expected;
-      if (!same) words.clear();
-    } catch (const std::exception&) {
-      words.clear();
-    }
-    size_t bytes = words.size() * sizeof(uint64_t);
-    const uint8_t* at = reinterpret_cast<const uint8_t*>(words.data());
-    while (bytes) {
-      ssize_t written = write(pipe_ends[1], at, bytes);
-      if (written <= 0) _exit(1);
-      at += written;
-      bytes -= size_t(written);
-    }
-    _exit(0);
-  }
-
-  close(pipe_ends[1]);
-  std::vector<uint64_t> words;
-  uint64_t buffer[3 * 256];
-  size_t carry = 0;
-  for (;;) {
-    ssize_t got = read(pipe_ends[0], reinterpret_cast<uint8_t*>(buffer) + carry,
-                       sizeof buffer - carry);
-    if (got <= 0) break;
-    carry += size_t(got);
-    size_t whole = carry / sizeof(uint64_t);
-    words.insert(words.end(), buffer, buffer + whole);
-    carry -= whole * sizeof(uint64_t);
-    std::memmove(buffer, reinterpret_cast<uint8_t*>(buffer) + whole * sizeof(uint64_t), carry);
-  }
-  close(pipe_ends[0]);
-  int child_status = 0;
-  waitpid(child, &child_status, 0);
   Mirror mirror;
-  if (WIFEXITED(child_status) && WEXITSTATUS(child_status) == 0) {
-    for (size_t i = 0; i + 2 < words.size(); i += 3) mirror[words[i]] = {words[i + 1], words[i + 2]};
-  }
+  if (!ended) return mirror;
+  std::vector<uint64_t> words(bytes.size() / sizeof(uint64_t));
+  std::memcpy(words.data(), bytes.data(), words.size() * sizeof(uint64_t));
+  for (size_t i = 0; i + 2 < words.size(); i += 3) mirror[words[i]] = {words[i + 1], words[i + 2]};
   return mirror;
 }
 
-// The child flips, finishes the job and writes its score into the pipe. It
-// leaves with _exit, so nothing of the parent's is flushed or destroyed twice.
+// The child flips, finishes the job and hands back its score
 Report fork_run(Bench& bench, const Campaign& campaign, const Targets& targets, Job& job,
                 const Bytes& expected, const Mirror& mirror, unsigned run, Plan& plan) {
   Harness& h = bench.h;
-  std::fflush(stdout);
-  int pipe_ends[2];
-  TB_CHECK(pipe(pipe_ends) == 0, "run %u: no pipe for the child", run);
-  pid_t child = fork();
-  TB_CHECK(child >= 0, "run %u: fork failed", run);
-
-  if (child == 0) {
-    close(pipe_ends[0]);
-    Report report;
-    std::string where = "(no flip)";
-    size_t earlier = h.deferred().size();
-    uint64_t forked = h.cycle();
-    try {
-      where = flip_bit(plan.draws, targets, plan.group);
-      report.writeback = writeback_name(where.substr(0, where.find_first_of(" ["))) ? 1 : 0;
-      job.scored = true;
-      uint64_t rejoined = 0;
-      uint64_t last = mirror.empty() ? 0 : mirror.rbegin()->first;
-      while (!job.done && h.cycle() < last && !rejoined) {
-        advance(bench, job, (h.cycle() / kCheckpoint + 1) * kCheckpoint);
-        auto found = mirror.find(h.cycle());
-        if (!job.done && found != mirror.end() && capture(h) == found->second) rejoined = h.cycle();
-      }
-      if (!rejoined) bench.sw.wait_jobs({&job}, kJobBound);
-      Bytes seen = h.mem.peek(job.fields.result_addr, campaign.result_bytes);
-      std::string outcome;
-      report.status = job.status;
-      if (rejoined) {
-        report.outcome = OUTCOME_HARMLESS;
-        report.status = pri::ST_OK;
-        outcome = format("harmless, fault-free state again at +%llu",
-                         (unsigned long long)(rejoined - job.doorbell_cycle));
-      } else if (h.deferred().size() > earlier) {
-        outcome = "BROKEN, " + h.deferred()[earlier];
-      } else if (job.status != pri::ST_OK) {
-        report.outcome = OUTCOME_DETECTED;
-        outcome = format("detected (%s)", pri::status_name(job.status));
-      } else if (seen == expected) {
-        report.outcome = OUTCOME_HARMLESS;
-        outcome = "harmless";
-      } else {
-        report.outcome = OUTCOME_MISSED;
-        outcome = "MISSED, wrong result released";
-        std::printf("MISS %s run %u: %s %s at +%llu: result %s, expected %s\n",
-                    campaign.label.c_str(), run, kGroupNames[plan.group], where.c_str(),
-                    (unsigned long long)plan.offset, hex(seen, 200).c_str(),
-                    hex(expected, 200).c_str());
-      }
-      std::printf("flip %u: %s %s at +%llu: %s\n", run, kGroupNames[plan.group], where.c_str(),
-                  (unsigned long long)plan.offset, outcome.c_str());
-    } catch (const std::exception& error) {
-      report.outcome = OUTCOME_BROKEN;
-      std::printf("flip %u: %s %s at +%llu: BROKEN, %s\n", run, kGroupNames[plan.group],
-                  where.c_str(), (unsigned long long)plan.offset, error.what());
-    }
-    report.cycles = h.cycle() - forked;
-    std::fflush(stdout);
-    ssize_t written = write(pipe_ends[1], &report, sizeof report);
-    _exit(written == ssize_t(sizeof report) ? 0 : 1);
-  }
-
-  close(pipe_ends[1]);
   Report report;
-  ssize_t got = read(pipe_ends[0], &report, sizeof report);
-  close(pipe_ends[0]);
-  int child_status = 0;
-  waitpid(child, &child_status, 0);
-  if (got != ssize_t(sizeof report) || !WIFEXITED(child_status) || WEXITSTATUS(child_status)) {
+  bool ended = run_child(
+      [&]() -> Report {
+        Report score;
+        std::string where = "(no flip)";
+        size_t earlier = h.deferred().size();
+        uint64_t forked = h.cycle();
+        try {
+          where = flip_bit(plan.draws, targets, plan.group);
+          score.writeback = writeback_name(where.substr(0, where.find_first_of(" ["))) ? 1 : 0;
+          job.scored = true;
+          uint64_t rejoined = 0;
+          uint64_t last = mirror.empty() ? 0 : mirror.rbegin()->first;
+          while (!job.done && h.cycle() < last && !rejoined) {
+            advance(bench, job, (h.cycle() / kCheckpoint + 1) * kCheckpoint);
+            auto found = mirror.find(h.cycle());
+            if (!job.done && found != mirror.end() && capture(h) == found->second)
+              rejoined = h.cycle();
+          }
+          if (!rejoined) bench.sw.wait_jobs({&job}, kJobBound);
+          Bytes seen = h.mem.peek(job.fields.result_addr, campaign.result_bytes);
+          std::string outcome;
+          score.status = job.status;
+          if (rejoined) {
+            score.outcome = OUTCOME_HARMLESS;
+            score.status = pri::ST_OK;
+            outcome = format("harmless, fault-free state again at +%llu",
+                             (unsigned long long)(rejoined - job.doorbell_cycle));
+          } else if (h.deferred().size() > earlier) {
+            outcome = "BROKEN, " + h.deferred()[earlier];
+          } else if (job.status != pri::ST_OK) {
+            score.outcome = OUTCOME_DETECTED;
+            outcome = format("detected (%s)", pri::status_name(job.status));
+          } else if (seen == expected) {
+            score.outcome = OUTCOME_HARMLESS;
+            outcome = "harmless";
+          } else {
+            score.outcome = OUTCOME_MISSED;
+            outcome = "MISSED, wrong result released";
+            std::printf("MISS %s run %u: %s %s at +%llu: result %s, expected %s\n",
+                        campaign.label.c_str(), run, kGroupNames[plan.group], where.c_str(),
+                        (unsigned long long)plan.offset, hex(seen, 200).c_str(),
+                        hex(expected, 200).c_str());
+          }
+          std::printf("flip %u: %s %s at +%llu: %s\n", run, kGroupNames[plan.group],
+                      where.c_str(), (unsigned long long)plan.offset, outcome.c_str());
+        } catch (const std::exception& error) {
+          score.outcome = OUTCOME_BROKEN;
+          std::printf("flip %u: %s %s at +%llu: BROKEN, %s\n", run, kGroupNames[plan.group],
+                      where.c_str(), (unsigned long long)plan.offset, error.what());
+        }
+        score.cycles = h.cycle() - forked;
+        return score;
+      },
+      report);
+  if (!ended) {
     std::printf("flip %u: BROKEN, the child process ended without a score\n", run);
-    report.outcome = OUTCOME_BROKEN;
+    report = Report();
   }
   return report;
 }

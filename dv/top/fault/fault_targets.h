@@ -6,8 +6,12 @@
 #define TB_FAULT_TARGETS_H
 
 #include <cstdint>
+#include <cstdio>
+#include <cstring>
+#include <exception>
 #include <functional>
 #include <string>
+#include <type_traits>
 #include <vector>
 
 #include "bench.h"
@@ -53,6 +57,58 @@ void flip_holder(const Holder& holder, unsigned bit);
 // Flips a random bit of a register, drawn by width, or of a nonzero storage
 // word of the group, and returns where it was
 std::string flip_bit(Rng& rng, const Targets& targets, Group group);
+
+// =============================================================================
+// Child processes
+// =============================================================================
+
+// Forks, runs `body` in the child and hands its bytes to the parent through a
+// pipe. The child leaves with _exit, so nothing of the parent's is flushed or
+// destroyed twice, and an exception that escapes `body` ends it as a failure.
+// The parent goes on from the state of the fork. Returns false when the child
+// ended without delivering its bytes.
+bool run_child_bytes(const std::function<std::string()>& body, std::string& bytes);
+
+// The same for one fixed-size result
+template <typename Result, typename Body>
+bool run_child(Body&& body, Result& result) {
+  static_assert(std::is_trivially_copyable<Result>::value, "a child result crosses a pipe");
+  std::string bytes;
+  bool ended = run_child_bytes(
+      [&]() -> std::string {
+        Result out = body();
+        return std::string(reinterpret_cast<const char*>(&out), sizeof out);
+      },
+      bytes);
+  if (!ended || bytes.size() != sizeof(Result)) return false;
+  std::memcpy(&result, bytes.data(), sizeof result);
+  return true;
+}
+
+// The same for a result with a `placed` field, -1 when the child failed, and
+// a text field `where`, which then holds the reason
+template <typename Result, typename Body>
+Result child_result(Body&& body) {
+  Result result;
+  bool ended = run_child(
+      [&]() -> Result {
+        try {
+          return body();
+        } catch (const std::exception& error) {
+          Result failed;
+          failed.placed = -1;
+          std::snprintf(failed.where, sizeof failed.where, "%s", error.what());
+          return failed;
+        }
+      },
+      result);
+  if (!ended) {
+    result = Result();
+    result.placed = -1;
+    std::snprintf(result.where, sizeof result.where, "the child ended without a result");
+  }
+  return result;
+}
 
 // =============================================================================
 // Campaigns

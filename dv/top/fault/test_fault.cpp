@@ -2,11 +2,8 @@
 // test_fault.cpp : single-bit faults in RSA-1024 CRT and DH-1024 jobs
 // =============================================================================
 
-#include <sys/wait.h>
-#include <unistd.h>
-
 #include <algorithm>
-#include <cstring>
+#include <cstdio>
 #include <set>
 
 #include "bench.h"
@@ -118,40 +115,6 @@ struct ChildResult {
   uint8_t same = 0;          // the fault-free result
   char where[240] = {};
 };
-
-// Runs the body in a child process, which leaves with _exit, and returns its
-// result; the parent goes on from the same state
-ChildResult in_child(const std::function<ChildResult()>& body) {
-  std::fflush(stdout);
-  int ends[2];
-  TB_CHECK(pipe(ends) == 0, "no pipe for the child");
-  pid_t child = fork();
-  TB_CHECK(child >= 0, "fork failed");
-  if (child == 0) {
-    close(ends[0]);
-    ChildResult result;
-    try {
-      result = body();
-    } catch (const std::exception& error) {
-      result.placed = -1;
-      std::snprintf(result.where, sizeof result.where, "%s", error.what());
-    }
-    std::fflush(stdout);
-    ssize_t written = write(ends[1], &result, sizeof result);
-    _exit(written == ssize_t(sizeof result) ? 0 : 1);
-  }
-  close(ends[1]);
-  ChildResult result;
-  ssize_t got = read(ends[0], &result, sizeof result);
-  close(ends[0]);
-  int status = 0;
-  waitpid(child, &status, 0);
-  if (got != ssize_t(sizeof result) || !WIFEXITED(status) || WEXITSTATUS(status)) {
-    result.placed = -1;
-    std::snprintf(result.where, sizeof result.where, "the child ended without a result");
-  }
-  return result;
-}
 
 }  // namespace
 
@@ -286,7 +249,7 @@ TOP_TEST(fault_writeback, 40000000) {
     TB_CHECK(!job.done, "the job ended before +%llu", (unsigned long long)point.offset);
     unsigned bit = unsigned(draws.range(0, 63));
     std::string key = format("%u %llu ", point.aim, (unsigned long long)point.word.offset);
-    ChildResult result = in_child([&]() {
+    ChildResult result = child_result<ChildResult>([&]() {
       ChildResult out;
       std::vector<Holder> holders = find_word(targets.writeback, point.word.data);
       const Holder* chosen = nullptr;
