@@ -46,7 +46,7 @@ TOP_RESUME     ?= 0
 TOP_LONG := \
   private_sizes_long/$(SHARDS) crt_spread_50/$(SHARDS) crt_spread_odd_20/3 private_corners private_carry private_keyload \
   private_abort corpus_private corpus_2 private_blinding private_operand_long ct_trace/3 \
-  corpus_full/$(SHARDS)
+  corpus_full/$(SHARDS) gate_set
 # Fault injection needs a build of its own, so it stays out of the CI share
 TOP_FAULT_LONG := fault_smoke fault_writeback fault_crt_300/$(SHARDS) fault_dh/$(SHARDS)
 
