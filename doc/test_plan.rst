@@ -83,6 +83,14 @@ of OpenSSL and against BN_mod_exp.
        the nine before. A flip in the last product ends the job with a fault status
        and no result bytes, and no flip releases another signature.
      - fault_writeback
+   * - Parity halt during Garner
+     - RSA-1024 CRT with one bit flipped in the stored operand-memory word
+       that a read takes at most 24 cycles ahead of an ALU write of Garner's
+       recombination. The job ends with ST_OPMEM_PARITY and never writes its
+       result buffer, no compute-side write is requested once the window's
+       zeroize is requested, and all 2,048 words of operand memory are zero
+       after the zeroize.
+     - fault_halt_garner
    * - Request trace of the ladders
      - RSA-1024 CRT with blinded exponents whose bits are all zero, all one
        and alternating as far as a valid key and r allow, and keys whose

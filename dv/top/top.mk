@@ -48,7 +48,7 @@ TOP_LONG := \
   private_abort corpus_private corpus_2 private_blinding private_operand_long ct_trace/3 \
   corpus_full/$(SHARDS) gate_set
 # Fault injection needs a build of its own, so it stays out of the CI share
-TOP_FAULT_LONG := fault_smoke fault_writeback fault_crt_300/$(SHARDS) fault_dh/$(SHARDS)
+TOP_FAULT_LONG := fault_smoke fault_writeback fault_halt_garner fault_crt_300/$(SHARDS) fault_dh/$(SHARDS)
 
 # Curve operations, longest first and ahead of the other tests
 TOP_ECC_REGRESSION := ecc_retry ecc_checks perf_ecdsa256 ecc_edge_clear_ecdh perf_x25519
