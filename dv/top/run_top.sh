@@ -56,27 +56,23 @@ done
 
 # Run
 # With TOP_RESUME=1 a shard that passed with the same binary is not run
-# again, and with TOP_REPORT=1 nothing runs and the logs there are reported
+# again, and with TOP_REPORT=1 nothing runs and the logs there are reported.
+# A test's result is printed as soon as its last run has ended.
 start=$SECONDS
+report_only=${TOP_REPORT:-0}
+kept=()
 for i in "${!runs[@]}"; do
   run=${runs[$i]}
   log="$logs/$run.log"
-  [ "${TOP_REPORT:-0}" = 1 ] && continue
+  kept[$i]=0
+  [ "$report_only" = 1 ] && continue
   if [ "$resume" = 1 ] && [ "$log" -nt "${run_binary[$i]}" ] &&
     [ "$(cat "$logs/$run.status" 2>/dev/null)" = 0 ]; then
-    echo "  $run passed with this binary, kept"
-    continue
+    kept[$i]=1
+  else
+    rm -f "$logs/$run.status"
   fi
-  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do
-    wait -n
-  done
-  rm -f "$logs/$run.status"
-  # shellcheck disable=SC2086
-  (cd "$build" && "${run_binary[$i]}" "+test=${run%%.*}" "+seed=$seed" $run_args \
-     ${run_args_extra[$i]} >"$log" 2>&1
-   echo $? >"$logs/$run.status") &
 done
-wait
 
 # =============================================================================
 # Report
@@ -128,14 +124,15 @@ combine() {
 failed=()
 cycles=0
 seconds=0
-index=0
-for t in "${!tests[@]}"; do
-  name=${tests[$t]}
-  shards=${test_shards[$t]}
-  members=("${runs[@]:$index:$shards}")
-  index=$((index + shards))
-  reason=""
-  shard_logs=()
+reported=()
+
+# Prints the result of test t, whose runs start at index first
+report_test() {
+  local t=$1 first=$2
+  local name=${tests[$t]}
+  local shards=${test_shards[$t]}
+  local members=("${runs[@]:$first:$shards}")
+  local reason="" shard_logs=() run log status line combined
   for run in "${members[@]}"; do
     log="$logs/$run.log"
     [ -f "$log" ] && shard_logs+=("$log")
@@ -173,7 +170,53 @@ for t in "${!tests[@]}"; do
     echo "$reason"
     failed+=("$name")
   fi
+  [ "$report_only" = 1 ] || echo "  top-$name ended $((SECONDS - start)) s after the start"
+}
+
+# Reports every test not yet reported whose runs have all ended, or with
+# "all" every test not yet reported
+report_finished() {
+  local t index=0 run done
+  for t in "${!tests[@]}"; do
+    local shards=${test_shards[$t]}
+    if [ -z "${reported[$t]:-}" ]; then
+      done=1
+      if [ "${1:-}" != all ]; then
+        for run in "${runs[@]:$index:$shards}"; do
+          [ -f "$logs/$run.status" ] || done=0
+        done
+      fi
+      if [ "$done" = 1 ]; then
+        reported[$t]=1
+        report_test "$t" "$index"
+      fi
+    fi
+    index=$((index + shards))
+  done
+}
+
+for i in "${!runs[@]}"; do
+  run=${runs[$i]}
+  log="$logs/$run.log"
+  [ "$report_only" = 1 ] && continue
+  if [ "${kept[$i]}" = 1 ]; then
+    echo "  $run passed with this binary, kept"
+    continue
+  fi
+  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do
+    wait -n
+    report_finished
+  done
+  # shellcheck disable=SC2086
+  (cd "$build" && "${run_binary[$i]}" "+test=${run%%.*}" "+seed=$seed" $run_args \
+     ${run_args_extra[$i]} >"$log" 2>&1
+   echo $? >"$logs/$run.status") &
 done
+while [ "$(jobs -rp | wc -l)" -gt 0 ]; do
+  wait -n
+  report_finished
+done
+report_finished all
 
 rate=$(awk -v c="$cycles" -v s="$seconds" 'BEGIN { if (s > 0) printf "%.0f", c / s; else print 0 }')
 echo "SPEED top-level $cycles cycles in $seconds s of simulation, $rate cycles/s per process," \

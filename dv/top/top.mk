@@ -144,16 +144,16 @@ test-top-long: $(TOP_LONG_BIN) $(TOP_FAULT_BIN)
 	$(TOP_RUN) $(TOP_LONG_BIN) $(TOP_LONG) -- $(TOP_FAULT_BIN) $(TOP_FAULT_LONG)
 
 # Release runs in priority order, RELEASE_PARALLEL processes at a time: the
-# request trace, the target figures, the fault campaigns and zero-spread runs
-# of the requirements first, then the other long runs. A run stopped before its end
-# leaves the UNIT lines of its finished units in its shard logs.
-RELEASE_PARALLEL ?= 4
+# target figures, the request trace, the zero-spread runs and the fault
+# campaigns of the requirements first, then the other long runs. Each test's
+# result is printed as soon as its last shard ends, and a run stopped before
+# its end leaves the UNIT lines of its finished units in its shard logs.
+RELEASE_PARALLEL ?= 3
 TOP_RELEASE := \
-  $(TOP_LONG_BIN) ct_trace/3 perf_crt2048 perf_ecdsa256 perf_x25519 \
-  -- $(TOP_FAULT_BIN) fault_writeback fault_crt_300/6 fault_ecc_300/8 \
-  -- $(TOP_LONG_BIN) crt_spread_50/7 ecc_spread/12 -- $(TOP_FAULT_BIN) fault_dh/4 \
-  -- $(TOP_LONG_BIN) private_sizes_long/10 crt_spread_odd_20/3 ecc_curves/10 ecc_pool ecc_points \
-  corpus_curve corpus_full/12
+  $(TOP_LONG_BIN) perf_crt2048 perf_ecdsa256 perf_x25519 ct_trace/3 crt_spread_50/7 ecc_spread/12 \
+  -- $(TOP_FAULT_BIN) fault_crt_300/6 fault_ecc_300/8 fault_dh/4 fault_writeback fault_halt_garner \
+  -- $(TOP_LONG_BIN) ecc_curves/10 ecc_pool ecc_points corpus_curve ecc_edge_reload_sign \
+  crt_spread_odd_20/3 private_sizes_long/10 corpus_full/12
 
 test-top-release: $(TOP_LONG_BIN) $(TOP_FAULT_BIN)
 	TOP_PARALLEL=$(RELEASE_PARALLEL) $(TOP_DIR)/run_top.sh $(TOP_BUILD) $(TOP_SEED) "$(TOP_RUNARGS)" \
