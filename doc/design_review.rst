@@ -983,6 +983,9 @@ pri_malu in the testbench. CH-04 is covered by its all-ones group, and
 CH-13 by its PAIR-step figure and the stage report of ``make
 test-pri_compute-long``. CH-02 and CH-11 are covered by ``perf_ecdsa256``
 in ``make test-top``, and CH-14 by the field tables of the specification,
-from which that testbench's packing was written. The tests named for CH-07,
-CH-08, CH-12 and CH-15 are not written, because the chained ALU is not
-built, and those of CH-01 and CH-09 are not written either.
+from which that testbench's packing was written. CH-09 is covered by
+``fault_halt_garner`` of the fault build (``make test-top-long``), which
+halts RSA-1024 CRT jobs by parity errors during Garner and reads all of
+operand memory after each. The tests named for CH-07, CH-08, CH-12 and CH-15
+are not written, because the chained ALU is not built, and that of CH-01 is
+not written either.
