@@ -148,10 +148,12 @@ test-top-long: $(TOP_LONG_BIN) $(TOP_FAULT_BIN)
 # campaigns of the requirements first, then the other long runs. Each test's
 # result is printed as soon as its last shard ends, and a run stopped before
 # its end leaves the UNIT lines of its finished units in its shard logs.
+# The fault campaigns run as about one shard a process, because every shard
+# repeats the fault-free reference and checkpoint runs.
 RELEASE_PARALLEL ?= 3
 TOP_RELEASE := \
   $(TOP_LONG_BIN) perf_crt2048 perf_ecdsa256 perf_x25519 ct_trace/3 crt_spread_50/7 ecc_spread/12 \
-  -- $(TOP_FAULT_BIN) fault_crt_300/6 fault_ecc_300/8 fault_dh/4 fault_writeback fault_halt_garner \
+  -- $(TOP_FAULT_BIN) fault_crt_300/3 fault_ecc_300/4 fault_dh/3 fault_writeback fault_halt_garner \
   -- $(TOP_LONG_BIN) ecc_curves/10 ecc_pool ecc_points corpus_curve ecc_edge_reload_sign \
   crt_spread_odd_20/3 private_sizes_long/10 corpus_full/12
 
