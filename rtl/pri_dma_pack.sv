@@ -269,7 +269,9 @@ module pri_dma_pack
 
   // Beats pass a register on their way into the queue, so the start and the
   // flush of a stream do not reach the queue's storage enables in the same
-  // cycle. A flush drops the staged beat with the queue.
+  // cycle. A flush drops the staged beat with the queue. The staged beat is
+  // loaded in every cycle and used only when its valid flag is set, which
+  // keeps the start and flush off its enables.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= 1'b0;
@@ -279,7 +281,7 @@ module pri_dma_pack
   end
 
   always_ff @(posedge clk_i) begin
-    if (stage_push) stage_beat_q <= queue_in;
+    stage_beat_q <= queue_in;
   end
 
   pri_fifo #(

@@ -51,8 +51,10 @@ module pri_dma_read
   logic        [     BeatCountW-1:0] ar_remaining_q;
   logic                              ar_window_q;
   logic                              ar_cancellable_q;
-  logic                              ar_valid_q;
-  axi_ax_t                           ar_q;
+  axi_ax_t                           ar_entry_q       [2];
+  logic                              ar_write_ptr_q;
+  logic                              ar_read_ptr_q;
+  logic        [                1:0] ar_count_q;
   logic        [      ReadsOutW-1:0] reads_reserved_q;
 
   logic                              job_push;
@@ -74,6 +76,7 @@ module pri_dma_read
   logic                              ar_slot;
   logic                              ar_load;
   logic                              ar_close;
+  logic                              ar_pop;
   logic        [      PageOffsetW:0] offset_sum;
   logic                              r_burst_done;
 
@@ -82,7 +85,11 @@ module pri_dma_read
 
   assign next_beats = burst_beats(ar_offset_q[PageOffsetW-1:4], ar_remaining_q);
   assign ar_stop = (ar_remaining_q == '0) || (ar_cancellable_q && cancel_i[ar_window_q]);
-  assign ar_slot_free = !ar_valid_q || ar_ready_i;
+  // Two address entries sit between the burst slot and the AR port, so the
+  // ready input moves only the entry pointers and never the address
+  // registers' enables
+  assign ar_slot_free = (ar_count_q != 2'd2);
+  assign ar_pop = (ar_count_q != '0) && ar_ready_i;
 
   // The address registers advance in every free slot, and a burst is loaded
   // only while the job is not cancelled. This keeps the cancel input off their
@@ -131,8 +138,10 @@ module pri_dma_read
       ar_remaining_q   <= '0;
       ar_window_q      <= 1'b0;
       ar_cancellable_q <= 1'b0;
-      ar_valid_q       <= 1'b0;
-      ar_q             <= '0;
+      ar_entry_q       <= '{default: '0};
+      ar_write_ptr_q   <= 1'b0;
+      ar_read_ptr_q    <= 1'b0;
+      ar_count_q       <= '0;
       reads_reserved_q <= '0;
     end else begin
       ar_state_q     <= ar_state_d;
@@ -153,13 +162,9 @@ module pri_dma_read
         if (offset_sum[PageOffsetW]) ar_page_q <= ar_page_next;
       end
 
-      if (ar_load) begin
-        ar_valid_q <= 1'b1;
-      end else if (ar_ready_i) begin
-        ar_valid_q <= 1'b0;
-      end
+      // The free entry is written in every slot and kept only by a load
       if (ar_slot) begin
-        ar_q <= '{
+        ar_entry_q[ar_write_ptr_q] <= '{
             id: '0,
             addr: {ar_page_q, ar_offset_q},
             len: 8'(next_beats - 1'b1),
@@ -169,6 +174,15 @@ module pri_dma_read
             prot: 3'b000
         };
       end
+      if (ar_load) ar_write_ptr_q <= !ar_write_ptr_q;
+      if (ar_pop) ar_read_ptr_q <= !ar_read_ptr_q;
+      unique case ({
+        ar_load, ar_pop
+      })
+        2'b10:   ar_count_q <= ar_count_q + 1'b1;
+        2'b01:   ar_count_q <= ar_count_q - 1'b1;
+        default: ar_count_q <= ar_count_q;
+      endcase
 
       unique case ({
         ar_load, r_burst_done
@@ -180,8 +194,8 @@ module pri_dma_read
     end
   end
 
-  assign ar_valid_o = ar_valid_q;
-  assign ar_o       = ar_q;
+  assign ar_valid_o = (ar_count_q != '0);
+  assign ar_o       = ar_entry_q[ar_read_ptr_q];
 
   pri_fifo #(
       .Width($bits(read_job_t)),
@@ -384,6 +398,7 @@ module pri_dma_read
   // ===========================================================================
 
   `PRI_ASSERT_HANDSHAKE(ar_handshake, ar_valid_o, ar_ready_i, ar_o)
+  `PRI_ASSERT(ar_entries_in_range, ar_count_q <= 2'd2)
   `PRI_ASSERT(reads_outstanding_limit, reads_reserved_q <= ReadsOutW'(AxiReadsOut))
   `PRI_ASSERT(
       ar_within_page,
@@ -393,6 +408,7 @@ module pri_dma_read
   `PRI_ASSERT(r_only_when_expected, r_valid_i |-> !burst_empty)
   `PRI_ASSERT(rsp_held_until_ack, (rsp_valid_o && !rsp_ack_i) |=> rsp_valid_o)
 
+  `PRI_COVER(ar_entries_full, ar_count_q == 2'd2)
   `PRI_COVER(reads_at_limit, reads_reserved_q == ReadsOutW'(AxiReadsOut))
   `PRI_COVER(read_burst_to_page_end, ar_load && offset_sum[PageOffsetW])
   `PRI_COVER(read_cancelled_in_flight, r_hs && dropping)
