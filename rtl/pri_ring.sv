@@ -83,35 +83,36 @@ module pri_ring
   logic [NumRings-1:0] phase_d, phase_q;
   logic [NumRings-1:0] stopped_d, stopped_q;
   logic [NumRings-1:0][1:0] inflight_d, inflight_q;
-  logic        [NumRings-1:0]      cq_free_q;
-  logic        [NumRings-1:0][3:0] cq_free_next;
-  ring_index_t [NumRings-1:0]      cq_head_q;
-  ring_index_t [NumRings-1:0]      cq_used_keep;
-  ring_index_t [NumRings-1:0]      cq_used_done;
-  logic        [NumRings-1:0]      ring_done;
-  ring_index_t [NumRings-1:0]      mask;
-  logic        [NumRings-1:0]      fetch_busy;
+  logic        [  NumRings-1:0]      cq_free_q;
+  logic        [  NumRings-1:0][3:0] cq_free_next;
+  ring_index_t [  NumRings-1:0]      cq_head_q;
+  ring_index_t [  NumRings-1:0]      cq_used_keep;
+  ring_index_t [  NumRings-1:0]      cq_used_done;
+  logic        [  NumRings-1:0]      ring_done;
+  ring_index_t [  NumRings-1:0]      mask;
+  logic        [  NumRings-1:0]      fetch_busy;
 
   // Fetch units
-  logic        [NumRings-1:0]      fetch_req_valid;
-  dma_cmd_t    [NumRings-1:0]      fetch_req;
-  logic        [NumRings-1:0]      fetch_grant;
-  logic        [NumRings-1:0]      head_valid;
-  ring_entry_t [NumRings-1:0]      head;
-  logic        [NumRings-1:0]      pop;
+  logic        [  NumRings-1:0]      fetch_req_valid;
+  dma_cmd_t    [  NumRings-1:0]      fetch_req;
+  logic        [  NumRings-1:0]      fetch_grant;
+  logic        [  NumRings-1:0]      head_valid;
+  ring_entry_t [  NumRings-1:0]      head;
+  logic        [  NumRings-1:0]      pop;
 
   // Scheduler
-  logic        [NumRings-1:0]      ring_ready;
-  logic        [NumRings-1:0]      ring_halted;
-  logic        [NumRings-1:0]      enable_q;
-  logic        [NumRings-1:0][5:0] need;
-  logic        [NumRings-1:0][7:0] weight;
-  logic                            allow;
-  logic                            sched_start;
-  logic                            start;
-  ring_id_t                        start_ring;
-  logic        [         6:0]      sched_chk;
-  logic        [         6:0]      sched_chk_d;
+  logic        [  NumRings-1:0]      ring_ready;
+  logic        [  NumRings-1:0]      ring_halted;
+  logic        [  NumRings-1:0]      enable_q;
+  logic        [  NumRings-1:0][5:0] need;
+  logic        [  NumRings-1:0][7:0] weight;
+  logic        [PoolLevelW-1:0]      pool_level_q;
+  logic                              allow;
+  logic                              sched_start;
+  logic                              start;
+  ring_id_t                          start_ring;
+  logic        [           6:0]      sched_chk;
+  logic        [           6:0]      sched_chk_d;
 
   // Job controllers, indexed by window
   logic load_turn_d, load_turn_q;
@@ -237,6 +238,16 @@ module pri_ring
   // been stored and the window zeroized.
   assign allow = engine_ready_i && (job_state[load_turn_q] == JS_IDLE);
 
+  // Pool level, registered at the input to keep the port off the start path.
+  // The copy lags by one cycle. Words are taken from the pool only by the
+  // fill of the loading job, which has been accepted before they go and
+  // holds the load turn until long after, so a lagging copy can only be
+  // below the pool and never lets a job start without its words.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pool_level_q <= '0;
+    else pool_level_q <= pool_level_i;
+  end
+
   pri_ring_sched u_sched (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -244,7 +255,7 @@ module pri_ring
       .halted_i    (ring_halted),
       .need_i      (need),
       .weight_i    (weight),
-      .pool_level_i(pool_level_i),
+      .pool_level_i(pool_level_q),
       .allow_i     (allow),
       .start_o     (sched_start),
       .start_ring_o(start_ring),
@@ -297,7 +308,7 @@ module pri_ring
         .abort_i          (job_abort[w]),
         .compute_turn_i   (compute_turn_q == ThisWindow),
         .store_turn_i     (store_turn_q == ThisWindow),
-        .pool_level_i     (pool_level_i),
+        .pool_level_i     (pool_level_q),
         .cmd_valid_o      (job_cmd_valid[w]),
         .cmd_o            (job_cmd[w]),
         .cmd_grant_i      (job_cmd_grant[w]),
@@ -663,6 +674,9 @@ module pri_ring
                 |-> job_state[w] inside {JS_LOAD, JS_DRAIN})
   end
 
+  `PRI_ASSERT(start_with_pool_words,
+              (start && (need[start_ring] != '0)) |-> (need[start_ring] <= pool_level_i))
+  `PRI_ASSERT(fill_with_pool_words, $rose(fill_valid_o) |-> (fill_o.count <= pool_level_i))
   `PRI_ASSERT(compute_window_matches, compute_active_o |-> compute_job_o.window == compute_window_o)
   `PRI_ASSERT(one_zeroize_at_a_time, zeroize_valid_o |-> job_state[!store_turn_q] != JS_ZEROIZE)
   `PRI_ASSERT(start_pulse_with_active, compute_start_o |-> compute_active_o)
