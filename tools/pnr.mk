@@ -7,16 +7,22 @@ PNR_BUILD   := $(BUILD)/pnr
 PNR_CONFIG  := $(ROOT)/pnr/config.mk
 PNR_CORES   ?= 2
 PNR_TIMEOUT ?= 5400
-PNR_SETTINGS := $(PNR_CONFIG) $(ROOT)/pnr/primrose_pka.sdc $(ROOT)/pnr/time_reset.tcl \
+PNR_SETTINGS := $(PNR_CONFIG) $(SYNTH_SDC) $(ROOT)/pnr/time_reset.tcl \
                 $(ROOT)/pnr/figures.tcl $(ROOT)/pnr/cts_hold.tcl
 PNR_REPORT  := $(ROOT)/pnr/pnr_report.py
 
-# Every unit with a file list is laid out from its own synthesized netlist.
-# The array (mont) is left to make pnr-mont, because its layout takes hours;
-# its lane multiplier is laid out as mul64.
-PNR_UNITS ?= $(filter-out mont,$(SYNTH_UNITS))
+# Every unit with a file list is laid out from its own synthesized netlist,
+# but the array (mont), which is too large for the flow whole. Its half
+# engine (mont_half) is laid out first, and its front end (mont_front) then
+# places two copies of the half's abstract.
+PNR_BLOCKS := mont_half
+PNR_ALL    := $(filter-out mont,$(SYNTH_UNITS)) $(SYNTH_PARTS)
+PNR_UNITS  ?= $(PNR_ALL)
+pnr_block_dir = $(PNR_BUILD)/$(1)/results/asap7/$(1)/base
+pnr_needs     = $(if $(filter mont_front,$(1)),$(PNR_BUILD)/mont_half/stamp)
+pnr_goals     = finish $(if $(filter $(PNR_BLOCKS),$(1)),generate_abstract)
 
-.PHONY: pnr pnr-check-tools $(addprefix pnr-,$(SYNTH_UNITS))
+.PHONY: pnr pnr-check-tools $(addprefix pnr-,$(PNR_ALL))
 
 pnr-check-tools:
 	@test -n "$(FLOW_HOME)" || { echo "FAIL pnr: FLOW_HOME is not set"; exit 1; }
@@ -27,21 +33,22 @@ pnr-check-tools:
 # outer make's flags are kept from it. A failed run leaves its log and exit
 # code but no stamp.
 define pnr_rule
-$(PNR_BUILD)/$(1)/stamp: $(SYNTH_BUILD)/$(1)/stamp $(PNR_SETTINGS) | pnr-check-tools
+$(PNR_BUILD)/$(1)/stamp: $(SYNTH_BUILD)/$(1)/stamp $(PNR_SETTINGS) $(call pnr_needs,$(1)) | pnr-check-tools
 	rm -rf $(PNR_BUILD)/$(1)
 	mkdir -p $(PNR_BUILD)/$(1)
 	cd $(PNR_BUILD)/$(1) && start=$$$$(date +%s) \
 	  && { env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL timeout $(PNR_TIMEOUT) \
 	         make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) PNR_UNIT=$(1) \
-	         WORK_HOME=$(PNR_BUILD)/$(1) SYNTH_NETLIST_FILES=$(SYNTH_BUILD)/$(1)/pri_$(1).v \
-	         OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) finish > flow.log 2>&1; \
+	         PNR_TOP=$(call synth_top,$(1)) PNR_BLOCK_DIR=$(call pnr_block_dir,mont_half) \
+	         WORK_HOME=$(PNR_BUILD)/$(1) SYNTH_NETLIST_FILES=$(SYNTH_BUILD)/$(1)/$(call synth_top,$(1)).v \
+	         OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) $(call pnr_goals,$(1)) > flow.log 2>&1; \
 	       echo $$$$? > rc.txt; } \
 	  && echo $$$$(( $$$$(date +%s) - start )) > runtime.txt \
 	  && if [ "$$$$(cat rc.txt)" = 0 ]; then touch $$@; fi
 endef
-$(foreach unit,$(SYNTH_UNITS),$(eval $(call pnr_rule,$(unit))))
+$(foreach unit,$(PNR_ALL),$(eval $(call pnr_rule,$(unit))))
 
-$(addprefix pnr-,$(SYNTH_UNITS)): pnr-%: $(PNR_BUILD)/%/stamp
+$(addprefix pnr-,$(PNR_ALL)): pnr-%: $(PNR_BUILD)/%/stamp
 	$(PNR_REPORT) $(PNR_BUILD)/$*
 
 # Every unit runs, also after one fails, PNR_JOBS at a time, and the summary
@@ -67,7 +74,7 @@ EQ_LIBS        := $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
 EQ_DEFINES     := $(addprefix -D ,$(SYNTH_DEFINES))
 eq_sources      = $(filter-out %.svh,$(call synth_srcs,$(1)))
 
-.PHONY: eq $(addprefix eq-,$(SYNTH_UNITS))
+.PHONY: eq $(addprefix eq-,$(PNR_ALL))
 
 # The reference keeps the x of the RTL where its findings name one, and the
 # job then lets an x of the reference match any value
@@ -75,7 +82,8 @@ define eq_rule
 $(PNR_BUILD)/$(1)/eq/stamp: $(PNR_BUILD)/$(1)/stamp $(call eq_sources,$(1))
 	rm -rf $(PNR_BUILD)/$(1)/eq
 	mkdir -p $(PNR_BUILD)/$(1)/eq/in
-	cd $(PNR_BUILD)/$(1)/eq && $(GATESYN) ref --top pri_$(1) $(addprefix --lib ,$(EQ_LIBS)) \
+	cd $(PNR_BUILD)/$(1)/eq && $(GATESYN) ref --top $(call synth_top,$(1)) $(addprefix --lib ,$(EQ_LIBS)) \
+	  $(addprefix --blackbox ,$(call synth_boxes,$(1))) \
 	  -I $(ROOT)/rtl $(EQ_DEFINES) --findings in/findings.txt -o in/ref.v $(call eq_sources,$(1)) \
 	  > ref.log 2>&1
 	cp $(PNR_BUILD)/$(1)/results/asap7/$(1)/base/6_final.v $(PNR_BUILD)/$(1)/eq/in/net.v
@@ -83,8 +91,8 @@ $(PNR_BUILD)/$(1)/eq/stamp: $(PNR_BUILD)/$(1)/stamp $(call eq_sources,$(1))
 	  echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-	  echo "verilog_design1_top: 'pri_$(1)'"; \
-	  echo "verilog_design2_top: 'pri_$(1)'"; \
+	  echo "verilog_design1_top: '$(call synth_top,$(1))'"; \
+	  echo "verilog_design2_top: '$(call synth_top,$(1))'"; \
 	  echo "liberty_files: [$$$$(echo $(EQ_LIBS) | sed 's/ /, /g')]"; \
 	  echo "mode: replace"; \
 	  if grep -Eq '^(x|undriven|full_case|parallel_case) ' in/findings.txt; then \
@@ -99,13 +107,13 @@ $(PNR_BUILD)/$(1)/eq/stamp: $(PNR_BUILD)/$(1)/stamp $(call eq_sources,$(1))
 	    > eqcheck.log 2>&1; echo $$$$? > rc.txt; } \
 	  && if [ "$$$$(cat rc.txt)" = 0 ]; then touch $$@; fi
 endef
-$(foreach unit,$(SYNTH_UNITS),$(eval $(call eq_rule,$(unit))))
+$(foreach unit,$(PNR_ALL),$(eval $(call eq_rule,$(unit))))
 
 # A unit passes only with exit 0 and the verdict line of its log
 eq_verdict = echo "$(1): exit $$(cat $(PNR_BUILD)/$(1)/eq/rc.txt 2>/dev/null || echo none), \
   $$(grep -o 'Verdict: .*' $(PNR_BUILD)/$(1)/eq/eqcheck.log 2>/dev/null | cut -c1-160 || echo no verdict)"
 
-$(addprefix eq-,$(SYNTH_UNITS)): eq-%:
+$(addprefix eq-,$(PNR_ALL)): eq-%:
 	-@$(MAKE) --no-print-directory $(PNR_BUILD)/$*/eq/stamp
 	@$(call eq_verdict,$*)
 	@test -f $(PNR_BUILD)/$*/eq/stamp || { echo "FAIL eq-$*"; exit 1; }

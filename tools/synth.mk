@@ -37,12 +37,21 @@ SYNTH_SCRIPTS := $(ROOT)/tools/synth.tcl $(SYNTH_SDC)
 # =============================================================================
 
 SYNTH_UNITS := $(sort $(patsubst $(ROOT)/rtl/pri_%.f,%,$(wildcard $(ROOT)/rtl/pri_*.f)))
-SYNTH_RUNS  := $(SYNTH_UNITS) primrose_pka
 
-synth_top  = $(if $(filter primrose_pka,$(1)),primrose_pka,pri_$(1))
-synth_list = $(ROOT)/rtl/$(call synth_top,$(1)).f
-synth_srcs = $(addprefix $(ROOT)/,$(shell grep -v '^+' $(call synth_list,$(1)))) \
-             $(wildcard $(ROOT)/rtl/*.svh)
+# Parts of the array for its layout: the half engine, and the front end with
+# both halves as black boxes. Both read the array's file list.
+SYNTH_PARTS          := mont_half mont_front
+part_top_mont_half   := pri_mont_half
+part_top_mont_front  := pri_mont
+part_boxes_mont_front := pri_mont_half
+
+SYNTH_RUNS := $(SYNTH_UNITS) $(SYNTH_PARTS) primrose_pka
+
+synth_top   = $(if $(filter primrose_pka,$(1)),primrose_pka,$(if $(filter $(SYNTH_PARTS),$(1)),$(part_top_$(1)),pri_$(1)))
+synth_list  = $(ROOT)/rtl/$(if $(filter $(SYNTH_PARTS),$(1)),pri_mont,$(call synth_top,$(1))).f
+synth_boxes = $(part_boxes_$(1))
+synth_srcs  = $(addprefix $(ROOT)/,$(shell grep -v '^+' $(call synth_list,$(1)))) \
+              $(wildcard $(ROOT)/rtl/*.svh)
 
 SYNTH_ENV := SYNTH_ROOT='$(ROOT)' \
              SYNTH_LIBS='$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)' \
@@ -52,7 +61,7 @@ SYNTH_ENV := SYNTH_ROOT='$(ROOT)' \
              SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
              SYNTH_THREADS='$(SYNTH_THREADS)'
 
-.PHONY: synth synth-design synth-check-platform $(addprefix synth-,$(SYNTH_UNITS))
+.PHONY: synth synth-design synth-check-platform $(addprefix synth-,$(SYNTH_UNITS) $(SYNTH_PARTS))
 
 synth-check-platform:
 	@test -n "$(FLOW_HOME)" || { echo "FAIL synth: FLOW_HOME is not set"; exit 1; }
@@ -69,23 +78,26 @@ define synth_rule
 $(SYNTH_BUILD)/$(1)/stamp: $(call synth_srcs,$(1)) $(call synth_list,$(1)) $(SYNTH_SCRIPTS) | synth-check-platform
 	rm -rf $(SYNTH_BUILD)/$(1)
 	mkdir -p $(SYNTH_BUILD)/$(1)
+	printf 'top %s\nlist %s\nboxes %s\n' $(call synth_top,$(1)) $(call synth_list,$(1)) \
+	  '$(call synth_boxes,$(1))' > $(SYNTH_BUILD)/$(1)/run.txt
 	cd $(SYNTH_BUILD)/$(1) && start=$$$$(date +%s) \
-	  && { $(SYNTH_ENV) timeout $(SYNTH_TIMEOUT) $(GATESYN) $(ROOT)/tools/synth.tcl \
-	         $(call synth_top,$(1)) $(call synth_list,$(1)) $(SYNTH_BUILD)/$(1) > log.txt 2>&1; \
+	  && { $(SYNTH_ENV) SYNTH_BOXES='$(call synth_boxes,$(1))' timeout $(SYNTH_TIMEOUT) $(GATESYN) \
+	         $(ROOT)/tools/synth.tcl $(call synth_top,$(1)) $(call synth_list,$(1)) $(SYNTH_BUILD)/$(1) \
+	         > log.txt 2>&1; \
 	       echo $$$$? > rc.txt; } \
 	  && echo $$$$(( $$$$(date +%s) - start )) > runtime.txt \
 	  && if [ "$$$$(cat rc.txt)" = 0 ]; then touch $$@; fi
 endef
 $(foreach run,$(SYNTH_RUNS),$(eval $(call synth_rule,$(run))))
 
-$(addprefix synth-,$(SYNTH_UNITS)): synth-%: $(SYNTH_BUILD)/%/stamp
+$(addprefix synth-,$(SYNTH_UNITS) $(SYNTH_PARTS)): synth-%: $(SYNTH_BUILD)/%/stamp
 	$(ROOT)/tools/synth_report.py --root $(ROOT) $(SYNTH_BUILD)/$*
 
 # Whole design alone
 synth-design: $(SYNTH_BUILD)/primrose_pka/stamp
 	$(ROOT)/tools/synth_report.py --root $(ROOT) $(SYNTH_BUILD)/primrose_pka
 
-# Every unit, then the whole design, with one summary. The runs go one after
+# Every unit, the parts of the array, then the whole design, with one summary. The runs go one after
 # another even under make -j, so the machine sees SYNTH_THREADS threads.
 .NOTPARALLEL: synth
 synth: $(foreach run,$(SYNTH_RUNS),$(SYNTH_BUILD)/$(run)/stamp)

@@ -21,6 +21,12 @@ set defines  [setting SYNTH_DEFINES]
 set dont_use [setting SYNTH_DONT_USE]
 set threads  [setting SYNTH_THREADS]
 
+# Modules left as black boxes, for a part of a unit
+set boxes {}
+if {[info exists ::env(SYNTH_BOXES)]} {
+  set boxes $::env(SYNTH_BOXES)
+}
+
 # =============================================================================
 # File list
 # =============================================================================
@@ -73,6 +79,9 @@ foreach dir $includes {
 }
 foreach define $defines {
   lappend read_args -define $define
+}
+foreach box $boxes {
+  lappend read_args -blackbox $box
 }
 read_rtl {*}$read_args $sources
 

@@ -39,6 +39,19 @@ class Run:
             self.top = netlists[0].stem
         else:
             self.top = "primrose_pka" if self.name == "primrose_pka" else "pri_" + self.name
+        # A part of a unit names its top, file list and black boxes
+        self.list_name = f"{self.top}.f"
+        self.boxes = []
+        setup = folder / "run.txt"
+        if setup.is_file():
+            for line in setup.read_text().splitlines():
+                key, _, value = line.partition(" ")
+                if key == "top" and value:
+                    self.top = value
+                elif key == "list" and value:
+                    self.list_name = Path(value).name
+                elif key == "boxes":
+                    self.boxes = value.split()
         self.errors = []
         self.notes = []
         self.figures = {}
@@ -177,22 +190,53 @@ def parse_estimate(run):
             path["depth"] += 1
 
 
+def module_bodies(sources):
+    """Text of every module of the sources, by name."""
+    bodies = {}
+    for source in sources:
+        starts = list(MODULE_DECL.finditer(source))
+        for index, match in enumerate(starts):
+            end = starts[index + 1].start() if index + 1 < len(starts) else len(source)
+            bodies[match[1]] = source[match.start():end]
+    return bodies
+
+
+def design_modules(bodies, top, boxes):
+    """Modules below the top, black boxes and what lies below them left out."""
+    if not bodies:
+        return set()
+    names = re.compile(r"\b(" + "|".join(map(re.escape, bodies)) + r")\b\s*(?:#|\w+\s*\()")
+    found = set()
+    pending = [top]
+    while pending:
+        name = pending.pop()
+        if name in found or name in boxes or name not in bodies:
+            continue
+        found.add(name)
+        pending.extend(match[1] for match in names.finditer(bodies[name]))
+    return found
+
+
 def keep_registers(root, run):
     """(module, name) of every register that the run's sources mark keep, and
-    whether any of the sources drives a state check port."""
-    list_file = root / "rtl" / f"{run.top}.f"
-    declared = []
-    has_state_check = False
+    whether any of the sources drives a state check port. Only modules of the
+    run's design count."""
+    list_file = root / "rtl" / run.list_name
+    sources = []
     for line in list_file.read_text().splitlines():
         line = line.strip()
         if not line or line.startswith("+"):
             continue
-        source = (root / line).read_text()
-        has_state_check |= bool(STATE_CHECK_PORT.search(source))
-        for match in KEEP_DECL.finditer(source):
-            modules = [m for m in MODULE_DECL.finditer(source) if m.start() < match.start()]
-            module = modules[-1][1] if modules else "?"
-            declared.append((module, match[1]))
+        sources.append((root / line).read_text())
+    bodies = module_bodies(sources)
+    modules = design_modules(bodies, run.top, set(run.boxes))
+    declared = []
+    has_state_check = False
+    for name in sorted(modules):
+        body = bodies[name]
+        has_state_check |= bool(STATE_CHECK_PORT.search(body))
+        for match in KEEP_DECL.finditer(body):
+            declared.append((name, match[1]))
     return declared, has_state_check
 
 
