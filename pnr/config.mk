@@ -2,16 +2,16 @@
 # config.mk : layout of one unit on ASAP7
 # =============================================================================
 
-# PNR_UNIT names the unit (csr, dma, ...), whose synthesized netlist is
-# given as SYNTH_NETLIST_FILES. Every unit shares these settings and the
-# constraints beside them.
+# PNR_UNIT names the unit (csr, dma, ...) and PNR_TOP its top module, whose
+# synthesized netlist is given as SYNTH_NETLIST_FILES. Every unit shares these
+# settings and the constraints beside them.
 PNR_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
 export PLATFORM        = asap7
 export DESIGN_NICKNAME = $(PNR_UNIT)
-export DESIGN_NAME     = pri_$(PNR_UNIT)
+export DESIGN_NAME     = $(PNR_TOP)
 export VERILOG_FILES   = $(SYNTH_NETLIST_FILES)
-export SDC_FILE        = $(PNR_DIR)primrose_pka.sdc
+export SDC_FILE        = $(abspath $(PNR_DIR)../syn/primrose_pka.sdc)
 
 # =============================================================================
 # Macros
@@ -23,6 +23,26 @@ export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x34.lib
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
+# The array's half engine keeps its grid and its wires to M5 and brings its
+# supply out on M5, so that the front end's grid crosses it on M6.
+ifeq ($(PNR_UNIT),mont_half)
+export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M5
+endif
+
+# The array's front end places its two half engines as blocks. PNR_BLOCK_DIR
+# holds the results of the half's own layout: its abstract, a timing model
+# for each corner and its GDS.
+ifeq ($(PNR_UNIT),mont_front)
+export PDN_TCL          = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export ADDITIONAL_LEFS += $(PNR_BLOCK_DIR)/pri_mont_half.lef
+export ADDITIONAL_GDS   = $(PNR_BLOCK_DIR)/6_final.gds
+BLOCK_WC_LIBS           = $(PNR_BLOCK_DIR)/pri_mont_half_WC.lib
+BLOCK_BC_LIBS           = $(PNR_BLOCK_DIR)/pri_mont_half_BC.lib
+export CORE_UTILIZATION = 60
+export PLACE_DENSITY    = 0.50
+endif
+
 # =============================================================================
 # Corners
 # =============================================================================
@@ -31,8 +51,8 @@ export GDS_ALLOW_EMPTY  = fake.*
 # timed for both checks at sign-off.
 export CORNER       = WC
 export CORNERS      = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(BLOCK_WC_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(BLOCK_BC_LIBS)
 
 # =============================================================================
 # Floorplan and placement

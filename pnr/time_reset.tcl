@@ -5,7 +5,7 @@
 # Placement has buffered the reset net by now. Reading the constraints again
 # adds the recovery and removal checks of rst_ni, and the clock tree stage
 # writes them on to the later stages.
-read_sdc [file join [file dirname [info script]] primrose_pka.sdc]
+read_sdc $::env(SDC_FILE)
 
 if {[llength [get_ports -quiet rst_ni]] > 0 && !$::reset_timed} {
   error "time_reset.tcl: rst_ni still drives more than $::reset_buffered_loads pins after placement"

@@ -9,23 +9,43 @@ set_clock_uncertainty 50 [get_clocks clk]
 
 # Port budgets
 # A third of the period is left to the logic outside the block on every data
-# port, inputs and outputs alike.
+# port. The minimum delays stand for the shortest path outside, so hold is
+# timed at the ports as well.
 set input_max  [expr {$clock_period * 0.33}]
 set input_min  20
 set output_max [expr {$clock_period * 0.33}]
 set output_min 20
 
+set reset_port  [get_ports -quiet rst_ni]
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
-set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports -quiet rst_ni]]
+if {[llength $reset_port] > 0} {
+  set data_inputs [lsearch -inline -all -not -exact $data_inputs $reset_port]
+}
 
 set_input_delay  -max $input_max  -clock clk $data_inputs
 set_input_delay  -min $input_min  -clock clk $data_inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 
-# Reset
-# The reset input gets no input delay. Its net is unbuffered until layout,
-# so its recovery and removal are timed in the layout flow, not here.
-
 set_load 2 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+
+# Reset
+# rst_ni leaves a flip-flop outside the block, so its release is timed by the
+# recovery and removal checks of every register it reaches. The net drives
+# every register straight from the port until placement buffers it, so the
+# port is timed only once it has few loads. Before that only data pins are
+# timed, and the layout reads these constraints again after placement.
+set reset_buffered_loads 64
+set reset_timed 0
+
+if {[llength $reset_port] > 0} {
+  set reset_loads [llength [get_pins -quiet -of_objects [get_nets -of_objects $reset_port] \
+                              -filter "direction == input"]]
+  if {$reset_loads <= $reset_buffered_loads} {
+    set_input_delay -max $input_max -clock clk $reset_port
+    set_input_delay -min $input_min -clock clk $reset_port
+    set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $reset_port
+    set reset_timed 1
+  }
+}
