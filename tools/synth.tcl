@@ -115,3 +115,24 @@ close $count_fh
 
 write_register_record $out_dir/registers.tsv
 write_netlist $out_dir/$top.v
+
+# The layout's netlist reader takes no parameters on an instance, so they go
+# from the black boxes, which the layout places as the block laid out from
+# the module's defaults. The parameters are kept in boxes.txt for the summary.
+if {[llength $boxes] > 0} {
+  set net_fh [open $out_dir/$top.v r]
+  set netlist [read $net_fh]
+  close $net_fh
+  set box_fh [open $out_dir/boxes.txt w]
+  foreach box $boxes {
+    set pattern "\\m$box #\\(((?:\[^()\]|\\(\[^()\]*\\))*)\\)"
+    foreach {match parameters} [regexp -all -inline $pattern $netlist] {
+      puts $box_fh "$box $parameters"
+    }
+    regsub -all $pattern $netlist $box netlist
+  }
+  close $box_fh
+  set net_fh [open $out_dir/$top.v w]
+  puts -nonewline $net_fh $netlist
+  close $net_fh
+}

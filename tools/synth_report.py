@@ -333,6 +333,19 @@ def parse_near_ends(run):
     run.figures["near_by_unit"] = worst
 
 
+def parse_boxes(run):
+    """The parameters of every black box instance, which the netlist no
+    longer holds."""
+    if not run.boxes:
+        return
+    text = run.text("boxes.txt")
+    if text is None:
+        return
+    run.figures["boxes"] = [line for line in text.splitlines() if line.strip()]
+    if not run.figures["boxes"]:
+        run.errors.append("no black box instance in the netlist")
+
+
 def count_failing_ends(run):
     text = run.text("failing_ends.txt")
     if text is not None:
@@ -393,6 +406,8 @@ def summary(runs):
         if run.warnings:
             lines.append("  warnings: " + ", ".join(f"{code} x{count}"
                                                   for code, count in sorted(run.warnings.items())))
+        for box in run.figures.get("boxes", []):
+            lines.append(f"  black box instance: {box}")
         if "self_check" in run.figures:
             lines.append(f"  self-check of the steps: {run.figures['self_check']}")
         constants = run.figures.get("constant_bits")
@@ -443,6 +458,7 @@ def main():
             parse_latest(run)
             parse_near_ends(run)
             count_failing_ends(run)
+            parse_boxes(run)
             check_keep(args.root, run)
             if run.figures.get("slack_ps", 0) < 0:
                 run.errors.append(f"clock missed by {-run.figures['slack_ps']} ps")
