@@ -150,6 +150,27 @@ def misses(figures):
     return found
 
 
+def array_figures(rows):
+    """The whole array from its parts: the front end's layout holds both
+    half engines as blocks, so its core is the array's, and the cells and
+    power of two routed halves are added to its own."""
+    parts = {figures["unit"]: figures for figures in rows}
+    if "mont_half" not in parts or "mont_front" not in parts:
+        return None
+    half, front = parts["mont_half"], parts["mont_front"]
+    cells = int(front["cells"][0]) + 2 * int(half["cells"][0])
+    power = {corner: (front["power"][corner] + 2 * half["power"][corner]) * 1e3
+             for corner in CORNERS}
+    setup = min(value[0] for figures in (half, front) for (corner, check), value
+                in figures["timing"].items() if check == "setup" and value)
+    hold = min(value[0] for figures in (half, front) for (corner, check), value
+               in figures["timing"].items() if check == "hold" and value)
+    result = "miss" if half["misses"] or front["misses"] else "met"
+    return (f"array = mont_front + 2 x mont_half: core_um2 {front['area'][0]}, cells {cells}, "
+            f"worst setup {setup:.1f}, worst hold {hold:.1f}, "
+            f"power_WC_mW {power['WC']:.2f}, power_BC_mW {power['BC']:.2f}, {result}")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("runs", nargs="+", help="layout run folders, one a unit")
@@ -197,6 +218,9 @@ def main():
     for figures in rows:
         for miss in figures["misses"]:
             print(f"MISS {figures['unit']}: {miss}")
+    array = array_figures(rows)
+    if array:
+        print(array)
     print({0: "PASS pnr", 1: "FAIL pnr: sign-off missed", 2: "FAIL pnr: reports not read"}[status])
     return status
 
