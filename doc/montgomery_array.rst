@@ -178,10 +178,10 @@ high, ``halt_i`` is low, no CLEAR or wipe is in progress, and
 * every slot it names is idle (``slot_busy_o`` low), when it has none.
 
 The second rule keeps the behaviour of the earlier design for issuers that
-do not chain. The command then occupies the places of the slots it names. A
-place is empty from the cycle after its command is launched (section 3.3) or
-dropped, so a command accepted in cycle t can be launched in cycle t + 1 at
-the earliest. MC_CLEAR uses no place and is accepted whenever no wipe is in
+do not chain. The command then occupies the places of the slots it names,
+before its candidates are checked (section 3.4). A place is empty from the
+cycle after its command is launched (section 3.3) or dropped, so a command
+accepted in cycle t can be launched in cycle t + 1 at the earliest. MC_CLEAR uses no place and is accepted whenever no wipe is in
 progress. ``cmd_ready_o`` depends only on registered state and on the
 ``op``, ``slot``, ``both_halves`` and ``chain`` fields of ``cmd_i``. A
 sequencer offers a command once its places are empty (``place_busy_o``), so
@@ -246,10 +246,12 @@ oldest command and the store multiplexers do not fit in one cycle at
 3.4 Faults
 ----------
 
-A command is checked when it is accepted, and its chained sources again in
-every cycle it waits. A command that fails a check is dropped (its places are
-emptied and it never starts), and ``fault_o`` pulses with ST_SLOT_OWNER,
-when any of the following holds:
+A command is checked when it is accepted. The candidates of its chained
+sources are checked in every cycle it waits, from the cycle after its
+acceptance on, because their compares do not fit in the acceptance cycle at
+480 MHz. A command that fails a check is dropped (its places are emptied and
+it never starts), and ``fault_o`` pulses with ST_SLOT_OWNER in the cycle
+after the check that failed. The checks at acceptance are the following:
 
 * the owner differs from ``owner_map_i`` for a slot the command names (for
   MC_PAIR both slots of the context, for MOD_LOAD with ``both_halves`` both
@@ -261,7 +263,11 @@ when any of the following holds:
   another s,
 * an MC_CLEAR carries an owner other than OWN_MEXP,
 * a source has both ``chain`` and ``forward`` set, or a MOD_LOAD has
-  ``src_a.chain`` set,
+  ``src_a.chain`` set.
+
+The checks of the candidates, from the cycle after acceptance, are the
+following:
+
 * a candidate's owner differs from the command's owner, its producer is an
   array slot with another owner in ``owner_map_i``, or its producer code is
   above CP_ALU,
@@ -270,7 +276,15 @@ when any of the following holds:
 * a held candidate of an array slot holds a result of another s than the
   command,
 * a candidate CP_ALU is named by a command above 16 words, the size of an
-  entry of the ALU store (section 11.3).
+  entry of the ALU store (section 11.3),
+* a candidate names the command's own result, the tag of its owner, its
+  ``seq`` and one of its target slots (section 10.1).
+
+A command accepted in cycle t whose candidates fail their check therefore
+holds its places in cycle t + 1, shows its tags as waiting tags of its slots
+in ``chain_o`` in that cycle and is dropped at the end of it, and
+``fault_o`` pulses in cycle t + 2. A command that fails a check at
+acceptance is never taken into a place, and ``fault_o`` pulses in t + 1.
 
 A copy from a result store that finds bad parity in a word fails the job in
 the same way with ST_OPMEM_PARITY, and the copy goes on. A dropped command
