@@ -204,8 +204,9 @@ slot_busy_o[k]       a command waits in the place, a product or MOD_LOAD runs
                      on slot k, or the write-back of its last result has not
                      ended (until the cycle after its done pulse)
 read_pending_o[k]    a command naming slot k waits in its place, or the
-                     operand reader has not yet requested and been granted
-                     every row of the launched command
+                     launched command names slot k and the operand reader
+                     has not yet requested and been granted every row of
+                     it, from the cycle after the launch decision
 ===================  ==========================================================
 
 3.3 Launch and start
