@@ -220,6 +220,7 @@ following hold:
    product in D or earlier, and its half is not busy on that context in D
    or pulses its done for it in D (section 8), and no MOD_LOAD runs on it,
 3. every candidate of every chained source is held in D (section 10.2),
+   and no check of the command fails in D (section 3.4),
 4. the operand reader has no launch to take in D, requested no memory row
    in D - 1, and has read or requested every row of the previously launched
    command,
@@ -286,6 +287,10 @@ holds its places in cycle t + 1, shows its tags as waiting tags of its slots
 in ``chain_o`` in that cycle and is dropped at the end of it, and
 ``fault_o`` pulses in cycle t + 2. A command that fails a check at
 acceptance is never taken into a place, and ``fault_o`` pulses in t + 1.
+A check that fails in the cycle in which a CLEAR is accepted or the
+ownership map changes still pulses ``fault_o`` in the next cycle. The
+faults found in one cycle give one pulse, which carries ST_SLOT_OWNER when
+a store copy finds bad parity in the same cycle.
 
 A copy from a result store that finds bad parity in a word fails the job in
 the same way with ST_OPMEM_PARITY, and the copy goes on. A dropped command
@@ -520,6 +525,7 @@ Signal                  Dir    Meaning
 result_valid_o          out    four selected words offered
 result_context_o        out    context of the words
 result_index_o          out    index of the first of the four words
+result_last_o           out    the words are the last row of the result
 result_data_o[3:0]      out    words, zero beyond s
 result_ready_i          in     the four words were taken
 ======================  =====  ================================================
@@ -832,9 +838,9 @@ start_words_i            in     s
 result_valid_o           out    four result words selected
 result_context_o         out    context of the words
 result_index_o           out    index of the first of the four words
+result_last_o            out    the words are the last row of the result,
+                                flagged from a register
 result_data_o[3:0]       out    words, beyond s zero
-result_parity_o[3:0]     out    even parity of each word, generated at the
-                                final select
 result_ready_i           in     the four words were taken, always high
 done_o[1:0]              out    N' stored, or the last result row selected
 busy_o[1:0]              out    context running
@@ -957,6 +963,9 @@ row of its running product. The stored tag of slot k becomes valid, with the
 new tag, in the cycle after that, so a testbench sees the last select of a
 product as the cycle in which ``last`` is high. A faulted command shows on
 ``fault_o`` with ST_SLOT_OWNER in the cycle after the check that failed.
+Both units check the candidates of a command from the cycle after its
+acceptance, against the other unit's tags registered once, which is why a
+producer on the other unit must have been accepted in an earlier cycle.
 
 10.3 Result lifetime and the issuers' rules
 -------------------------------------------
@@ -976,7 +985,12 @@ The issuers keep the following rules, and the array checks each one:
    broken rule fails the job and never gives a wrong operand.
 3. An operand-memory word that a waiting or started command reads from
    memory is not written by a later command until ``read_pending_o`` of the
-   reading slot falls (section 5.1).
+   reading slot falls (section 5.1), whichever issuer owns that slot, so an
+   issuer that writes a register read by another issuer's command watches
+   that command's slot too. ``read_pending_o`` rises in the cycle after the
+   command is accepted, so the issuer counts the command as pending from
+   the cycle in which it offers it, and holds back a writer that it offers
+   in that cycle to either unit.
 4. A product's destination is read from operand memory, or written by
    another command, only after the product's done pulse, because its
    write-back follows the chain. Before that pulse the result is named by
