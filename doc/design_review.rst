@@ -986,3 +986,201 @@ in ``make test-top``, and CH-14 by the field tables of the specification,
 from which that testbench's packing was written. The tests named for CH-07,
 CH-08, CH-12 and CH-15 are not written, because the chained ALU is not
 built, and those of CH-01 and CH-09 are not written either.
+
+
+7. Late Candidate Check Review
+==============================
+
+The candidates of a chained command's sources do not fit into the
+acceptance cycle of the array's command port at 480 MHz, so the
+Primrose-PKA Montgomery Array specification (sections 3.2 and 3.4) was
+changed to check them from the cycle after acceptance, by the check that
+already runs on every waiting command, with one new check for a candidate
+that names the command's own result. The change was reviewed before its RTL
+by working cases cycle by cycle through sections 2, 3.2 to 3.4, 6, 10.2,
+10.4 and 11.5: a bad candidate in the cycle of its launch, a CLEAR in the
+cycle after acceptance, two faults in one cycle, the hand-off between the
+array and the ALU, and a command naming its own tag. The table below
+records the findings, the fix taken into the specification and the test
+that covers each.
+
+.. list-table:: Late candidate check review findings
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LC-01
+     - A held candidate that fails its check is launched in t + 1. Owner
+       map 0b1000, slot 3 holds the stored result {OWN_ECC, 3, 5} at
+       s = 8. pri_mexp's MC_MUL on slot 1 (s = 8, idle) names
+       {OWN_ECC, 3, 5} in src_a and is accepted in t. In t + 1 the
+       candidate is held (stored tag equal), slot 1 is idle and the reader
+       is free, so rules 1 to 5 of section 3.3 hold and D = t + 1, while
+       the check of the same cycle fails (owner differs) and drops the
+       command. Section 3.3 does not say which wins. If the launch stands,
+       the command copies another owner's result and its write-back lands
+       at dest_a about 45 cycles later, against "a dropped command changes
+       no slot, no context, no store and no operand-memory word" (3.4)
+       unless the halt comes first. The same holds for a held CP_ALU
+       candidate on an MC_MUL above 16 words (row 4 of a 16-word entry is
+       read) and for a held result of another s. Under the old text these
+       commands never entered a place.
+     - medium
+     - Section 3.3, rule 3: "every candidate of every chained source is
+       held in D and no check of the command fails in D", so a command is
+       never launched in the cycle in which its check drops it (the check
+       cancels the launch, as a halt in D does).
+     - make test-pri_mont: chain-fault (held result of the other owner,
+       held result of another s) and chain-alu (held ALU result named at
+       s = 17 and 32). A launch shows as a write outside every destination
+       and a done_o with no command.
+   * - LC-02
+     - A check that fails in the cycle a CLEAR is accepted. pri_ecc's
+       MC_MUL with a corrupted candidate (one tag bit flipped) is accepted
+       in t, and pri_mexp's MC_CLEAR in t + 1. Section 6 empties every
+       place in the acceptance cycle of the CLEAR, and 3.4 drops the
+       command at the end of t + 1 with fault_o in t + 2. Neither section
+       says whether the fault is still reported. If the CLEAR empties the
+       place silently, the flipped bit is never reported and the job
+       completes. Under the old text the fault pulsed in t + 1 from the
+       acceptance check whatever followed.
+     - low
+     - State in 3.4 that a candidate check that fails in the cycle of a
+       CLEAR or an ownership change still pulses fault_o in the next cycle
+       (a halt needs nothing, it is already failing the job).
+     - make test-pri_mont: chain-wipe, a command with a candidate of the
+       other owner accepted in t and MC_CLEAR in t + 1, fault_o expected
+       in t + 2.
+   * - LC-03
+     - Two faults in one cycle. MC_MUL on slot 0 with a candidate that
+       names no result is accepted in t, and MC_MUL on slot 1 with a wrong
+       mod_id in t + 1. The first is checked in t + 1 and the second at
+       acceptance in t + 1, so both pulse fault_o in t + 2, which carries
+       one status. A copy with bad parity in the same cycle adds
+       ST_OPMEM_PARITY. With the check one cycle later than the acceptance
+       checks this coincidence follows from any two faulty commands
+       offered back to back, and a testbench that expects one pulse a
+       dropped command counts one too few.
+     - low
+     - State in 3.4 that the faults of one cycle give one pulse, and which
+       status it carries (ST_OPMEM_PARITY before ST_SLOT_OWNER, or the
+       reverse). The job fails on the first either way.
+     - make test-pri_mont: chain-fault, two dropped commands offered in
+       consecutive cycles; the testbench counts pulses by cycle.
+   * - LC-04
+     - Cross-unit hand-off at the least distance of section 10.2. pri_malu
+       accepts X in t - 1 and shows its tag from registers in t. pri_mont
+       registers malu_chain_i, so its own view has X from t + 1. An
+       MC_MUL naming X accepted in t (an earlier cycle, as 10.2 asks) is
+       checked from t + 1 under the new text and finds X coming. Under the
+       old text it was checked in t against the view of t - 1 and was
+       dropped, so the change also makes the rule of 10.2 hold for the ALU
+       as producer. The ALU as consumer checks from its own t + 1 against
+       chain_o registered, with the same result. A dropped ALU producer
+       shows as waiting for one cycle, so an array consumer accepted in
+       t + 1 faults in t + 4, after the producer's fault in t + 2.
+     - none
+     - None needed. A sentence in 10.2 saying that the candidates of both
+       units are checked from the cycle after acceptance would make the
+       reason for the one-cycle rule visible.
+     - The joined testbench of pri_mont and pri_malu (make test-pri_mont,
+       run alu-chain, group alu-handoff): producer and consumer on the two
+       units offered in consecutive cycles, in both directions.
+   * - LC-05
+     - A candidate naming the command's own result. MC_MUL on slot 0 with
+       seq q names {owner, 0, q}, and MC_PAIR on context c names
+       {owner, 2 + c, q}. In t + 1 its own waiting tag matches the
+       candidate, and without the new check it would wait for itself. The
+       new check of 3.4 drops both. A chained command behind a place that
+       is emptied at the end of t + 1 is accepted in t + 2, and one that
+       names the dropped result is checked in t + 3 and faults in t + 4.
+       The seq counter skips the doomed tag while it shows as waiting,
+       which is harmless.
+     - none
+     - None.
+     - make test-pri_mont: chain-fault, own tag on an MC_MUL and on the
+       other half of an MC_PAIR.
+
+The same specification then narrowed ``read_pending_o``: each output is held
+only for the slots that the launched or waiting command names, no longer by
+any command in the operand reader, so that an issuer's writers wait only on
+the reads of its own registers. The review worked an issuer writing a
+register that the other issuer's slot reads, the acceptance cycle, refused
+banks, pairs, wide loads, forwarding and dropped commands. The table below
+records its findings.
+
+.. list-table:: Pending-read output review findings
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LC-06
+     - A register of one issuer read by the other issuer's slot. During
+       ECDSA_SIGN pri_mexp's inversion service runs on slot 0 and reads
+       pri_ecc's Z (the Z inversion after the ladder) or the nonce from
+       operand memory, while slots 1 to 3 belong to pri_ecc. At s = 4 an
+       MC_MUL of the service on slot 0 is launched in D and requests its
+       rows in D + 1 and D + 2, later if a bank is refused. Under the old
+       text every read_pending_o output was high while the reader worked,
+       so a scoreboard of pri_ecc that watches only its own slots 1 to 3
+       also held back its next write of Z. Under the new text only
+       read_pending_o[0] is high, and such a scoreboard lets an ALU
+       command of pri_ecc write Z in D + 1, before the service's row of Z
+       is granted. The product then takes a mix of old and new words. The
+       job fails at the s k = e + r d check or the curve recheck, so no
+       wrong result leaves, but a good job fails.
+     - medium
+     - State in section 10.3, rule 3, that the writer waits on
+       read_pending_o of the slot of the reading command, whichever
+       issuer owns that slot, so an issuer that writes a register another
+       issuer's command reads watches that slot too. ecc and mexp confirm
+       in their notes that their scoreboards do so (the board asked them).
+     - The pri_mont testbench checks in every cycle that read_pending_o[k]
+       is high while a command naming k waits or its launched command on
+       k has a memory row not yet granted; a top-level ECDSA_SIGN run
+       with refused banks (vtop) covers the issuers.
+   * - LC-07
+     - The cycle of acceptance. A command without chained sources accepted
+       in t on idle slots with the reader free is launched in t without a
+       place. read_pending_o[k] is low in t, because no command waits in
+       the place and the launched part counts from the cycle after the
+       launch decision, and high from t + 1. A chained command accepted in
+       t occupies its place from t + 1, so the output is low in t as well.
+       A writer offered by the same issuer in t to the other unit (an ALU
+       command writing the register the product reads) sees the output
+       low. Whether an issuer may offer a command to each unit in one
+       cycle is not stated. The old text had the same gap for the place
+       part, and was ambiguous for the launched part.
+     - low
+     - Say in 3.2 that read_pending_o rises in the cycle after the
+       acceptance, and in 10.3 that an issuer counts a command as pending
+       from the cycle it offers it, so a writer offered in the same cycle
+       to either unit is held back by the issuer itself.
+     - Top-level tests of the point programs (vtop); no unit test can see
+       an issuer's same-cycle offers.
+   * - LC-08
+     - The launch edge and the end. A waiting command launched in D holds
+       read_pending_o[k] through its place in D, and the launched part
+       holds it from D + 1, so the output does not drop between them. A
+       refused bank keeps it high until the repeated request is granted,
+       and the read data of a granted row cannot be changed by a later
+       write because the bank is one port and the grant is the read. A
+       PAIR and a MOD_LOAD with both_halves hold both slots, and a wide
+       MOD_LOAD also the context it unloads (3.2 counts it as named). A
+       forwarded source that takes the memory path counts as a memory row.
+       Chained rows read stores, not operand memory, and rule 2 of 10.3
+       protects them instead. A command dropped while it waits releases
+       the output with its place, and under LC-01 a command whose check
+       fails in D is not launched, so no dropped command holds it.
+     - none
+     - None.
+     - The same per-cycle check of read_pending_o in the pri_mont
+       testbench, with refused grants in every chain group.
