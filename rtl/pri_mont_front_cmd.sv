@@ -24,10 +24,15 @@ module pri_mont_front_cmd
     output fault_t                                fault_o,
     output mont_chain_status_t                    chain_o,
     input  malu_chain_status_t                    malu_chain_i,
+    // the value malu_chain_i takes in the next cycle, its tags only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  malu_chain_status_t                    malu_chain_next_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // selected result rows of the halves
     input  logic               [             1:0] result_valid_i,
     input  logic               [             1:0] result_context_i,
-    input  logic               [        RowW-1:0] result_row_i    [           2],
+    input  logic               [        RowW-1:0] result_row_i     [           2],
+    input  logic               [             1:0] result_last_i,
     output logic               [             1:0] store_take_o,
     output logic               [NumMontSlots-1:0] first_o,
     // completions
@@ -39,15 +44,15 @@ module pri_mont_front_cmd
     output logic               [NumMontSlots-1:0] row_o,
     output logic               [NumMontSlots-1:0] last_o,
     output logic                                  clear_o,
-    output opmem_addr_t                           push_dest_o     [NumMontSlots],
-    output word_count_t                           push_words_o    [NumMontSlots],
+    output opmem_addr_t                           push_dest_o      [NumMontSlots],
+    output word_count_t                           push_words_o     [NumMontSlots],
     input  logic               [NumMontSlots-1:0] write_pending_i,
     input  logic               [NumMontSlots-1:0] write_done_i,
     input  logic                                  write_empty_i,
     // address-compare forwarding
     input  logic               [             1:0] forward_valid_i,
     input  logic               [             1:0] forward_slot_i,
-    input  opmem_addr_t                           forward_dest_i  [           2],
+    input  opmem_addr_t                           forward_dest_i   [           2],
     // operand reader
     input  logic                                  reader_free_i,
     output logic                                  launch_o,
@@ -102,6 +107,14 @@ module pri_mont_front_cmd
   mont_cmd_t                      place_cmd_q     [NumMontSlots];
   logic        [NumMontSlots-1:0] older_q         [NumMontSlots];
 
+  // what each place starts on its own slot, kept per slot so that a launch
+  // only enables these registers into the running ones
+  logic        [NumMontSlots-1:0] place_target_q;
+  logic        [NumMontSlots-1:0] place_product_q;
+  chain_tag_t                     place_tag_q     [NumMontSlots];
+  logic        [        RowW-1:0] place_last_row_q[NumMontSlots];
+  opmem_addr_t                    place_dest_q    [NumMontSlots];
+
   // running and stored results
   logic        [NumMontSlots-1:0] run_valid_q;
   logic        [NumMontSlots-1:0] run_load_q;
@@ -153,7 +166,7 @@ module pri_mont_front_cmd
     for (int unsigned k = 0; k < NumMontSlots; k++) begin
       row_now[k]   = run_valid_q[k] && result_valid_i[k/2] && result_context_i[k/2] == 1'(k % 2);
       first_now[k] = row_now[k] && result_row_i[k/2] == '0;
-      last_now[k]  = row_now[k] && result_row_i[k/2] == run_last_row_q[k];
+      last_now[k]  = row_now[k] && result_last_i[k/2];
     end
     for (int unsigned h = 0; h < 2; h++) begin
       store_take_o[h] = running && (row_now[2*h] || row_now[2*h+1]);
@@ -167,19 +180,23 @@ module pri_mont_front_cmd
   chain_tag_t                    wait_tag   [NumMontSlots];
   logic       [NumMontSlots-1:0] wait_valid;
 
+  assign wait_valid = place_valid_q & place_product_q;
+  assign wait_tag   = place_tag_q;
+
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic chain_tag_t result_tag(mont_cmd_t cmd, int unsigned slot);
     return '{owner: cmd.owner, producer: chain_producer_e'(slot), seq: cmd.seq};
   endfunction
 
-  /* verilator lint_on UNUSEDSIGNAL */
+  function automatic opmem_addr_t slot_dest(mont_cmd_t cmd, int unsigned slot);
+    return (slot >= 2 && cmd.op == MC_PAIR) ? cmd.dest_b : cmd.dest_a;
+  endfunction
 
-  always_comb begin
-    for (int unsigned k = 0; k < NumMontSlots; k++) begin
-      wait_valid[k] = place_valid_q[k] && place_cmd_q[place_link_q[k]].op != MC_MOD_LOAD;
-      wait_tag[k]   = result_tag(place_cmd_q[place_link_q[k]], k);
-    end
-  end
+  function automatic logic [RowW-1:0] last_row(word_count_t words);
+    return RowW'((words - 1'b1) >> 2);
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     chain_o = '0;
@@ -191,19 +208,83 @@ module pri_mont_front_cmd
     end
   end
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  typedef struct packed {
+    logic [NumMontSlots-1:0] targets;
+    logic [NumMontSlots-1:0] unloads;
+  } slots_t;
+
+  function automatic slots_t command_slots(mont_cmd_t cmd, logic [NumMontSlots-1:0] wide);
+    slots_t       result;
+    logic   [1:0] halves;
+    logic         wide_cmd;
+    wide_cmd = cmd.words > word_count_t'(NarrowWords);
+    halves   = cmd.slot[1] ? 2'b10 : 2'b01;
+    if ((cmd.op == MC_MOD_LOAD && cmd.both_halves) || cmd.op == MC_PAIR) halves = 2'b11;
+    result = '0;
+    for (int unsigned h = 0; h < 2; h++) begin
+      if (halves[h] && cmd.op != MC_CLEAR) result.targets[2*h+32'(cmd.slot[0])] = 1'b1;
+      if (halves[h] && cmd.op == MC_MOD_LOAD) begin
+        result.unloads[2*h+1] = !cmd.slot[0] && wide_cmd;
+        result.unloads[2*h]   = cmd.slot[0] && wide[2*h];
+      end
+    end
+    return result;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ===========================================================================
   // Candidates
   // ===========================================================================
 
   // Each function reads only the fields it needs
   /* verilator lint_off UNUSEDSIGNAL */
+  // Which live tags of its producer a candidate equals
+  typedef struct packed {
+    logic stored;
+    logic running;
+    logic waiting;
+    logic last;
+  } tag_match_t;
+
+  typedef tag_match_t [2:0][1:0] command_match_t;
+
+  // The candidates of every place compared with the live tags, registered
+  // from the values that both sides take in the next cycle
+  command_match_t [NumMontSlots-1:0] match_q;
+
+  function automatic tag_match_t match_tags(
+      chain_tag_t tag, chain_tag_t stored_tag[NumMontSlots], chain_tag_t run_tag[NumMontSlots],
+      chain_tag_t wait_t[NumMontSlots], malu_chain_status_t alu);
+    logic       [1:0] p;
+    logic       [1:0] entry;
+    tag_match_t       match;
+    p = tag.producer[1:0];
+    entry = {tag.owner, tag.seq[0]};
+    match = '{
+        stored: stored_tag[p] == tag,
+        running: run_tag[p] == tag,
+        waiting: wait_t[p] == tag,
+        last: 1'b0
+    };
+    if (tag.producer == CP_ALU) begin
+      match = '{
+          stored: alu.stored[entry].tag == tag,
+          running: alu.running.tag == tag,
+          waiting: alu.waiting.tag == tag,
+          last: alu.last_tag == tag
+      };
+    end
+    return match;
+  endfunction
+
   // Held, coming or none. A tag that matches more than one live result of
   // its producer names no single one and counts as none.
   function automatic chain_class_e classify(
-      chain_tag_t tag, logic [NumMontSlots-1:0] stored_valid, chain_tag_t stored_tag[NumMontSlots],
-      logic [NumMontSlots-1:0] run_valid, chain_tag_t run_tag[NumMontSlots],
-      logic [NumMontSlots-1:0] last, logic [NumMontSlots-1:0] wait_v,
-      chain_tag_t wait_t[NumMontSlots], malu_chain_status_t alu);
+      chain_tag_t tag, tag_match_t match, logic [NumMontSlots-1:0] stored_valid,
+      logic [NumMontSlots-1:0] run_valid, logic [NumMontSlots-1:0] last,
+      logic [NumMontSlots-1:0] wait_v, malu_chain_status_t alu);
     logic [1:0] p;
     logic [1:0] entry;
     logic       stored_hit;
@@ -212,14 +293,14 @@ module pri_mont_front_cmd
     p     = tag.producer[1:0];
     entry = {tag.owner, tag.seq[0]};
     if (tag.producer == CP_ALU) begin
-      stored_hit = alu.stored[entry].valid && alu.stored[entry].tag == tag;
-      run_hit    = alu.running.valid && alu.running.tag == tag;
-      wait_hit   = alu.waiting.valid && alu.waiting.tag == tag;
-      if (alu.last && alu.last_tag == tag) return CL_HELD;
+      stored_hit = alu.stored[entry].valid && match.stored;
+      run_hit    = alu.running.valid && match.running;
+      wait_hit   = alu.waiting.valid && match.waiting;
+      if (alu.last && match.last) return CL_HELD;
     end else if (tag.producer < CP_ALU) begin
-      stored_hit = stored_valid[p] && stored_tag[p] == tag;
-      run_hit    = run_valid[p] && run_tag[p] == tag;
-      wait_hit   = wait_v[p] && wait_t[p] == tag;
+      stored_hit = stored_valid[p] && match.stored;
+      run_hit    = run_valid[p] && match.running;
+      wait_hit   = wait_v[p] && match.waiting;
       if (run_hit && last[p] && !stored_hit && !wait_hit) return CL_HELD;
     end else begin
       return CL_NONE;
@@ -233,13 +314,18 @@ module pri_mont_front_cmd
     endcase
   endfunction
 
-  // Size of a held result of an array slot
-  function automatic word_count_t held_words(chain_tag_t tag, logic [NumMontSlots-1:0] last,
-                                             word_count_t stored_words[NumMontSlots],
-                                             word_count_t slot_words[NumMontSlots]);
+  // A held result of an array slot has the command's size. Both compares
+  // are made from registers and the last select only picks one.
+  function automatic logic held_size_ok(chain_tag_t tag, logic [NumMontSlots-1:0] last,
+                                        word_count_t stored_words[NumMontSlots],
+                                        word_count_t slot_words[NumMontSlots], word_count_t words);
     logic [1:0] p;
-    p = tag.producer[1:0];
-    return last[p] ? slot_words[p] : stored_words[p];
+    logic       stored_ok;
+    logic       slot_ok;
+    p         = tag.producer[1:0];
+    stored_ok = stored_words[p] == words;
+    slot_ok   = slot_words[p] == words;
+    return last[p] ? slot_ok : stored_ok;
   endfunction
 
   // Every chained source of a command: all held, or one names no result
@@ -250,14 +336,15 @@ module pri_mont_front_cmd
 
   function automatic source_check_t check_sources(
       mont_cmd_t cmd, owner_e [NumMontSlots-1:0] owner_map, logic [NumMontSlots-1:0] stored_valid,
-      chain_tag_t stored_tag[NumMontSlots], word_count_t stored_words[NumMontSlots],
-      word_count_t slot_words[NumMontSlots], logic [NumMontSlots-1:0] run_valid,
-      chain_tag_t run_tag[NumMontSlots], logic [NumMontSlots-1:0] last,
-      logic [NumMontSlots-1:0] wait_v, chain_tag_t wait_t[NumMontSlots], malu_chain_status_t alu);
-    source_check_t       result;
-    mont_src_t           sources[3];
-    logic          [2:0] used;
+      word_count_t stored_words[NumMontSlots], word_count_t slot_words[NumMontSlots],
+      logic [NumMontSlots-1:0] run_valid, logic [NumMontSlots-1:0] last,
+      logic [NumMontSlots-1:0] wait_v, malu_chain_status_t alu, command_match_t match);
+    source_check_t                    result;
+    mont_src_t                        sources   [3];
+    logic          [             2:0] used;
+    logic          [NumMontSlots-1:0] own_slots;
     result     = '{held: 1'b1, bad: 1'b0};
+    own_slots  = command_slots(cmd, '0).targets;
     sources[0] = cmd.src_a;
     sources[1] = cmd.src_b;
     sources[2] = cmd.src_c;
@@ -268,19 +355,22 @@ module pri_mont_front_cmd
         for (int unsigned j = 0; j < 2; j++) begin
           chain_tag_t   tag;
           chain_class_e class_id;
-          tag = sources[i].candidate[j];
-          class_id = classify(tag, stored_valid, stored_tag, run_valid, run_tag, last, wait_v,
-                              wait_t, alu);
+          tag      = sources[i].candidate[j];
+          class_id = classify(tag, match[i][j], stored_valid, run_valid, last, wait_v, alu);
           if (tag.owner != cmd.owner) result.bad = 1'b1;
           if (tag.producer < CP_ALU && owner_map[tag.producer[1:0]] != cmd.owner) begin
             result.bad = 1'b1;
           end
           if (tag.producer == CP_ALU && cmd.words > word_count_t'(NarrowWords)) result.bad = 1'b1;
           if (class_id == CL_NONE) result.bad = 1'b1;
+          // The command's own waiting tag would make it wait for itself
+          if (tag.producer < CP_ALU && own_slots[tag.producer[1:0]] && tag.seq == cmd.seq) begin
+            result.bad = 1'b1;
+          end
           if (class_id != CL_HELD) result.held = 1'b0;
-          if (class_id == CL_HELD && tag.producer < CP_ALU && held_words(
-                  tag, last, stored_words, slot_words
-              ) != cmd.words) begin
+          if (class_id == CL_HELD && tag.producer < CP_ALU && !held_size_ok(
+                  tag, last, stored_words, slot_words, cmd.words
+              )) begin
             result.bad = 1'b1;
           end
         end
@@ -308,35 +398,6 @@ module pri_mont_front_cmd
     return result;
   endfunction
 
-  // ===========================================================================
-  // Slots a command names
-  // ===========================================================================
-
-  typedef struct packed {
-    logic [NumMontSlots-1:0] targets;
-    logic [NumMontSlots-1:0] unloads;
-  } slots_t;
-
-  function automatic slots_t command_slots(mont_cmd_t cmd, logic [NumMontSlots-1:0] wide);
-    slots_t       result;
-    logic   [1:0] halves;
-    logic         wide_cmd;
-    wide_cmd = cmd.words > word_count_t'(NarrowWords);
-    halves   = cmd.slot[1] ? 2'b10 : 2'b01;
-    if ((cmd.op == MC_MOD_LOAD && cmd.both_halves) || cmd.op == MC_PAIR) halves = 2'b11;
-    result = '0;
-    for (int unsigned h = 0; h < 2; h++) begin
-      if (halves[h] && cmd.op != MC_CLEAR) result.targets[2*h+32'(cmd.slot[0])] = 1'b1;
-      if (halves[h] && cmd.op == MC_MOD_LOAD) begin
-        result.unloads[2*h+1] = !cmd.slot[0] && wide_cmd;
-        result.unloads[2*h]   = cmd.slot[0] && wide[2*h];
-      end
-    end
-    return result;
-  endfunction
-
-  /* verilator lint_on UNUSEDSIGNAL */
-
   slots_t                    cmd_slots;
   logic   [NumMontSlots-1:0] cmd_places;
   logic   [             1:0] cmd_primary;
@@ -358,47 +419,32 @@ module pri_mont_front_cmd
   // Acceptance check
   // ===========================================================================
 
-  logic          [NumMontSlots-1:0] owner_ok;
-  logic          [NumMontSlots-1:0] holds_modulus;
-  logic          [NumMontSlots-1:0] slot_busy;
-  logic                             size_ok;
-  logic                             cmd_fault;
-  logic                             cmd_fault_base;
-  // A new command is only checked, never launched in its own cycle
-  /* verilator lint_off UNUSEDSIGNAL */
-  source_check_t                    cmd_sources;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NumMontSlots-1:0] owner_ok;
+  logic [NumMontSlots-1:0] holds_modulus;
+  logic [NumMontSlots-1:0] slot_busy;
+  logic                    size_ok;
+  logic                    source_flags_bad;
+  logic                    cmd_fault;
 
+  // The candidates of a chained source are checked from the cycle after
+  // acceptance, by the check of the waiting command. Their compares do not
+  // fit in the acceptance cycle beside the place registers.
   always_comb begin
     for (int unsigned k = 0; k < NumMontSlots; k++) begin
       owner_ok[k] = owner_map_i[k] == cmd_i.owner;
       holds_modulus[k] = loaded_live[k] && mod_id_q[k] == cmd_i.mod_id && words_q[k] == cmd_i.words;
     end
-    cmd_sources = check_sources(
-      cmd_i,
-      owner_seen_q,
-      stored_valid_q,
-      stored_tag_q,
-      stored_words_q,
-      words_q,
-      run_valid_q,
-      run_tag_q,
-      last_now,
-      wait_valid,
-      wait_tag,
-      malu_chain_i
-    );
+    source_flags_bad = (cmd_i.src_a.chain && (cmd_i.src_a.forward || cmd_i.op == MC_MOD_LOAD)) ||
+        (cmd_i.src_b.chain && cmd_i.src_b.forward && cmd_i.op inside {MC_MUL, MC_PAIR}) ||
+        (cmd_i.src_c.chain && cmd_i.src_c.forward && cmd_i.op == MC_PAIR);
     size_ok = cmd_i.words >= word_count_t'(MinWords) && cmd_i.words <= word_count_t'(MaxWords) &&
         !(cmd_i.slot[0] && cmd_i.words > word_count_t'(NarrowWords));
-    cmd_fault_base = (cmd_slots.targets & ~owner_ok) != '0 || !size_ok;
+    cmd_fault = (cmd_slots.targets & ~owner_ok) != '0 || !size_ok || source_flags_bad;
     unique case (cmd_i.op)
-      MC_MOD_LOAD:
-      cmd_fault_base = cmd_fault_base || (cmd_slots.unloads & (slot_busy | ~owner_ok)) != '0;
-      MC_MUL, MC_PAIR:
-      cmd_fault_base = cmd_fault_base || (cmd_slots.targets & ~holds_modulus) != '0;
-      default: cmd_fault_base = cmd_i.owner != OWN_MEXP;
+      MC_MOD_LOAD:     cmd_fault = cmd_fault || (cmd_slots.unloads & (slot_busy | ~owner_ok)) != '0;
+      MC_MUL, MC_PAIR: cmd_fault = cmd_fault || (cmd_slots.targets & ~holds_modulus) != '0;
+      default:         cmd_fault = cmd_i.owner != OWN_MEXP;
     endcase
-    cmd_fault = cmd_fault_base || (cmd_i.op != MC_CLEAR && cmd_sources.bad);
   end
 
   // ===========================================================================
@@ -424,9 +470,7 @@ module pri_mont_front_cmd
   end
 
   assign cmd_fire   = cmd_valid_i && cmd_ready_o;
-  // A MOD_LOAD never has a chained source, so its only source check is the
-  // chain bit of its modulus
-  assign load_take  = cmd_fire && cmd_i.op == MC_MOD_LOAD && !cmd_fault_base && !cmd_i.src_a.chain;
+  assign load_take  = cmd_fire && cmd_i.op == MC_MOD_LOAD && !cmd_fault;
   assign cmd_take   = cmd_fire && !cmd_fault && cmd_i.op != MC_CLEAR;
   assign clear_fire = cmd_fire && !cmd_fault && cmd_i.op == MC_CLEAR;
   assign halt_start = halt_i && !halted_q && (state_q == WS_IDLE || state_q == WS_DRAIN);
@@ -435,19 +479,14 @@ module pri_mont_front_cmd
   // Waiting commands
   // ===========================================================================
 
-  logic      [NumMontSlots-1:0] wait_bad;
-  logic      [NumMontSlots-1:0] ready;
-  logic      [NumMontSlots-1:0] launch_one;
-  logic      [NumMontSlots-1:0] launch_targets;
-  logic      [NumMontSlots-1:0] launch_unloads;
-  logic      [NumMontSlots-1:0] drop_targets;
-  mont_cmd_t                    launch_cmd;
-  // Unloads come from the span recorded at acceptance
-  /* verilator lint_off UNUSEDSIGNAL */
-  slots_t                       launch_slots;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic      [NumMontSlots-1:0] launch_span;
-  logic                         direct;
+  logic [NumMontSlots-1:0] wait_bad;
+  logic [NumMontSlots-1:0] ready;
+  logic [NumMontSlots-1:0] launch_one;
+  logic [NumMontSlots-1:0] launch_slots;
+  logic [NumMontSlots-1:0] launch_targets;
+  logic [NumMontSlots-1:0] launch_unloads;
+  logic [NumMontSlots-1:0] drop_targets;
+  logic                    direct;
 
   always_comb begin
     ready        = '0;
@@ -460,15 +499,13 @@ module pri_mont_front_cmd
         place_cmd_q[k],
         owner_seen_q,
         stored_valid_q,
-        stored_tag_q,
         stored_words_q,
         words_q,
         run_valid_q,
-        run_tag_q,
         last_now,
         wait_valid,
-        wait_tag,
-        malu_chain_i
+        malu_chain_i,
+        match_q[k]
       );
       slots_free = 1'b1;
       for (int unsigned t = 0; t < NumMontSlots; t++) begin
@@ -494,32 +531,21 @@ module pri_mont_front_cmd
   end
 
   always_comb begin
-    launch_cmd  = '0;
-    launch_span = '0;
+    launch_slots = '0;
     for (int unsigned k = 0; k < NumMontSlots; k++) begin
-      if (launch_one[k]) begin
-        launch_cmd  = place_cmd_q[k];
-        launch_span = place_span_q[k];
-      end
+      if (launch_one[k]) launch_slots = launch_slots | place_span_q[k];
     end
+    launch_targets = launch_slots & place_target_q;
+    launch_unloads = launch_slots & ~place_target_q;
     if (direct) begin
-      launch_cmd  = cmd_i;
-      launch_span = cmd_places;
+      launch_targets = cmd_slots.targets;
+      launch_unloads = cmd_slots.unloads;
     end
-    launch_slots = command_slots(launch_cmd, wide_q);
-    if (launch_one == '0 && !direct) launch_slots = '0;
-  end
-
-  always_comb begin
-    launch_targets = launch_slots.targets;
-    launch_unloads = launch_span & ~launch_slots.targets;
   end
 
   // A command without chained sources that finds nothing to wait for is
   // launched in the cycle it is accepted, as in the earlier design
-  // Without chained sources the source checks cannot fail, so the direct
-  // launch leaves them off its path.
-  assign direct = cmd_valid_i && cmd_ready_o && !cmd_fault_base && cmd_i.op != MC_CLEAR &&
+  assign direct = cmd_valid_i && cmd_ready_o && !cmd_fault && cmd_i.op != MC_CLEAR &&
       !cmd_chained && running && reader_free_i && launch_one == '0;
   assign launch_o = launch_one != '0 || direct;
 
@@ -651,6 +677,82 @@ module pri_mont_front_cmd
   assign drop_o      = state_q == WS_ZERO || halt_i;
 
   // ===========================================================================
+  // Candidate compares for the next cycle
+  // ===========================================================================
+
+  // A launch only selects between compares made beside it, so that the tag
+  // compares stay off the path from the launch decision.
+  command_match_t [NumMontSlots-1:0] match_d;
+
+  always_comb begin
+    logic                    zero;
+    logic [NumMontSlots-1:0] accept_places;
+    zero          = state_q == WS_ZERO;
+    accept_places = (cmd_fire && cmd_i.op != MC_CLEAR) ? cmd_places : '0;
+    for (int unsigned k = 0; k < NumMontSlots; k++) begin
+      mont_cmd_t next_cmd;
+      mont_src_t sources  [3];
+      next_cmd = place_valid_q[k] ? place_cmd_q[k] : cmd_i;
+      if (zero) next_cmd = '0;
+      sources[0] = next_cmd.src_a;
+      sources[1] = next_cmd.src_b;
+      sources[2] = next_cmd.src_c;
+      for (int unsigned i = 0; i < 3; i++) begin
+        for (int unsigned j = 0; j < 2; j++) begin
+          chain_tag_t       tag;
+          logic       [1:0] p;
+          logic       [1:0] entry;
+          logic             stored_keep;
+          logic             stored_last;
+          logic             wait_accept;
+          logic             wait_keep;
+          tag = sources[i].candidate[j];
+          p = tag.producer[1:0];
+          entry = {tag.owner, tag.seq[0]};
+          // Each late choice picks between compares made in parallel
+          stored_keep = tag == stored_tag_q[p];
+          stored_last = tag == run_tag_q[p];
+          wait_accept = tag == result_tag(cmd_i, 32'(p));
+          wait_keep = tag == place_tag_q[p];
+          match_d[k][i][j] = '{
+              stored: last_now[p] ? stored_last : stored_keep,
+              running: launch_targets[p] ? (direct ? wait_accept : wait_keep) : stored_last,
+              waiting: accept_places[p] ? wait_accept : wait_keep,
+              last: 1'b0
+          };
+          // The wipe clears the places and the tags together
+          if (zero)
+            match_d[k][i][j] = '{stored: 1'b1, running: 1'b1, waiting: 1'b1, last: 1'b0};
+          if (tag.producer == CP_ALU) begin
+            match_d[k][i][j] = '{
+                stored: malu_chain_next_i.stored[entry].tag == tag,
+                running: malu_chain_next_i.running.tag == tag,
+                waiting: malu_chain_next_i.waiting.tag == tag,
+                last: malu_chain_next_i.last_tag == tag
+            };
+          end
+        end
+      end
+    end
+  end
+
+  // Every tag of both sides resets to zero, so every compare starts equal
+  // to an array slot's tags
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned k = 0; k < NumMontSlots; k++) begin
+        for (int unsigned i = 0; i < 3; i++) begin
+          for (int unsigned j = 0; j < 2; j++) begin
+            match_q[k][i][j] <= '{stored: 1'b1, running: 1'b1, waiting: 1'b1, last: 1'b0};
+          end
+        end
+      end
+    end else begin
+      match_q <= match_d;
+    end
+  end
+
+  // ===========================================================================
   // Slot table, places and tags
   // ===========================================================================
 
@@ -674,27 +776,32 @@ module pri_mont_front_cmd
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      loaded_q        <= '0;
-      wide_q          <= '0;
-      mod_id_q        <= '{default: '0};
-      words_q         <= '{default: '0};
-      owner_seen_q    <= '{default: OWN_MEXP};
-      place_valid_q   <= '0;
-      place_primary_q <= '0;
-      place_link_q    <= '{default: '0};
-      place_span_q    <= '{default: '0};
-      place_cmd_q     <= '{default: mont_cmd_t'('0)};
-      older_q         <= '{default: '0};
-      run_valid_q     <= '0;
-      run_load_q      <= '0;
-      run_tag_q       <= '{default: chain_tag_t'('0)};
-      run_last_row_q  <= '{default: '0};
-      run_dest_q      <= '{default: '0};
-      stored_valid_q  <= '0;
-      stored_tag_q    <= '{default: chain_tag_t'('0)};
-      stored_words_q  <= '{default: '0};
-      done_q          <= '0;
-      fault_q         <= '0;
+      loaded_q         <= '0;
+      wide_q           <= '0;
+      mod_id_q         <= '{default: '0};
+      words_q          <= '{default: '0};
+      owner_seen_q     <= '{default: OWN_MEXP};
+      place_valid_q    <= '0;
+      place_primary_q  <= '0;
+      place_link_q     <= '{default: '0};
+      place_span_q     <= '{default: '0};
+      place_cmd_q      <= '{default: mont_cmd_t'('0)};
+      older_q          <= '{default: '0};
+      place_target_q   <= '0;
+      place_product_q  <= '0;
+      place_tag_q      <= '{default: chain_tag_t'('0)};
+      place_last_row_q <= '{default: '0};
+      place_dest_q     <= '{default: '0};
+      run_valid_q      <= '0;
+      run_load_q       <= '0;
+      run_tag_q        <= '{default: chain_tag_t'('0)};
+      run_last_row_q   <= '{default: '0};
+      run_dest_q       <= '{default: '0};
+      stored_valid_q   <= '0;
+      stored_tag_q     <= '{default: chain_tag_t'('0)};
+      stored_words_q   <= '{default: '0};
+      done_q           <= '0;
+      fault_q          <= '0;
     end else begin
       done_q       <= done_d;
       fault_q      <= '0;
@@ -735,17 +842,22 @@ module pri_mont_front_cmd
       if (launch_o) begin
         place_valid_q <= place_valid_q & ~drop_targets & ~launch_targets & ~launch_unloads;
         for (int unsigned k = 0; k < NumMontSlots; k++) begin
+          logic product;
+          product = direct ? cmd_i.op != MC_MOD_LOAD : place_product_q[k];
           if (launch_targets[k]) begin
-            run_valid_q[k] <= launch_cmd.op != MC_MOD_LOAD;
-            run_load_q[k] <= launch_cmd.op == MC_MOD_LOAD;
-            run_tag_q[k] <= result_tag(launch_cmd, k);
-            run_last_row_q[k] <= RowW'((launch_cmd.words - 1'b1) >> 2);
-            run_dest_q[k]     <= (k >= 2 && launch_cmd.op == MC_PAIR) ? launch_cmd.dest_b :
-                launch_cmd.dest_a;
+            run_valid_q[k] <= product;
+            run_load_q[k]  <= !product;
+            if (direct) begin
+              run_tag_q[k]      <= result_tag(cmd_i, k);
+              run_last_row_q[k] <= last_row(cmd_i.words);
+              run_dest_q[k]     <= slot_dest(cmd_i, k);
+            end else begin
+              run_tag_q[k]      <= place_tag_q[k];
+              run_last_row_q[k] <= place_last_row_q[k];
+              run_dest_q[k]     <= place_dest_q[k];
+            end
           end
-          if (launch_cmd.op == MC_MOD_LOAD && (launch_targets[k] || launch_unloads[k])) begin
-            stored_valid_q[k] <= 1'b0;
-          end
+          if (!product && (launch_targets[k] || launch_unloads[k])) stored_valid_q[k] <= 1'b0;
         end
       end
 
@@ -756,18 +868,27 @@ module pri_mont_front_cmd
       if (cmd_fire && cmd_i.op != MC_CLEAR) begin
         for (int unsigned k = 0; k < NumMontSlots; k++) begin
           if (cmd_places[k]) begin
-            place_primary_q[k] <= k == 32'(cmd_primary);
-            place_link_q[k]    <= cmd_primary;
+            place_primary_q[k]  <= k == 32'(cmd_primary);
+            place_link_q[k]     <= cmd_primary;
+            place_target_q[k]   <= cmd_slots.targets[k];
+            place_product_q[k]  <= cmd_i.op != MC_MOD_LOAD;
+            place_tag_q[k]      <= result_tag(cmd_i, k);
+            place_last_row_q[k] <= last_row(cmd_i.words);
+            place_dest_q[k]     <= slot_dest(cmd_i, k);
           end
           if (k == 32'(cmd_primary)) begin
             place_span_q[k] <= cmd_places;
-            place_cmd_q[k]  <= cmd_i;
             for (int unsigned j = 0; j < NumMontSlots; j++) begin
               older_q[j][k] <= 1'b0;
               older_q[k][j] <= place_valid_q[j] && place_primary_q[j] && !launch_one[j];
             end
           end
         end
+      end
+      // An empty place follows the command port in every cycle, so that the
+      // wide command register takes no enable from the acceptance logic
+      for (int unsigned k = 0; k < NumMontSlots; k++) begin
+        if (!place_valid_q[k]) place_cmd_q[k] <= cmd_i;
       end
       if (cmd_take && !direct) begin
         for (int unsigned k = 0; k < NumMontSlots; k++) begin
@@ -798,6 +919,7 @@ module pri_mont_front_cmd
         run_tag_q    <= '{default: chain_tag_t'('0)};
         stored_tag_q <= '{default: chain_tag_t'('0)};
         place_cmd_q  <= '{default: mont_cmd_t'('0)};
+        place_tag_q  <= '{default: chain_tag_t'('0)};
       end
     end
   end
@@ -851,6 +973,33 @@ module pri_mont_front_cmd
   `PRI_ASSERT(MontMapChangeIdle, map_changed |-> slot_busy == '0)
   `PRI_ASSERT(MontContextSize, !(loaded_q[1] && wide_q[0]) && !(loaded_q[3] && wide_q[2]))
   `PRI_ASSERT(MontDrainOnlyClear, state_q == WS_DRAIN |-> wipe_clear_q || halt_i)
+  // The registered compares equal the compares of the current tags
+`ifndef PRI_NO_ASSERT
+  command_match_t [NumMontSlots-1:0] match_now;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumMontSlots; k++) begin
+      mont_src_t sources[3];
+      sources[0] = place_cmd_q[k].src_a;
+      sources[1] = place_cmd_q[k].src_b;
+      sources[2] = place_cmd_q[k].src_c;
+      for (int unsigned i = 0; i < 3; i++) begin
+        for (int unsigned j = 0; j < 2; j++) begin
+          match_now[k][i][j] = match_tags(sources[i].candidate[j], stored_tag_q, run_tag_q,
+                                          place_tag_q, malu_chain_i);
+        end
+      end
+    end
+  end
+`endif
+
+  `PRI_ASSERT(MontTagMatch, match_q == match_now)
+
+  // The half flags the last row from its own count, which must match the
+  // size of the running command
+  for (genvar k = 0; k < NumMontSlots; k++) begin : g_last_check
+    `PRI_ASSERT(MontLastRow, !row_now[k] || last_now[k] == (result_row_i[k/2] == run_last_row_q[k]))
+  end
   for (genvar k = 0; k < NumMontSlots; k++) begin : g_place_check
     `PRI_ASSERT(
         MontPlaceLink,

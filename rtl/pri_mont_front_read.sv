@@ -447,7 +447,9 @@ module pri_mont_front_read
   // the last memory row of the previous one must be requested two cycles
   // before.
   assign free_o   = cur_q.phase == SP_NONE && next_q.phase == SP_NONE && !memory_q && !launch_i;
-  assign memory_o = request_now;
+  // The port's owner is chosen without the halt, which reaches only the
+  // valid bits, so that it stays off the multiplexer of the request fields
+  assign memory_o = next.phase != SP_NONE && next_info.memory;
 
   // ===========================================================================
   // Load ports

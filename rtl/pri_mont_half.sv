@@ -32,6 +32,7 @@ module pri_mont_half
     output logic                      result_valid_o,
     output logic                      result_context_o,
     output logic         [IndexW-1:0] result_index_o,
+    output logic                      result_last_o,
     output logic         [DigitW-1:0] result_data_o   [4],
     input  logic                      result_ready_i,
     // status
@@ -133,8 +134,9 @@ module pri_mont_half
   logic [EntryW-1:0] final_write_entry[Groups];
   logic [DigitW-1:0] final_sum        [Groups];
   logic [DigitW-1:0] final_difference [Groups];
-  logic [EntryW-1:0] a_entry;
-  logic [EntryW-1:0] n_entry;
+  logic [EntryW-1:0] a_entry          [     2];
+  logic [EntryW-1:0] n_entry          [     2];
+  logic              read_context;
   logic [EntryW-1:0] b_entry          [     2];
   logic [EntryW-1:0] final_n_entry    [Groups];
   logic [EntryW-1:0] pair_entry;
@@ -164,6 +166,7 @@ module pri_mont_half
       .final_difference_i(final_difference),
       .a_entry_i         (a_entry),
       .n_entry_i         (n_entry),
+      .read_context_i    (read_context),
       .b_entry_i         (b_entry),
       .final_n_entry_i   (final_n_entry),
       .a_data_o          (a_data),
@@ -308,6 +311,7 @@ module pri_mont_half
       .grant_o         (grant),
       .a_entry_o       (a_entry),
       .n_entry_o       (n_entry),
+      .read_context_o  (read_context),
       .a_data_i        (a_data),
       .n_data_i        (n_data),
       .read_tag_o      (read_tag),
@@ -337,6 +341,7 @@ module pri_mont_half
   logic [       6:0] retire_index   [Groups];
   logic [DigitW-1:0] retire_word    [Groups];
   logic [CarryW-1:0] retire_carry   [Groups];
+  logic              retire_bump    [Groups];
 
   pri_mont_half_accum #(
       .DigitW     (DigitW),
@@ -365,7 +370,8 @@ module pri_mont_half
       .retire_keep_o   (retire_keep),
       .retire_index_o  (retire_index),
       .retire_word_o   (retire_word),
-      .retire_carry_o  (retire_carry)
+      .retire_carry_o  (retire_carry),
+      .retire_bump_o   (retire_bump)
   );
 
   // ===========================================================================
@@ -432,6 +438,7 @@ module pri_mont_half
       .retire_index_i  (retire_index),
       .retire_word_i   (retire_word),
       .retire_carry_i  (retire_carry),
+      .retire_bump_i   (retire_bump),
       .write_valid_o   (final_write_valid),
       .write_entry_o   (final_write_entry),
       .sum_o           (final_sum),
@@ -459,7 +466,8 @@ module pri_mont_half
   } out_state_t;
 
   out_state_t out_q, out_d;
-  (* keep *) logic [6:0] out_n_q;
+  (* keep *)logic [6:0] out_n_q;
+  logic       out_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -493,13 +501,18 @@ module pri_mont_half
     if (wiping) out_d = '0;
   end
 
+  // The last row of a result is flagged from a register, because the front
+  // end's launch decision follows it in the same cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_q   <= '0;
-      out_n_q <= '1;
+      out_q      <= '0;
+      out_n_q    <= '1;
+      out_last_q <= 1'b0;
     end else begin
-      out_q   <= out_d;
+      out_q <= out_d;
       out_n_q <= ~7'(out_d);
+      out_last_q <= out_d.active &&
+          32'(out_d.row) == (32'(words[out_d.context_id]) + Ports - 1) / Ports - 1;
     end
   end
 
@@ -517,6 +530,7 @@ module pri_mont_half
   assign result_valid_o   = out_q.active;
   assign result_context_o = out_q.context_id;
   assign result_index_o   = IndexW'(Ports * 32'(out_q.row));
+  assign result_last_o    = out_last_q;
 
   // ===========================================================================
   // Status and state copies
@@ -570,6 +584,7 @@ module pri_mont_half
   `PRI_ASSERT(HalfResultStable, !$past(result_valid_o && !result_ready_i)
               || result_payload == $past(result_payload), clk_i, result_check)
   `PRI_ASSERT(HalfStateCopy, state_o == ~state_n_o)
+  `PRI_ASSERT(HalfResultLast, result_last_o == (result_valid_o && out_last))
   `PRI_ASSERT(HalfStartFree, !start_i || wiping || !busy_o[start_context_i])
   `PRI_ASSERT(HalfContextOneWords,
               !start_i || !start_context_i || 32'(start_words_i) <= MaxDigits / 4)

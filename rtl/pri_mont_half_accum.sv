@@ -38,7 +38,8 @@ module pri_mont_half_accum
     output logic                                retire_keep_o   [Groups],
     output logic       [                   6:0] retire_index_o  [Groups],
     output logic       [            DigitW-1:0] retire_word_o   [Groups],
-    output logic       [            CarryW-1:0] retire_carry_o  [Groups]
+    output logic       [            CarryW-1:0] retire_carry_o  [Groups],
+    output logic                                retire_bump_o   [Groups]
 );
 
   localparam int unsigned K = BlockDigits;
@@ -244,18 +245,20 @@ module pri_mont_half_accum
   // Retire: shift, carry chain, dropped columns
   // ===========================================================================
 
-  logic [CarryW-1:0] pending_q      [     2] [2];
-  logic              nonzero_q      [     2] [2];
-  logic [CarryW-1:0] keep_carry     [Groups];
-  logic              keep           [Groups];
-  logic [       7:0] keep_index     [Groups];
+  logic [CarryW-1:0] pending_q        [     2] [2];
+  logic              nonzero_q        [     2] [2];
+  logic [CarryW-1:0] keep_carry_unused[Groups];
+  logic [CarryW-1:0] keep_base        [Groups];
+  logic              keep_bump        [Groups];
+  logic              keep             [Groups];
+  logic [       7:0] keep_index       [Groups];
   logic [CarryW-1:0] row_carry;
   logic              row_nonzero;
   logic [CarryW-1:0] carry_next_q;
   logic              nonzero_next_q;
-  logic              sum_valid_0    [Groups];
-  logic [EntryW-1:0] sum_entry_0    [Groups];
-  logic [  VecW-1:0] sum_data_0     [Groups];
+  logic              sum_valid_0      [Groups];
+  logic [EntryW-1:0] sum_entry_0      [Groups];
+  logic [  VecW-1:0] sum_data_0       [Groups];
 
   pri_mont_half_retire #(
       .DigitW    (DigitW),
@@ -274,7 +277,9 @@ module pri_mont_half_accum
       .column_carry_i(column_carry),
       .keep_o        (keep),
       .index_o       (keep_index),
-      .carry_o       (keep_carry),
+      .carry_o       (keep_carry_unused),
+      .carry_base_o  (keep_base),
+      .carry_bump_o  (keep_bump),
       .row_carry_o   (row_carry),
       .row_nonzero_o (row_nonzero),
       .write_valid_o (sum_valid_0),
@@ -351,6 +356,8 @@ module pri_mont_half_accum
     logic                                 tail_keep_unused        [   Groups];
     logic       [        7:0]             tail_index              [   Groups];
     logic       [ CarryW-1:0]             tail_carry_unused       [   Groups];
+    logic       [ CarryW-1:0]             tail_base_unused        [   Groups];
+    logic                                 tail_bump_unused        [   Groups];
     logic       [ CarryW-1:0]             row_carry_tail;
     logic                                 row_nonzero_tail;
     logic                                 tail_valid              [   Groups];
@@ -470,6 +477,8 @@ module pri_mont_half_accum
         .keep_o        (tail_keep_unused),
         .index_o       (tail_index),
         .carry_o       (tail_carry_unused),
+        .carry_base_o  (tail_base_unused),
+        .carry_bump_o  (tail_bump_unused),
         .row_carry_o   (row_carry_tail),
         .row_nonzero_o (row_nonzero_tail),
         .write_valid_o (tail_valid),
@@ -612,7 +621,8 @@ module pri_mont_half_accum
       retire_keep_o[j]  = keep[j];
       retire_index_o[j] = keep_index[j][6:0];
       retire_word_o[j]  = column_word[j];
-      retire_carry_o[j] = keep_carry[j];
+      retire_carry_o[j] = keep_base[j];
+      retire_bump_o[j]  = keep_bump[j];
     end
   end
 

@@ -31,6 +31,7 @@ module pri_mont_half_final
     input  logic [       6:0] retire_index_i  [Groups],
     input  logic [DigitW-1:0] retire_word_i   [Groups],
     input  logic [CarryW-1:0] retire_carry_i  [Groups],
+    input  logic              retire_bump_i   [Groups],
     // T and D words by group, written into the B and A files
     output logic              write_valid_o   [Groups],
     output logic [EntryW-1:0] write_entry_o   [Groups],
@@ -44,32 +45,39 @@ module pri_mont_half_final
 
   localparam int unsigned EntryBase1 = Entries / 2;
   localparam int unsigned GroupW = (Groups > 1) ? $clog2(Groups) : 1;
-  // The carry in and the outcome bits add to less than 2^(CarryW+2), so they
-  // reach at most one bit above the low LowW bits of a word
-  localparam int unsigned LowW = CarryW + 1;
-  localparam int unsigned ChunkW = (DigitW % 16 == 0) ? 16 : DigitW;
-  localparam int unsigned Chunks = DigitW / ChunkW;
+  // T and D with the carry in fit in two bits above a word
+  localparam int unsigned SumW = DigitW + 2;
 
-  // a + b + low in chunks: every chunk is added with a carry in of zero, one
-  // and two beside the others, and the carries select from chunk to chunk,
-  // so no carry chain is longer than a chunk
-  function automatic logic [DigitW+1:0] chunked_sum(logic [DigitW-1:0] a, logic [DigitW-1:0] b,
-                                                    logic [LowW:0] low);
-    logic [DigitW+1:0] sum;
-    logic [       1:0] carry;
-    sum   = '0;
-    carry = '0;
-    for (int unsigned c = 0; c < Chunks; c++) begin
-      logic [ChunkW+1:0] part[3];
-      for (int unsigned k = 0; k < 3; k++) begin
-        part[k] = {2'b0, a[ChunkW*c+:ChunkW]} + {2'b0, b[ChunkW*c+:ChunkW]} + (ChunkW + 2)'(k) +
-            ((c == 0) ? (ChunkW + 2)'(low) : '0);
+  // x + y, x + y + 1 and x + y + 2 from one Kogge-Stone prefix over bits 1
+  // and up, so that no add of the final step is left to a ripple chain. Bit
+  // 0 of y must be zero, which leaves room for the two carry-ins.
+  function automatic logic [3*SumW-1:0] add_three(logic [SumW-1:0] x, logic [SumW-1:0] y);
+    logic [SumW-1:0] propagate;
+    logic [SumW-1:0] group_prop;
+    logic [SumW-1:0] group_gen;
+    logic [SumW-1:0] sum0;
+    logic [SumW-1:0] sum1;
+    logic [SumW-1:0] sum2;
+    propagate     = x ^ y;
+    group_prop    = propagate;
+    group_gen     = x & y;
+    group_prop[0] = 1'b1;
+    group_gen[0]  = 1'b0;
+    for (int unsigned span = 1; span < SumW; span = span * 2) begin
+      for (int unsigned i = SumW - 1; i >= span; i--) begin
+        group_gen[i]  = group_gen[i] | (group_prop[i] & group_gen[i-span]);
+        group_prop[i] = group_prop[i] & group_prop[i-span];
       end
-      sum[ChunkW*c+:ChunkW] = part[(carry>2'd2)?2'd2 : carry][ChunkW-1:0];
-      carry                 = part[(carry>2'd2)?2'd2 : carry][ChunkW+1:ChunkW];
     end
-    sum[DigitW+:2] = carry;
-    return sum;
+    sum0[0] = x[0];
+    sum1[0] = ~x[0];
+    sum2[0] = x[0];
+    for (int unsigned i = 1; i < SumW; i++) begin
+      sum0[i] = propagate[i] ^ group_gen[i-1];
+      sum1[i] = propagate[i] ^ (group_gen[i-1] | (group_prop[i-1] & x[0]));
+      sum2[i] = propagate[i] ^ (group_gen[i-1] | group_prop[i-1]);
+    end
+    return {sum2, sum1, sum0};
   endfunction
 
   function automatic logic [EntryW-1:0] entry_of(logic context_id, logic [6:0] index);
@@ -131,7 +139,6 @@ module pri_mont_half_final
   logic              diff_carry_q[Groups] [2] [2];
   logic              keep_q      [Groups];
   logic              top_q       [Groups];
-  logic              store_q     [Groups];
   logic [       6:0] index_q     [Groups];
   logic              valid_q;
   logic              context_q;
@@ -142,7 +149,6 @@ module pri_mont_half_final
       context_q <= 1'b0;
       keep_q    <= '{default: '0};
       top_q     <= '{default: '0};
-      store_q   <= '{default: '0};
       index_q   <= '{default: '0};
     end else begin
       valid_q   <= !wipe_i && retire_valid_i;
@@ -151,75 +157,44 @@ module pri_mont_half_final
         keep_q[j]  <= !wipe_i && retire_valid_i && retire_keep_i[j] &&
             32'(retire_index_i[j]) <= 32'(words_i[retire_context_i]);
         top_q[j] <= 32'(retire_index_i[j]) == 32'(words_i[retire_context_i]);
-        store_q[j] <= 32'(retire_index_i[j]) < 32'(words_i[retire_context_i]);
         index_q[j] <= retire_index_i[j];
       end
     end
   end
 
-  if (DigitW > LowW + 1) begin : g_split
-    // The full-width sums take no late input. The carry in, which comes
-    // through the retire chain late in the cycle, meets the low bits alone
-    // and selects the upper bits of a sum with or without one added there.
-    always_ff @(posedge clk_i) begin
-      if (wipe_i) begin
-        sum_q        <= '{default: '0};
-        sum_carry_q  <= '{default: '0};
-        diff_q       <= '{default: '0};
-        diff_carry_q <= '{default: '0};
-      end else begin
-        for (int unsigned j = 0; j < Groups; j++) begin
-          logic [     DigitW+1:0] word_n;
-          logic [DigitW+1-LowW:0] upper_n_up;
-          logic [  DigitW-LowW:0] upper_up;
-          word_n = chunked_sum(retire_word_i[j], ~modulus[j], '0);
-          upper_n_up = (DigitW + 2 - LowW)
-              '(chunked_sum(retire_word_i[j], ~modulus[j], (LowW + 1)'(1) << LowW) >> LowW);
-          upper_up = {1'b0, retire_word_i[j][DigitW-1:LowW]} + 1'b1;
-          for (int unsigned c = 0; c < 2; c++) begin
-            logic [  LowW:0] low;
-            logic [DigitW:0] sum;
-            low = {1'b0, retire_word_i[j][LowW-1:0]} + (LowW + 1)'(retire_carry_i[j]) +
-                (LowW + 1)'(c);
-            sum = {low[LowW] ? upper_up : {1'b0, retire_word_i[j][DigitW-1:LowW]}, low[LowW-1:0]};
-            sum_q[j][c]       <= sum[DigitW-1:0];
-            sum_carry_q[j][c] <= sum[DigitW];
-            for (int unsigned b = 0; b < 2; b++) begin
-              logic [    LowW:0] low_diff;
-              logic [DigitW+1:0] diff;
-              low_diff = {1'b0, word_n[LowW-1:0]} + (LowW + 1)'(retire_carry_i[j]) +
-                  (LowW + 1)'(c + b);
-              diff = {low_diff[LowW] ? upper_n_up : word_n[DigitW+1:LowW], low_diff[LowW-1:0]};
-              diff_q[j][c][b]       <= diff[DigitW-1:0];
-              // The borrow of D counts from T, so a carry out of T is taken off
-              diff_carry_q[j][c][b] <= (diff[DigitW+1:DigitW] - 2'(sum[DigitW])) != 2'b00;
-            end
-          end
-        end
-      end
-    end
-  end else begin : g_direct
-    always_ff @(posedge clk_i) begin
-      if (wipe_i) begin
-        sum_q        <= '{default: '0};
-        sum_carry_q  <= '{default: '0};
-        diff_q       <= '{default: '0};
-        diff_carry_q <= '{default: '0};
-      end else begin
-        for (int unsigned j = 0; j < Groups; j++) begin
-          for (int unsigned c = 0; c < 2; c++) begin
-            logic [DigitW:0] sum;
-            sum = {1'b0, retire_word_i[j]} + (DigitW + 1)'(retire_carry_i[j]) + (DigitW + 1)'(c);
-            sum_q[j][c]       <= sum[DigitW-1:0];
-            sum_carry_q[j][c] <= sum[DigitW];
-            for (int unsigned b = 0; b < 2; b++) begin
-              logic [DigitW+1:0] diff;
-              diff = {2'b0, retire_word_i[j]} + {2'b0, ~modulus[j]} +
-                  (DigitW + 2)'(retire_carry_i[j]) + (DigitW + 2)'(c + b);
-              diff_q[j][c][b]       <= diff[DigitW-1:0];
-              // The borrow of D counts from T, so a carry out of T is taken off
-              diff_carry_q[j][c][b] <= (diff[DigitW+1:DigitW] - 2'(sum[DigitW])) != 2'b00;
-            end
+  // The one that a dropped column adds to the first kept column comes late
+  // in the cycle, through the retire chain. The sums take the carry without
+  // it, and it selects between two of their outcomes at the end.
+  always_ff @(posedge clk_i) begin
+    if (wipe_i) begin
+      sum_q        <= '{default: '0};
+      sum_carry_q  <= '{default: '0};
+      diff_q       <= '{default: '0};
+      diff_carry_q <= '{default: '0};
+    end else begin
+      for (int unsigned j = 0; j < Groups; j++) begin
+        logic [SumW-1:0] word;
+        logic [SumW-1:0] negated;
+        word    = SumW'(retire_word_i[j]);
+        negated = {2'b00, ~modulus[j]};
+        for (int unsigned c = 0; c < 2; c++) begin
+          logic [  SumW-1:0] carry;
+          logic [3*SumW-1:0] sums;
+          logic [3*SumW-1:0] diffs;
+          logic [  SumW-1:0] sum;
+          carry = SumW'(retire_carry_i[j]) + SumW'(c);
+          sums = add_three(word ^ carry, (word & carry) << 1);
+          diffs = add_three(word ^ negated ^ carry,
+                            ((word & negated) | (word & carry) | (negated & carry)) << 1);
+          sum = sums[SumW*(retire_bump_i[j]?1 : 0)+:SumW];
+          sum_q[j][c]       <= sum[DigitW-1:0];
+          sum_carry_q[j][c] <= sum[DigitW];
+          for (int unsigned b = 0; b < 2; b++) begin
+            logic [SumW-1:0] diff;
+            diff = diffs[SumW*(b+(retire_bump_i[j]?1 : 0))+:SumW];
+            diff_q[j][c][b]       <= diff[DigitW-1:0];
+            // The borrow of D counts from T, so a carry out of T is taken off
+            diff_carry_q[j][c][b] <= (diff[DigitW+1:DigitW] - 2'(sum[DigitW])) != 2'b00;
           end
         end
       end
@@ -230,43 +205,87 @@ module pri_mont_half_final
   // Select with the registered carry and borrow of each context
   // ===========================================================================
 
-  logic carry_q         [2];
-  logic no_borrow_q     [2];
-  logic final_valid_q;
-  logic final_context_q;
-  logic final_select_q;
+  logic              carry_q         [     2];
+  logic              no_borrow_q     [     2];
+  logic              final_valid_q;
+  logic              final_context_q;
+  logic              final_select_q;
 
-  // Writes go to the group of each word's index, crossed over when the shift is odd
+  // Each group's entry and the word it takes are registered with the
+  // retiring columns, so that the file's write decode starts from registers.
+  logic              write_valid_q   [Groups];
+  logic [EntryW-1:0] write_entry_q   [Groups];
+  logic [Groups-1:0] write_from_q    [Groups];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q <= '{default: '0};
+      write_entry_q <= '{default: '0};
+      write_from_q  <= '{default: '0};
+    end else begin
+      for (int unsigned g = 0; g < Groups; g++) begin
+        write_valid_q[g] <= 1'b0;
+        write_entry_q[g] <= '0;
+        write_from_q[g]  <= '0;
+        for (int unsigned j = 0; j < Groups; j++) begin
+          if (32'(retire_index_i[j]) % Groups == g) begin
+            write_valid_q[g]   <= !wipe_i && retire_valid_i && retire_keep_i[j] &&
+                32'(retire_index_i[j]) < 32'(words_i[retire_context_i]);
+            write_entry_q[g] <= entry_of(retire_context_i, retire_index_i[j]);
+            write_from_q[g][j] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Carry and no-borrow into the pair, taken a cycle ahead from the state of
+  // the retiring context, so that no context select is left on the chain
+  logic carry_in_q;
+  logic no_borrow_in_q;
+  logic word_carry     [Groups];
+  logic word_no_borrow [Groups];
+  logic carry_out;
+  logic no_borrow_out;
+  logic top_now;
+
   always_comb begin
     logic carry;
     logic no_borrow;
     logic next_carry;
-    carry      = carry_q[context_q];
-    no_borrow  = no_borrow_q[context_q];
+    carry      = carry_in_q;
+    no_borrow  = no_borrow_in_q;
     next_carry = 1'b0;
-    for (int unsigned g = 0; g < Groups; g++) begin
-      write_valid_o[g] = 1'b0;
-      write_entry_o[g] = '0;
-      sum_o[g]         = '0;
-      difference_o[g]  = '0;
-    end
+    top_now    = 1'b0;
     for (int unsigned j = 0; j < Groups; j++) begin
       if (index_q[j] == '0) begin
         carry     = 1'b0;
         no_borrow = 1'b1;
       end
-      for (int unsigned g = 0; g < Groups; g++) begin
-        if (32'(index_q[j]) % Groups == g) begin
-          write_valid_o[g] = keep_q[j] && store_q[j];
-          write_entry_o[g] = entry_of(context_q, index_q[j]);
-          sum_o[g]         = sum_q[j][carry];
-          difference_o[g]  = diff_q[j][carry][no_borrow];
-        end
-      end
+      word_carry[j]     = carry;
+      word_no_borrow[j] = no_borrow;
       if (keep_q[j]) begin
         next_carry = sum_carry_q[j][carry];
         no_borrow  = diff_carry_q[j][carry][no_borrow];
         carry      = next_carry;
+        if (top_q[j]) top_now = 1'b1;
+      end
+    end
+    carry_out     = carry;
+    no_borrow_out = no_borrow;
+  end
+
+  always_comb begin
+    for (int unsigned g = 0; g < Groups; g++) begin
+      write_valid_o[g] = write_valid_q[g];
+      write_entry_o[g] = write_entry_q[g];
+      sum_o[g]         = '0;
+      difference_o[g]  = '0;
+      for (int unsigned j = 0; j < Groups; j++) begin
+        if (write_from_q[g][j]) begin
+          sum_o[g]        = sum_o[g] | sum_q[j][word_carry[j]];
+          difference_o[g] = difference_o[g] | diff_q[j][word_carry[j]][word_no_borrow[j]];
+        end
       end
     end
   end
@@ -275,41 +294,37 @@ module pri_mont_half_final
     if (!rst_ni) begin
       carry_q         <= '{default: '0};
       no_borrow_q     <= '{default: '0};
+      carry_in_q      <= 1'b0;
+      no_borrow_in_q  <= 1'b0;
       final_valid_q   <= 1'b0;
       final_context_q <= 1'b0;
       final_select_q  <= 1'b0;
     end else if (wipe_i) begin
       carry_q         <= '{default: '0};
       no_borrow_q     <= '{default: '0};
+      carry_in_q      <= 1'b0;
+      no_borrow_in_q  <= 1'b0;
       final_valid_q   <= 1'b0;
       final_context_q <= 1'b0;
       final_select_q  <= 1'b0;
     end else begin
-      final_valid_q <= 1'b0;
+      final_valid_q <= valid_q && top_now;
+      if (valid_q && top_now) begin
+        final_context_q <= context_q;
+        final_select_q  <= no_borrow_out;
+      end
       if (valid_q) begin
-        logic carry;
-        logic no_borrow;
-        carry     = carry_q[context_q];
-        no_borrow = no_borrow_q[context_q];
-        for (int unsigned j = 0; j < Groups; j++) begin
-          if (index_q[j] == '0) begin
-            carry     = 1'b0;
-            no_borrow = 1'b1;
-          end
-          if (keep_q[j]) begin
-            logic next_carry;
-            next_carry = sum_carry_q[j][carry];
-            no_borrow  = diff_carry_q[j][carry][no_borrow];
-            carry      = next_carry;
-            if (top_q[j]) begin
-              final_valid_q   <= 1'b1;
-              final_context_q <= context_q;
-              final_select_q  <= no_borrow;
-            end
-          end
-        end
-        carry_q[context_q]     <= carry;
-        no_borrow_q[context_q] <= no_borrow;
+        carry_q[context_q]     <= carry_out;
+        no_borrow_q[context_q] <= no_borrow_out;
+      end
+
+      // The pair that retires next goes around the state written now
+      if (valid_q && context_q == retire_context_i) begin
+        carry_in_q     <= carry_out;
+        no_borrow_in_q <= no_borrow_out;
+      end else begin
+        carry_in_q     <= carry_q[retire_context_i];
+        no_borrow_in_q <= no_borrow_q[retire_context_i];
       end
     end
   end

@@ -35,8 +35,9 @@ module pri_mont_half_issue
     input  logic       [  WordsW-1:0] words_i         [            2],
     output logic                      grant_o         [            2],
     // operand files, read data one cycle after the entry
-    output logic       [  EntryW-1:0] a_entry_o,
-    output logic       [  EntryW-1:0] n_entry_o,
+    output logic       [  EntryW-1:0] a_entry_o       [            2],
+    output logic       [  EntryW-1:0] n_entry_o       [            2],
+    output logic                      read_context_o,
     input  logic       [  DigitW-1:0] a_data_i        [       Groups],
     input  logic       [  DigitW-1:0] n_data_i        [       Groups],
     // lane results
@@ -59,6 +60,10 @@ module pri_mont_half_issue
   localparam int unsigned K = BlockDigits;
   localparam int unsigned IssueLat = 2 + MulStages;
   localparam issue_tag_t IdleTag = '0;
+
+  function automatic logic [EntryW-1:0] issue_entry(logic context_id, logic [6:0] cycle);
+    return EntryW'((context_id ? Entries / 2 : 0) + 32'(cycle));
+  endfunction
 
   // ===========================================================================
   // Arbiter
@@ -119,8 +124,11 @@ module pri_mont_half_issue
     issue            = tag_i[chosen];
     issue.valid      = any_request;
     issue.context_id = chosen;
-    a_entry_o        = EntryW'((chosen ? Entries / 2 : 0) + 32'(issue.cycle));
+    // Each context's entry is read, and the arbiter picks the word
+    a_entry_o[0]     = issue_entry(1'b0, tag_i[0].cycle);
+    a_entry_o[1]     = issue_entry(1'b1, tag_i[1].cycle);
     n_entry_o        = a_entry_o;
+    read_context_o   = chosen;
     lane_x_d         = '{default: '0};
     lane_y_d         = '{default: '0};
     for (int unsigned k = 0; k < K; k++) begin

@@ -30,8 +30,10 @@ module pri_mont_half_operands
     input  logic         [DigitW-1:0] final_sum_i       [Groups],
     input  logic         [DigitW-1:0] final_difference_i[Groups],
     // reads
-    input  logic         [EntryW-1:0] a_entry_i,
-    input  logic         [EntryW-1:0] n_entry_i,
+    // entries of A and N for each context, and the context that reads
+    input  logic         [EntryW-1:0] a_entry_i         [     2],
+    input  logic         [EntryW-1:0] n_entry_i         [     2],
+    input  logic                      read_context_i,
     input  logic         [EntryW-1:0] b_entry_i         [     2],
     input  logic         [EntryW-1:0] final_n_entry_i   [Groups],
     output logic         [DigitW-1:0] a_data_o          [Groups],
@@ -93,19 +95,31 @@ module pri_mont_half_operands
   end
 
   logic [EntryW-1:0] a_read_entry [Groups][1];
+  logic [EntryW-1:0] a_read_other [Groups][1];
+  logic              a_read_select[Groups][1];
   logic [DigitW-1:0] a_read_data  [Groups][1];
   logic [EntryW-1:0] b_read_entry [Groups][2];
+  logic              b_read_select[Groups][2];
   logic [DigitW-1:0] b_read_data  [Groups][2];
   logic [EntryW-1:0] n_read_entry [Groups][2];
+  logic [EntryW-1:0] n_read_other [Groups][2];
+  logic              n_read_select[Groups][2];
   logic [DigitW-1:0] n_read_data  [Groups][2];
   logic [DigitW-1:0] n_pair_unused[Groups][2];
 
   for (genvar g = 0; g < Groups; g++) begin : g_group
-    assign a_read_entry[g][0] = a_entry_i;
-    assign b_read_entry[g][0] = b_entry_i[0];
-    assign b_read_entry[g][1] = b_entry_i[1];
-    assign n_read_entry[g][0] = n_entry_i;
-    assign n_read_entry[g][1] = final_n_entry_i[g];
+    assign a_read_entry[g][0]  = a_entry_i[0];
+    assign a_read_other[g][0]  = a_entry_i[1];
+    assign a_read_select[g][0] = read_context_i;
+    assign b_read_entry[g][0]  = b_entry_i[0];
+    assign b_read_entry[g][1]  = b_entry_i[1];
+    assign b_read_select[g]    = '{default: 1'b0};
+    assign n_read_entry[g][0]  = n_entry_i[0];
+    assign n_read_other[g][0]  = n_entry_i[1];
+    assign n_read_select[g][0] = read_context_i;
+    assign n_read_entry[g][1]  = final_n_entry_i[g];
+    assign n_read_other[g][1]  = final_n_entry_i[g];
+    assign n_read_select[g][1] = 1'b0;
 
     pri_mont_half_file #(
         .Width     (DigitW),
@@ -120,6 +134,8 @@ module pri_mont_half_operands
         .write_entry_i(a_write_entry[g]),
         .write_data_i (a_write_data[g]),
         .read_entry_i (a_read_entry[g]),
+        .read_other_i (a_read_other[g]),
+        .read_select_i(a_read_select[g]),
         .read_data_o  (a_read_data[g]),
         .pair_entry_i (pair_entry_i),
         .pair_data_o  (a_pair_data_o[g])
@@ -138,6 +154,8 @@ module pri_mont_half_operands
         .write_entry_i(b_write_entry[g]),
         .write_data_i (b_write_data[g]),
         .read_entry_i (b_read_entry[g]),
+        .read_other_i (b_read_entry[g]),
+        .read_select_i(b_read_select[g]),
         .read_data_o  (b_read_data[g]),
         .pair_entry_i (pair_entry_i),
         .pair_data_o  (b_pair_data_o[g])
@@ -156,6 +174,8 @@ module pri_mont_half_operands
         .write_entry_i(n_write_entry[g]),
         .write_data_i (n_write_data[g]),
         .read_entry_i (n_read_entry[g]),
+        .read_other_i (n_read_other[g]),
+        .read_select_i(n_read_select[g]),
         .read_data_o  (n_read_data[g]),
         .pair_entry_i (pair_entry_i),
         .pair_data_o  (n_pair_unused[g])

@@ -29,6 +29,9 @@ module pri_mont_half_retire
     output logic                                keep_o        [Groups],
     output logic       [       7:0]             index_o       [Groups],
     output logic       [CarryW-1:0]             carry_o       [Groups],
+    // the carry of a kept column without the dropped columns' one, and that one
+    output logic       [CarryW-1:0]             carry_base_o  [Groups],
+    output logic                                carry_bump_o  [Groups],
     output logic       [CarryW-1:0]             row_carry_o,
     output logic                                row_nonzero_o,
     // running sum writes, crossed over when the shift is odd
@@ -94,9 +97,11 @@ module pri_mont_half_retire
     carry_in   = carry_i;
     nonzero_in = nonzero_i;
     for (int unsigned j = 0; j < Groups; j++) begin
-      index_o[j] = place_q[j].index;
-      keep_o[j]  = place_q[j].keep;
-      carry_o[j] = carry_in;
+      index_o[j]      = place_q[j].index;
+      keep_o[j]       = place_q[j].keep;
+      carry_o[j]      = carry_in;
+      carry_base_o[j] = carry_in;
+      carry_bump_o[j] = place_q[j].first && nonzero_in;
       if (place_q[j].first) begin
         carry_o[j] = carry_in + CarryW'(nonzero_in);
       end
@@ -113,20 +118,43 @@ module pri_mont_half_retire
   // Sum writes
   // ===========================================================================
 
+  // Each group's entry and the column it takes are registered with the
+  // places, so that the file's write decode starts from registers.
+  logic              write_valid_q[Groups];
+  logic [EntryW-1:0] write_entry_q[Groups];
+  logic [Groups-1:0] write_from_q [Groups];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q <= '{default: '0};
+      write_entry_q <= '{default: '0};
+      write_from_q  <= '{default: '0};
+    end else begin
+      row_place_t next_place;
+      next_place = place_row(wipe_i ? IdleTag : next_i);
+      for (int unsigned g = 0; g < Groups; g++) begin
+        write_valid_q[g] <= 1'b0;
+        write_entry_q[g] <= '0;
+        write_from_q[g]  <= '0;
+        for (int unsigned j = 0; j < Groups; j++) begin
+          if (next_place[j].keep && 32'(next_place[j].index) % Groups == g) begin
+            write_valid_q[g] <= 1'b1;
+            write_entry_q[g]   <= EntryW'((next_i.context_id ? SumBase1 : 0) +
+                                          32'(next_place[j].index) / Groups);
+            write_from_q[g][j] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned g = 0; g < Groups; g++) begin
-      write_valid_o[g] = 1'b0;
-      write_entry_o[g] = '0;
+      write_valid_o[g] = write_valid_q[g];
+      write_entry_o[g] = write_entry_q[g];
       write_data_o[g]  = '0;
-    end
-    for (int unsigned j = 0; j < Groups; j++) begin
-      for (int unsigned g = 0; g < Groups; g++) begin
-        if (keep_o[j] && 32'(index_o[j]) % Groups == g) begin
-          write_valid_o[g] = 1'b1;
-          write_entry_o[g] = EntryW'((retire_i.context_id ? SumBase1 : 0) +
-                                     32'(index_o[j]) / Groups);
-          write_data_o[g] = {carry_o[j], column_word_i[j]};
-        end
+      for (int unsigned j = 0; j < Groups; j++) begin
+        if (write_from_q[g][j]) write_data_o[g] = write_data_o[g] | {carry_o[j], column_word_i[j]};
       end
     end
   end
@@ -136,5 +164,28 @@ module pri_mont_half_retire
   // ===========================================================================
 
   `PRI_ASSERT(RetirePlace, place_q == place_row(retire_i))
+`ifndef PRI_NO_ASSERT
+  // The writes as the retiring row gives them
+  logic              expect_valid[Groups];
+  logic [EntryW-1:0] expect_entry[Groups];
+
+  always_comb begin
+    for (int unsigned g = 0; g < Groups; g++) begin
+      expect_valid[g] = 1'b0;
+      expect_entry[g] = '0;
+      for (int unsigned j = 0; j < Groups; j++) begin
+        if (keep_o[j] && 32'(index_o[j]) % Groups == g) begin
+          expect_valid[g] = 1'b1;
+          expect_entry[g] = EntryW'((retire_i.context_id ? SumBase1 : 0) + 32'(index_o[j]) / Groups);
+        end
+      end
+    end
+  end
+`endif
+
+  for (genvar g = 0; g < Groups; g++) begin : g_entry_check
+    `PRI_ASSERT(RetireEntry,
+                write_valid_q[g] == expect_valid[g] && write_entry_q[g] == expect_entry[g])
+  end
 
 endmodule
