@@ -97,6 +97,7 @@ module pri_mont
   logic                                  reader_free;
   logic                                  reader_busy;
   logic                                  reader_memory;
+  logic               [NumMontSlots-1:0] reader_pending;
   logic                                  launch;
   front_launch_t                         launch_cmd;
   logic                                  wipe;
@@ -235,6 +236,7 @@ module pri_mont
       .free_o         (reader_free),
       .busy_o         (reader_busy),
       .memory_o       (reader_memory),
+      .pending_o      (reader_pending),
       .opmem_req_o    (read_req),
       .opmem_gnt_i    (opmem_gnt_i),
       .opmem_rsp_i    (opmem_rsp_i),
@@ -344,7 +346,7 @@ module pri_mont
     `PRI_ASSERT(MontStartFree, start[h] |-> !half_busy[h][start_context])
   end
 
-  assign read_pending_o = place_busy_o | (reader_busy ? 4'hf : 4'h0);
+  assign read_pending_o = place_busy_o | reader_pending;
   assign idle_o         = !cmd_active && !reader_busy && write_empty;
   assign fault_o        = cmd_fault.valid ? cmd_fault : read_fault;
   assign clear_o        = clear;

@@ -20,6 +20,8 @@ module pri_mont_front_read
     output logic                              free_o,
     output logic                              busy_o,
     output logic                              memory_o,
+    // slots of the command whose rows are not all requested and granted
+    output logic               [         3:0] pending_o,
     // operand-memory port, reads only
     output opmem_port_req_t                   opmem_req_o,
     input  opmem_port_gnt_t                   opmem_gnt_i,
@@ -450,6 +452,15 @@ module pri_mont_front_read
   // The port's owner is chosen without the halt, which reaches only the
   // valid bits, so that it stays off the multiplexer of the request fields
   assign memory_o = next.phase != SP_NONE && next_info.memory;
+
+  // The launched command keeps its own slots pending until its last step has
+  // been requested and granted
+  always_comb begin
+    pending_o = '0;
+    for (int unsigned h = 0; h < 2; h++) begin
+      if (next.phase != SP_NONE && cmd.halves[h]) pending_o[2*h+32'(cmd.context_id)] = 1'b1;
+    end
+  end
 
   // ===========================================================================
   // Load ports
