@@ -118,51 +118,51 @@ module pri_mont_front_read
   endfunction
 
   function automatic step_t first_step(front_launch_t cmd);
-    if (cmd.op == CO_NPRIME) return '{phase: SP_N, row: '0};
-    if (exception_order(cmd)) return '{phase: SP_A0, row: '0};
-    return '{phase: SP_B0, row: '0};
+    step_t step;
+    step = '{phase: SP_B0, row: '0};
+    if (exception_order(cmd)) step = '{phase: SP_A0, row: '0};
+    if (cmd.op == CO_NPRIME) step = '{phase: SP_N, row: '0};
+    return step;
   endfunction
 
+  // One result and one return, so that coverage counts every arm
   function automatic step_t next_step(front_launch_t cmd, step_t step);
-    logic [RowW-1:0] last;
-    logic            split;
-    logic            skip_a0;
+    logic  [RowW-1:0] last;
+    logic             split;
+    logic             skip_a0;
+    step_t            result;
     last    = last_row(cmd);
     split   = cmd.pair && !merged_pair(cmd);
     skip_a0 = exception_order(cmd);
+    result  = '{phase: SP_NONE, row: '0};
     unique case (step.phase)
-      SP_A0:   return '{phase: SP_B0, row: '0};
+      SP_A0:   result = '{phase: SP_B0, row: '0};
       SP_B0: begin
-        if (split) return '{phase: SP_C0, row: '0};
-        if (!skip_a0) return '{phase: SP_A, row: '0};
-        if (last != '0) return '{phase: SP_A, row: RowW'(1)};
-        return '{phase: SP_NONE, row: '0};
+        if (split) result = '{phase: SP_C0, row: '0};
+        else if (!skip_a0) result = '{phase: SP_A, row: '0};
+        else if (last != '0) result = '{phase: SP_A, row: RowW'(1)};
       end
       SP_C0: begin
-        if (!skip_a0) return '{phase: SP_A, row: '0};
-        if (last != '0) return '{phase: SP_A, row: RowW'(1)};
-        return '{phase: SP_NONE, row: '0};
+        if (!skip_a0) result = '{phase: SP_A, row: '0};
+        else if (last != '0) result = '{phase: SP_A, row: RowW'(1)};
       end
       SP_A: begin
-        if (step.row != last) return '{phase: SP_A, row: step.row + 1'b1};
-        if (last != '0) return '{phase: SP_B, row: RowW'(1)};
-        return '{phase: SP_NONE, row: '0};
+        if (step.row != last) result = '{phase: SP_A, row: step.row + 1'b1};
+        else if (last != '0) result = '{phase: SP_B, row: RowW'(1)};
       end
       SP_B: begin
-        if (step.row != last) return '{phase: SP_B, row: step.row + 1'b1};
-        if (split) return '{phase: SP_C, row: RowW'(1)};
-        return '{phase: SP_NONE, row: '0};
+        if (step.row != last) result = '{phase: SP_B, row: step.row + 1'b1};
+        else if (split) result = '{phase: SP_C, row: RowW'(1)};
       end
       SP_C: begin
-        if (step.row != last) return '{phase: SP_C, row: step.row + 1'b1};
-        return '{phase: SP_NONE, row: '0};
+        if (step.row != last) result = '{phase: SP_C, row: step.row + 1'b1};
       end
       SP_N: begin
-        if (step.row != last) return '{phase: SP_N, row: step.row + 1'b1};
-        return '{phase: SP_NONE, row: '0};
+        if (step.row != last) result = '{phase: SP_N, row: step.row + 1'b1};
       end
-      default: return '{phase: SP_NONE, row: '0};
+      default: result = '{phase: SP_NONE, row: '0};
     endcase
+    return result;
   endfunction
 
   function automatic step_info_t step_info(front_launch_t cmd, step_t step);
