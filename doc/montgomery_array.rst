@@ -853,8 +853,9 @@ for the words of the operation it has just started (section 5.1). The half
 counts the A and B words written to a context since its last start, in index
 order, and issues a group only when its words have arrived. Words written in
 the cycle of ``start_i`` or later count. ``busy_o`` of a context is high from
-the cycle after ``start_i`` and falls in the cycle after the last result row
-is selected, and ``start_i`` for that context may come in that cycle. The
+the cycle after ``start_i`` through the cycle of its ``done_o`` pulse, which
+is the cycle after the last result row is selected, and ``start_i`` for that
+context may come in the cycle after the pulse. The
 front end raises ``start_i`` two cycles after the launch decision, no later
 than the first row of the command reaches the load port (section 3.3).
 
