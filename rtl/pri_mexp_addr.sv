@@ -9,7 +9,7 @@ module pri_mexp_addr
     input  logic              clk_i,
     // Read only by the assertions' disable condition
     input  logic              rst_ni,
-    input  logic              load_job_i,
+    input  logic              track_job_i,
     input  job_t              job_i,
     input  logic              load_svc_i,
     input  svc_req_t          svc_req_i,
@@ -65,8 +65,17 @@ module pri_mexp_addr
   logic        [1:0] svc_mod_id_q;
   opmem_addr_t       svc_next_q;
 
+  // While the sequencer is idle the job registers follow the job port, so
+  // they hold the job in the cycle after its start and the start decode
+  // stays off their data
   always_ff @(posedge clk_i) begin
-    if (load_job_i) begin
+    if (load_svc_i) begin
+      opcode_q     <= OP_MOD_EXP;
+      words_q      <= svc_req_i.words;
+      width_q      <= SvcWidth;
+      stride_q     <= svc_stride;
+      svc_mod_id_q <= svc_req_i.mod_id;
+    end else if (track_job_i) begin
       opcode_q    <= job_i.opcode;
       words_q     <= job_i.words;
       size_bits_q <= job_i.size_bits;
@@ -74,12 +83,6 @@ module pri_mexp_addr
       in2_bits_q  <= size_bits_t'(job_i.in2_bits);
       width_q     <= job_i.width;
       stride_q    <= opmem_addr_t'(pad4(job_i.words));
-    end else if (load_svc_i) begin
-      opcode_q     <= OP_MOD_EXP;
-      words_q      <= svc_req_i.words;
-      width_q      <= SvcWidth;
-      stride_q     <= svc_stride;
-      svc_mod_id_q <= svc_req_i.mod_id;
     end
   end
 
@@ -105,9 +108,9 @@ module pri_mexp_addr
   opmem_addr_t addr_high;
   opmem_addr_t acc_other;
 
-  // Region bases are fixed for the job, so they are computed once at start
+  // Region bases are fixed for the job, so they are computed while idle
   always_ff @(posedge clk_i) begin
-    if (load_job_i) begin
+    if (track_job_i && !load_svc_i) begin
       addr_n     <= region_base(job_i.window, int'(RG_N), job_i.words);
       addr_a     <= region_base(job_i.window, int'(RG_A), job_i.words);
       addr_b     <= region_base(job_i.window, int'(RG_B), job_i.words);
@@ -276,8 +279,8 @@ module pri_mexp_addr
   // Assertions
   // ===========================================================================
 
-  `PRI_ASSERT_KNOWN(load_known, load_job_i || load_svc_i)
-  `PRI_ASSERT(one_load, !(load_job_i && load_svc_i))
+  `PRI_ASSERT_KNOWN(load_known, track_job_i || load_svc_i)
+  `PRI_ASSERT(svc_load_idle, load_svc_i |-> track_job_i)
 
   // Service products write only dest and the four scratch registers
   opmem_addr_t svc_dest;

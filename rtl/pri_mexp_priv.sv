@@ -148,6 +148,8 @@ module pri_mexp_priv
   mont_cmd_t                        mul_cmd;
   blind_req_t                       blind_req;
   logic        [               3:0] mul_targets;
+  logic                             build;
+  logic                             build_alternate;
 
   assign step = is_dh_q ? dh_step(pc_q) : crt_step(pc_q);
 
@@ -161,7 +163,7 @@ module pri_mexp_priv
       .pad_p_i      (pad_p_q),
       .pad_e_i      (pad_e_q),
       .step_i       (step_q),
-      .alternate_i  (alternate_d),
+      .alternate_i  (build_alternate),
       .size_bits_i  (size_bits_q),
       .words_n_i    (words_n_q),
       .words_p_i    (words_p_q),
@@ -198,12 +200,20 @@ module pri_mexp_priv
   assign accepted = (malu_cmd_valid_o && malu_cmd_ready_i) ||
                     (mont_cmd_valid_o && mont_cmd_ready_i) || (blind_valid_o && blind_ready_i);
 
-  // A step's command is registered in the cycle it is issued
+  // The command registers follow the step while no command is offered, so
+  // they load from registers only and the issue decision, which reads the
+  // done inputs, never reaches their data. A repeat is built with the
+  // alternation it will issue with.
+  assign build = (state_q == PS_DECODE) || (state_q == PS_WAIT);
+  assign build_alternate = (state_q == PS_WAIT) && (step_q.repeat_mode == RP_SQUARE) &&
+      !alternate_q;
+
   always_ff @(posedge clk_i) begin
-    if (issue) begin
-      malu_cmd_q  <= alu_cmd;
-      mont_cmd_q  <= mul_cmd;
-      blind_req_q <= blind_req;
+    if (build) begin
+      malu_cmd_q     <= alu_cmd;
+      mont_cmd_q     <= mul_cmd;
+      blind_req_q    <= blind_req;
+      pending_load_q <= mul_targets;
     end
   end
 
@@ -248,21 +258,21 @@ module pri_mexp_priv
     blind_valid_d  = blind_valid_q && !blind_ready_i;
     ladder_start_d = 1'b0;
 
+    // Only the state reads the start, so the job's opcode decode stays off
+    // the other registers
     unique case (state_q)
       PS_IDLE: begin
-        if (start_i) begin
-          state_d     = PS_SETUP;
-          pc_d        = '0;
-          status_d    = ST_OK;
-          zero_d      = 1'b0;
-          even_d      = 1'b0;
-          length_d    = 1'b0;
-          range_in_d  = 1'b0;
-          exponent_d  = 1'b0;
-          verify_ok_d = 1'b0;
-          range_ok_d  = 1'b0;
-          pending_d   = '0;
-        end
+        pc_d        = '0;
+        status_d    = ST_OK;
+        zero_d      = 1'b0;
+        even_d      = 1'b0;
+        length_d    = 1'b0;
+        range_in_d  = 1'b0;
+        exponent_d  = 1'b0;
+        verify_ok_d = 1'b0;
+        range_ok_d  = 1'b0;
+        pending_d   = '0;
+        if (start_i) state_d = PS_SETUP;
       end
       PS_SETUP:  state_d = PS_LAYOUT;
       PS_LAYOUT: state_d = PS_FETCH;
@@ -387,7 +397,6 @@ module pri_mexp_priv
   end
 
   always_ff @(posedge clk_i) begin
-    if (issue) pending_load_q <= mul_targets;
     if (state_q == PS_FETCH) step_q <= step;
   end
 

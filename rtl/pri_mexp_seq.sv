@@ -80,6 +80,12 @@ module pri_mexp_seq
 
   assign svc_take = svc_valid_i && svc_ready_o;
 
+  // The address registers may load in a halted cycle, since a halt leaves
+  // the sequencer idle, so their enable skips the halt
+  logic svc_load;
+
+  assign svc_load = svc_valid_i && (phase_q == PH_IDLE) && others_idle_i;
+
   // Two operand-memory ranges that do not overlap
   function automatic logic apart(opmem_addr_t first, opmem_addr_t second, opmem_addr_t first_words,
                                  opmem_addr_t second_words);
@@ -105,9 +111,9 @@ module pri_mexp_seq
   pri_mexp_addr u_addr (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .load_job_i   (start_i && (phase_q == PH_IDLE)),
+      .track_job_i  (phase_q == PH_IDLE),
       .job_i        (job_i),
-      .load_svc_i   (svc_take),
+      .load_svc_i   (svc_load),
       .svc_req_i    (svc_req_i),
       .phase_i      (phase_q),
       .prepare_i    (prepare_q),
