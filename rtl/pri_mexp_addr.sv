@@ -16,7 +16,7 @@ module pri_mexp_addr
     input  phase_e            phase_i,
     input  logic              prepare_i,
     input  logic              wait_i,
-    input  logic              unit_done_i,
+    input  logic              step_done_i,
     input  size_bits_t        count_i,
     input  logic              first_i,
     input  logic              acc_in_acc_i,
@@ -26,6 +26,9 @@ module pri_mexp_addr
     input  malu_done_t        malu_done_i,
     input  logic              last_valid_i,
     input  opmem_addr_t       last_dest_i,
+    input  logic              chain_a_i,
+    input  logic              chain_b_i,
+    input  chain_tag_t        chain_tag_i,
     output unit_e             unit_o,
     output malu_cmd_t         malu_cmd_o,
     output mont_cmd_t         mont_cmd_o,
@@ -179,6 +182,9 @@ module pri_mexp_addr
       .last_valid_i(last_valid_i),
       .last_dest_i (last_dest_i),
       .addr_range_i(addr_n),
+      .chain_a_i   (chain_a_i),
+      .chain_b_i   (chain_b_i),
+      .chain_tag_i (chain_tag_i),
       .unit_o      (unit_o),
       .alu_cmd_o   (alu_cmd),
       .mul_cmd_o   (mul_cmd)
@@ -243,16 +249,16 @@ module pri_mexp_addr
   assign next_entry  = svc_i ? svc_next_q : table_addr_q + stride_q;
 
   always_ff @(posedge clk_i) begin
-    if ((phase_i == PH_TABLE_SQUARE) && wait_i && unit_done_i) begin
+    if ((phase_i == PH_TABLE_SQUARE) && wait_i && step_done_i) begin
       table_addr_q    <= addr_table;
       entry_addr_q[0] <= addr_table;
-    end else if ((phase_i == PH_TABLE_NEXT) && wait_i && unit_done_i) begin
+    end else if ((phase_i == PH_TABLE_NEXT) && wait_i && step_done_i) begin
       table_addr_q                                            <= next_entry;
       entry_addr_q[table_index_t'(count_i)+table_index_t'(1)] <= next_entry;
     end
     if (load_svc_i) begin
       svc_next_q <= svc_req_i.scratch + svc_stride;
-    end else if ((phase_i == PH_TABLE_NEXT) && wait_i && unit_done_i) begin
+    end else if ((phase_i == PH_TABLE_NEXT) && wait_i && step_done_i) begin
       svc_next_q <= svc_next_q + stride_q;
     end
     if (token_take_i) begin
@@ -260,7 +266,7 @@ module pri_mexp_addr
       if (first_i) begin
         acc_addr_q <= token_addr;
       end
-    end else if (((phase_i == PH_SQUARE) || (phase_i == PH_MULTIPLY)) && wait_i && unit_done_i) begin
+    end else if (((phase_i == PH_SQUARE) || (phase_i == PH_MULTIPLY)) && wait_i && step_done_i) begin
       acc_addr_q <= acc_other;
     end
   end

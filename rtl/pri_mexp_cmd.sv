@@ -28,6 +28,9 @@ module pri_mexp_cmd
     input  logic        last_valid_i,
     input  opmem_addr_t last_dest_i,
     input  opmem_addr_t addr_range_i,
+    input  logic        chain_a_i,
+    input  logic        chain_b_i,
+    input  chain_tag_t  chain_tag_i,
     output unit_e       unit_o,
     output malu_cmd_t   alu_cmd_o,
     output mont_cmd_t   mul_cmd_o
@@ -234,6 +237,20 @@ module pri_mexp_cmd
     mul_cmd_o.src_a.forward = !mul_load && last_valid_i && (mul_a == last_dest_i);
     mul_cmd_o.src_b.forward = !mul_load && last_valid_i && (mul_b == last_dest_i);
     mul_cmd_o.dest_a        = mul_dest;
+
+    // A chained source names the product before it on the slot
+    if (chain_a_i) begin
+      mul_cmd_o.src_a.chain        = 1'b1;
+      mul_cmd_o.src_a.candidate[0] = chain_tag_i;
+      mul_cmd_o.src_a.candidate[1] = chain_tag_i;
+      mul_cmd_o.src_a.forward      = 1'b0;
+    end
+    if (chain_b_i) begin
+      mul_cmd_o.src_b.chain        = 1'b1;
+      mul_cmd_o.src_b.candidate[0] = chain_tag_i;
+      mul_cmd_o.src_b.candidate[1] = chain_tag_i;
+      mul_cmd_o.src_b.forward      = 1'b0;
+    end
   end
 
 endmodule

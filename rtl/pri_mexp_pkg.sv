@@ -50,6 +50,7 @@ package pri_mexp_pkg;
     PH_MULTIPLY,
     PH_EXIT,
     PH_RANGE,
+    PH_DRAIN,
     PH_DONE
   } phase_e;
 

@@ -25,6 +25,8 @@ module pri_mexp_seq
     input  logic                          mont_cmd_ready_i,
     output mont_cmd_t                     mont_cmd_o,
     input  logic          [          3:0] mont_done_i,
+    input  logic                          mont_place_busy_i,
+    input  chain_seq_t                    mont_seq_i,
     output logic                          malu_cmd_valid_o,
     input  logic                          malu_cmd_ready_i,
     output malu_cmd_t                     malu_cmd_o,
@@ -47,36 +49,46 @@ module pri_mexp_seq
   // Sequencer registers
   // ===========================================================================
 
-  phase_e      phase_q;
-  phase_e      phase_d;
-  logic        prepare_q;
-  logic        prepare_d;
-  logic        wait_q;
-  logic        wait_d;
-  logic        scan_q;
-  logic        scan_d;
-  size_bits_t  count_q;
-  size_bits_t  count_d;
-  logic        first_q;
-  logic        first_d;
-  logic        last_q;
-  logic        last_d;
-  logic        multiply_q;
-  logic        multiply_d;
-  logic        acc_in_acc_q;
-  logic        acc_in_acc_d;
-  status_e     status_q;
-  status_e     status_d;
-  logic        range_ok_q;
-  logic        range_ok_d;
-  logic        last_valid_q;
-  opmem_addr_t last_dest_q;
+  phase_e            phase_q;
+  phase_e            phase_d;
+  logic              prepare_q;
+  logic              prepare_d;
+  logic              wait_q;
+  logic              wait_d;
+  logic              scan_q;
+  logic              scan_d;
+  size_bits_t        count_q;
+  size_bits_t        count_d;
+  logic              first_q;
+  logic              first_d;
+  logic              last_q;
+  logic              last_d;
+  logic              multiply_q;
+  logic              multiply_d;
+  logic              acc_in_acc_q;
+  logic              acc_in_acc_d;
+  status_e           status_q;
+  status_e           status_d;
+  logic              range_ok_q;
+  logic              range_ok_d;
+  logic              last_valid_q;
+  opmem_addr_t       last_dest_q;
+
+  // Chained issue on the slot: products accepted whose done pulse is still
+  // owed, a product taken in the cycle before, whether the accumulator is
+  // the last product, and that product's sequence number
+  logic        [1:0] owed_q;
+  logic        [1:0] owed_d;
+  logic              taken_q;
+  logic              acc_chained_q;
+  logic              acc_chained_d;
+  chain_seq_t        last_seq_q;
 
   // Inversion service for the point sequencer. It reuses the MOD_EXP table
   // and token phases on slot 0 and never touches the ALU.
-  logic        svc_take;
-  logic        svc_q;
-  logic        svc_d;
+  logic              svc_take;
+  logic              svc_q;
+  logic              svc_d;
 
   assign svc_take = svc_valid_i && svc_ready_o;
 
@@ -99,6 +111,10 @@ module pri_mexp_seq
 
   unit_e             unit;
   logic              unit_done;
+  logic              step_go;
+  logic              chain_a;
+  logic              chain_b;
+  chain_tag_t        chain_tag;
   logic              token_take;
   opcode_e           opcode;
   word_count_t       words;
@@ -118,7 +134,7 @@ module pri_mexp_seq
       .phase_i      (phase_q),
       .prepare_i    (prepare_q),
       .wait_i       (wait_q),
-      .unit_done_i  (unit_done),
+      .step_done_i  (step_go),
       .count_i      (count_q),
       .first_i      (first_q),
       .acc_in_acc_i (acc_in_acc_q),
@@ -128,6 +144,9 @@ module pri_mexp_seq
       .malu_done_i  (malu_done_i),
       .last_valid_i (last_valid_q),
       .last_dest_i  (last_dest_q),
+      .chain_a_i    (chain_a),
+      .chain_b_i    (chain_b),
+      .chain_tag_i  (chain_tag),
       .unit_o       (unit),
       .malu_cmd_o   (malu_cmd_q),
       .mont_cmd_o   (mont_cmd_q),
@@ -177,7 +196,101 @@ module pri_mexp_seq
   assign mont_cmd_valid_o = pub_mont_valid;
   assign malu_cmd_o       = malu_cmd_q;
   assign mont_cmd_o       = mont_cmd_q;
-  assign unit_done        = (unit == UNIT_ALU) ? malu_done_i.valid : mont_done_i[MontSlot];
+
+  // ===========================================================================
+  // Chained products
+  // ===========================================================================
+
+  // A phase's array command is done when the last done pulse it owes
+  // arrives. A product chained on the one before is offered as soon as
+  // that one has launched and left the waiting place, and every earlier
+  // product is written back, so a memory source written by the sequence is
+  // always read after its write-back.
+  logic [5:0] table_last;
+  logic       mont_take;
+  logic       product_take;
+  logic       slot_done;
+  logic       chain_go;
+  logic       chain_next;
+
+  assign table_last   = 6'((7'd1 << (width - 3'd1)) - 7'd1);
+  assign mont_take    = pub_mont_valid && mont_cmd_ready_i;
+  assign product_take = mont_take && (mont_cmd_q.op == MC_MUL);
+  assign slot_done    = mont_done_i[MontSlot] && (owed_q != '0);
+  assign unit_done    = (unit == UNIT_ALU) ? malu_done_i.valid : (slot_done && (owed_q == 2'd1));
+  assign chain_go     = !taken_q && !mont_place_busy_i && (owed_q <= 2'd1);
+
+  always_comb begin
+    owed_d        = owed_q + 2'(mont_take) - 2'(slot_done);
+    acc_chained_d = acc_chained_q;
+    if (product_take) acc_chained_d = 1'b1;
+    if (token_take && first_q) acc_chained_d = 1'b0;
+    if (halt_i || (phase_q == PH_IDLE)) begin
+      owed_d        = '0;
+      acc_chained_d = 1'b0;
+    end
+  end
+
+  // Phases whose next product names the one before
+  always_comb begin
+    unique case (phase_q)
+      PH_TABLE_ENTER, PH_TABLE_SQUARE, PH_SQUARE, PH_MULTIPLY: chain_next = 1'b1;
+      PH_TABLE_NEXT: chain_next = (count_q != size_bits_t'(table_last) - size_bits_t'(1));
+      PH_SQUARE_R2: chain_next = (count_q != size_bits_t'(5));
+      default: chain_next = 1'b0;
+    endcase
+  end
+
+  assign step_go = chain_next ? chain_go : unit_done;
+
+  // Chained sources of the phase's product. The first table entry and the
+  // accumulator taken from the table come from operand memory.
+  always_comb begin
+    chain_a = 1'b0;
+    chain_b = 1'b0;
+    unique case (phase_q)
+      PH_TABLE_SQUARE: begin
+        chain_a = !svc_q;
+        chain_b = !svc_q;
+      end
+      PH_TABLE_NEXT: begin
+        chain_a = (count_q != '0);
+        chain_b = (count_q == '0);
+      end
+      PH_SQUARE: begin
+        chain_a = acc_chained_q;
+        chain_b = acc_chained_q;
+      end
+      PH_MULTIPLY, PH_EXIT: chain_a = acc_chained_q;
+      PH_SQUARE_R2: begin
+        chain_a = (count_q != '0);
+        chain_b = (count_q != '0);
+      end
+      default:              ;
+    endcase
+  end
+
+  assign chain_tag = '{
+          owner: OWN_MEXP,
+          producer: chain_producer_e'({1'b0, MontSlot}),
+          seq: last_seq_q
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q        <= '0;
+      taken_q       <= 1'b0;
+      acc_chained_q <= 1'b0;
+    end else begin
+      owed_q        <= owed_d;
+      taken_q       <= mont_take && !halt_i;
+      acc_chained_q <= acc_chained_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (product_take) last_seq_q <= mont_seq_i;
+  end
 
   // Result forwarding
   // The array keeps the last product of the half, so an operand that is that
@@ -206,14 +319,12 @@ module pri_mexp_seq
   // Sequence
   // ===========================================================================
 
-  logic         accepted;
-  logic   [5:0] table_last;
-  phase_e       exit_next;
+  logic   accepted;
+  phase_e exit_next;
 
-  assign exit_next  = svc_q ? PH_DONE : PH_EXIT;
+  assign exit_next = svc_q ? PH_DRAIN : PH_EXIT;
 
-  assign accepted   = (pub_malu_valid && malu_cmd_ready_i) || (pub_mont_valid && mont_cmd_ready_i);
-  assign table_last = 6'((7'd1 << (width - 3'd1)) - 7'd1);
+  assign accepted  = (pub_malu_valid && malu_cmd_ready_i) || (pub_mont_valid && mont_cmd_ready_i);
 
   always_comb begin
     phase_d      = phase_q;
@@ -271,6 +382,12 @@ module pri_mexp_seq
         scan_d    = 1'b0;
       end
 
+      // The service ends once its last product is written back
+      PH_DRAIN: begin
+        wait_d = 1'b0;
+        if (owed_q == '0) phase_d = PH_DONE;
+      end
+
       PH_TOKEN: begin
         if (token_take) begin
           last_d     = token_i.last;
@@ -295,7 +412,7 @@ module pri_mexp_seq
       end
 
       default: begin
-        if (wait_q && unit_done) begin
+        if (wait_q && step_go) begin
           wait_d    = 1'b0;
           prepare_d = 1'b1;
           case (phase_q)
@@ -446,7 +563,7 @@ module pri_mexp_seq
             end
             default:         phase_d = PH_IDLE;
           endcase
-          if (phase_d == PH_DONE) begin
+          if (phase_d inside {PH_DONE, PH_DRAIN}) begin
             prepare_d = 1'b0;
           end
         end
@@ -534,11 +651,19 @@ module pri_mexp_seq
   // Complement state copy
   // ===========================================================================
 
-  logic [StateW-1:0] state_q;
-  logic [StateW-1:0] state_d;
-  (* keep *)logic [StateW-1:0] state_copy_n_q;
+  // The state is wider than the copy port, so its top bits are folded onto
+  // the low ones, the complement side with the top bits inverted back,
+  // which keeps the pair complementary
+  localparam int unsigned SeqStateW = StateW + 4;
 
-  assign state_q = {
+  logic [SeqStateW-1:0] state_full_q;
+  logic [SeqStateW-1:0] state_full_d;
+  (* keep *)logic [SeqStateW-1:0] state_copy_n_q;
+
+  assign state_full_q = {
+    owed_q,
+    taken_q,
+    acc_chained_q,
     phase_q,
     prepare_q,
     malu_valid_q,
@@ -553,7 +678,10 @@ module pri_mexp_seq
     status_q[3:1],
     status_q[0] ^ svc_q
   };
-  assign state_d = {
+  assign state_full_d = {
+    owed_d,
+    mont_take && !halt_i,
+    acc_chained_d,
     phase_d,
     prepare_d,
     malu_valid_d,
@@ -573,12 +701,17 @@ module pri_mexp_seq
     if (!rst_ni) begin
       state_copy_n_q <= '1;
     end else begin
-      state_copy_n_q <= ~state_d;
+      state_copy_n_q <= ~state_full_d;
     end
   end
 
-  assign state_o   = state_q;
-  assign state_n_o = state_copy_n_q;
+  logic [SeqStateW-StateW-1:0] state_top;
+  logic [SeqStateW-StateW-1:0] state_top_n;
+
+  assign state_top   = state_full_q[SeqStateW-1:StateW];
+  assign state_top_n = ~state_copy_n_q[SeqStateW-1:StateW];
+  assign state_o     = state_full_q[StateW-1:0] ^ StateW'(state_top);
+  assign state_n_o   = state_copy_n_q[StateW-1:0] ^ StateW'(state_top_n);
 
   // ===========================================================================
   // Assertions
@@ -596,7 +729,14 @@ module pri_mexp_seq
   `PRI_ASSERT(token_digit_odd, token_take && (token_i.digit != '0) |-> token_i.digit[0])
   `PRI_ASSERT(first_token_digit,
               token_take && first_q |-> (token_i.digit != '0) && (token_i.shift == '0))
-  `PRI_ASSERT(state_copy_matches, state_copy_n_q == ~state_q)
+  `PRI_ASSERT(state_copy_matches, state_copy_n_q == ~state_full_q)
+
+  // Chained issue
+  `PRI_ASSERT(owed_fits, mont_take |-> (owed_q != 2'd3))
+  `PRI_ASSERT(
+      chained_behind_one,
+      pub_mont_valid && (mont_cmd_q.src_a.chain || mont_cmd_q.src_b.chain) |-> (owed_q <= 2'd1))
+  `PRI_ASSERT(drain_no_command, (phase_q == PH_DRAIN) |-> !pub_mont_valid && !pub_malu_valid)
 
   // Service requests
   `PRI_ASSERT_HANDSHAKE(svc_handshake, svc_valid_i, svc_ready_o, svc_req_i, clk_i,
