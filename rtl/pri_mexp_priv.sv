@@ -21,10 +21,12 @@ module pri_mexp_priv
     input  logic          halt_i,
     output logic          idle_o,
 
-    output logic            mont_cmd_valid_o,
-    input  logic            mont_cmd_ready_i,
-    output mont_cmd_t       mont_cmd_o,
-    input  logic      [3:0] mont_done_i,
+    output logic             mont_cmd_valid_o,
+    input  logic             mont_cmd_ready_i,
+    output mont_cmd_t        mont_cmd_o,
+    input  logic       [3:0] mont_done_i,
+    input  logic             mont_place_busy_i,
+    input  chain_seq_t       mont_seq_i,
 
     output logic       malu_cmd_valid_o,
     input  logic       malu_cmd_ready_i,
@@ -110,7 +112,7 @@ module pri_mexp_priv
   size_bits_t                       repeat_d;
   logic                             alternate_q;
   logic                             alternate_d;
-  logic        [               3:0] pending_q;
+  logic        [               3:1] pending_q;
   logic        [               3:0] pending_d;
   logic                             wait_alu_q;
   logic                             wait_alu_d;
@@ -208,10 +210,30 @@ module pri_mexp_priv
   assign build_alternate = (state_q == PS_WAIT) && (step_q.repeat_mode == RP_SQUARE) &&
       !alternate_q;
 
+  // A repeated squaring after the first takes its operand from the store
+  // of the squaring before it on the slot
+  logic       build_chain;
+  mont_cmd_t  chained_cmd;
+  chain_tag_t chain_tag;
+  chain_seq_t last_seq_q;
+
+  assign build_chain = (state_q == PS_WAIT) && (step_q.repeat_mode == RP_SQUARE);
+  assign chain_tag   = '{owner: OWN_MEXP, producer: CP_SLOT0, seq: last_seq_q};
+
+  always_comb begin
+    chained_cmd = mul_cmd;
+    if (build_chain) begin
+      chained_cmd.src_a.chain     = 1'b1;
+      chained_cmd.src_a.candidate = {chain_tag, chain_tag};
+      chained_cmd.src_b           = chained_cmd.src_a;
+      chained_cmd.src_b.addr      = mul_cmd.src_b.addr;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (build) begin
       malu_cmd_q     <= alu_cmd;
-      mont_cmd_q     <= mul_cmd;
+      mont_cmd_q     <= chained_cmd;
       blind_req_q    <= blind_req;
       pending_load_q <= mul_targets;
     end
@@ -234,6 +256,50 @@ module pri_mexp_priv
     else if (exponent_q) flag_status = ST_ZERO_EXPONENT;
   end
 
+  // ===========================================================================
+  // Done pulses owed
+  // ===========================================================================
+
+  // Every slot owes at most one done pulse, except slot 0, where chained
+  // squarings leave up to two products behind the running one, so slot 0
+  // keeps a count. A squaring chained on the one before is offered once
+  // that one has launched and every product before it is written back.
+  logic [1:0] owed0_q;
+  logic [1:0] owed0_d;
+  logic       taken_q;
+  logic       mont_take;
+  logic       slot0_done;
+  logic       chain_go;
+
+  assign mont_take  = mont_cmd_valid_o && mont_cmd_ready_i;
+  assign slot0_done = mont_done_i[0] && (owed0_q != '0);
+  assign chain_go   = !taken_q && !mont_place_busy_i && (owed0_q <= 2'd1);
+
+  always_comb begin
+    owed0_d        = owed0_q + 2'(mont_take && pending_load_q[0]) - 2'(slot0_done);
+    pending_d[0]   = (owed0_d != '0);
+    pending_d[3:1] = pending_q[3:1] & ~mont_done_i[3:1];
+    if (mont_take) pending_d[3:1] = pending_d[3:1] | pending_load_q[3:1];
+    if (halt_i || (state_q == PS_IDLE)) begin
+      owed0_d   = '0;
+      pending_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed0_q <= '0;
+      taken_q <= 1'b0;
+    end else begin
+      owed0_q <= owed0_d;
+      taken_q <= mont_take && !halt_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mont_take && (mont_cmd_q.op == MC_MUL)) last_seq_q <= mont_seq_i;
+  end
+
   assign unit_done = wait_alu_q ? malu_done_i.valid : (pending_d == '0);
 
   always_comb begin
@@ -241,7 +307,6 @@ module pri_mexp_priv
     pc_d           = pc_q;
     repeat_d       = repeat_q;
     alternate_d    = alternate_q;
-    pending_d      = pending_q & ~mont_done_i;
     wait_alu_d     = wait_alu_q;
     status_d       = status_q;
     zero_d         = zero_q;
@@ -271,7 +336,6 @@ module pri_mexp_priv
         exponent_d  = 1'b0;
         verify_ok_d = 1'b0;
         range_ok_d  = 1'b0;
-        pending_d   = '0;
         if (start_i) state_d = PS_SETUP;
       end
       PS_SETUP:  state_d = PS_LAYOUT;
@@ -307,9 +371,10 @@ module pri_mexp_priv
               state_d        = PS_WAIT;
             end
             // Done pulses name only the slot, so an array step waits in
-            // decode until a posted load before it is done
+            // decode until a posted command on its own slots is done
             default: begin
-              if (!(step_q.kind inside {SK_MUL, SK_PAIR, SK_LOAD}) || (pending_d == '0)) begin
+              if (!(step_q.kind inside {SK_MUL, SK_PAIR, SK_LOAD}) ||
+                  ((pending_d & mul_targets) == '0)) begin
                 issue   = 1'b1;
                 state_d = PS_ISSUE;
               end
@@ -353,7 +418,8 @@ module pri_mexp_priv
         endcase
 
         if ((step_q.kind inside {SK_ALU, SK_MUL, SK_PAIR, SK_LOAD} && unit_done) ||
-            (step_q.kind == SK_BLIND && blind_done_i.valid)) begin
+            (step_q.kind == SK_BLIND && blind_done_i.valid) ||
+            (build_chain && (repeat_q != '0) && chain_go)) begin
           if (repeat_q != '0) begin
             repeat_d    = repeat_q - size_bits_t'(1);
             alternate_d = (step_q.repeat_mode == RP_SQUARE) && !alternate_q;
@@ -378,9 +444,6 @@ module pri_mexp_priv
       blind_valid_d = (step_q.kind == SK_BLIND);
       wait_alu_d    = (step_q.kind == SK_ALU);
     end
-    if (mont_cmd_valid_o && mont_cmd_ready_i) begin
-      pending_d = pending_d | pending_load_q;
-    end
     if (blind_valid_o && blind_ready_i && step_q.posted) begin
       blind_busy_d = 1'b1;
     end
@@ -391,7 +454,6 @@ module pri_mexp_priv
       mont_valid_d   = 1'b0;
       blind_valid_d  = 1'b0;
       ladder_start_d = 1'b0;
-      pending_d      = '0;
       blind_busy_d   = 1'b0;
     end
   end
@@ -426,7 +488,7 @@ module pri_mexp_priv
       pc_q           <= pc_d;
       repeat_q       <= repeat_d;
       alternate_q    <= alternate_d;
-      pending_q      <= pending_d;
+      pending_q      <= pending_d[3:1];
       wait_alu_q     <= wait_alu_d;
       status_q       <= status_d;
       zero_q         <= zero_d;
@@ -513,14 +575,20 @@ module pri_mexp_priv
   // Complement state copy
   // ===========================================================================
 
-  logic [StateChkW-1:0] state_value_q;
-  logic [StateChkW-1:0] state_value_d;
-  (* keep *)logic [StateChkW-1:0] state_copy_n_q;
+  // The state is wider than the copy port, so its top bits are folded onto
+  // the low ones, the complement side with the top bits inverted back
+  localparam int unsigned PrivStateW = 34;
 
-  assign state_value_q = StateChkW'({
+  logic [PrivStateW-1:0] state_value_q;
+  logic [PrivStateW-1:0] state_value_d;
+  (* keep *)logic [PrivStateW-1:0] state_copy_n_q;
+
+  assign state_value_q = {
     state_q,
     pc_q,
-    pending_q,
+    pending_q[3:1],
+    owed0_q,
+    taken_q,
     wait_alu_q,
     alternate_q,
     zero_q,
@@ -536,11 +604,13 @@ module pri_mexp_priv
     blind_valid_q,
     ladder_start_q,
     status_q[3:0]
-  });
-  assign state_value_d = StateChkW'({
+  };
+  assign state_value_d = {
     state_d,
     pc_d,
-    pending_d,
+    pending_d[3:1],
+    owed0_d,
+    mont_take && !halt_i,
     wait_alu_d,
     alternate_d,
     zero_d,
@@ -556,7 +626,7 @@ module pri_mexp_priv
     blind_valid_d,
     ladder_start_d,
     status_d[3:0]
-  });
+  };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -566,8 +636,13 @@ module pri_mexp_priv
     end
   end
 
-  assign state_o   = state_value_q;
-  assign state_n_o = state_copy_n_q;
+  logic [PrivStateW-StateChkW-1:0] state_top;
+  logic [PrivStateW-StateChkW-1:0] state_top_n;
+
+  assign state_top   = state_value_q[PrivStateW-1:StateChkW];
+  assign state_top_n = ~state_copy_n_q[PrivStateW-1:StateChkW];
+  assign state_o     = state_value_q[StateChkW-1:0] ^ StateChkW'(state_top);
+  assign state_n_o   = state_copy_n_q[StateChkW-1:0] ^ StateChkW'(state_top_n);
 
   // ===========================================================================
   // Assertions
@@ -588,5 +663,9 @@ module pri_mexp_priv
       mont_cmd_valid_o |-> (mont_cmd_o.src_a.addr[1:0] == '0) && (mont_cmd_o.src_b.addr[1:0] == '0) && (mont_cmd_o.dest_a[1:0] == '0))
   `PRI_ASSERT(priv_window, mont_cmd_valid_o |-> (mont_cmd_o.src_a.addr[OpmemAddrW-1] == window_q))
   `PRI_ASSERT(priv_state_copy, state_copy_n_q == ~state_value_q)
+  `PRI_ASSERT(priv_owed_fits, mont_take && pending_load_q[0] |-> (owed0_q != 2'd3))
+  `PRI_ASSERT(
+      priv_chain_slot_zero,
+      mont_cmd_valid_o && mont_cmd_o.src_a.chain |-> (mont_cmd_o.slot == 2'd0) && (owed0_q <= 2'd1))
 
 endmodule

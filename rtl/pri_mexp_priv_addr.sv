@@ -171,7 +171,7 @@ module pri_mexp_priv_addr
   always_comb begin
     alu_cmd_o             = '0;
     alu_cmd_o.op          = step_i.alu_op;
-    alu_cmd_o.mod_context = ModContext;
+    alu_cmd_o.mod_context = (step_i.modulus == MD_Q) ? !ModContext : ModContext;
     alu_cmd_o.words       = step_words;
     alu_cmd_o.src_a       = addr_a;
     alu_cmd_o.src_b       = addr_b;

@@ -120,6 +120,14 @@ package pri_mexp_prog_pkg;
     return unwaited;
   endfunction
 
+  // ALU steps of q use the ALU's second modulus context
+  function automatic prog_step_t on_q(prog_step_t step);
+    prog_step_t moved;
+    moved         = step;
+    moved.modulus = MD_Q;
+    return moved;
+  endfunction
+
   function automatic prog_step_t ladder(step_ladder_e ladders, step_cond_e cond);
     prog_step_t step;
     step         = blank_step(SK_LADDER);
@@ -177,62 +185,78 @@ package pri_mexp_prog_pkg;
       7'd29: return imm(PR_ONEP, SZ_P, IM_ONE);
 
       // p: R_p^2 = y_hi R_p^-1 + y_lo R_p^-2, m R_p = (m_hi R_p + m_lo) R_p
-      // and R_p, the ladder's first registers
+      // and R_p, the ladder's first registers, and q the same. Side by side,
+      // each p product is posted and its q product on context 1 runs beside
+      // it, so both primes enter in the time of one.
       7'd30: return alu(MA_LOAD_MOD, PR_KP, PR_KP, PR_KP, SZ_P);
-      7'd31: return load(PR_KP, SZ_P, MD_P);
-      7'd32: return pair(PR_ONEP, PR_YH, PR_SIG, PR_LP2, PR_LP3, SZ_P, MD_P);
-      7'd33: return mul(PR_LP3, PR_ONEP, PR_LP0, SZ_P, MD_P);
-      7'd34: return alu(MA_ADD, PR_LP2, PR_LP0, PR_R2P, SZ_P);
-      7'd35: return pair(PR_R2P, PR_MH, PR_M, PR_LP2, PR_LP3, SZ_P, MD_P);
-      7'd36: return pair(PR_R2P, PR_LP2, PR_ONEP, PR_LP1, PR_LP0, SZ_P, MD_P);
-      7'd37: return alu(MA_ADD, PR_LP1, PR_LP3, PR_LP1, SZ_P);
+      7'd31: return on_q(alu(MA_LOAD_MOD, PR_KQ, PR_KQ, PR_KQ, SZ_P));
+      7'd32: return when(CD_DUAL, posted(load(PR_KP, SZ_P, MD_P)));
+      7'd33: return when(CD_DUAL, load(PR_KQ, SZ_P, MD_Q));
+      7'd34: return when(CD_DUAL, posted(pair(PR_ONEP, PR_YH, PR_SIG, PR_LP2, PR_LP3, SZ_P, MD_P)));
+      7'd35: return when(CD_DUAL, pair(PR_ONEP, PR_YH, PR_SIG, PR_LQ2, PR_LQ3, SZ_P, MD_Q));
+      7'd36: return when(CD_DUAL, posted(mul(PR_LP3, PR_ONEP, PR_LP0, SZ_P, MD_P)));
+      7'd37: return when(CD_DUAL, mul(PR_LQ3, PR_ONEP, PR_LQ0, SZ_P, MD_Q));
+      7'd38: return alu(MA_ADD, PR_LP2, PR_LP0, PR_R2P, SZ_P, FR_NONE, IM_ZERO, CD_DUAL);
+      7'd39: return on_q(alu(MA_ADD, PR_LQ2, PR_LQ0, PR_R2Q, SZ_P, FR_NONE, IM_ZERO, CD_DUAL));
+      7'd40: return when(CD_DUAL, posted(pair(PR_R2P, PR_MH, PR_M, PR_LP2, PR_LP3, SZ_P, MD_P)));
+      7'd41: return when(CD_DUAL, pair(PR_R2Q, PR_MH, PR_M, PR_LQ2, PR_LQ3, SZ_P, MD_Q));
+      7'd42:
+      return when(CD_DUAL, posted(pair(PR_R2P, PR_LP2, PR_ONEP, PR_LP1, PR_LP0, SZ_P, MD_P)));
+      7'd43: return when(CD_DUAL, pair(PR_R2Q, PR_LQ2, PR_ONEP, PR_LQ1, PR_LQ0, SZ_P, MD_Q));
+      7'd44: return alu(MA_ADD, PR_LP1, PR_LP3, PR_LP1, SZ_P, FR_NONE, IM_ZERO, CD_DUAL);
+      7'd45: return on_q(alu(MA_ADD, PR_LQ1, PR_LQ3, PR_LQ1, SZ_P, FR_NONE, IM_ZERO, CD_DUAL));
 
-      // q, the same, on context 1 when the ladders run side by side
-      7'd38: return alu(MA_LOAD_MOD, PR_KQ, PR_KQ, PR_KQ, SZ_P);
-      7'd39: return load(PR_KQ, SZ_P, MD_Q);
-      7'd40: return pair(PR_ONEP, PR_YH, PR_SIG, PR_LQ2, PR_LQ3, SZ_P, MD_Q);
-      7'd41: return mul(PR_LQ3, PR_ONEP, PR_LQ0, SZ_P, MD_Q);
-      7'd42: return alu(MA_ADD, PR_LQ2, PR_LQ0, PR_R2Q, SZ_P);
-      7'd43: return pair(PR_R2Q, PR_MH, PR_M, PR_LQ2, PR_LQ3, SZ_P, MD_Q);
-      7'd44: return pair(PR_R2Q, PR_LQ2, PR_ONEP, PR_LQ1, PR_LQ0, SZ_P, MD_Q);
-      7'd45: return alu(MA_ADD, PR_LQ1, PR_LQ3, PR_LQ1, SZ_P);
+      // One after the other, p and then q on context 0
+      7'd46: return when(CD_SINGLE, load(PR_KP, SZ_P, MD_P));
+      7'd47: return when(CD_SINGLE, pair(PR_ONEP, PR_YH, PR_SIG, PR_LP2, PR_LP3, SZ_P, MD_P));
+      7'd48: return when(CD_SINGLE, mul(PR_LP3, PR_ONEP, PR_LP0, SZ_P, MD_P));
+      7'd49: return alu(MA_ADD, PR_LP2, PR_LP0, PR_R2P, SZ_P, FR_NONE, IM_ZERO, CD_SINGLE);
+      7'd50: return when(CD_SINGLE, pair(PR_R2P, PR_MH, PR_M, PR_LP2, PR_LP3, SZ_P, MD_P));
+      7'd51: return when(CD_SINGLE, pair(PR_R2P, PR_LP2, PR_ONEP, PR_LP1, PR_LP0, SZ_P, MD_P));
+      7'd52: return alu(MA_ADD, PR_LP1, PR_LP3, PR_LP1, SZ_P, FR_NONE, IM_ZERO, CD_SINGLE);
+      7'd53: return when(CD_SINGLE, load(PR_KQ, SZ_P, MD_Q));
+      7'd54: return when(CD_SINGLE, pair(PR_ONEP, PR_YH, PR_SIG, PR_LQ2, PR_LQ3, SZ_P, MD_Q));
+      7'd55: return when(CD_SINGLE, mul(PR_LQ3, PR_ONEP, PR_LQ0, SZ_P, MD_Q));
+      7'd56: return on_q(alu(MA_ADD, PR_LQ2, PR_LQ0, PR_R2Q, SZ_P, FR_NONE, IM_ZERO, CD_SINGLE));
+      7'd57: return when(CD_SINGLE, pair(PR_R2Q, PR_MH, PR_M, PR_LQ2, PR_LQ3, SZ_P, MD_Q));
+      7'd58: return when(CD_SINGLE, pair(PR_R2Q, PR_LQ2, PR_ONEP, PR_LQ1, PR_LQ0, SZ_P, MD_Q));
+      7'd59: return on_q(alu(MA_ADD, PR_LQ1, PR_LQ3, PR_LQ1, SZ_P, FR_NONE, IM_ZERO, CD_SINGLE));
 
       // Ladders, once the blinded exponents are written
-      7'd46: return blank_step(SK_SYNC);
-      7'd47: return when(CD_SINGLE, load(PR_KP, SZ_P, MD_P));
-      7'd48: return ladder(LD_BOTH, CD_DUAL);
-      7'd49: return ladder(LD_FIRST, CD_SINGLE);
-      7'd50: return when(CD_SINGLE, load(PR_KQ, SZ_P, MD_Q));
-      7'd51: return ladder(LD_SECOND, CD_SINGLE);
+      7'd60: return blank_step(SK_SYNC);
+      7'd61: return when(CD_SINGLE, load(PR_KP, SZ_P, MD_P));
+      7'd62: return ladder(LD_BOTH, CD_DUAL);
+      7'd63: return ladder(LD_FIRST, CD_SINGLE);
+      7'd64: return when(CD_SINGLE, load(PR_KQ, SZ_P, MD_Q));
+      7'd65: return ladder(LD_SECOND, CD_SINGLE);
 
       // Garner: s_q, h = qinv (s_p - s_q) mod p, s = s_q + h q mod N. Each
       // prime is still loaded from its ladder, except p when they ran one
-      // after the other.
-      7'd52: return imm(PR_T0, SZ_N_PAD, IM_ZERO);
-      7'd53: return imm(PR_T1, SZ_N_PAD, IM_ZERO);
-      7'd54: return imm(PR_T2, SZ_N_PAD, IM_ZERO);
-      7'd55: return mul(PR_LQ2, PR_ONEP, PR_T0, SZ_P, MD_Q);
-      7'd56: return alu(MA_LOAD_MOD, PR_KP, PR_KP, PR_KP, SZ_P);
-      7'd57: return when(CD_SINGLE, load(PR_KP, SZ_P, MD_P));
-      7'd58: return mul(PR_T0, PR_R2P, PR_LP3, SZ_P, MD_P);
-      7'd59: return alu(MA_SUB, PR_LP2, PR_LP3, PR_LQ3, SZ_P);
-      7'd60: return mul(PR_LQ3, PR_KQINV, PR_T1, SZ_P, MD_P);
-      7'd61: return posted(load(PR_KN, SZ_N, MD_N));
-      7'd62: return alu(MA_COPY, PR_KQ, PR_KQ, PR_T2, SZ_P);
-      7'd63: return alu(MA_LOAD_MOD, PR_KN, PR_KN, PR_KN, SZ_N);
-      7'd64: return mul(PR_T1, PR_T2, PR_T3, SZ_N, MD_N);
-      7'd65: return mul(PR_T3, PR_R2N, PR_T1, SZ_N, MD_N);
-      7'd66: return alu(MA_ADD, PR_T1, PR_T0, PR_SIG, SZ_N);
+      // after the other. The ALU still holds p in its first context.
+      7'd66: return imm(PR_T0, SZ_N_PAD, IM_ZERO);
+      7'd67: return imm(PR_T1, SZ_N_PAD, IM_ZERO);
+      7'd68: return imm(PR_T2, SZ_N_PAD, IM_ZERO);
+      7'd69: return mul(PR_LQ2, PR_ONEP, PR_T0, SZ_P, MD_Q);
+      7'd70: return when(CD_SINGLE, load(PR_KP, SZ_P, MD_P));
+      7'd71: return mul(PR_T0, PR_R2P, PR_LP3, SZ_P, MD_P);
+      7'd72: return alu(MA_SUB, PR_LP2, PR_LP3, PR_LQ3, SZ_P);
+      7'd73: return mul(PR_LQ3, PR_KQINV, PR_T1, SZ_P, MD_P);
+      7'd74: return posted(load(PR_KN, SZ_N, MD_N));
+      7'd75: return alu(MA_COPY, PR_KQ, PR_KQ, PR_T2, SZ_P);
+      7'd76: return alu(MA_LOAD_MOD, PR_KN, PR_KN, PR_KN, SZ_N);
+      7'd77: return mul(PR_T1, PR_T2, PR_T3, SZ_N, MD_N);
+      7'd78: return mul(PR_T3, PR_R2N, PR_T1, SZ_N, MD_N);
+      7'd79: return alu(MA_ADD, PR_T1, PR_T0, PR_SIG, SZ_N);
 
       // Verify-after-sign: R mod N and s R, 64 ladder steps over e, exit
       // and compare with m, then the range of s. Every operand of the checks
       // comes from operand memory.
-      7'd67:   return imm(PR_T5, SZ_N, IM_ONE);
-      7'd68:   return pair(PR_R2N, PR_T5, PR_SIG, PR_T0, PR_T1, SZ_N, MD_N);
-      7'd69:   return ladder(LD_VERIFY, CD_ALWAYS);
-      7'd70:   return mul(PR_T0, PR_T5, PR_T4, SZ_N, MD_N);
-      7'd71:   return test(MA_CMP, PR_T4, PR_M, SZ_N, FR_EQUAL);
-      7'd72:   return test(MA_CMP, PR_SIG, PR_KN, SZ_N, FR_RANGE_OUT);
+      7'd80:   return imm(PR_T5, SZ_N, IM_ONE);
+      7'd81:   return pair(PR_R2N, PR_T5, PR_SIG, PR_T0, PR_T1, SZ_N, MD_N);
+      7'd82:   return ladder(LD_VERIFY, CD_ALWAYS);
+      7'd83:   return mul(PR_T0, PR_T5, PR_T4, SZ_N, MD_N);
+      7'd84:   return test(MA_CMP, PR_T4, PR_M, SZ_N, FR_EQUAL);
+      7'd85:   return test(MA_CMP, PR_SIG, PR_KN, SZ_N, FR_RANGE_OUT);
       default: return blank_step(SK_END);
     endcase
   endfunction
