@@ -312,9 +312,11 @@ module tb_compute
   always_ff @(posedge clk_i) begin
     if (trace && rst_ni) begin
       if (mont_cmd_valid && mont_cmd_ready) begin
-        $display("%t mont op %0d slot %0d id %0d words %0d a %h b %h c %h dest %h %h", $time,
-                 mont_cmd.op, mont_cmd.slot, mont_cmd.mod_id, mont_cmd.words, mont_cmd.src_a.addr,
-                 mont_cmd.src_b.addr, mont_cmd.src_c.addr, mont_cmd.dest_a, mont_cmd.dest_b);
+        $display("%t mont op %0d slot %0d id %0d words %0d a %h b %h c %h dest %h %h seq %0d chain %b%b%b",
+                 $time, mont_cmd.op, mont_cmd.slot, mont_cmd.mod_id, mont_cmd.words,
+                 mont_cmd.src_a.addr, mont_cmd.src_b.addr, mont_cmd.src_c.addr, mont_cmd.dest_a,
+                 mont_cmd.dest_b, mont_cmd.seq, mont_cmd.src_a.chain, mont_cmd.src_b.chain,
+                 mont_cmd.src_c.chain);
       end
       if (malu_cmd_valid && malu_cmd_ready) begin
         $display("%t malu op %0d words %0d a %h b %h c %h dest %h imm %0d:%h", $time, malu_cmd.op,
@@ -357,14 +359,13 @@ module tb_compute
 
   // Program counters where each stage of the RSA_CRT program begins, in the
   // order of the stage names below
-  localparam int NumStages = 10;
-  localparam int StageStart[NumStages] = '{0, 15, 22, 30, 38, 46, 48, 52, 67, 72};
+  localparam int NumStages = 9;
+  localparam int StageStart[NumStages] = '{0, 15, 22, 30, 60, 62, 66, 80, 85};
   localparam string StageName[NumStages] = '{
       "checks",
       "r2_n",
       "y",
-      "entry_p",
-      "entry_q",
+      "entries",
       "loads",
       "ladder",
       "garner",
