@@ -489,6 +489,18 @@ size_bits           s            Largest width
 The width changes the compute cycle count only. Results do not depend on
 it.
 
+The products of an exponentiation are chained (Primrose-PKA Montgomery
+Array, section 10). Every table product after the first, every squaring and
+multiply of the window whose accumulator is the product before it, and
+every squaring of R^2 mod N after the first names the product before it on
+slot 0 by its tag. It is offered once that product has launched and every
+earlier product has its done pulse, and it starts with the last select of
+that product. An operand that the sequence wrote itself (a table entry, or
+the accumulator taken from the table by the first window) is read from
+operand memory after the done pulse of its writer. The exit product follows
+the last window in the same way, and the range compare waits for the done
+pulse of the exit product.
+
 7.5 Operand window regions
 --------------------------
 
@@ -642,56 +654,71 @@ compares it with R1 from operand memory. A flipped word between a result
 store and its write-back is therefore seen by the checks.
 
 The Fermat inversion that pri_mexp runs as a service for pri_ecc (k^-1 mod n
-of ECDSA_SIGN and the inversions of Z) is specified to be chained in the same
-way, and this is not built in this release. Chained, each squaring and
-multiply of its sliding window waits in the service's slot behind the
-product before it and takes that product's result from the store of the
-slot, and the table entries and the input come from operand memory. Built,
-each product is issued after the done of the one before. Either way its
-result is written to operand memory, where pri_ecc reads it after the
-service's done.
+of ECDSA_SIGN and the inversions of Z) is chained as section 7.4 describes.
+It uses windows of three bits whatever WIDTH holds, and its table (x, x^3,
+x^5 and x^7) starts from x in operand memory. Each squaring and multiply
+waits in the waiting place of slot 0 behind the product before it and takes
+that product's result from the store of the slot. The table entries and the
+input come from operand memory, so src and exponent must not change until
+the service's done. The done comes after the write-back of the last
+product, and pri_ecc reads the result from operand memory. The service
+takes the cycles below, measured by ``make test-pri_compute`` with the other
+slots idle.
 
-The compute cycles of RSA-2048 CRT are accounted below by stage. The first
-column was measured by the compute bench on one job before the changes of
-this section, with the stage boundaries taken from the private-key
-sequencer's program counter. The measured column is the stage report of
-``make test-pri_compute-long COMPUTE_ONLY="RSA_CRT 2048"``, whose eight jobs
-of one size take the same count, on the design before its ladder steps were
-chained. The planned column is the budget of each stage with chained
-steps.
+==========  ========  =========
+Modulus     Products  Cycles
+==========  ========  =========
+P-256 p     301       13,687
+P-521 p     696       67,252
+==========  ========  =========
+
+A product at s = 4 takes 45.5 cycles, the chained product latency of the
+array (Primrose-PKA Montgomery Array, section 9). With products running on
+slots 1 to 3 the P-256 inversion takes 14,136 cycles, because slot 1 shares
+the lanes of half 0.
+
+With p and q side by side, each array step of the entry of p is posted and
+the same step of q runs beside it on context 1, so both primes enter in
+about the time of one. The ALU steps of q use the ALU's second modulus
+context, which leaves p loaded in the first one until Garner. The squarings
+of R^2 mod N are chained on one another as in section 7.4.
+
+The compute cycles of RSA-2048 CRT are accounted below by stage. The stage
+boundaries are taken from the private-key sequencer's program counter. The
+measured column is the stage report of ``make test-pri_compute-long
+COMPUTE_ONLY="RSA_CRT 2048"``, whose jobs of one size take the same count.
+The earlier column is the same report on the design before the ladder steps
+were chained, and the planned column is the budget of each stage.
 
 =====================================  =========  =========  =========  ========================
-Stage                                  Before     Measured   Planned    Change
+Stage                                  Earlier    Measured   Planned    Method
 =====================================  =========  =========  =========  ========================
-Input checks                           149        151        149
-R^2 mod N, blinding of dp and dq       3,959      3,289      3,280      load of N and both
+Input checks                           151        151        149        one ALU check at a time
+R^2 mod N, blinding of dp and dq       3,289      3,232      3,280      load of N and both
                                                                         blindings posted beside
-                                                                        the doublings
-y = R_p^4 mod N                        724        101        0          copy of R^2 mod N when
+                                                                        the doublings, chained
+                                                                        squarings
+y = R_p^4 mod N                        101        101        0          copy of R^2 mod N when
                                                                         s_n = 2 s_p
-Entry of p and of q                    2,536      1,612      1,400      products of each prime
-                                                                        paired, q on context 1
-MOD_LOAD of p and q, ladder switch     202        5          100        p and q stay loaded
+Entry of p and of q                    1,612      976        1,400      q beside p on context 1
+MOD_LOAD of p and q, ladder switch     5          5          100        p and q stay loaded
                                                                         from their entry
-Garner                                 1,582      1,356      1,250      no reload of p or q
-Verify-after-sign                      31,717     21,436     20,700     64 MC_PAIR steps at
+Garner                                 1,356      1,235      1,250      no reload of p
+Verify-after-sign                      21,436     20,154     20,700     64 MC_PAIR steps at
                                                                         s = 32, entry and exit
-Start, range compare, done             29         27         29
-Outside the ladder                     40,898     27,977     26,908
-Ladder, 1,089 steps and D              199,321    196,084    163,414    q behind p by D = 64,
-                                       (183.0)    (180.0)    (150)      chained steps planned
-RSA-2048 CRT compute cycles            240,219    224,061    190,322    budget 207,000, target
+Start, range compare, done             27         25         29
+Outside the ladder                     27,977     25,879     26,908
+Ladder, 1,089 steps and D              196,084    176,488    163,414    q behind p by D = 64,
+                                       (180.0)    (162.0)    (150)      chained steps
+RSA-2048 CRT compute cycles            224,061    202,369    190,322    budget 207,000, target
                                                                         220,000
 =====================================  =========  =========  =========  ========================
 
-With the ladder steps chained, the stage report of the same run gives
-178,698 cycles for the ladder (164.1 a step) and 20,616 for
-verify-after-sign, 205,849 in all, on the array before the last change of
-its half engine. On the release design ``make test-top-perf_crt2048``
-measures 202,779 compute cycles and 203,174 cycles from doorbell to
-completion, within the target of 220,000 and the budget of 207,000. The
-ladder step stays above the planned 150 cycles because of the array's
-product latency (Primrose-PKA Montgomery Array, section 9).
+The ladder step stays above the planned 150 cycles because of the array's
+product latency (Primrose-PKA Montgomery Array, section 9). On the same
+design ``make test-top-perf_crt2048`` measures 202,371 compute cycles and
+202,766 cycles from doorbell to completion, within the target of 220,000 and
+the budget of 207,000.
 
 The compute cycle count of RSA_CRT and DH depends only on the opcode and
 size_bits (section 14).
