@@ -42,6 +42,8 @@ module tb_compute
     output logic            other_cmd_ready_o,
     input  mont_cmd_t       other_cmd_i,
     output logic      [3:0] mont_done_o,
+    output logic     [15:0] svc_products_o,
+    output logic     [15:0] svc_unchained_o,
 
     // Load-side port of the testbench
     input  logic [NumBanks-1:0]                 dma_valid_i,
@@ -301,6 +303,25 @@ module tb_compute
 
   assign svc_done_valid_o  = svc_done.valid;
   assign svc_done_status_o = svc_done.status;
+
+  // Products of pri_mexp since the last service request, and those of them
+  // with no chained source
+  logic mexp_product;
+
+  assign mexp_product = mexp_cmd_valid && mexp_cmd_ready && (mexp_cmd.op == MC_MUL);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      svc_products_o  <= '0;
+      svc_unchained_o <= '0;
+    end else if (svc_valid_i && svc_ready_o) begin
+      svc_products_o  <= '0;
+      svc_unchained_o <= '0;
+    end else if (mexp_product) begin
+      svc_products_o  <= svc_products_o + 16'd1;
+      svc_unchained_o <= svc_unchained_o + 16'(!mexp_cmd.src_a.chain && !mexp_cmd.src_b.chain);
+    end
+  end
 
   // ===========================================================================
   // Command trace, with +trace

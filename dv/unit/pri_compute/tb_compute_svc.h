@@ -392,6 +392,13 @@ uint64_t run_service(Bench &bench, const SvcModulus &mod, const BIGNUM *x, bool 
     if (bench.read_words(at.guard, int(guard.size())) != guard) {
       verdict = "service wrote past dest";
     }
+    // Only the first table product (x x from operand memory) and the first
+    // window product (its accumulator a table entry) take no chained
+    // source (Primrose-PKA interface specification, section 7.4)
+    if (verdict.empty() && top->svc_unchained_o != 2) {
+      verdict = std::to_string(top->svc_unchained_o) + " of " +
+                std::to_string(top->svc_products_o) + " products not chained, expected 2";
+    }
   }
   int products = traffic ? other.check(bench) : 0;
   if (traffic && products < 3) verdict = "second issuer ran only " + std::to_string(products);
