@@ -178,10 +178,10 @@ high, ``halt_i`` is low, no CLEAR or wipe is in progress, and
 * every slot it names is idle (``slot_busy_o`` low), when it has none.
 
 The second rule keeps the behaviour of the earlier design for issuers that
-do not chain. The command then occupies the places of the slots it names. A
-place is empty from the cycle after its command is launched (section 3.3) or
-dropped, so a command accepted in cycle t can be launched in cycle t + 1 at
-the earliest. MC_CLEAR uses no place and is accepted whenever no wipe is in
+do not chain. The command then occupies the places of the slots it names,
+before its candidates are checked (section 3.4). A place is empty from the
+cycle after its command is launched (section 3.3) or dropped, so a command
+accepted in cycle t can be launched in cycle t + 1 at the earliest. MC_CLEAR uses no place and is accepted whenever no wipe is in
 progress. ``cmd_ready_o`` depends only on registered state and on the
 ``op``, ``slot``, ``both_halves`` and ``chain`` fields of ``cmd_i``. A
 sequencer offers a command once its places are empty (``place_busy_o``), so
@@ -204,8 +204,9 @@ slot_busy_o[k]       a command waits in the place, a product or MOD_LOAD runs
                      on slot k, or the write-back of its last result has not
                      ended (until the cycle after its done pulse)
 read_pending_o[k]    a command naming slot k waits in its place, or the
-                     operand reader has not yet requested and been granted
-                     every row of the launched command
+                     launched command names slot k and the operand reader
+                     has not yet requested and been granted every row of
+                     it, from the cycle after the launch decision
 ===================  ==========================================================
 
 3.3 Launch and start
@@ -219,6 +220,7 @@ following hold:
    product in D or earlier, and its half is not busy on that context in D
    or pulses its done for it in D (section 8), and no MOD_LOAD runs on it,
 3. every candidate of every chained source is held in D (section 10.2),
+   and no check of the command fails in D (section 3.4),
 4. the operand reader has no launch to take in D, requested no memory row
    in D - 1, and has read or requested every row of the previously launched
    command,
@@ -246,10 +248,12 @@ oldest command and the store multiplexers do not fit in one cycle at
 3.4 Faults
 ----------
 
-A command is checked when it is accepted, and its chained sources again in
-every cycle it waits. A command that fails a check is dropped (its places are
-emptied and it never starts), and ``fault_o`` pulses with ST_SLOT_OWNER,
-when any of the following holds:
+A command is checked when it is accepted. The candidates of its chained
+sources are checked in every cycle it waits, from the cycle after its
+acceptance on, because their compares do not fit in the acceptance cycle at
+480 MHz. A command that fails a check is dropped (its places are emptied and
+it never starts), and ``fault_o`` pulses with ST_SLOT_OWNER in the cycle
+after the check that failed. The checks at acceptance are the following:
 
 * the owner differs from ``owner_map_i`` for a slot the command names (for
   MC_PAIR both slots of the context, for MOD_LOAD with ``both_halves`` both
@@ -261,7 +265,11 @@ when any of the following holds:
   another s,
 * an MC_CLEAR carries an owner other than OWN_MEXP,
 * a source has both ``chain`` and ``forward`` set, or a MOD_LOAD has
-  ``src_a.chain`` set,
+  ``src_a.chain`` set.
+
+The checks of the candidates, from the cycle after acceptance, are the
+following:
+
 * a candidate's owner differs from the command's owner, its producer is an
   array slot with another owner in ``owner_map_i``, or its producer code is
   above CP_ALU,
@@ -270,7 +278,19 @@ when any of the following holds:
 * a held candidate of an array slot holds a result of another s than the
   command,
 * a candidate CP_ALU is named by a command above 16 words, the size of an
-  entry of the ALU store (section 11.3).
+  entry of the ALU store (section 11.3),
+* a candidate names the command's own result, the tag of its owner, its
+  ``seq`` and one of its target slots (section 10.1).
+
+A command accepted in cycle t whose candidates fail their check therefore
+holds its places in cycle t + 1, shows its tags as waiting tags of its slots
+in ``chain_o`` in that cycle and is dropped at the end of it, and
+``fault_o`` pulses in cycle t + 2. A command that fails a check at
+acceptance is never taken into a place, and ``fault_o`` pulses in t + 1.
+A check that fails in the cycle in which a CLEAR is accepted or the
+ownership map changes still pulses ``fault_o`` in the next cycle. The
+faults found in one cycle give one pulse, which carries ST_SLOT_OWNER when
+a store copy finds bad parity in the same cycle.
 
 A copy from a result store that finds bad parity in a word fails the job in
 the same way with ST_OPMEM_PARITY, and the copy goes on. A dropped command
@@ -505,6 +525,7 @@ Signal                  Dir    Meaning
 result_valid_o          out    four selected words offered
 result_context_o        out    context of the words
 result_index_o          out    index of the first of the four words
+result_last_o           out    the words are the last row of the result
 result_data_o[3:0]      out    words, zero beyond s
 result_ready_i          in     the four words were taken
 ======================  =====  ================================================
@@ -817,9 +838,9 @@ start_words_i            in     s
 result_valid_o           out    four result words selected
 result_context_o         out    context of the words
 result_index_o           out    index of the first of the four words
+result_last_o            out    the words are the last row of the result,
+                                flagged from a register
 result_data_o[3:0]       out    words, beyond s zero
-result_parity_o[3:0]     out    even parity of each word, generated at the
-                                final select
 result_ready_i           in     the four words were taken, always high
 done_o[1:0]              out    N' stored, or the last result row selected
 busy_o[1:0]              out    context running
@@ -832,8 +853,9 @@ for the words of the operation it has just started (section 5.1). The half
 counts the A and B words written to a context since its last start, in index
 order, and issues a group only when its words have arrived. Words written in
 the cycle of ``start_i`` or later count. ``busy_o`` of a context is high from
-the cycle after ``start_i`` and falls in the cycle after the last result row
-is selected, and ``start_i`` for that context may come in that cycle. The
+the cycle after ``start_i`` through the cycle of its ``done_o`` pulse, which
+is the cycle after the last result row is selected, and ``start_i`` for that
+context may come in the cycle after the pulse. The
 front end raises ``start_i`` two cycles after the launch decision, no later
 than the first row of the command reaches the load port (section 3.3).
 
@@ -942,6 +964,9 @@ row of its running product. The stored tag of slot k becomes valid, with the
 new tag, in the cycle after that, so a testbench sees the last select of a
 product as the cycle in which ``last`` is high. A faulted command shows on
 ``fault_o`` with ST_SLOT_OWNER in the cycle after the check that failed.
+Both units check the candidates of a command from the cycle after its
+acceptance, against the other unit's tags registered once, which is why a
+producer on the other unit must have been accepted in an earlier cycle.
 
 10.3 Result lifetime and the issuers' rules
 -------------------------------------------
@@ -961,7 +986,12 @@ The issuers keep the following rules, and the array checks each one:
    broken rule fails the job and never gives a wrong operand.
 3. An operand-memory word that a waiting or started command reads from
    memory is not written by a later command until ``read_pending_o`` of the
-   reading slot falls (section 5.1).
+   reading slot falls (section 5.1), whichever issuer owns that slot, so an
+   issuer that writes a register read by another issuer's command watches
+   that command's slot too. ``read_pending_o`` rises in the cycle after the
+   command is accepted, so the issuer counts the command as pending from
+   the cycle in which it offers it, and holds back a writer that it offers
+   in that cycle to either unit.
 4. A product's destination is read from operand memory, or written by
    another command, only after the product's done pulse, because its
    write-back follows the chain. Before that pulse the result is named by

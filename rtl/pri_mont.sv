@@ -55,6 +55,7 @@ module pri_mont
   logic       [           1:0] result_valid;
   logic       [           1:0] result_context;
   logic       [    IndexW-1:0] result_index   [2];
+  logic       [           1:0] result_last;
   word_t                       result_data    [2] [NumBanks];
   logic       [      RowW-1:0] result_row     [2];
   chain_row_t                  result_row_data[2];
@@ -96,6 +97,7 @@ module pri_mont
   logic                                  reader_free;
   logic                                  reader_busy;
   logic                                  reader_memory;
+  logic               [NumMontSlots-1:0] reader_pending;
   logic                                  launch;
   front_launch_t                         launch_cmd;
   logic                                  wipe;
@@ -114,49 +116,51 @@ module pri_mont
   logic                                  tag_gone;
 
   pri_mont_front_cmd u_cmd (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .cmd_valid_i     (cmd_valid_i),
-      .cmd_ready_o     (cmd_ready_o),
-      .cmd_i           (cmd_i),
-      .owner_map_i     (owner_map_i),
-      .halt_i          (halt_i),
-      .place_busy_o    (place_busy_o),
-      .slot_busy_o     (slot_busy_o),
-      .done_o          (done_o),
-      .fault_o         (cmd_fault),
-      .chain_o         (chain_o),
-      .malu_chain_i    (malu_chain_q),
-      .result_valid_i  (result_valid),
-      .result_context_i(result_context),
-      .result_row_i    (result_row),
-      .store_take_o    (store_take),
-      .first_o         (first_now),
-      .nprime_done_i   (nprime_done),
-      .half_busy_i     ({half_busy[1], half_busy[0]}),
-      .half_idle_i     (half_idle),
-      .push_o          (push),
-      .row_o           (row_now),
-      .last_o          (last_now),
-      .clear_o         (clear),
-      .push_dest_o     (push_dest),
-      .push_words_o    (push_words),
-      .write_pending_i (write_pending),
-      .write_done_i    (write_done),
-      .write_empty_i   (write_empty),
-      .forward_valid_i (forward_valid),
-      .forward_slot_i  (forward_context),
-      .forward_dest_i  (forward_dest),
-      .reader_free_i   (reader_free),
-      .launch_o        (launch),
-      .launch_cmd_o    (launch_cmd),
-      .wipe_o          (wipe),
-      .half_wipe_o     (half_wipe),
-      .drop_o          (drop),
-      .store_lost_o    (store_lost),
-      .active_o        (cmd_active),
-      .state_o         (cmd_state),
-      .state_n_o       (cmd_state_n)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cmd_valid_i      (cmd_valid_i),
+      .cmd_ready_o      (cmd_ready_o),
+      .cmd_i            (cmd_i),
+      .owner_map_i      (owner_map_i),
+      .halt_i           (halt_i),
+      .place_busy_o     (place_busy_o),
+      .slot_busy_o      (slot_busy_o),
+      .done_o           (done_o),
+      .fault_o          (cmd_fault),
+      .chain_o          (chain_o),
+      .malu_chain_i     (malu_chain_q),
+      .malu_chain_next_i(malu_chain_i),
+      .result_valid_i   (result_valid),
+      .result_context_i (result_context),
+      .result_row_i     (result_row),
+      .result_last_i    (result_last),
+      .store_take_o     (store_take),
+      .first_o          (first_now),
+      .nprime_done_i    (nprime_done),
+      .half_busy_i      ({half_busy[1], half_busy[0]}),
+      .half_idle_i      (half_idle),
+      .push_o           (push),
+      .row_o            (row_now),
+      .last_o           (last_now),
+      .clear_o          (clear),
+      .push_dest_o      (push_dest),
+      .push_words_o     (push_words),
+      .write_pending_i  (write_pending),
+      .write_done_i     (write_done),
+      .write_empty_i    (write_empty),
+      .forward_valid_i  (forward_valid),
+      .forward_slot_i   (forward_context),
+      .forward_dest_i   (forward_dest),
+      .reader_free_i    (reader_free),
+      .launch_o         (launch),
+      .launch_cmd_o     (launch_cmd),
+      .wipe_o           (wipe),
+      .half_wipe_o      (half_wipe),
+      .drop_o           (drop),
+      .store_lost_o     (store_lost),
+      .active_o         (cmd_active),
+      .state_o          (cmd_state),
+      .state_n_o        (cmd_state_n)
   );
 
   // ===========================================================================
@@ -232,6 +236,7 @@ module pri_mont
       .free_o         (reader_free),
       .busy_o         (reader_busy),
       .memory_o       (reader_memory),
+      .pending_o      (reader_pending),
       .opmem_req_o    (read_req),
       .opmem_gnt_i    (opmem_gnt_i),
       .opmem_rsp_i    (opmem_rsp_i),
@@ -326,6 +331,7 @@ module pri_mont
         .result_valid_o  (result_valid[h]),
         .result_context_o(result_context[h]),
         .result_index_o  (result_index[h]),
+        .result_last_o   (result_last[h]),
         .result_data_o   (result_data[h]),
         .result_ready_i  (1'b1),
         .done_o          (half_done[h]),
@@ -340,7 +346,7 @@ module pri_mont
     `PRI_ASSERT(MontStartFree, start[h] |-> !half_busy[h][start_context])
   end
 
-  assign read_pending_o = place_busy_o | (reader_busy ? 4'hf : 4'h0);
+  assign read_pending_o = place_busy_o | reader_pending;
   assign idle_o         = !cmd_active && !reader_busy && write_empty;
   assign fault_o        = cmd_fault.valid ? cmd_fault : read_fault;
   assign clear_o        = clear;

@@ -46,9 +46,9 @@ TOP_RESUME     ?= 0
 TOP_LONG := \
   private_sizes_long/$(SHARDS) crt_spread_50/$(SHARDS) crt_spread_odd_20/3 private_corners private_carry private_keyload \
   private_abort corpus_private corpus_2 private_blinding private_operand_long ct_trace/3 \
-  corpus_full/$(SHARDS)
+  corpus_full/$(SHARDS) gate_set
 # Fault injection needs a build of its own, so it stays out of the CI share
-TOP_FAULT_LONG := fault_smoke fault_writeback fault_crt_300/$(SHARDS) fault_dh/$(SHARDS)
+TOP_FAULT_LONG := fault_smoke fault_writeback fault_halt_garner fault_crt_300/$(SHARDS) fault_dh/$(SHARDS)
 
 # Curve operations, longest first and ahead of the other tests
 TOP_ECC_REGRESSION := ecc_retry ecc_checks perf_ecdsa256 ecc_edge_clear_ecdh perf_x25519
@@ -144,16 +144,18 @@ test-top-long: $(TOP_LONG_BIN) $(TOP_FAULT_BIN)
 	$(TOP_RUN) $(TOP_LONG_BIN) $(TOP_LONG) -- $(TOP_FAULT_BIN) $(TOP_FAULT_LONG)
 
 # Release runs in priority order, RELEASE_PARALLEL processes at a time: the
-# request trace, the target figures, the fault campaigns and zero-spread runs
-# of the requirements first, then the other long runs. A run stopped before its end
-# leaves the UNIT lines of its finished units in its shard logs.
-RELEASE_PARALLEL ?= 4
+# target figures, the request trace, the zero-spread runs and the fault
+# campaigns of the requirements first, then the other long runs. Each test's
+# result is printed as soon as its last shard ends, and a run stopped before
+# its end leaves the UNIT lines of its finished units in its shard logs.
+# The fault campaigns run as about one shard a process, because every shard
+# repeats the fault-free reference and checkpoint runs.
+RELEASE_PARALLEL ?= 3
 TOP_RELEASE := \
-  $(TOP_LONG_BIN) ct_trace/3 perf_crt2048 perf_ecdsa256 perf_x25519 \
-  -- $(TOP_FAULT_BIN) fault_writeback fault_crt_300/6 fault_ecc_300/8 \
-  -- $(TOP_LONG_BIN) crt_spread_50/7 ecc_spread/12 -- $(TOP_FAULT_BIN) fault_dh/4 \
-  -- $(TOP_LONG_BIN) private_sizes_long/10 crt_spread_odd_20/3 ecc_curves/10 ecc_pool ecc_points \
-  corpus_curve corpus_full/12
+  $(TOP_LONG_BIN) perf_crt2048 perf_ecdsa256 perf_x25519 ct_trace/3 crt_spread_50/7 ecc_spread/12 \
+  -- $(TOP_FAULT_BIN) fault_crt_300/3 fault_ecc_300/4 fault_dh/3 fault_writeback fault_halt_garner \
+  -- $(TOP_LONG_BIN) ecc_curves/10 ecc_pool ecc_points corpus_curve ecc_edge_reload_sign \
+  crt_spread_odd_20/3 private_sizes_long/10 corpus_full/12
 
 test-top-release: $(TOP_LONG_BIN) $(TOP_FAULT_BIN)
 	TOP_PARALLEL=$(RELEASE_PARALLEL) $(TOP_DIR)/run_top.sh $(TOP_BUILD) $(TOP_SEED) "$(TOP_RUNARGS)" \
