@@ -6,50 +6,155 @@ module pri_malu
   import pri_pkg::*;
   import pri_malu_pkg::*;
 (
-    input  logic            clk_i,
+    input  logic                                 clk_i,
     // Assertions also read the reset in their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic            rst_ni,
+    input  logic                                 rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic            cmd_valid_i,
-    output logic            cmd_ready_o,
-    input  malu_cmd_t       cmd_i,
-    output malu_done_t      done_o,
-    input  logic            halt_i,
-    output logic            idle_o,
-    output opmem_port_req_t opmem_req_o,
-    input  opmem_port_gnt_t opmem_gnt_i,
-    input  opmem_port_rsp_t opmem_rsp_i,
-    output state_chk_t      state_chk_o
+    input  logic                                 cmd_valid_i,
+    output logic                                 cmd_ready_o,
+    input  malu_cmd_t                            cmd_i,
+    output malu_done_t                           done_o,
+    output owner_e                               done_owner_o,
+    output logic                                 read_pending_o,
+    // The chain inputs read as idle where no array is connected
+    input  mont_chain_status_t                   mont_chain_i = '0,
+    output chain_read_t        [NumOperands-1:0] mont_read_o,
+    input  chain_row_t         [NumOperands-1:0] mont_row_i = '0,
+    input  chain_read_t                          store_read_i = '0,
+    output chain_row_t                           store_row_o,
+    output malu_chain_status_t                   chain_o,
+    input  logic                                 clear_i = 1'b0,
+    input  logic                                 halt_i,
+    output logic                                 idle_o,
+    output opmem_port_req_t                      opmem_req_o,
+    input  opmem_port_gnt_t                      opmem_gnt_i,
+    input  opmem_port_rsp_t                      opmem_rsp_i,
+    output fault_t                               fault_o,
+    output state_chk_t                           state_chk_o
 );
 
   `include "pri_assert.svh"
 
-  localparam int unsigned StateW = 25;
+  localparam int unsigned StateW = StateChkW;
 
   // ===========================================================================
   // Command entries
   // ===========================================================================
 
-  logic      [NumEntries-1:0] entry_valid_q;
-  logic      [NumEntries-1:0] entry_valid_d;
-  malu_cmd_t                  entry_cmd_q   [NumEntries];
-  decode_t                    entry_decode_q[NumEntries];
-  logic                       alloc_q;
-  logic                       alloc_d;
-  logic                       accept;
-  logic                       r_valid_q;
-  logic                       sweep_q;
+  // An entry holds a command from its acceptance to the carry stage of its
+  // final row. The older of two entries runs first, so results and done
+  // pulses keep the order of acceptance.
+  logic       [NumEntries-1:0] entry_valid_q;
+  logic       [NumEntries-1:0] entry_valid_d;
+  logic       [NumEntries-1:0] launched_q;
+  logic       [NumEntries-1:0] launched_d;
+  logic       [NumEntries-1:0] read_done_q;
+  logic       [NumEntries-1:0] read_done_d;
+  malu_cmd_t                   entry_cmd_q    [  NumEntries];
+  decode_t                     entry_decode_q [  NumEntries];
+  logic                        older_q;
+  logic                        older_d;
+  logic                        oldest;
+  logic                        alloc;
+  logic                        accept;
+  logic                        direct;
+  logic                        sweep_q;
+  logic                        launch_q;
+  logic                        launch_d;
+  logic                        launch_entry_q;
+  logic                        launch_entry_d;
+  logic                        waiting_any;
+  logic       [NumEntries-1:0] waiting;
+  logic       [NumEntries-1:0] held;
+  logic       [NumEntries-1:0] bad;
+  logic       [NumEntries-1:0] drop;
+  logic                        carry_final;
+  logic                        carry_entry;
+  chain_tag_t                  entry_tag      [  NumEntries];
+  logic       [NumEntries-1:0] entry_storable;
+  logic       [NumEntries-1:0] other_ready;
+  logic       [NumEntries-1:0] chained_only;
+  logic                        start_now;
+  tag_t                        tag_q          [OpmemReadLat];
+  logic                        mod_write;
+  logic       [NumEntries-1:0] store_valid;
+  chain_tag_t                  store_tag      [  NumEntries];
 
-  assign cmd_ready_o = !r_valid_q && !entry_valid_q[alloc_q] && !halt_i && !sweep_q;
+  assign alloc       = entry_valid_q[0];
+  assign cmd_ready_o = !(&entry_valid_q) && !halt_i && !sweep_q;
   assign accept      = cmd_valid_i && cmd_ready_o;
+  assign oldest      = entry_valid_q[older_q] ? older_q : !older_q;
+
+  assign waiting     = entry_valid_q & ~launched_q;
+  assign waiting_any = |waiting;
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      entry_cmd_q[alloc_q]    <= cmd_i;
-      entry_decode_q[alloc_q] <= decode(cmd_i.op);
+      entry_cmd_q[alloc]    <= cmd_i;
+      entry_decode_q[alloc] <= decode(cmd_i.op);
     end
   end
+
+  for (genvar entry = 0; entry < NumEntries; entry++) begin : g_entry
+    assign entry_tag[entry] = result_tag(entry_cmd_q[entry]);
+    assign entry_storable[entry] = storable(entry_cmd_q[entry], entry_decode_q[entry]);
+    assign chained_only[entry] = (used_sources(
+        entry_decode_q[entry]
+    ) & ~chained_sources(
+        entry_cmd_q[entry], entry_decode_q[entry]
+    )) == '0;
+
+    // An ALU candidate is held once its producer's final group has left the
+    // tag register, because the consumer's first chained read then comes no
+    // earlier than the producer's final select, and takes that row from the
+    // result port.
+    assign other_ready[entry] = read_done_q[entry] && entry_storable[entry] &&
+        !(tag_q[0].valid && (tag_q[0].entry == 1'(entry)));
+
+    pri_malu_check u_check (
+        .cmd_i        (entry_cmd_q[entry]),
+        .decode_i     (entry_decode_q[entry]),
+        .other_valid_i(entry_valid_q[1-entry]),
+        .other_tag_i  (entry_tag[1-entry]),
+        .other_ready_i(other_ready[1-entry]),
+        .store_valid_i(store_valid),
+        .store_tag_i  (store_tag),
+        .mont_chain_i (mont_chain_i),
+        .held_o       (held[entry]),
+        .bad_o        (bad[entry])
+    );
+  end
+
+  // A waiting command whose candidate names no result is dropped
+  assign drop = waiting & bad & {NumEntries{!halt_i && !clear_i}};
+
+  // ===========================================================================
+  // Launch
+  // ===========================================================================
+
+  // A waiting command with a memory source is launched from a register, so
+  // the array's status never reaches an operand-memory request in the cycle
+  // it changes. A waiting command whose sources are all chained starts in
+  // the cycle its candidates are held when the read stage is idle, because
+  // it requests no memory and its row reads come from the tag register. A
+  // command without chained sources that finds nothing ahead of it starts
+  // in the cycle it is accepted.
+  logic next_entry;
+  logic next_valid;
+  logic r_valid_q;
+  logic r_valid_d;
+
+  assign next_entry = waiting[oldest] ? oldest : !oldest;
+  assign next_valid = waiting[next_entry];
+  assign direct = accept && !(cmd_i.src_a.chain || cmd_i.src_b.chain || cmd_i.src_c.chain) &&
+      !r_valid_q && !launch_q && !waiting_any;
+
+  assign start_now = next_valid && held[next_entry] && !bad[next_entry] && chained_only[next_entry] &&
+      !r_valid_q && !launch_q && !halt_i && !clear_i;
+  assign launch_d = next_valid && held[next_entry] && !bad[next_entry] && !r_valid_d && !start_now &&
+      !halt_i && !clear_i;
+  assign launch_entry_d = launch_d ? next_entry : launch_entry_q;
 
   // ===========================================================================
   // Read stage
@@ -58,8 +163,9 @@ module pri_malu
   // A modular command of more than one group runs a second pass over every
   // group below the last once the signs are known, and writes the last
   // group from the first pass. A halving writes each group one group late
-  // and ends with a flush group that reads nothing.
-  logic              r_valid_d;
+  // and ends with a flush group that reads nothing. Memory operands of a
+  // group are read one after another and chained ones are copied together
+  // in the cycle after the group's last read.
   logic              r_entry_q;
   logic              r_entry_d;
   read_phase_e       r_phase_q;
@@ -70,11 +176,13 @@ module pri_malu
   operand_t          r_operand_d;
   lanes_t            r_lanes_q;
   lanes_t            r_lanes_d;
-  row_t              r_rows_q       [ NumOperands];
-  row_t              r_rows_d       [ NumOperands];
+  row_t              r_rows_q        [NumOperands];
+  row_t              r_rows_d        [NumOperands];
   credit_t           claimed_q;
   credit_t           claimed_d;
 
+  logic              r_from_entry;
+  logic              r_active_memory;
   logic              r_active;
   logic              r_entry;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -82,9 +190,14 @@ module pri_malu
   malu_cmd_t         r_cmd;
   decode_t           r_decode;
   /* verilator lint_on UNUSEDSIGNAL */
+  sources_t          r_chained;
+  sources_t          r_memory;
+  operand_t          r_order         [NumOperands];
+  logic        [1:0] r_count;
   read_phase_e       r_phase;
   group_t            r_group;
   operand_t          r_operand;
+  operand_t          r_slot;
   lanes_t            r_lanes;
   word_count_t       r_top_word;
   group_t            r_last_index;
@@ -100,36 +213,59 @@ module pri_malu
   logic              r_group_last;
   logic              r_last_operand;
   logic              r_operand_done;
+  logic              r_finish;
   logic              r_push;
   logic              r_done;
   logic              r_mod_read;
   logic              r_load_ahead;
   logic              r_gate;
   group_t            r_write_group;
-  opmem_addr_t       r_source       [ NumOperands];
-  row_t              r_rows         [ NumOperands];
+  opmem_addr_t       r_source        [NumOperands];
+  row_t              r_rows          [NumOperands];
   lane_t             r_base;
   row_t              r_row;
   row_t              r_row_up;
   tag_t              r_tag;
-  tag_t              tag_q          [OpmemReadLat];
   lanes_t            w_request;
   logic              w_pop;
 
-  assign r_active     = r_valid_q || accept;
-  assign r_entry      = r_valid_q ? r_entry_q : alloc_q;
-  assign r_cmd        = r_valid_q ? entry_cmd_q[r_entry_q] : cmd_i;
-  assign r_decode     = r_valid_q ? entry_decode_q[r_entry_q] : decode(cmd_i.op);
-  assign r_phase      = r_valid_q ? r_phase_q : RP_MAIN;
-  assign r_group      = r_valid_q ? r_group_q : '0;
-  assign r_operand    = r_valid_q ? r_operand_q : '0;
-  assign r_lanes      = r_valid_q ? r_lanes_q : '0;
+  assign r_from_entry = r_valid_q || launch_q || waiting_any;
+  assign r_active_memory = r_valid_q || launch_q || direct;
+  assign r_active = r_active_memory || start_now;
+  assign r_entry = r_valid_q ? r_entry_q : (launch_q ? launch_entry_q : (waiting_any ? next_entry : alloc));
+  assign r_cmd = r_from_entry ? entry_cmd_q[r_entry] : cmd_i;
+  assign r_decode = r_from_entry ? entry_decode_q[r_entry] : decode(cmd_i.op);
+  assign r_phase = r_valid_q ? r_phase_q : RP_MAIN;
+  assign r_group = r_valid_q ? r_group_q : '0;
+  assign r_operand = r_valid_q ? r_operand_q : '0;
+  assign r_lanes = r_valid_q ? r_lanes_q : '0;
 
+  // Memory operands in order. A direct start has no chained source, so its
+  // order needs nothing from the chain fields of cmd_i.
+  assign r_chained = chained_sources(
+      entry_cmd_q[r_entry], entry_decode_q[r_entry]
+  ) & {NumOperands{r_from_entry}};
+  assign r_memory = used_sources(r_decode) & ~r_chained;
+
+  always_comb begin
+    r_count = '0;
+    for (int unsigned slot = 0; slot < NumOperands; slot++) begin
+      r_order[slot] = operand_t'(slot);
+    end
+    for (int unsigned slot = 0; slot < NumOperands; slot++) begin
+      if (r_memory[slot]) begin
+        r_order[r_count] = operand_t'(slot);
+        r_count          = r_count + 2'd1;
+      end
+    end
+  end
+
+  assign r_slot       = r_order[r_operand];
   assign r_row_up     = r_row + row_t'(1);
 
   assign r_top_word   = r_cmd.words - word_count_t'(1);
   assign r_last_index = group_t'(r_top_word >> LaneW);
-  assign r_operands   = (r_phase == RP_FLUSH) ? 2'd0 : r_decode.operands;
+  assign r_operands   = (r_phase == RP_FLUSH) ? 2'd0 : r_count;
 
   // Words of the last group, by position
   always_comb begin
@@ -146,7 +282,7 @@ module pri_malu
     for (int unsigned slot = 0; slot < NumOperands; slot++) begin
       r_rows[slot] = r_valid_q ? r_rows_q[slot] : row_t'(r_source[slot] >> LaneW);
     end
-    case (r_operand)
+    case (r_slot)
       2'd1: begin
         r_base = r_cmd.src_b.addr[LaneW-1:0];
         r_row  = r_rows[1];
@@ -200,7 +336,7 @@ module pri_malu
       ((!r_push || (claimed_q != credit_t'(QueueDepth))) && (!r_mod_read || !r_load_ahead));
 
   // Writes own their lanes first
-  assign r_request = (r_active && !halt_i && (r_operands != 2'd0) && r_gate) ?
+  assign r_request = (r_active_memory && !halt_i && (r_operands != 2'd0) && r_gate) ?
       (r_needed & ~r_lanes & ~w_request) : '0;
   assign r_granted = r_request & opmem_gnt_i;
   assign r_lanes_now = r_lanes | r_granted | ~r_needed;
@@ -210,7 +346,7 @@ module pri_malu
     r_tag             = '0;
     r_tag.valid       = r_active && !halt_i && ((|r_granted) || ((r_operands == 2'd0) && r_gate));
     r_tag.entry       = r_entry;
-    r_tag.operand     = r_operand;
+    r_tag.operand     = r_slot;
     r_tag.rotate      = r_base;
     r_tag.lanes       = r_granted;
     r_tag.complete    = r_operand_done && r_last_operand;
@@ -221,6 +357,7 @@ module pri_malu
     r_tag.group       = r_group;
     r_tag.last        = r_main_last;
     r_tag.needed      = (r_group == r_last_index) ? r_last_lanes : '1;
+    r_tag.chain       = (r_phase == RP_FLUSH) ? '0 : r_chained;
     r_tag.push        = r_push;
     r_tag.done        = r_done;
     r_tag.write_group = r_write_group;
@@ -236,6 +373,7 @@ module pri_malu
     r_group_d   = r_group_q;
     r_operand_d = r_operand_q;
     r_lanes_d   = r_lanes_q;
+    r_finish    = 1'b0;
     if (halt_i) begin
       r_valid_d   = 1'b0;
       r_phase_d   = RP_MAIN;
@@ -265,6 +403,7 @@ module pri_malu
             end else begin
               r_valid_d = 1'b0;
               r_phase_d = RP_MAIN;
+              r_finish  = 1'b1;
             end
           end
         end
@@ -302,14 +441,79 @@ module pri_malu
   end
 
   // ===========================================================================
+  // Chained rows
+  // ===========================================================================
+
+  // A group's chained rows are read in the cycle after its last read, from
+  // the tag register, and land in the row registers as its memory data
+  // arrives. The store of an array slot answers from its flops and the
+  // ALU's own store also passes the row its carry stage selects now.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The copy reads only the group fields of the tag and the sources
+  tag_t                          copy;
+  malu_cmd_t                     copy_cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  chain_tag_t                    copy_tag        [NumOperands];
+  chain_read_t [NumOperands-1:0] own_read;
+  chain_row_t  [NumOperands-1:0] own_row;
+  chain_row_t                    chain_row_q     [NumOperands];
+  logic        [NumOperands-1:0] copy_gone;
+  logic                          store_write;
+  chain_tag_t                    store_write_tag;
+
+  assign copy     = tag_q[0];
+  assign copy_cmd = entry_cmd_q[copy.entry];
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumOperands; slot++) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      mont_src_t src;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic      read;
+      src               = source(copy_cmd, slot);
+      copy_tag[slot]    = src.candidate[src.pick];
+      read              = copy.valid && copy.complete && copy.chain[slot];
+      mont_read_o[slot] = '0;
+      own_read[slot]    = '0;
+      copy_gone[slot]   = 1'b0;
+      if (copy_tag[slot].producer == CP_ALU) begin
+        own_read[slot] = '{
+            valid: read,
+            store: {copy_tag[slot].owner, copy_tag[slot].seq[0]},
+            row: copy.group
+        };
+        copy_gone[slot] = read &&
+            !(store_valid[copy_tag[slot].seq[0]] && (store_tag[copy_tag[slot].seq[0]] == copy_tag[slot])) &&
+            !(store_write && carry_final && (store_write_tag == copy_tag[slot]));
+      end else begin
+        mont_read_o[slot] = '{valid: read, store: copy_tag[slot].producer[1:0], row: copy.group};
+        copy_gone[slot] = read &&
+            !(mont_chain_i.stored[copy_tag[slot].producer[1:0]].valid &&
+              (mont_chain_i.stored[copy_tag[slot].producer[1:0]].tag == copy_tag[slot]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned slot = 0; slot < NumOperands; slot++) begin
+      if (halt_i) begin
+        chain_row_q[slot] <= '0;
+      end else if (copy.valid && copy.complete && copy.chain[slot]) begin
+        chain_row_q[slot] <= (copy_tag[slot].producer == CP_ALU) ? own_row[slot] : mont_row_i[slot];
+      end
+    end
+  end
+
+  // ===========================================================================
   // Read data return
   // ===========================================================================
 
   tag_t                          arrival;
-  logic                          arrived [   NumBanks];
-  word_t                         rotated [   NumBanks];
-  word_t                         stage_q [NumOperands] [NumBanks];
+  logic                          arrived        [   NumBanks];
+  word_t                         rotated        [   NumBanks];
+  word_t                         stage_q        [NumOperands] [NumBanks];
   group_data_t [NumOperands-1:0] operand;
+  logic        [NumOperands-1:0] row_parity_bad;
 
   assign arrival = tag_q[OpmemReadLat-1];
 
@@ -340,12 +544,19 @@ module pri_malu
     end
   end
 
-  // Words arriving now bypass the staging registers
+  // Words arriving now bypass the staging registers, and chained operands
+  // come from the row registers
   always_comb begin
     for (int unsigned slot = 0; slot < NumOperands; slot++) begin
+      row_parity_bad[slot] = 1'b0;
       for (int unsigned position = 0; position < NumBanks; position++) begin
         operand[slot][position] = stage_q[slot][position];
-        if (arrived[position] && (arrival.operand == operand_t'(slot))) begin
+        if (arrival.chain[slot]) begin
+          operand[slot][position] = chain_row_q[slot][position].data;
+          if (^chain_row_q[slot][position] != 1'b0) begin
+            row_parity_bad[slot] = 1'b1;
+          end
+        end else if (arrived[position] && (arrival.operand == operand_t'(slot))) begin
           operand[slot][position] = rotated[position];
         end
       end
@@ -378,7 +589,6 @@ module pri_malu
   tag_t        mod_tag;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        mod_read;
-  logic        mod_write;
   logic        mod_req;
   mod_addr_t   mod_addr;
   group_data_t mod_wdata;
@@ -439,9 +649,12 @@ module pri_malu
   // Sum and carry stages
   // ===========================================================================
 
-  logic   carry_entry;
   logic   w_push;
   write_t carry_write;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A stored result has at most four groups
+  group_t carry_group;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   pri_malu_arith u_arith (
       .clk_i         (clk_i),
@@ -457,8 +670,78 @@ module pri_malu
       .modulus_i     (mod_rdata),
       .entry_o       (carry_entry),
       .push_o        (w_push),
+      .group_o       (carry_group),
       .write_o       (carry_write)
   );
+
+  assign carry_final = w_push && carry_write.done;
+
+  // ===========================================================================
+  // Result store
+  // ===========================================================================
+
+  // Every selected row of a result that fits an entry goes into the entry
+  // of its sequence number, words beyond s as zero, with the parity formed
+  // from the selected word.
+  logic       store_open_q;
+  logic       store_open_d;
+  logic       store_empty;
+  chain_row_t store_write_row;
+
+  assign store_write     = w_push && entry_storable[carry_entry];
+  assign store_write_tag = entry_tag[carry_entry];
+  assign store_empty     = halt_i || clear_i;
+
+  always_comb begin
+    for (int unsigned position = 0; position < NumBanks; position++) begin
+      store_write_row[position].data = carry_write.lanes[position] ?
+          carry_write.data[position] : '0;
+      store_write_row[position].parity = carry_write.lanes[position] &&
+          carry_write.parity[position];
+    end
+  end
+
+  always_comb begin
+    store_open_d = store_open_q;
+    if (store_empty) begin
+      store_open_d = 1'b0;
+    end else if (store_write) begin
+      store_open_d = !carry_final;
+    end
+  end
+
+  pri_malu_store u_store (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .empty_i     (store_empty),
+      .write_i     (store_write),
+      .final_i     (carry_final),
+      .release_i   (carry_final && !entry_storable[carry_entry]),
+      .tag_i       (store_write_tag),
+      .row_i       (store_row_t'(carry_group)),
+      .data_i      (store_write_row),
+      .valid_o     (store_valid),
+      .tag_o       (store_tag),
+      .array_read_i(store_read_i),
+      .array_row_o (store_row_o),
+      .own_read_i  (own_read),
+      .own_row_o   (own_row)
+  );
+
+  // Status for the array
+  always_comb begin
+    chain_o          = '0;
+    chain_o.last     = store_write && carry_final && !halt_i;
+    chain_o.last_tag = store_write_tag;
+    for (int unsigned entry = 0; entry < NumEntries; entry++) begin
+      chain_o.stored[{store_tag[entry].owner, 1'(entry)}].valid = store_valid[entry];
+      chain_o.stored[{store_tag[entry].owner, 1'(entry)}].tag   = store_tag[entry];
+    end
+    chain_o.running.valid = entry_valid_q[oldest];
+    chain_o.running.tag   = entry_tag[oldest];
+    chain_o.waiting.valid = entry_valid_q[!oldest];
+    chain_o.waiting.tag   = entry_tag[!oldest];
+  end
 
   // ===========================================================================
   // Write stage
@@ -473,6 +756,7 @@ module pri_malu
   lanes_t     w_lanes_now;
   malu_done_t done_q;
   malu_done_t done_d;
+  owner_e     done_owner_q;
   credit_t    w_count;
 
   pri_fifo #(
@@ -521,10 +805,11 @@ module pri_malu
     for (int unsigned lane = 0; lane < NumBanks; lane++) begin
       opmem_req_o[lane] = '0;
       if (w_request[lane]) begin
-        opmem_req_o[lane].valid = 1'b1;
-        opmem_req_o[lane].write = 1'b1;
-        opmem_req_o[lane].addr  = {w_head.row, lane_t'(lane)};
-        opmem_req_o[lane].wdata = w_head.data[lane];
+        opmem_req_o[lane].valid   = 1'b1;
+        opmem_req_o[lane].write   = 1'b1;
+        opmem_req_o[lane].addr    = {w_head.row, lane_t'(lane)};
+        opmem_req_o[lane].wdata   = w_head.data[lane];
+        opmem_req_o[lane].wparity = w_head.parity[lane];
       end else if (r_request[lane]) begin
         opmem_req_o[lane].valid = 1'b1;
         opmem_req_o[lane].addr  = {(lane_t'(lane) < r_base) ? r_row_up : r_row, lane_t'(lane)};
@@ -533,68 +818,124 @@ module pri_malu
   end
 
   // ===========================================================================
+  // Faults
+  // ===========================================================================
+
+  // A dropped command and a chained copy whose tag has gone fail the job
+  // with the array's fault, a stored word with bad parity with the parity
+  // fault. The copy goes on, because the halt that follows drops it.
+  fault_t fault_q;
+  fault_t fault_d;
+
+  always_comb begin
+    fault_d = '0;
+    if (!halt_i) begin
+      if ((|drop) || (|copy_gone)) begin
+        fault_d = '{valid: 1'b1, status: ST_SLOT_OWNER};
+      end else if (g1_fire && (|(arrival.chain & row_parity_bad))) begin
+        fault_d = '{valid: 1'b1, status: ST_OPMEM_PARITY};
+      end
+    end
+  end
+
+  // ===========================================================================
   // Control registers
   // ===========================================================================
 
+  // A CLEAR empties the waiting places without a fault, and the issuers
+  // offer it only when no ALU command of theirs runs
   always_comb begin
     entry_valid_d = entry_valid_q;
-    alloc_d       = alloc_q;
+    launched_d    = launched_q;
+    read_done_d   = read_done_q;
+    older_d       = older_q;
     if (halt_i) begin
       entry_valid_d = '0;
-      alloc_d       = 1'b0;
+      launched_d    = '0;
+      read_done_d   = '0;
+      older_d       = 1'b0;
     end else begin
-      if (accept) begin
-        entry_valid_d[alloc_q] = 1'b1;
-        alloc_d                = !alloc_q;
+      if (clear_i) begin
+        entry_valid_d = entry_valid_d & launched_q;
       end
-      if (w_pop && w_head.done) begin
-        entry_valid_d[w_head.entry] = 1'b0;
+      entry_valid_d = entry_valid_d & ~drop;
+      if (launch_d || start_now) begin
+        launched_d[next_entry] = 1'b1;
+      end
+      if (r_finish) begin
+        read_done_d[r_entry] = 1'b1;
+      end
+      if (carry_final) begin
+        entry_valid_d[carry_entry] = 1'b0;
+      end
+      if (accept) begin
+        entry_valid_d[alloc] = 1'b1;
+        launched_d[alloc]    = direct;
+        read_done_d[alloc]   = direct && r_finish;
+        older_d              = entry_valid_d[!alloc] ? !alloc : alloc;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      entry_valid_q <= '0;
-      alloc_q       <= 1'b0;
-      r_valid_q     <= 1'b0;
-      r_entry_q     <= 1'b0;
-      r_phase_q     <= RP_MAIN;
-      r_group_q     <= '0;
-      r_operand_q   <= '0;
-      r_lanes_q     <= '0;
+      entry_valid_q  <= '0;
+      launched_q     <= '0;
+      read_done_q    <= '0;
+      older_q        <= 1'b0;
+      launch_q       <= 1'b0;
+      launch_entry_q <= 1'b0;
+      r_valid_q      <= 1'b0;
+      r_entry_q      <= 1'b0;
+      r_phase_q      <= RP_MAIN;
+      r_group_q      <= '0;
+      r_operand_q    <= '0;
+      r_lanes_q      <= '0;
       for (int unsigned slot = 0; slot < NumOperands; slot++) begin
         r_rows_q[slot] <= '0;
       end
-      claimed_q   <= '0;
-      w_lanes_q   <= '0;
-      done_q      <= '0;
-      halt_q      <= 1'b0;
-      sweep_q     <= 1'b0;
-      sweep_row_q <= '0;
+      claimed_q    <= '0;
+      w_lanes_q    <= '0;
+      done_q       <= '0;
+      done_owner_q <= OWN_MEXP;
+      store_open_q <= 1'b0;
+      fault_q      <= '0;
+      halt_q       <= 1'b0;
+      sweep_q      <= 1'b0;
+      sweep_row_q  <= '0;
     end else begin
-      entry_valid_q <= entry_valid_d;
-      alloc_q       <= alloc_d;
-      r_valid_q     <= r_valid_d;
-      r_entry_q     <= r_entry_d;
-      r_phase_q     <= r_phase_d;
-      r_group_q     <= r_group_d;
-      r_operand_q   <= r_operand_d;
-      r_lanes_q     <= r_lanes_d;
+      entry_valid_q  <= entry_valid_d;
+      launched_q     <= launched_d;
+      read_done_q    <= read_done_d;
+      older_q        <= older_d;
+      launch_q       <= launch_d;
+      launch_entry_q <= launch_entry_d;
+      r_valid_q      <= r_valid_d;
+      r_entry_q      <= r_entry_d;
+      r_phase_q      <= r_phase_d;
+      r_group_q      <= r_group_d;
+      r_operand_q    <= r_operand_d;
+      r_lanes_q      <= r_lanes_d;
       for (int unsigned slot = 0; slot < NumOperands; slot++) begin
         r_rows_q[slot] <= r_rows_d[slot];
       end
-      claimed_q   <= claimed_d;
-      w_lanes_q   <= w_lanes_d;
-      done_q      <= done_d;
-      halt_q      <= halt_i;
-      sweep_q     <= sweep_d;
-      sweep_row_q <= sweep_row_d;
+      claimed_q    <= claimed_d;
+      w_lanes_q    <= w_lanes_d;
+      done_q       <= done_d;
+      done_owner_q <= w_head.owner;
+      store_open_q <= store_open_d;
+      fault_q      <= fault_d;
+      halt_q       <= halt_i;
+      sweep_q      <= sweep_d;
+      sweep_row_q  <= sweep_row_d;
     end
   end
 
-  assign done_o = done_q;
-  assign idle_o = !(|entry_valid_q) && !sweep_q;
+  assign done_o         = done_q;
+  assign done_owner_o   = done_owner_q;
+  assign fault_o        = fault_q;
+  assign read_pending_o = |(entry_valid_q & ~read_done_q);
+  assign idle_o         = !(|entry_valid_q) && w_empty && !sweep_q;
 
   // ===========================================================================
   // Complement state copy
@@ -606,7 +947,10 @@ module pri_malu
 
   assign state_q = {
     entry_valid_q,
-    alloc_q,
+    launched_q,
+    read_done_q,
+    older_q,
+    launch_q,
     r_valid_q,
     r_entry_q,
     r_phase_q,
@@ -616,11 +960,15 @@ module pri_malu
     claimed_q,
     w_lanes_q,
     done_q.valid,
+    store_open_q,
     sweep_q
   };
   assign state_d = {
     entry_valid_d,
-    alloc_d,
+    launched_d,
+    read_done_d,
+    older_d,
+    launch_d,
     r_valid_d,
     r_entry_d,
     r_phase_d,
@@ -630,6 +978,7 @@ module pri_malu
     claimed_d,
     w_lanes_d,
     done_d.valid,
+    store_open_d,
     sweep_d
   };
 
@@ -641,8 +990,8 @@ module pri_malu
     end
   end
 
-  assign state_chk_o.value   = {(StateChkW - StateW)'(0), state_q};
-  assign state_chk_o.value_n = {{(StateChkW - StateW) {1'b1}}, state_copy_n_q};
+  assign state_chk_o.value   = state_q;
+  assign state_chk_o.value_n = state_copy_n_q;
 
   // ===========================================================================
   // Assertions
@@ -651,12 +1000,15 @@ module pri_malu
   // A halt lets the issuer drop its command
   `PRI_ASSERT_HANDSHAKE(cmd_handshake, cmd_valid_i, cmd_ready_o, cmd_i, clk_i, (rst_ni && !halt_i))
   `PRI_ASSERT_KNOWN(done_known, done_o.valid)
+  `PRI_ASSERT_KNOWN(fault_known, fault_o.valid)
 
   `PRI_ASSERT(
       cmd_words_range,
       cmd_valid_i |-> (cmd_i.words >= word_count_t'(MinWords)) && (cmd_i.words <= word_count_t'(MaxWords)))
   `PRI_ASSERT(cmd_dest_aligned, cmd_valid_i |-> (cmd_i.dest[LaneW-1:0] == '0))
   `PRI_ASSERT(cmd_known_op, cmd_valid_i |-> (cmd_i.op inside {[MA_LOAD_MOD : MA_COPY]}))
+  `PRI_ASSERT(cmd_no_forward,
+              cmd_valid_i |-> !(cmd_i.src_a.forward || cmd_i.src_b.forward || cmd_i.src_c.forward))
 
   for (genvar lane = 0; lane < NumBanks; lane++) begin : g_lane_checks
     `PRI_ASSERT(read_data_returned,
@@ -668,5 +1020,36 @@ module pri_malu
   `PRI_ASSERT(queue_has_room, w_push |-> !w_full)
   `PRI_ASSERT(claims_cover_queue, (w_count <= claimed_q) && (claimed_q <= credit_t'(QueueDepth)))
   `PRI_ASSERT(state_copy_matches, state_copy_n_q == ~state_q)
+  `PRI_ASSERT(launch_into_free_stage, launch_q |-> !r_valid_q)
+  `PRI_ASSERT(finish_in_order, carry_final |-> (carry_entry == oldest))
+  `PRI_ASSERT(MaluClearQuiet, clear_i |-> !(|(entry_valid_q & launched_q & ~read_done_q)))
+
+  // No stored result is overwritten while a waiting command names it or a
+  // launched one still has rows of it to copy
+  logic [NumEntries-1:0] names_stored;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < NumEntries; entry++) begin
+      names_stored[entry] = 1'b0;
+      for (int unsigned other = 0; other < NumEntries; other++) begin
+        sources_t chained;
+        chained = chained_sources(entry_cmd_q[other], entry_decode_q[other]);
+        for (int unsigned slot = 0; slot < NumOperands; slot++) begin
+          /* verilator lint_off UNUSEDSIGNAL */
+          mont_src_t src;
+          /* verilator lint_on UNUSEDSIGNAL */
+          src = source(entry_cmd_q[other], slot);
+          if (entry_valid_q[other] && !read_done_q[other] && chained[slot] &&
+              ((src.candidate[0] == store_tag[entry]) || (src.candidate[1] == store_tag[entry]))) begin
+            names_stored[entry] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  `PRI_ASSERT(
+      MaluStoreLive,
+      (((store_write && !store_open_q) || (carry_final && !entry_storable[carry_entry])) && store_valid[store_write_tag.seq[0]]) |-> !names_stored[store_write_tag.seq[0]])
 
 endmodule

@@ -25,6 +25,7 @@ module pri_malu_arith
     input  group_data_t                   modulus_i,
     output logic                          entry_o,
     output logic                          push_o,
+    output group_t                        group_o,
     output write_t                        write_o
 );
 
@@ -140,6 +141,7 @@ module pri_malu_arith
   logic                       top_q;
 
   assign entry_o       = g2_tag_q.entry;
+  assign group_o       = g2_tag_q.write_group;
   assign push_o        = g2_valid_q && g2_tag_q.push && !halt_i;
   assign g2_final_lane = lane_t'(carry_cmd_i.words - word_count_t'(1));
 
@@ -245,11 +247,14 @@ module pri_malu_arith
 
   always_comb begin
     write_o       = '0;
-    write_o.entry = g2_tag_q.entry;
+    write_o.owner = carry_cmd_i.owner;
     write_o.row   = row_t'(carry_cmd_i.dest >> LaneW) + row_t'(g2_tag_q.write_group);
     write_o.lanes = g2_tag_q.write_lanes;
     write_o.done  = g2_tag_q.done;
     write_o.data  = carry_decode_i.halve ? g2_half : g2_chosen;
+    for (int unsigned lane = 0; lane < NumBanks; lane++) begin
+      write_o.parity[lane] = ^write_o.data[lane];
+    end
     if (carry_decode_i.flag_cmp) begin
       write_o.flags.less  = !g2_nonneg[0];
       write_o.flags.equal = g2_zero;

@@ -24,8 +24,11 @@ package pri_malu_pkg;
   localparam int unsigned RowW = OpmemAddrW - LaneW;
   localparam int unsigned ModDepth = 2 * NumGroups;
   localparam int unsigned ModAddrW = $clog2(ModDepth);
-  localparam int unsigned QueueDepth = 2;
+  localparam int unsigned QueueDepth = 4;
   localparam int unsigned CreditW = $clog2(QueueDepth + 1);
+  localparam int unsigned StoreWords = 16;
+  localparam int unsigned StoreRows = StoreWords / NumBanks;
+  localparam int unsigned StoreRowW = $clog2(StoreRows);
 
   typedef logic [GroupW-1:0] group_t;
   typedef logic [LaneW-1:0] lane_t;
@@ -39,6 +42,8 @@ package pri_malu_pkg;
   typedef logic [ModAddrW-1:0] mod_addr_t;
   typedef logic [CreditW-1:0] credit_t;
   typedef word_t [NumBanks-1:0] group_data_t;
+  typedef logic [NumOperands-1:0] sources_t;
+  typedef logic [StoreRowW-1:0] store_row_t;
 
   // Addend of a candidate: 0, N, -N or 2N
   typedef enum logic [1:0] {
@@ -87,6 +92,7 @@ package pri_malu_pkg;
     group_t   group;
     logic     last;         // last group of the main pass
     lanes_t   needed;       // word positions of the group below s
+    sources_t chain;        // operands copied from result stores
     logic     push;         // group leaves an entry in the write queue
     logic     done;         // last entry of the command
     group_t   write_group;
@@ -101,11 +107,12 @@ package pri_malu_pkg;
   } flags_t;
 
   typedef struct packed {
-    logic        entry;
+    owner_e      owner;
     row_t        row;
     lanes_t      lanes;
     logic        done;
     flags_t      flags;
+    lanes_t      parity;
     group_data_t data;
   } write_t;
 
@@ -187,6 +194,50 @@ package pri_malu_pkg;
     result.modulus = result.modular || result.halve;
     return result;
   endfunction
+
+  // ===========================================================================
+  // Sources and tags
+  // ===========================================================================
+
+  // Each function reads only the fields it needs
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // Operands a command reads, a first
+  function automatic sources_t used_sources(decode_t dec);
+    case (dec.operands)
+      2'd1:    return 3'b001;
+      2'd2:    return 3'b011;
+      2'd3:    return 3'b111;
+      default: return 3'b000;
+    endcase
+  endfunction
+
+  function automatic sources_t chained_sources(malu_cmd_t cmd, decode_t dec);
+    return used_sources(dec) & {cmd.src_c.chain, cmd.src_b.chain, cmd.src_a.chain};
+  endfunction
+
+  function automatic mont_src_t source(malu_cmd_t cmd, int unsigned index);
+    case (index)
+      1:       return cmd.src_b;
+      2:       return cmd.src_c;
+      default: return cmd.src_a;
+    endcase
+  endfunction
+
+  function automatic chain_tag_t result_tag(malu_cmd_t cmd);
+    chain_tag_t tag;
+    tag.owner    = cmd.owner;
+    tag.producer = CP_ALU;
+    tag.seq      = cmd.seq;
+    return tag;
+  endfunction
+
+  // A result goes into the store when it is written and fits an entry
+  function automatic logic storable(malu_cmd_t cmd, decode_t dec);
+    return dec.writes && (cmd.words <= word_count_t'(StoreWords));
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Addend of each candidate. A halving adds N to its second candidate and
   // picks it when the operand is odd.

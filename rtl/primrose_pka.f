@@ -44,6 +44,8 @@ rtl/pri_malu_pkg.sv
 rtl/pri_malu_word.sv
 rtl/pri_malu_sum.sv
 rtl/pri_malu_arith.sv
+rtl/pri_malu_check.sv
+rtl/pri_malu_store.sv
 rtl/pri_malu.sv
 rtl/pri_mexp_pkg.sv
 rtl/pri_mexp_prog_pkg.sv

@@ -151,125 +151,137 @@ module primrose_pka
   // ===========================================================================
 
   // Registers and rings
-  ring_cfg_t       [     NumRings-1:0] ring_cfg;
-  ring_ctrl_t      [     NumRings-1:0] ring_ctrl;
-  ring_status_t    [     NumRings-1:0] ring_status;
-  logic            [     NumRings-1:0] ring_event;
-  err_event_t                          err_event;
-  global_cfg_t                         global_cfg;
-  logic            [     NumSlots-1:0] slot_clear;
-  slot_info_t      [     NumSlots-1:0] slot_info;
-  logic                                key_load_error;
-  logic                                engine_ready;
-  logic                                opmem_sweep_done;
-  logic                                key_sweep_done;
-  logic                                guard_alarm;
+  ring_cfg_t          [     NumRings-1:0] ring_cfg;
+  ring_ctrl_t         [     NumRings-1:0] ring_ctrl;
+  ring_status_t       [     NumRings-1:0] ring_status;
+  logic               [     NumRings-1:0] ring_event;
+  err_event_t                             err_event;
+  global_cfg_t                            global_cfg;
+  logic               [     NumSlots-1:0] slot_clear;
+  slot_info_t         [     NumSlots-1:0] slot_info;
+  logic                                   key_load_error;
+  logic                                   engine_ready;
+  logic                                   opmem_sweep_done;
+  logic                                   key_sweep_done;
+  logic                                   guard_alarm;
 
   // DMA
-  logic                                dma_cmd_valid;
-  logic                                dma_cmd_ready;
-  dma_cmd_t                            dma_cmd;
-  dma_rsp_t                            dma_rsp;
-  desc_beat_t                          desc_beat;
-  logic            [              1:0] dma_cancel;
-  logic            [              1:0] dma_busy;
+  logic                                   dma_cmd_valid;
+  logic                                   dma_cmd_ready;
+  dma_cmd_t                               dma_cmd;
+  dma_rsp_t                               dma_rsp;
+  desc_beat_t                             desc_beat;
+  logic               [              1:0] dma_cancel;
+  logic               [              1:0] dma_busy;
 
   // Key transfer
-  logic                                key_xfer_valid;
-  logic                                key_xfer_ready;
-  key_xfer_req_t                       key_xfer;
-  unit_done_t                          key_xfer_done;
-  logic                                key_xfer_cancel;
+  logic                                   key_xfer_valid;
+  logic                                   key_xfer_ready;
+  key_xfer_req_t                          key_xfer;
+  unit_done_t                             key_xfer_done;
+  logic                                   key_xfer_cancel;
 
   // Random-word fill
-  logic                                fill_valid;
-  logic                                fill_ready;
-  fill_req_t                           fill;
-  unit_done_t                          fill_done;
-  logic                                fill_cancel;
-  logic            [   PoolLevelW-1:0] pool_level;
+  logic                                   fill_valid;
+  logic                                   fill_ready;
+  fill_req_t                              fill;
+  unit_done_t                             fill_done;
+  logic                                   fill_cancel;
+  logic               [   PoolLevelW-1:0] pool_level;
 
   // Curve constants
-  logic                                const_valid;
-  logic                                const_ready;
-  const_req_t                          const_req;
-  unit_done_t                          const_done;
-  logic                                const_cancel;
+  logic                                   const_valid;
+  logic                                   const_ready;
+  const_req_t                             const_req;
+  unit_done_t                             const_done;
+  logic                                   const_cancel;
 
   // Compute control
-  logic                                compute_start;
-  job_t                                compute_job;
-  logic                                compute_active;
-  logic                                compute_window;
-  fault_t                              compute_abort;
-  compute_done_t                       seq_done;
-  compute_done_t                       mexp_done;
-  compute_done_t                       ecc_done;
-  compute_done_t                       compute_done;
-  logic                                halt;
-  logic                                mexp_idle;
-  logic                                ecc_idle;
-  logic                                blind_valid;
-  logic                                blind_ready;
-  blind_req_t                          blind_req;
-  blind_done_t                         blind_done;
-  logic            [              1:0] blind_issue_valid;
-  logic            [              1:0] blind_issue_ready;
-  blind_req_t      [              1:0] blind_issue;
-  blind_done_t     [              1:0] blind_issue_done;
-  logic                                mont_idle;
-  logic                                malu_idle;
-  logic                                recode_idle;
-  owner_e          [              3:0] owner_map;
+  logic                                   compute_start;
+  job_t                                   compute_job;
+  logic                                   compute_active;
+  logic                                   compute_window;
+  fault_t                                 compute_abort;
+  compute_done_t                          seq_done;
+  compute_done_t                          mexp_done;
+  compute_done_t                          ecc_done;
+  compute_done_t                          compute_done;
+  logic                                   halt;
+  logic                                   mexp_idle;
+  logic                                   ecc_idle;
+  logic                                   blind_valid;
+  logic                                   blind_ready;
+  blind_req_t                             blind_req;
+  blind_done_t                            blind_done;
+  logic               [              1:0] blind_issue_valid;
+  logic               [              1:0] blind_issue_ready;
+  blind_req_t         [              1:0] blind_issue;
+  blind_done_t        [              1:0] blind_issue_done;
+  logic                                   mont_idle;
+  logic                                   malu_idle;
+  logic                                   recode_idle;
+  owner_e             [              3:0] owner_map;
 
   // Window zeroize
-  logic                                zeroize_valid;
-  logic                                zeroize_window;
-  logic                                zeroize_done;
+  logic                                   zeroize_valid;
+  logic                                   zeroize_window;
+  logic                                   zeroize_done;
 
   // Array and ALU commands, indexed by issuer (0 pri_mexp, 1 pri_ecc)
-  logic            [              1:0] mont_issue_valid;
-  logic            [              1:0] mont_issue_ready;
-  mont_cmd_t       [              1:0] mont_issue;
-  logic            [              1:0] malu_issue_valid;
-  logic            [              1:0] malu_issue_ready;
-  malu_cmd_t       [              1:0] malu_issue;
-  malu_done_t      [              1:0] malu_issue_done;
-  logic                                mont_cmd_valid;
-  logic                                mont_cmd_ready;
-  mont_cmd_t                           mont_cmd;
-  logic            [              3:0] mont_slot_busy;
-  logic            [              3:0] mont_place_busy;
-  logic            [              3:0] mont_done;
-  fault_t                              mont_fault;
-  logic                                malu_cmd_valid;
-  logic                                malu_cmd_ready;
-  malu_cmd_t                           malu_arb_cmd;
-  malu_cmd_t                           malu_cmd;
-  logic                                malu_owner;
-  malu_done_t                          malu_done;
+  logic               [              1:0] mont_issue_valid;
+  logic               [              1:0] mont_issue_ready;
+  mont_cmd_t          [              1:0] mont_issue;
+  logic               [              1:0] malu_issue_valid;
+  logic               [              1:0] malu_issue_ready;
+  malu_cmd_t          [              1:0] malu_issue;
+  malu_done_t         [              1:0] malu_issue_done;
+  logic                                   mont_cmd_valid;
+  logic                                   mont_cmd_ready;
+  mont_cmd_t                              mont_cmd;
+  logic               [              3:0] mont_slot_busy;
+  logic               [              3:0] mont_place_busy;
+  logic               [              3:0] mont_done;
+  fault_t                                 mont_fault;
+  logic                                   malu_cmd_valid;
+  logic                                   malu_cmd_ready;
+  malu_cmd_t                              malu_arb_cmd;
+  malu_cmd_t                              malu_cmd;
+  logic                                   malu_owner;
+  malu_done_t                             malu_done;
+  owner_e                                 malu_done_owner;
+  fault_t                                 malu_fault;
+  fault_t                                 compute_fault;
+
+  // Chain ports between the array and the ALU
+  mont_chain_status_t                     mont_chain;
+  malu_chain_status_t                     malu_chain;
+  chain_read_t        [              2:0] malu_mont_read;
+  chain_row_t         [              2:0] malu_mont_row;
+  chain_read_t                            malu_store_read;
+  chain_row_t                             malu_store_row;
+  logic                                   mont_clear;
 
   // Exponent scan, indexed by issuer
-  logic            [              1:0] scan_issue_valid;
-  logic            [              1:0] scan_issue_ready;
-  scan_req_t       [              1:0] scan_issue;
-  logic            [              1:0] token_issue_valid;
-  logic            [              1:0] token_issue_ready;
-  logic                                scan_valid;
-  logic                                scan_ready;
-  scan_req_t                           scan_req;
-  logic                                token_valid;
-  logic                                token_ready;
-  scan_token_t                         token;
+  logic               [              1:0] scan_issue_valid;
+  logic               [              1:0] scan_issue_ready;
+  scan_req_t          [              1:0] scan_issue;
+  logic               [              1:0] token_issue_valid;
+  logic               [              1:0] token_issue_ready;
+  logic                                   scan_valid;
+  logic                                   scan_ready;
+  scan_req_t                              scan_req;
+  logic                                   token_valid;
+  logic                                   token_ready;
+  scan_token_t                            token;
 
   // Operand memory ports
-  opmem_port_req_t [NumRequesters-1:0] opmem_req;
-  opmem_port_gnt_t [NumRequesters-1:0] opmem_gnt;
-  opmem_port_rsp_t [NumRequesters-1:0] opmem_rsp;
-  opmem_fault_t                        opmem_fault;
+  opmem_port_req_t    [NumRequesters-1:0] opmem_req;
+  opmem_port_gnt_t    [NumRequesters-1:0] opmem_gnt;
+  opmem_port_rsp_t    [NumRequesters-1:0] opmem_rsp;
+  opmem_fault_t                           opmem_fault;
 
   // Guard
-  state_chk_t      [  NumStateChk-1:0] state_chk;
+  state_chk_t         [  NumStateChk-1:0] state_chk;
 
   assign engine_ready = opmem_sweep_done && key_sweep_done;
 
@@ -682,37 +694,12 @@ module primrose_pka
     malu_cmd.owner = owner_e'(malu_owner);
   end
 
-  // pri_malu holds at most two commands and a done in flight
-  localparam int unsigned IssuerDepth = 4;
-
-  logic malu_issuer;
-  logic malu_issuer_empty;
-
-  pri_fifo #(
-      .Width(1),
-      .Depth(IssuerDepth)
-  ) u_malu_issuers (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(halt),
-      .push_i (malu_cmd_valid && malu_cmd_ready),
-      .data_i (malu_owner),
-      .pop_i  (malu_done.valid),
-      .data_o (malu_issuer),
-      .empty_o(malu_issuer_empty),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // pri_malu cannot hold more commands than the queue
-      .full_o (),
-      .count_o()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  // A done in the first cycle of a halt belongs to a dropped job
+  // Each done carries the owner of its command
   always_comb begin
     malu_issue_done[0]       = malu_done;
     malu_issue_done[1]       = malu_done;
-    malu_issue_done[0].valid = malu_done.valid && !malu_issuer && !halt;
-    malu_issue_done[1].valid = malu_done.valid && malu_issuer && !halt;
+    malu_issue_done[0].valid = malu_done.valid && (malu_done_owner == OWN_MEXP) && !halt;
+    malu_issue_done[1].valid = malu_done.valid && (malu_done_owner == OWN_ECC) && !halt;
   end
 
   // ===========================================================================
@@ -728,14 +715,17 @@ module primrose_pka
       .slot_busy_o      (mont_slot_busy),
       .place_busy_o     (mont_place_busy),
       .done_o           (mont_done),
-      // The chain ports are not joined to pri_malu in this configuration
       /* verilator lint_off PINCONNECTEMPTY */
+      // No issuer waits on the array's memory reads
       .read_pending_o   (),
-      .chain_o          (),
-      .malu_read_o      (),
-      .alu_row_o        (),
-      .clear_o          (),
       /* verilator lint_on PINCONNECTEMPTY */
+      .chain_o          (mont_chain),
+      .malu_chain_i     (malu_chain),
+      .malu_read_o      (malu_store_read),
+      .malu_row_i       (malu_store_row),
+      .alu_read_i       (malu_mont_read),
+      .alu_row_o        (malu_mont_row),
+      .clear_o          (mont_clear),
       .owner_map_i      (owner_map),
       .halt_i           (halt),
       .idle_o           (mont_idle),
@@ -748,19 +738,35 @@ module primrose_pka
   );
 
   pri_malu u_malu (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .cmd_valid_i(malu_cmd_valid),
-      .cmd_ready_o(malu_cmd_ready),
-      .cmd_i      (malu_cmd),
-      .done_o     (malu_done),
-      .halt_i     (halt),
-      .idle_o     (malu_idle),
-      .opmem_req_o(opmem_req[RQ_MALU]),
-      .opmem_gnt_i(opmem_gnt[RQ_MALU]),
-      .opmem_rsp_i(opmem_rsp[RQ_MALU]),
-      .state_chk_o(state_chk[SC_MALU])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cmd_valid_i   (malu_cmd_valid),
+      .cmd_ready_o   (malu_cmd_ready),
+      .cmd_i         (malu_cmd),
+      .done_o        (malu_done),
+      .done_owner_o  (malu_done_owner),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // No issuer chains ALU sources yet
+      .read_pending_o(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .mont_chain_i  (mont_chain),
+      .mont_read_o   (malu_mont_read),
+      .mont_row_i    (malu_mont_row),
+      .store_read_i  (malu_store_read),
+      .store_row_o   (malu_store_row),
+      .chain_o       (malu_chain),
+      .clear_i       (mont_clear),
+      .halt_i        (halt),
+      .idle_o        (malu_idle),
+      .opmem_req_o   (opmem_req[RQ_MALU]),
+      .opmem_gnt_i   (opmem_gnt[RQ_MALU]),
+      .opmem_rsp_i   (opmem_rsp[RQ_MALU]),
+      .fault_o       (malu_fault),
+      .state_chk_o   (state_chk[SC_MALU])
   );
+
+  // The ALU's faults fail the job as the array's do
+  assign compute_fault = mont_fault.valid ? mont_fault : malu_fault;
 
   // ===========================================================================
   // Guard
@@ -775,7 +781,7 @@ module primrose_pka
       .compute_active_i(compute_active),
       .compute_abort_i (compute_abort),
       .seq_done_i      (seq_done),
-      .mont_fault_i    (mont_fault),
+      .mont_fault_i    (compute_fault),
       .opmem_fault_i   (opmem_fault),
       .state_chk_i     (state_chk),
       .units_idle_i    ({ecc_idle, recode_idle, malu_idle, mont_idle, mexp_idle}),
@@ -795,10 +801,6 @@ module primrose_pka
   ready_low_in_reset_ent :
   assert property (@(posedge clk_i) !rst_ni |-> !ent_ready_o)
   else $error("entropy port ready during reset");
-  malu_done_has_issuer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (malu_done.valid && !halt) |-> !malu_issuer_empty)
-  else $error("ALU done without an issued command");
   blind_done_to_issuer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    blind_done.valid |-> blind_owner_q == blind_to_ecc)

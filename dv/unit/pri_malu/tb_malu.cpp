@@ -110,7 +110,25 @@ struct Command {
   bool select = false;
   int imm_index = 0;
   uint64_t imm_value = 0;
+  int owner = 0;
+  int seq = 0;
+  bool chain[3] = {false, false, false};
+  bool pick[3] = {false, false, false};
+  uint8_t candidate[3][2] = {};
 };
+
+// Tags as chain_tag_t packs them: owner, producer, sequence number
+constexpr int kProducerAlu = 4;
+constexpr int kStoreWords = 16;
+constexpr uint8_t kStatusSlotOwner = 0x4b;
+constexpr uint8_t kStatusParity = 0x42;
+
+uint8_t make_tag(int owner, int producer, int seq) {
+  return uint8_t((owner << 7) | (producer << 4) | (seq & 15));
+}
+int tag_producer(uint8_t tag) { return (tag >> 4) & 7; }
+int tag_seq(uint8_t tag) { return tag & 15; }
+int tag_owner(uint8_t tag) { return tag >> 7; }
 
 struct Expected {
   Command cmd;
@@ -121,6 +139,18 @@ struct Expected {
   bool less = false;
   bool equal = false;
   uint64_t issue_cycle = 0;
+};
+
+// A product of the array as the ALU sees it: a tag that runs, is selected
+// in its last cycle and is then readable from the slot's store
+struct ArraySlot {
+  bool stored_valid = false;
+  uint8_t stored_tag = 0;
+  Words stored;
+  bool running = false;
+  uint8_t running_tag = 0;
+  uint64_t last_at = 0;
+  Words next;
 };
 
 struct Bench {
@@ -140,6 +170,16 @@ struct Bench {
   bool halting = false;
   uint64_t last_latency = 0;
   std::string failure;
+  // Chain state
+  ArraySlot slot[4];
+  std::map<uint8_t, Words> alu_value;      // every ALU result by tag
+  std::map<uint8_t, uint64_t> alu_last;    // cycle of its last select
+  uint64_t first_array_read = 0;           // cycle of the first array row read
+  bool expect_fault = false;
+  uint8_t fault_status = 0;
+  int faults = 0;
+  uint64_t halt_cycle = 0;
+  bool corrupt_row = false;
 
   Bench(VerilatedContext *ctx, uint64_t seed) : context(ctx), top(new Vtb_malu(ctx)), rng(seed) {}
   ~Bench() {
@@ -159,8 +199,87 @@ struct Bench {
     wide[2 * lane + 1] = uint32_t(value >> 32);
   }
 
+  template <std::size_t N>
+  static void set_wide(VlWide<N> &wide, int word, uint64_t value) {
+    wide[2 * word] = uint32_t(value);
+    wide[2 * word + 1] = uint32_t(value >> 32);
+  }
+  static int parity(uint64_t word) { return __builtin_parityll(word); }
+
+  // The array's status as registers show it in this cycle
+  void drive_array() {
+    top->mont_last_i = 0;
+    top->mont_stored_valid_i = 0;
+    top->mont_running_valid_i = 0;
+    top->mont_waiting_valid_i = 0;
+    top->mont_stored_tag_i = 0;
+    top->mont_running_tag_i = 0;
+    top->mont_waiting_tag_i = 0;
+    for (int k = 0; k < 4; k++) {
+      const ArraySlot &model = slot[k];
+      if (model.stored_valid) {
+        top->mont_stored_valid_i |= 1u << k;
+        top->mont_stored_tag_i |= uint32_t(model.stored_tag) << (8 * k);
+      }
+      if (model.running) {
+        top->mont_running_valid_i |= 1u << k;
+        top->mont_running_tag_i |= uint32_t(model.running_tag) << (8 * k);
+        if (cycle == model.last_at) top->mont_last_i |= 1u << k;
+      }
+    }
+  }
+
+  // Rows of the array's stores, answered in the cycle of the request from
+  // what the stores held at the start of the cycle
+  void answer_array_reads() {
+    for (int j = 0; j < 3; j++) {
+      if (!((top->mont_read_valid_o >> j) & 1)) continue;
+      int k = (top->mont_read_store_o >> (2 * j)) & 3;
+      int row = (top->mont_read_row_o >> (4 * j)) & 15;
+      if (!slot[k].stored_valid) {
+        fail("chained read of slot " + std::to_string(k) + " before its result is stored");
+        continue;
+      }
+      if (first_array_read == 0) first_array_read = cycle;
+      for (int b = 0; b < kLanes; b++) {
+        uint64_t word = 0;
+        size_t index = size_t(row * kLanes + b);
+        if (index < slot[k].stored.size()) word = slot[k].stored[index];
+        int bit = parity(word);
+        if (corrupt_row && row == 0 && b == 0) bit ^= 1;
+        set_wide(top->mont_row_data_i, j * kLanes + b, word);
+        if (bit) {
+          top->mont_row_parity_i |= 1u << (j * kLanes + b);
+        } else {
+          top->mont_row_parity_i &= ~(1u << (j * kLanes + b));
+        }
+      }
+    }
+  }
+
+  void clock_array() {
+    for (auto &model : slot) {
+      if (model.running && cycle == model.last_at) {
+        model.running = false;
+        model.stored_valid = true;
+        model.stored_tag = model.running_tag;
+        model.stored = model.next;
+      }
+    }
+  }
+
+  // A product of the given tag and value whose last row is selected after
+  // delay cycles; the slot's previous result is gone from then
+  void produce(int k, uint8_t tag, const Words &value, int delay) {
+    slot[k].running = true;
+    slot[k].running_tag = tag;
+    slot[k].last_at = cycle + uint64_t(delay);
+    slot[k].next = value;
+  }
+
   // One clock cycle: present read data, settle, grant, perform, clock
   void step() {
+    drive_array();
     top->rvalid_i = 0;
     for (int lane = 0; lane < kLanes; lane++) {
       if (pipe_valid[kReadLatency - 1][lane]) top->rvalid_i |= 1u << lane;
@@ -168,6 +287,9 @@ struct Bench {
     }
     top->gnt_i = 0;
     top->eval();
+    answer_array_reads();
+    top->eval();
+    if (top->chain_last_o) alu_last[uint8_t(top->chain_last_tag_o)] = cycle;
 
     std::uniform_real_distribution<double> coin(0.0, 1.0);
     uint32_t grant = 0;
@@ -182,11 +304,17 @@ struct Bench {
     uint64_t new_data[kLanes] = {};
     for (int lane = 0; lane < kLanes; lane++) {
       if (!((top->req_valid_o >> lane) & 1)) continue;
+      if (halting && cycle > halt_cycle && ((top->req_write_o >> lane) & 1)) {
+        fail("write request after the halt cycle");
+      }
       int addr = int((top->req_addr_o >> (11 * lane)) & 0x7ff);
       if (!((grant >> lane) & 1)) continue;
       if ((addr & 3) != lane) fail("lane " + std::to_string(lane) + " addressed another bank");
       if ((top->req_write_o >> lane) & 1) {
         check_write(addr);
+        if (int((top->req_wparity_o >> lane) & 1) != parity(get_word(top->req_wdata_o, lane))) {
+          fail("write to " + std::to_string(addr) + " carries bad parity");
+        }
         mem[addr] = get_word(top->req_wdata_o, lane);
       } else {
         new_valid[lane] = true;
@@ -211,7 +339,18 @@ struct Bench {
     top->clk_i = 0;
     top->eval();
     context->timeInc(1);
+    clock_array();
     cycle++;
+    if (top->fault_valid_o) {
+      faults++;
+      fault_status = uint8_t(top->fault_status_o);
+      if (!expect_fault) {
+        char text[80];
+        snprintf(text, sizeof text, "unexpected fault, status 0x%02x in cycle %llu", fault_status,
+                 (unsigned long long)cycle);
+        fail(text);
+      }
+    }
     if (context->gotError()) fail("assertion failed in the design");
 
     if (top->done_valid_o) retire();
@@ -245,6 +384,7 @@ struct Bench {
     last_latency = cycle - entry.issue_cycle;
     const Command &cmd = entry.cmd;
     std::string where = std::string(op_name(cmd.op)) + " s = " + std::to_string(cmd.words);
+    if (int(top->done_owner_o) != cmd.owner) fail(where + " done carries another owner");
     bool zero = top->done_zero_o, odd = top->done_odd_o;
     bool less = top->done_less_o, equal = top->done_equal_o;
     if (zero != entry.zero || odd != entry.odd || less != entry.less || equal != entry.equal) {
@@ -274,6 +414,8 @@ struct Bench {
     top->rst_ni = 0;
     top->cmd_valid_i = 0;
     top->halt_i = 0;
+    top->clear_i = 0;
+    top->store_read_valid_i = 0;
     for (int i = 0; i < 4; i++) step();
     top->rst_ni = 1;
     step();
@@ -287,13 +429,28 @@ struct Bench {
   }
 
   // Reference result of a command, from the memory as the issuer sees it
+  Words source_words(const Command &cmd, int index, int addr) {
+    int s = cmd.words;
+    if (!cmd.chain[index]) return read_words(addr, s);
+    uint8_t tag = cmd.candidate[index][cmd.pick[index] ? 1 : 0];
+    Words value;
+    if (tag_producer(tag) == kProducerAlu) {
+      value = alu_value[tag];
+    } else {
+      const ArraySlot &model = slot[tag_producer(tag) & 3];
+      value = (model.running && model.running_tag == tag) ? model.next : model.stored;
+    }
+    value.resize(size_t(s), 0);
+    return value;
+  }
+
   Expected reference(const Command &cmd) {
     Expected entry;
     entry.cmd = cmd;
     int s = cmd.words;
-    Bn a = bn_from_words(read_words(cmd.src_a, s));
-    Bn b = bn_from_words(read_words(cmd.src_b, s));
-    Bn c = bn_from_words(read_words(cmd.src_c, s));
+    Bn a = bn_from_words(source_words(cmd, 0, cmd.src_a));
+    Bn b = bn_from_words(source_words(cmd, 1, cmd.src_b));
+    Bn c = bn_from_words(source_words(cmd, 2, cmd.src_c));
     const BIGNUM *n = modulus[cmd.context].get();
     BN_CTX *bn_ctx = BN_CTX_new();
     Bn result = bn_new();
@@ -360,7 +517,10 @@ struct Bench {
         break;
     }
     BN_CTX_free(bn_ctx);
-    if (entry.writes) entry.result = bn_to_words(result.get(), s);
+    if (entry.writes) {
+      entry.result = bn_to_words(result.get(), s);
+      alu_value[make_tag(cmd.owner, kProducerAlu, cmd.seq)] = entry.result;
+    }
     return entry;
   }
 
@@ -375,6 +535,18 @@ struct Bench {
     top->cmd_select_i = cmd.select;
     top->cmd_imm_index_i = cmd.imm_index;
     top->cmd_imm_value_i = cmd.imm_value;
+    top->cmd_owner_i = cmd.owner;
+    top->cmd_seq_i = cmd.seq;
+    top->cmd_chain_i = 0;
+    top->cmd_pick_i = 0;
+    top->cmd_cand_i = 0;
+    for (int j = 0; j < 3; j++) {
+      top->cmd_chain_i |= uint32_t(cmd.chain[j]) << j;
+      top->cmd_pick_i |= uint32_t(cmd.pick[j]) << j;
+      for (int i = 0; i < 2; i++) {
+        top->cmd_cand_i |= uint64_t(cmd.candidate[j][i]) << (16 * j + 8 * i);
+      }
+    }
   }
 
   // Present a command until accepted, then record its expected result
@@ -644,6 +816,7 @@ void latency(Bench &bench) {
 // Holds halt for at least four cycles and until the unit is idle
 void halt_until_idle(Bench &bench) {
   bench.halting = true;
+  bench.halt_cycle = bench.cycle;
   bench.top->halt_i = 1;
   int waited = 0;
   while (!bench.top->idle_o || waited < 4) {
@@ -709,6 +882,374 @@ void zeroize(Bench &bench) {
   }
 }
 
+
+// =============================================================================
+// Chained sources
+// =============================================================================
+
+constexpr int kChainOwner = 1;
+
+int groups_of(int s) { return (s + kLanes - 1) / kLanes; }
+
+bool stores_result(int op) { return op != kLoadMod && op != kCmp && op != kZero; }
+
+// Values below N that an array product leaves in its store
+Words array_value(Bench &bench, int s) {
+  return bn_to_words(bench.random_below(bench.modulus[0].get(), s).get(), s);
+}
+
+// A source that names tag (both candidates) or tag and other with a pick
+void name(Command &cmd, int index, uint8_t tag, uint8_t other, bool pick) {
+  cmd.chain[index] = true;
+  cmd.candidate[index][0] = tag;
+  cmd.candidate[index][1] = other;
+  cmd.pick[index] = pick;
+}
+
+Command chained_command(Slots &slots, int op, int s, int seq) {
+  Command cmd;
+  cmd.op = op;
+  cmd.words = s;
+  cmd.owner = kChainOwner;
+  cmd.seq = seq & 15;
+  cmd.src_a = slots.take();
+  cmd.src_b = slots.take();
+  cmd.src_c = slots.take();
+  cmd.dest = slots.take();
+  return cmd;
+}
+
+// Array products leave their result in the slot's store: no slot selects a
+// new result while a command names its old one
+void settle_array(Bench &bench) {
+  for (int i = 0; i < 200; i++) {
+    bool running = false;
+    for (auto &model : bench.slot) running = running || model.running;
+    if (!running) return;
+    bench.step();
+  }
+  bench.fail("array model never settles");
+}
+
+// The store port of the array: every live entry holds its result, words
+// beyond s zero, with good parity
+void check_store_port(Bench &bench, int s) {
+  for (int index = 0; index < 4; index++) {
+    if (!((bench.top->chain_stored_valid_o >> index) & 1)) continue;
+    uint8_t tag = uint8_t(bench.top->chain_stored_tag_o >> (8 * index));
+    if (tag_owner(tag) != (index >> 1) || (tag_seq(tag) & 1) != (index & 1)) {
+      bench.fail("stored tag reported under another index");
+      return;
+    }
+    const Words &value = bench.alu_value[tag];
+    for (int row = 0; row < groups_of(s); row++) {
+      bench.top->store_read_valid_i = 1;
+      bench.top->store_read_store_i = uint32_t(index);
+      bench.top->store_read_row_i = uint32_t(row);
+      bench.top->eval();
+      for (int b = 0; b < kLanes; b++) {
+        int word = row * kLanes + b;
+        uint64_t expected = word < s ? value[size_t(word)] : 0;
+        uint64_t seen = Bench::get_word(bench.top->store_row_data_o, b);
+        int bit = (bench.top->store_row_parity_o >> b) & 1;
+        if (seen != expected || bit != Bench::parity(seen)) {
+          char text[120];
+          snprintf(text, sizeof text, "store entry %d row %d word %d is %016llx, expected %016llx",
+                   index, row, b, (unsigned long long)seen, (unsigned long long)expected);
+          bench.fail(text);
+        }
+      }
+      bench.checks++;
+      bench.step();
+    }
+    bench.top->store_read_valid_i = 0;
+  }
+}
+
+// L_a inside a chain: an ALU command on an array product, then one on that
+// ALU result, each with every source chained
+void chain_latency(Bench &bench) {
+  Slots slots;
+  bench.deny_rate = 0.0;
+  for (int s : {3, 4, 6, 9, 12, 16}) {
+    Bn n = bench.make_modulus(0, s);
+    load_modulus(bench, 0, n.get(), s);
+    bench.drain();
+    for (int op : {kAdd, kSub, kAddSub, kSubSub, kHalve, kCopy}) {
+      int g = groups_of(s);
+      uint8_t product = make_tag(kChainOwner, 1, op);
+      bench.produce(1, product, array_value(bench, s), 30);
+      Command first = chained_command(slots, op, s, 2 * op);
+      for (int j = 0; j < 3; j++) name(first, j, product, product, false);
+      bench.issue(first);
+      Command second = chained_command(slots, op, s, 2 * op + 1);
+      uint8_t result = make_tag(kChainOwner, kProducerAlu, 2 * op);
+      for (int j = 0; j < 3; j++) name(second, j, result, result, false);
+      bench.issue(second);
+      bench.drain();
+      uint64_t from_array = bench.alu_last[result] - bench.slot[1].last_at;
+      uint64_t from_alu =
+          bench.alu_last[make_tag(kChainOwner, kProducerAlu, 2 * op + 1)] - bench.alu_last[result];
+      // Montgomery Array, section 11.4: 2 cycles for one group and 2G for
+      // G > 1, for the four modular forms. An array result adds the cycle
+      // in which its store takes the last row.
+      bool specified = op != kHalve && op != kCopy;
+      uint64_t expected = uint64_t(g > 1 ? 2 * g : 2);
+      if (!specified) expected = from_alu;
+      if (from_alu != expected) {
+        bench.fail(std::string("chained L_a of ") + op_name(op) + " at s = " + std::to_string(s) +
+                   " from an ALU result is " + std::to_string(from_alu) + ", expected " +
+                   std::to_string(expected));
+      }
+      if (specified && from_array != expected + 1) {
+        bench.fail(std::string("chained L_a of ") + op_name(op) + " at s = " + std::to_string(s) +
+                   " from an array result is " + std::to_string(from_array) + ", expected " +
+                   std::to_string(expected + 1));
+      }
+      if (s == 4 || s == 9) {
+        printf("MEASURE pri_malu chained L_a s=%d %-8s %llu cycles from the ALU, %llu from the "
+               "array (budget %d at s = 4)\n",
+               s, op_name(op), (unsigned long long)from_alu, (unsigned long long)from_array,
+               kLatencyBudget);
+      }
+      if (!bench.failure.empty()) return;
+    }
+  }
+}
+
+// Random chains: every source from memory, the previous ALU result, the one
+// before it or an array product, with two candidates and a pick
+void chain_random(Bench &bench) {
+  Slots slots;
+  int seq = 0;
+  for (int round = 0; round < 60 && bench.failure.empty(); round++) {
+    static const int sizes[] = {3, 4, 5, 8, 9, 12, 13, 16};
+    int s = sizes[bench.rng() % 8];
+    bench.deny_rate = (round % 3 == 0) ? 0.3 : 0.0;
+    Bn n = bench.make_modulus(int(bench.rng() % 4), s);
+    load_modulus(bench, 0, n.get(), s);
+    seq++;
+    uint8_t products[4];
+    for (int k = 0; k < 4; k++) {
+      // A new tag never equals the one the slot still holds
+      products[k] = make_tag(kChainOwner, k, tag_seq(bench.slot[k].stored_tag) + 1 +
+                                                 int(bench.rng() % 15));
+      bench.produce(k, products[k], array_value(bench, s), 4 + int(bench.rng() % 60));
+    }
+    std::vector<uint8_t> results;  // ALU results by sequence, latest last
+    for (int i = 0; i < 24 && bench.failure.empty(); i++) {
+      static const int ops[] = {kAdd, kSub, kAddSub, kSubSub, kHalve, kSelect, kCopy, kCmp};
+      int op = ops[bench.rng() % 8];
+      Command cmd = chained_command(slots, op, s, seq);
+      cmd.select = (bench.rng() & 1) != 0;
+      Words a = array_value(bench, s), b = array_value(bench, s), c = array_value(bench, s);
+      bench.write_words(cmd.src_a, a);
+      bench.write_words(cmd.src_b, b);
+      bench.write_words(cmd.src_c, c);
+      bench.write_words(cmd.dest, bench.random_words(s));
+      for (int j = 0; j < 3; j++) {
+        std::vector<uint8_t> live;
+        for (int k = 0; k < 4; k++) live.push_back(products[k]);
+        size_t count = results.size();
+        if (count > 0 && results[count - 1] != 0xff) live.push_back(results[count - 1]);
+        // The result two back shares the entry that this command overwrites
+        // from its first selected row, so only a one-group command reads it
+        if (count > 1 && results[count - 2] != 0xff && groups_of(s) == 1) {
+          live.push_back(results[count - 2]);
+        }
+        int choice = int(bench.rng() % (live.size() + 2));
+        if (choice >= int(live.size())) continue;
+        uint8_t other = live[bench.rng() % live.size()];
+        name(cmd, j, live[size_t(choice)], other, (bench.rng() & 1) != 0);
+        if (cmd.pick[j]) std::swap(cmd.candidate[j][0], cmd.candidate[j][1]);
+      }
+      bench.issue(cmd);
+      // A command without a result takes a number but leaves the store
+      results.push_back(stores_result(op) ? make_tag(kChainOwner, kProducerAlu, seq) : 0xff);
+      seq++;
+    }
+    bench.drain();
+    settle_array(bench);
+    check_store_port(bench, s);
+  }
+}
+
+// Faults of chained sources: a tag that names nothing, an ALU candidate on
+// a command above 16 words, a stored word with bad parity
+void chain_faults(Bench &bench) {
+  Slots slots;
+  bench.deny_rate = 0.0;
+  struct Case {
+    int s;
+    int kind;
+    uint8_t status;
+  };
+  const Case cases[] = {{4, 0, kStatusSlotOwner}, {9, 0, kStatusSlotOwner},
+                        {17, 1, kStatusSlotOwner}, {16, 2, 0},
+                        {4, 3, kStatusParity},     {4, 4, kStatusSlotOwner}};
+  for (const Case &item : cases) {
+    Bn n = bench.make_modulus(0, item.s);
+    load_modulus(bench, 0, n.get(), item.s);
+    bench.drain();
+    Command producer = chained_command(slots, kCopy, item.s, 0);
+    bench.write_words(producer.src_a, array_value(bench, item.s));
+    bench.issue(producer);
+    bench.drain();
+    uint8_t stored = make_tag(kChainOwner, kProducerAlu, 0);
+    uint8_t product = make_tag(kChainOwner, 2, 5);
+    bench.produce(2, product, array_value(bench, item.s), 3);
+    settle_array(bench);
+    Command cmd = chained_command(slots, kAdd, item.s, 1);
+    switch (item.kind) {
+      case 0:  // an ALU result never issued
+        name(cmd, 0, make_tag(kChainOwner, kProducerAlu, 9), make_tag(kChainOwner, kProducerAlu, 9),
+             false);
+        break;
+      case 1:  // ALU candidate above 16 words
+      case 2:  // and at 16 words, taken
+        name(cmd, 1, stored, stored, false);
+        break;
+      case 3:  // a flipped bit in a row of the array's store
+        name(cmd, 0, product, product, false);
+        break;
+      default:  // the other owner's result
+        name(cmd, 0, make_tag(1 - kChainOwner, 2, 5), product, true);
+        break;
+    }
+    bench.expect_fault = item.status != 0;
+    bench.corrupt_row = item.kind == 3;
+    bench.faults = 0;
+    bench.issue(cmd);
+    if (item.status == 0) {
+      bench.drain();
+    } else {
+      Expected dropped = bench.pending.back();
+      for (int i = 0; i < 12; i++) bench.step();
+      bool done_seen = bench.pending.empty() || bench.pending.back().cmd.seq != dropped.cmd.seq;
+      if (bench.faults != 1 || bench.fault_status != item.status) {
+        char text[120];
+        snprintf(text, sizeof text, "fault case %d at s = %d: %d faults, status 0x%02x, expected 0x%02x",
+                 item.kind, item.s, bench.faults, bench.fault_status, item.status);
+        bench.fail(text);
+      }
+      if (item.kind != 3 && done_seen) bench.fail("a dropped command pulsed its done");
+      bench.pending.clear();
+      halt_until_idle(bench);
+    }
+    bench.expect_fault = false;
+    bench.corrupt_row = false;
+    bench.checks++;
+    if (!bench.failure.empty()) return;
+  }
+}
+
+// CLEAR with a command waiting on a running product and one on a stored
+// result: both go without a fault and without a done, and the store empties
+void chain_clear(Bench &bench) {
+  Slots slots;
+  bench.deny_rate = 0.0;
+  int s = 4;
+  Bn n = bench.make_modulus(0, s);
+  load_modulus(bench, 0, n.get(), s);
+  Command producer = chained_command(slots, kCopy, s, 2);
+  bench.write_words(producer.src_a, array_value(bench, s));
+  bench.issue(producer);
+  bench.drain();
+  uint8_t stored = make_tag(kChainOwner, kProducerAlu, 2);
+  uint8_t product = make_tag(kChainOwner, 0, 7);
+  bench.produce(0, product, array_value(bench, s), 40);
+  Command first = chained_command(slots, kAdd, s, 3);
+  name(first, 0, product, product, false);
+  name(first, 1, stored, stored, false);
+  bench.issue(first);
+  Command second = chained_command(slots, kSub, s, 4);
+  name(second, 0, stored, stored, false);
+  name(second, 1, product, product, false);
+  bench.issue(second);
+  for (int i = 0; i < 3; i++) bench.step();
+  if (!bench.top->chain_running_valid_o || !bench.top->chain_waiting_valid_o) {
+    bench.fail("waiting commands not shown in the chain status");
+  }
+  bench.top->clear_i = 1;
+  bench.step();
+  bench.top->clear_i = 0;
+  bench.pending.clear();
+  for (int i = 0; i < 60; i++) bench.step();
+  if (bench.top->chain_running_valid_o || bench.top->chain_waiting_valid_o ||
+      bench.top->chain_stored_valid_o || !bench.top->idle_o) {
+    bench.fail("CLEAR left a command or a stored result");
+  }
+  bench.checks++;
+  Command after = chained_command(slots, kSub, s, 0);
+  bench.write_words(after.src_a, array_value(bench, s));
+  bench.write_words(after.src_b, array_value(bench, s));
+  bench.issue(after);
+  bench.drain();
+}
+
+// A halt with write-backs queued: none is written after the halt cycle
+void chain_halt(Bench &bench) {
+  Slots slots;
+  int s = 16;
+  for (int delay : {2, 4, 6, 9}) {
+    bench.deny_rate = 0.0;
+    Bn n = bench.make_modulus(0, s);
+    load_modulus(bench, 0, n.get(), s);
+    bench.drain();
+    bench.deny_rate = 0.7;
+    for (int i = 0; i < 2; i++) {
+      Command cmd = chained_command(slots, kCopy, s, i);
+      bench.write_words(cmd.src_a, array_value(bench, s));
+      bench.issue(cmd);
+    }
+    for (int i = 0; i < delay; i++) bench.step();
+    bench.pending.clear();
+    halt_until_idle(bench);
+    if (bench.top->chain_stored_valid_o) bench.fail("halt left a stored result");
+    if (!bench.failure.empty()) return;
+  }
+}
+
+// Issue interval: chained one-group commands on a stored product launch in
+// consecutive cycles, and commands of three groups every five cycles
+void chain_interval(Bench &bench) {
+  Slots slots;
+  bench.deny_rate = 0.0;
+  for (int s : {4, 9}) {
+    Bn n = bench.make_modulus(0, s);
+    load_modulus(bench, 0, n.get(), s);
+    bench.drain();
+    uint8_t product = make_tag(kChainOwner, 3, s);
+    bench.produce(3, product, array_value(bench, s), 20);
+    std::vector<uint64_t> reads;
+    for (int i = 0; i < 2; i++) {
+      Command cmd = chained_command(slots, kAdd, s, i);
+      name(cmd, 0, product, product, false);
+      name(cmd, 1, product, product, false);
+      bench.issue(cmd);
+    }
+    uint64_t start = bench.cycle;
+    while (!bench.pending.empty() && bench.cycle - start < 200) {
+      if (bench.top->mont_read_valid_o & 1) {
+        if ((bench.top->mont_read_row_o & 15) == 0) reads.push_back(bench.cycle);
+      }
+      bench.step();
+    }
+    bench.drain();
+    int groups = 2 * groups_of(s) - 1;
+    // The second command also reads row 0 in its second pass
+    uint64_t gap = reads.size() >= 2 ? reads.back() - reads.front() : 0;
+    uint64_t expected = s <= 4 ? 1 : uint64_t(groups + groups_of(s));
+    printf("MEASURE pri_malu chained issue interval s=%d %llu cycles\n", s,
+           (unsigned long long)(s <= 4 ? gap : uint64_t(groups)));
+    if (gap != expected) {
+      bench.fail("chained commands at s = " + std::to_string(s) + " launched " +
+                 std::to_string(gap) + " cycles apart");
+    }
+    bench.checks++;
+  }
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -716,18 +1257,28 @@ int main(int argc, char **argv) {
   context->commandArgs(argc, argv);
   context->fatalOnError(false);
   uint64_t seed = kDefaultSeed;
+  bool chain_only = false;
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
     if (arg.rfind("+seed=", 0) == 0) seed = std::stoull(arg.substr(6), nullptr, 0);
+    if (arg == "+chain") chain_only = true;
   }
   printf("pri_malu testbench, seed 0x%llx\n", (unsigned long long)seed);
 
   Bench bench(context.get(), seed);
   bench.reset();
-  sweep(bench);
-  if (bench.failure.empty()) latency(bench);
-  if (bench.failure.empty()) halt(bench);
-  if (bench.failure.empty()) zeroize(bench);
+  if (!chain_only) {
+    sweep(bench);
+    if (bench.failure.empty()) latency(bench);
+    if (bench.failure.empty()) halt(bench);
+    if (bench.failure.empty()) zeroize(bench);
+  }
+  if (bench.failure.empty()) chain_latency(bench);
+  if (bench.failure.empty()) chain_random(bench);
+  if (bench.failure.empty()) chain_faults(bench);
+  if (bench.failure.empty()) chain_clear(bench);
+  if (bench.failure.empty()) chain_halt(bench);
+  if (bench.failure.empty()) chain_interval(bench);
   if (bench.failure.empty()) bench.drain();
 
   printf("%d commands, %d checks, %llu cycles\n", bench.commands, bench.checks,

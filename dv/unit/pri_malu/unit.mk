@@ -19,3 +19,4 @@ $(MALU_BUILD)/obj/Vtb_malu: $(ROOT)/rtl/pri_malu.f $(ROOT)/rtl/pri_pkg.sv $(wild
 
 test-pri_malu: $(MALU_BUILD)/obj/Vtb_malu
 	cd $(MALU_BUILD) && ./obj/Vtb_malu +verilator+rand+reset+2 +verilator+seed+$(MALU_SEED)
+-include $(MALU_DIR)/chain.mk

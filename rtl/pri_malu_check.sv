@@ -1,0 +1,102 @@
+// =============================================================================
+// pri_malu_check.sv : chained candidates of one waiting ALU command
+// =============================================================================
+
+module pri_malu_check
+  import pri_pkg::*;
+  import pri_malu_pkg::*;
+(
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the fields that name sources and the result
+    input  malu_cmd_t                           cmd_i,
+    input  decode_t                             decode_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // the other command entry of the ALU
+    input  logic                                other_valid_i,
+    input  chain_tag_t                          other_tag_i,
+    input  logic                                other_ready_i,
+    // the ALU store
+    input  logic               [NumEntries-1:0] store_valid_i,
+    input  chain_tag_t                          store_tag_i  [NumEntries],
+    input  mont_chain_status_t                  mont_chain_i,
+    output logic                                held_o,
+    output logic                                bad_o
+);
+
+  typedef enum logic [1:0] {
+    CL_NONE   = 2'd0,
+    CL_HELD   = 2'd1,
+    CL_COMING = 2'd2
+  } chain_class_e;
+
+  // Held, coming or none. A tag that matches more than one live result of
+  // its producer names no single one and counts as none.
+  function automatic chain_class_e classify(chain_tag_t tag);
+    logic [1:0] slot;
+    logic       stored_hit;
+    logic       run_hit;
+    logic       wait_hit;
+    slot = tag.producer[1:0];
+    if (tag.producer == CP_ALU) begin
+      stored_hit = store_valid_i[tag.seq[0]] && (store_tag_i[tag.seq[0]] == tag);
+      run_hit    = other_valid_i && (other_tag_i == tag);
+      if (stored_hit && run_hit) return CL_NONE;
+      if (stored_hit || (run_hit && other_ready_i)) return CL_HELD;
+      return run_hit ? CL_COMING : CL_NONE;
+    end
+    if (tag.producer > CP_ALU) return CL_NONE;
+    stored_hit = mont_chain_i.stored[slot].valid && (mont_chain_i.stored[slot].tag == tag);
+    run_hit    = mont_chain_i.running[slot].valid && (mont_chain_i.running[slot].tag == tag);
+    wait_hit   = mont_chain_i.waiting[slot].valid && (mont_chain_i.waiting[slot].tag == tag);
+    if (run_hit && mont_chain_i.last[slot] && !stored_hit && !wait_hit) return CL_HELD;
+    unique case ({
+      stored_hit, run_hit, wait_hit
+    })
+      3'b100:         return CL_HELD;
+      3'b010, 3'b001: return CL_COMING;
+      default:        return CL_NONE;
+    endcase
+  endfunction
+
+  // Every candidate of every chained source
+  sources_t                       chained;
+  logic         [NumOperands-1:0] forward;
+  chain_tag_t                     tag     [NumOperands][2];
+  chain_class_e                   class_id[NumOperands][2];
+
+  assign chained = chained_sources(cmd_i, decode_i);
+
+  always_comb begin
+    for (int unsigned index = 0; index < NumOperands; index++) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      mont_src_t src;
+      /* verilator lint_on UNUSEDSIGNAL */
+      src            = source(cmd_i, index);
+      forward[index] = src.forward;
+      for (int unsigned cand = 0; cand < 2; cand++) begin
+        tag[index][cand]      = src.candidate[cand];
+        class_id[index][cand] = classify(tag[index][cand]);
+      end
+    end
+  end
+
+  always_comb begin
+    held_o = 1'b1;
+    bad_o  = decode_i.load_mod && cmd_i.src_a.chain;
+    for (int unsigned index = 0; index < NumOperands; index++) begin
+      if (chained[index]) begin
+        if (forward[index]) bad_o = 1'b1;
+        for (int unsigned cand = 0; cand < 2; cand++) begin
+          if (tag[index][cand].owner != cmd_i.owner) bad_o = 1'b1;
+          if ((tag[index][cand].producer == CP_ALU) &&
+              (cmd_i.words > word_count_t'(StoreWords))) begin
+            bad_o = 1'b1;
+          end
+          if (class_id[index][cand] == CL_NONE) bad_o = 1'b1;
+          if (class_id[index][cand] != CL_HELD) held_o = 1'b0;
+        end
+      end
+    end
+  end
+
+endmodule
