@@ -45,41 +45,42 @@ module pri_malu
   // An entry holds a command from its acceptance to the carry stage of its
   // final row. The older of two entries runs first, so results and done
   // pulses keep the order of acceptance.
-  logic       [NumEntries-1:0] entry_valid_q;
-  logic       [NumEntries-1:0] entry_valid_d;
-  logic       [NumEntries-1:0] launched_q;
-  logic       [NumEntries-1:0] launched_d;
-  logic       [NumEntries-1:0] read_done_q;
-  logic       [NumEntries-1:0] read_done_d;
-  malu_cmd_t                   entry_cmd_q    [  NumEntries];
-  decode_t                     entry_decode_q [  NumEntries];
-  logic                        older_q;
-  logic                        older_d;
-  logic                        oldest;
-  logic                        alloc;
-  logic                        accept;
-  logic                        direct;
-  logic                        sweep_q;
-  logic                        launch_q;
-  logic                        launch_d;
-  logic                        launch_entry_q;
-  logic                        launch_entry_d;
-  logic                        waiting_any;
-  logic       [NumEntries-1:0] waiting;
-  logic       [NumEntries-1:0] held;
-  logic       [NumEntries-1:0] bad;
-  logic       [NumEntries-1:0] drop;
-  logic                        carry_final;
-  logic                        carry_entry;
-  chain_tag_t                  entry_tag      [  NumEntries];
-  logic       [NumEntries-1:0] entry_storable;
-  logic       [NumEntries-1:0] other_ready;
-  logic       [NumEntries-1:0] chained_only;
-  logic                        start_now;
-  tag_t                        tag_q          [OpmemReadLat];
-  logic                        mod_write;
-  logic       [NumEntries-1:0] store_valid;
-  chain_tag_t                  store_tag      [  NumEntries];
+  logic               [NumEntries-1:0] entry_valid_q;
+  logic               [NumEntries-1:0] entry_valid_d;
+  logic               [NumEntries-1:0] launched_q;
+  logic               [NumEntries-1:0] launched_d;
+  logic               [NumEntries-1:0] read_done_q;
+  logic               [NumEntries-1:0] read_done_d;
+  malu_cmd_t                           entry_cmd_q    [  NumEntries];
+  decode_t                             entry_decode_q [  NumEntries];
+  logic                                older_q;
+  logic                                older_d;
+  logic                                oldest;
+  logic                                alloc;
+  logic                                accept;
+  logic                                direct;
+  logic                                sweep_q;
+  logic                                launch_q;
+  logic                                launch_d;
+  logic                                launch_entry_q;
+  logic                                launch_entry_d;
+  logic                                waiting_any;
+  logic               [NumEntries-1:0] waiting;
+  logic               [NumEntries-1:0] held;
+  logic               [NumEntries-1:0] bad;
+  logic               [NumEntries-1:0] drop;
+  logic                                carry_final;
+  logic                                carry_entry;
+  chain_tag_t                          entry_tag      [  NumEntries];
+  logic               [NumEntries-1:0] entry_storable;
+  logic               [NumEntries-1:0] other_ready;
+  logic               [NumEntries-1:0] chained_only;
+  logic                                start_now;
+  tag_t                                tag_q          [OpmemReadLat];
+  logic                                mod_write;
+  logic               [NumEntries-1:0] store_valid;
+  chain_tag_t                          store_tag      [  NumEntries];
+  mont_chain_status_t                  mont_chain_q;
 
   assign alloc       = entry_valid_q[0];
   assign cmd_ready_o = !(&entry_valid_q) && !halt_i && !sweep_q;
@@ -113,16 +114,17 @@ module pri_malu
         !(tag_q[0].valid && (tag_q[0].entry == 1'(entry)));
 
     pri_malu_check u_check (
-        .cmd_i        (entry_cmd_q[entry]),
-        .decode_i     (entry_decode_q[entry]),
-        .other_valid_i(entry_valid_q[1-entry]),
-        .other_tag_i  (entry_tag[1-entry]),
-        .other_ready_i(other_ready[1-entry]),
-        .store_valid_i(store_valid),
-        .store_tag_i  (store_tag),
-        .mont_chain_i (mont_chain_i),
-        .held_o       (held[entry]),
-        .bad_o        (bad[entry])
+        .cmd_i         (entry_cmd_q[entry]),
+        .decode_i      (entry_decode_q[entry]),
+        .other_valid_i (entry_valid_q[1-entry]),
+        .other_tag_i   (entry_tag[1-entry]),
+        .other_ready_i (other_ready[1-entry]),
+        .store_valid_i (store_valid),
+        .store_tag_i   (store_tag),
+        .mont_chain_q_i(mont_chain_q),
+        .mont_last_i   (mont_chain_i.last),
+        .held_o        (held[entry]),
+        .bad_o         (bad[entry])
     );
   end
 
@@ -900,6 +902,7 @@ module pri_malu
       done_owner_q <= OWN_MEXP;
       store_open_q <= 1'b0;
       fault_q      <= '0;
+      mont_chain_q <= '0;
       halt_q       <= 1'b0;
       sweep_q      <= 1'b0;
       sweep_row_q  <= '0;
@@ -925,6 +928,7 @@ module pri_malu
       done_owner_q <= w_head.owner;
       store_open_q <= store_open_d;
       fault_q      <= fault_d;
+      mont_chain_q <= mont_chain_i;
       halt_q       <= halt_i;
       sweep_q      <= sweep_d;
       sweep_row_q  <= sweep_row_d;

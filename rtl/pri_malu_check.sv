@@ -17,8 +17,10 @@ module pri_malu_check
     input  logic                                other_ready_i,
     // the ALU store
     input  logic               [NumEntries-1:0] store_valid_i,
-    input  chain_tag_t                          store_tag_i  [NumEntries],
-    input  mont_chain_status_t                  mont_chain_i,
+    input  chain_tag_t                          store_tag_i   [NumEntries],
+    // the array's status of the cycle before, and its last selects now
+    input  mont_chain_status_t                  mont_chain_q_i,
+    input  logic               [           3:0] mont_last_i,
     output logic                                held_o,
     output logic                                bad_o
 );
@@ -30,7 +32,10 @@ module pri_malu_check
   } chain_class_e;
 
   // Held, coming or none. A tag that matches more than one live result of
-  // its producer names no single one and counts as none.
+  // its producer names no single one and counts as none. An array result
+  // is judged on the status of the cycle before, in which a product that
+  // selects its last row now was already running, so only the last select
+  // itself is taken from this cycle.
   function automatic chain_class_e classify(chain_tag_t tag);
     logic [1:0] slot;
     logic       stored_hit;
@@ -45,10 +50,13 @@ module pri_malu_check
       return run_hit ? CL_COMING : CL_NONE;
     end
     if (tag.producer > CP_ALU) return CL_NONE;
-    stored_hit = mont_chain_i.stored[slot].valid && (mont_chain_i.stored[slot].tag == tag);
-    run_hit    = mont_chain_i.running[slot].valid && (mont_chain_i.running[slot].tag == tag);
-    wait_hit   = mont_chain_i.waiting[slot].valid && (mont_chain_i.waiting[slot].tag == tag);
-    if (run_hit && mont_chain_i.last[slot] && !stored_hit && !wait_hit) return CL_HELD;
+    stored_hit = mont_chain_q_i.stored[slot].valid && (mont_chain_q_i.stored[slot].tag == tag);
+    run_hit    = mont_chain_q_i.running[slot].valid && (mont_chain_q_i.running[slot].tag == tag);
+    wait_hit   = mont_chain_q_i.waiting[slot].valid && (mont_chain_q_i.waiting[slot].tag == tag);
+    if (run_hit && !stored_hit && !wait_hit &&
+        (mont_chain_q_i.last[slot] || mont_last_i[slot])) begin
+      return CL_HELD;
+    end
     unique case ({
       stored_hit, run_hit, wait_hit
     })
