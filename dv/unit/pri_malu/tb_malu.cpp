@@ -970,6 +970,7 @@ void check_store_port(Bench &bench, int s) {
 // ALU result, each with every source chained
 void chain_latency(Bench &bench) {
   Slots slots;
+  int seq = 0;
   bench.deny_rate = 0.0;
   for (int s : {3, 4, 6, 9, 12, 16}) {
     Bn n = bench.make_modulus(0, s);
@@ -979,17 +980,35 @@ void chain_latency(Bench &bench) {
       int g = groups_of(s);
       uint8_t product = make_tag(kChainOwner, 1, op);
       bench.produce(1, product, array_value(bench, s), 30);
-      Command first = chained_command(slots, op, s, 2 * op);
+      int base = seq;
+      seq += 4;
+      Command first = chained_command(slots, op, s, base);
       for (int j = 0; j < 3; j++) name(first, j, product, product, false);
       bench.issue(first);
-      Command second = chained_command(slots, op, s, 2 * op + 1);
-      uint8_t result = make_tag(kChainOwner, kProducerAlu, 2 * op);
+      Command second = chained_command(slots, op, s, base + 1);
+      uint8_t result = make_tag(kChainOwner, kProducerAlu, base);
       for (int j = 0; j < 3; j++) name(second, j, result, result, false);
       bench.issue(second);
       bench.drain();
+      uint8_t second_result = make_tag(kChainOwner, kProducerAlu, base + 1);
       uint64_t from_array = bench.alu_last[result] - bench.slot[1].last_at;
-      uint64_t from_alu =
-          bench.alu_last[make_tag(kChainOwner, kProducerAlu, 2 * op + 1)] - bench.alu_last[result];
+      uint64_t from_alu = bench.alu_last[second_result] - bench.alu_last[result];
+
+      // The same pair again with b of the consumer in operand memory
+      uint8_t other_product = make_tag(kChainOwner, 2, op);
+      bench.produce(2, other_product, array_value(bench, s), 30);
+      Command third = chained_command(slots, op, s, base + 2);
+      for (int j = 0; j < 3; j++) name(third, j, other_product, other_product, false);
+      bench.issue(third);
+      Command fourth = chained_command(slots, op, s, base + 3);
+      uint8_t third_result = make_tag(kChainOwner, kProducerAlu, base + 2);
+      name(fourth, 0, third_result, third_result, false);
+      name(fourth, 2, third_result, third_result, false);
+      bench.write_words(fourth.src_b, array_value(bench, s));
+      bench.issue(fourth);
+      bench.drain();
+      uint64_t with_memory =
+          bench.alu_last[make_tag(kChainOwner, kProducerAlu, base + 3)] - bench.alu_last[third_result];
       // Montgomery Array, section 11.4: 2 cycles for one group and 2G for
       // G > 1, for the four modular forms. An array result adds the cycle
       // in which its store takes the last row.
@@ -1008,9 +1027,9 @@ void chain_latency(Bench &bench) {
       }
       if (s == 4 || s == 9) {
         printf("MEASURE pri_malu chained L_a s=%d %-8s %llu cycles from the ALU, %llu from the "
-               "array (budget %d at s = 4)\n",
+               "array, %llu with b in memory (budget %d at s = 4)\n",
                s, op_name(op), (unsigned long long)from_alu, (unsigned long long)from_array,
-               kLatencyBudget);
+               (unsigned long long)with_memory, kLatencyBudget);
       }
       if (!bench.failure.empty()) return;
     }
