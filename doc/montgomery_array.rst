@@ -1114,59 +1114,77 @@ ready. With the earlier half engine the step measures 165.9 cycles (section
 11.1 Design
 -----------
 
-This section specifies the ALU's side of chained issue, which is not built in
-this release. pri_malu takes every source from operand memory, has no result
-store and reports no chain status (``malu_chain_i`` of pri_mont is zero), so
-no issuer may give it a chained source or name a CP_ALU candidate. Its L_a
-is that of a command read from operand memory, 7 cycles at s = 4 for the
-fused forms from acceptance to done (``make test-pri_malu``).
-
 pri_malu takes part in chains of dependent commands in the same way as an
 array slot (section 10). A source of an ALU command is either read from
 operand memory or chained, in which case it names a result still in flight by
 its tag. The ALU copies a chained source from the store of its producer, one
 of the four array slots or the ALU itself, and keeps its own results in a
 store from which the array and the ALU take them the same way. Every result,
-chained or not, is also written to operand memory behind the chain.
+chained or not, is also written to operand memory behind the chain. With
+every source chained and no grant refused, L_a at s = 4 is 2 cycles when the
+producer is pri_malu and 3 when it is an array slot, for MA_ADD, MA_SUB,
+MA_ADD_SUB and MA_SUB_SUB, against the budget of 7 of Primrose-PKA
+Architecture, section 11. At s = 9 it is 6 and 7. These figures are measured
+by the chain runs of ``make test-pri_malu``, which also measure a fused form
+whose sources are all in operand memory at 7 cycles at s = 4, from acceptance
+to done.
 
 An ALU command carries the tag (``owner``, CP_ALU, ``seq``) of its result.
-Each owner keeps two four-bit counters, one for its array commands (section
-10.1) and one for its ALU commands, and advances the ALU counter by one with
-every ALU command it issues and with no other command. Consecutive ALU
-results of an owner therefore have consecutive ``seq`` values. Its sources have the type of an array
-source, ``mont_src_t``: a chained source names two candidate producers and a
-pick, and the pick (the secret bit in a ladder) selects between them in one
-multiplexer stage on the candidate tags registered with the command. Which
-sources are chained is fixed by the step program and never found by
-comparing addresses.
+The command arbiter sets ``owner`` from its grant. Each owner keeps two
+four-bit counters, one for its array commands (section 10.1) and one for its
+ALU commands, and advances the ALU counter by one with every ALU command it
+issues and with no other command. Consecutive ALU commands of an owner
+therefore have consecutive ``seq`` values. Its sources have the type of an
+array source, ``mont_src_t``: a chained source names two candidate producers
+and a pick, and the pick (the secret bit in a ladder) selects between them in
+one multiplexer stage on the candidate tags registered with the command.
+``forward`` and ``half`` are zero, because the ALU has no address-compare
+forwarding. Which sources are chained is fixed by the step program and never
+found by comparing addresses. An issuer that does not chain leaves ``seq``
+and every ``chain`` bit zero.
 
-The ALU holds one command waiting behind the one it runs. A waiting command
-reads its operand-memory sources only when it starts, so the issuer's
-scoreboard holds back later writers of those registers until
-``read_pending`` of the ALU falls, as for an array slot.
+The ALU holds two commands, one running and one waiting behind it, or two
+waiting. A waiting command reads its operand-memory sources only when it
+starts, so the issuer's scoreboard holds back later writers of those
+registers until ``read_pending_o`` of the ALU falls, as for an array slot.
+``read_pending_o`` is high from the cycle after an acceptance while a command
+waits or the read stage has not issued every group of a started command.
 
 11.2 Launch, start and row ports
 --------------------------------
 
 A command whose sources are all in operand memory starts in the cycle it is
-accepted, as before. A command with chained sources classifies its
-candidates every cycle as held, coming or naming no result, by the rules of
-section 10.2, from the array's ``chain_o`` and its own status. It is launched
-in the cycle in which every candidate of every chained source is held, and
-not before its read stage has finished the rows of the command before it.
-The launch waits for both candidates of a source, whichever is picked, so
-the launch cycle does not depend on the pick.
+accepted when no command waits and the read stage is idle, as before, and
+waits otherwise. A waiting command classifies its candidates every cycle as
+held, coming or naming no result, by the rules of section 10.2, from its own
+status and from the array's ``chain_o`` registered for one cycle, of which
+only ``last`` is taken from the current cycle. An array result is therefore
+held from the cycle of its last select. An ALU result is held from the cycle
+before its final select, when its final group has passed the ALU's tag
+register. A command is checked from the cycle after its acceptance, so a
+producer on the array must have been accepted by pri_mont in an earlier
+cycle.
 
-In the launch cycle the ALU reads row 0 of each chained source through its
-row port ``alu_read_i[j]`` of the array (source j = a, b, c), or from its own
-store, and registers the row at the end of the cycle. A row selected in that
-cycle is written through from the result port. This is the array's row path
-of section 10.4, one register for every store, so a chained row takes the
-same time whichever store it comes from. The three sources of a fused form
-have a port each and are read in the same cycle. Rows of operand memory are
-requested in the launch cycle and arrive two cycles later, as before, so a
-command whose row 0 comes from memory enters the sum stage one cycle later
-than one whose rows are all chained, for every value of the pick.
+A waiting command whose sources are all chained starts in the cycle in which
+every candidate of every chained source is held, if the read stage is idle.
+A waiting command with a source in operand memory is launched in that cycle
+and starts in the next, so the array's status never reaches an operand-memory
+request in the cycle it changes. Neither starts before the read stage has
+issued the last group of the command before it. The start waits for both
+candidates of a source, whichever is picked, so the start cycle does not
+depend on the pick.
+
+Chained rows are requested from the ALU's tag register in the cycle after the
+last memory read of their group, or after the start cycle of a group that
+reads no memory source. A row of an array store is read through
+``alu_read_i[j]`` (source j = a, b, c) from the store's flops. A row of the
+ALU's own store is read from its flops, and the row that its carry stage
+selects in that cycle is written through from the result port. The three
+sources of a fused form have a port each and are read in the same cycle.
+Every chained row is registered and enters the sum stage in the next cycle
+together with the memory rows of its group, which arrive two cycles after
+their request. A chained row therefore takes the same time whichever store
+it comes from.
 
 The read stage serves one command at a time, one group a cycle. In each
 group cycle it reads every chained row of the group at once, and each
@@ -1184,11 +1202,12 @@ MA_LOAD_MOD                               G
 MA_IMM                                    G, reading nothing
 ========================================  ==================================
 
-The next command is launched or started at the earliest in the cycle after
-the read stage has issued the last group of the command before it. Chained
-commands of one group can therefore launch in consecutive cycles, and a
-command at s = 4 with two sources in operand memory holds the read stage for
-two cycles.
+The next command starts at the earliest in the cycle after the read stage
+has issued the last group of the command before it. Chained commands of one
+group whose candidates are held can therefore start in consecutive cycles,
+and a command at s = 4 with two sources in operand memory holds the read
+stage for two cycles. A command whose candidate is the ALU's own previous
+result starts in the cycle before that result's final select.
 
 Every row copied from a store is checked against its parity bit, and a
 mismatch fails the job with ST_OPMEM_PARITY, as in the array. The ALU reads
@@ -1202,30 +1221,36 @@ The ALU store has two entries of 16 words, each with a tag and a valid bit,
 and 16 words is the one limit of a chained ALU result. The entry of a result
 is bit 0 of its ``seq``, so results alternate between the entries and a
 consumer knows the entry from the tag. The carry stage writes each selected
-row into the entry and into the write queue in the same cycle, with the
-parity bit of each word formed from the selected word. The entry's valid bit
-clears when the first row of a result is selected into it. The tag becomes
-valid, and ``last`` is announced with it, in the cycle of the final row in
-time, which is the row selected last and not the top group. A modular
-command of more than one group selects its top group (the group whose
-borrow picks the candidate) in the first pass and groups 0 to G - 2 in the
-second, so its final row is group G - 2 of the second pass. A result can be
-copied from the cycle after its last select until the first row of the
-owner's second ALU result after it is selected, and the issuer must start
-every consumer of a result before then (rule 2 of section 10.3, assertion
-``MaluStoreLive``). The done pulse of an ALU command follows the write of its
-last row to operand memory.
+row into the entry and into the write queue of four rows in the same cycle,
+with the parity bit of each word formed from the selected word and words
+beyond s written as zero. The entry's valid bit clears when the first row of
+a result is selected into it. The tag becomes valid, and ``last`` is
+announced with it, in the cycle of the final row in time, which is the row
+selected last and not the top group. A modular command of more than one
+group selects its top group (the group whose borrow picks the candidate) in
+the first pass and groups 0 to G - 2 in the second, so its final row is group
+G - 2 of the second pass. A command whose result is not stored (MA_LOAD_MOD,
+MA_CMP, MA_ZERO and every command above 16 words) empties the entry of its
+``seq`` at its final row, so an entry holds only the result of the owner's
+last or last but one ALU command and a tag never names a result 16 commands
+old. A result can be copied from the cycle after its last select until the
+first row of the owner's second ALU command after it is selected, and the
+issuer must start every consumer of a result before then (rule 2 of section
+10.3, assertion ``MaluStoreLive``). The done pulse of an ALU command follows
+the write of its last row to operand memory.
 
 Only one owner issues ALU commands in a job, because the inversion service
 of pri_mexp uses no ALU command while pri_ecc runs, so the alternation holds
-for every program. The
-ALU commands of RSA_CRT and DH above 16 words take their ALU sources from
-operand memory after the producer's done. The array stores hold 64 words, so
-the ALU chains array results at every s.
+for every program. The ALU commands of RSA_CRT and DH above 16 words take
+their ALU sources from operand memory after the producer's done. The array
+stores hold 64 words, so the ALU chains array results at every s.
 
 The ALU reports ``malu_chain_i`` to the array from registers: the stored tag
-of each entry, the tags of its running and waiting commands, and ``last``
-with the tag of the result whose last row is selected in the cycle.
+of each entry, under the index {owner, ``seq[0]``}, the tag of its older
+command as ``running`` and of its younger one as ``waiting``, whether each
+has started or not, and ``last`` with the tag of the result whose last row
+is selected in the cycle. The array's row port ``malu_read_o`` reads the
+entry {owner, ``seq[0]``} from the flops of the store.
 
 A modular command of more than one group rereads every chained source in its
 second pass from the producer's store, so its copy ends with its last
@@ -1236,54 +1261,82 @@ before then.
 -----------------------
 
 L_a is counted like L_m in section 10.6, from the producer's last selected
-row (cycle P) to the ALU's own last selected row. The account below is for
-s = 4, one row, with every source chained. It holds for MA_ADD, MA_SUB and
+row (cycle P) to the ALU's own last selected row. The accounts below are for
+s = 4, one row, with every source chained. They hold for MA_ADD, MA_SUB and
 the fused forms MA_ADD_SUB and MA_SUB_SUB, whose three rows arrive in the
-same cycle, and for an array producer as for the ALU itself.
+same cycle. The first is for a producer on pri_malu.
 
 =========  ===================================================================
 Cycle      Event
 =========  ===================================================================
-P          last row of the producer selected, the ALU command launched, row 0
-           of every chained source read through its port and registered,
-           modulus row read from the ALU's copy
+P - 1      final row of the producer in the sum stage, the consumer started
+P          final row of the producer selected, row 0 of every chained source
+           read from the tag register and written through from the carry
+           stage, modulus row read from the ALU's copy
 P + 1      sum stage: carry-save levels and chunk sums for both carry-ins
 P + 2      carry stage: chunk prefix, candidate pick, row selected into the
            ALU store and the write queue
 =========  ===================================================================
 
-L_a is therefore 2 cycles at s = 4, against the budget of 7 of
-Primrose-PKA Architecture, section 11. A source in operand memory adds two
-cycles. With G = ceil(s / 4) rows and G of two or more, the first pass
-copies one row a cycle and selects the last row at P + G + 1, and the second
-pass rereads the lower rows from P + G and selects the last of them at
-P + 2 G, so L_a is 2 G: 4 at s = 6 (P-384) and 6 at s = 9 (P-521).
+The second is for a producer on an array slot, whose store is read from its
+flops from the cycle after the select.
+
+=========  ===================================================================
+Cycle      Event
+=========  ===================================================================
+P          last row of the producer selected (``last`` of ``chain_o``), the
+           consumer started
+P + 1      row 0 of every chained source read through ``alu_read_i``,
+           modulus row read
+P + 2      sum stage
+P + 3      carry stage, row selected
+=========  ===================================================================
+
+L_a is therefore 2 cycles at s = 4 from an ALU result and 3 from an array
+result, against the budget of 7 of Primrose-PKA Architecture, section 11. A
+source in operand memory adds one cycle at s = 4, because the command is
+launched from a register and its memory row arrives two cycles after the
+request. With G = ceil(s / 4) rows and G of
+two or more, the first pass reads one row a cycle and selects the top row
+two cycles after its read, and the second pass rereads the lower rows and
+selects the last of them 2 G cycles after P, so L_a is 2 G from an ALU result
+(4 at s = 6, P-384, and 6 at s = 9, P-521) and 2 G + 1 from an array result.
+The chain runs of ``make test-pri_malu`` measure these figures for every
+modular form at s = 3, 4, 6, 9, 12 and 16. With b in operand memory they
+measure 3 cycles at s = 4 and 9 at s = 9, where the write-back of the
+producer's rows takes the banks ahead of the consumer's reads.
 
 11.5 Checks, faults and clearing
 --------------------------------
 
 A chained candidate that names no result (section 10.2) drops the command,
-which writes nothing, and ``fault_o`` pulses with ST_SLOT_OWNER in the cycle
-after the check, as in the array. A producer dropped by a fault fails the job
-in the same way, and the halt that follows empties every waiting command, so
-no command waits for a result that will not come. A candidate CP_ALU on a
-command above 16 words, of the ALU or of the array, names no result and is
-dropped with the same fault.
+which writes nothing and pulses no done, and ``fault_o`` pulses with
+ST_SLOT_OWNER in the cycle after the check, as in the array. A producer
+dropped by a fault fails the job in the same way, and the halt that follows
+empties every waiting command, so no command waits for a result that will
+not come. A candidate CP_ALU on a command above 16 words, of the ALU or of
+the array, names no result and is dropped with the same fault, and so is a
+chained MA_LOAD_MOD source. A chained row read after the tag it copies has
+left its store (the producer selected the first row of its next result
+before the copy ended) fails the job with ST_SLOT_OWNER, so a broken rule 2
+never gives a wrong operand. Assertion ``MaluStoreLiveRead`` fires when the
+array reads an entry that is taking its next result.
 
 The ALU's check commands never take chained sources. Every result that
 leaves the engine enters its checks (the verify-after-sign of RSA_CRT, the
 below-modulus compares, the DH release check, the curve rechecks and the
 all-zero X25519 test) from operand memory after its write-back, so a flip
-between the chain and the write-back is caught. The parity formed at the
-carry stage travels with the word into operand memory.
+between the chain and the write-back is caught. The write requests carry the
+parity formed at the carry stage in ``wparity``.
 
-A CLEAR empties the ALU's waiting command and both store entries without a
-fault. pri_mont tells pri_malu of it by its clear output in the cycle it
-accepts MC_CLEAR, and pri_mexp issues MC_CLEAR only when its own ALU
-commands are done, so no running ALU command is cut. The end of compute
-waits until every ALU write-back is done.
+A CLEAR empties the ALU's waiting commands and both store entries without a
+fault and without a done. pri_mont tells pri_malu of it by its clear output
+in the cycle it accepts MC_CLEAR, and pri_mexp issues MC_CLEAR only when its
+own ALU commands are done, so no running ALU command is cut (assertion
+``MaluClearQuiet``). The end of compute waits until every ALU write-back is
+done, because ``idle_o`` stays low while the write queue holds a row.
 
-A halt drops the waiting and the running command and every write-back in
-the ALU's write queue in the cycle ``halt_i`` is seen, and the ALU issues no
-write request from the next cycle on. Nothing of a failed job is therefore
-written after the window is zeroized.
+A halt drops the waiting and the running commands and every write-back in
+the ALU's write queue in the cycle ``halt_i`` is seen, empties the store, and
+the ALU issues no write request from that cycle on. Nothing of a failed job
+is therefore written after the window is zeroized.
