@@ -6,6 +6,7 @@ rtl/pri_malu_pkg.sv
 rtl/pri_malu_word.sv
 rtl/pri_malu_sum.sv
 rtl/pri_malu_arith.sv
+rtl/pri_malu_read.sv
 rtl/pri_malu_check.sv
 rtl/pri_malu_store.sv
 rtl/pri_malu.sv

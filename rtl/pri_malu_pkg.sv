@@ -26,6 +26,7 @@ package pri_malu_pkg;
   localparam int unsigned ModAddrW = $clog2(ModDepth);
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned CreditW = $clog2(QueueDepth + 1);
+  localparam int unsigned ReadStateW = 6 + GroupW + NumBanks + CreditW;
   localparam int unsigned StoreWords = 16;
   localparam int unsigned StoreRows = StoreWords / NumBanks;
   localparam int unsigned StoreRowW = $clog2(StoreRows);
