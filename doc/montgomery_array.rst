@@ -1144,7 +1144,10 @@ found by comparing addresses. An issuer that does not chain leaves ``seq``
 and every ``chain`` bit zero.
 
 The ALU holds two commands, one running and one waiting behind it, or two
-waiting. A waiting command reads its operand-memory sources only when it
+waiting. A command is accepted while an entry is free, and an entry is free
+again in the cycle in which its command selects its final row, so the next
+command of a chain is accepted in time to start in the cycle before the
+result it names is selected. A waiting command reads its operand-memory sources only when it
 starts, so the issuer's scoreboard holds back later writers of those
 registers until ``read_pending_o`` of the ALU falls, as for an array slot.
 ``read_pending_o`` is high from the cycle after an acceptance while a command
@@ -1202,8 +1205,12 @@ MA_LOAD_MOD                               G
 MA_IMM                                    G, reading nothing
 ========================================  ==================================
 
-The next command starts at the earliest in the cycle after the read stage
-has issued the last group of the command before it. Chained commands of one
+Memory reads have the ALU's operand-memory port ahead of its write queue,
+which takes the banks that the read stage leaves free and drains at the
+latest when a group waits for a free queue row, so a group is never delayed
+by a write-back of the ALU. The next command starts at the earliest in the
+cycle after the read stage has issued the last group of the command before
+it. Chained commands of one
 group whose candidates are held can therefore start in consecutive cycles,
 and a command at s = 4 with two sources in operand memory holds the read
 stage for two cycles. A command whose candidate is the ALU's own previous
@@ -1303,8 +1310,7 @@ selects the last of them 2 G cycles after P, so L_a is 2 G from an ALU result
 (4 at s = 6, P-384, and 6 at s = 9, P-521) and 2 G + 1 from an array result.
 The chain runs of ``make test-pri_malu`` measure these figures for every
 modular form at s = 3, 4, 6, 9, 12 and 16. With b in operand memory they
-measure 3 cycles at s = 4 and 9 at s = 9, where the write-back of the
-producer's rows takes the banks ahead of the consumer's reads.
+measure 3 cycles at s = 4 and 8 at s = 9.
 
 11.5 Checks, faults and clearing
 --------------------------------
