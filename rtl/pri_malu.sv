@@ -70,6 +70,7 @@ module pri_malu
   logic               [NumEntries-1:0] bad;
   logic               [NumEntries-1:0] drop;
   logic                                carry_final;
+  logic               [NumEntries-1:0] entry_free;
   logic                                carry_entry;
   chain_tag_t                          entry_tag      [  NumEntries];
   logic               [NumEntries-1:0] entry_storable;
@@ -82,8 +83,18 @@ module pri_malu
   chain_tag_t                          store_tag      [  NumEntries];
   mont_chain_status_t                  mont_chain_q;
 
-  assign alloc       = entry_valid_q[0];
-  assign cmd_ready_o = !(&entry_valid_q) && !halt_i && !sweep_q;
+  // An entry is free again in the cycle its command selects its final row,
+  // so the next command of a chain is accepted in time to start as the
+  // result it names is selected
+  always_comb begin
+    entry_free = ~entry_valid_q;
+    if (carry_final) begin
+      entry_free[carry_entry] = 1'b1;
+    end
+  end
+
+  assign alloc       = !entry_free[0];
+  assign cmd_ready_o = (|entry_free) && !halt_i && !sweep_q;
   assign accept      = cmd_valid_i && cmd_ready_o;
   assign oldest      = entry_valid_q[older_q] ? older_q : !older_q;
 
@@ -172,7 +183,6 @@ module pri_malu
   logic                         r_entry;
   logic        [ReadStateW-1:0] read_state;
   logic        [ReadStateW-1:0] read_state_next;
-  lanes_t                       w_request;
   logic                         w_pop;
 
   pri_malu_read u_read (
@@ -191,7 +201,6 @@ module pri_malu
       .next_entry_i  (next_entry),
       .alloc_i       (alloc),
       .opmem_gnt_i   (opmem_gnt_i),
-      .write_lanes_i (w_request),
       .pop_i         (w_pop),
       .request_o     (r_request),
       .addr_o        (r_addr),
@@ -513,6 +522,7 @@ module pri_malu
   // ===========================================================================
 
   write_t     w_head;
+  lanes_t     w_request;
   logic       w_empty;
   logic       w_full;
   lanes_t     w_lanes_q;
@@ -540,7 +550,9 @@ module pri_malu
       .count_o(w_count)
   );
 
-  assign w_request   = (!w_empty && !halt_i) ? (w_head.lanes & ~w_lanes_q) : '0;
+  // The queue takes the lanes that the read stage leaves free. It drains
+  // at the latest when the read stage waits for a free row.
+  assign w_request   = (!w_empty && !halt_i) ? (w_head.lanes & ~w_lanes_q & ~r_request) : '0;
   assign w_granted   = w_request & opmem_gnt_i;
   assign w_lanes_now = w_lanes_q | w_granted | ~w_head.lanes;
   assign w_pop       = !w_empty && !halt_i && (&w_lanes_now);
@@ -569,15 +581,15 @@ module pri_malu
   always_comb begin
     for (int unsigned lane = 0; lane < NumBanks; lane++) begin
       opmem_req_o[lane] = '0;
-      if (w_request[lane]) begin
+      if (r_request[lane]) begin
+        opmem_req_o[lane].valid = 1'b1;
+        opmem_req_o[lane].addr  = r_addr[lane];
+      end else if (w_request[lane]) begin
         opmem_req_o[lane].valid   = 1'b1;
         opmem_req_o[lane].write   = 1'b1;
         opmem_req_o[lane].addr    = {w_head.row, lane_t'(lane)};
         opmem_req_o[lane].wdata   = w_head.data[lane];
         opmem_req_o[lane].wparity = w_head.parity[lane];
-      end else if (r_request[lane]) begin
-        opmem_req_o[lane].valid = 1'b1;
-        opmem_req_o[lane].addr  = r_addr[lane];
       end
     end
   end

@@ -27,7 +27,6 @@ module pri_malu_read
     input  logic                             alloc_i,
     // operand memory and write queue
     input  opmem_port_gnt_t                  opmem_gnt_i,
-    input  lanes_t                           write_lanes_i,
     input  logic                             pop_i,
     output lanes_t                           request_o,
     output opmem_addr_t                      addr_o        [  NumBanks],
@@ -217,9 +216,10 @@ module pri_malu_read
   assign r_gate = !r_last_operand ||
       ((!r_push || (claimed_q != credit_t'(QueueDepth))) && (!r_mod_read || !r_load_ahead));
 
-  // Writes own their lanes first
+  // Reads own their lanes ahead of the write queue, so a group takes one
+  // cycle for each memory operand when no grant is refused
   assign r_request = (r_active_memory && !halt_i && (r_operands != 2'd0) && r_gate) ?
-      (r_needed & ~r_lanes & ~write_lanes_i) : '0;
+      (r_needed & ~r_lanes) : '0;
   assign r_granted = r_request & opmem_gnt_i;
   assign r_lanes_now = r_lanes | r_granted | ~r_needed;
   assign r_operand_done = r_gate && ((r_operands == 2'd0) || (&r_lanes_now));

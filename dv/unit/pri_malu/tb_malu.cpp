@@ -4,6 +4,7 @@
 
 #include <openssl/bn.h>
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -1036,6 +1037,49 @@ void chain_latency(Bench &bench) {
   }
 }
 
+// A chain of dependent commands offered as fast as the unit takes them:
+// every link keeps the L_a of a consumer that was already waiting
+void chain_run(Bench &bench) {
+  Slots slots;
+  int seq = 3;
+  bench.deny_rate = 0.0;
+  for (int s : {4, 9}) {
+    Bn n = bench.make_modulus(0, s);
+    load_modulus(bench, 0, n.get(), s);
+    bench.drain();
+    int g = groups_of(s);
+    uint8_t product = make_tag(kChainOwner, 3, 9 + s);
+    bench.produce(3, product, array_value(bench, s), 20);
+    std::vector<uint8_t> tags;
+    uint8_t previous = product;
+    for (int i = 0; i < 12; i++) {
+      static const int ops[] = {kAdd, kSubSub, kSub, kAddSub};
+      Command cmd = chained_command(slots, ops[i % 4], s, seq);
+      for (int j = 0; j < 3; j++) name(cmd, j, previous, previous, false);
+      bench.issue(cmd);
+      previous = make_tag(kChainOwner, kProducerAlu, seq);
+      tags.push_back(previous);
+      seq++;
+    }
+    bench.drain();
+    uint64_t expected = uint64_t(g > 1 ? 2 * g : 2);
+    uint64_t longest = 0;
+    for (size_t i = 1; i < tags.size(); i++) {
+      uint64_t link = bench.alu_last[tags[i]] - bench.alu_last[tags[i - 1]];
+      longest = std::max(longest, link);
+      if (link != expected) {
+        bench.fail("link " + std::to_string(i) + " of a chain at s = " + std::to_string(s) +
+                   " takes " + std::to_string(link) + " cycles, expected " +
+                   std::to_string(expected));
+      }
+    }
+    printf("MEASURE pri_malu chained L_a s=%d at most %llu cycles a link in a chain of %zu\n", s,
+           (unsigned long long)longest, tags.size());
+    bench.checks++;
+    if (!bench.failure.empty()) return;
+  }
+}
+
 // Random chains: every source from memory, the previous ALU result, the one
 // before it or an array product, with two candidates and a pick
 void chain_random(Bench &bench) {
@@ -1293,6 +1337,7 @@ int main(int argc, char **argv) {
     if (bench.failure.empty()) zeroize(bench);
   }
   if (bench.failure.empty()) chain_latency(bench);
+  if (bench.failure.empty()) chain_run(bench);
   if (bench.failure.empty()) chain_random(bench);
   if (bench.failure.empty()) chain_faults(bench);
   if (bench.failure.empty()) chain_clear(bench);
