@@ -1181,8 +1181,11 @@ Chained rows are requested from the ALU's tag register in the cycle after the
 last memory read of their group, or after the start cycle of a group that
 reads no memory source. A row of an array store is read through
 ``alu_read_i[j]`` (source j = a, b, c) from the store's flops. A row of the
-ALU's own store is read from its flops, and the row that its carry stage
-selects in that cycle is written through from the result port. The three
+ALU's own store is read from its flops, and a row of the named result that
+its carry stage selects in that cycle is written through from the result
+port. A row of another result selected into the same entry in that cycle is
+not, so the read takes the old row from the flops, as the array's port does.
+The three
 sources of a fused form have a port each and are read in the same cycle.
 Every chained row is registered and enters the sum stage in the next cycle
 together with the memory rows of its group, which arrive two cycles after
@@ -1240,11 +1243,25 @@ G - 2 of the second pass. A command whose result is not stored (MA_LOAD_MOD,
 MA_CMP, MA_ZERO and every command above 16 words) empties the entry of its
 ``seq`` at its final row, so an entry holds only the result of the owner's
 last or last but one ALU command and a tag never names a result 16 commands
-old. A result can be copied from the cycle after its last select until the
-first row of the owner's second ALU command after it is selected, and the
-issuer must start every consumer of a result before then (rule 2 of section
-10.3, assertion ``MaluStoreLive``). The done pulse of an ALU command follows
-the write of its last row to operand memory.
+old. A result can be copied from the cycle after its last select up to and
+including the cycle in which the first row of the owner's second ALU command
+after it is selected, by the array and by the ALU alike, and the issuer must
+start every consumer of a result so that its copy ends by then (rule 2 of
+section 10.3, assertion ``MaluStoreLive``). The CLEAR that ends every job and
+a halt empty both entries, so a job never finds a result of the job before
+it, and a candidate that matches both a stored tag and the tag of a running
+or waiting command names no single result and is a fault (section 10.1). The
+done pulse of an ALU command follows the write of its last row to operand
+memory.
+
+The carry stage never waits. The read stage issues the last read of a group
+that writes only while the write queue has a row for it, so the queue never
+overflows, and every group is selected three cycles after its issue. When the
+array holds the banks, the rows wait in the queue and the read stage waits
+before it issues a group, so a refused grant moves a later start, never a
+select. An ALU result is held only once its final group has been issued and
+has left the tag register, so its final select is certain to come in the next
+cycle.
 
 Only one owner issues ALU commands in a job, because the inversion service
 of pri_mexp uses no ALU command while pri_ecc runs, so the alternation holds
@@ -1253,11 +1270,14 @@ their ALU sources from operand memory after the producer's done. The array
 stores hold 64 words, so the ALU chains array results at every s.
 
 The ALU reports ``malu_chain_i`` to the array from registers: the stored tag
-of each entry, under the index {owner, ``seq[0]``}, the tag of its older
+of each of its two entries, under the index {owner, ``seq[0]``} of the tag it
+holds, with the other owner's two indices invalid, the tag of its older
 command as ``running`` and of its younger one as ``waiting``, whether each
 has started or not, and ``last`` with the tag of the result whose last row
-is selected in the cycle. The array's row port ``malu_read_o`` reads the
-entry {owner, ``seq[0]``} from the flops of the store.
+is selected in the cycle. The array's row port ``malu_read_o`` reads entry
+``store[0]`` of its index from the flops of the store. Every candidate is
+compared with the whole tag, owner included, so a result of one owner never
+matches a tag of the other.
 
 A modular command of more than one group rereads every chained source in its
 second pass from the producer's store, so its copy ends with its last
@@ -1303,14 +1323,14 @@ L_a is therefore 2 cycles at s = 4 from an ALU result and 3 from an array
 result, against the budget of 7 of Primrose-PKA Architecture, section 11. A
 source in operand memory adds one cycle at s = 4, because the command is
 launched from a register and its memory row arrives two cycles after the
-request. With G = ceil(s / 4) rows and G of
-two or more, the first pass reads one row a cycle and selects the top row
-two cycles after its read, and the second pass rereads the lower rows and
-selects the last of them 2 G cycles after P, so L_a is 2 G from an ALU result
-(4 at s = 6, P-384, and 6 at s = 9, P-521) and 2 G + 1 from an array result.
-The chain runs of ``make test-pri_malu`` measure these figures for every
-modular form at s = 3, 4, 6, 9, 12 and 16. With b in operand memory they
-measure 3 cycles at s = 4 and 8 at s = 9.
+request. With G = ceil(s / 4) rows and G of two or more, the first pass reads
+one row a cycle and selects the top row two cycles after its read, and the
+second pass rereads the lower rows and selects the last of them 2 G cycles
+after P, so L_a is 2 G from an ALU result (4 at s = 6, P-384, and 6 at s = 9,
+P-521) and 2 G + 1 from an array result. The chain runs of ``make test-
+pri_malu`` measure these figures for every modular form at s = 3, 4, 6, 9, 12
+and 16. With b in operand memory they measure 3 cycles at s = 4 and 8 at s =
+9.
 
 11.5 Checks, faults and clearing
 --------------------------------
@@ -1337,10 +1357,12 @@ parity formed at the carry stage in ``wparity``.
 
 A CLEAR empties the ALU's waiting commands and both store entries without a
 fault and without a done. pri_mont tells pri_malu of it by its clear output
-in the cycle it accepts MC_CLEAR, and pri_mexp issues MC_CLEAR only when its
-own ALU commands are done, so no running ALU command is cut (assertion
-``MaluClearQuiet``). The end of compute waits until every ALU write-back is
-done, because ``idle_o`` stays low while the write queue holds a row.
+in the cycle it accepts MC_CLEAR. pri_mexp issues MC_CLEAR only at the end of
+a job, when no ALU command of either owner is held, so no ALU command is cut
+and no issuer waits for a done that a CLEAR dropped (assertion
+``MaluClearQuiet`` fires when a CLEAR finds a started command still reading).
+The end of compute waits until every ALU write-back is done, because
+``idle_o`` stays low while the write queue holds a row.
 
 A halt drops the waiting and the running commands and every write-back in
 the ALU's write queue in the cycle ``halt_i`` is seen, empties the store, and
