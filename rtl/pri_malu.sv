@@ -499,6 +499,7 @@ module pri_malu
       .array_read_i(store_read_i),
       .array_row_o (store_row_o),
       .own_read_i  (own_read),
+      .own_tag_i   (copy_tag),
       .own_row_o   (own_row)
   );
 

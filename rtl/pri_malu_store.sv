@@ -20,12 +20,14 @@ module pri_malu_store
     input  store_row_t                    row_i,
     input  chain_row_t                    data_i,
     output logic        [ NumEntries-1:0] valid_o,
-    output chain_tag_t                    tag_o       [NumEntries],
+    output chain_tag_t                    tag_o       [ NumEntries],
     // array port, from the flops only
     input  chain_read_t                   array_read_i,
     output chain_row_t                    array_row_o,
-    // own ports, the row selected in the cycle written through
+    // own ports, the row of the named result selected in the cycle written
+    // through
     input  chain_read_t [NumOperands-1:0] own_read_i,
+    input  chain_tag_t                    own_tag_i   [NumOperands],
     output chain_row_t  [NumOperands-1:0] own_row_o
 );
 
@@ -106,7 +108,7 @@ module pri_malu_store
       read_entry      = own_read_i[port].store[0];
       read_row        = store_row_t'(own_read_i[port].row);
       own_row_o[port] = rows_q[read_entry][read_row];
-      if (write_i && (entry == read_entry) && (row_i == read_row)) begin
+      if (write_i && (tag_i == own_tag_i[port]) && (row_i == read_row)) begin
         own_row_o[port] = data_i;
       end
     end
