@@ -1247,12 +1247,12 @@ old. A result can be copied from the cycle after its last select up to and
 including the cycle in which the first row of the owner's second ALU command
 after it is selected, by the array and by the ALU alike, and the issuer must
 start every consumer of a result so that its copy ends by then (rule 2 of
-section 10.3, assertion ``MaluStoreLive``). The CLEAR that ends every job and
-a halt empty both entries, so a job never finds a result of the job before
-it, and a candidate that matches both a stored tag and the tag of a running
-or waiting command names no single result and is a fault (section 10.1). The
-done pulse of an ALU command follows the write of its last row to operand
-memory.
+section 10.3, assertion ``MaluStoreLive``). The start of every job empties
+both entries, as a CLEAR and a halt do, so the ALU counters start at zero
+with every job and a job never finds a result of the job before it. A
+candidate that matches both a stored tag and the tag of a running or waiting
+command names no single result and is a fault (section 10.1). The done pulse
+of an ALU command follows the write of its last row to operand memory.
 
 The carry stage never waits. The read stage issues the last read of a group
 that writes only while the write queue has a row for it, so the queue never
