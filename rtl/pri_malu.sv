@@ -25,6 +25,7 @@ module pri_malu
     output chain_row_t                           store_row_o,
     output malu_chain_status_t                   chain_o,
     input  logic                                 clear_i = 1'b0,
+    input  logic                                 job_start_i = 1'b0,
     input  logic                                 halt_i,
     output logic                                 idle_o,
     output opmem_port_req_t                      opmem_req_o,
@@ -464,7 +465,7 @@ module pri_malu
 
   assign store_write     = w_push && entry_storable[carry_entry];
   assign store_write_tag = entry_tag[carry_entry];
-  assign store_empty     = halt_i || clear_i;
+  assign store_empty     = halt_i || clear_i || job_start_i;
 
   always_comb begin
     for (int unsigned position = 0; position < NumBanks; position++) begin
@@ -771,6 +772,16 @@ module pri_malu
   `PRI_ASSERT(launch_into_free_stage, launch_q |-> !r_valid_q)
   `PRI_ASSERT(finish_in_order, carry_final |-> (carry_entry == oldest))
   `PRI_ASSERT(MaluClearQuiet, clear_i |-> !(|(entry_valid_q & launched_q & ~read_done_q)))
+  `PRI_ASSERT(job_start_idle, job_start_i |-> !(|entry_valid_q))
+
+  // An ALU result counted as held has its final row in the sum or the carry
+  // stage, so the consumer's first read meets it
+  for (genvar entry = 0; entry < NumEntries; entry++) begin : g_held_checks
+    `PRI_ASSERT(MaluHeldSelects,
+                (entry_valid_q[entry] && other_ready[entry]) |->
+                ((arrival.valid && arrival.complete && arrival.done && (arrival.entry == 1'(entry))) ||
+                 (carry_final && (carry_entry == 1'(entry)))))
+  end
 
   // No stored result is overwritten while a waiting command names it or a
   // launched one still has rows of it to copy

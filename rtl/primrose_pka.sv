@@ -756,6 +756,7 @@ module primrose_pka
       .store_row_o   (malu_store_row),
       .chain_o       (malu_chain),
       .clear_i       (mont_clear),
+      .job_start_i   (compute_start),
       .halt_i        (halt),
       .idle_o        (malu_idle),
       .opmem_req_o   (opmem_req[RQ_MALU]),

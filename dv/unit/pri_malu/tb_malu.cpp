@@ -416,6 +416,7 @@ struct Bench {
     top->cmd_valid_i = 0;
     top->halt_i = 0;
     top->clear_i = 0;
+    top->job_start_i = 0;
     top->store_read_valid_i = 0;
     for (int i = 0; i < 4; i++) step();
     top->rst_ni = 1;
@@ -1248,6 +1249,15 @@ void chain_clear(Bench &bench) {
   bench.write_words(after.src_b, array_value(bench, s));
   bench.issue(after);
   bench.drain();
+
+  // The start of a job empties the store the same way
+  if (!bench.top->chain_stored_valid_o) bench.fail("no result stored before the job start");
+  bench.top->job_start_i = 1;
+  bench.step();
+  bench.top->job_start_i = 0;
+  bench.step();
+  if (bench.top->chain_stored_valid_o) bench.fail("a job start left a stored result");
+  bench.checks++;
 }
 
 // A halt with write-backs queued: none is written after the halt cycle

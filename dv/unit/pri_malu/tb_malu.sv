@@ -69,6 +69,7 @@ module tb_malu
     output logic                                        chain_waiting_valid_o,
     output logic [                 7:0]                 chain_waiting_tag_o,
     input  logic                                        clear_i,
+    input  logic                                        job_start_i,
     output logic                                        fault_valid_o,
     output logic [                 7:0]                 fault_status_o
 );
@@ -188,6 +189,7 @@ module tb_malu
       .store_row_o   (store_row),
       .chain_o       (chain),
       .clear_i       (clear_i),
+      .job_start_i   (job_start_i),
       .halt_i        (halt_i),
       .idle_o        (idle_o),
       .opmem_req_o   (opmem_req),
