@@ -582,16 +582,18 @@ module pri_malu
 
   always_comb begin
     for (int unsigned lane = 0; lane < NumBanks; lane++) begin
-      opmem_req_o[lane] = '0;
+      // Write data is driven in every cycle and taken only with write set,
+      // so it does not wait for the read request of an accepted command
+      opmem_req_o[lane]         = '0;
+      opmem_req_o[lane].wdata   = w_head.data[lane];
+      opmem_req_o[lane].wparity = w_head.parity[lane];
       if (r_request[lane]) begin
         opmem_req_o[lane].valid = 1'b1;
         opmem_req_o[lane].addr  = r_addr[lane];
       end else if (w_request[lane]) begin
-        opmem_req_o[lane].valid   = 1'b1;
-        opmem_req_o[lane].write   = 1'b1;
-        opmem_req_o[lane].addr    = {w_head.row, lane_t'(lane)};
-        opmem_req_o[lane].wdata   = w_head.data[lane];
-        opmem_req_o[lane].wparity = w_head.parity[lane];
+        opmem_req_o[lane].valid = 1'b1;
+        opmem_req_o[lane].write = 1'b1;
+        opmem_req_o[lane].addr  = {w_head.row, lane_t'(lane)};
       end
     end
   end
