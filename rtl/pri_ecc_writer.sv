@@ -146,10 +146,11 @@ module pri_ecc_writer
 
   always_comb begin
     for (int unsigned lane = 0; lane < NumBanks; lane++) begin
-      opmem_req_o[lane].valid = (state_q == WS_WRITE) && pending_q[lane] && !cancel_i;
-      opmem_req_o[lane].write = 1'b1;
-      opmem_req_o[lane].addr  = addr_q | opmem_addr_t'(lane);
-      opmem_req_o[lane].wdata = data_q[lane];
+      opmem_req_o[lane].valid   = (state_q == WS_WRITE) && pending_q[lane] && !cancel_i;
+      opmem_req_o[lane].write   = 1'b1;
+      opmem_req_o[lane].addr    = addr_q | opmem_addr_t'(lane);
+      opmem_req_o[lane].wdata   = data_q[lane];
+      opmem_req_o[lane].wparity = 1'b0;
     end
   end
 

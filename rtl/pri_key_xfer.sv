@@ -336,6 +336,7 @@ module pri_key_xfer
       opmem_req_o[b].write = 1'b1;
       opmem_req_o[b].addr = head_dest;
       opmem_req_o[b].wdata = opmem_req_o[b].valid ? fifo_data_q[fifo_head_q] : '0;
+      opmem_req_o[b].wparity = 1'b0;
     end
   end
 

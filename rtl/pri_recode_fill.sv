@@ -63,10 +63,11 @@ module pri_recode_fill
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_lane
     localparam int unsigned Lane = bank;
 
-    assign opmem_req_o[bank].valid = write_valid && (lane == 2'(Lane));
-    assign opmem_req_o[bank].write = 1'b1;
-    assign opmem_req_o[bank].addr  = dest_q;
-    assign opmem_req_o[bank].wdata = head_data_i;
+    assign opmem_req_o[bank].valid   = write_valid && (lane == 2'(Lane));
+    assign opmem_req_o[bank].write   = 1'b1;
+    assign opmem_req_o[bank].addr    = dest_q;
+    assign opmem_req_o[bank].wdata   = head_data_i;
+    assign opmem_req_o[bank].wparity = 1'b0;
   end
 
   // ===========================================================================
