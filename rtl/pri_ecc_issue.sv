@@ -30,6 +30,11 @@ module pri_ecc_issue
     input  logic        [1:0] issue_slot_i,
     input  logic              issue_alu_i,
     input  logic              issue_svc_i,
+    input  logic              chained_a_i,
+    input  logic              chained_b_i,
+    input  chain_tag_t        tag_a_i,
+    input  chain_tag_t        tag_b_i,
+    input  chain_seq_t        seq_i,
     output blind_req_t        scalar_req_o,
     output verify_cmd_t       verify_cmd_o,
     output logic              mont_valid_o,
@@ -62,18 +67,28 @@ module pri_ecc_issue
   // Operand addresses
   // ===========================================================================
 
-  // Register k at k pad4(s), random word i at window word 992 + i
+  // Register k at k pad4(s), random word i at window word 992 + i. A curve
+  // has at most 12 words, so k pad4(s) is the sum of k shifted by two and
+  // by three, each taken by one bit of pad4(s) / 4, which keeps a multiplier
+  // off the path into the command registers.
+  function automatic logic [WindowAddrW-1:0] scaled(logic [WindowAddrW-1:0] index,
+                                                    word_count_t words);
+    logic [1:0] rows;
+    rows = 2'(pad4(words) >> 2);
+    return ((index << 2) & {WindowAddrW{rows[0]}}) + ((index << 3) & {WindowAddrW{rows[1]}});
+  endfunction
+
   function automatic opmem_addr_t operand_addr(logic window, ecc_reg_t index, word_count_t words);
     logic [WindowAddrW-1:0] offset;
     if (index == RegScalarHigh) begin
-      offset = WindowAddrW'(RegScalar) * WindowAddrW'(pad4(words)) + WindowAddrW'(words);
+      offset = scaled(WindowAddrW'(RegScalar), words) + WindowAddrW'(words);
     end else if (index >= RegRandomHigh) begin
       offset = WindowAddrW'(RandomOffset) + WindowAddrW'(words) +
           WindowAddrW'(index - RegRandomHigh);
     end else if (index >= RegRandom) begin
       offset = WindowAddrW'(RandomOffset) + WindowAddrW'(index - RegRandom);
     end else begin
-      offset = WindowAddrW'(index) * WindowAddrW'(pad4(words));
+      offset = scaled(WindowAddrW'(index), words);
     end
     return {window, offset};
   endfunction
@@ -83,7 +98,7 @@ module pri_ecc_issue
   function automatic opmem_addr_t reg_addr(ecc_reg_t index, opmem_addr_t entry, logic window,
                                            word_count_t words);
     if ((index >= RegTabX) && (index <= RegTabZ)) begin
-      return entry + (opmem_addr_t'(index) - opmem_addr_t'(RegTabX)) * opmem_addr_t'(pad4(words));
+      return entry + opmem_addr_t'(scaled(WindowAddrW'(index - RegTabX), words));
     end
     return operand_addr(window, index, words);
   endfunction
@@ -121,6 +136,17 @@ module pri_ecc_issue
     mont_cmd.src_a.addr  = reg_addr(src_a_i, entry_i, window_i, words_i);
     mont_cmd.src_b.addr  = reg_addr(src_b_i, entry_i, window_i, words_i);
     mont_cmd.dest_a      = reg_addr(dest_i, entry_i, window_i, words_i);
+    if (instr_i.op == UO_MUL) begin
+      mont_cmd.seq = seq_i;
+    end
+    if (chained_a_i) begin
+      mont_cmd.src_a.chain     = 1'b1;
+      mont_cmd.src_a.candidate = {tag_a_i, tag_a_i};
+    end
+    if (chained_b_i) begin
+      mont_cmd.src_b.chain     = 1'b1;
+      mont_cmd.src_b.candidate = {tag_b_i, tag_b_i};
+    end
   end
 
   always_comb begin
@@ -245,6 +271,7 @@ module pri_ecc_issue
       mont_cmd_valid_o && (mont_cmd_o.op == MC_MUL) |-> (mont_cmd_o.dest_a != mont_cmd_o.src_a.addr) && (mont_cmd_o.dest_a != mont_cmd_o.src_b.addr))
   `PRI_ASSERT(no_forwarding,
               mont_cmd_valid_o |-> !mont_cmd_o.src_a.forward && !mont_cmd_o.src_b.forward)
+  `PRI_ASSERT(curve_words, running_i |-> words_i <= word_count_t'(12))
   `PRI_ASSERT(registers_below_random, running_i |-> reg_addr(RegLast, entry_i, window_i, words_i
                                       ) < {window_i, WindowAddrW'(RandomOffset)})
 
