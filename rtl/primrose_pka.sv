@@ -240,6 +240,7 @@ module primrose_pka
   mont_cmd_t                              mont_cmd;
   logic               [              3:0] mont_slot_busy;
   logic               [              3:0] mont_place_busy;
+  logic               [              3:0] mont_read_pending;
   logic               [              3:0] mont_done;
   fault_t                                 mont_fault;
   logic                                   malu_cmd_valid;
@@ -602,45 +603,48 @@ module primrose_pka
   );
 
   pri_ecc u_ecc (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .start_i          (compute_start && curve_job),
-      .job_i            (compute_job),
-      .entry_i          (ecc_entry),
-      .done_o           (ecc_done),
-      .halt_i           (halt),
-      .idle_o           (ecc_idle),
-      .owner_map_i      (owner_map),
-      .mont_cmd_valid_o (mont_issue_valid[1]),
-      .mont_cmd_ready_i (mont_issue_ready[1]),
-      .mont_cmd_o       (mont_issue[1]),
-      .mont_done_i      (mont_done),
-      .malu_cmd_valid_o (malu_issue_valid[1]),
-      .malu_cmd_ready_i (malu_issue_ready[1]),
-      .malu_cmd_o       (malu_issue[1]),
-      .malu_done_i      (malu_issue_done[1]),
-      .scan_valid_o     (scan_issue_valid[1]),
-      .scan_ready_i     (scan_issue_ready[1]),
-      .scan_req_o       (scan_issue[1]),
-      .token_valid_i    (token_issue_valid[1]),
-      .token_ready_o    (token_issue_ready[1]),
-      .token_i          (token),
-      .blind_valid_o    (blind_issue_valid[1]),
-      .blind_ready_i    (blind_issue_ready[1]),
-      .blind_req_o      (blind_issue[1]),
-      .blind_done_i     (blind_issue_done[1]),
-      .svc_valid_o      (svc_valid),
-      .svc_ready_i      (svc_ready),
-      .svc_req_o        (svc_req),
-      .svc_done_i       (ecc_svc_done),
-      .const_valid_i    (const_valid),
-      .const_ready_o    (const_ready),
-      .const_req_i      (const_req),
-      .const_cancel_i   (const_cancel),
-      .const_done_o     (const_done),
-      .curve_opmem_req_o(opmem_req[RQ_CURVE]),
-      .curve_opmem_gnt_i(opmem_gnt[RQ_CURVE]),
-      .state_chk_o      (state_chk[SC_ECC])
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .start_i            (compute_start && curve_job),
+      .job_i              (compute_job),
+      .entry_i            (ecc_entry),
+      .done_o             (ecc_done),
+      .halt_i             (halt),
+      .idle_o             (ecc_idle),
+      .owner_map_i        (owner_map),
+      .mont_cmd_valid_o   (mont_issue_valid[1]),
+      .mont_cmd_ready_i   (mont_issue_ready[1]),
+      .mont_cmd_o         (mont_issue[1]),
+      .mont_done_i        (mont_done),
+      .mont_place_busy_i  (mont_place_busy),
+      .mont_read_pending_i(mont_read_pending),
+      .mont_chain_i       (mont_chain),
+      .malu_cmd_valid_o   (malu_issue_valid[1]),
+      .malu_cmd_ready_i   (malu_issue_ready[1]),
+      .malu_cmd_o         (malu_issue[1]),
+      .malu_done_i        (malu_issue_done[1]),
+      .scan_valid_o       (scan_issue_valid[1]),
+      .scan_ready_i       (scan_issue_ready[1]),
+      .scan_req_o         (scan_issue[1]),
+      .token_valid_i      (token_issue_valid[1]),
+      .token_ready_o      (token_issue_ready[1]),
+      .token_i            (token),
+      .blind_valid_o      (blind_issue_valid[1]),
+      .blind_ready_i      (blind_issue_ready[1]),
+      .blind_req_o        (blind_issue[1]),
+      .blind_done_i       (blind_issue_done[1]),
+      .svc_valid_o        (svc_valid),
+      .svc_ready_i        (svc_ready),
+      .svc_req_o          (svc_req),
+      .svc_done_i         (ecc_svc_done),
+      .const_valid_i      (const_valid),
+      .const_ready_o      (const_ready),
+      .const_req_i        (const_req),
+      .const_cancel_i     (const_cancel),
+      .const_done_o       (const_done),
+      .curve_opmem_req_o  (opmem_req[RQ_CURVE]),
+      .curve_opmem_gnt_i  (opmem_gnt[RQ_CURVE]),
+      .state_chk_o        (state_chk[SC_ECC])
   );
 
   // ===========================================================================
@@ -715,10 +719,7 @@ module primrose_pka
       .slot_busy_o      (mont_slot_busy),
       .place_busy_o     (mont_place_busy),
       .done_o           (mont_done),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // No issuer waits on the array's memory reads
-      .read_pending_o   (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .read_pending_o   (mont_read_pending),
       .chain_o          (mont_chain),
       .malu_chain_i     (malu_chain),
       .malu_read_o      (malu_store_read),
