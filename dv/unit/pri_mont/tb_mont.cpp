@@ -3466,6 +3466,88 @@ void group_chain_random(Harness& h, int commands) {
   h.end_group();
 }
 
+// Products at s = 9 to 64 beside products on the other context of their half
+// and on the other half. Every context holds a modulus of its own and the
+// refusal rate is drawn per job, so the A rows of a block issued ahead meet
+// the M*N pass of the block before them at many offsets.
+void group_column_random(Harness& h, int commands) {
+  h.begin_group("column-random");
+  ChainStimulus cs(h);
+  Stimulus& st = cs.base();
+  auto& rng = cs.rng();
+  int issued = 0, beside = 0, beside_context = 0, chained_sources = 0;
+  std::array<int, 2> wide{};
+  while (issued < commands) {
+    st.clear();
+    h.set_refusal(0.05 * static_cast<double>(rng() % 7));
+
+    // Context 0 of each half at s of 9 or more, context 1 beside it when
+    // the half allows one
+    std::vector<int> slots;
+    for (int half = 0; half < 2; ++half) {
+      int base = 2 * half;
+      bool narrow = rng() % 2 == 0;
+      int s = narrow ? 9 + static_cast<int>(rng() % (kNarrowWords - 8))
+                     : kNarrowWords + 1 + static_cast<int>(rng() % (kMaxWords - kNarrowWords));
+      st.load(base, base, make_modulus(rng, s, random_style(rng)));
+      slots.push_back(base);
+      ++wide[narrow ? 0 : 1];
+      if (narrow) {
+        int other = kMinWords + static_cast<int>(rng() % (kNarrowWords - kMinWords + 1));
+        st.load(base + 1, base + 1, make_modulus(rng, other, random_style(rng)));
+        slots.push_back(base + 1);
+      }
+    }
+    h.drain();
+
+    std::array<bool, kSlots> has{};
+    std::array<Tag, kSlots> latest;
+    auto source = [&](int k) -> Operand {
+      const Words& n = h.slot(k).modulus;
+      if (!has[k] || rng() % 3 == 0) return in_memory(pick_operand(rng, n));
+      return chained(latest[k]);
+    };
+    int budget = std::min(commands - issued, 16 + static_cast<int>(rng() % 16));
+    uint64_t waiting_since = h.cycle();
+    for (int i = 0; i < budget;) {
+      size_t first = rng() % slots.size();
+      int chosen_slot = -1;
+      Operand a, b;
+      for (size_t n = 0; n < slots.size() && chosen_slot < 0; ++n) {
+        int k = slots[(first + n) % slots.size()];
+        Operand ta = source(k), tb = source(k);
+        if (!cs.ready_for({k}, ta.chained || tb.chained)) continue;
+        chosen_slot = k;
+        a = ta;
+        b = tb;
+      }
+      if (chosen_slot < 0) {
+        h.step();
+        if (h.cycle() - waiting_since > kDoneWatchdog) h.fatal("column-random made no progress");
+        continue;
+      }
+      int k = chosen_slot;
+      bool others = false;
+      for (int x : slots) others = others || (x != k && h.queued(x) != 0);
+      beside += others;
+      beside_context += h.queued(k ^ 1) != 0 && h.slot(k ^ 1).loaded;
+      chained_sources += a.chained + b.chained;
+      latest[k] = cs.mul(k, a, b);
+      has[k] = true;
+      ++i;
+      waiting_since = h.cycle();
+    }
+    issued += budget;
+    h.drain();
+  }
+  std::printf("column-random: %d products, %d jobs with context 1 beside, %d with s above 16, "
+              "%d issued beside another product, %d beside the other context, %d chained sources\n",
+              issued, wide[0], wide[1], beside, beside_context, chained_sources);
+  if (beside_context == 0 || beside == 0) h.error("no product ran beside another context");
+  h.set_refusal(0.0);
+  h.end_group();
+}
+
 // =============================================================================
 // Groups of the fault run
 // =============================================================================
@@ -4121,7 +4203,7 @@ int main(int argc, char** argv) {
       "reference", "sizes",       "all-ones",     "forward",       "random",     "constant-time",
       "measure",   "faults",      "wipe",         "load-beside",         "chain-sizes",   "chain-cross", "chain-beside",
       "chain-ladder", "chain-measure", "chain-fault", "chain-wipe", "chain-alu", "chain-random",
-      "chain-lifetime"};
+      "chain-lifetime", "column-random"};
   for (const auto& name : wanted) {
     if (!known.count(name)) {
       std::printf("FAIL groups: no group named %s\n", name.c_str());
@@ -4152,6 +4234,7 @@ int main(int argc, char** argv) {
     if (wanted.count("chain-cross")) group_chain_cross(h);
     if (wanted.count("chain-beside")) group_chain_beside(h);
     if (wanted.count("chain-random")) group_chain_random(h, commands);
+    if (wanted.count("column-random")) group_column_random(h, commands);
     if (wanted.count("chain-ladder")) group_chain_ladder(h);
     if (wanted.count("chain-measure")) group_chain_measure(h);
     if (wanted.count("faults")) group_faults(h);
