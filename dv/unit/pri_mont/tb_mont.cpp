@@ -482,6 +482,115 @@ struct Event {
   int value;
 };
 
+// A command of the real pri_malu, in the testbench joined to it
+enum AluOp { kAluLoadMod = 0, kAluAdd = 1, kAluSub = 2, kAluAddSub = 3, kAluSubSub = 4, kAluHalve = 6,
+             kAluSelect = 7, kAluCopy = 10 };
+
+int alu_sources(int op) {
+  switch (op) {
+    case kAluAddSub:
+    case kAluSubSub:
+      return 3;
+    case kAluAdd:
+    case kAluSub:
+    case kAluSelect:
+      return 2;
+    default:
+      return 1;
+  }
+}
+
+struct AluCommand {
+  int op = kAluAdd;
+  int owner = kOwnEcc;
+  int context = 0;
+  int words = 4;
+  int seq = 0;
+  bool chained[3] = {false, false, false};
+  Tag candidate[3][2];
+  int pick[3] = {0, 0, 0};
+  int src[3] = {0, 0, 0};
+  int dest = 0;
+  bool select = false;
+};
+
+struct AluTask {
+  AluCommand cmd;
+  Tag tag;
+  bool result = false;
+  Words expected;
+  Words modulus;
+  std::vector<char> written;
+  std::vector<std::pair<int, int>> reads;
+  bool selected = false;
+  uint64_t select_cycle = 0;
+  uint64_t accepted = 0;
+  bool drop = false;
+  std::string what;
+};
+
+std::string describe_alu(const AluCommand& cmd) {
+  static const char* const names[] = {"LOAD_MOD", "ADD", "SUB", "ADD_SUB", "SUB_SUB", "CMP",
+                                      "HALVE",    "SELECT", "ZERO", "IMM", "COPY"};
+  char text[160];
+  std::snprintf(text, sizeof text, "ALU %s s=%d ctx %d owner %d seq %d", names[cmd.op % 11], cmd.words,
+                cmd.context, cmd.owner, cmd.seq);
+  std::string out = text;
+  for (int i = 0; i < alu_sources(cmd.op); ++i) {
+    if (cmd.chained[i]) {
+      const Tag& t0 = cmd.candidate[i][0];
+      const Tag& t1 = cmd.candidate[i][1];
+      std::snprintf(text, sizeof text, " %c=chain(%d:%d.%d|%d:%d.%d pick %d)", "abc"[i], t0.owner, t0.producer,
+                    t0.seq, t1.owner, t1.producer, t1.seq, cmd.pick[i]);
+    } else {
+      std::snprintf(text, sizeof text, " %c=%03x", "abc"[i], cmd.src[i]);
+    }
+    out += text;
+  }
+  if (cmd.op != kAluLoadMod) {
+    std::snprintf(text, sizeof text, " dest=%03x", cmd.dest);
+    out += text;
+  }
+  return out;
+}
+
+// The modular forms of pri_malu
+Words alu_result(int op, const Words& a, const Words& b, const Words& c, const Words& n, bool select) {
+  Bn ba = to_bn(a), bb = to_bn(b), bc = to_bn(c), bn = to_bn(n), r(BN_new());
+  switch (op) {
+    case kAluAdd:
+      BN_mod_add(r.get(), ba.get(), bb.get(), bn.get(), g_ctx);
+      break;
+    case kAluSub:
+      BN_mod_sub(r.get(), ba.get(), bb.get(), bn.get(), g_ctx);
+      break;
+    case kAluAddSub:
+      BN_add(r.get(), ba.get(), bb.get());
+      BN_sub(r.get(), r.get(), bc.get());
+      BN_nnmod(r.get(), r.get(), bn.get(), g_ctx);
+      break;
+    case kAluSubSub:
+      BN_sub(r.get(), ba.get(), bb.get());
+      BN_sub(r.get(), r.get(), bc.get());
+      BN_nnmod(r.get(), r.get(), bn.get(), g_ctx);
+      break;
+    case kAluHalve: {
+      Bn two(BN_new()), inverse(BN_new());
+      BN_set_word(two.get(), 2);
+      BN_mod_inverse(inverse.get(), two.get(), bn.get(), g_ctx);
+      BN_mod_mul(r.get(), ba.get(), inverse.get(), bn.get(), g_ctx);
+      break;
+    }
+    case kAluSelect:
+      BN_copy(r.get(), select ? bb.get() : ba.get());
+      break;
+    default:
+      BN_copy(r.get(), ba.get());
+      break;
+  }
+  return from_bn(r.get(), static_cast<int>(n.size()));
+}
+
 // =============================================================================
 // Harness
 // =============================================================================
@@ -873,6 +982,10 @@ class Harness {
       bool clash = false;
       for (auto [base, words] : held_) clash = clash || overlaps(addr, base, span, words);
       for (const auto& t : draining_) clash = clash || overlaps(addr, t.dest, span, static_cast<int>(t.expected.size()));
+      for (const auto& t : alu_pending_) {
+        if (t.result) clash = clash || overlaps(addr, t.cmd.dest, span, t.cmd.words);
+        for (auto [base, words] : t.reads) clash = clash || overlaps(addr, base, span, words);
+      }
       for (const auto& queue : queue_) {
         for (const auto& t : queue) {
           if (t.product) clash = clash || overlaps(addr, t.dest, span, static_cast<int>(t.expected.size()));
@@ -892,6 +1005,9 @@ class Harness {
   }
 
   bool in_flight_window(int addr) const {
+    for (const auto& t : alu_pending_) {
+      if (t.result && addr >= t.cmd.dest && addr < t.cmd.dest + t.cmd.words) return true;
+    }
     for (const auto& t : draining_) {
       if ((addr - t.dest + kMemWords) % kMemWords < static_cast<int>(t.expected.size())) return true;
     }
@@ -921,7 +1037,8 @@ class Harness {
   // Wait until everything accepted is done, then for idle_o
   void drain() {
     uint64_t start = cycle_;
-    while (any_pending() || clear_pending_ || !faults_expected_.empty()) {
+    while (any_pending() || clear_pending_ || !faults_expected_.empty() || !alu_pending_.empty() ||
+           !alu_faults_.empty()) {
       step();
       if (cycle_ - start > kDoneWatchdog + kAcceptWatchdog) fatal("drain did not finish");
     }
@@ -977,10 +1094,16 @@ class Harness {
     }
     dut_->rsp_valid_i = rvalid;
     dut_->gnt_i = 0;
+#ifdef TB_MONT_ALU
+    bool alu_select = false;
+    drive_alu_response();
+    dut_->eval();
+#else
     bool alu_select = drive_alu();
     dut_->eval();
     if (serve_alu_rows(alu_select)) dut_->eval();
     check_alu_rows();
+#endif
 
     // Grants in the request cycle
     unsigned req_valid = dut_->req_valid_o, req_write = dut_->req_write_o;
@@ -997,6 +1120,12 @@ class Harness {
       gnt |= 1u << b;
     }
     dut_->gnt_i = gnt;
+#ifdef TB_MONT_ALU
+    // The ALU takes the banks the array leaves, as under operand memory's
+    // fixed priority
+    unsigned alu_gnt = grant_alu(req_valid);
+    dut_->alu_gnt_i = alu_gnt;
+#endif
     dut_->eval();
     if (recording_) requests_.push_back(static_cast<uint8_t>((req_valid & 0xf) | (req_write & 0xf) << 4));
     if (dut_->req_valid_o != req_valid || dut_->req_addr_o != req_addr ||
@@ -1025,6 +1154,10 @@ class Harness {
       }
     }
 
+#ifdef TB_MONT_ALU
+    serve_alu_memory(alu_gnt);
+#endif
+
     if (dut_->rst_ni) {
       if (dut_->state_value_o != static_cast<uint32_t>(~dut_->state_value_n_o)) {
         error("state copy mismatch %08x %08x", dut_->state_value_o, dut_->state_value_n_o);
@@ -1035,9 +1168,16 @@ class Harness {
     dut_->clk_i = 1;
     dut_->eval();
     memory_.advance();
+#ifdef TB_MONT_ALU
+    advance_alu_memory();
+#endif
     if (alu_select) {
       alu_.stored[alu_entry(alu_.running_tag)] = {true, alu_.running_tag, alu_.running_value};
       alu_.running = false;
+    }
+    if (alu_store_next_.valid) {
+      alu_.stored[alu_entry(alu_store_next_.tag)] = alu_store_next_;
+      alu_store_next_.valid = false;
     }
     ++cycle_;
   }
@@ -1075,7 +1215,309 @@ class Harness {
   int alu_rows_served() const { return alu_.rows_served; }
   void expect_alu_rows(bool on) { alu_rows_expected_ = on; }
 
+  // ===========================================================================
+  // The real ALU joined to the array
+  // ===========================================================================
+
+  // The owner's next ALU sequence number: one counter per owner, advanced by
+  // one with every ALU command and apart from its array counter
+  int alu_next_seq(int owner) {
+    int seq = alu_seq_[owner & 1];
+    alu_seq_[owner & 1] = (seq + 1) % kSeqCount;
+    return seq;
+  }
+  const Words& alu_modulus(int context) const { return alu_modulus_[context]; }
+  std::vector<std::pair<uint64_t, Tag>>& alu_lasts() { return alu_lasts_; }
+  int alu_checked() const { return alu_checked_; }
+  bool alu_holds(const Tag& tag) const {
+    const Stored& entry = alu_.stored[alu_entry(tag)];
+    return entry.valid && entry.tag == tag;
+  }
+  bool alu_idle() const { return alu_pending_.empty(); }
+
+  // Offer an ALU command and clock until it is accepted; returns the
+  // accepting cycle
+  uint64_t alu_issue(const AluCommand& cmd, bool expect_drop = false) {
+#ifdef TB_MONT_ALU
+    AluTask t = alu_prepare(cmd);
+    if (t.drop != expect_drop) {
+      fatal("testbench: %s meant to %s but predicted to %s", t.what.c_str(), expect_drop ? "drop" : "run",
+            t.drop ? "drop" : "run");
+    }
+    alu_drive(cmd);
+    dut_->alu_cmd_valid_i = 1;
+    alu_offered_ = &t;
+    alu_accepted_ = false;
+    uint64_t start = cycle_;
+    while (!alu_accepted_) {
+      step();
+      if (cycle_ - start > kAcceptWatchdog) fatal("%s not accepted", t.what.c_str());
+    }
+    alu_offered_ = nullptr;
+    dut_->alu_cmd_valid_i = 0;
+    return alu_accept_cycle_;
+#else
+    (void)expect_drop;
+    fatal("testbench: %s offered in a build without pri_malu", describe_alu(cmd).c_str());
+#endif
+  }
+
  private:
+#ifdef TB_MONT_ALU
+  AluTask alu_prepare(const AluCommand& cmd) {
+    AluTask t;
+    t.cmd = cmd;
+    t.tag = {cmd.owner, kAlu, cmd.seq};
+    t.what = describe_alu(cmd);
+    int s = cmd.words;
+    Words value[3];
+    for (int i = 0; i < alu_sources(cmd.op); ++i) {
+      if (!cmd.chained[i]) {
+        check_aligned(cmd.src[i], s, "ALU source");
+        value[i] = read_golden(cmd.src[i], s);
+        t.reads.push_back({cmd.src[i], s});
+        continue;
+      }
+      for (int c = 0; c < 2; ++c) {
+        std::vector<uint64_t> waits;
+        std::string why = classify(cmd.candidate[i][c], cmd.owner, s, waits);
+        if (!why.empty() && !t.drop) {
+          t.drop = true;
+          t.what += std::string(" (source ") + "abc"[i] + ": " + why + ")";
+        }
+      }
+      if (!t.drop && !lookup(cmd.candidate[i][cmd.pick[i] & 1], s, value[i])) {
+        fatal("testbench: picked ALU candidate not found");
+      }
+    }
+    if (t.drop) return t;
+    if (cmd.op == kAluLoadMod) {
+      t.modulus = value[0];
+      return t;
+    }
+    const Words& n = alu_modulus_[cmd.context];
+    if (static_cast<int>(n.size()) != s) fatal("testbench: ALU command s differs from its context's modulus");
+    for (int i = 0; i < alu_sources(cmd.op); ++i) {
+      if (!below(value[i], n)) fatal("testbench: ALU operand %c not below N", "abc"[i]);
+    }
+    Words zero(s, 0);
+    t.result = true;
+    t.modulus = n;
+    t.expected = alu_result(cmd.op, value[0], alu_sources(cmd.op) > 1 ? value[1] : zero,
+                            alu_sources(cmd.op) > 2 ? value[2] : zero, n, cmd.select);
+    t.written.assign(s, 0);
+    check_aligned(cmd.dest, s, "ALU destination");
+    return t;
+  }
+
+  void alu_drive(const AluCommand& cmd) {
+    dut_->alu_cmd_op_i = cmd.op;
+    dut_->alu_cmd_owner_i = cmd.owner;
+    dut_->alu_cmd_context_i = cmd.context;
+    dut_->alu_cmd_words_i = cmd.words & 0x7f;
+    dut_->alu_cmd_seq_i = cmd.seq & 0xf;
+    unsigned chain = 0, pick = 0;
+    uint64_t candidates = 0, src = 0;
+    for (int i = 0; i < 3; ++i) {
+      chain |= (cmd.chained[i] ? 1u : 0u) << i;
+      pick |= static_cast<unsigned>(cmd.pick[i] & 1) << i;
+      for (int c = 0; c < 2; ++c) {
+        candidates |= static_cast<uint64_t>(encode(cmd.candidate[i][c])) << (16 * i + 8 * c);
+      }
+      src |= static_cast<uint64_t>(cmd.chained[i] ? 0 : cmd.src[i] & (kMemWords - 1)) << (kAddrBits * i);
+    }
+    dut_->alu_cmd_chain_i = chain;
+    dut_->alu_cmd_pick_i = pick;
+    dut_->alu_cmd_candidate_i = candidates;
+    dut_->alu_cmd_src_i = src;
+    dut_->alu_cmd_dest_i = cmd.dest & (kMemWords - 1);
+    dut_->alu_cmd_select_i = cmd.select;
+    dut_->alu_cmd_imm_index_i = 0;
+    dut_->alu_cmd_imm_value_i = 0;
+  }
+
+  void drive_alu_response() {
+    unsigned rvalid = 0;
+    for (int b = 0; b < kBanks; ++b) {
+      const auto& data = alu_pipe_[0][b];
+      uint64_t value = data.valid ? data.value : noise_();
+      if (data.valid) rvalid |= 1u << b;
+      dut_->alu_rsp_rdata_i[2 * b] = static_cast<uint32_t>(value);
+      dut_->alu_rsp_rdata_i[2 * b + 1] = static_cast<uint32_t>(value >> 32);
+    }
+    dut_->alu_rsp_valid_i = rvalid;
+  }
+
+  unsigned grant_alu(unsigned array_valid) {
+    unsigned valid = dut_->alu_req_valid_o, gnt = 0;
+    for (int b = 0; b < kBanks; ++b) {
+      if (!((valid >> b) & 1) || ((array_valid >> b) & 1) || !dut_->rst_ni) continue;
+      if (memory_.refuse()) continue;
+      gnt |= 1u << b;
+    }
+    return gnt;
+  }
+
+  void serve_alu_memory(unsigned gnt) {
+    unsigned valid = dut_->alu_req_valid_o, write = dut_->alu_req_write_o;
+    uint64_t addrs = dut_->alu_req_addr_o;
+    for (int b = 0; b < kBanks; ++b) {
+      if (!((valid >> b) & 1)) continue;
+      int addr = static_cast<int>((addrs >> (kAddrBits * b)) & (kMemWords - 1));
+      if (!OperandMemory::bank_ok(b, addr)) error("ALU: bank %d requested address %03x", b, addr);
+      if (!((gnt >> b) & 1)) continue;
+      if ((write >> b) & 1) {
+        uint64_t value = static_cast<uint64_t>(dut_->alu_req_wdata_o[2 * b]) |
+                         (static_cast<uint64_t>(dut_->alu_req_wdata_o[2 * b + 1]) << 32);
+        if (dut_->rst_ni) check_alu_write(addr, value, (dut_->alu_req_wparity_o >> b) & 1);
+        memory_.grant_write(addr, value);
+        ++writes_;
+      } else {
+        if (dut_->rst_ni && !alu_readable(addr)) error("ALU read of %03x outside every source in flight", addr);
+        alu_pipe_[kReadLatency][b] = {true, memory_.words[addr]};
+      }
+    }
+  }
+
+  void advance_alu_memory() {
+    for (int stage = 0; stage < kReadLatency; ++stage) {
+      for (int b = 0; b < kBanks; ++b) alu_pipe_[stage][b] = alu_pipe_[stage + 1][b];
+    }
+    for (int b = 0; b < kBanks; ++b) alu_pipe_[kReadLatency][b] = {};
+  }
+
+  bool alu_readable(int addr) const {
+    for (const auto& t : alu_pending_) {
+      for (auto [base, words] : t.reads) {
+        if (addr >= base && addr < base + (words + kBanks - 1) / kBanks * kBanks) return true;
+      }
+    }
+    return false;
+  }
+
+  void check_alu_write(int addr, uint64_t value, unsigned parity) {
+    if (parity != static_cast<unsigned>(__builtin_parityll(value))) {
+      error("ALU write of %016llx to %03x carries parity %u", static_cast<unsigned long long>(value), addr, parity);
+    }
+    for (auto& t : alu_pending_) {
+      if (!t.result) continue;
+      int index = addr - t.cmd.dest;
+      if (index < 0 || index >= t.cmd.words) continue;
+      if (value != t.expected[index]) {
+        error("%s wrote word %d at %03x: %016llx, expected %016llx", t.what.c_str(), index, addr,
+              static_cast<unsigned long long>(value), static_cast<unsigned long long>(t.expected[index]));
+      }
+      t.written[index] = 1;
+      memory_.golden[addr] = t.expected[index];
+      return;
+    }
+    error("ALU write of %016llx to %03x outside every ALU destination in flight",
+          static_cast<unsigned long long>(value), addr);
+  }
+
+  void observe_alu() {
+    if (!dut_->alu_state_ok_o) error("ALU state copy mismatch");
+
+    // Acceptance
+    alu_accepted_ = dut_->alu_cmd_valid_i && dut_->alu_cmd_ready_o;
+    if (alu_accepted_) {
+      if (alu_offered_ == nullptr) fatal("testbench: ALU acceptance without an offer");
+      if (halt_) error("ALU command accepted during halt");
+      alu_accept_cycle_ = cycle_;
+      AluTask t = *alu_offered_;
+      t.accepted = cycle_;
+      if (log_) std::printf("cycle %llu accept %s\n", static_cast<unsigned long long>(cycle_), t.what.c_str());
+      if (t.drop) {
+        alu_faults_.push_back({cycle_ + kFaultWindow, t.what, -1, kSlotOwner});
+      } else {
+        if (t.cmd.op == kAluLoadMod) alu_modulus_[t.cmd.context] = t.modulus;
+        alu_pending_.push_back(t);
+      }
+    }
+
+    // Final rows in order, and stored from the next cycle
+    if (dut_->alu_last_o) {
+      Tag tag{(dut_->alu_last_tag_o >> 7) & 1, (dut_->alu_last_tag_o >> 4) & 7, dut_->alu_last_tag_o & 0xf};
+      AluTask* next = nullptr;
+      for (auto& t : alu_pending_) {
+        if (t.result && !t.selected) {
+          next = &t;
+          break;
+        }
+      }
+      if (next == nullptr) {
+        error("ALU last with tag %d:%d.%d and no ALU result expected", tag.owner, tag.producer, tag.seq);
+      } else if (!(next->tag == tag)) {
+        error("ALU last with tag %d:%d.%d, expected that of %s", tag.owner, tag.producer, tag.seq,
+              next->what.c_str());
+      } else {
+        next->selected = true;
+        next->select_cycle = cycle_;
+        alu_lasts_.push_back({cycle_, tag});
+        if (next->cmd.words <= kAluWords) alu_store_next_ = {true, tag, next->expected};
+      }
+    }
+    for (int e = 0; e < 4; ++e) {
+      if (!((dut_->alu_stored_valid_o >> e) & 1)) continue;
+      int bits = static_cast<int>((dut_->alu_stored_tag_o >> (8 * e)) & 0xff);
+      const Stored& entry = alu_.stored[e];
+      if (!entry.valid || encode(entry.tag) != bits || alu_entry(entry.tag) != e) {
+        error("ALU stored[%d] shows %02x, the model holds %s", e, bits,
+              entry.valid ? std::to_string(encode(entry.tag)).c_str() : "nothing");
+      }
+    }
+
+    // Faults
+    if (dut_->alu_fault_valid_o) {
+      if (alu_faults_.empty()) {
+        error("ALU fault_o status %02x with no ALU command to drop", dut_->alu_fault_status_o);
+      } else {
+        if (dut_->alu_fault_status_o != alu_faults_.front().status) {
+          error("ALU fault_o status %02x, expected %02x for %s", dut_->alu_fault_status_o,
+                alu_faults_.front().status, alu_faults_.front().what.c_str());
+        }
+        alu_faults_.pop_front();
+      }
+    }
+    while (!alu_faults_.empty() && cycle_ > alu_faults_.front().deadline) {
+      error("no ALU fault_o for %s", alu_faults_.front().what.c_str());
+      alu_faults_.pop_front();
+    }
+
+    // Done pulses, in order
+    if (dut_->alu_done_valid_o) {
+      if (halt_) error("ALU done during halt");
+      if (alu_pending_.empty()) {
+        error("ALU done with no ALU command in flight");
+      } else {
+        AluTask t = alu_pending_.front();
+        alu_pending_.pop_front();
+        ++alu_checked_;
+        if (t.result) {
+          int s = t.cmd.words;
+          Words got = peek(t.cmd.dest, s);
+          int missing = static_cast<int>(std::count(t.written.begin(), t.written.end(), 0));
+          if (missing) error("%s: done with %d result words not written", t.what.c_str(), missing);
+          if (got != t.expected || !below(got, t.modulus)) {
+            error("%s accepted at cycle %llu\n  N   %s\n  exp %s\n  got %s", t.what.c_str(),
+                  static_cast<unsigned long long>(t.accepted), hex(t.modulus).c_str(), hex(t.expected).c_str(),
+                  hex(got).c_str());
+          }
+          for (int i = 0; i < s; ++i) memory_.golden[t.cmd.dest + i] = t.expected[i];
+        }
+      }
+    }
+    if (!alu_pending_.empty() && cycle_ - alu_pending_.front().accepted > kDoneWatchdog) {
+      fatal("watchdog: %s accepted at cycle %llu not done", alu_pending_.front().what.c_str(),
+            static_cast<unsigned long long>(alu_pending_.front().accepted));
+    }
+  }
+#endif
+
+ public:
+
+ private:
+#ifndef TB_MONT_ALU
   // Status of the ALU and its row requests into the array's stores
   bool drive_alu() {
     bool select = alu_.running && cycle_ >= alu_.select_at;
@@ -1171,6 +1613,7 @@ class Harness {
     }
     for (const auto& read : again) alu_.reads.push_back(read);
   }
+#endif
 
  public:
 
@@ -1184,6 +1627,9 @@ class Harness {
     unsigned busy = dut_->slot_busy_o;
     bool idle = dut_->idle_o;
     observe_chain();
+#ifdef TB_MONT_ALU
+    observe_alu();
+#endif
 
     // Done pulses
     if (done) {
@@ -1596,6 +2042,14 @@ class Harness {
     for (auto& stored : store_) stored = Stored{};
     for (auto& tag : expect_stored_) tag = -1;
     alu_ = AluModel{};
+    alu_store_next_.valid = false;
+    // A halt drops every ALU command, a CLEAR the one waiting
+    for (auto& t : alu_pending_) {
+      if (!t.selected || drain_too) t.drop = true;
+    }
+    alu_pending_.erase(std::remove_if(alu_pending_.begin(), alu_pending_.end(),
+                                      [](const AluTask& t) { return t.drop; }),
+                       alu_pending_.end());
   }
 
   void check_write(int addr, uint64_t value) {
@@ -1669,6 +2123,7 @@ class Harness {
 
   int alu_names(const Tag& tag) const {
     int live = 0;
+    for (const auto& t : alu_pending_) live += t.result && !t.selected && t.tag == tag;
     for (const auto& entry : alu_.stored) live += entry.valid && entry.tag == tag;
     live += alu_.running && alu_.running_tag == tag;
     live += alu_.waiting && alu_.waiting_tag == tag;
@@ -1685,6 +2140,9 @@ class Harness {
       }
       if (alu_.running && alu_.running_tag == tag) out = alu_.running_value;
       if (alu_.waiting && alu_.waiting_tag == tag) out = alu_.waiting_value;
+      for (const auto& t : alu_pending_) {
+        if (t.result && !t.selected && t.tag == tag) out = t.expected;
+      }
       if (out.empty()) return false;
       if (static_cast<int>(out.size()) != s) fatal_const("chained ALU source of another s");
       return true;
@@ -1846,6 +2304,17 @@ class Harness {
   std::array<std::deque<Task>, kSlots> queue_;
   std::array<Stored, kProducers> store_;
   AluModel alu_;
+  std::deque<AluTask> alu_pending_;
+  std::deque<ExpectedFault> alu_faults_;
+  Stored alu_store_next_;
+  std::array<Words, 2> alu_modulus_;
+  std::array<int, 2> alu_seq_{};
+  std::vector<std::pair<uint64_t, Tag>> alu_lasts_;
+  const AluTask* alu_offered_ = nullptr;
+  bool alu_accepted_ = false;
+  uint64_t alu_accept_cycle_ = 0;
+  OperandMemory::Data alu_pipe_[kReadLatency + 1][kBanks];
+  int alu_checked_ = 0;
   std::array<int, kSlots> seen_tag_{-1, -1, -1, -1};       // last tag shown stored on each slot
   std::array<int, kSlots> expect_stored_{-1, -1, -1, -1};  // tag a store may show
   std::array<int, 2> seq_counter_{};
@@ -3897,6 +4366,15 @@ void group_chain_fault(Harness& h) {
     chain_drop(h, cs, cs.mul_command(1, fresh(1), chosen(tag, t0, 1)), what);
   }
 
+  // A held result of the other owner, and a candidate naming the command's
+  // own result
+  chain_drop(h, cs, cs.mul_command(1, chained(t3), fresh(1)), "held result of the other owner");
+  chain_drop(h, cs, cs.mul_command(1, chosen(t0, t3, 0), fresh(1)), "held result of the other owner, not picked");
+  Command own = cs.mul_command(1, fresh(1), fresh(1));
+  own.chained[1] = true;
+  own.candidate[1][0] = own.candidate[1][1] = cs.tag_of(own, 1);
+  chain_drop(h, cs, own, "own result");
+
   // Chain and forward both set, and a chained modulus
   Command both = cs.mul_command(1, chained(t0), fresh(1));
   both.forward[0] = true;
@@ -3947,6 +4425,18 @@ void group_chain_fault(Harness& h) {
   h.wait_free({0, 1});
   h.issue(st.load_command(0, 0, make_modulus(rng, 32, random_style(rng))));
   cs.issue(late, true);
+  h.drain();
+
+  // A PAIR naming its own result of half 1
+  st.load(0, 1, make_modulus(rng, 8, random_style(rng)), true);
+  h.drain();
+  const Words& low = st.pair_modulus(0);
+  Command own_pair = cs.pair_command(0, in_memory(random_below(rng, low)), in_memory(random_below(rng, low)),
+                                     in_memory(random_below(rng, low)));
+  own_pair.chained[2] = true;
+  own_pair.candidate[2][0] = own_pair.candidate[2][1] = cs.tag_of(own_pair, 2);
+  chain_drop(h, cs, own_pair, "own result of the other half");
+  t2 = cs.mul(2, fresh(2), fresh(2));
   h.drain();
 
   // Products still run on every slot after the faults
@@ -4159,6 +4649,350 @@ void group_chain_alu(Harness& h) {
   h.end_group();
 }
 
+#ifdef TB_MONT_ALU
+// =============================================================================
+// pri_mont joined to the real pri_malu
+// =============================================================================
+
+// An ALU command whose memory sources get places of their own; the places
+// are released once it is issued
+AluCommand alu_command(Harness& h, int op, int owner, int context, const std::vector<Operand>& sources) {
+  AluCommand cmd;
+  cmd.op = op;
+  cmd.owner = owner;
+  cmd.context = context;
+  cmd.words = static_cast<int>(h.alu_modulus(context).size());
+  for (size_t i = 0; i < sources.size(); ++i) {
+    const Operand& o = sources[i];
+    if (o.chained) {
+      cmd.chained[i] = true;
+      cmd.candidate[i][0] = o.candidate[0];
+      cmd.candidate[i][1] = o.candidate[1];
+      cmd.pick[i] = o.pick;
+      continue;
+    }
+    cmd.src[i] = h.free_place(cmd.words);
+    h.put(cmd.src[i], o.value);
+  }
+  cmd.dest = h.free_place(cmd.words);
+  cmd.seq = h.alu_next_seq(owner);
+  return cmd;
+}
+
+Tag alu_run(Harness& h, const AluCommand& cmd, bool expect_drop = false) {
+  h.alu_issue(cmd, expect_drop);
+  h.release_places();
+  return {cmd.owner, kAlu, cmd.seq};
+}
+
+void alu_load(Harness& h, int owner, int context, const Words& n) {
+  AluCommand cmd;
+  cmd.op = kAluLoadMod;
+  cmd.owner = owner;
+  cmd.context = context;
+  cmd.words = static_cast<int>(n.size());
+  cmd.src[0] = h.free_place(cmd.words);
+  h.put(cmd.src[0], n);
+  cmd.seq = h.alu_next_seq(owner);
+  h.alu_issue(cmd);
+  h.release_places();
+  h.drain();
+}
+
+void wait_alu(Harness& h) {
+  uint64_t start = h.cycle();
+  while (!h.alu_idle()) {
+    h.step();
+    if (h.cycle() - start > kDoneWatchdog) h.fatal("the ALU never became idle");
+  }
+}
+
+// One modulus on every slot that takes s and in ALU context 0
+std::vector<int> load_joined(Harness& h, ChainStimulus& cs, int owner, int s, Words& n) {
+  Stimulus& st = cs.base();
+  st.clear();
+  h.set_owner_map(owner ? 0xf : 0x0);
+  n = make_modulus(cs.rng(), s, random_style(cs.rng()));
+  st.load(0, 1, n, true);
+  std::vector<int> slots = {0, 2};
+  if (s <= kNarrowWords) {
+    st.load(1, 2, n, true);
+    slots = {0, 1, 2, 3};
+  }
+  alu_load(h, owner, 0, n);
+  h.drain();
+  return slots;
+}
+
+// ALU sources chained from each array slot, in flight and stored, and from
+// the ALU's own store; array products naming ALU results in flight and
+// stored, at s = 4, 9, 16, 32 and 64
+void group_alu_sources(Harness& h) {
+  h.begin_group("alu-sources");
+  ChainStimulus cs(h);
+  auto& rng = cs.rng();
+  h.set_refusal(0.1);
+  h.expect_alu_rows(true);
+  int alu_from_array = 0, array_from_alu = 0, alu_from_alu = 0;
+  for (int s : {4, 9, 16, 32, 64}) {
+    int owner = s % 2 ? kOwnMexp : kOwnEcc;
+    Words n;
+    std::vector<int> slots = load_joined(h, cs, owner, s, n);
+    Tag previous;
+    bool have_previous = false;
+    for (int k : slots) {
+      for (int stored = 0; stored < 2; ++stored) {
+        Tag product = cs.mul(k, in_memory(pick_operand(rng, n)), in_memory(pick_operand(rng, n)));
+        if (stored) h.drain();
+        h.step();
+        static const int kOps[] = {kAluAdd, kAluSub, kAluAddSub, kAluSubSub, kAluHalve, kAluSelect};
+        int op = kOps[rng() % 6];
+        std::vector<Operand> sources = {chained(product)};
+        if (alu_sources(op) > 1) {
+          sources.push_back(have_previous && s <= kAluWords ? chained(previous) : in_memory(pick_operand(rng, n)));
+          alu_from_alu += have_previous && s <= kAluWords;
+        }
+        if (alu_sources(op) > 2) sources.push_back(chosen(product, product, 1));
+        AluCommand cmd = alu_command(h, op, owner, 0, sources);
+        cmd.select = rng() % 2;
+        Tag result = alu_run(h, cmd);
+        ++alu_from_array;
+        if (s <= kAluWords) {
+          // The next product takes the ALU result, in flight or stored
+          if (stored) wait_alu(h);
+          h.step();
+          int consumer = slots[(k + 1) % slots.size()];
+          wait_alu(h);
+          cs.mul(consumer, chained(result), in_memory(pick_operand(rng, n)));
+          ++array_from_alu;
+          previous = result;
+          have_previous = true;
+        }
+        wait_alu(h);
+        h.drain();
+      }
+    }
+  }
+  std::printf("alu-sources: %d ALU commands on array results, %d on ALU results, %d products on ALU results\n",
+              alu_from_array, alu_from_alu, array_from_alu);
+  h.expect_alu_rows(false);
+  h.set_refusal(0.0);
+  h.end_group();
+}
+
+// The size limit of a CP_ALU candidate: taken at 16 words, dropped with
+// ST_SLOT_OWNER above it by the array and by the ALU
+void group_alu_size(Harness& h) {
+  h.begin_group("alu-size");
+  ChainStimulus cs(h);
+  auto& rng = cs.rng();
+  h.set_refusal(0.1);
+  h.expect_alu_rows(true);
+  int owner = kOwnEcc;
+  Words n;
+  load_joined(h, cs, owner, kAluWords, n);
+  Tag product = cs.mul(0, in_memory(pick_operand(rng, n)), in_memory(pick_operand(rng, n)));
+  h.step();
+  Tag result = alu_run(h, alu_command(h, kAluAdd, owner, 0, {chained(product), in_memory(pick_operand(rng, n))}));
+  h.step();
+  cs.mul(2, chained(result), in_memory(pick_operand(rng, n)));
+  h.drain();
+
+  // Slots 0 and 2 at 17 and 32 words, ALU context 1 at 17 words
+  Stimulus& st = cs.base();
+  Words wide = make_modulus(rng, 17, random_style(rng));
+  st.load(0, 3, wide);
+  st.load(2, 3, make_modulus(rng, 32, random_style(rng)));
+  alu_load(h, owner, 1, wide);
+  h.drain();
+  for (int k : {0, 2}) {
+    for (int pick = 0; pick < 2; ++pick) {
+      Command cmd = cs.mul_command(k, pick ? chosen(result, result, 1) : chained(result),
+                                   in_memory(random_below(rng, h.slot(k).modulus)));
+      chain_drop(h, cs, cmd, "ALU candidate above 16 words");
+    }
+  }
+  Tag wide_product = cs.mul(0, in_memory(pick_operand(rng, wide)), in_memory(pick_operand(rng, wide)));
+  h.step();
+  alu_run(h, alu_command(h, kAluAdd, owner, 1, {chained(result), chained(wide_product)}), true);
+  h.step(static_cast<int>(kFaultWindow) + 2);
+  alu_run(h, alu_command(h, kAluSub, owner, 1, {chained(wide_product), in_memory(pick_operand(rng, wide))}));
+  h.drain();
+  h.expect_alu_rows(false);
+  h.set_refusal(0.0);
+  h.end_group();
+}
+
+// ALU commands interleaved with array commands of the same owner, the two
+// counters kept apart: every ALU result lands in entry {owner, seq[0]},
+// which the stored tags and the products that copy it show
+void group_alu_interleave(Harness& h) {
+  h.begin_group("alu-interleave");
+  ChainStimulus cs(h);
+  auto& rng = cs.rng();
+  h.set_refusal(0.05);
+  h.expect_alu_rows(true);
+  int results = 0;
+  for (int owner : {kOwnMexp, kOwnEcc}) {
+    for (int s : {4, 9}) {
+      Words n;
+      std::vector<int> slots = load_joined(h, cs, owner, s, n);
+      Tag product = cs.mul(slots[0], in_memory(pick_operand(rng, n)), in_memory(pick_operand(rng, n)));
+      Tag before{}, last{};
+      for (int i = 0; i < 20; ++i) {
+        h.step();
+        std::vector<Operand> sources = {chained(product)};
+        sources.push_back(i >= 1 ? chained(last) : in_memory(pick_operand(rng, n)));
+        if (i % 2 && i >= 2 && s <= kBanks) {
+          sources.push_back(chained(before));
+        } else if (i % 2) {
+          sources.push_back(in_memory(pick_operand(rng, n)));
+        }
+        AluCommand cmd = alu_command(h, i % 2 ? kAluAddSub : kAluAdd, owner, 0, sources);
+        Tag result = alu_run(h, cmd);
+        ++results;
+        before = last;
+        last = result;
+        wait_alu(h);
+        h.step();
+        int slot = slots[(i + 1) % slots.size()];
+        product = cs.mul(slot, chosen(last, product, i % 2), in_memory(pick_operand(rng, n)));
+      }
+      h.drain();
+      if (alu_entry(last) == alu_entry(before)) h.error("consecutive ALU results share entry %d", alu_entry(last));
+      if (!h.alu_holds(last) || !h.alu_holds(before)) h.error("the owner's last two ALU results are not both held");
+    }
+  }
+  std::printf("alu-interleave: %d ALU results between products\n", results);
+  h.expect_alu_rows(false);
+  h.set_refusal(0.0);
+  h.end_group();
+}
+
+// MC_CLEAR with an ALU command waiting on a running product, on a stored
+// array result and on a stored ALU result: no fault on either unit, nothing
+// written, every place empty, and the next job runs
+void group_alu_clear(Harness& h) {
+  h.begin_group("alu-clear");
+  ChainStimulus cs(h);
+  auto& rng = cs.rng();
+  h.set_refusal(0.0);
+  h.expect_alu_rows(true);
+  int owner = kOwnMexp;
+  for (int s : {4, 16, 64}) {
+    for (int variant = 0; variant < 3; ++variant) {
+      Words n;
+      std::vector<int> slots = load_joined(h, cs, owner, s, n);
+      Tag stored = cs.mul(slots.back(), in_memory(pick_operand(rng, n)), in_memory(pick_operand(rng, n)));
+      h.drain();
+      Tag alu_stored{};
+      if (s <= kAluWords) {
+        alu_stored = alu_run(h, alu_command(h, kAluAdd, owner, 0, {chained(stored), chained(stored)}));
+        h.drain();
+      }
+      Tag running = cs.mul(0, in_memory(pick_operand(rng, n)), in_memory(pick_operand(rng, n)));
+      h.step();
+      Operand first = chained(running);
+      if (variant == 1) first = chosen(stored, running, 0);
+      if (variant == 2) first = s <= kAluWords ? chosen(alu_stored, running, 0) : chosen(running, stored, 1);
+      alu_run(h, alu_command(h, kAluAdd, owner, 0, {first, chained(stored)}));
+      h.step(5 + static_cast<int>(rng() % 10));
+      Command clear;
+      clear.op = kClear;
+      h.issue(clear);
+      h.drain();
+      if (!h.alu_idle()) h.error("an ALU command is still expected after the CLEAR");
+
+      // The emptied stores name nothing afterwards
+      Words again;
+      load_joined(h, cs, owner, s, again);
+      if (s <= kAluWords) {
+        alu_run(h, alu_command(h, kAluAdd, owner, 0, {chained(alu_stored), in_memory(pick_operand(rng, again))}),
+                true);
+        h.step(static_cast<int>(kFaultWindow) + 2);
+      }
+      Tag fresh = cs.mul(0, in_memory(pick_operand(rng, again)), in_memory(pick_operand(rng, again)));
+      h.step();
+      alu_run(h, alu_command(h, kAluSub, owner, 0, {chained(fresh), in_memory(pick_operand(rng, again))}));
+      h.drain();
+    }
+  }
+  h.expect_alu_rows(false);
+  h.end_group();
+}
+
+// Producer and consumer on the two units offered in consecutive cycles, the
+// least that section 10.2 allows
+void group_alu_handoff(Harness& h) {
+  h.begin_group("alu-handoff");
+  ChainStimulus cs(h);
+  auto& rng = cs.rng();
+  h.set_refusal(0.0);
+  h.expect_alu_rows(true);
+  int owner = kOwnEcc;
+  for (int s : {4, 8}) {
+    Words n;
+    load_joined(h, cs, owner, s, n);
+    for (int round = 0; round < 4; ++round) {
+      Tag product = cs.mul(round % 2 ? 2 : 0, in_memory(pick_operand(rng, n)), in_memory(pick_operand(rng, n)));
+      AluCommand cmd = alu_command(h, kAluAdd, owner, 0, {chained(product), in_memory(pick_operand(rng, n))});
+      Tag result = alu_run(h, cmd);
+      Command next = cs.mul_command(round % 2 ? 0 : 2, chained(result), in_memory(pick_operand(rng, n)));
+      cs.issue(next);
+      h.drain();
+    }
+  }
+  h.expect_alu_rows(false);
+  h.end_group();
+}
+
+// Products and ALU commands in one chain at s = 4, each taking the result
+// before it, with no grant refused
+void group_alu_measure(Harness& h) {
+  h.begin_group("alu-measure");
+  ChainStimulus cs(h);
+  auto& rng = cs.rng();
+  h.set_refusal(0.0);
+  h.expect_alu_rows(true);
+  int owner = kOwnEcc;
+  Words n;
+  load_joined(h, cs, owner, 4, n);
+  h.trace().clear();
+  h.alu_lasts().clear();
+  Tag product = cs.mul(0, in_memory(random_below(rng, n)), in_memory(random_below(rng, n)));
+  std::vector<Tag> alu_tags;
+  for (int i = 0; i < 12; ++i) {
+    h.step();
+    Tag result = alu_run(h, alu_command(h, kAluAdd, owner, 0, {chained(product), in_memory(random_below(rng, n))}));
+    alu_tags.push_back(result);
+    h.step();
+    product = cs.mul(i % 2 ? 0 : 2, chained(result), in_memory(random_below(rng, n)));
+  }
+  h.drain();
+  std::vector<uint64_t> array_lasts;
+  for (const auto& e : h.trace()) {
+    if (e.kind == 3) array_lasts.push_back(e.cycle);
+  }
+  const auto& alu_lasts = h.alu_lasts();
+  if (array_lasts.size() != 13 || alu_lasts.size() != 12) {
+    h.error("chain of 13 products and 12 ALU commands gave %zu and %zu final rows", array_lasts.size(),
+            alu_lasts.size());
+  } else {
+    double la = 0.0, lm = 0.0;
+    for (size_t i = 0; i < alu_lasts.size(); ++i) {
+      la += static_cast<double>(alu_lasts[i].first - array_lasts[i]);
+      lm += static_cast<double>(array_lasts[i + 1] - alu_lasts[i].first);
+    }
+    std::printf("MEASURE L_a s=4, ALU command after an array product, one source from memory: %.1f cycles "
+                "(budget 7)\n", la / 12.0);
+    std::printf("MEASURE L_m s=4, product after an ALU result, one source from memory: %.1f cycles "
+                "(budget 40)\n", lm / 12.0);
+  }
+  h.expect_alu_rows(false);
+  h.end_group();
+}
+#endif
+
 // =============================================================================
 // Main
 // =============================================================================
@@ -4204,15 +5038,22 @@ int main(int argc, char** argv) {
       "measure",   "faults",      "wipe",         "load-beside",         "chain-sizes",   "chain-cross", "chain-beside",
       "chain-ladder", "chain-measure", "chain-fault", "chain-wipe", "chain-alu", "chain-random",
       "chain-lifetime", "column-random"};
+#ifdef TB_MONT_ALU
+  static const std::set<std::string> joined = {"alu-sources", "alu-size", "alu-interleave", "alu-clear",
+                                               "alu-handoff", "alu-measure"};
+#else
+  static const std::set<std::string> joined;
+#endif
   for (const auto& name : wanted) {
-    if (!known.count(name)) {
+    if (!known.count(name) && !joined.count(name)) {
       std::printf("FAIL groups: no group named %s\n", name.c_str());
       return 1;
     }
   }
   if ((wanted.count("faults") || wanted.count("wipe") || wanted.count("load-beside") ||
        wanted.count("chain-fault") ||
-       wanted.count("chain-wipe") || wanted.count("chain-alu") || wanted.count("chain-lifetime")) &&
+       wanted.count("chain-wipe") || wanted.count("chain-alu") || wanted.count("chain-lifetime") ||
+       wanted.count("alu-size") || wanted.count("alu-clear")) &&
       !faults_allowed) {
     std::printf("FAIL faults: the fault groups need +pri_mont_expect_fault\n");
     return 1;
@@ -4244,6 +5085,14 @@ int main(int argc, char** argv) {
     if (wanted.count("chain-wipe")) group_chain_wipe(h);
     if (wanted.count("chain-alu")) group_chain_alu(h);
     if (wanted.count("chain-lifetime")) group_chain_lifetime(h);
+#ifdef TB_MONT_ALU
+    if (wanted.count("alu-sources")) group_alu_sources(h);
+    if (wanted.count("alu-size")) group_alu_size(h);
+    if (wanted.count("alu-interleave")) group_alu_interleave(h);
+    if (wanted.count("alu-clear")) group_alu_clear(h);
+    if (wanted.count("alu-handoff")) group_alu_handoff(h);
+    if (wanted.count("alu-measure")) group_alu_measure(h);
+#endif
     std::printf("%d products checked in %llu cycles, %d mismatches\n", h.products(),
                 static_cast<unsigned long long>(h.cycle()), h.errors());
     failed = h.errors();
