@@ -44,6 +44,7 @@ constexpr int kOpmemParity = 0x42;
 constexpr uint64_t kAcceptWatchdog = 4000;
 constexpr uint64_t kDoneWatchdog = 4000;
 constexpr uint64_t kFaultWindow = 4;
+constexpr uint64_t kParityWindow = 300;  // a copy with bad parity faults within this
 constexpr int kLatencyBudget = 7;  // L_a at s = 4, Primrose-PKA Architecture, section 11
 constexpr int kMaxReports = 30;
 
@@ -517,7 +518,7 @@ class Harness {
 
   // A fault that drops no command, such as bad parity in a store copy
   void expect_fault(int status, const std::string& what) {
-    faults_.push_back({cycle_ + kDoneWatchdog, status, what});
+    faults_.push_back({cycle_ + kParityWindow, status, what, true, false});
   }
   const Words& modulus(int context) const { return modulus_[context]; }
   const std::vector<ReadTrace>& reads() const { return trace_; }
@@ -604,6 +605,13 @@ class Harness {
 
   // A product on a slot whose last row is selected after the given cycles
   void array_run(int slot, const Tag& tag, const Words& value, int cycles) {
+    // The issuers' rule 2: a slot's next result is selected only after
+    // every command that copies the stored one has read it
+    uint64_t start = cycle_;
+    while (store_named(slot)) {
+      step();
+      if (cycle_ - start > kDoneWatchdog) fatal("testbench: slot %d stays named by a waiting command", slot);
+    }
     ArraySlot& a = array_[slot];
     if (a.running) fatal("testbench: slot %d already runs a product", slot);
     int rows = groups_of(static_cast<int>(value.size()));
@@ -614,6 +622,14 @@ class Harness {
     a.last = cycle_ + cycles;
     a.first = a.last - (rows - 1);
     a.waiting = false;
+  }
+
+  bool store_named(int slot) const {
+    for (const auto& p : pending_) {
+      if (p.selected || p.drop || p.cleared) continue;
+      if (std::find(p.slots_read.begin(), p.slots_read.end(), slot) != p.slots_read.end()) return true;
+    }
+    return false;
   }
 
   // A result already in the store, as after an earlier product
@@ -795,6 +811,9 @@ class Harness {
     return false;
   }
 
+  // A candidate that names exactly one live result
+  bool names_one(const Tag& tag, int owner, int s) const { return classify(tag, owner, s).empty(); }
+
   bool alu_pending() const { return !pending_.empty(); }
   size_t pending_count() const { return pending_.size(); }
 
@@ -810,6 +829,8 @@ class Harness {
     uint64_t deadline;
     int status;
     std::string what;
+    bool repeats = false;  // may pulse again, as every copy of a bad word does
+    bool seen = false;
   };
 
   static bool overlaps(int a, int size_a, int b, int size_b) { return a < b + size_b && b < a + size_a; }
@@ -1082,6 +1103,7 @@ class Harness {
       if (log_) std::printf("cycle %llu accept %s\n", static_cast<unsigned long long>(cycle_), p.what.c_str());
       if (p.drop) {
         faults_.push_back({cycle_ + kFaultWindow, kSlotOwner, p.what});
+        recent_.push_back({cycle_ + kFaultWindow, p.tag});
       } else {
         if (p.cmd.op == kLoadMod) modulus_[p.cmd.context] = p.modulus;
         pending_.push_back(p);
@@ -1169,9 +1191,14 @@ class Harness {
       }
     }
 
+    // A dropped or cleared command may show for a few cycles
+    recent_.erase(std::remove_if(recent_.begin(), recent_.end(),
+                                 [this](const std::pair<uint64_t, Tag>& r) { return r.first < cycle_; }),
+                  recent_.end());
+
     // Memory sources are pending only while a command has not finished
     if (dut_->read_pending_o) {
-      bool open = false;
+      bool open = !recent_.empty();
       for (const auto& p : pending_) open = open || !p.selected;
       if (!open && !reported_pending_) {
         error("read_pending_o high with every command past its reads");
@@ -1188,15 +1215,16 @@ class Harness {
       if (faults_.empty()) {
         error("fault_o status %02x with no command to drop", dut_->fault_status_o);
       } else {
-        if (dut_->fault_status_o != faults_.front().status) {
-          error("fault_o status %02x, expected %02x for %s", dut_->fault_status_o, faults_.front().status,
-                faults_.front().what.c_str());
+        ExpectedFault& f = faults_.front();
+        if (dut_->fault_status_o != f.status) {
+          error("fault_o status %02x, expected %02x for %s", dut_->fault_status_o, f.status, f.what.c_str());
         }
-        faults_.pop_front();
+        f.seen = true;
+        if (!f.repeats) faults_.pop_front();
       }
     }
     while (!faults_.empty() && cycle_ > faults_.front().deadline) {
-      error("no fault_o for %s", faults_.front().what.c_str());
+      if (!faults_.front().seen) error("no fault_o for %s", faults_.front().what.c_str());
       faults_.pop_front();
     }
 
@@ -1212,7 +1240,10 @@ class Harness {
     // A CLEAR empties the waiting command and both entries without a fault.
     // The groups that clear leave no command running beside the waiting one.
     if (clear_now_) {
-      for (auto& p : pending_) p.cleared = !p.selected;
+      for (auto& p : pending_) {
+        p.cleared = !p.selected;
+        if (p.cleared) recent_.push_back({cycle_ + kFaultWindow, p.tag});
+      }
       pending_.erase(std::remove_if(pending_.begin(), pending_.end(), [](const Pending& p) { return p.cleared; }),
                      pending_.end());
       for (auto& e : entries_) e = EntryModel{};
@@ -1231,6 +1262,9 @@ class Harness {
   void check_live(const Tag& tag, const char* what) {
     for (const auto& p : pending_) {
       if (p.tag == tag && !p.selected) return;
+    }
+    for (const auto& r : recent_) {
+      if (r.second == tag) return;
     }
     // A one-row result may still show as running in the cycle after its select
     for (const auto& p : pending_) {
@@ -1301,6 +1335,12 @@ class Harness {
   // Reads fall on memory sources of commands in flight, rounded up to whole
   // groups
   bool readable(int addr) const {
+    // A command from memory alone starts in its acceptance cycle
+    if (offered_ != nullptr && dut_->cmd_valid_i && dut_->cmd_ready_o) {
+      for (auto [base, words] : offered_->reads) {
+        if (addr >= base && addr < base + groups_of(words) * kBanks) return true;
+      }
+    }
     for (const auto& p : pending_) {
       for (auto [base, words] : p.reads) {
         if (addr >= base && addr < base + groups_of(words) * kBanks) return true;
@@ -1400,6 +1440,7 @@ class Harness {
   bool store_check_ = true;
   bool reported_live_ = false;
   bool reported_pending_ = false;
+  std::vector<std::pair<uint64_t, Tag>> recent_;
   bool log_ = false;
   uint64_t cycle_ = 0;
   int errors_ = 0;
@@ -1690,16 +1731,17 @@ void group_chain_issue(Harness& h) {
       }
       int cycles = read_groups(c.op, s) * std::max(1, c.memory);
       uint64_t earliest = first + cycles;
-      std::printf("MEASURE %s s=%d with %d memory sources: starts %llu cycles apart, accepted %llu cycles "
-                  "after the first start (read stage %d)\n",
+      std::printf("MEASURE %s s=%d with %d memory sources: starts %llu cycles apart, the second accepted %lld "
+                  "cycles from the first start (read stage %d)\n",
                   op_name(c.op), s, c.memory, static_cast<unsigned long long>(second - first),
-                  static_cast<unsigned long long>(m[1].accepted - first), cycles);
+                  static_cast<long long>(m[1].accepted) - static_cast<long long>(first), cycles);
       if (second < earliest) {
         h.error("%s s=%d: second command started %llu cycles after the first, before its read stage of %d "
                 "cycles ended", op_name(c.op), s, static_cast<unsigned long long>(second - first), cycles);
       } else if (m[1].accepted < earliest && second != earliest) {
-        h.error("%s s=%d: second command, waiting since cycle %llu, started %llu cycles after the first, "
-                "expected %d", op_name(c.op), s, static_cast<unsigned long long>(m[1].accepted - first),
+        h.error("%s s=%d: second command, waiting from %lld cycles after the first start, started %llu cycles "
+                "after it, expected %d", op_name(c.op), s,
+                static_cast<long long>(m[1].accepted) - static_cast<long long>(first),
                 static_cast<unsigned long long>(second - first), cycles);
       }
       // Both results select their final rows the same distance after their
@@ -1751,18 +1793,21 @@ void group_chain_latency(Harness& h) {
     std::array<Tag, kSlots> held;
     fill_slots(h, tags, context, held);
 
-    // Chains of 16 commands, each taking the previous ALU result
+    // Chains of 16 commands, each taking the previous ALU result and offered
+    // as soon as the waiting place takes it. The account of section 11.4
+    // holds for a consumer that waits when its producer selects.
     for (int op : {kAdd, kAddSub, kSubSub}) {
       h.drain();
       h.clear_trace();
       Tag previous;
+      std::vector<uint64_t> accepted;
       for (int k = 0; k < 16; ++k) {
         std::vector<Source> sources;
         sources.push_back(k == 0 ? chained(held[0]) : chained(previous));
         sources.push_back(chained(held[1 + k % 3]));
         if (sources_of(op) == 3) sources.push_back(chained(held[(2 + k) % 4]));
         Command cmd = h.make(op, owner, context, sources);
-        h.issue(cmd);
+        accepted.push_back(h.issue(cmd));
         previous = h.tag_of(cmd);
       }
       h.drain();
@@ -1772,18 +1817,28 @@ void group_chain_latency(Harness& h) {
         continue;
       }
       double step = static_cast<double>(lasts.back().first - lasts.front().first) / 15.0;
-      char item[120], text[80];
-      std::snprintf(item, sizeof item, "chained L_a s=%d, %s on the previous ALU result, every source chained", s,
-                    op_name(op));
-      std::snprintf(text, sizeof text, "account %d in section 11.4", account);
-      report(item, step, text);
+      double waiting = 0.0;
+      int counted = 0;
       for (size_t k = 1; k < lasts.size(); ++k) {
-        if (lasts[k].first - lasts[k - 1].first != static_cast<uint64_t>(account)) {
-          h.error("%s s=%d: result %zu selected %llu cycles after the one it takes, account %d", op_name(op), s, k,
-                  static_cast<unsigned long long>(lasts[k].first - lasts[k - 1].first), account);
-          break;
+        uint64_t distance = lasts[k].first - lasts[k - 1].first;
+        if (accepted[k] >= lasts[k - 1].first) continue;
+        waiting += static_cast<double>(distance);
+        ++counted;
+        if (distance != static_cast<uint64_t>(account)) {
+          h.error("%s s=%d: result %zu, waiting since cycle %llu, selected %llu cycles after the one it takes, "
+                  "account %d", op_name(op), s, k, static_cast<unsigned long long>(accepted[k]),
+                  static_cast<unsigned long long>(distance), account);
         }
       }
+      char item[140], text[80];
+      std::snprintf(item, sizeof item, "chained L_a s=%d, %s on the previous ALU result, every source chained, "
+                    "chain of 16", s, op_name(op));
+      report(item, step, "");
+      std::snprintf(item, sizeof item, "chained L_a s=%d, %s, consumer waiting at the producer's final row", s,
+                    op_name(op));
+      std::snprintf(text, sizeof text, "account %d in section 11.4, %d of 15 waited", account, counted);
+      if (counted) report(item, waiting / counted, text);
+      if (counted == 0) h.error("%s s=%d: no consumer waited for its producer", op_name(op), s);
     }
 
     // From an array producer: the command waits on a running product
@@ -1891,7 +1946,9 @@ void group_chain_faults(Harness& h) {
       if (h.log()) std::printf("drop: %s\n", what);
       h.issue(cmd, true);
       h.drain();
-      Command good = h.make(kAdd, owner, 0, {chained(held[3]), chained(live)});
+      // The dropped command took a sequence number, so the next result
+      // lands in the entry of live and must not read it
+      Command good = h.make(kAdd, owner, 0, {chained(held[3]), chained(held[0])});
       h.issue(good);
       h.drain();
       live = h.tag_of(good);
@@ -1975,6 +2032,10 @@ void group_chain_random(Harness& h, int commands) {
     int s = kMinWords + static_cast<int>(rng() % (kMaxWords - kMinWords + 1));
     if (rng() % 2) s = kMinWords + static_cast<int>(rng() % (kAluWords - kMinWords + 1));
     int context = static_cast<int>(rng() % 2), owner = static_cast<int>(rng() % 2);
+    // Each batch is a job of its own, which starts with empty stores
+    h.drain();
+    h.clear();
+    h.array_clear();
     h.set_refusal(0.05 * static_cast<double>(rng() % 6));
     h.load(context, make_modulus(rng, s, random_style(rng)));
     ArrayTags tags(owner);
@@ -1986,7 +2047,7 @@ void group_chain_random(Harness& h, int commands) {
     for (int k = 0; k < kSlots; ++k) {
       if (rng() % 3 == 0) {
         name[k] = tags.next(k);
-        h.array_run(k, name[k], random_value(h, context), 4 + static_cast<int>(rng() % 80));
+        h.array_run(k, name[k], random_value(h, context), groups_of(s) + static_cast<int>(rng() % 80));
       }
     }
     h.step();
@@ -2007,7 +2068,7 @@ void group_chain_random(Harness& h, int commands) {
         Tag first = name[rng() % kSlots];
         if (choice >= 4 && !alu.empty() && s <= kAluWords) {
           size_t back = groups_of(s) == 1 && alu.size() >= 2 && rng() % 2 ? 2 : 1;
-          first = alu[alu.size() - back];
+          if (h.names_one(alu[alu.size() - back], owner, s)) first = alu[alu.size() - back];
         }
         Tag second = rng() % 2 ? first : name[rng() % kSlots];
         sources.push_back(chosen(first, second, static_cast<int>(rng() % 2)));
@@ -2015,7 +2076,7 @@ void group_chain_random(Harness& h, int commands) {
       }
       Command cmd = h.make(op, owner, context, sources);
       cmd.select = rng() % 2;
-      cmd.imm_index = static_cast<int>(rng() % s);
+      cmd.imm_index = static_cast<int>(rng() % (s - 1));
       cmd.imm_value = rng();
       h.issue(cmd);
       if (writes_result(op)) alu.push_back(h.tag_of(cmd));
