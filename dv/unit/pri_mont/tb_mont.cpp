@@ -4524,6 +4524,35 @@ void group_chain_wipe(Harness& h) {
       h.end_group();
     }
   }
+
+  // A candidate check that fails in the cycle of a CLEAR still pulses
+  // fault_o: a product naming a held result of the other owner is accepted
+  // and a CLEAR follows in the next cycle
+  h.begin_group("chain-wipe clear beside a failing check");
+  st.clear();
+  h.set_owner_map(0b1000);
+  for (int k = 0; k < kSlots; ++k) st.load(k, k, make_modulus(rng, 8, random_style(rng)));
+  h.drain();
+  Tag foreign = cs.mul(3, in_memory(random_below(rng, h.slot(3).modulus)),
+                       in_memory(random_below(rng, h.slot(3).modulus)));
+  h.drain();
+  for (int round = 0; round < 2; ++round) {
+    Command bad = cs.mul_command(1, round ? chosen(foreign, foreign, 1) : chained(foreign),
+                                 in_memory(random_below(rng, h.slot(1).modulus)));
+    cs.wait_ready({1});
+    cs.issue(bad, true);
+    Command clear;
+    clear.op = kClear;
+    h.issue(clear);
+    h.drain();
+    for (int k = 0; k < kSlots; ++k) st.load(k, k, make_modulus(rng, 8, random_style(rng)));
+    h.drain();
+    foreign = cs.mul(3, in_memory(random_below(rng, h.slot(3).modulus)),
+                     in_memory(random_below(rng, h.slot(3).modulus)));
+    h.drain();
+  }
+  h.set_owner_map(0);
+  h.end_group();
 }
 
 // The store rule broken on purpose: a consumer waits for a late second
