@@ -1387,8 +1387,12 @@ class Harness {
   }
 
   bool alu_readable(int addr) const {
-    for (const auto& t : alu_pending_) {
-      for (auto [base, words] : t.reads) {
+    // A command from memory alone starts in its acceptance cycle
+    std::vector<const AluTask*> tasks;
+    if (alu_offered_ != nullptr && dut_->alu_cmd_valid_i && dut_->alu_cmd_ready_o) tasks.push_back(alu_offered_);
+    for (const auto& t : alu_pending_) tasks.push_back(&t);
+    for (const AluTask* t : tasks) {
+      for (auto [base, words] : t->reads) {
         if (addr >= base && addr < base + (words + kBanks - 1) / kBanks * kBanks) return true;
       }
     }
@@ -4976,7 +4980,8 @@ void group_alu_handoff(Harness& h) {
 }
 
 // Products and ALU commands in one chain at s = 4, each taking the result
-// before it, with no grant refused
+// before it, with no grant refused. The other ALU source comes from memory,
+// or from a product kept in the store of slot 1.
 void group_alu_measure(Harness& h) {
   h.begin_group("alu-measure");
   ChainStimulus cs(h);
@@ -4984,38 +4989,41 @@ void group_alu_measure(Harness& h) {
   h.set_refusal(0.0);
   h.expect_alu_rows(true);
   int owner = kOwnEcc;
-  Words n;
-  load_joined(h, cs, owner, 4, n);
-  h.trace().clear();
-  h.alu_lasts().clear();
-  Tag product = cs.mul(0, in_memory(random_below(rng, n)), in_memory(random_below(rng, n)));
-  std::vector<Tag> alu_tags;
-  for (int i = 0; i < 12; ++i) {
-    h.step();
-    Tag result = alu_run(h, alu_command(h, kAluAdd, owner, 0, {chained(product), in_memory(random_below(rng, n))}));
-    alu_tags.push_back(result);
-    h.step();
-    product = cs.mul(i % 2 ? 0 : 2, chained(result), in_memory(random_below(rng, n)));
-  }
-  h.drain();
-  std::vector<uint64_t> array_lasts;
-  for (const auto& e : h.trace()) {
-    if (e.kind == 3) array_lasts.push_back(e.cycle);
-  }
-  const auto& alu_lasts = h.alu_lasts();
-  if (array_lasts.size() != 13 || alu_lasts.size() != 12) {
-    h.error("chain of 13 products and 12 ALU commands gave %zu and %zu final rows", array_lasts.size(),
-            alu_lasts.size());
-  } else {
+  for (int variant = 0; variant < 2; ++variant) {
+    Words n;
+    load_joined(h, cs, owner, 4, n);
+    Tag kept = cs.mul(1, in_memory(random_below(rng, n)), in_memory(random_below(rng, n)));
+    h.drain();
+    h.trace().clear();
+    h.alu_lasts().clear();
+    Tag product = cs.mul(0, in_memory(random_below(rng, n)), in_memory(random_below(rng, n)));
+    for (int i = 0; i < 12; ++i) {
+      h.step();
+      Operand other = variant ? chained(kept) : in_memory(random_below(rng, n));
+      Tag result = alu_run(h, alu_command(h, kAluAdd, owner, 0, {chained(product), other}));
+      h.step();
+      product = cs.mul(i % 2 ? 0 : 2, chained(result), in_memory(random_below(rng, n)));
+    }
+    h.drain();
+    std::vector<uint64_t> array_lasts;
+    for (const auto& e : h.trace()) {
+      if (e.kind == 3) array_lasts.push_back(e.cycle);
+    }
+    const auto& alu_lasts = h.alu_lasts();
+    if (array_lasts.size() != 13 || alu_lasts.size() != 12) {
+      h.error("chain of 13 products and 12 ALU commands gave %zu and %zu final rows", array_lasts.size(),
+              alu_lasts.size());
+      continue;
+    }
     double la = 0.0, lm = 0.0;
     for (size_t i = 0; i < alu_lasts.size(); ++i) {
       la += static_cast<double>(alu_lasts[i].first - array_lasts[i]);
       lm += static_cast<double>(array_lasts[i + 1] - alu_lasts[i].first);
     }
-    std::printf("MEASURE L_a s=4, ALU command after an array product, one source from memory: %.1f cycles "
-                "(budget 7)\n", la / 12.0);
-    std::printf("MEASURE L_m s=4, product after an ALU result, one source from memory: %.1f cycles "
-                "(budget 40)\n", lm / 12.0);
+    std::printf("MEASURE L_a s=4, MA_ADD after an array product, b %s: %.1f cycles (budget 7)\n",
+                variant ? "chained from a stored product" : "from memory", la / 12.0);
+    std::printf("MEASURE L_m s=4, product after an ALU result, b from memory: %.1f cycles (budget 40)\n",
+                lm / 12.0);
   }
   h.expect_alu_rows(false);
   h.end_group();
