@@ -443,6 +443,7 @@ struct Task {
   Words modulus;
   std::vector<char> written;
   std::vector<std::pair<int, int>> reads;  // operand-memory sources, address and words
+  std::set<int> unread;                    // words of its memory sources not yet granted
   Tag result;
   std::vector<Tag> copies;        // candidates of its chained sources
   std::vector<uint64_t> waits_for;  // tasks whose results its candidates name
@@ -788,6 +789,7 @@ class Harness {
         t.slot = k;
         t.modulus = n;
         t.reads = {{cmd.src[0], s}};
+        for (int i = 0; i < s; ++i) t.unread.insert(cmd.src[0] + i);
         t.what = describe(cmd);
       }
       return p;
@@ -844,6 +846,10 @@ class Harness {
           t.copies.push_back(cmd.candidate[j][1]);
         } else {
           t.reads.push_back({cmd.src[j], s});
+          // A forwarded source may come from the buffer and read nothing
+          if (!cmd.forward[j]) {
+            for (int w = 0; w < s; ++w) t.unread.insert(cmd.src[j] + w);
+          }
         }
       }
       t.result = {cmd.owner, k, cmd.seq};
@@ -1151,6 +1157,9 @@ class Harness {
         ++writes_;
       } else {
         memory_.grant_read(b, addr);
+        for (auto& queue : queue_) {
+          for (auto& t : queue) t.unread.erase(addr);
+        }
       }
     }
 
@@ -1631,6 +1640,7 @@ class Harness {
     unsigned busy = dut_->slot_busy_o;
     bool idle = dut_->idle_o;
     observe_chain();
+    check_read_pending();
 #ifdef TB_MONT_ALU
     observe_alu();
 #endif
@@ -1755,6 +1765,30 @@ class Harness {
         }
       }
       if (running && idle) error("idle_o high while a command runs");
+    }
+  }
+
+  // read_pending_o[k] is high while a command naming slot k waits in its
+  // place, and while the launched command naming it has a memory row not
+  // yet granted (section 3.2), so an issuer's scoreboard can rely on it
+  void check_read_pending() {
+    if (wipe_running()) return;
+    unsigned pending = dut_->read_pending_o;
+    for (int k = 0; k < kSlots; ++k) {
+      if ((pending >> k) & 1) continue;
+      for (const auto& t : queue_[k]) {
+        if (t.expect_drop || t.accepted >= cycle_) continue;
+        const char* why = nullptr;
+        if (!t.started) {
+          why = "waits in its place";
+        } else if (t.start_cycle < cycle_ && !t.unread.empty()) {
+          why = "has memory rows not yet granted";
+        }
+        if (why != nullptr && !pending_reported_[k]) {
+          error("read_pending_o[%d] low while %s %s", k, t.what.c_str(), why);
+          pending_reported_[k] = true;
+        }
+      }
     }
   }
 
@@ -2326,6 +2360,7 @@ class Harness {
   std::array<bool, kSlots> place_reported_{};
   std::array<uint64_t, kSlots> place_grace_{};  // a dropped command may hold its place until then
   std::array<bool, kSlots> stored_reported_{};
+  std::array<bool, kSlots> pending_reported_{};
   std::array<uint64_t, kSlots> last_select_{};
   bool alu_rows_expected_ = false;
   uint64_t next_id_ = 1;
