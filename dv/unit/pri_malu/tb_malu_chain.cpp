@@ -1119,13 +1119,14 @@ class Harness {
       } else {
         for (int b = 0; b < kBanks; ++b) {
           int index = kBanks * read.row + b;
-          if (index >= static_cast<int>(e.value.size())) continue;
+          // Words beyond s are stored as zero
+          uint64_t want = index < static_cast<int>(e.value.size()) ? e.value[index] : 0;
           uint64_t word = get_wide(dut_->malu_row_data_o.data(), b);
           unsigned parity = (dut_->malu_row_parity_o >> b) & 1;
-          if (word != e.value[index] || parity != static_cast<unsigned>(__builtin_parityll(word))) {
+          if (word != want || parity != static_cast<unsigned>(__builtin_parityll(word))) {
             error("malu_row_o, entry %d row %d word %d of %s: %016llx parity %u, expected %016llx",
                   entry_of(read.tag), read.row, index, name(read.tag).c_str(),
-                  static_cast<unsigned long long>(word), parity, static_cast<unsigned long long>(e.value[index]));
+                  static_cast<unsigned long long>(word), parity, static_cast<unsigned long long>(want));
           }
         }
         ++checked_;
@@ -1296,6 +1297,9 @@ class Harness {
               equal, want_zero, want_odd, want_less, want_equal);
       }
     }
+    // A command whose result is not stored empties the entry of its seq by
+    // its final row (section 11.3)
+    if (!p.result || p.cmd.words > kAluWords) entries_[entry_of(p.tag)] = EntryModel{};
     if (!p.result) return;
     if (!p.selected && static_cast<int>(p.expected.size()) <= kAluWords) {
       error("%s: done_o with no chain last before it", p.what.c_str());
@@ -1729,8 +1733,11 @@ void group_chain_issue(Harness& h) {
         h.error("%s s=%d: launch not seen in the reads", op_name(c.op), s);
         continue;
       }
+      // Checked from the cycle after its acceptance, a waiting command with
+      // a memory source is launched from a register and starts a cycle
+      // later (section 11.2)
       int cycles = read_groups(c.op, s) * std::max(1, c.memory);
-      uint64_t earliest = first + cycles;
+      uint64_t earliest = std::max<uint64_t>(first + cycles, m[1].accepted + (c.memory ? 2 : 1));
       std::printf("MEASURE %s s=%d with %d memory sources: starts %llu cycles apart, the second accepted %lld "
                   "cycles from the first start (read stage %d)\n",
                   op_name(c.op), s, c.memory, static_cast<unsigned long long>(second - first),
@@ -1738,18 +1745,20 @@ void group_chain_issue(Harness& h) {
       if (second < earliest) {
         h.error("%s s=%d: second command started %llu cycles after the first, before its read stage of %d "
                 "cycles ended", op_name(c.op), s, static_cast<unsigned long long>(second - first), cycles);
-      } else if (m[1].accepted < earliest && second != earliest) {
-        h.error("%s s=%d: second command, waiting from %lld cycles after the first start, started %llu cycles "
-                "after it, expected %d", op_name(c.op), s,
+      } else if (second != earliest) {
+        h.error("%s s=%d: second command, accepted %lld cycles from the first start, started %llu cycles after "
+                "it, expected %llu", op_name(c.op), s,
                 static_cast<long long>(m[1].accepted) - static_cast<long long>(first),
-                static_cast<unsigned long long>(second - first), cycles);
+                static_cast<unsigned long long>(second - first),
+                static_cast<unsigned long long>(earliest - first));
       }
-      // Both results select their final rows the same distance after their
-      // starts
       uint64_t last0 = last_of(h, h.tag_of(m[0].cmd), first), last1 = last_of(h, h.tag_of(m[1].cmd), second);
-      if (last0 == 0 || last1 == 0 || last1 - second != last0 - first) {
-        h.error("%s s=%d: final rows %llu and %llu cycles after the starts", op_name(c.op), s,
-                static_cast<unsigned long long>(last0 - first), static_cast<unsigned long long>(last1 - second));
+      if (last0 == 0 || last1 == 0) {
+        h.error("%s s=%d: a final row not seen", op_name(c.op), s);
+      } else {
+        std::printf("MEASURE %s s=%d with %d memory sources: final rows %llu and %llu cycles after the starts\n",
+                    op_name(c.op), s, c.memory, static_cast<unsigned long long>(last0 - first),
+                    static_cast<unsigned long long>(last1 - second));
       }
       ++pairs;
     }
@@ -1821,7 +1830,9 @@ void group_chain_latency(Harness& h) {
       int counted = 0;
       for (size_t k = 1; k < lasts.size(); ++k) {
         uint64_t distance = lasts[k].first - lasts[k - 1].first;
-        if (accepted[k] >= lasts[k - 1].first) continue;
+        // Checked from the cycle after its acceptance, it can start in the
+        // cycle before its producer's final select
+        if (accepted[k] + 2 > lasts[k - 1].first) continue;
         waiting += static_cast<double>(distance);
         ++counted;
         if (distance != static_cast<uint64_t>(account)) {

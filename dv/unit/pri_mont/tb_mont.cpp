@@ -1506,6 +1506,8 @@ class Harness {
         AluTask t = alu_pending_.front();
         alu_pending_.pop_front();
         ++alu_checked_;
+        // A command whose result is not stored empties the entry of its seq
+        if (!t.result || t.cmd.words > kAluWords) alu_.stored[alu_entry(t.tag)] = Stored{};
         if (t.result) {
           int s = t.cmd.words;
           Words got = peek(t.cmd.dest, s);
