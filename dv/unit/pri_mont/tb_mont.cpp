@@ -605,6 +605,11 @@ class Harness {
     dut_->rsp_valid_i = 0;
     dut_->halt_i = 0;
     dut_->cmd_valid_i = 0;
+#ifdef TB_MONT_ALU
+    dut_->alu_cmd_valid_i = 0;
+    dut_->alu_gnt_i = 0;
+    dut_->alu_rsp_valid_i = 0;
+#endif
     memory_.set_refusal(0.0, seed);
 
     // Reset falls after a first evaluation so that it is seen as an edge
@@ -716,6 +721,10 @@ class Harness {
   }
 
   bool stored_shown(int k) const { return (dut_->stored_valid_o >> k) & 1; }
+  unsigned place_busy() const { return dut_->place_busy_o; }
+  int waiting_tag(int k) const {
+    return (dut_->waiting_valid_o >> k) & 1 ? static_cast<int>((dut_->waiting_tag_o >> (8 * k)) & 0xff) : -1;
+  }
 
   void set_halt(bool halt) {
     if (halt && !halt_) {
@@ -907,6 +916,17 @@ class Harness {
     w->expect_drop = true;
     faults_expected_.push_back({cycle_ + within, w->what + " (waits for a result that cannot come)", slot,
                                 kSlotOwner});
+  }
+
+  // The last two expected faults are found in one cycle and give one pulse
+  // A first fault already seen leaves nothing to merge, and the group that
+  // asked reports the extra pulse from the trace.
+  void merge_expected_faults() {
+    if (faults_expected_.size() < 2) return;
+    ExpectedFault second = faults_expected_.back();
+    faults_expected_.pop_back();
+    faults_expected_.back().what += " and " + second.what;
+    faults_expected_.back().deadline = std::max(faults_expected_.back().deadline, second.deadline);
   }
 
   // A fault that does not drop a command, such as bad parity in a store copy
@@ -4369,6 +4389,95 @@ void chain_drop(Harness& h, ChainStimulus& cs, Command cmd, const char* what) {
   h.step(static_cast<int>(kFaultWindow) + 2);
 }
 
+// The timing of the late candidate check (sections 3.2 and 3.4): a bad
+// candidate of a command accepted in t holds its place and shows its tag as
+// waiting in t + 1 and pulses fault_o in t + 2, a check at acceptance pulses
+// in t + 1, and the faults of one cycle give one pulse
+void group_chain_late(Harness& h) {
+  h.begin_group("chain-late");
+  ChainStimulus cs(h);
+  Stimulus& st = cs.base();
+  auto& rng = cs.rng();
+  h.set_refusal(0.0);
+  st.clear();
+  for (int k = 0; k < kSlots; ++k) st.load(k, k, make_modulus(rng, 8, random_style(rng)));
+  h.drain();
+  auto fresh = [&](int slot) { return in_memory(random_below(rng, h.slot(slot).modulus)); };
+  Tag t0 = cs.mul(0, fresh(0), fresh(0));
+  h.drain();
+  Tag nothing = t0;
+  nothing.seq = (t0.seq + 9) % kSeqCount;
+
+  auto faults_since = [&](uint64_t since) {
+    std::vector<uint64_t> out;
+    for (const auto& e : h.trace()) {
+      if (e.kind == 2 && e.cycle >= since) out.push_back(e.cycle);
+    }
+    return out;
+  };
+
+  for (int round = 0; round < 3; ++round) {
+    // A candidate that names no result
+    h.trace().clear();
+    Command bad = cs.mul_command(1, chained(nothing), fresh(1));
+    cs.wait_ready({1});
+    uint64_t t = cs.issue(bad, true);
+    unsigned place = h.place_busy();
+    int waiting = h.waiting_tag(1);
+    h.step(6);
+    std::vector<uint64_t> seen = faults_since(t);
+    if (!((place >> 1) & 1)) h.error("a command with a bad candidate did not hold its place in t + 1");
+    if (waiting != encode(cs.tag_of(bad, 1))) h.error("chain_o.waiting[1] in t + 1 is %02x, not the tag of the command", waiting & 0xff);
+    if (seen.size() != 1 || seen[0] != t + 2) {
+      h.error("bad candidate accepted in %llu: %zu fault pulses, the first in %lld, expected one in t + 2",
+              static_cast<unsigned long long>(t), seen.size(),
+              seen.empty() ? -1LL : static_cast<long long>(seen[0] - t));
+    }
+
+    // A check at acceptance
+    h.trace().clear();
+    Command wrong = cs.mul_command(2, fresh(2), fresh(2));
+    wrong.mod_id = (wrong.mod_id + 1) % 4;
+    h.wait_free({2});
+    t = cs.issue(wrong, true);
+    h.step(6);
+    seen = faults_since(t);
+    if (seen.size() != 1 || seen[0] != t + 1) {
+      h.error("wrong mod_id accepted in %llu: %zu fault pulses, the first in %lld, expected one in t + 1",
+              static_cast<unsigned long long>(t), seen.size(),
+              seen.empty() ? -1LL : static_cast<long long>(seen[0] - t));
+    }
+
+    // Both in one cycle: the candidate check of a command accepted in t and
+    // the acceptance check of one accepted in t + 1 give one pulse in t + 2
+    h.trace().clear();
+    Command first = cs.mul_command(1, chained(nothing), fresh(1));
+    Command second = cs.mul_command(2, fresh(2), fresh(2));
+    second.mod_id = (second.mod_id + 1) % 4;
+    cs.wait_ready({1});
+    h.wait_free({2});
+    t = cs.issue(first, true);
+    uint64_t t2 = cs.issue(second, true);
+    h.merge_expected_faults();
+    h.step(6);
+    seen = faults_since(t);
+    if (t2 != t + 1) {
+      h.error("the second faulty command was accepted %llu cycles after the first, not in the next",
+              static_cast<unsigned long long>(t2 - t));
+    } else if (seen.size() != 1 || seen[0] != t + 2) {
+      h.error("faults of one cycle: %zu pulses, the first %lld cycles after the first acceptance, expected one "
+              "in t + 2", seen.size(), seen.empty() ? -1LL : static_cast<long long>(seen[0] - t));
+    }
+    h.drain();
+  }
+
+  // Products still run afterwards
+  Tag t1 = cs.mul(1, chained(t0), fresh(1));
+  cs.mul(3, chained(t1), fresh(3));
+  h.drain();
+  h.end_group();
+}
+
 void group_chain_fault(Harness& h) {
   h.begin_group("chain-fault");
   ChainStimulus cs(h);
@@ -5111,7 +5220,7 @@ int main(int argc, char** argv) {
       "reference", "sizes",       "all-ones",     "forward",       "random",     "constant-time",
       "measure",   "faults",      "wipe",         "load-beside",         "chain-sizes",   "chain-cross", "chain-beside",
       "chain-ladder", "chain-measure", "chain-fault", "chain-wipe", "chain-alu", "chain-random",
-      "chain-lifetime", "column-random"};
+      "chain-lifetime", "column-random", "chain-late"};
 #ifdef TB_MONT_ALU
   static const std::set<std::string> joined = {"alu-sources", "alu-size", "alu-interleave", "alu-clear",
                                                "alu-handoff", "alu-measure"};
@@ -5127,6 +5236,7 @@ int main(int argc, char** argv) {
   if ((wanted.count("faults") || wanted.count("wipe") || wanted.count("load-beside") ||
        wanted.count("chain-fault") ||
        wanted.count("chain-wipe") || wanted.count("chain-alu") || wanted.count("chain-lifetime") ||
+       wanted.count("chain-late") ||
        wanted.count("alu-size") || wanted.count("alu-clear")) &&
       !faults_allowed) {
     std::printf("FAIL faults: the fault groups need +pri_mont_expect_fault\n");
@@ -5156,6 +5266,7 @@ int main(int argc, char** argv) {
     if (wanted.count("wipe")) group_wipe(h);
     if (wanted.count("load-beside")) group_load_beside(h);
     if (wanted.count("chain-fault")) group_chain_fault(h);
+    if (wanted.count("chain-late")) group_chain_late(h);
     if (wanted.count("chain-wipe")) group_chain_wipe(h);
     if (wanted.count("chain-alu")) group_chain_alu(h);
     if (wanted.count("chain-lifetime")) group_chain_lifetime(h);

@@ -33,6 +33,7 @@ mont_runs = \
   'faults:+groups=faults,wipe +pri_mont_expect_fault' \
   'load-beside:+groups=load-beside +pri_mont_expect_fault' \
   'chain-faults:+groups=chain-fault,chain-wipe +pri_mont_expect_fault' \
+  'chain-late:+groups=chain-late +pri_mont_expect_fault' \
   'chain-alu:+groups=chain-alu +pri_mont_expect_fault' \
   'chain-life:+groups=chain-lifetime +pri_mont_expect_fault'
 
