@@ -527,6 +527,7 @@ struct AluTask {
   uint64_t select_cycle = 0;
   uint64_t accepted = 0;
   bool drop = false;
+  std::vector<Tag> copies;  // candidates of its chained sources
   std::string what;
 };
 
@@ -1250,6 +1251,12 @@ class Harness {
 
   // The owner's next ALU sequence number: one counter per owner, advanced by
   // one with every ALU command and apart from its array counter
+  int alu_peek_seq(int owner) const { return alu_seq_[owner & 1]; }
+  size_t alu_pending_count() const {
+    size_t n = 0;
+    for (const auto& t : alu_pending_) n += !t.selected;
+    return n;
+  }
   int alu_next_seq(int owner) {
     int seq = alu_seq_[owner & 1];
     alu_seq_[owner & 1] = (seq + 1) % kSeqCount;
@@ -1263,6 +1270,38 @@ class Harness {
     return entry.valid && entry.tag == tag;
   }
   bool alu_idle() const { return alu_pending_.empty(); }
+
+  // An ALU command that has not selected its result still copies from the
+  // array slot or names an ALU result of the entry
+  bool alu_reads_slot(int slot) const {
+    for (const auto& t : alu_pending_) {
+      if (t.selected) continue;
+      for (const Tag& tag : t.copies) {
+        if (tag.producer == slot) return true;
+      }
+    }
+    return false;
+  }
+  // A command not yet launched (array) or selected (ALU) names an ALU
+  // result in the entry that a new ALU result of this seq takes
+  bool alu_entry_named(int owner, int seq) const {
+    int entry = (owner & 1) << 1 | (seq & 1);
+    for (const auto& t : alu_pending_) {
+      if (t.selected) continue;
+      for (const Tag& tag : t.copies) {
+        if (tag.producer == kAlu && alu_entry(tag) == entry) return true;
+      }
+    }
+    for (const auto& queue : queue_) {
+      for (const auto& t : queue) {
+        if (t.started) continue;
+        for (const Tag& tag : t.copies) {
+          if (tag.producer == kAlu && alu_entry(tag) == entry) return true;
+        }
+      }
+    }
+    return false;
+  }
 
   // Offer an ALU command and clock until it is accepted; returns the
   // accepting cycle
@@ -1308,6 +1347,7 @@ class Harness {
         continue;
       }
       for (int c = 0; c < 2; ++c) {
+        t.copies.push_back(cmd.candidate[i][c]);
         std::vector<uint64_t> waits;
         std::string why = classify(cmd.candidate[i][c], cmd.owner, s, waits);
         if (!why.empty() && !t.drop) {
@@ -2184,7 +2224,10 @@ class Harness {
   int alu_names(const Tag& tag) const {
     int live = 0;
     for (const auto& t : alu_pending_) live += t.result && !t.selected && t.tag == tag;
-    for (const auto& entry : alu_.stored) live += entry.valid && entry.tag == tag;
+    // A result whose final row is selected in this cycle is stored at its end
+    bool entering = alu_store_next_.valid && alu_store_next_.tag == tag;
+    live += entering;
+    for (const auto& entry : alu_.stored) live += entry.valid && entry.tag == tag && !entering;
     live += alu_.running && alu_.running_tag == tag;
     live += alu_.waiting && alu_.waiting_tag == tag;
     return live;
@@ -2203,6 +2246,7 @@ class Harness {
       for (const auto& t : alu_pending_) {
         if (t.result && !t.selected && t.tag == tag) out = t.expected;
       }
+      if (alu_store_next_.valid && alu_store_next_.tag == tag) out = alu_store_next_.value;
       if (out.empty()) return false;
       if (static_cast<int>(out.size()) != s) fatal_const("chained ALU source of another s");
       return true;
@@ -5125,6 +5169,84 @@ void group_alu_handoff(Harness& h) {
   h.end_group();
 }
 
+// Random products and ALU commands on one modulus, each source from memory,
+// from the latest result of an array slot or of the ALU, or picked between
+// two of them, issued as soon as the places and the stores' rules allow
+void group_alu_random(Harness& h, int commands) {
+  h.begin_group("alu-random");
+  ChainStimulus cs(h);
+  auto& rng = cs.rng();
+  h.expect_alu_rows(true);
+  int issued = 0, alu_commands = 0, crossing = 0;
+  while (issued < commands) {
+    static const int sizes[] = {3, 4, 5, 8, 9, 12, 16, 17, 32};
+    int s = sizes[rng() % 9];
+    int owner = static_cast<int>(rng() % 2);
+    Words n;
+    std::vector<int> slots = load_joined(h, cs, owner, s, n);
+    h.set_refusal(0.05 * static_cast<double>(rng() % 5));
+    std::array<bool, kSlots> has{};
+    std::array<Tag, kSlots> latest;
+    std::vector<Tag> alu;  // ALU results of this job, oldest first
+    auto pick = [&](bool for_alu) -> Operand {
+      std::vector<Tag> live;
+      for (int k : slots) {
+        if (has[k]) live.push_back(latest[k]);
+      }
+      // An ALU result above 16 words is not stored, and a multi-group ALU
+      // command names only the ALU result just before it
+      if (!alu.empty() && s <= kAluWords) live.push_back(alu.back());
+      if (live.empty() || rng() % 4 == 0) return in_memory(pick_operand(rng, n));
+      Tag first = live[rng() % live.size()];
+      (void)for_alu;
+      if (rng() % 3) return chained(first);
+      Tag second = live[rng() % live.size()];
+      return chosen(first, second, static_cast<int>(rng() % 2));
+    };
+    int budget = std::min(commands - issued, 20 + static_cast<int>(rng() % 20));
+    uint64_t waiting_since = h.cycle();
+    for (int i = 0; i < budget;) {
+      bool to_alu = rng() % 3 == 0;
+      if (to_alu) {
+        Operand a = pick(true), b = pick(true);
+        bool ready = h.alu_pending_count() < 2 && !h.alu_entry_named(owner, h.alu_peek_seq(owner));
+        if (!ready) {
+          h.step();
+          if (h.cycle() - waiting_since > kDoneWatchdog) h.fatal("alu-random made no progress");
+          continue;
+        }
+        h.step();  // a producer on the array was accepted in an earlier cycle
+        for (const Operand* o : {&a, &b}) crossing += o->chained && o->candidate[o->pick].producer < kSlots;
+        Tag result = alu_run(h, alu_command(h, rng() % 2 ? kAluAdd : kAluSub, owner, 0, {a, b}));
+        alu.push_back(result);
+        ++alu_commands;
+      } else {
+        int k = slots[rng() % slots.size()];
+        Operand a = pick(false), b = pick(false);
+        bool chained_any = a.chained || b.chained;
+        if (!cs.ready_for({k}, chained_any) || h.alu_reads_slot(k)) {
+          h.step();
+          if (h.cycle() - waiting_since > kDoneWatchdog) h.fatal("alu-random made no progress");
+          continue;
+        }
+        h.step();  // a producer on the ALU was accepted in an earlier cycle
+        for (const Operand* o : {&a, &b}) crossing += o->chained && o->candidate[o->pick].producer == kAlu;
+        latest[k] = cs.mul(k, a, b);
+        has[k] = true;
+      }
+      ++i;
+      waiting_since = h.cycle();
+    }
+    issued += budget;
+    h.drain();
+  }
+  std::printf("alu-random: %d commands, %d to the ALU, %d sources crossing between the units\n", issued,
+              alu_commands, crossing);
+  h.expect_alu_rows(false);
+  h.set_refusal(0.0);
+  h.end_group();
+}
+
 // Products and ALU commands in one chain at s = 4, each taking the result
 // before it, with no grant refused. The other ALU source comes from memory,
 // or from a product kept in the store of slot 1.
@@ -5222,8 +5344,8 @@ int main(int argc, char** argv) {
       "chain-ladder", "chain-measure", "chain-fault", "chain-wipe", "chain-alu", "chain-random",
       "chain-lifetime", "column-random", "chain-late"};
 #ifdef TB_MONT_ALU
-  static const std::set<std::string> joined = {"alu-sources", "alu-size", "alu-interleave", "alu-clear",
-                                               "alu-handoff", "alu-measure"};
+  static const std::set<std::string> joined = {"alu-sources", "alu-size",    "alu-interleave", "alu-clear",
+                                               "alu-handoff", "alu-measure", "alu-random"};
 #else
   static const std::set<std::string> joined;
 #endif
@@ -5277,6 +5399,7 @@ int main(int argc, char** argv) {
     if (wanted.count("alu-clear")) group_alu_clear(h);
     if (wanted.count("alu-handoff")) group_alu_handoff(h);
     if (wanted.count("alu-measure")) group_alu_measure(h);
+    if (wanted.count("alu-random")) group_alu_random(h, commands);
 #endif
     std::printf("%d products checked in %llu cycles, %d mismatches\n", h.products(),
                 static_cast<unsigned long long>(h.cycle()), h.errors());
