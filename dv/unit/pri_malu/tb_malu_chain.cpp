@@ -664,11 +664,16 @@ class Harness {
 
   // The owner's next ALU sequence number: one counter per owner, advanced
   // by one with every ALU command (section 11.1)
+  int peek_seq(int owner) const { return alu_seq_[owner & 1]; }
   int next_seq(int owner) {
     int seq = alu_seq_[owner & 1];
     alu_seq_[owner & 1] = (seq + 1) % kSeqCount;
     return seq;
   }
+
+  // Every job starts its counters at zero, after the CLEAR that ended the
+  // job before
+  void reset_seq() { alu_seq_ = {0, 0}; }
 
   Command load_command(int context, const Words& n) {
     Command cmd;
@@ -1640,6 +1645,35 @@ void group_chain_entries(Harness& h) {
                             name(previous).c_str(), e0);
       if (!h.entry_valid(e0) || !h.entry_valid(e1)) h.error("the owner's last two results are not both stored");
     }
+  }
+  // Two jobs of one owner: the first ends with seq 0 stored, the CLEAR that
+  // ends it empties the store, and the second names its own seq 0 in the
+  // cycle after accepting it
+  for (int s : {4, 9}) {
+    h.drain();
+    h.clear();
+    h.array_clear();
+    h.reset_seq();
+    int owner = kOwnMexp;
+    h.load(0, make_modulus(rng, s, random_style(rng)));
+    ArrayTags tags(owner);
+    std::array<Tag, kSlots> held;
+    fill_slots(h, tags, 0, held);
+    while (h.peek_seq(owner) != 0) {
+      h.issue(h.make(kAdd, owner, 0, {chained(held[0]), chained(held[1])}));
+    }
+    h.issue(h.make(kAdd, owner, 0, {chained(held[2]), chained(held[3])}));
+    h.drain();
+    if (!h.entry_valid(entry_of(Tag{owner, kAlu, 0}))) h.error("the first job did not end with seq 0 stored");
+    h.clear();
+    h.array_clear();
+    h.reset_seq();
+    // The second job keeps the modulus copy and starts at seq 0
+    fill_slots(h, tags, 0, held);
+    Command first = h.make(kSub, owner, 0, {chained(held[0]), chained(held[3])});
+    h.issue(first);
+    h.issue(h.make(kAdd, owner, 0, {chained(h.tag_of(first)), chained(held[1])}));
+    h.drain();
   }
   std::printf("chain-entries: %d results, %d rows read back through the store port\n", results, h.checked());
   h.end_group();
