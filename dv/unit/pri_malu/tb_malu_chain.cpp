@@ -1709,9 +1709,12 @@ uint64_t last_of(Harness& h, const Tag& tag, uint64_t from) {
   return 0;
 }
 
-void report(const char* item, double value, const char* account) {
-  std::printf("MEASURE %s: %.1f cycles (budget %d%s%s)\n", item, value, kLatencyBudget,
-              account[0] ? ", " : "", account);
+// The budget of L_a is given at s = 4 only
+void report(const char* item, double value, const char* account, bool budget = true) {
+  std::string note = budget ? "budget " + std::to_string(kLatencyBudget) : "";
+  if (account[0]) note += (note.empty() ? "" : ", ") + std::string(account);
+  std::printf("MEASURE %s: %.1f cycles%s%s%s\n", item, value, note.empty() ? "" : " (", note.c_str(),
+              note.empty() ? "" : ")");
 }
 
 // Back-to-back commands at s = 4 and s = 9: the read stage takes max(1, m)
@@ -1878,11 +1881,11 @@ void group_chain_latency(Harness& h) {
       char item[140], text[80];
       std::snprintf(item, sizeof item, "chained L_a s=%d, %s on the previous ALU result, every source chained, "
                     "chain of 16", s, op_name(op));
-      report(item, step, "");
+      report(item, step, "", s == 4);
       std::snprintf(item, sizeof item, "chained L_a s=%d, %s, consumer waiting at the producer's final row", s,
                     op_name(op));
       std::snprintf(text, sizeof text, "account %d in section 11.4, %d of 15 waited", account, counted);
-      if (counted) report(item, waiting / counted, text);
+      if (counted) report(item, waiting / counted, text, s == 4);
       if (counted == 0) h.error("%s s=%d: no consumer waited for its producer", op_name(op), s);
     }
 
@@ -1907,7 +1910,7 @@ void group_chain_latency(Harness& h) {
     std::snprintf(item, sizeof item, "L_a s=%d, MA_ADD from an array producer's final row, every source chained",
                   s);
     report(item, static_cast<double>(total) / rounds,
-           "the array's rows can be read from the cycle after their select");
+           "the array's rows can be read from the cycle after their select", s == 4);
     if (s == 4 && static_cast<double>(total) / rounds > kLatencyBudget) {
       h.error("L_a from an array producer at s=4 is %.1f, over the budget of %d",
               static_cast<double>(total) / rounds, kLatencyBudget);
@@ -1926,7 +1929,7 @@ void group_chain_latency(Harness& h) {
     h.drain();
     if (h.lasts().size() == 8) {
       std::snprintf(item, sizeof item, "chained L_a s=%d, MA_ADD on the previous ALU result, b from memory", s);
-      report(item, static_cast<double>(h.lasts().back().first - h.lasts().front().first) / 7.0, "");
+      report(item, static_cast<double>(h.lasts().back().first - h.lasts().front().first) / 7.0, "", s == 4);
     }
   }
   h.end_group();
