@@ -787,6 +787,16 @@ class Harness {
 
   bool entry_valid(int entry) const { return entries_[entry].valid; }
 
+  // Read row 0 of a stored result in every cycle until its entry takes the
+  // next result
+  void watch(const Tag& tag) {
+    watch_ = {true, tag, {}};
+    watch_reads_ = 0;
+  }
+  bool watching() const { return watch_.valid; }
+  int watch_reads() const { return watch_reads_; }
+  uint64_t watch_last_read() const { return watch_read_.cycle; }
+
   // The value a tag names, in flight or stored, on either unit
   bool value_of(const Tag& tag, Words& out) const {
     if (tag.producer == kAlu) {
@@ -1080,6 +1090,21 @@ class Harness {
   void drive_store_read() {
     dut_->malu_read_valid_i = 0;
     store_read_now_ = nullptr;
+    // A watched result is read in every cycle its entry holds it, the cycle
+    // in which the next result's first row is selected included
+    if (watch_.valid) {
+      const EntryModel& e = entries_[entry_of(watch_.tag)];
+      if (e.valid && e.tag == watch_.tag) {
+        watch_read_ = {cycle_, watch_.tag, 0};
+        dut_->malu_read_valid_i = 1;
+        dut_->malu_read_store_i = entry_of(watch_.tag);
+        dut_->malu_read_row_i = 0;
+        store_read_now_ = &watch_read_;
+        ++watch_reads_;
+        return;
+      }
+      if (e.valid && e.tag != watch_.tag) watch_.valid = false;
+    }
     for (auto& read : store_reads_) {
       if (read.cycle != cycle_) continue;
       dut_->malu_read_valid_i = 1;
@@ -1436,6 +1461,9 @@ class Harness {
   std::deque<ExpectedFault> faults_;
   std::vector<StoreRead> store_reads_;
   const StoreRead* store_read_now_ = nullptr;
+  Stored watch_;
+  StoreRead watch_read_{};
+  int watch_reads_ = 0;
   std::vector<ReadTrace> trace_;
   std::vector<std::pair<uint64_t, Tag>> lasts_;
   std::array<Words, 2> modulus_;
@@ -1587,6 +1615,13 @@ void group_chain_sources(Harness& h) {
   h.end_group();
 }
 
+uint64_t last_of(Harness& h, const Tag& tag, uint64_t from) {
+  for (const auto& [cycle, t] : h.lasts()) {
+    if (cycle >= from && t == tag) return cycle;
+  }
+  return 0;
+}
+
 // ALU results interleaved with array results that share their sequence
 // numbers, for both owners: every result in entry {owner, seq[0]}, its tag
 // shown only from the cycle after its final row in time, and its rows read
@@ -1646,6 +1681,37 @@ void group_chain_entries(Harness& h) {
       if (!h.entry_valid(e0) || !h.entry_valid(e1)) h.error("the owner's last two results are not both stored");
     }
   }
+  // The last cycle of a lifetime: the array side reads result A in every
+  // cycle until the owner's second command after A selects its first row
+  // into A's entry, and gets A's words in that cycle too. With one row the
+  // first row is the final row, which the harness sees on last.
+  for (int s : {3, 4}) {
+    h.drain();
+    int owner = kOwnEcc;
+    h.load(1, make_modulus(rng, s, random_style(rng)));
+    ArrayTags tags(owner);
+    std::array<Tag, kSlots> held;
+    fill_slots(h, tags, 1, held);
+    h.set_store_check(false);
+    Command a = h.make(kAdd, owner, 1, {chained(held[0]), chained(held[1])});
+    h.issue(a);
+    h.drain();
+    h.watch(h.tag_of(a));
+    h.clear_trace();
+    h.issue(h.make(kSub, owner, 1, {chained(held[2]), chained(held[3])}));
+    Command next = h.make(kAdd, owner, 1, {chained(held[1]), chained(held[2])});
+    h.issue(next);
+    h.drain();
+    uint64_t select = last_of(h, h.tag_of(next), 0);
+    if (h.watching()) h.error("the entry of the watched result never took the next result");
+    if (h.watch_reads() < 2 || h.watch_last_read() != select) {
+      h.error("the watched result was read in %d cycles, the last in %llu, not in the next result's select %llu",
+              h.watch_reads(), static_cast<unsigned long long>(h.watch_last_read()),
+              static_cast<unsigned long long>(select));
+    }
+    h.set_store_check(true);
+  }
+
   // Two jobs of one owner: the first ends with seq 0 stored, the CLEAR that
   // ends it empties the store, and the second names its own seq 0 in the
   // cycle after accepting it
@@ -1698,13 +1764,6 @@ uint64_t launch_of(Harness& h, const Marked& m, uint64_t from) {
     for (int addr : t.memory) {
       if (m.addresses.count(addr)) return t.cycle;
     }
-  }
-  return 0;
-}
-
-uint64_t last_of(Harness& h, const Tag& tag, uint64_t from) {
-  for (const auto& [cycle, t] : h.lasts()) {
-    if (cycle >= from && t == tag) return cycle;
   }
   return 0;
 }
@@ -2084,7 +2143,8 @@ void group_chain_random(Harness& h, int commands) {
     h.drain();
     h.clear();
     h.array_clear();
-    h.set_refusal(0.05 * static_cast<double>(rng() % 6));
+    // Up to 40 % refused, so the write queue fills behind refused banks
+    h.set_refusal(0.05 * static_cast<double>(rng() % 9));
     h.load(context, make_modulus(rng, s, random_style(rng)));
     ArrayTags tags(owner);
     tags.set(static_cast<int>(rng() % kSeqCount));
