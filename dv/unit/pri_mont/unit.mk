@@ -9,6 +9,8 @@ MONT_COMMANDS ?= 1000
 MONT_RTL      := $(shell sed -n 's|^rtl/|$(ROOT)/rtl/|p' $(ROOT)/rtl/pri_mont.f)
 MONT_CFLAGS   := -CFLAGS -std=c++17 -MAKEFLAGS OPT_FAST=-O1 -LDFLAGS -lcrypto
 MONT_BIN      := $(MONT_BUILD)/tb/Vtb_mont
+MONT_ALU_BIN  := $(MONT_BUILD)/joined/Vtb_mont
+MONT_ALU_RTL  := $(shell sed -n 's|^rtl/|$(ROOT)/rtl/|p' $(ROOT)/rtl/pri_malu.f)
 
 .PHONY: test-pri_mont test-pri_mont-sweep test-pri_mont-mutants
 UNIT_TESTS += test-pri_mont
@@ -18,6 +20,17 @@ $(MONT_BIN): $(MONT_RTL) $(ROOT)/rtl/pri_assert.svh $(MONT_DIR)/tb_mont.sv $(MON
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 \
 	  -f rtl/pri_mont.f dv/unit/pri_mont/tb_mont.sv $(MONT_DIR)/tb_mont.cpp \
 	  --top-module tb_mont -Mdir $(MONT_BUILD)/tb $(MONT_CFLAGS)
+
+# The same harness with the real pri_malu in place of its model of the ALU.
+# The two file lists share the package and the RAM wrapper, so each file is
+# read once.
+$(MONT_ALU_BIN): $(MONT_RTL) $(MONT_ALU_RTL) $(ROOT)/rtl/pri_assert.svh $(MONT_DIR)/tb_mont_alu.sv \
+	$(MONT_DIR)/tb_mont.cpp
+	mkdir -p $(MONT_BUILD)/joined
+	cd $(ROOT) && awk '!seen[$$0]++' rtl/pri_mont.f rtl/pri_malu.f >$(MONT_BUILD)/joined/files.f && \
+	  $(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 \
+	  -f $(MONT_BUILD)/joined/files.f dv/unit/pri_mont/tb_mont_alu.sv $(MONT_DIR)/tb_mont.cpp \
+	  --top-module tb_mont_alu --prefix Vtb_mont -Mdir $(MONT_BUILD)/joined $(MONT_CFLAGS) -CFLAGS -DTB_MONT_ALU
 
 # One seed, two runs at a time. Each run names its groups, and the runs that
 # test faults alone turn off the MontSlotOwner assertion. A run listed in the
@@ -37,15 +50,21 @@ mont_runs = \
   'chain-alu:+groups=chain-alu +pri_mont_expect_fault' \
   'chain-life:+groups=chain-lifetime +pri_mont_expect_fault'
 
+mont_alu_runs = \
+  'alu-chain:+groups=alu-sources,alu-interleave,alu-random,alu-measure +commands=600' \
+  'alu-handoff:+groups=alu-handoff' \
+  'alu-faults:+groups=alu-size,alu-clear +pri_mont_expect_fault +pri_malu_expect_fault'
+
 define mont_seed
 MONT_PARALLEL=2 $(MONT_DIR)/run_mont.sh $(MONT_BIN) $(1) $(call mont_runs,$(1),$(2),$(3)) || status=1;
+MONT_PARALLEL=2 $(MONT_DIR)/run_mont.sh $(MONT_ALU_BIN) $(1) $(mont_alu_runs) || status=1;
 endef
 
-test-pri_mont: $(MONT_BIN)
+test-pri_mont: $(MONT_BIN) $(MONT_ALU_BIN)
 	status=0; $(call mont_seed,$(MONT_SEED),$(MONT_COMMANDS),1) exit $$status
 
 # Longer random runs on more seeds, outside the CI share
-test-pri_mont-sweep: $(MONT_BIN)
+test-pri_mont-sweep: $(MONT_BIN) $(MONT_ALU_BIN)
 	status=0; \
 	  $(call mont_seed,11,4000,2) \
 	  $(call mont_seed,12,4000,1) \
