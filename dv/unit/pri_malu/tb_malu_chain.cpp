@@ -1752,7 +1752,6 @@ struct Marked {
   uint64_t accepted;
   std::set<int> stores;  // slot read through a row port
   std::set<int> addresses;
-  int memory_sources = 0;
 };
 
 uint64_t launch_of(Harness& h, const Marked& m, uint64_t from) {
@@ -1819,7 +1818,6 @@ void group_chain_issue(Harness& h) {
           if (!cmd.src[i].chained) m[k].addresses.insert(cmd.src[i].addr);
         }
         m[k].cmd = cmd;
-        m[k].memory_sources = c.memory;
         m[k].accepted = h.issue(cmd);
       }
       h.drain();
@@ -1862,12 +1860,9 @@ void group_chain_issue(Harness& h) {
     // A stream of independent chained commands, as fast as they are taken
     h.drain();
     h.clear_trace();
-    uint64_t begin = 0;
     const int stream = 12;
     for (int k = 0; k < stream; ++k) {
-      Command cmd = h.make(kAdd, owner, context, {chained(held[k % 4]), chained(held[(k + 1) % 4])});
-      uint64_t at = h.issue(cmd);
-      if (k == 0) begin = at;
+      h.issue(h.make(kAdd, owner, context, {chained(held[k % 4]), chained(held[(k + 1) % 4])}));
     }
     h.drain();
     if (h.lasts().size() == static_cast<size_t>(stream)) {
@@ -1877,7 +1872,6 @@ void group_chain_issue(Harness& h) {
     } else {
       h.error("stream of %d commands gave %zu final rows", stream, h.lasts().size());
     }
-    (void)begin;
   }
   std::printf("chain-issue: %d pairs\n", pairs);
   h.end_group();

@@ -5188,7 +5188,7 @@ void group_alu_random(Harness& h, int commands) {
     std::array<bool, kSlots> has{};
     std::array<Tag, kSlots> latest;
     std::vector<Tag> alu;  // ALU results of this job, oldest first
-    auto pick = [&](bool for_alu) -> Operand {
+    auto pick = [&]() -> Operand {
       std::vector<Tag> live;
       for (int k : slots) {
         if (has[k]) live.push_back(latest[k]);
@@ -5198,7 +5198,6 @@ void group_alu_random(Harness& h, int commands) {
       if (!alu.empty() && s <= kAluWords) live.push_back(alu.back());
       if (live.empty() || rng() % 4 == 0) return in_memory(pick_operand(rng, n));
       Tag first = live[rng() % live.size()];
-      (void)for_alu;
       if (rng() % 3) return chained(first);
       Tag second = live[rng() % live.size()];
       return chosen(first, second, static_cast<int>(rng() % 2));
@@ -5208,7 +5207,7 @@ void group_alu_random(Harness& h, int commands) {
     for (int i = 0; i < budget;) {
       bool to_alu = rng() % 3 == 0;
       if (to_alu) {
-        Operand a = pick(true), b = pick(true);
+        Operand a = pick(), b = pick();
         bool ready = h.alu_pending_count() < 2 && !h.alu_entry_named(owner, h.alu_peek_seq(owner));
         if (!ready) {
           h.step();
@@ -5222,7 +5221,7 @@ void group_alu_random(Harness& h, int commands) {
         ++alu_commands;
       } else {
         int k = slots[rng() % slots.size()];
-        Operand a = pick(false), b = pick(false);
+        Operand a = pick(), b = pick();
         bool chained_any = a.chained || b.chained;
         if (!cs.ready_for({k}, chained_any) || h.alu_reads_slot(k)) {
           h.step();
