@@ -490,6 +490,7 @@ class Harness {
     dut_->cmd_valid_i = 0;
     dut_->halt_i = 0;
     dut_->clear_i = 0;
+    dut_->job_start_i = 0;
     dut_->gnt_i = 0;
     dut_->rsp_valid_i = 0;
     dut_->malu_read_valid_i = 0;
@@ -779,6 +780,16 @@ class Harness {
     clear_now_ = true;
     step();
     dut_->clear_i = 0;
+    clear_now_ = false;
+  }
+
+  // The start of a job empties both entries as a CLEAR does, with no ALU
+  // command held
+  void job_start() {
+    dut_->job_start_i = 1;
+    clear_now_ = true;
+    step();
+    dut_->job_start_i = 0;
     clear_now_ = false;
   }
 
@@ -1712,10 +1723,12 @@ void group_chain_entries(Harness& h) {
     h.set_store_check(true);
   }
 
-  // Two jobs of one owner: the first ends with seq 0 stored, the CLEAR that
-  // ends it empties the store, and the second names its own seq 0 in the
-  // cycle after accepting it
-  for (int s : {4, 9}) {
+  // Two jobs of one owner: the first ends with seq 0 stored, a CLEAR or
+  // the start of the next job empties the store, and the second names its
+  // own seq 0 in the cycle after accepting it
+  for (int round = 0; round < 4; ++round) {
+    int s = round % 2 ? 9 : 4;
+    bool by_start = round >= 2;
     h.drain();
     h.clear();
     h.array_clear();
@@ -1731,7 +1744,11 @@ void group_chain_entries(Harness& h) {
     h.issue(h.make(kAdd, owner, 0, {chained(held[2]), chained(held[3])}));
     h.drain();
     if (!h.entry_valid(entry_of(Tag{owner, kAlu, 0}))) h.error("the first job did not end with seq 0 stored");
-    h.clear();
+    if (by_start) {
+      h.job_start();
+    } else {
+      h.clear();
+    }
     h.array_clear();
     h.reset_seq();
     // The second job keeps the modulus copy and starts at seq 0

@@ -608,6 +608,7 @@ class Harness {
     dut_->cmd_valid_i = 0;
 #ifdef TB_MONT_ALU
     dut_->alu_cmd_valid_i = 0;
+    dut_->alu_job_start_i = 0;
     dut_->alu_gnt_i = 0;
     dut_->alu_rsp_valid_i = 0;
 #endif
@@ -1270,6 +1271,18 @@ class Harness {
     return entry.valid && entry.tag == tag;
   }
   bool alu_idle() const { return alu_pending_.empty(); }
+
+  // The start of a job empties the ALU's entries as a CLEAR does
+  void alu_job_start() {
+#ifdef TB_MONT_ALU
+    if (!alu_pending_.empty()) fatal("testbench: a job starts with an ALU command held");
+    dut_->alu_job_start_i = 1;
+    step();
+    dut_->alu_job_start_i = 0;
+    for (auto& entry : alu_.stored) entry = Stored{};
+    alu_seq_ = {0, 0};
+#endif
+  }
 
   // An ALU command that has not selected its result still copies from the
   // array slot or names an ALU result of the entry
@@ -4934,6 +4947,7 @@ void wait_alu(Harness& h) {
 std::vector<int> load_joined(Harness& h, ChainStimulus& cs, int owner, int s, Words& n) {
   Stimulus& st = cs.base();
   st.clear();
+  h.alu_job_start();
   h.set_owner_map(owner ? 0xf : 0x0);
   n = make_modulus(cs.rng(), s, random_style(cs.rng()));
   st.load(0, 1, n, true);
@@ -5110,6 +5124,9 @@ void group_alu_clear(Harness& h) {
       h.drain();
       Tag alu_stored{};
       if (s <= kAluWords) {
+        // Two results first, so that the next job's first ALU commands, whose
+        // counter starts at zero again, carry other sequence numbers
+        for (int i = 0; i < 2; ++i) alu_run(h, alu_command(h, kAluSub, owner, 0, {chained(stored), chained(stored)}));
         alu_stored = alu_run(h, alu_command(h, kAluAdd, owner, 0, {chained(stored), chained(stored)}));
         h.drain();
       }
