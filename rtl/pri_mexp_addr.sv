@@ -9,14 +9,14 @@ module pri_mexp_addr
     input  logic              clk_i,
     // Read only by the assertions' disable condition
     input  logic              rst_ni,
-    input  logic              load_job_i,
+    input  logic              track_job_i,
     input  job_t              job_i,
     input  logic              load_svc_i,
     input  svc_req_t          svc_req_i,
     input  phase_e            phase_i,
     input  logic              prepare_i,
     input  logic              wait_i,
-    input  logic              unit_done_i,
+    input  logic              step_done_i,
     input  size_bits_t        count_i,
     input  logic              first_i,
     input  logic              acc_in_acc_i,
@@ -26,6 +26,9 @@ module pri_mexp_addr
     input  malu_done_t        malu_done_i,
     input  logic              last_valid_i,
     input  opmem_addr_t       last_dest_i,
+    input  logic              chain_a_i,
+    input  logic              chain_b_i,
+    input  chain_tag_t        chain_tag_i,
     output unit_e             unit_o,
     output malu_cmd_t         malu_cmd_o,
     output mont_cmd_t         mont_cmd_o,
@@ -65,8 +68,17 @@ module pri_mexp_addr
   logic        [1:0] svc_mod_id_q;
   opmem_addr_t       svc_next_q;
 
+  // While the sequencer is idle the job registers follow the job port, so
+  // they hold the job in the cycle after its start and the start decode
+  // stays off their data
   always_ff @(posedge clk_i) begin
-    if (load_job_i) begin
+    if (load_svc_i) begin
+      opcode_q     <= OP_MOD_EXP;
+      words_q      <= svc_req_i.words;
+      width_q      <= SvcWidth;
+      stride_q     <= svc_stride;
+      svc_mod_id_q <= svc_req_i.mod_id;
+    end else if (track_job_i) begin
       opcode_q    <= job_i.opcode;
       words_q     <= job_i.words;
       size_bits_q <= job_i.size_bits;
@@ -74,12 +86,6 @@ module pri_mexp_addr
       in2_bits_q  <= size_bits_t'(job_i.in2_bits);
       width_q     <= job_i.width;
       stride_q    <= opmem_addr_t'(pad4(job_i.words));
-    end else if (load_svc_i) begin
-      opcode_q     <= OP_MOD_EXP;
-      words_q      <= svc_req_i.words;
-      width_q      <= SvcWidth;
-      stride_q     <= svc_stride;
-      svc_mod_id_q <= svc_req_i.mod_id;
     end
   end
 
@@ -105,9 +111,9 @@ module pri_mexp_addr
   opmem_addr_t addr_high;
   opmem_addr_t acc_other;
 
-  // Region bases are fixed for the job, so they are computed once at start
+  // Region bases are fixed for the job, so they are computed while idle
   always_ff @(posedge clk_i) begin
-    if (load_job_i) begin
+    if (track_job_i && !load_svc_i) begin
       addr_n     <= region_base(job_i.window, int'(RG_N), job_i.words);
       addr_a     <= region_base(job_i.window, int'(RG_A), job_i.words);
       addr_b     <= region_base(job_i.window, int'(RG_B), job_i.words);
@@ -176,6 +182,9 @@ module pri_mexp_addr
       .last_valid_i(last_valid_i),
       .last_dest_i (last_dest_i),
       .addr_range_i(addr_n),
+      .chain_a_i   (chain_a_i),
+      .chain_b_i   (chain_b_i),
+      .chain_tag_i (chain_tag_i),
       .unit_o      (unit_o),
       .alu_cmd_o   (alu_cmd),
       .mul_cmd_o   (mul_cmd)
@@ -240,16 +249,16 @@ module pri_mexp_addr
   assign next_entry  = svc_i ? svc_next_q : table_addr_q + stride_q;
 
   always_ff @(posedge clk_i) begin
-    if ((phase_i == PH_TABLE_SQUARE) && wait_i && unit_done_i) begin
+    if ((phase_i == PH_TABLE_SQUARE) && wait_i && step_done_i) begin
       table_addr_q    <= addr_table;
       entry_addr_q[0] <= addr_table;
-    end else if ((phase_i == PH_TABLE_NEXT) && wait_i && unit_done_i) begin
+    end else if ((phase_i == PH_TABLE_NEXT) && wait_i && step_done_i) begin
       table_addr_q                                            <= next_entry;
       entry_addr_q[table_index_t'(count_i)+table_index_t'(1)] <= next_entry;
     end
     if (load_svc_i) begin
       svc_next_q <= svc_req_i.scratch + svc_stride;
-    end else if ((phase_i == PH_TABLE_NEXT) && wait_i && unit_done_i) begin
+    end else if ((phase_i == PH_TABLE_NEXT) && wait_i && step_done_i) begin
       svc_next_q <= svc_next_q + stride_q;
     end
     if (token_take_i) begin
@@ -257,7 +266,7 @@ module pri_mexp_addr
       if (first_i) begin
         acc_addr_q <= token_addr;
       end
-    end else if (((phase_i == PH_SQUARE) || (phase_i == PH_MULTIPLY)) && wait_i && unit_done_i) begin
+    end else if (((phase_i == PH_SQUARE) || (phase_i == PH_MULTIPLY)) && wait_i && step_done_i) begin
       acc_addr_q <= acc_other;
     end
   end
@@ -276,8 +285,8 @@ module pri_mexp_addr
   // Assertions
   // ===========================================================================
 
-  `PRI_ASSERT_KNOWN(load_known, load_job_i || load_svc_i)
-  `PRI_ASSERT(one_load, !(load_job_i && load_svc_i))
+  `PRI_ASSERT_KNOWN(load_known, track_job_i || load_svc_i)
+  `PRI_ASSERT(svc_load_idle, load_svc_i |-> track_job_i)
 
   // Service products write only dest and the four scratch registers
   opmem_addr_t svc_dest;
