@@ -2232,6 +2232,9 @@ const char* plusarg(int argc, char** argv, const char* name) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
+  // An assertion of the design stops the run through the harness, which
+  // names the cycle and the group
+  Verilated::fatalOnError(false);
   const char* seed_arg = plusarg(argc, argv, "seed");
   const char* groups_arg = plusarg(argc, argv, "groups");
   const char* commands_arg = plusarg(argc, argv, "commands");

@@ -638,6 +638,7 @@ class Harness {
   std::vector<Event>& trace() { return trace_; }
   void set_refusal(double rate, uint64_t seed) { memory_.set_refusal(rate, seed); }
   void set_refusal(double rate) { memory_.set_refusal(rate, rng_()); }
+  double refusal() const { return memory_.refusal(); }
   void set_log(bool log) { log_ = log; }
   bool log() const { return log_; }
 
@@ -1198,6 +1199,7 @@ class Harness {
 
     dut_->clk_i = 1;
     dut_->eval();
+    if (Verilated::gotError()) fatal("assertion failed in the design");
     memory_.advance();
 #ifdef TB_MONT_ALU
     advance_alu_memory();
@@ -4067,6 +4069,8 @@ void group_column_random(Harness& h, int commands) {
   while (issued < commands) {
     st.clear();
     h.set_refusal(0.05 * static_cast<double>(rng() % 7));
+    if (h.log()) std::printf("cycle %llu job with %.0f %% of grants refused\n",
+                             static_cast<unsigned long long>(h.cycle()), 100.0 * h.refusal());
 
     // Context 0 of each half at s of 9 or more, context 1 beside it when
     // the half allows one
@@ -4131,6 +4135,57 @@ void group_column_random(Harness& h, int commands) {
               "%d issued beside another product, %d beside the other context, %d chained sources\n",
               issued, wide[0], wide[1], beside, beside_context, chained_sources);
   if (beside_context == 0 || beside == 0) h.error("no product ran beside another context");
+  h.set_refusal(0.0);
+  h.end_group();
+}
+
+// The sizes and refusal of the job in which column-random found a slot's
+// result selected again before its write-back had read the store: slot 0
+// at s = 50, slot 2 at s = 12 and slot 3 at s = 4, 30 % of grants refused,
+// products on each slot's latest result or on memory, issued as soon as the
+// places allow
+void group_column_refused(Harness& h, int commands) {
+  h.begin_group("column-refused");
+  ChainStimulus cs(h);
+  Stimulus& st = cs.base();
+  auto& rng = cs.rng();
+  st.clear();
+  st.load(0, 0, make_modulus(rng, 50, random_style(rng)));
+  st.load(2, 2, make_modulus(rng, 12, random_style(rng)));
+  st.load(3, 3, make_modulus(rng, 4, random_style(rng)));
+  h.drain();
+  h.set_refusal(0.3);
+  const std::vector<int> slots = {0, 2, 3};
+  std::array<bool, kSlots> has{};
+  std::array<Tag, kSlots> latest;
+  auto source = [&](int k) -> Operand {
+    if (!has[k] || rng() % 3 == 0) return in_memory(pick_operand(rng, h.slot(k).modulus));
+    return chained(latest[k]);
+  };
+  uint64_t waiting_since = h.cycle();
+  for (int i = 0; i < commands;) {
+    size_t first = rng() % slots.size();
+    int chosen_slot = -1;
+    Operand a, b;
+    for (size_t n = 0; n < slots.size() && chosen_slot < 0; ++n) {
+      int k = slots[(first + n) % slots.size()];
+      Operand ta = source(k), tb = source(k);
+      if (!cs.ready_for({k}, ta.chained || tb.chained)) continue;
+      chosen_slot = k;
+      a = ta;
+      b = tb;
+    }
+    if (chosen_slot < 0) {
+      h.step();
+      if (h.cycle() - waiting_since > kDoneWatchdog) h.fatal("column-refused made no progress");
+      continue;
+    }
+    latest[chosen_slot] = cs.mul(chosen_slot, a, b);
+    has[chosen_slot] = true;
+    ++i;
+    waiting_since = h.cycle();
+  }
+  h.drain();
   h.set_refusal(0.0);
   h.end_group();
 }
@@ -5334,6 +5389,9 @@ const char* plusarg(int argc, char** argv, const char* name) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
+  // An assertion of the design stops the run through the harness, which
+  // names the cycle and the group
+  Verilated::fatalOnError(false);
   const char* seed_arg = plusarg(argc, argv, "seed");
   const char* groups_arg = plusarg(argc, argv, "groups");
   const char* commands_arg = plusarg(argc, argv, "commands");
@@ -5358,7 +5416,7 @@ int main(int argc, char** argv) {
       "reference", "sizes",       "all-ones",     "forward",       "random",     "constant-time",
       "measure",   "faults",      "wipe",         "load-beside",         "chain-sizes",   "chain-cross", "chain-beside",
       "chain-ladder", "chain-measure", "chain-fault", "chain-wipe", "chain-alu", "chain-random",
-      "chain-lifetime", "column-random", "chain-late"};
+      "chain-lifetime", "column-random", "chain-late", "column-refused"};
 #ifdef TB_MONT_ALU
   static const std::set<std::string> joined = {"alu-sources", "alu-size",    "alu-interleave", "alu-clear",
                                                "alu-handoff", "alu-measure", "alu-random"};
@@ -5398,6 +5456,7 @@ int main(int argc, char** argv) {
     if (wanted.count("chain-beside")) group_chain_beside(h);
     if (wanted.count("chain-random")) group_chain_random(h, commands);
     if (wanted.count("column-random")) group_column_random(h, commands);
+    if (wanted.count("column-refused")) group_column_refused(h, commands);
     if (wanted.count("chain-ladder")) group_chain_ladder(h);
     if (wanted.count("chain-measure")) group_chain_measure(h);
     if (wanted.count("faults")) group_faults(h);

@@ -43,6 +43,7 @@ mont_runs = \
   'chain-ladder:+groups=chain-ladder,chain-measure' \
   'chain-random:+groups=chain-random +commands=$(2)' \
   'column-random:+groups=column-random +commands=$(2)' \
+  'column-refused:+groups=column-refused +commands=$(2)' \
   'faults:+groups=faults,wipe +pri_mont_expect_fault' \
   'load-beside:+groups=load-beside +pri_mont_expect_fault' \
   'chain-faults:+groups=chain-fault,chain-wipe +pri_mont_expect_fault' \
