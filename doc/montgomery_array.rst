@@ -81,7 +81,11 @@ whole job (for ECDSA_SIGN, slots 1 to 3 to pri_ecc and slot 0 to pri_mexp).
 It changes only while no slot is busy, which assertion ``MontMapChangeIdle``
 checks. A change unloads every context and empties every store in the cycle
 it is seen, and a command accepted in that cycle is kept and finds every
-context empty. No modulus therefore outlives the job that loaded it. Without
+context empty. No modulus therefore outlives the job that loaded it when the
+next job has another map. Two jobs in a row with the same map (two jobs of
+pri_mexp, or two curve jobs) see no change, and the second finds the first
+job's moduli loaded and its last results stored under their tags, because no
+MC_CLEAR ends a job. Without
 this, a modulus above 16 words left
 in context 0 by a job of pri_mexp would make the first MOD_LOAD of context 1
 by pri_ecc in the next job a fault, because that load unloads a context that
@@ -930,8 +934,10 @@ many commands go to other slots, so a counter that only increments is not
 enough. The array does not check the ``seq`` of a command, because issuers
 that do not chain leave it zero. A chained candidate that matches more than
 one live tag of its producer names no single result and is a fault (section
-3.4). The counters start at zero with every job, because the CLEAR that ends
-a job and a halt empty every store and place.
+3.4). The counters start at zero with every job. A result stored by the
+previous job with the same map stays live until its slot's next result, so
+the owner skips its tag from the first command of a job, as it skips every
+live tag.
 
 10.2 Chained sources
 --------------------
