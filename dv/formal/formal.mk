@@ -10,7 +10,7 @@ FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
 # run in make formal-long, outside CI
 FORMAL_LONG    := formal-mont_k4 formal-mont_k2
 # Run by hand, outside CI
-FORMAL_EXTRA   := formal-ring_cover $(FORMAL_LONG)
+FORMAL_EXTRA   := formal-ring_cover formal-mont_identity_k2 formal-mont_identity_k4 $(FORMAL_LONG)
 SBY            ?= sby
 
 # Unit file list that each proof reads its RTL from
@@ -20,8 +20,10 @@ FORMAL_LIST_mont_k4 := pri_mont.f
 FORMAL_LIST_mont_k2 := pri_mont.f
 FORMAL_LIST_mont_k2_nprime := pri_mont.f
 FORMAL_LIST_mont_k2_chain  := pri_mont.f
+FORMAL_LIST_mont_identity_k2 := pri_mont.f
+FORMAL_LIST_mont_identity_k4 := pri_mont.f
 
-.PHONY: formal formal-long $(FORMAL_TARGETS) $(FORMAL_EXTRA) test-fv_ring
+.PHONY: formal formal-long $(FORMAL_TARGETS) $(FORMAL_EXTRA) test-fv_ring test-fv_mont
 
 # Every proof runs, longest first, and a failed proof that is not in the
 # known-failures list fails the target
@@ -96,3 +98,36 @@ test-fv_ring: $(FV_RING_SIM_BUILD)/obj/Vtb_fv_ring
 	  +verilator+seed+$(FV_RING_SIM_SEED) +cycles=400000
 
 UNIT_TESTS += test-fv_ring
+
+# The array harness's concurrent form, on random operands below N with N'
+# written into context 0 after reset, as the proofs assume. Context 1 of the
+# two-digit-block instance issues at random. The half's own assertions are
+# on as well.
+FV_MONT_SIM_BUILD := $(BUILD)/fv_mont
+FV_MONT_SIM_SEED  ?= 5
+FV_MONT_CONFIGS   := k2:2:4:12:3:1:90 k4:4:8:8:5:0:118
+FV_MONT_RTL       := $(shell sed -n 's|^rtl/|$(ROOT)/rtl/|p' $(ROOT)/rtl/pri_mont.f)
+
+define fv_mont_build
+$(FV_MONT_SIM_BUILD)/$(1)/Vfv_mont_core: $(FORMAL_DIR)/fv_mont_core.sv $(FORMAL_DIR)/fv_mont_reference.sv \
+    $(FORMAL_DIR)/tb_fv_mont.cpp $(FV_MONT_RTL)
+	mkdir -p $(FV_MONT_SIM_BUILD)/$(1)
+	cd $(ROOT) && $(VERILATOR) --cc --exe --build -j 2 $(VFLAGS_COMMON) --public-flat-rw \
+	  -f rtl/pri_mont.f dv/formal/fv_mont_reference.sv dv/formal/fv_mont_core.sv \
+	  --top-module fv_mont_core -GBlockDigits=$(2) -GLanes=$(3) -GMaxDigits=$(4) -GWords=$(5) \
+	  -GMode=0 -GOther=$(6) -GDoneBound=$(7) --Mdir $(FV_MONT_SIM_BUILD)/$(1) -CFLAGS -std=c++17 \
+	  -CFLAGS -DBLOCK_DIGITS=$(2) -CFLAGS -DWORDS=$(5) -CFLAGS -DDONE_BOUND=$(7) $(FORMAL_DIR)/tb_fv_mont.cpp
+endef
+
+fv_mont_field = $(word $(2),$(subst :, ,$(1)))
+$(foreach c,$(FV_MONT_CONFIGS),$(eval $(call fv_mont_build,$(call fv_mont_field,$(c),1),$(call fv_mont_field,$(c),2),$(call fv_mont_field,$(c),3),$(call fv_mont_field,$(c),4),$(call fv_mont_field,$(c),5),$(call fv_mont_field,$(c),6),$(call fv_mont_field,$(c),7))))
+
+test-fv_mont: $(foreach c,$(FV_MONT_CONFIGS),$(FV_MONT_SIM_BUILD)/$(call fv_mont_field,$(c),1)/Vfv_mont_core)
+	status=0; \
+	  for config in $(foreach c,$(FV_MONT_CONFIGS),$(call fv_mont_field,$(c),1)); do \
+	    $(FV_MONT_SIM_BUILD)/$$config/Vfv_mont_core +verilator+rand+reset+2 \
+	      +verilator+seed+$(FV_MONT_SIM_SEED) +seed=$(FV_MONT_SIM_SEED) || status=1; \
+	  done; \
+	  exit $$status
+
+UNIT_TESTS += test-fv_mont

@@ -43,8 +43,8 @@ module fv_mont_core
   localparam int unsigned CountW = $clog2(2 * DoneBound + 2);
   localparam int unsigned BlockW = DigitW * BlockDigits;
   localparam int unsigned Blocks = (Words + BlockDigits - 1) / BlockDigits;
-  localparam int unsigned QuotientW = BlockW * Blocks;
-  localparam int unsigned IdentityW = ValueW + QuotientW + 2;
+  // A running sum below 2N plus A times a block of B plus M times N
+  localparam int unsigned RefW = ValueW + BlockW + 3;
   localparam int unsigned BeatW = 4;
   localparam int unsigned OtherShort = 3;
   localparam int unsigned OtherLong = MaxDigits / 4;
@@ -57,27 +57,6 @@ module fv_mont_core
     PH_GAP,
     PH_FINISHED
   } phase_e;
-
-  // ===========================================================================
-  // Product identity
-  // ===========================================================================
-
-  // Schoolbook product over digits
-  function automatic logic [IdentityW-1:0] digit_product(logic [QuotientW-1:0] x,
-                                                         logic [QuotientW-1:0] y);
-    logic [IdentityW-1:0] sum;
-    logic [ 2*DigitW-1:0] partial;
-    sum = '0;
-    for (int unsigned i = 0; i < QuotientW / DigitW; i++) begin
-      for (int unsigned j = 0; j < QuotientW / DigitW; j++) begin
-        partial = (2 * DigitW)'(x[DigitW*i+:DigitW]) * (2 * DigitW)'(y[DigitW*j+:DigitW]);
-        if ((i + j) * DigitW < IdentityW) begin
-          sum = sum + (IdentityW'(partial) << (DigitW * (i + j)));
-        end
-      end
-    end
-    return sum;
-  endfunction
 
   function automatic logic [DigitW-1:0] digit_of(logic [ValueW-1:0] value, int unsigned index);
     return (index < Words) ? value[DigitW*index+:DigitW] : '0;
@@ -93,8 +72,11 @@ module fv_mont_core
   logic   [ValueW-1:0] a_value;
   logic   [ValueW-1:0] b_value;
   logic   [ValueW-1:0] first_value;
+  logic   [ValueW-1:0] a_operand;
   logic   [CountW-1:0] cycles_q;
   logic   [ BeatW-1:0] beat_q;
+
+  assign a_operand = second_q ? first_value : a_value;
 
   always_ff @(posedge clk_i) begin
     if (phase_q == PH_FILL) begin
@@ -160,8 +142,6 @@ module fv_mont_core
 
   always_comb begin
     int unsigned row;
-    logic [ValueW-1:0] a_operand;
-    a_operand     = second_q ? first_value : a_value;
     start         = own_start || other_start;
     start_context = !own_start;
     start_op      = own_start ? ((Mode == 2) ? CO_NPRIME : CO_PRODUCT) :
@@ -321,24 +301,57 @@ module fv_mont_core
   end
 
   // ===========================================================================
-  // Quotient witness
+  // Reference product
   // ===========================================================================
 
-  // The block quotient is taken from the M of context 0's sequencer in every
-  // cycle of the block's M*N pass. It serves only as a witness: any quotient
-  // that satisfies the identity below proves the result, so a wrong capture
-  // can fail the proof but never pass it.
-  logic [QuotientW-1:0] quotient_q;
+  // The reference is computed once, in the cycle after the operands are
+  // fixed, and held. The reference proof shows that it is exact, that
+  // T*R = A*B + M*N and that T < 2N, for every operand set that the
+  // assumptions below admit.
+  logic [BlockW-1:0] nprime;
+  logic [BlockW-1:0] reference_low      [Blocks];
+  logic [BlockW-1:0] reference_m        [Blocks];
+  logic [  RefW-1:0] reference_t;
+  logic [ValueW-1:0] reference_result;
+  logic              reference_capture;
+  logic [BlockW-1:0] reference_low_q    [Blocks];
+  logic [BlockW-1:0] reference_m_q      [Blocks];
+  logic [ValueW-1:0] reference_result_q;
+  logic [  RefW-1:0] reference_t_q;
+  // The identity terms are checked by the reference proof alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2*ValueW+1:0] reference_ab;
+  logic [2*ValueW+1:0] reference_mn;
+  logic                reference_exact;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      quotient_q <= '0;
-    end else if (phase_q == PH_WAIT && state[3:0] == HS_MN) begin
-      for (int unsigned k = 0; k < Blocks; k++) begin
-        if (32'(u_half.g_context[0].u_seq.block_q) == k) begin
-          quotient_q[BlockW*k+:BlockW] <= u_half.g_context[0].u_seq.m_now;
-        end
-      end
+  assign nprime = u_half.g_context[0].u_seq.nprime_q;
+  assign reference_capture = phase_q == PH_MODULUS;
+
+  fv_mont_reference #(
+      .DigitW     (DigitW),
+      .BlockDigits(BlockDigits),
+      .Words      (Words)
+  ) u_reference (
+      .n_i     (reference_capture ? n_value : '0),
+      .a_i     (reference_capture ? a_operand : '0),
+      .b_i     (reference_capture ? b_value : '0),
+      .nprime_i(reference_capture ? nprime : '0),
+      .low_o   (reference_low),
+      .m_o     (reference_m),
+      .t_o     (reference_t),
+      .result_o(reference_result),
+      .ab_o    (reference_ab),
+      .mn_o    (reference_mn),
+      .exact_o (reference_exact)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (reference_capture) begin
+      reference_low_q    <= reference_low;
+      reference_m_q      <= reference_m;
+      reference_result_q <= reference_result;
+      reference_t_q      <= reference_t;
     end
   end
 
@@ -347,13 +360,11 @@ module fv_mont_core
   // ===========================================================================
 
   logic              operands_ok;
-  logic [BlockW-1:0] nprime;
   logic [BlockW-1:0] nprime_check;
   logic              nprime_ok;
 
   assign operands_ok = n_value[0] &&
       ((2 * ValueW)'(a_value) * (2 * ValueW)'(b_value) < ((2 * ValueW)'(n_value) << ValueW));
-  assign nprime = u_half.g_context[0].u_seq.nprime_q;
   assign nprime_check = nprime * BlockW'(n_value);
   assign nprime_ok = nprime_check == '1;
 
@@ -376,52 +387,118 @@ module fv_mont_core
   // A product runs on the N' that the N' proof shows a MOD_LOAD leaves
   MontNPrimeLoaded :
   assume property (@(posedge clk_i) Mode == 2 || phase_q == PH_FILL || nprime_ok);
+  // Shown by the reference proof for these operands and N'
+  MontReferenceBound :
+  assume property (@(posedge clk_i) !reference_capture || reference_t < (RefW'(n_value) << 1));
+  MontReferenceExact :
+  assume property (@(posedge clk_i) !reference_capture || reference_exact);
 `else
   `PRI_ASSUME(MontOperands, phase_q != PH_FILL |-> operands_ok)
   `PRI_ASSUME(MontNPrimeLoaded, Mode == 2 || phase_q == PH_FILL || nprime_ok)
+  `PRI_ASSUME(MontReferenceBound, reference_capture |-> reference_t < (RefW'(n_value) << 1))
+  `PRI_ASSUME(MontReferenceExact, reference_capture |-> reference_exact)
 `endif
 
   // ===========================================================================
   // Properties
   // ===========================================================================
 
-  // result * R equals A*B + M*N, or A*B + M*N - N*R after the final
-  // subtraction, and result < N. Together they give result = A*B*R^-1 mod N.
-  logic [   ValueW-1:0] result_value;
-  logic [   ValueW-1:0] a_operand;
-  logic [IdentityW-1:0] result_scaled;
-  logic [IdentityW-1:0] modulus_scaled;
-  logic [IdentityW-1:0] reduced_sum;
-  logic                 product_done;
-  logic                 result_ok;
-  logic                 below_modulus;
-  logic                 nprime_done;
-  logic                 finished;
+  // The half is checked against the reference: every block quotient in its
+  // M*N pass, and the selected result when the product is done
+  logic [ValueW-1:0] result_value;
+  logic              low_check;
+  logic              low_ok;
+  logic [BlockW-1:0] low_mask;
+  logic              quotient_check;
+  logic              quotient_ok;
+  logic              sum_check;
+  logic              sum_ok;
+  logic              select_check;
+  logic              select_ok;
+  logic              product_done;
+  logic              nprime_done;
+  logic              finished;
 
   always_comb begin
     for (int unsigned k = 0; k < Words; k++) result_value[DigitW*k+:DigitW] = result_q[k];
   end
 
-  assign a_operand = second_q ? first_value : a_value;
-  assign result_scaled = IdentityW'(result_value) << ValueW;
-  assign modulus_scaled = IdentityW'(n_value) << ValueW;
-  assign reduced_sum = digit_product(
-      QuotientW'(a_operand), QuotientW'(b_value)
-  ) + digit_product(
-      quotient_q, QuotientW'(n_value)
-  );
+  // The low sums of a product's blocks arrive in block order
+  logic [$clog2(Blocks+1)-1:0] low_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_count_q <= '0;
+    end else if (phase_q == PH_GAP) begin
+      low_count_q <= '0;
+    end else if (u_half.g_context[0].u_seq.low_valid_i && 32'(low_count_q) < Blocks) begin
+      low_count_q <= low_count_q + 1'b1;
+    end
+  end
+
+  // Expected low sum and quotient of the block in hand
+  logic [BlockW-1:0] low_expected;
+  logic [BlockW-1:0] m_expected;
+
+  always_comb begin
+    for (int unsigned k = 0; k < BlockDigits; k++) begin
+      low_mask[DigitW*k+:DigitW] = (32'(low_count_q) * BlockDigits + k < Words) ? '1 : '0;
+    end
+    low_expected = '0;
+    m_expected   = '0;
+    for (int unsigned k = 0; k < Blocks; k++) begin
+      if (32'(low_count_q) == k) low_expected = reference_low_q[k];
+      if (32'(u_half.g_context[0].u_seq.block_q) == k) m_expected = reference_m_q[k];
+    end
+  end
+
+  assign low_check = CheckResult && Mode != 2 && (phase_q == PH_WAIT || phase_q == PH_LOAD) &&
+      u_half.g_context[0].u_seq.low_valid_i;
+  assign low_ok = 32'(low_count_q) < Blocks &&
+      (u_half.g_context[0].u_seq.low_i & low_mask) == low_expected;
+  assign quotient_check = CheckResult && Mode != 2 && phase_q == PH_WAIT &&
+      u_half.g_context[0].u_seq.state_q == HS_MN;
+  assign quotient_ok = 32'(u_half.g_context[0].u_seq.block_q) < Blocks &&
+      u_half.g_context[0].u_seq.m_now == m_expected;
+  // Words of T as the final step writes them into the B file, and the
+  // choice between T and T - N
+  localparam int unsigned Groups = Lanes / BlockDigits;
+
+  always_comb begin
+    sum_check = 1'b0;
+    sum_ok    = 1'b1;
+    for (int unsigned g = 0; g < Groups; g++) begin
+      int unsigned index;
+      index = Groups * 32'(u_half.final_write_entry[g]) + g;
+      if (u_half.final_write_valid[g] && !u_half.u_final.context_q && index < Words) begin
+        sum_check = 1'b1;
+        sum_ok = sum_ok && u_half.final_sum[g] == reference_t_q[DigitW*index+:DigitW];
+      end
+    end
+    sum_check = sum_check && CheckResult && Mode != 2 && phase_q == PH_WAIT;
+  end
+
+  assign select_check = CheckResult && Mode != 2 && phase_q == PH_WAIT && u_half.final_valid &&
+      !u_half.final_context;
+  assign select_ok = u_half.final_select == (reference_t_q >= RefW'(n_value));
   assign product_done = CheckResult && Mode != 2 && done[0] && phase_q == PH_WAIT;
   assign nprime_done = CheckResult && Mode == 2 && done[0] && phase_q == PH_WAIT;
-  assign result_ok = result_scaled == reduced_sum || result_scaled + modulus_scaled == reduced_sum;
-  assign below_modulus = result_value < n_value;
 
   assign finished = phase_q == PH_FINISHED || cycles_q < CountW'((Mode == 1 ? 2 : 1) * DoneBound);
 
 `ifdef FORMAL
+  MontLowSum :
+  assert property (@(posedge clk_i) !rst_ni || !low_check || low_ok);
+  MontQuotient :
+  assert property (@(posedge clk_i) !rst_ni || !quotient_check || quotient_ok);
+  MontFinalSum :
+  assert property (@(posedge clk_i) !rst_ni || !sum_check || sum_ok);
+  MontFinalSelect :
+  assert property (@(posedge clk_i) !rst_ni || !select_check || select_ok);
   MontResult :
-  assert property (@(posedge clk_i) !rst_ni || !product_done || result_ok);
+  assert property (@(posedge clk_i) !rst_ni || !product_done || result_value == reference_result_q);
   MontBelowModulus :
-  assert property (@(posedge clk_i) !rst_ni || !product_done || below_modulus);
+  assert property (@(posedge clk_i) !rst_ni || !product_done || result_value < n_value);
   MontNPrime :
   assert property (@(posedge clk_i) !rst_ni || !nprime_done || nprime_ok);
   MontFinishes :
@@ -430,8 +507,12 @@ module fv_mont_core
   MontDoneCover :
   cover property (@(posedge clk_i) rst_ni && phase_q == PH_WAIT && done[0] && last_product);
 `else
-  `PRI_ASSERT(MontResult, product_done |-> result_ok)
-  `PRI_ASSERT(MontBelowModulus, product_done |-> below_modulus)
+  `PRI_ASSERT(MontLowSum, low_check |-> low_ok)
+  `PRI_ASSERT(MontQuotient, quotient_check |-> quotient_ok)
+  `PRI_ASSERT(MontFinalSum, sum_check |-> sum_ok)
+  `PRI_ASSERT(MontFinalSelect, select_check |-> select_ok)
+  `PRI_ASSERT(MontResult, product_done |-> result_value == reference_result_q)
+  `PRI_ASSERT(MontBelowModulus, product_done |-> result_value < n_value)
   `PRI_ASSERT(MontNPrime, nprime_done |-> nprime_ok)
   `PRI_ASSERT(MontFinishes, finished)
   `PRI_COVER(MontDoneCover, phase_q == PH_WAIT && done[0] && last_product)

@@ -1,0 +1,72 @@
+// =============================================================================
+// fv_mont_reference.sv : block-serial Montgomery reference for the proofs
+// =============================================================================
+
+module fv_mont_reference #(
+    parameter  int unsigned DigitW      = 4,
+    parameter  int unsigned BlockDigits = 2,
+    parameter  int unsigned Words       = 3,
+    localparam int unsigned ValueW      = DigitW * Words,
+    localparam int unsigned BlockW      = DigitW * BlockDigits,
+    localparam int unsigned Blocks      = (Words + BlockDigits - 1) / BlockDigits,
+    // A running sum below 2N plus A times a block of B plus M times N
+    localparam int unsigned RefW        = ValueW + BlockW + 3,
+    localparam int unsigned IdentityW   = 2 * ValueW + 2
+) (
+    input  logic [   ValueW-1:0] n_i,
+    input  logic [   ValueW-1:0] a_i,
+    input  logic [   ValueW-1:0] b_i,
+    input  logic [   BlockW-1:0] nprime_i,
+    // low digits of the running sum and quotient digits of each block, T
+    // and the selected result
+    output logic [   BlockW-1:0] low_o        [Blocks],
+    output logic [   BlockW-1:0] m_o          [Blocks],
+    output logic [     RefW-1:0] t_o,
+    output logic [   ValueW-1:0] result_o,
+    // A*B and M*N summed block by block of B and M
+    output logic [IdentityW-1:0] ab_o,
+    output logic [IdentityW-1:0] mn_o,
+    // every dropped block of the running sum is zero
+    output logic                 exact_o
+);
+
+  // Block b holds digits BlockDigits*b and up, the last block only Words mod
+  // BlockDigits of them when that is not zero
+  function automatic int unsigned digits_of(int unsigned block);
+    return (Words - BlockDigits * block < BlockDigits) ? Words - BlockDigits * block : BlockDigits;
+  endfunction
+
+  logic [RefW-1:0] ab_block[Blocks];
+  logic [RefW-1:0] mn_block[Blocks];
+  logic [RefW-1:0] running [Blocks+1];
+  logic [RefW-1:0] partial [Blocks];
+  logic [RefW-1:0] low     [Blocks];
+
+  // Each block product is formed once, and the identity below sums the same
+  // terms, so the solver sees one multiplier for each
+  always_comb begin
+    running[0] = '0;
+    exact_o    = 1'b1;
+    ab_o       = '0;
+    mn_o       = '0;
+    for (int unsigned block = 0; block < Blocks; block++) begin
+      logic [RefW-1:0] mask;
+      logic [RefW-1:0] b_digits;
+      mask = (RefW'(1) << (DigitW * digits_of(block))) - 1'b1;
+      b_digits = RefW'(b_i >> (BlockW * block)) & mask;
+      ab_block[block] = RefW'(a_i) * b_digits;
+      low[block] = (running[block] + ab_block[block]) & mask;
+      low_o[block] = BlockW'(low[block]);
+      m_o[block] = BlockW'((low[block] * RefW'(nprime_i)) & mask);
+      mn_block[block] = RefW'(m_o[block]) * RefW'(n_i);
+      partial[block] = running[block] + ab_block[block] + mn_block[block];
+      exact_o = exact_o && (partial[block] & mask) == '0;
+      running[block+1] = partial[block] >> (DigitW * digits_of(block));
+      ab_o = ab_o + (IdentityW'(ab_block[block]) << (BlockW * block));
+      mn_o = mn_o + (IdentityW'(mn_block[block]) << (BlockW * block));
+    end
+    t_o      = running[Blocks];
+    result_o = ValueW'((t_o >= RefW'(n_i)) ? t_o - RefW'(n_i) : t_o);
+  end
+
+endmodule
