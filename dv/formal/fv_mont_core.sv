@@ -318,11 +318,11 @@ module fv_mont_core
   logic [BlockW-1:0] reference_m_q      [Blocks];
   logic [ValueW-1:0] reference_result_q;
   logic [  RefW-1:0] reference_t_q;
-  // The identity terms are checked by the reference proof alone
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [2*ValueW+1:0] reference_ab;
-  logic [2*ValueW+1:0] reference_mn;
   logic                reference_exact;
+  // M*N is checked by the reference proof alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2*ValueW+1:0] reference_mn;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign nprime = u_half.g_context[0].u_seq.nprime_q;
@@ -363,8 +363,9 @@ module fv_mont_core
   logic [BlockW-1:0] nprime_check;
   logic              nprime_ok;
 
+  // A*B < R*N, with A*B formed digit by digit as the reference proof forms it
   assign operands_ok = n_value[0] &&
-      ((2 * ValueW)'(a_value) * (2 * ValueW)'(b_value) < ((2 * ValueW)'(n_value) << ValueW));
+      (!reference_capture || reference_ab < ((2 * ValueW + 2)'(n_value) << ValueW));
   assign nprime_check = nprime * BlockW'(n_value);
   assign nprime_ok = nprime_check == '1;
 

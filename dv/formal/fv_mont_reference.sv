@@ -36,6 +36,22 @@ module fv_mont_reference #(
     return (Words - BlockDigits * block < BlockDigits) ? Words - BlockDigits * block : BlockDigits;
   endfunction
 
+  // Schoolbook product of the low digits of two numbers, one digit product
+  // at a time, as the lanes form them
+  function automatic logic [RefW-1:0] digit_product(logic [RefW-1:0] x, int unsigned x_digits,
+                                                    logic [RefW-1:0] y, int unsigned y_digits);
+    logic [RefW-1:0] sum;
+    logic [2*DigitW-1:0] product;
+    sum = '0;
+    for (int unsigned i = 0; i < x_digits; i++) begin
+      for (int unsigned j = 0; j < y_digits; j++) begin
+        product = (2 * DigitW)'(x[DigitW*i+:DigitW]) * (2 * DigitW)'(y[DigitW*j+:DigitW]);
+        sum = sum + (RefW'(product) << (DigitW * (i + j)));
+      end
+    end
+    return sum;
+  endfunction
+
   logic [RefW-1:0] ab_block[Blocks];
   logic [RefW-1:0] mn_block[Blocks];
   logic [RefW-1:0] running [Blocks+1];
@@ -54,11 +70,11 @@ module fv_mont_reference #(
       logic [RefW-1:0] b_digits;
       mask = (RefW'(1) << (DigitW * digits_of(block))) - 1'b1;
       b_digits = RefW'(b_i >> (BlockW * block)) & mask;
-      ab_block[block] = RefW'(a_i) * b_digits;
+      ab_block[block] = digit_product(RefW'(a_i), Words, b_digits, digits_of(block));
       low[block] = (running[block] + ab_block[block]) & mask;
       low_o[block] = BlockW'(low[block]);
       m_o[block] = BlockW'((low[block] * RefW'(nprime_i)) & mask);
-      mn_block[block] = RefW'(m_o[block]) * RefW'(n_i);
+      mn_block[block] = digit_product(RefW'(m_o[block]), digits_of(block), RefW'(n_i), Words);
       partial[block] = running[block] + ab_block[block] + mn_block[block];
       exact_o = exact_o && (partial[block] & mask) == '0;
       running[block+1] = partial[block] >> (DigitW * digits_of(block));
