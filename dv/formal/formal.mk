@@ -8,7 +8,7 @@ FORMAL_PROOFS  := ring mont_k2_chain mont_k2_nprime
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
 # The two product proofs of the array run to their 600 s limits, so they
 # run in make formal-long, outside CI
-FORMAL_LONG    := formal-mont_k4 formal-mont_k2
+FORMAL_LONG    := formal-mont_k2_idle formal-mont_k4 formal-mont_k2
 # Run by hand, outside CI
 FORMAL_EXTRA   := formal-ring_cover formal-mont_identity_k2 formal-mont_identity_k4 $(FORMAL_LONG)
 SBY            ?= sby
@@ -18,6 +18,7 @@ FORMAL_LIST_ring    := pri_ring.f
 FORMAL_LIST_ring_cover := pri_ring.f
 FORMAL_LIST_mont_k4 := pri_mont.f
 FORMAL_LIST_mont_k2 := pri_mont.f
+FORMAL_LIST_mont_k2_idle := pri_mont.f
 FORMAL_LIST_mont_k2_nprime := pri_mont.f
 FORMAL_LIST_mont_k2_chain  := pri_mont.f
 FORMAL_LIST_mont_identity_k2 := pri_mont.f

@@ -8,7 +8,7 @@ depth 1
 timeout 600
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL --top fv_mont_identity -G BlockDigits=4 -G Words=5 fv_mont_reference.sv fv_mont_identity.sv

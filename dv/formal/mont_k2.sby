@@ -1,14 +1,14 @@
 # =============================================================================
-# mont_k2.sby : half engine, two-digit blocks, three-digit moduli
+# mont_k2.sby : half engine, one product beside a free context 1
 # =============================================================================
 
 [options]
 mode bmc
 depth 92
-timeout 600
+timeout 3600
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -I . --top fv_mont_core -G BlockDigits=2 -G Lanes=4 -G MaxDigits=12 -G Words=3 -G Mode=0 -G Other=1 -G DoneBound=90 @RTL_NAMES@ fv_mont_reference.sv fv_mont_core.sv

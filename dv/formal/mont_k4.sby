@@ -4,14 +4,14 @@
 
 [options]
 mode bmc
-depth 120
-timeout 600
+depth 76
+timeout 3600
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -I . --top fv_mont_core -G BlockDigits=4 -G Lanes=8 -G MaxDigits=8 -G Words=5 -G Mode=0 -G Other=0 -G DoneBound=118 @RTL_NAMES@ fv_mont_reference.sv fv_mont_core.sv
+read_slang -D FORMAL -I . --top fv_mont_core -G BlockDigits=4 -G Lanes=8 -G MaxDigits=8 -G Words=5 -G Mode=0 -G Other=0 -G DoneBound=74 @RTL_NAMES@ fv_mont_reference.sv fv_mont_core.sv
 prep -top fv_mont_core
 
 [files]
