@@ -983,6 +983,328 @@ pri_malu in the testbench. CH-04 is covered by its all-ones group, and
 CH-13 by its PAIR-step figure and the stage report of ``make
 test-pri_compute-long``. CH-02 and CH-11 are covered by ``perf_ecdsa256``
 in ``make test-top``, and CH-14 by the field tables of the specification,
-from which that testbench's packing was written. The tests named for CH-07,
-CH-08, CH-12 and CH-15 are not written, because the chained ALU is not
-built, and those of CH-01 and CH-09 are not written either.
+from which that testbench's packing was written. CH-09 is covered by
+``fault_halt_garner`` of the fault build (``make test-top-long``), which
+halts RSA-1024 CRT jobs by parity errors during Garner and reads all of
+operand memory after each. The tests named for CH-07, CH-08, CH-12 and CH-15
+are not written, because the chained ALU is not built, and that of CH-01 is
+not written either.
+
+
+7. Late Candidate Check Review
+==============================
+
+The candidates of a chained command's sources do not fit into the
+acceptance cycle of the array's command port at 480 MHz, so the
+Primrose-PKA Montgomery Array specification (sections 3.2 and 3.4) was
+changed to check them from the cycle after acceptance, by the check that
+already runs on every waiting command, with one new check for a candidate
+that names the command's own result. The change was reviewed before its RTL
+by working cases cycle by cycle through sections 2, 3.2 to 3.4, 6, 10.2,
+10.4 and 11.5: a bad candidate in the cycle of its launch, a CLEAR in the
+cycle after acceptance, two faults in one cycle, the hand-off between the
+array and the ALU, and a command naming its own tag. The table below
+records the findings, the fix taken into the specification and the test
+that covers each.
+
+.. list-table:: Late candidate check review findings
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LC-01
+     - A held candidate that fails its check is launched in t + 1. Owner
+       map 0b1000, slot 3 holds the stored result {OWN_ECC, 3, 5} at
+       s = 8. pri_mexp's MC_MUL on slot 1 (s = 8, idle) names
+       {OWN_ECC, 3, 5} in src_a and is accepted in t. In t + 1 the
+       candidate is held (stored tag equal), slot 1 is idle and the reader
+       is free, so rules 1 to 5 of section 3.3 hold and D = t + 1, while
+       the check of the same cycle fails (owner differs) and drops the
+       command. Section 3.3 does not say which wins. If the launch stands,
+       the command copies another owner's result and its write-back lands
+       at dest_a about 45 cycles later, against "a dropped command changes
+       no slot, no context, no store and no operand-memory word" (3.4)
+       unless the halt comes first. The same holds for a held CP_ALU
+       candidate on an MC_MUL above 16 words (row 4 of a 16-word entry is
+       read) and for a held result of another s. Under the old text these
+       commands never entered a place.
+     - medium
+     - Section 3.3, rule 3: "every candidate of every chained source is
+       held in D and no check of the command fails in D", so a command is
+       never launched in the cycle in which its check drops it (the check
+       cancels the launch, as a halt in D does).
+     - make test-pri_mont: chain-fault (held result of the other owner,
+       held result of another s) and chain-alu (held ALU result named at
+       s = 17 and 32). A launch shows as a write outside every destination
+       and a done_o with no command.
+   * - LC-02
+     - A check that fails in the cycle a CLEAR is accepted. pri_ecc's
+       MC_MUL with a corrupted candidate (one tag bit flipped) is accepted
+       in t, and pri_mexp's MC_CLEAR in t + 1. Section 6 empties every
+       place in the acceptance cycle of the CLEAR, and 3.4 drops the
+       command at the end of t + 1 with fault_o in t + 2. Neither section
+       says whether the fault is still reported. If the CLEAR empties the
+       place silently, the flipped bit is never reported and the job
+       completes. Under the old text the fault pulsed in t + 1 from the
+       acceptance check whatever followed.
+     - low
+     - State in 3.4 that a candidate check that fails in the cycle of a
+       CLEAR or an ownership change still pulses fault_o in the next cycle
+       (a halt needs nothing, it is already failing the job).
+     - make test-pri_mont: chain-wipe, a command with a candidate of the
+       other owner accepted in t and MC_CLEAR in t + 1, fault_o expected
+       in t + 2.
+   * - LC-03
+     - Two faults in one cycle. MC_MUL on slot 0 with a candidate that
+       names no result is accepted in t, and MC_MUL on slot 1 with a wrong
+       mod_id in t + 1. The first is checked in t + 1 and the second at
+       acceptance in t + 1, so both pulse fault_o in t + 2, which carries
+       one status. A copy with bad parity in the same cycle adds
+       ST_OPMEM_PARITY. With the check one cycle later than the acceptance
+       checks this coincidence follows from any two faulty commands
+       offered back to back, and a testbench that expects one pulse a
+       dropped command counts one too few.
+     - low
+     - State in 3.4 that the faults of one cycle give one pulse, and which
+       status it carries (ST_OPMEM_PARITY before ST_SLOT_OWNER, or the
+       reverse). The job fails on the first either way.
+     - make test-pri_mont: chain-fault, two dropped commands offered in
+       consecutive cycles; the testbench counts pulses by cycle.
+   * - LC-04
+     - Cross-unit hand-off at the least distance of section 10.2. pri_malu
+       accepts X in t - 1 and shows its tag from registers in t. pri_mont
+       registers malu_chain_i, so its own view has X from t + 1. An
+       MC_MUL naming X accepted in t (an earlier cycle, as 10.2 asks) is
+       checked from t + 1 under the new text and finds X coming. Under the
+       old text it was checked in t against the view of t - 1 and was
+       dropped, so the change also makes the rule of 10.2 hold for the ALU
+       as producer. The ALU as consumer checks from its own t + 1 against
+       chain_o registered, with the same result. A dropped ALU producer
+       shows as waiting for one cycle, so an array consumer accepted in
+       t + 1 faults in t + 4, after the producer's fault in t + 2.
+     - none
+     - None needed. A sentence in 10.2 saying that the candidates of both
+       units are checked from the cycle after acceptance would make the
+       reason for the one-cycle rule visible.
+     - The joined testbench of pri_mont and pri_malu (make test-pri_mont,
+       run alu-chain, group alu-handoff): producer and consumer on the two
+       units offered in consecutive cycles, in both directions.
+   * - LC-05
+     - A candidate naming the command's own result. MC_MUL on slot 0 with
+       seq q names {owner, 0, q}, and MC_PAIR on context c names
+       {owner, 2 + c, q}. In t + 1 its own waiting tag matches the
+       candidate, and without the new check it would wait for itself. The
+       new check of 3.4 drops both. A chained command behind a place that
+       is emptied at the end of t + 1 is accepted in t + 2, and one that
+       names the dropped result is checked in t + 3 and faults in t + 4.
+       The seq counter skips the doomed tag while it shows as waiting,
+       which is harmless.
+     - none
+     - None.
+     - make test-pri_mont: chain-fault, own tag on an MC_MUL and on the
+       other half of an MC_PAIR.
+
+The same specification then narrowed ``read_pending_o``: each output is held
+only for the slots that the launched or waiting command names, no longer by
+any command in the operand reader, so that an issuer's writers wait only on
+the reads of its own registers. The review worked an issuer writing a
+register that the other issuer's slot reads, the acceptance cycle, refused
+banks, pairs, wide loads, forwarding and dropped commands. The table below
+records its findings.
+
+.. list-table:: Pending-read output review findings
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LC-06
+     - A register of one issuer read by the other issuer's slot. During
+       ECDSA_SIGN pri_mexp's inversion service runs on slot 0 and reads
+       pri_ecc's Z (the Z inversion after the ladder) or the nonce from
+       operand memory, while slots 1 to 3 belong to pri_ecc. At s = 4 an
+       MC_MUL of the service on slot 0 is launched in D and requests its
+       rows in D + 1 and D + 2, later if a bank is refused. Under the old
+       text every read_pending_o output was high while the reader worked,
+       so a scoreboard of pri_ecc that watches only its own slots 1 to 3
+       also held back its next write of Z. Under the new text only
+       read_pending_o[0] is high, and such a scoreboard lets an ALU
+       command of pri_ecc write Z in D + 1, before the service's row of Z
+       is granted. The product then takes a mix of old and new words. The
+       job fails at the s k = e + r d check or the curve recheck, so no
+       wrong result leaves, but a good job fails.
+     - medium
+     - State in section 10.3, rule 3, that the writer waits on
+       read_pending_o of the slot of the reading command, whichever
+       issuer owns that slot, so an issuer that writes a register another
+       issuer's command reads watches that slot too. ecc and mexp confirm
+       in their notes that their scoreboards do so (the board asked them).
+     - The pri_mont testbench checks in every cycle that read_pending_o[k]
+       is high while a command naming k waits or its launched command on
+       k has a memory row not yet granted; a top-level ECDSA_SIGN run
+       with refused banks (vtop) covers the issuers.
+   * - LC-07
+     - The cycle of acceptance. A command without chained sources accepted
+       in t on idle slots with the reader free is launched in t without a
+       place. read_pending_o[k] is low in t, because no command waits in
+       the place and the launched part counts from the cycle after the
+       launch decision, and high from t + 1. A chained command accepted in
+       t occupies its place from t + 1, so the output is low in t as well.
+       A writer offered by the same issuer in t to the other unit (an ALU
+       command writing the register the product reads) sees the output
+       low. Whether an issuer may offer a command to each unit in one
+       cycle is not stated. The old text had the same gap for the place
+       part, and was ambiguous for the launched part.
+     - low
+     - Say in 3.2 that read_pending_o rises in the cycle after the
+       acceptance, and in 10.3 that an issuer counts a command as pending
+       from the cycle it offers it, so a writer offered in the same cycle
+       to either unit is held back by the issuer itself.
+     - Top-level tests of the point programs (vtop); no unit test can see
+       an issuer's same-cycle offers.
+   * - LC-08
+     - The launch edge and the end. A waiting command launched in D holds
+       read_pending_o[k] through its place in D, and the launched part
+       holds it from D + 1, so the output does not drop between them. A
+       refused bank keeps it high until the repeated request is granted,
+       and the read data of a granted row cannot be changed by a later
+       write because the bank is one port and the grant is the read. A
+       PAIR and a MOD_LOAD with both_halves hold both slots, and a wide
+       MOD_LOAD also the context it unloads (3.2 counts it as named). A
+       forwarded source that takes the memory path counts as a memory row.
+       Chained rows read stores, not operand memory, and rule 2 of 10.3
+       protects them instead. A command dropped while it waits releases
+       the output with its place, and under LC-01 a command whose check
+       fails in D is not launched, so no dropped command holds it.
+     - none
+     - None.
+     - The same per-cycle check of read_pending_o in the pri_mont
+       testbench, with refused grants in every chain group.
+
+
+8. Chained ALU Review
+=====================
+
+Section 11 of the Primrose-PKA Montgomery Array specification was rewritten
+to the ALU on the chain as built: launch from the registered status of the
+array, chained rows read from the tag register, store entries emptied by
+commands without a stored result, a write queue of four rows, and L_a of 2
+cycles from an ALU result and 3 from an array result at s = 4. Before its RTL
+landed the text was reviewed by working cases through sections 10.2, 10.3
+and 11.1 to 11.5: jobs back to back with the same owner, a read at the last
+cycle of a lifetime, the write queue full behind the array's write-back, a
+CLEAR with another owner's commands held and the index of the stored tags.
+The table below records the findings.
+
+.. list-table:: Chained ALU review findings
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CA-01
+     - A stale ALU entry is held for a new job. RSA_CRT job 1 ends with its
+       last even-numbered ALU command at seq 0 (17 ALU commands, or any
+       count whose last even seq wraps to 0), so entry 0 keeps the valid
+       tag {OWN_MEXP, CP_ALU, 0}. Job 2 has the same ownership map, so no
+       map change empties the store, and pri_mexp's ALU counter starts at
+       0. Its first ALU command A (seq 0) is accepted in t, and a consumer
+       C naming {OWN_MEXP, CP_ALU, 0} in t + 1. In t + 2 A has not yet
+       selected its first row, so entry 0 is still valid with an equal
+       tag, and section 10.2 classifies the candidate as held (the stored
+       rule is listed before the coming rule). C starts and copies job 1's
+       words. Section 11 says which events empty the store (CLEAR, halt,
+       a command without a stored result) but not the end of compute, and
+       the ALU counter has no skip rule like that of section 10.1.
+     - medium
+     - State that the end of compute (idle after the last write-back)
+       empties both ALU entries and their tags, as the release of a job's
+       window does for its words, or that a candidate equal to the tag of
+       the ALU's running or waiting command is coming even when an equal
+       tag is stored. Say which in 10.2 and 11.3.
+     - pri_malu chain unit test: two jobs back to back with the same owner,
+       the first ending with seq 0 stored, the second naming seq 0 one
+       cycle after its producer; top level: two RSA_CRT jobs in a row
+       (``crt_spread``), each verified.
+   * - CA-02
+     - Write-through at the last cycle of a lifetime. Result A (seq 4,
+       entry 0). Section 11.3: A can be copied until the first row of the
+       owner's second ALU command after it (seq 6, entry 0) is selected.
+       An ALU consumer C reads row r of A from entry 0 in cycle X, in which
+       the carry stage selects row 0 of seq 6 into entry 0. For an array
+       consumer the read in X comes from the flops and returns A's row,
+       but section 11.2 writes the row selected in that cycle through to
+       the ALU's own reads, so C gets seq 6's row instead of A's. "Until
+       ... is selected" does not say whether X is inside the lifetime, and
+       the answer differs by consumer kind. At s = 9 the same holds for
+       every second-pass reread of C.
+     - medium
+     - Give the last cycle of the lifetime in 11.3 per consumer: an ALU
+       consumer's last read is in the cycle before the next result's first
+       select into the entry (or the write-through applies only when the
+       selected tag equals the tag read). Extend the ST_SLOT_OWNER check of
+       11.5 and ``MaluStoreLive`` to that cycle.
+     - pri_malu chain unit test with an ALU consumer whose read lands in
+       the cycle of the next result's first select, at s = 4 and s = 9.
+   * - CA-03
+     - The four-row write queue full. Chained ALU commands of one group
+       start in consecutive cycles (section 11.2), so at s = 4 the carry
+       stage selects a row in every cycle, and a row needs all four banks.
+       pri_mont has priority on the banks, and the write-backs of products
+       that end together (both halves, or a pair and the other context)
+       can hold them for more than four cycles. Section 11.3 gives the
+       queue four rows and does not say what the carry stage does when it
+       is full. If it stalls, the final select of the producer moves from
+       P to P + k, but its ALU consumer already started in P - 1 ("held
+       from the cycle before its final select", section 11.2) and reads
+       row 0 written through in P, which is not selected yet. If it does
+       not stall, a row is lost. Either way the L_a tables of 11.4 assume
+       a select every cycle.
+     - medium
+     - State in 11.3 that the queue cannot fill (give the bound: the
+       longest run of refused ALU write cycles against four rows) or that
+       the carry stage stalls, and then that a consumer is held only from
+       the cycle the final row is sure to be selected. An assertion on the
+       queue never overflowing.
+     - pri_malu unit test with the array's write-back holding the banks for
+       the longest run the array can make, behind back-to-back chained
+       commands at s = 4 and s = 9, each with a chained ALU consumer.
+   * - CA-04
+     - MC_CLEAR with another owner's ALU commands held. Section 11.5: a
+       CLEAR empties the ALU's waiting commands and both entries without a
+       fault or done, and no running command is cut because pri_mexp
+       issues MC_CLEAR only when its own ALU commands are done. In
+       ECDSA_SIGN pri_ecc issues the ALU commands and pri_mexp runs the
+       nonce inversion beside the ladder. An MC_CLEAR from pri_mexp there
+       (for example after the inversion) would drop pri_ecc's waiting ALU
+       commands with no done, so the point sequencer waits for the
+       watchdog, or its chained consumer faults.
+     - low
+     - State that MC_CLEAR is issued only when no ALU command of any owner
+       is held (or that pri_mexp issues none in a curve job), and let
+       ``MaluClearQuiet`` check every held command, not only pri_mexp's.
+     - pri_ecc / compute test of ECDSA_SIGN with the inversion ending while
+       pri_ecc has two ALU commands held; the assertion.
+   * - CA-05
+     - Index of the ALU's stored tags. Section 11.3 gives the store two
+       entries, chosen by seq[0], but reports the stored tags to the array
+       "under the index {owner, seq[0]}" and reads the entry {owner,
+       seq[0]} through ``malu_read_o``, which implies four entries. With
+       two owners in one job (ECDSA_SIGN) a consumer naming {OWN_MEXP,
+       CP_ALU, 3} must not match {OWN_ECC, CP_ALU, 3} in entry 1.
+     - low
+     - Say in 11.3 and in the field table of ``malu_chain_status_t`` how
+       many entries there are, that the owner is part of every tag
+       compare, and what the index {owner, seq[0]} selects when only one
+       owner issues ALU commands.
+     - Review of the unit test's package against the field table.

@@ -21,6 +21,12 @@ set defines  [setting SYNTH_DEFINES]
 set dont_use [setting SYNTH_DONT_USE]
 set threads  [setting SYNTH_THREADS]
 
+# Modules left as black boxes, for a part of a unit
+set boxes {}
+if {[info exists ::env(SYNTH_BOXES)]} {
+  set boxes $::env(SYNTH_BOXES)
+}
+
 # =============================================================================
 # File list
 # =============================================================================
@@ -74,6 +80,9 @@ foreach dir $includes {
 foreach define $defines {
   lappend read_args -define $define
 }
+foreach box $boxes {
+  lappend read_args -blackbox $box
+}
 read_rtl {*}$read_args $sources
 
 read_sdc $sdc
@@ -106,3 +115,24 @@ close $count_fh
 
 write_register_record $out_dir/registers.tsv
 write_netlist $out_dir/$top.v
+
+# The layout's netlist reader takes no parameters on an instance, so they go
+# from the black boxes, which the layout places as the block laid out from
+# the module's defaults. The parameters are kept in boxes.txt for the summary.
+if {[llength $boxes] > 0} {
+  set net_fh [open $out_dir/$top.v r]
+  set netlist [read $net_fh]
+  close $net_fh
+  set box_fh [open $out_dir/boxes.txt w]
+  foreach box $boxes {
+    set pattern "\\m$box #\\(((?:\[^()\]|\\(\[^()\]*\\))*)\\)"
+    foreach {match parameters} [regexp -all -inline $pattern $netlist] {
+      puts $box_fh "$box $parameters"
+    }
+    regsub -all $pattern $netlist $box netlist
+  }
+  close $box_fh
+  set net_fh [open $out_dir/$top.v w]
+  puts -nonewline $net_fh $netlist
+  close $net_fh
+}
