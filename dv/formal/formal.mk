@@ -4,13 +4,14 @@
 
 FORMAL_DIR     := $(ROOT)/dv/formal
 FORMAL_BUILD   := $(BUILD)/formal
-FORMAL_PROOFS  := ring mont_k2_chain mont_k2_nprime
+FORMAL_PROOFS  := ring mont_identity_k2 mont_k2_chain mont_k2_nprime
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
-# The two product proofs of the array run to their 600 s limits, so they
-# run in make formal-long, outside CI
-FORMAL_LONG    := formal-mont_k2_idle formal-mont_k4 formal-mont_k2
+# The product proofs of the array and the reference identity at block size
+# four take longer than ten minutes, so they run in make formal-long,
+# outside CI
+FORMAL_LONG    := formal-mont_k2_idle formal-mont_identity_k4 formal-mont_k4 formal-mont_k2
 # Run by hand, outside CI
-FORMAL_EXTRA   := formal-ring_cover formal-mont_identity_k2 formal-mont_identity_k4 $(FORMAL_LONG)
+FORMAL_EXTRA   := formal-ring_cover $(FORMAL_LONG)
 SBY            ?= sby
 
 # Unit file list that each proof reads its RTL from
