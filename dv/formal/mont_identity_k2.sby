@@ -8,7 +8,7 @@ depth 1
 timeout 600
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 read_slang -D FORMAL --top fv_mont_identity -G BlockDigits=2 -G Words=3 fv_mont_reference.sv fv_mont_identity.sv
