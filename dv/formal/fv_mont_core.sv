@@ -114,6 +114,10 @@ module fv_mont_core
   logic                      result_context;
   logic         [IndexW-1:0] result_index;
   logic         [DigitW-1:0] result_data       [Ports];
+  // The harness counts rows on its own
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                      result_last;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         [       1:0] done;
   logic         [       1:0] busy;
   // The state copies and idle are checked inside the half
@@ -234,6 +238,7 @@ module fv_mont_core
       .result_index_o  (result_index),
       .result_data_o   (result_data),
       .result_ready_i  (1'b1),
+      .result_last_o   (result_last),
       .done_o          (done),
       .busy_o          (busy),
       .idle_o          (idle),
