@@ -23,12 +23,14 @@ $(MONT_BIN): $(MONT_RTL) $(ROOT)/rtl/pri_assert.svh $(MONT_DIR)/tb_mont.sv $(MON
 
 # The same harness with the real pri_malu in place of its model of the ALU.
 # The two file lists share the package and the RAM wrapper, so each file is
-# read once.
+# read once. Warnings do not stop the build, as in pri_malu's own bench,
+# because the simulator reports a split carry-save array of pri_malu as a
+# combinational loop (UNOPTFLAT).
 $(MONT_ALU_BIN): $(MONT_RTL) $(MONT_ALU_RTL) $(ROOT)/rtl/pri_assert.svh $(MONT_DIR)/tb_mont_alu.sv \
 	$(MONT_DIR)/tb_mont.cpp
 	mkdir -p $(MONT_BUILD)/joined
 	cd $(ROOT) && awk '!seen[$$0]++' rtl/pri_mont.f rtl/pri_malu.f >$(MONT_BUILD)/joined/files.f && \
-	  $(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 \
+	  $(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 -Wno-fatal \
 	  -f $(MONT_BUILD)/joined/files.f dv/unit/pri_mont/tb_mont_alu.sv $(MONT_DIR)/tb_mont.cpp \
 	  --top-module tb_mont_alu --prefix Vtb_mont -Mdir $(MONT_BUILD)/joined $(MONT_CFLAGS) -CFLAGS -DTB_MONT_ALU
 
