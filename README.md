@@ -65,7 +65,8 @@ cover them, are in `doc/design_review.rst`.
 - ECDSA_SIGN, ECDSA_VERIFY and ECDH on P-256, P-384 and P-521, and X25519 on
   Curve25519, on the microcoded point sequencer `pri_ecc`: curve constants
   copied into the window during the load stage, point validation, a regular
-  co-Z ladder over t + 65 bits with Z carried through it, the X25519 ladder
+  co-Z ladder over t + 65 bits (without Z for signing, with its Z recovered
+  after the ladder through one inversion, and with Z for ECDH), the X25519 ladder
   with randomized projective coordinates and its Kummer-line check, Shamir's
   double-scalar loop over canonical signed digits in constant-length-nonzero
   windows, the on-curve recheck and the s k = e + r d check before release,
@@ -74,7 +75,10 @@ cover them, are in `doc/design_review.rst`.
   valid scalar (1 and n - 1 included) meets the point at infinity in the
   ladder, and the blinded scalar is checked by its square before the ladder.
   Fermat inversion runs as a service of `pri_mexp` on its own array slot, so
-  the nonce inversion of ECDSA_SIGN runs beside the ladder.
+  the nonce inversion of ECDSA_SIGN runs beside the ladder; each product of
+  the service names the one before it by tag. The point sequencer names the
+  products of a bit by tag as well, and keeps its ALU commands on
+  operand-memory sources.
 - Montgomery array of two halves of eight lanes, each half an engine with two
   contexts, so four products run at once. A pair of products shares one read
   of its multiplicand and the final subtraction is always computed. Each slot
@@ -87,6 +91,14 @@ cover them, are in `doc/design_review.rst`.
   so its start and its bank traffic do not depend on the bit. Results reach
   operand memory behind the chain in a fixed order, with parity formed at
   the select, and every check reads operand memory after the write-back.
+  A chained command's sources are checked from the cycle after its
+  acceptance, and `read_pending_o` holds back an issuer's writers only for
+  the slots whose commands still read operand memory.
+- Modular ALU on the chain: each source of an ALU command is read from
+  operand memory or copied by tag from an array slot's store or the ALU's
+  own two-entry store, from which the array copies ALU results the same way.
+  Parity is formed at the carry stage, the store is emptied at every job
+  start and by CLEAR, and a halt drops the queued write-backs.
   The two sequencers share the array and the ALU through an arbiter, under a
   slot ownership map written at compute start, whose change unloads every
   context.
@@ -131,15 +143,17 @@ split is given in the following table.
 | Top level | `test-top`, the tests of `TOP_REGRESSION` in `dv/top/top.mk` | `test-top-long` (`TOP_LONG` and the fault-injection runs), `test-top-extended`, `test-top-ecc-long` |
 | Mutants | `mutants-ci`, the rows of the units in `dv/mutants/ci_units.txt` | `make mutants`, every row, those of the array, the exponent sequencer, the key store and the ring manager included |
 | Coverage | `make coverage` on the data of `make test` | none (a test-plan case without a CI test is listed under its long target) |
-| Formal | `make formal`: the unbounded ring proof and the half engine's N' and chained-progress proofs | `make formal-long` (the two product proofs of the half engine), `make formal-ring_cover` |
-| Sign-off | `make elab` | `make synth`, `make synth-design`, `make pnr`, `make eq`, `make gate-reset-x`, `make gate-top` (commands in `tools/`, layout settings in `pnr/`) |
+| Formal | `make formal`: the unbounded ring proof, the identity of the half engine's block-serial reference at block size 2, and the half engine's N' and chained-progress proofs | `make formal-long` (the half engine's product proofs against the reference at block sizes 2 and 4, with context 1 idle or free, and the reference identity at block size 4), `make formal-ring_cover` |
+| Sign-off | `make elab` | `make synth`, `make synth-design`, `make pnr` (the array as `pnr-mont_half` and `pnr-mont_front`), `make eq`, `make gate-reset-x`, `make gate-top` (the top-level test `gate_set`; commands in `tools/`, layout settings in `pnr/`) |
 
 `make test-long` runs every defined target named `test-*-sweep`,
 `test-*-long` or `test-*-extended`. The long curve runs are split into
 shards that run as separate processes and are checked as one test (`make
 test-top-ecc_spread-shards SHARDS=6`, and likewise for `ecc_curves`,
 `fault_ecc_300`, `fault_crt_300`, `fault_dh`, `crt_spread_50` and
-`crt_spread_odd_20`).
+`crt_spread_odd_20`). `make test-top-release` runs the release set of long
+top-level runs in priority order, three processes at a time, and prints each
+test's result as its last shard ends; the whole set is about ten CPU hours.
 
 `make test` runs one target per core (`JOBS`, which `.ci/run` sets to the
 number of cores), the longest first, and prints every target's build and run
