@@ -978,17 +978,22 @@ run that covers each.
 
 On the release design, rows CH-03, CH-05, CH-06 and CH-10 are covered by the
 runs chain, chain-alu, chain-faults and load-beside of ``make
-test-pri_mont``, with the ALU side of CH-05 and CH-06 driven by a model of
-pri_malu in the testbench. CH-04 is covered by its all-ones group, and
-CH-13 by its PAIR-step figure and the stage report of ``make
-test-pri_compute-long``. CH-02 and CH-11 are covered by ``perf_ecdsa256``
-in ``make test-top``, and CH-14 by the field tables of the specification,
-from which that testbench's packing was written. CH-09 is covered by
+test-pri_mont``, and the ALU side of CH-05 and CH-06 by its joined runs
+alu-chain and alu-faults, which connect the real pri_malu to the array.
+CH-04 is covered by its all-ones group, and CH-13 by its PAIR-step figure
+and the stage report of ``make test-pri_compute-long``. CH-02 and CH-11 are
+covered by ``perf_ecdsa256`` in ``make test-top``, and CH-14 by the field
+tables of the specification, from which the testbenches' packing was
+written. CH-01 is covered by ``make test-pri_ecc``, which prints the
+acceptance, launch and last select of every product of one ladder bit and
+compares every bit with the same bit of a second job; no test prints the
+schedule of an X25519 step. CH-06, CH-07, CH-08,
+CH-12 and CH-15 are covered by the chain runs of ``make test-pri_malu`` and
+by ``make test-pri_malu-chain``. CH-09 is covered on the unit side by the
+chain halt run of ``make test-pri_malu``, and at the top level by
 ``fault_halt_garner`` of the fault build (``make test-top-long``), which
 halts RSA-1024 CRT jobs by parity errors during Garner and reads all of
-operand memory after each. The tests named for CH-07, CH-08, CH-12 and CH-15
-are not written, because the chained ALU is not built, and that of CH-01 is
-not written either.
+operand memory after each.
 
 
 7. Late Candidate Check Review
