@@ -693,31 +693,31 @@ were chained, and the planned column is the budget of each stage.
 =====================================  =========  =========  =========  ========================
 Stage                                  Earlier    Measured   Planned    Method
 =====================================  =========  =========  =========  ========================
-Input checks                           151        151        149        one ALU check at a time
-R^2 mod N, blinding of dp and dq       3,289      3,232      3,280      load of N and both
+Input checks                           151        143        149        one ALU check at a time
+R^2 mod N, blinding of dp and dq       3,289      3,256      3,280      load of N and both
                                                                         blindings posted beside
                                                                         the doublings, chained
                                                                         squarings
-y = R_p^4 mod N                        101        101        0          copy of R^2 mod N when
+y = R_p^4 mod N                        101        74         0          copy of R^2 mod N when
                                                                         s_n = 2 s_p
-Entry of p and of q                    1,612      976        1,400      q beside p on context 1
+Entry of p and of q                    1,612      968        1,400      q beside p on context 1
 MOD_LOAD of p and q, ladder switch     5          5          100        p and q stay loaded
                                                                         from their entry
-Garner                                 1,356      1,235      1,250      no reload of p
-Verify-after-sign                      21,436     20,154     20,700     64 MC_PAIR steps at
+Garner                                 1,356      1,207      1,250      no reload of p
+Verify-after-sign                      21,436     20,146     20,700     64 MC_PAIR steps at
                                                                         s = 32, entry and exit
 Start, range compare, done             27         25         29
-Outside the ladder                     27,977     25,879     26,908
+Outside the ladder                     27,977     25,824     26,908
 Ladder, 1,089 steps and D              196,084    176,488    163,414    q behind p by D = 64,
                                        (180.0)    (162.0)    (150)      chained steps
-RSA-2048 CRT compute cycles            224,061    202,369    190,322    budget 207,000, target
+RSA-2048 CRT compute cycles            224,061    202,314    190,322    budget 207,000, target
                                                                         220,000
 =====================================  =========  =========  =========  ========================
 
 The ladder step stays above the planned 150 cycles because of the array's
 product latency (Primrose-PKA Montgomery Array, section 9). On the same
-design ``make test-top-perf_crt2048`` measures 202,371 compute cycles and
-202,766 cycles from doorbell to completion, within the target of 220,000 and
+design ``make test-top-perf_crt2048`` measures 202,316 compute cycles and
+202,711 cycles from doorbell to completion, within the target of 220,000 and
 the budget of 207,000.
 
 The compute cycle count of RSA_CRT and DH depends only on the opcode and
