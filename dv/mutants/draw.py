@@ -24,7 +24,7 @@ import run  # noqa: E402
 
 UNITS = [
     "pri_csr", "pri_ring", "pri_dma", "pri_key", "pri_opmem",
-    "pri_mont", "pri_malu", "pri_mexp", "pri_recode", "pri_guard",
+    "pri_mont", "pri_malu", "pri_mexp", "pri_recode", "pri_guard", "pri_ecc",
 ]
 
 # The sequencer has no bench of its own, so the compute-cluster test runs it.
