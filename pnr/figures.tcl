@@ -37,6 +37,23 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Worst failing endpoints
+# The ten worst endpoints of each failing check, one path each, with the
+# path's start point.
+foreach corner $::env(CORNERS) {
+  foreach group {clk asynchronous} {
+    foreach delay {max min} {
+      set failing [find_timing_paths -path_group $group -path_delay $delay -corner $corner \
+                     -slack_max 0 -group_path_count 10 -endpoint_path_count 1]
+      foreach path $failing {
+        puts $out [format "path %s %s %s slack %.1f from %s to %s" $corner $group $delay \
+                     [get_property $path slack] [get_full_name [get_property $path startpoint]] \
+                     [get_full_name [get_property $path endpoint]]]
+      }
+    }
+  }
+}
+
 # Area and cells
 set block [ord::get_db_block]
 set core  [$block getCoreArea]

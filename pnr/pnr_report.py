@@ -30,6 +30,8 @@ AREA_LINE = re.compile(r"area core_um2 (\d+\.\d) cells_um2 (\d+\.\d) utilization
 CELLS_LINE = re.compile(r"cells logic (\d+) macros (\d+) physical (\d+)$")
 NETS_LINE = re.compile(r"nets routed (\d+) unrouted (\d+)$")
 RESET_LINE = re.compile(r"reset (port|none)$")
+PATH_LINE = re.compile(
+    r"path (\w+) (clk|asynchronous) (max|min) slack (-?\d+\.\d) from (\S+) to (\S+)$")
 DRC_COUNT = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
 POWER_TOTAL = re.compile(r"Total\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)\s+100\.0%")
 
@@ -45,10 +47,15 @@ def read(path):
 
 
 def parse_figures(path, unit):
-    figures = {"timing": {}}
+    figures = {"timing": {}, "paths": []}
     for number, line in enumerate(read(path).splitlines(), 1):
         line = line.strip()
         if not line:
+            continue
+        match = PATH_LINE.match(line)
+        if match:
+            corner, group, delay, slack, start, end = match.groups()
+            figures["paths"].append((corner, CHECKS[(group, delay)], float(slack), start, end))
             continue
         match = TIMING_LINE.match(line)
         if match:
@@ -218,6 +225,8 @@ def main():
     for figures in rows:
         for miss in figures["misses"]:
             print(f"MISS {figures['unit']}: {miss}")
+        for corner, check, slack, start, end in figures["paths"]:
+            print(f"  {figures['unit']} {check} {corner} {slack:.1f}  {start}  ->  {end}")
     array = array_figures(rows)
     if array:
         print(array)
