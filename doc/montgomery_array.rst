@@ -178,10 +178,10 @@ high, ``halt_i`` is low, no CLEAR or wipe is in progress, and
 * every slot it names is idle (``slot_busy_o`` low), when it has none.
 
 The second rule keeps the behaviour of the earlier design for issuers that
-do not chain. The command then occupies the places of the slots it names. A
-place is empty from the cycle after its command is launched (section 3.3) or
-dropped, so a command accepted in cycle t can be launched in cycle t + 1 at
-the earliest. MC_CLEAR uses no place and is accepted whenever no wipe is in
+do not chain. The command then occupies the places of the slots it names,
+before its candidates are checked (section 3.4). A place is empty from the
+cycle after its command is launched (section 3.3) or dropped, so a command
+accepted in cycle t can be launched in cycle t + 1 at the earliest. MC_CLEAR uses no place and is accepted whenever no wipe is in
 progress. ``cmd_ready_o`` depends only on registered state and on the
 ``op``, ``slot``, ``both_halves`` and ``chain`` fields of ``cmd_i``. A
 sequencer offers a command once its places are empty (``place_busy_o``), so
@@ -204,8 +204,9 @@ slot_busy_o[k]       a command waits in the place, a product or MOD_LOAD runs
                      on slot k, or the write-back of its last result has not
                      ended (until the cycle after its done pulse)
 read_pending_o[k]    a command naming slot k waits in its place, or the
-                     operand reader has not yet requested and been granted
-                     every row of the launched command
+                     launched command names slot k and the operand reader
+                     has not yet requested and been granted every row of
+                     it, from the cycle after the launch decision
 ===================  ==========================================================
 
 3.3 Launch and start
@@ -219,6 +220,7 @@ following hold:
    product in D or earlier, and its half is not busy on that context in D
    or pulses its done for it in D (section 8), and no MOD_LOAD runs on it,
 3. every candidate of every chained source is held in D (section 10.2),
+   and no check of the command fails in D (section 3.4),
 4. the operand reader has no launch to take in D, requested no memory row
    in D - 1, and has read or requested every row of the previously launched
    command,
@@ -246,10 +248,12 @@ oldest command and the store multiplexers do not fit in one cycle at
 3.4 Faults
 ----------
 
-A command is checked when it is accepted, and its chained sources again in
-every cycle it waits. A command that fails a check is dropped (its places are
-emptied and it never starts), and ``fault_o`` pulses with ST_SLOT_OWNER,
-when any of the following holds:
+A command is checked when it is accepted. The candidates of its chained
+sources are checked in every cycle it waits, from the cycle after its
+acceptance on, because their compares do not fit in the acceptance cycle at
+480 MHz. A command that fails a check is dropped (its places are emptied and
+it never starts), and ``fault_o`` pulses with ST_SLOT_OWNER in the cycle
+after the check that failed. The checks at acceptance are the following:
 
 * the owner differs from ``owner_map_i`` for a slot the command names (for
   MC_PAIR both slots of the context, for MOD_LOAD with ``both_halves`` both
@@ -261,7 +265,11 @@ when any of the following holds:
   another s,
 * an MC_CLEAR carries an owner other than OWN_MEXP,
 * a source has both ``chain`` and ``forward`` set, or a MOD_LOAD has
-  ``src_a.chain`` set,
+  ``src_a.chain`` set.
+
+The checks of the candidates, from the cycle after acceptance, are the
+following:
+
 * a candidate's owner differs from the command's owner, its producer is an
   array slot with another owner in ``owner_map_i``, or its producer code is
   above CP_ALU,
@@ -270,7 +278,19 @@ when any of the following holds:
 * a held candidate of an array slot holds a result of another s than the
   command,
 * a candidate CP_ALU is named by a command above 16 words, the size of an
-  entry of the ALU store (section 11.3).
+  entry of the ALU store (section 11.3),
+* a candidate names the command's own result, the tag of its owner, its
+  ``seq`` and one of its target slots (section 10.1).
+
+A command accepted in cycle t whose candidates fail their check therefore
+holds its places in cycle t + 1, shows its tags as waiting tags of its slots
+in ``chain_o`` in that cycle and is dropped at the end of it, and
+``fault_o`` pulses in cycle t + 2. A command that fails a check at
+acceptance is never taken into a place, and ``fault_o`` pulses in t + 1.
+A check that fails in the cycle in which a CLEAR is accepted or the
+ownership map changes still pulses ``fault_o`` in the next cycle. The
+faults found in one cycle give one pulse, which carries ST_SLOT_OWNER when
+a store copy finds bad parity in the same cycle.
 
 A copy from a result store that finds bad parity in a word fails the job in
 the same way with ST_OPMEM_PARITY, and the copy goes on. A dropped command
@@ -505,6 +525,7 @@ Signal                  Dir    Meaning
 result_valid_o          out    four selected words offered
 result_context_o        out    context of the words
 result_index_o          out    index of the first of the four words
+result_last_o           out    the words are the last row of the result
 result_data_o[3:0]      out    words, zero beyond s
 result_ready_i          in     the four words were taken
 ======================  =====  ================================================
@@ -817,9 +838,9 @@ start_words_i            in     s
 result_valid_o           out    four result words selected
 result_context_o         out    context of the words
 result_index_o           out    index of the first of the four words
+result_last_o            out    the words are the last row of the result,
+                                flagged from a register
 result_data_o[3:0]       out    words, beyond s zero
-result_parity_o[3:0]     out    even parity of each word, generated at the
-                                final select
 result_ready_i           in     the four words were taken, always high
 done_o[1:0]              out    N' stored, or the last result row selected
 busy_o[1:0]              out    context running
@@ -832,8 +853,9 @@ for the words of the operation it has just started (section 5.1). The half
 counts the A and B words written to a context since its last start, in index
 order, and issues a group only when its words have arrived. Words written in
 the cycle of ``start_i`` or later count. ``busy_o`` of a context is high from
-the cycle after ``start_i`` and falls in the cycle after the last result row
-is selected, and ``start_i`` for that context may come in that cycle. The
+the cycle after ``start_i`` through the cycle of its ``done_o`` pulse, which
+is the cycle after the last result row is selected, and ``start_i`` for that
+context may come in the cycle after the pulse. The
 front end raises ``start_i`` two cycles after the launch decision, no later
 than the first row of the command reaches the load port (section 3.3).
 
@@ -942,6 +964,9 @@ row of its running product. The stored tag of slot k becomes valid, with the
 new tag, in the cycle after that, so a testbench sees the last select of a
 product as the cycle in which ``last`` is high. A faulted command shows on
 ``fault_o`` with ST_SLOT_OWNER in the cycle after the check that failed.
+Both units check the candidates of a command from the cycle after its
+acceptance, against the other unit's tags registered once, which is why a
+producer on the other unit must have been accepted in an earlier cycle.
 
 10.3 Result lifetime and the issuers' rules
 -------------------------------------------
@@ -961,7 +986,12 @@ The issuers keep the following rules, and the array checks each one:
    broken rule fails the job and never gives a wrong operand.
 3. An operand-memory word that a waiting or started command reads from
    memory is not written by a later command until ``read_pending_o`` of the
-   reading slot falls (section 5.1).
+   reading slot falls (section 5.1), whichever issuer owns that slot, so an
+   issuer that writes a register read by another issuer's command watches
+   that command's slot too. ``read_pending_o`` rises in the cycle after the
+   command is accepted, so the issuer counts the command as pending from
+   the cycle in which it offers it, and holds back a writer that it offers
+   in that cycle to either unit.
 4. A product's destination is read from operand memory, or written by
    another command, only after the product's done pulse, because its
    write-back follows the chain. Before that pulse the result is named by
@@ -1114,59 +1144,83 @@ ready. With the earlier half engine the step measures 165.9 cycles (section
 11.1 Design
 -----------
 
-This section specifies the ALU's side of chained issue, which is not built in
-this release. pri_malu takes every source from operand memory, has no result
-store and reports no chain status (``malu_chain_i`` of pri_mont is zero), so
-no issuer may give it a chained source or name a CP_ALU candidate. Its L_a
-is that of a command read from operand memory, 7 cycles at s = 4 for the
-fused forms from acceptance to done (``make test-pri_malu``).
-
 pri_malu takes part in chains of dependent commands in the same way as an
 array slot (section 10). A source of an ALU command is either read from
 operand memory or chained, in which case it names a result still in flight by
 its tag. The ALU copies a chained source from the store of its producer, one
 of the four array slots or the ALU itself, and keeps its own results in a
 store from which the array and the ALU take them the same way. Every result,
-chained or not, is also written to operand memory behind the chain.
+chained or not, is also written to operand memory behind the chain. With
+every source chained and no grant refused, L_a at s = 4 is 2 cycles when the
+producer is pri_malu and 3 when it is an array slot, for MA_ADD, MA_SUB,
+MA_ADD_SUB and MA_SUB_SUB, against the budget of 7 of Primrose-PKA
+Architecture, section 11. At s = 9 it is 6 and 7. These figures are measured
+by the chain runs of ``make test-pri_malu``, which also measure a fused form
+whose sources are all in operand memory at 7 cycles at s = 4, from acceptance
+to done.
 
 An ALU command carries the tag (``owner``, CP_ALU, ``seq``) of its result.
-Each owner keeps two four-bit counters, one for its array commands (section
-10.1) and one for its ALU commands, and advances the ALU counter by one with
-every ALU command it issues and with no other command. Consecutive ALU
-results of an owner therefore have consecutive ``seq`` values. Its sources have the type of an array
-source, ``mont_src_t``: a chained source names two candidate producers and a
-pick, and the pick (the secret bit in a ladder) selects between them in one
-multiplexer stage on the candidate tags registered with the command. Which
-sources are chained is fixed by the step program and never found by
-comparing addresses.
+The command arbiter sets ``owner`` from its grant. Each owner keeps two
+four-bit counters, one for its array commands (section 10.1) and one for its
+ALU commands, and advances the ALU counter by one with every ALU command it
+issues and with no other command. Consecutive ALU commands of an owner
+therefore have consecutive ``seq`` values. Its sources have the type of an
+array source, ``mont_src_t``: a chained source names two candidate producers
+and a pick, and the pick (the secret bit in a ladder) selects between them in
+one multiplexer stage on the candidate tags registered with the command.
+``forward`` and ``half`` are zero, because the ALU has no address-compare
+forwarding. Which sources are chained is fixed by the step program and never
+found by comparing addresses. An issuer that does not chain leaves ``seq``
+and every ``chain`` bit zero.
 
-The ALU holds one command waiting behind the one it runs. A waiting command
-reads its operand-memory sources only when it starts, so the issuer's
-scoreboard holds back later writers of those registers until
-``read_pending`` of the ALU falls, as for an array slot.
+The ALU holds two commands, one running and one waiting behind it, or two
+waiting. A command is accepted while an entry is free, and an entry is free
+again in the cycle in which its command selects its final row, so the next
+command of a chain is accepted in time to start in the cycle before the
+result it names is selected. A waiting command reads its operand-memory sources only when it
+starts, so the issuer's scoreboard holds back later writers of those
+registers until ``read_pending_o`` of the ALU falls, as for an array slot.
+``read_pending_o`` is high from the cycle after an acceptance while a command
+waits or the read stage has not issued every group of a started command.
 
 11.2 Launch, start and row ports
 --------------------------------
 
 A command whose sources are all in operand memory starts in the cycle it is
-accepted, as before. A command with chained sources classifies its
-candidates every cycle as held, coming or naming no result, by the rules of
-section 10.2, from the array's ``chain_o`` and its own status. It is launched
-in the cycle in which every candidate of every chained source is held, and
-not before its read stage has finished the rows of the command before it.
-The launch waits for both candidates of a source, whichever is picked, so
-the launch cycle does not depend on the pick.
+accepted when no command waits and the read stage is idle, as before, and
+waits otherwise. A waiting command classifies its candidates every cycle as
+held, coming or naming no result, by the rules of section 10.2, from its own
+status and from the array's ``chain_o`` registered for one cycle, of which
+only ``last`` is taken from the current cycle. An array result is therefore
+held from the cycle of its last select. An ALU result is held from the cycle
+before its final select, when its final group has passed the ALU's tag
+register. A command is checked from the cycle after its acceptance, so a
+producer on the array must have been accepted by pri_mont in an earlier
+cycle.
 
-In the launch cycle the ALU reads row 0 of each chained source through its
-row port ``alu_read_i[j]`` of the array (source j = a, b, c), or from its own
-store, and registers the row at the end of the cycle. A row selected in that
-cycle is written through from the result port. This is the array's row path
-of section 10.4, one register for every store, so a chained row takes the
-same time whichever store it comes from. The three sources of a fused form
-have a port each and are read in the same cycle. Rows of operand memory are
-requested in the launch cycle and arrive two cycles later, as before, so a
-command whose row 0 comes from memory enters the sum stage one cycle later
-than one whose rows are all chained, for every value of the pick.
+A waiting command whose sources are all chained starts in the cycle in which
+every candidate of every chained source is held, if the read stage is idle.
+A waiting command with a source in operand memory is launched in that cycle
+and starts in the next, so the array's status never reaches an operand-memory
+request in the cycle it changes. Neither starts before the read stage has
+issued the last group of the command before it. The start waits for both
+candidates of a source, whichever is picked, so the start cycle does not
+depend on the pick.
+
+Chained rows are requested from the ALU's tag register in the cycle after the
+last memory read of their group, or after the start cycle of a group that
+reads no memory source. A row of an array store is read through
+``alu_read_i[j]`` (source j = a, b, c) from the store's flops. A row of the
+ALU's own store is read from its flops, and a row of the named result that
+its carry stage selects in that cycle is written through from the result
+port. A row of another result selected into the same entry in that cycle is
+not, so the read takes the old row from the flops, as the array's port does.
+The three
+sources of a fused form have a port each and are read in the same cycle.
+Every chained row is registered and enters the sum stage in the next cycle
+together with the memory rows of its group, which arrive two cycles after
+their request. A chained row therefore takes the same time whichever store
+it comes from.
 
 The read stage serves one command at a time, one group a cycle. In each
 group cycle it reads every chained row of the group at once, and each
@@ -1184,11 +1238,16 @@ MA_LOAD_MOD                               G
 MA_IMM                                    G, reading nothing
 ========================================  ==================================
 
-The next command is launched or started at the earliest in the cycle after
-the read stage has issued the last group of the command before it. Chained
-commands of one group can therefore launch in consecutive cycles, and a
-command at s = 4 with two sources in operand memory holds the read stage for
-two cycles.
+Memory reads have the ALU's operand-memory port ahead of its write queue,
+which takes the banks that the read stage leaves free and drains at the
+latest when a group waits for a free queue row, so a group is never delayed
+by a write-back of the ALU. The next command starts at the earliest in the
+cycle after the read stage has issued the last group of the command before
+it. Chained commands of one
+group whose candidates are held can therefore start in consecutive cycles,
+and a command at s = 4 with two sources in operand memory holds the read
+stage for two cycles. A command whose candidate is the ALU's own previous
+result starts in the cycle before that result's final select.
 
 Every row copied from a store is checked against its parity bit, and a
 mismatch fails the job with ST_OPMEM_PARITY, as in the array. The ALU reads
@@ -1202,30 +1261,53 @@ The ALU store has two entries of 16 words, each with a tag and a valid bit,
 and 16 words is the one limit of a chained ALU result. The entry of a result
 is bit 0 of its ``seq``, so results alternate between the entries and a
 consumer knows the entry from the tag. The carry stage writes each selected
-row into the entry and into the write queue in the same cycle, with the
-parity bit of each word formed from the selected word. The entry's valid bit
-clears when the first row of a result is selected into it. The tag becomes
-valid, and ``last`` is announced with it, in the cycle of the final row in
-time, which is the row selected last and not the top group. A modular
-command of more than one group selects its top group (the group whose
-borrow picks the candidate) in the first pass and groups 0 to G - 2 in the
-second, so its final row is group G - 2 of the second pass. A result can be
-copied from the cycle after its last select until the first row of the
-owner's second ALU result after it is selected, and the issuer must start
-every consumer of a result before then (rule 2 of section 10.3, assertion
-``MaluStoreLive``). The done pulse of an ALU command follows the write of its
-last row to operand memory.
+row into the entry and into the write queue of four rows in the same cycle,
+with the parity bit of each word formed from the selected word and words
+beyond s written as zero. The entry's valid bit clears when the first row of
+a result is selected into it. The tag becomes valid, and ``last`` is
+announced with it, in the cycle of the final row in time, which is the row
+selected last and not the top group. A modular command of more than one
+group selects its top group (the group whose borrow picks the candidate) in
+the first pass and groups 0 to G - 2 in the second, so its final row is group
+G - 2 of the second pass. A command whose result is not stored (MA_LOAD_MOD,
+MA_CMP, MA_ZERO and every command above 16 words) empties the entry of its
+``seq`` at its final row, so an entry holds only the result of the owner's
+last or last but one ALU command and a tag never names a result 16 commands
+old. A result can be copied from the cycle after its last select up to and
+including the cycle in which the first row of the owner's second ALU command
+after it is selected, by the array and by the ALU alike, and the issuer must
+start every consumer of a result so that its copy ends by then (rule 2 of
+section 10.3, assertion ``MaluStoreLive``). The start of every job empties
+both entries, as a CLEAR and a halt do, so the ALU counters start at zero
+with every job and a job never finds a result of the job before it. A
+candidate that matches both a stored tag and the tag of a running or waiting
+command names no single result and is a fault (section 10.1). The done pulse
+of an ALU command follows the write of its last row to operand memory.
+
+The carry stage never waits. The read stage issues the last read of a group
+that writes only while the write queue has a row for it, so the queue never
+overflows, and every group is selected three cycles after its issue. When the
+array holds the banks, the rows wait in the queue and the read stage waits
+before it issues a group, so a refused grant moves a later start, never a
+select. An ALU result is held only once its final group has been issued and
+has left the tag register, so its final select is certain to come in the next
+cycle.
 
 Only one owner issues ALU commands in a job, because the inversion service
 of pri_mexp uses no ALU command while pri_ecc runs, so the alternation holds
-for every program. The
-ALU commands of RSA_CRT and DH above 16 words take their ALU sources from
-operand memory after the producer's done. The array stores hold 64 words, so
-the ALU chains array results at every s.
+for every program. The ALU commands of RSA_CRT and DH above 16 words take
+their ALU sources from operand memory after the producer's done. The array
+stores hold 64 words, so the ALU chains array results at every s.
 
 The ALU reports ``malu_chain_i`` to the array from registers: the stored tag
-of each entry, the tags of its running and waiting commands, and ``last``
-with the tag of the result whose last row is selected in the cycle.
+of each of its two entries, under the index {owner, ``seq[0]``} of the tag it
+holds, with the other owner's two indices invalid, the tag of its older
+command as ``running`` and of its younger one as ``waiting``, whether each
+has started or not, and ``last`` with the tag of the result whose last row
+is selected in the cycle. The array's row port ``malu_read_o`` reads entry
+``store[0]`` of its index from the flops of the store. Every candidate is
+compared with the whole tag, owner included, so a result of one owner never
+matches a tag of the other.
 
 A modular command of more than one group rereads every chained source in its
 second pass from the producer's store, so its copy ends with its last
@@ -1236,54 +1318,83 @@ before then.
 -----------------------
 
 L_a is counted like L_m in section 10.6, from the producer's last selected
-row (cycle P) to the ALU's own last selected row. The account below is for
-s = 4, one row, with every source chained. It holds for MA_ADD, MA_SUB and
+row (cycle P) to the ALU's own last selected row. The accounts below are for
+s = 4, one row, with every source chained. They hold for MA_ADD, MA_SUB and
 the fused forms MA_ADD_SUB and MA_SUB_SUB, whose three rows arrive in the
-same cycle, and for an array producer as for the ALU itself.
+same cycle. The first is for a producer on pri_malu.
 
 =========  ===================================================================
 Cycle      Event
 =========  ===================================================================
-P          last row of the producer selected, the ALU command launched, row 0
-           of every chained source read through its port and registered,
-           modulus row read from the ALU's copy
+P - 1      final row of the producer in the sum stage, the consumer started
+P          final row of the producer selected, row 0 of every chained source
+           read from the tag register and written through from the carry
+           stage, modulus row read from the ALU's copy
 P + 1      sum stage: carry-save levels and chunk sums for both carry-ins
 P + 2      carry stage: chunk prefix, candidate pick, row selected into the
            ALU store and the write queue
 =========  ===================================================================
 
-L_a is therefore 2 cycles at s = 4, against the budget of 7 of
-Primrose-PKA Architecture, section 11. A source in operand memory adds two
-cycles. With G = ceil(s / 4) rows and G of two or more, the first pass
-copies one row a cycle and selects the last row at P + G + 1, and the second
-pass rereads the lower rows from P + G and selects the last of them at
-P + 2 G, so L_a is 2 G: 4 at s = 6 (P-384) and 6 at s = 9 (P-521).
+The second is for a producer on an array slot, whose store is read from its
+flops from the cycle after the select.
+
+=========  ===================================================================
+Cycle      Event
+=========  ===================================================================
+P          last row of the producer selected (``last`` of ``chain_o``), the
+           consumer started
+P + 1      row 0 of every chained source read through ``alu_read_i``,
+           modulus row read
+P + 2      sum stage
+P + 3      carry stage, row selected
+=========  ===================================================================
+
+L_a is therefore 2 cycles at s = 4 from an ALU result and 3 from an array
+result, against the budget of 7 of Primrose-PKA Architecture, section 11. A
+source in operand memory adds one cycle at s = 4, because the command is
+launched from a register and its memory row arrives two cycles after the
+request. With G = ceil(s / 4) rows and G of two or more, the first pass reads
+one row a cycle and selects the top row two cycles after its read, and the
+second pass rereads the lower rows and selects the last of them 2 G cycles
+after P, so L_a is 2 G from an ALU result (4 at s = 6, P-384, and 6 at s = 9,
+P-521) and 2 G + 1 from an array result. The chain runs of ``make test-
+pri_malu`` measure these figures for every modular form at s = 3, 4, 6, 9, 12
+and 16. With b in operand memory they measure 3 cycles at s = 4 and 8 at s =
+9.
 
 11.5 Checks, faults and clearing
 --------------------------------
 
 A chained candidate that names no result (section 10.2) drops the command,
-which writes nothing, and ``fault_o`` pulses with ST_SLOT_OWNER in the cycle
-after the check, as in the array. A producer dropped by a fault fails the job
-in the same way, and the halt that follows empties every waiting command, so
-no command waits for a result that will not come. A candidate CP_ALU on a
-command above 16 words, of the ALU or of the array, names no result and is
-dropped with the same fault.
+which writes nothing and pulses no done, and ``fault_o`` pulses with
+ST_SLOT_OWNER in the cycle after the check, as in the array. A producer
+dropped by a fault fails the job in the same way, and the halt that follows
+empties every waiting command, so no command waits for a result that will
+not come. A candidate CP_ALU on a command above 16 words, of the ALU or of
+the array, names no result and is dropped with the same fault, and so is a
+chained MA_LOAD_MOD source. A chained row read after the tag it copies has
+left its store (the producer selected the first row of its next result
+before the copy ended) fails the job with ST_SLOT_OWNER, so a broken rule 2
+never gives a wrong operand. Assertion ``MaluStoreLiveRead`` fires when the
+array reads an entry that is taking its next result.
 
 The ALU's check commands never take chained sources. Every result that
 leaves the engine enters its checks (the verify-after-sign of RSA_CRT, the
 below-modulus compares, the DH release check, the curve rechecks and the
 all-zero X25519 test) from operand memory after its write-back, so a flip
-between the chain and the write-back is caught. The parity formed at the
-carry stage travels with the word into operand memory.
+between the chain and the write-back is caught. The write requests carry the
+parity formed at the carry stage in ``wparity``.
 
-A CLEAR empties the ALU's waiting command and both store entries without a
-fault. pri_mont tells pri_malu of it by its clear output in the cycle it
-accepts MC_CLEAR, and pri_mexp issues MC_CLEAR only when its own ALU
-commands are done, so no running ALU command is cut. The end of compute
-waits until every ALU write-back is done.
+A CLEAR empties the ALU's waiting commands and both store entries without a
+fault and without a done. pri_mont tells pri_malu of it by its clear output
+in the cycle it accepts MC_CLEAR. pri_mexp issues MC_CLEAR only at the end of
+a job, when no ALU command of either owner is held, so no ALU command is cut
+and no issuer waits for a done that a CLEAR dropped (assertion
+``MaluClearQuiet`` fires when a CLEAR finds a started command still reading).
+The end of compute waits until every ALU write-back is done, because
+``idle_o`` stays low while the write queue holds a row.
 
-A halt drops the waiting and the running command and every write-back in
-the ALU's write queue in the cycle ``halt_i`` is seen, and the ALU issues no
-write request from the next cycle on. Nothing of a failed job is therefore
-written after the window is zeroized.
+A halt drops the waiting and the running commands and every write-back in
+the ALU's write queue in the cycle ``halt_i`` is seen, empties the store, and
+the ALU issues no write request from that cycle on. Nothing of a failed job
+is therefore written after the window is zeroized.
