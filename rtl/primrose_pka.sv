@@ -240,7 +240,6 @@ module primrose_pka
   mont_cmd_t                              mont_cmd;
   logic               [              3:0] mont_slot_busy;
   logic               [              3:0] mont_place_busy;
-  mont_chain_status_t                     mont_chain;
   logic               [              3:0] mont_read_pending;
   logic               [              3:0] mont_done;
   fault_t                                 mont_fault;
@@ -250,6 +249,18 @@ module primrose_pka
   malu_cmd_t                              malu_cmd;
   logic                                   malu_owner;
   malu_done_t                             malu_done;
+  owner_e                                 malu_done_owner;
+  fault_t                                 malu_fault;
+  fault_t                                 compute_fault;
+
+  // Chain ports between the array and the ALU
+  mont_chain_status_t                     mont_chain;
+  malu_chain_status_t                     malu_chain;
+  chain_read_t        [              2:0] malu_mont_read;
+  chain_row_t         [              2:0] malu_mont_row;
+  chain_read_t                            malu_store_read;
+  chain_row_t                             malu_store_row;
+  logic                                   mont_clear;
 
   // Exponent scan, indexed by issuer
   logic               [              1:0] scan_issue_valid;
@@ -687,37 +698,12 @@ module primrose_pka
     malu_cmd.owner = owner_e'(malu_owner);
   end
 
-  // pri_malu holds at most two commands and a done in flight
-  localparam int unsigned IssuerDepth = 4;
-
-  logic malu_issuer;
-  logic malu_issuer_empty;
-
-  pri_fifo #(
-      .Width(1),
-      .Depth(IssuerDepth)
-  ) u_malu_issuers (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(halt),
-      .push_i (malu_cmd_valid && malu_cmd_ready),
-      .data_i (malu_owner),
-      .pop_i  (malu_done.valid),
-      .data_o (malu_issuer),
-      .empty_o(malu_issuer_empty),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // pri_malu cannot hold more commands than the queue
-      .full_o (),
-      .count_o()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  // A done in the first cycle of a halt belongs to a dropped job
+  // Each done carries the owner of its command
   always_comb begin
     malu_issue_done[0]       = malu_done;
     malu_issue_done[1]       = malu_done;
-    malu_issue_done[0].valid = malu_done.valid && !malu_issuer && !halt;
-    malu_issue_done[1].valid = malu_done.valid && malu_issuer && !halt;
+    malu_issue_done[0].valid = malu_done.valid && (malu_done_owner == OWN_MEXP) && !halt;
+    malu_issue_done[1].valid = malu_done.valid && (malu_done_owner == OWN_ECC) && !halt;
   end
 
   // ===========================================================================
@@ -733,14 +719,14 @@ module primrose_pka
       .slot_busy_o      (mont_slot_busy),
       .place_busy_o     (mont_place_busy),
       .done_o           (mont_done),
-      // The chain ports are not joined to pri_malu in this configuration
-      /* verilator lint_off PINCONNECTEMPTY */
       .read_pending_o   (mont_read_pending),
       .chain_o          (mont_chain),
-      .malu_read_o      (),
-      .alu_row_o        (),
-      .clear_o          (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .malu_chain_i     (malu_chain),
+      .malu_read_o      (malu_store_read),
+      .malu_row_i       (malu_store_row),
+      .alu_read_i       (malu_mont_read),
+      .alu_row_o        (malu_mont_row),
+      .clear_o          (mont_clear),
       .owner_map_i      (owner_map),
       .halt_i           (halt),
       .idle_o           (mont_idle),
@@ -753,19 +739,36 @@ module primrose_pka
   );
 
   pri_malu u_malu (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .cmd_valid_i(malu_cmd_valid),
-      .cmd_ready_o(malu_cmd_ready),
-      .cmd_i      (malu_cmd),
-      .done_o     (malu_done),
-      .halt_i     (halt),
-      .idle_o     (malu_idle),
-      .opmem_req_o(opmem_req[RQ_MALU]),
-      .opmem_gnt_i(opmem_gnt[RQ_MALU]),
-      .opmem_rsp_i(opmem_rsp[RQ_MALU]),
-      .state_chk_o(state_chk[SC_MALU])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cmd_valid_i   (malu_cmd_valid),
+      .cmd_ready_o   (malu_cmd_ready),
+      .cmd_i         (malu_cmd),
+      .done_o        (malu_done),
+      .done_owner_o  (malu_done_owner),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // No issuer chains ALU sources yet
+      .read_pending_o(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .mont_chain_i  (mont_chain),
+      .mont_read_o   (malu_mont_read),
+      .mont_row_i    (malu_mont_row),
+      .store_read_i  (malu_store_read),
+      .store_row_o   (malu_store_row),
+      .chain_o       (malu_chain),
+      .clear_i       (mont_clear),
+      .job_start_i   (compute_start),
+      .halt_i        (halt),
+      .idle_o        (malu_idle),
+      .opmem_req_o   (opmem_req[RQ_MALU]),
+      .opmem_gnt_i   (opmem_gnt[RQ_MALU]),
+      .opmem_rsp_i   (opmem_rsp[RQ_MALU]),
+      .fault_o       (malu_fault),
+      .state_chk_o   (state_chk[SC_MALU])
   );
+
+  // The ALU's faults fail the job as the array's do
+  assign compute_fault = mont_fault.valid ? mont_fault : malu_fault;
 
   // ===========================================================================
   // Guard
@@ -780,7 +783,7 @@ module primrose_pka
       .compute_active_i(compute_active),
       .compute_abort_i (compute_abort),
       .seq_done_i      (seq_done),
-      .mont_fault_i    (mont_fault),
+      .mont_fault_i    (compute_fault),
       .opmem_fault_i   (opmem_fault),
       .state_chk_i     (state_chk),
       .units_idle_i    ({ecc_idle, recode_idle, malu_idle, mont_idle, mexp_idle}),
@@ -800,10 +803,6 @@ module primrose_pka
   ready_low_in_reset_ent :
   assert property (@(posedge clk_i) !rst_ni |-> !ent_ready_o)
   else $error("entropy port ready during reset");
-  malu_done_has_issuer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (malu_done.valid && !halt) |-> !malu_issuer_empty)
-  else $error("ALU done without an issued command");
   blind_done_to_issuer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    blind_done.valid |-> blind_owner_q == blind_to_ecc)
