@@ -1490,25 +1490,25 @@ waits in its slot's place or for a source.
 =====  ======  ====  ======  ======  ====
 No.    Value   Slot  Accept  Launch  Last
 =====  ======  ====  ======  ======  ====
-P1     C       2     5       6       51
-P2     F       3     6       10      55
-P3     W_o     1     7       52      95
-P4     W_b     3     12      57      101
-P5     D'      2     59      60      105
-P6     D       1     99      100     144
-P7     A_1     2     114     115     159
-P8     C2      1     156     157     201
-P9     G'      3     158     161     207
-P10    G       2     171     172     217
-P11    X_S     1     173     203     246
-P12    Sigma   2     222     223     267
-P13    D2      3     229     230     274
-P14    Y_S     1     283     284     328
+P1     C       2     2       4       49
+P2     F       3     3       8       53
+P3     W_o     1     4       50      93
+P4     W_b     3     10      55      99
+P5     D'      2     57      58      103
+P6     D       1     97      98      142
+P7     A_1     2     112     113     157
+P8     C2      1     154     155     199
+P9     G'      3     156     159     205
+P10    G       2     169     170     215
+P11    X_S     1     171     201     244
+P12    Sigma   2     220     221     265
+P13    D2      3     227     228     272
+P14    Y_S     1     284     285     329
 =====  ======  ====  ======  ======  ====
 
-The ALU commands of the same bit are accepted at cycles 60 (Y_T), 70, 105,
-108, 116, 148, 157, 165, 174, 221, 271, 274, 278 and 282 (X_T). The bit
-takes 284 cycles, and so does the ECDH bit with its 16 products. Both miss
+The ALU commands of the same bit are accepted at cycles 58 (Y_T), 68, 103,
+105, 115, 146, 155, 157, 172, 219, 269, 270, 276 and 277 (X_T). The bit
+takes 285 cycles, and the ECDH bit with its 16 products 288. Both miss
 the 223 and 246 cycles of section 9.6.1 for two reasons. Every ALU hop of
 the chained path F, Y_T, e, D, d2, g, G, h, D2 and q passes through a
 write-back and an operand-memory read. The products D, G and D2, whose
@@ -1522,9 +1522,9 @@ listed below, with the make target that measured each.
 =============================  =======  ========================================
 Operation                      Cycles   Target
 =============================  =======  ========================================
-ECDSA_SIGN                     108,170  ``make test-top-perf_ecdsa256``
-ECDSA_VERIFY, WIDTH 4          105,878  ``make test-top-perf_ecdsa256``
-X25519                         70,313   ``make test-top-perf_x25519``
+ECDSA_SIGN                     107,535  ``make test-top-perf_ecdsa256``
+ECDSA_VERIFY, WIDTH 4          107,196  ``make test-top-perf_ecdsa256``
+X25519                         69,220   ``make test-top-perf_x25519``
 =============================  =======  ========================================
 
 ECDSA_SIGN misses the requirement of 90,000 cycles and the budget of 80,000,
