@@ -29,11 +29,12 @@ test-pri_compute-mutant: $(COMPUTE_BUILD)/obj/Vtb_compute
 	  +verilator+seed+$(COMPUTE_SEED) +steps=$(COMPUTE_MUTANT_STEPS) \
 	  +job_timeout=$(COMPUTE_MUTANT_TIMEOUT)
 
-# Montgomery array on one build. A fragment with a single testbench build
-# names it MONT_BIN and runs it through mont_seed, and the earlier fragment
-# has a full-width build beside two narrow ones.
+# Montgomery array on the unit's own builds. A fragment with a single array
+# build names it MONT_BIN and runs it through mont_seed, which also runs the
+# array joined with the ALU (MONT_ALU_BIN) where the fragment has that build,
+# and the earlier fragment has a full-width build beside two narrow ones.
 ifdef MONT_BIN
-test-pri_mont-mutant: $(MONT_BIN)
+test-pri_mont-mutant: $(MONT_BIN) $(MONT_ALU_BIN)
 	status=0; $(call mont_seed,$(MONT_SEED),$(MONT_COMMANDS),1) exit $$status
 else
 test-pri_mont-mutant: $(MONT_BUILD)/full/Vtb_mont
