@@ -7,7 +7,8 @@
 module pri_guard
   import pri_pkg::*;
 #(
-    parameter int unsigned NumUnits = 5
+    parameter int unsigned NumUnits = 5,
+    parameter int unsigned NumHalt  = 1
 ) (
     input logic clk_i,
     // Assertions sample the reset in their disable condition
@@ -27,9 +28,9 @@ module pri_guard
     input state_chk_t    [NumStateChk-1:0] state_chk_i,
     input logic          [   NumUnits-1:0] units_idle_i,
 
-    output logic          halt_o,
-    output compute_done_t compute_done_o,
-    output logic          alarm_o
+    output logic          [NumHalt-1:0] halt_o,
+    output compute_done_t               compute_done_o,
+    output logic                        alarm_o
 );
 
   typedef enum logic [1:0] {
@@ -161,7 +162,6 @@ module pri_guard
   compute_done_t                            done_d;
   compute_done_t                            done_q;
   logic                                     alarm_q;
-  logic                                     halt_q;
   logic                                     in_job;
   logic                                     all_idle;
 
@@ -215,19 +215,31 @@ module pri_guard
       settle_q   <= '0;
       done_q     <= '0;
       alarm_q    <= 1'b0;
-      halt_q     <= 1'b0;
     end else begin
       state_q    <= state_d;
       captured_q <= captured_d;
       settle_q   <= settle_d;
       done_q     <= done_d;
       alarm_q    <= alarm_q || (|mismatch_q);
-      halt_q     <= (state_d == GD_HALT);
     end
   end
 
-  // Halt comes straight from a register, because it fans out to every unit
-  assign halt_o         = halt_q;
+  // Halt copies
+  // Halt comes straight from a register, one copy for each group of units
+  // that the top names, so that no single net reaches every unit. The copies
+  // share their next state, and the keep attribute stops synthesis from
+  // joining them into one flip-flop.
+  (* keep *) logic [NumHalt-1:0] halt_copy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      halt_copy_q <= '0;
+    end else begin
+      halt_copy_q <= {NumHalt{state_d == GD_HALT}};
+    end
+  end
+
+  assign halt_o         = halt_copy_q;
   assign compute_done_o = done_q;
   assign alarm_o        = alarm_q;
 
@@ -240,8 +252,8 @@ module pri_guard
   `PRI_ASSERT_KNOWN(alarm_known, alarm_o)
   `PRI_ASSERT(done_only_in_job, compute_done_o.valid |-> (state_q == GD_DONE))
   `PRI_ASSERT(done_is_single_pulse, compute_done_o.valid |=> !compute_done_o.valid)
-  `PRI_ASSERT(halt_ends_with_done, $fell(halt_o) |-> compute_done_o.valid)
-  `PRI_ASSERT(halt_is_state, halt_q == (state_q == GD_HALT))
-  `PRI_ASSERT(fault_done_after_idle, $fell(halt_o) |-> $past(all_idle))
+  `PRI_ASSERT(halt_ends_with_done, $fell(halt_o[0]) |-> compute_done_o.valid)
+  `PRI_ASSERT(halt_is_state, halt_copy_q == {NumHalt{state_q == GD_HALT}})
+  `PRI_ASSERT(fault_done_after_idle, $fell(halt_o[0]) |-> $past(all_idle))
 
 endmodule

@@ -150,6 +150,20 @@ module primrose_pka
   // Internal nets
   // ===========================================================================
 
+  // Halt copies, one for each consumer
+  localparam int unsigned NumHalt = 8;
+
+  typedef enum logic [2:0] {
+    HC_TOP      = 3'd0,
+    HC_MEXP     = 3'd1,
+    HC_ECC      = 3'd2,
+    HC_MONT_ARB = 3'd3,
+    HC_MALU_ARB = 3'd4,
+    HC_MONT     = 3'd5,
+    HC_MALU     = 3'd6,
+    HC_RECODE   = 3'd7
+  } halt_copy_e;
+
   // Registers and rings
   ring_cfg_t          [     NumRings-1:0] ring_cfg;
   ring_ctrl_t         [     NumRings-1:0] ring_ctrl;
@@ -206,6 +220,7 @@ module primrose_pka
   compute_done_t                          mexp_done;
   compute_done_t                          ecc_done;
   compute_done_t                          compute_done;
+  logic               [      NumHalt-1:0] halt_copy;
   logic                                   halt;
   logic                                   mexp_idle;
   logic                                   ecc_idle;
@@ -446,7 +461,7 @@ module primrose_pka
       .blind_ready_o    (blind_ready),
       .blind_req_i      (blind_req),
       .blind_done_o     (blind_done),
-      .halt_i           (halt),
+      .halt_i           (halt_copy[HC_RECODE]),
       .idle_o           (recode_idle),
       .state_chk_o      (state_chk[SC_RECODE])
   );
@@ -572,7 +587,7 @@ module primrose_pka
       .start_i           (compute_start && !curve_job),
       .job_i             (compute_job),
       .done_o            (mexp_done),
-      .halt_i            (halt),
+      .halt_i            (halt_copy[HC_MEXP]),
       .idle_o            (mexp_idle),
       .mont_cmd_valid_o  (mont_issue_valid[0]),
       .mont_cmd_ready_i  (mont_issue_ready[0]),
@@ -609,7 +624,7 @@ module primrose_pka
       .job_i              (compute_job),
       .entry_i            (ecc_entry),
       .done_o             (ecc_done),
-      .halt_i             (halt),
+      .halt_i             (halt_copy[HC_ECC]),
       .idle_o             (ecc_idle),
       .owner_map_i        (owner_map),
       .mont_cmd_valid_o   (mont_issue_valid[1]),
@@ -662,7 +677,7 @@ module primrose_pka
       .valid_i      (mont_issue_valid),
       .ready_o      (mont_issue_ready),
       .cmd_i        (mont_issue),
-      .flush_i      (halt),
+      .flush_i      (halt_copy[HC_MONT_ARB]),
       .start_i      (compute_start),
       .start_grant_i(curve_job),
       .valid_o      (mont_cmd_valid),
@@ -682,7 +697,7 @@ module primrose_pka
       .valid_i      (malu_issue_valid),
       .ready_o      (malu_issue_ready),
       .cmd_i        (malu_issue),
-      .flush_i      (halt),
+      .flush_i      (halt_copy[HC_MALU_ARB]),
       .start_i      (compute_start),
       .start_grant_i(curve_job),
       .valid_o      (malu_cmd_valid),
@@ -728,7 +743,7 @@ module primrose_pka
       .alu_row_o        (malu_mont_row),
       .clear_o          (mont_clear),
       .owner_map_i      (owner_map),
-      .halt_i           (halt),
+      .halt_i           (halt_copy[HC_MONT]),
       .idle_o           (mont_idle),
       .opmem_req_o      (opmem_req[RQ_MONT]),
       .opmem_gnt_i      (opmem_gnt[RQ_MONT]),
@@ -758,7 +773,7 @@ module primrose_pka
       .chain_o       (malu_chain),
       .clear_i       (mont_clear),
       .job_start_i   (compute_start),
-      .halt_i        (halt),
+      .halt_i        (halt_copy[HC_MALU]),
       .idle_o        (malu_idle),
       .opmem_req_o   (opmem_req[RQ_MALU]),
       .opmem_gnt_i   (opmem_gnt[RQ_MALU]),
@@ -775,7 +790,8 @@ module primrose_pka
   // ===========================================================================
 
   pri_guard #(
-      .NumUnits(5)
+      .NumUnits(5),
+      .NumHalt (NumHalt)
   ) u_guard (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -787,10 +803,13 @@ module primrose_pka
       .opmem_fault_i   (opmem_fault),
       .state_chk_i     (state_chk),
       .units_idle_i    ({ecc_idle, recode_idle, malu_idle, mont_idle, mexp_idle}),
-      .halt_o          (halt),
+      .halt_o          (halt_copy),
       .compute_done_o  (compute_done),
       .alarm_o         (guard_alarm)
   );
+
+  // The sequencer glue of the top takes a copy of its own
+  assign halt = halt_copy[HC_TOP];
 
   // ===========================================================================
   // Assertions
