@@ -269,7 +269,10 @@ module pri_key_xfer
   // ===========================================================================
 
   // Credits cover the two read stages, so a granted read always finds room
-  // when it reaches the queue.
+  // when it reaches the queue. A word that arrives as the copy ends is still
+  // pushed, which keeps the operand-memory grant off the enables of the
+  // queue words. The queue is cleared in the next cycle and never written
+  // out, because the state has left XF_COPY.
   word_t                       fifo_data_q  [FifoDepth];
   opmem_addr_t                 fifo_dest_q  [FifoDepth];
   logic        [FifoDepth-1:0] fifo_last_q;
@@ -283,7 +286,7 @@ module pri_key_xfer
   assign head_dest  = fifo_dest_q[fifo_head_q];
   assign pop_last   = fifo_last_q[fifo_head_q];
   assign pop        = !fifo_empty && opmem_gnt_i[head_dest[1:0]];
-  assign push       = copying && p2_valid_q;
+  assign push       = (state_q == XF_COPY) && p2_valid_q;
   assign in_flight  = fifo_count_q + CreditW'(p1_valid_q) + CreditW'(p2_valid_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
