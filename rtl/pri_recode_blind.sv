@@ -162,13 +162,33 @@ module pri_recode_blind
     constant_addr_q <= constant_addr_d;
   end
 
+  // Range of the next index
+  // The index is compared in each of the values it can take next, and the
+  // grant only selects among the results.
+  word_count_t index_next;
+  logic        range_hold;
+  logic        range_next;
+  logic        range_start;
+  logic        in_range_d;
+
+  assign index_next  = index_q + word_count_t'(1);
+  assign range_hold  = (index_q < words_next);
+  assign range_next  = (index_next < words_next);
+  assign range_start = (words_next != '0);
+
+  always_comb begin
+    if ((state_q == BD_IDLE) && blind_valid_i) in_range_d = range_start;
+    else if ((state_q == BD_WRITE) && granted) in_range_d = range_next;
+    else in_range_d = range_hold;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       addr_q     <= '0;
       in_range_q <= 1'b0;
     end else begin
       addr_q     <= addr_d;
-      in_range_q <= (index_d < words_next);
+      in_range_q <= in_range_d;
     end
   end
 
@@ -460,7 +480,7 @@ module pri_recode_blind
       end
       BD_WRITE: begin
         if (granted) begin
-          index_d = index_q + word_count_t'(1);
+          index_d = index_next;
           state_d = BD_MODULUS;
           if (index_q == last_index) begin
             done_d.valid = 1'b1;
@@ -509,6 +529,7 @@ module pri_recode_blind
   `PRI_ASSERT(
       blind_address_current,
       (state_q inside {BD_MODULUS, BD_DIGIT, BD_WRITE}) |-> (in_range_q == (index_q < words_q)))
+  `PRI_ASSERT(next_range_selected, in_range_d == (index_d < words_next))
   `PRI_ASSERT(blind_words_fit, (state_q != BD_IDLE) |-> (words_q <= word_count_t'(MaxWords)))
   `PRI_ASSERT(
       blind_top_word_zero,
