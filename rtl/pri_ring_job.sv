@@ -265,11 +265,14 @@ module pri_ring_job
   );
 
   // The result regions depend only on the descriptor, so their operand-memory
-  // addresses are registered during validation, off the command path. The
-  // second half of a pair follows from the first in the second cycle.
-  opmem_addr_t result_opmem;
-  opmem_addr_t result_opmem_q;
-  opmem_addr_t result_high_opmem_q;
+  // addresses are registered before the store, off the command path. The
+  // padded sizes are registered in the first cycle of validation and the
+  // offset in the second. The second half of a pair follows during the load,
+  // which every job that writes a result passes.
+  opmem_addr_t                   result_opmem;
+  opmem_addr_t                   result_opmem_q;
+  opmem_addr_t                   result_high_opmem_q;
+  logic        [WindowAddrW-1:0] prime_pad_q;
 
   assign result_opmem = {Window, result_offset(entry_q.opcode, bits)};
 
@@ -278,10 +281,17 @@ module pri_ring_job
       result_high_q       <= '0;
       result_opmem_q      <= '0;
       result_high_opmem_q <= '0;
+      prime_pad_q         <= '0;
     end else if (state_q == JS_VALIDATE) begin
-      result_high_q  <= entry_q.result_addr + 64'(pair_octets(curve_e'(entry_q.curve)));
-      result_opmem_q <= result_opmem;
-      if (step_q) result_high_opmem_q <= result_opmem_q + opmem_addr_t'(pad4(words_q));
+      result_high_q <= entry_q.result_addr + 64'(pair_octets(curve_e'(entry_q.curve)));
+      prime_pad_q   <= WindowAddrW'(pad4(prime_words_of(bits)));
+      if (step_q) begin
+        result_opmem_q <= {
+          Window, result_offset_padded(entry_q.opcode, WindowAddrW'(pad4(words_q)), prime_pad_q)
+        };
+      end
+    end else if (state_q == JS_LOAD) begin
+      result_high_opmem_q <= result_opmem_q + opmem_addr_t'(pad4(words_q));
     end
   end
 

@@ -85,6 +85,20 @@ package pri_ring_pkg;
     endcase
   endfunction
 
+  // The result offset of the package's result_offset, from the padded
+  // modulus and prime sizes
+  function automatic logic [WindowAddrW-1:0] result_offset_padded(
+      logic [7:0] opcode, logic [WindowAddrW-1:0] modulus, logic [WindowAddrW-1:0] prime);
+    if (opcode == OP_RSA_CRT) begin
+      return 3 * modulus + 5 * prime + WindowAddrW'(4);
+    end else if (opcode == OP_DH) begin
+      return 7 * modulus;
+    end else if (is_curve_op(opcode)) begin
+      return WindowAddrW'(CurveResultReg) * modulus;
+    end
+    return WindowAddrW'(int'(RG_RES)) * modulus;
+  endfunction
+
   // Effective size of a descriptor: the curve's for curve operations
   function automatic size_bits_t job_bits(logic uses_curve, logic [3:0] curve,
                                           size_bits_t size_bits);
