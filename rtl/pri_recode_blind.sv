@@ -61,6 +61,14 @@ module pri_recode_blind
     BD_CONSTANT_SUM = 4'd15
   } blind_state_e;
 
+  typedef struct packed {
+    blind_state_e     state;
+    word_count_t      index;
+    logic [WaitW-1:0] wait_count;
+    logic [1:0]       term;
+    blind_done_t      done;
+  } step_t;
+
   // ===========================================================================
   // Registers
   // ===========================================================================
@@ -80,6 +88,9 @@ module pri_recode_blind
   logic         [ AccW-1:0] acc_q;
   blind_done_t              done_q;
   blind_done_t              done_d;
+  step_t                    step_granted;
+  step_t                    step_refused;
+  step_t                    step;
 
   // Scalar blinding: the constant c, the multiplier t = random + c in three
   // words, and the two modulus words below the current one
@@ -123,37 +134,73 @@ module pri_recode_blind
   assign random_addr_next = (state_q == BD_IDLE) ? blind_req_i.random : random_addr_q;
   assign words_next       = (state_q == BD_IDLE) ? blind_req_i.words : words_q;
 
+  // Streams advance after a granted write. Each stream's next address is
+  // formed for a refused and a granted request, and the access address of
+  // the next state is picked from each set, so the grant selects last.
+  opmem_addr_t modulus_addr_hold;
+  opmem_addr_t exponent_addr_hold;
+  opmem_addr_t dest_addr_hold;
+  opmem_addr_t modulus_addr_step;
+  opmem_addr_t exponent_addr_step;
+  opmem_addr_t dest_addr_step;
+  logic        write_state;
+  opmem_addr_t addr_granted;
+  opmem_addr_t addr_refused;
+
+  function automatic opmem_addr_t access_addr(blind_state_e next_state, opmem_addr_t random,
+                                              opmem_addr_t constant, opmem_addr_t modulus,
+                                              opmem_addr_t dest, opmem_addr_t exponent);
+    unique case (next_state)
+      BD_RANDOM:   return random;
+      BD_CONSTANT: return constant;
+      BD_MODULUS:  return modulus;
+      BD_WRITE:    return dest;
+      default:     return exponent;
+    endcase
+  endfunction
+
+  assign write_state = (state_q == BD_WRITE);
+
   always_comb begin
-    modulus_addr_d  = modulus_addr_q;
-    exponent_addr_d = exponent_addr_q;
-    dest_addr_d     = dest_addr_q;
-    constant_addr_d = constant_addr_q;
+    modulus_addr_hold  = modulus_addr_q;
+    exponent_addr_hold = exponent_addr_q;
+    dest_addr_hold     = dest_addr_q;
+    constant_addr_d    = constant_addr_q;
     if (state_q == BD_IDLE) begin
-      modulus_addr_d  = blind_req_i.modulus;
-      exponent_addr_d = blind_req_i.exponent;
-      dest_addr_d     = blind_req_i.dest;
-      constant_addr_d = blind_req_i.constant;
-    end else begin
-      if ((state_q == BD_WRITE) && granted) begin
-        modulus_addr_d  = modulus_addr_q + opmem_addr_t'(1);
-        exponent_addr_d = exponent_addr_q + opmem_addr_t'(1);
-        dest_addr_d     = dest_addr_q + opmem_addr_t'(1);
-      end
-      if ((state_q == BD_CONSTANT_RSP) && returned && (term_q == '0)) begin
-        constant_addr_d = constant_addr_q + opmem_addr_t'(1);
-      end
+      modulus_addr_hold  = blind_req_i.modulus;
+      exponent_addr_hold = blind_req_i.exponent;
+      dest_addr_hold     = blind_req_i.dest;
+      constant_addr_d    = blind_req_i.constant;
+    end else if ((state_q == BD_CONSTANT_RSP) && returned && (term_q == '0)) begin
+      constant_addr_d = constant_addr_q + opmem_addr_t'(1);
     end
   end
 
-  always_comb begin
-    unique case (state_d)
-      BD_RANDOM:   addr_d = random_addr_next;
-      BD_CONSTANT: addr_d = constant_addr_d;
-      BD_MODULUS:  addr_d = modulus_addr_d;
-      BD_WRITE:    addr_d = dest_addr_d;
-      default:     addr_d = exponent_addr_d;
-    endcase
-  end
+  assign modulus_addr_step = write_state ? modulus_addr_q + opmem_addr_t'(1) : modulus_addr_hold;
+  assign exponent_addr_step = write_state ? exponent_addr_q + opmem_addr_t'(1) : exponent_addr_hold;
+  assign dest_addr_step = write_state ? dest_addr_q + opmem_addr_t'(1) : dest_addr_hold;
+
+  assign modulus_addr_d = granted ? modulus_addr_step : modulus_addr_hold;
+  assign exponent_addr_d = granted ? exponent_addr_step : exponent_addr_hold;
+  assign dest_addr_d = granted ? dest_addr_step : dest_addr_hold;
+
+  assign addr_granted = access_addr(
+      step_granted.state,
+      random_addr_next,
+      constant_addr_d,
+      modulus_addr_step,
+      dest_addr_step,
+      exponent_addr_step
+  );
+  assign addr_refused = access_addr(
+      step_refused.state,
+      random_addr_next,
+      constant_addr_d,
+      modulus_addr_hold,
+      dest_addr_hold,
+      exponent_addr_hold
+  );
+  assign addr_d = granted ? addr_granted : addr_refused;
 
   always_ff @(posedge clk_i) begin
     modulus_addr_q  <= modulus_addr_d;
@@ -411,92 +458,110 @@ module pri_recode_blind
 
   assign last_index = words_q + (scalar_q ? word_count_t'(2) : word_count_t'(1));
 
-  always_comb begin
-    state_d = state_q;
-    index_d = index_q;
-    wait_d  = wait_q;
-    term_d  = term_q;
-    done_d  = '0;
+  // One step of the control for a given grant. It is taken for a granted
+  // and a refused request, and the grant selects between the two, so the
+  // grant is the last select in front of the state and the address.
+  function automatic step_t blind_step(logic grant);
+    step_t next;
+    next.state      = state_q;
+    next.index      = index_q;
+    next.wait_count = wait_q;
+    next.term       = term_q;
+    next.done       = '0;
 
     unique case (state_q)
       BD_IDLE: begin
         if (blind_valid_i) begin
-          index_d = '0;
-          state_d = (blind_req_i.op == BL_READ) ? BD_READ : BD_RANDOM;
+          next.index = '0;
+          next.state = (blind_req_i.op == BL_READ) ? BD_READ : BD_RANDOM;
         end
       end
-      BD_READ:        if (granted) state_d = BD_READ_WAIT;
+      BD_READ:        if (grant) next.state = BD_READ_WAIT;
       BD_READ_WAIT: begin
         if (returned) begin
-          done_d.valid = 1'b1;
-          done_d.data  = rsp_data;
-          state_d      = BD_IDLE;
+          next.done.valid = 1'b1;
+          next.done.data  = rsp_data;
+          next.state      = BD_IDLE;
         end
       end
-      BD_RANDOM:      if (granted) state_d = BD_RANDOM_RSP;
+      BD_RANDOM:      if (grant) next.state = BD_RANDOM_RSP;
       BD_RANDOM_RSP: begin
-        term_d = '0;
-        if (returned) state_d = scalar_q ? BD_CONSTANT : BD_MODULUS;
+        next.term = '0;
+        if (returned) next.state = scalar_q ? BD_CONSTANT : BD_MODULUS;
       end
-      BD_CONSTANT:    if (granted) state_d = BD_CONSTANT_RSP;
+      BD_CONSTANT:    if (grant) next.state = BD_CONSTANT_RSP;
       BD_CONSTANT_RSP: begin
-        wait_d = '0;
+        next.wait_count = '0;
         if (returned) begin
-          term_d  = (term_q == '0) ? 2'd1 : 2'd0;
-          state_d = (term_q == '0) ? BD_CONSTANT : BD_CONSTANT_SUM;
+          next.term  = (term_q == '0) ? 2'd1 : 2'd0;
+          next.state = (term_q == '0) ? BD_CONSTANT : BD_CONSTANT_SUM;
         end
       end
       BD_CONSTANT_SUM: begin
-        wait_d = wait_q + WaitW'(1);
-        if (wait_q != '0) state_d = BD_MODULUS;
+        next.wait_count = wait_q + WaitW'(1);
+        if (wait_q != '0) next.state = BD_MODULUS;
       end
       BD_MODULUS: begin
-        if (!in_range_q) state_d = BD_DIGIT;
-        else if (granted) state_d = BD_MODULUS_RSP;
+        if (!in_range_q) next.state = BD_DIGIT;
+        else if (grant) next.state = BD_MODULUS_RSP;
       end
-      BD_MODULUS_RSP: if (returned) state_d = BD_DIGIT;
+      BD_MODULUS_RSP: if (returned) next.state = BD_DIGIT;
       BD_DIGIT: begin
-        wait_d = '0;
-        if (!in_range_q) state_d = BD_MULTIPLY;
-        else if (granted) state_d = BD_DIGIT_RSP;
+        next.wait_count = '0;
+        if (!in_range_q) next.state = BD_MULTIPLY;
+        else if (grant) next.state = BD_DIGIT_RSP;
       end
       BD_DIGIT_RSP: begin
-        wait_d = '0;
-        if (returned) state_d = BD_MULTIPLY;
+        next.wait_count = '0;
+        if (returned) next.state = BD_MULTIPLY;
       end
       BD_MULTIPLY: begin
-        wait_d = wait_q + WaitW'(1);
-        if (wait_q == WaitW'(MulWait)) state_d = BD_ADD_LOW;
+        next.wait_count = wait_q + WaitW'(1);
+        if (wait_q == WaitW'(MulWait)) next.state = BD_ADD_LOW;
       end
-      BD_ADD_LOW:     state_d = BD_ADD_HIGH;
+      BD_ADD_LOW:     next.state = BD_ADD_HIGH;
       BD_ADD_HIGH: begin
-        state_d = BD_WRITE;
-        term_d  = '0;
+        next.state = BD_WRITE;
+        next.term  = '0;
         if (scalar_q && (term_q != LastTerm)) begin
-          term_d  = term_q + 2'd1;
-          wait_d  = '0;
-          state_d = BD_MULTIPLY;
+          next.term       = term_q + 2'd1;
+          next.wait_count = '0;
+          next.state      = BD_MULTIPLY;
         end
       end
       BD_WRITE: begin
-        if (granted) begin
-          index_d = index_next;
-          state_d = BD_MODULUS;
+        if (grant) begin
+          next.index = index_next;
+          next.state = BD_MODULUS;
           if (index_q == last_index) begin
-            done_d.valid = 1'b1;
-            state_d      = BD_IDLE;
+            next.done.valid = 1'b1;
+            next.state      = BD_IDLE;
           end
         end
       end
-      default:        state_d = BD_IDLE;
+      default:        next.state = BD_IDLE;
     endcase
 
     if (halt_i) begin
-      state_d = BD_IDLE;
-      term_d  = '0;
-      done_d  = '0;
+      next.state = BD_IDLE;
+      next.term  = '0;
+      next.done  = '0;
     end
+    return next;
+  endfunction
+
+  // The function reads the control registers, so it runs in a process
+  always_comb begin
+    step_granted = blind_step(1'b1);
+    step_refused = blind_step(1'b0);
   end
+
+  assign step    = granted ? step_granted : step_refused;
+  assign state_d = step.state;
+  assign index_d = step.index;
+  assign wait_d  = step.wait_count;
+  assign term_d  = step.term;
+  assign done_d  = step.done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
