@@ -29,13 +29,14 @@ module pri_fifo #(
   logic [  PtrW-1:0] write_ptr_d;
   logic [CountW-1:0] count_q;
   logic [CountW-1:0] count_d;
+  logic              empty_q;
   logic              push;
   logic              pop;
 
   assign push    = push_i && !full_o;
   assign pop     = pop_i && !empty_o;
   assign data_o  = storage_q[read_ptr_q];
-  assign empty_o = (count_q == '0);
+  assign empty_o = empty_q;
   assign full_o  = (count_q == CountW'(Depth));
   assign count_o = count_q;
 
@@ -63,15 +64,19 @@ module pri_fifo #(
     end
   end
 
+  // Empty has a register of its own, because users select their output by
+  // it and a compare of the count would add two levels to that select
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_ptr_q  <= '0;
       write_ptr_q <= '0;
       count_q     <= '0;
+      empty_q     <= 1'b1;
     end else begin
       read_ptr_q  <= read_ptr_d;
       write_ptr_q <= write_ptr_d;
       count_q     <= count_d;
+      empty_q     <= (count_d == '0);
     end
   end
 
@@ -90,5 +95,6 @@ module pri_fifo #(
   `PRI_ASSERT(no_push_when_full, !(push_i && full_o && !clear_i))
   `PRI_ASSERT(no_pop_when_empty, !(pop_i && empty_o && !clear_i))
   `PRI_ASSERT(count_in_range, count_q <= CountW'(Depth))
+  `PRI_ASSERT(empty_is_count, empty_q == (count_q == '0))
 
 endmodule
