@@ -159,19 +159,20 @@ module pri_key_xfer
       end
       XF_COPY: begin
         // A clear or reload in the cycle of the last write still fails the
-        // copy, so ST_OK never reports a slot that has already changed.
-        if (finish) begin
-          state_d = XF_DONE;
-          if (kill) begin
-            status_d = ST_SLOT_EMPTY;
-          end else if (parity_bad) begin
-            status_d = ST_KEY_PARITY;
-          end else if (xfer_cancel_i) begin
-            status_d = ST_ABORTED;
-          end else begin
-            status_d = ST_OK;
-          end
+        // copy, so ST_OK never reports a slot that has already changed. The
+        // status of an end is taken in every cycle of the copy, and only the
+        // state waits for the last write's grant. The status is read only
+        // with the done pulse.
+        if (kill) begin
+          status_d = ST_SLOT_EMPTY;
+        end else if (parity_bad) begin
+          status_d = ST_KEY_PARITY;
+        end else if (xfer_cancel_i) begin
+          status_d = ST_ABORTED;
+        end else begin
+          status_d = ST_OK;
         end
+        if (finish) state_d = XF_DONE;
       end
       XF_DONE: state_d = XF_IDLE;
       default: state_d = XF_IDLE;
