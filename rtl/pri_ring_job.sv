@@ -256,6 +256,7 @@ module pri_ring_job
   // result_addr + F. When the second write fails, the first one is written
   // again from no words at all, which sends F zero octets.
   logic     [    63:0] result_high_q;
+  logic                result_carry_q;
   logic     [LenW-1:0] result_len;
 
   assign result_len = info.uses_curve ? LenW'(curve_result_octets(
@@ -264,11 +265,13 @@ module pri_ring_job
       bits
   );
 
-  // The result regions depend only on the descriptor, so their operand-memory
-  // addresses are registered before the store, off the command path. The
-  // padded sizes are registered in the first cycle of validation and the
-  // offset in the second. The second half of a pair follows during the load,
-  // which every job that writes a result passes.
+  // The result regions depend only on the descriptor, so their addresses are
+  // registered before the store, off the command path. The padded sizes are
+  // registered in the first cycle of validation and the operand-memory
+  // offset in the second. The host address of the second half of a pair
+  // takes its low word in the first cycle and its high word in the second,
+  // and its operand-memory address follows during the load. Every job that
+  // writes a result passes both cycles and the load.
   opmem_addr_t                   result_opmem;
   opmem_addr_t                   result_opmem_q;
   opmem_addr_t                   result_high_opmem_q;
@@ -279,13 +282,17 @@ module pri_ring_job
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       result_high_q       <= '0;
+      result_carry_q      <= 1'b0;
       result_opmem_q      <= '0;
       result_high_opmem_q <= '0;
       prime_pad_q         <= '0;
     end else if (state_q == JS_VALIDATE) begin
-      result_high_q <= entry_q.result_addr + 64'(pair_octets(curve_e'(entry_q.curve)));
-      prime_pad_q   <= WindowAddrW'(pad4(prime_words_of(bits)));
-      if (step_q) begin
+      prime_pad_q <= WindowAddrW'(pad4(prime_words_of(bits)));
+      if (!step_q) begin
+        {result_carry_q, result_high_q[31:0]} <= 33'(entry_q.result_addr[31:0]) +
+            33'(pair_octets(curve_e'(entry_q.curve)));
+      end else begin
+        result_high_q[63:32] <= entry_q.result_addr[63:32] + 32'(result_carry_q);
         result_opmem_q <= {
           Window, result_offset_padded(entry_q.opcode, WindowAddrW'(pad4(words_q)), prime_pad_q)
         };
@@ -674,6 +681,10 @@ module pri_ring_job
       result_high_opmem_current,
       (state_q == JS_RESULT_HIGH) |-> (result_high_opmem_q == result_opmem + opmem_addr_t'(pad4(
       words_q))))
+  `PRI_ASSERT(
+      result_high_current,
+      (state_q == JS_RESULT_HIGH) |-> (result_high_q == entry_q.result_addr + 64'(pair_octets(
+      curve_e'(entry_q.curve)))))
   `PRI_ASSERT(start_only_when_idle, start_i |-> state_q == JS_IDLE)
   `PRI_ASSERT(result_rsp_expected, result_rsp |-> (result_state || (state_q == JS_WIPE)) && sent_q)
   `PRI_ASSERT(record_rsp_expected, record_rsp |-> (state_q == JS_RECORD) && sent_q)

@@ -103,9 +103,14 @@ module pri_ring_load
   assign field_len = LenW'(curve_octets(curve));
 
   // The second half of each pair and the digest length are taken during
-  // validation, so no adder or compare sits in the command path.
+  // validation, so no adder or compare sits in the command path. Validation
+  // takes two cycles, and the pair addresses add their low words in the first
+  // and carry into their high words in the second.
   logic [    63:0] in0_high_q;
   logic [    63:0] in2_high_q;
+  logic            in0_carry_q;
+  logic            in2_carry_q;
+  logic            prepare_q;
   logic [LenW-1:0] digest_len_q;
   logic [LenW-1:0] digest_len;
 
@@ -113,13 +118,28 @@ module pri_ring_load
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      prepare_q <= 1'b0;
+    end else begin
+      prepare_q <= prepare_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       in0_high_q   <= '0;
       in2_high_q   <= '0;
+      in0_carry_q  <= 1'b0;
+      in2_carry_q  <= 1'b0;
       digest_len_q <= '0;
     end else if (prepare_i) begin
-      in0_high_q   <= entry_i.in0_addr + 64'(half_len);
-      in2_high_q   <= entry_i.in2_addr + 64'(half_len);
       digest_len_q <= (digest_len > field_len) ? field_len : digest_len;
+      if (!prepare_q) begin
+        {in0_carry_q, in0_high_q[31:0]} <= 33'(entry_i.in0_addr[31:0]) + 33'(half_len);
+        {in2_carry_q, in2_high_q[31:0]} <= 33'(entry_i.in2_addr[31:0]) + 33'(half_len);
+      end else begin
+        in0_high_q[63:32] <= entry_i.in0_addr[63:32] + 32'(in0_carry_q);
+        in2_high_q[63:32] <= entry_i.in2_addr[63:32] + 32'(in2_carry_q);
+      end
     end
   end
 
@@ -373,5 +393,11 @@ module pri_ring_load
   `PRI_ASSERT(fill_only_with_words,
               (fill_valid_o && !fill_raised_q) |-> entry_i.need <= pool_level_i)
   `PRI_ASSERT(parts_in_pairs, parts[1] |-> parts[0])
+  `PRI_ASSERT(
+      in0_high_current,
+      cmd_valid_o && (next_part == 3'd1) |-> (in0_high_q == entry_i.in0_addr + 64'(half_len)))
+  `PRI_ASSERT(
+      in2_high_current,
+      cmd_valid_o && (next_part == 3'd4) |-> (in2_high_q == entry_i.in2_addr + 64'(half_len)))
 
 endmodule
