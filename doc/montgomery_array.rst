@@ -530,12 +530,16 @@ result_valid_o          out    four selected words offered
 result_context_o        out    context of the words
 result_index_o          out    index of the first of the four words
 result_last_o           out    the words are the last row of the result
+last_context_o[1:0]     out    the words are the last row of the result of
+                               context c
 result_data_o[3:0]      out    words, zero beyond s
 result_ready_i          in     the four words were taken
 ======================  =====  ================================================
 
 The words hold while ``result_valid_o`` is high and ``result_ready_i`` low
-(assertions ``HalfResultHold`` and ``HalfResultStable``).
+(assertions ``HalfResultHold`` and ``HalfResultStable``). Both last-row
+flags come from registers, and ``last_context_o`` drives nothing but the
+front end's launch decision (assertion ``HalfResultLastContext``).
 
 4.10 Cycle account
 ------------------
@@ -844,6 +848,8 @@ result_context_o         out    context of the words
 result_index_o           out    index of the first of the four words
 result_last_o            out    the words are the last row of the result,
                                 flagged from a register
+last_context_o[1:0]      out    the same flag for each context, from a
+                                register of its own
 result_data_o[3:0]       out    words, beyond s zero
 result_ready_i           in     the four words were taken, always high
 done_o[1:0]              out    N' stored, or the last result row selected
@@ -870,6 +876,19 @@ the result port in bits 14:8 and the wipe in bit 15. A wipe runs for 16
 cycles after ``wipe_i``. Words offered during it are dropped, and the lanes
 take zero operands so that the multiplier and column pipelines are zero when
 it ends.
+
+The command unit is built so that neither the raw command port nor the
+halves' result ports drive the enables of its wide registers. An empty
+waiting place, and the running fields of an idle slot, follow the command
+port in every cycle, so an acceptance only sets the places' valid bits. The
+launch decision takes each slot's last-row flag from a register of the half
+that drives nothing else, and enters it at its end. The checks of a waiting
+command are formed from registers as a set of slots whose last row must be
+selected and a set whose last row must not be (assertion
+``MontReadySplit``). The candidate compares are registered from the values
+that both sides take in the next cycle, without the launch decision. A slot
+whose running fields followed its place in the last cycle uses the place's
+compare as its running compare (assertion ``MontTagMatch``).
 
 9 Budgets
 =========

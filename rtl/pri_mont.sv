@@ -56,6 +56,7 @@ module pri_mont
   logic       [           1:0] result_context;
   logic       [    IndexW-1:0] result_index   [2];
   logic       [           1:0] result_last;
+  logic       [           3:0] slot_last;
   word_t                       result_data    [2] [NumBanks];
   logic       [      RowW-1:0] result_row     [2];
   chain_row_t                  result_row_data[2];
@@ -134,6 +135,7 @@ module pri_mont
       .result_context_i (result_context),
       .result_row_i     (result_row),
       .result_last_i    (result_last),
+      .slot_last_i      (slot_last),
       .store_take_o     (store_take),
       .first_o          (first_now),
       .nprime_done_i    (nprime_done),
@@ -332,6 +334,7 @@ module pri_mont
         .result_context_o(result_context[h]),
         .result_index_o  (result_index[h]),
         .result_last_o   (result_last[h]),
+        .last_context_o  (slot_last[2*h+:2]),
         .result_data_o   (result_data[h]),
         .result_ready_i  (1'b1),
         .done_o          (half_done[h]),

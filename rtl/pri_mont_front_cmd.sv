@@ -33,6 +33,7 @@ module pri_mont_front_cmd
     input  logic               [             1:0] result_context_i,
     input  logic               [        RowW-1:0] result_row_i     [           2],
     input  logic               [             1:0] result_last_i,
+    input  logic               [NumMontSlots-1:0] slot_last_i,
     output logic               [             1:0] store_take_o,
     output logic               [NumMontSlots-1:0] first_o,
     // completions
@@ -166,7 +167,7 @@ module pri_mont_front_cmd
     for (int unsigned k = 0; k < NumMontSlots; k++) begin
       row_now[k]   = run_valid_q[k] && result_valid_i[k/2] && result_context_i[k/2] == 1'(k % 2);
       first_now[k] = row_now[k] && result_row_i[k/2] == '0;
-      last_now[k]  = row_now[k] && result_last_i[k/2];
+      last_now[k]  = run_valid_q[k] && slot_last_i[k];
     end
     for (int unsigned h = 0; h < 2; h++) begin
       store_take_o[h] = running && (row_now[2*h] || row_now[2*h+1]);
@@ -253,6 +254,8 @@ module pri_mont_front_cmd
   // The candidates of every place compared with the live tags, registered
   // from the values that both sides take in the next cycle
   command_match_t [NumMontSlots-1:0] match_q;
+  command_match_t [NumMontSlots-1:0] match_live;
+  logic           [NumMontSlots-1:0] followed_q;
 
   function automatic tag_match_t match_tags(
       chain_tag_t tag, chain_tag_t stored_tag[NumMontSlots], chain_tag_t run_tag[NumMontSlots],
@@ -379,6 +382,70 @@ module pri_mont_front_cmd
     return result;
   endfunction
 
+  // The same check split on the slots' last rows. A command is ready when ok
+  // is set, every slot of need selects its last row and no slot of forbid
+  // does, so that the last rows enter the launch decision at its end.
+  typedef struct packed {
+    logic                    ok;
+    logic [NumMontSlots-1:0] need;
+    logic [NumMontSlots-1:0] forbid;
+  } source_terms_t;
+
+  function automatic source_terms_t source_terms(
+      mont_cmd_t cmd, owner_e [NumMontSlots-1:0] owner_map, logic [NumMontSlots-1:0] stored_valid,
+      word_count_t stored_words[NumMontSlots], word_count_t slot_words[NumMontSlots],
+      logic [NumMontSlots-1:0] run_valid, logic [NumMontSlots-1:0] wait_v, malu_chain_status_t alu,
+      command_match_t match);
+    source_terms_t                    result;
+    mont_src_t                        sources   [3];
+    logic          [             2:0] used;
+    logic          [NumMontSlots-1:0] own_slots;
+    result     = '{ok: 1'b1, need: '0, forbid: '0};
+    own_slots  = command_slots(cmd, '0).targets;
+    sources[0] = cmd.src_a;
+    sources[1] = cmd.src_b;
+    sources[2] = cmd.src_c;
+    used       = {cmd.op == MC_PAIR, cmd.op == MC_MUL || cmd.op == MC_PAIR, cmd.op != MC_CLEAR};
+    for (int unsigned i = 0; i < 3; i++) begin
+      if (used[i] && sources[i].chain) begin
+        if (sources[i].forward || cmd.op == MC_MOD_LOAD) result.ok = 1'b0;
+        for (int unsigned j = 0; j < 2; j++) begin
+          chain_tag_t         tag;
+          chain_class_e       class_id;
+          logic         [1:0] p;
+          logic               run_only;
+          logic               held;
+          logic               bad_kept;
+          logic               bad_last;
+          tag      = sources[i].candidate[j];
+          p        = tag.producer[1:0];
+          class_id = classify(tag, match[i][j], stored_valid, run_valid, '0, wait_v, alu);
+          if (tag.owner != cmd.owner) result.ok = 1'b0;
+          if (tag.producer < CP_ALU && owner_map[p] != cmd.owner) result.ok = 1'b0;
+          if (tag.producer == CP_ALU && cmd.words > word_count_t'(NarrowWords)) result.ok = 1'b0;
+          if (class_id == CL_NONE) result.ok = 1'b0;
+          if (tag.producer < CP_ALU && own_slots[p] && tag.seq == cmd.seq) result.ok = 1'b0;
+          if (tag.producer < CP_ALU) begin
+            // A result still running is held once its last row is selected
+            run_only = run_valid[p] && match[i][j].running &&
+                !(stored_valid[p] && match[i][j].stored) && !(wait_v[p] && match[i][j].waiting);
+            held = class_id == CL_HELD;
+            bad_kept = held && stored_words[p] != cmd.words;
+            bad_last = (held || run_only) && slot_words[p] != cmd.words;
+            if (!held && !run_only) result.ok = 1'b0;
+            if (!held && run_only) result.need[p] = 1'b1;
+            if (bad_kept && bad_last) result.ok = 1'b0;
+            if (bad_kept) result.need[p] = 1'b1;
+            if (bad_last) result.forbid[p] = 1'b1;
+          end else if (class_id != CL_HELD) begin
+            result.ok = 1'b0;
+          end
+        end
+      end
+    end
+    return result;
+  endfunction
+
   // A used chained source names the tag
   function automatic logic names_tag(mont_cmd_t cmd, chain_tag_t tag);
     logic result;
@@ -481,20 +548,25 @@ module pri_mont_front_cmd
 
   logic [NumMontSlots-1:0] wait_bad;
   logic [NumMontSlots-1:0] ready;
+  logic [NumMontSlots-1:0] ready_whole;
   logic [NumMontSlots-1:0] launch_one;
   logic [NumMontSlots-1:0] launch_slots;
   logic [NumMontSlots-1:0] launch_targets;
+  logic [NumMontSlots-1:0] run_follow;
   logic [NumMontSlots-1:0] launch_unloads;
   logic [NumMontSlots-1:0] drop_targets;
   logic                    direct;
 
   always_comb begin
     ready        = '0;
+    ready_whole  = '0;
     wait_bad     = '0;
     drop_targets = '0;
     for (int unsigned k = 0; k < NumMontSlots; k++) begin
-      source_check_t sources;
-      logic          slots_free;
+      source_check_t                    sources;
+      source_terms_t                    terms;
+      logic                             slots_free;
+      logic          [NumMontSlots-1:0] need;
       sources = check_sources(
         place_cmd_q[k],
         owner_seen_q,
@@ -505,21 +577,30 @@ module pri_mont_front_cmd
         last_now,
         wait_valid,
         malu_chain_i,
-        match_q[k]
+        match_live[k]
       );
-      slots_free = 1'b1;
-      for (int unsigned t = 0; t < NumMontSlots; t++) begin
-        // A context takes its next start once the half has selected the
-        // last row of its product and leaves it in the next cycle.
-        if (place_span_q[k][t] &&
-            ((run_valid_q[t] && !last_now[t]) || (half_busy_i[t] && !nprime_done_i[t]))) begin
-          slots_free = 1'b0;
-        end
-      end
+      terms = source_terms(
+        place_cmd_q[k],
+        owner_seen_q,
+        stored_valid_q,
+        stored_words_q,
+        words_q,
+        run_valid_q,
+        wait_valid,
+        malu_chain_i,
+        match_live[k]
+      );
+      // A context takes its next start once the half has selected the
+      // last row of its product and leaves it in the next cycle.
+      slots_free = (place_span_q[k] & half_busy_i & ~nprime_done_i) == '0;
+      need = terms.need | (place_span_q[k] & run_valid_q);
       if (place_valid_q[k] && place_primary_q[k]) begin
         wait_bad[k] = sources.bad;
-        ready[k]    = running && reader_free_i && slots_free && sources.held && !sources.bad;
+        ready[k] = running && reader_free_i && slots_free && terms.ok &&
+            (need & ~last_now) == '0 && (terms.forbid & last_now) == '0;
         if (sources.bad) drop_targets = drop_targets | place_span_q[k];
+        ready_whole[k] = running && reader_free_i && slots_free && sources.held && !sources.bad &&
+            (place_span_q[k] & run_valid_q & ~last_now) == '0;
       end
     end
 
@@ -541,6 +622,7 @@ module pri_mont_front_cmd
       launch_targets = cmd_slots.targets;
       launch_unloads = cmd_slots.unloads;
     end
+    run_follow = (launch_slots & place_target_q) | ~(run_valid_q | run_load_q);
   end
 
   // A command without chained sources that finds nothing to wait for is
@@ -610,7 +692,8 @@ module pri_mont_front_cmd
             launch_view(place_cmd_q[k], forward_valid_i, forward_slot, forward_dest_i, run_valid_q);
       end
     end
-    if (direct) begin
+    // A launch at acceptance finds no place launching
+    if (launch_one == '0) begin
       launch_cmd_o = launch_view(cmd_i, forward_valid_i, forward_slot, forward_dest_i, run_valid_q);
     end
   end
@@ -685,10 +768,8 @@ module pri_mont_front_cmd
   command_match_t [NumMontSlots-1:0] match_d;
 
   always_comb begin
-    logic                    zero;
-    logic [NumMontSlots-1:0] accept_places;
-    zero          = state_q == WS_ZERO;
-    accept_places = (cmd_fire && cmd_i.op != MC_CLEAR) ? cmd_places : '0;
+    logic zero;
+    zero = state_q == WS_ZERO;
     for (int unsigned k = 0; k < NumMontSlots; k++) begin
       mont_cmd_t next_cmd;
       mont_src_t sources  [3];
@@ -706,6 +787,7 @@ module pri_mont_front_cmd
           logic             stored_last;
           logic             wait_accept;
           logic             wait_keep;
+          logic             place_next;
           tag = sources[i].candidate[j];
           p = tag.producer[1:0];
           entry = {tag.owner, tag.seq[0]};
@@ -714,10 +796,13 @@ module pri_mont_front_cmd
           stored_last = tag == run_tag_q[p];
           wait_accept = tag == result_tag(cmd_i, 32'(p));
           wait_keep = tag == place_tag_q[p];
+          // The place's tag in the next cycle, which is also the running
+          // tag after a launch
+          place_next = place_valid_q[p] ? wait_keep : wait_accept;
           match_d[k][i][j] = '{
               stored: last_now[p] ? stored_last : stored_keep,
-              running: launch_targets[p] ? (direct ? wait_accept : wait_keep) : stored_last,
-              waiting: accept_places[p] ? wait_accept : wait_keep,
+              running: stored_last,
+              waiting: place_next,
               last: 1'b0
           };
           // The wipe clears the places and the tags together
@@ -747,8 +832,32 @@ module pri_mont_front_cmd
           end
         end
       end
+      followed_q <= '0;
     end else begin
-      match_q <= match_d;
+      match_q    <= match_d;
+      followed_q <= run_follow;
+    end
+  end
+
+  // A slot whose running fields followed its place in the last cycle holds
+  // the place's tag, so its running compare is the waiting one. This keeps
+  // the launch decision off the compare registers.
+  always_comb begin
+    match_live = match_q;
+    for (int unsigned k = 0; k < NumMontSlots; k++) begin
+      mont_src_t sources[3];
+      sources[0] = place_cmd_q[k].src_a;
+      sources[1] = place_cmd_q[k].src_b;
+      sources[2] = place_cmd_q[k].src_c;
+      for (int unsigned i = 0; i < 3; i++) begin
+        for (int unsigned j = 0; j < 2; j++) begin
+          chain_tag_t tag;
+          tag = sources[i].candidate[j];
+          if (tag.producer < CP_ALU && followed_q[tag.producer[1:0]]) begin
+            match_live[k][i][j].running = match_q[k][i][j].waiting;
+          end
+        end
+      end
     end
   end
 
@@ -843,52 +952,56 @@ module pri_mont_front_cmd
         place_valid_q <= place_valid_q & ~drop_targets & ~launch_targets & ~launch_unloads;
         for (int unsigned k = 0; k < NumMontSlots; k++) begin
           logic product;
-          product = direct ? cmd_i.op != MC_MOD_LOAD : place_product_q[k];
+          product = place_valid_q[k] ? place_product_q[k] : cmd_i.op != MC_MOD_LOAD;
           if (launch_targets[k]) begin
             run_valid_q[k] <= product;
             run_load_q[k]  <= !product;
-            if (direct) begin
-              run_tag_q[k]      <= result_tag(cmd_i, k);
-              run_last_row_q[k] <= last_row(cmd_i.words);
-              run_dest_q[k]     <= slot_dest(cmd_i, k);
-            end else begin
-              run_tag_q[k]      <= place_tag_q[k];
-              run_last_row_q[k] <= place_last_row_q[k];
-              run_dest_q[k]     <= place_dest_q[k];
-            end
           end
           if (!product && (launch_targets[k] || launch_unloads[k])) stored_valid_q[k] <= 1'b0;
         end
       end
 
-      // acceptance
-      // A place takes the command's fields on every acceptance, and only a
-      // command that is taken and not launched at once makes it valid. This
-      // keeps the source checks off the enables of the wide registers.
-      if (cmd_fire && cmd_i.op != MC_CLEAR) begin
-        for (int unsigned k = 0; k < NumMontSlots; k++) begin
-          if (cmd_places[k]) begin
-            place_primary_q[k]  <= k == 32'(cmd_primary);
-            place_link_q[k]     <= cmd_primary;
-            place_target_q[k]   <= cmd_slots.targets[k];
-            place_product_q[k]  <= cmd_i.op != MC_MOD_LOAD;
-            place_tag_q[k]      <= result_tag(cmd_i, k);
-            place_last_row_q[k] <= last_row(cmd_i.words);
-            place_dest_q[k]     <= slot_dest(cmd_i, k);
-          end
-          if (k == 32'(cmd_primary)) begin
-            place_span_q[k] <= cmd_places;
-            for (int unsigned j = 0; j < NumMontSlots; j++) begin
-              older_q[j][k] <= 1'b0;
-              older_q[k][j] <= place_valid_q[j] && place_primary_q[j] && !launch_one[j];
-            end
+      // A slot's running fields follow its place, or the port while the
+      // place is empty, in every cycle in which the slot runs nothing, and
+      // take the place's fields when the place launches onto a running
+      // slot. A launch at acceptance only meets idle slots, so the
+      // acceptance decision enables none of these registers.
+      for (int unsigned k = 0; k < NumMontSlots; k++) begin
+        if (run_follow[k]) begin
+          if (place_valid_q[k]) begin
+            run_tag_q[k]      <= place_tag_q[k];
+            run_last_row_q[k] <= place_last_row_q[k];
+            run_dest_q[k]     <= place_dest_q[k];
+          end else begin
+            run_tag_q[k]      <= result_tag(cmd_i, k);
+            run_last_row_q[k] <= last_row(cmd_i.words);
+            run_dest_q[k]     <= slot_dest(cmd_i, k);
           end
         end
       end
-      // An empty place follows the command port in every cycle, so that the
-      // wide command register takes no enable from the acceptance logic
+
+      // acceptance
+      // An empty place follows the command port in every cycle, and only a
+      // command that is taken and not launched at once makes it valid. The
+      // acceptance decision then enables only the valid bits, and the place
+      // registers load behind one multiplexer from the port. Fields of an
+      // empty place are never read.
       for (int unsigned k = 0; k < NumMontSlots; k++) begin
-        if (!place_valid_q[k]) place_cmd_q[k] <= cmd_i;
+        if (!place_valid_q[k]) begin
+          place_cmd_q[k]      <= cmd_i;
+          place_primary_q[k]  <= k == 32'(cmd_primary);
+          place_link_q[k]     <= cmd_primary;
+          place_target_q[k]   <= cmd_slots.targets[k];
+          place_product_q[k]  <= cmd_i.op != MC_MOD_LOAD;
+          place_tag_q[k]      <= result_tag(cmd_i, k);
+          place_last_row_q[k] <= last_row(cmd_i.words);
+          place_dest_q[k]     <= slot_dest(cmd_i, k);
+          place_span_q[k]     <= cmd_places;
+          for (int unsigned j = 0; j < NumMontSlots; j++) begin
+            older_q[j][k] <= 1'b0;
+            older_q[k][j] <= place_valid_q[j] && place_primary_q[j] && !launch_one[j];
+          end
+        end
       end
       if (cmd_take && !direct) begin
         for (int unsigned k = 0; k < NumMontSlots; k++) begin
@@ -969,6 +1082,8 @@ module pri_mont_front_cmd
   `PRI_ASSERT(MontAcceptPlace,
               (cmd_fire && cmd_i.op != MC_CLEAR) |-> (cmd_places & place_valid_q) == '0)
   `PRI_ASSERT(MontLaunchOne, $onehot0(launch_one))
+  // The split check agrees with the check of the whole command
+  `PRI_ASSERT(MontReadySplit, ready == ready_whole)
   `PRI_ASSERT(MontLaunchReader, launch_o |-> reader_free_i)
   `PRI_ASSERT(MontMapChangeIdle, map_changed |-> slot_busy == '0)
   `PRI_ASSERT(MontContextSize, !(loaded_q[1] && wide_q[0]) && !(loaded_q[3] && wide_q[2]))
@@ -993,12 +1108,15 @@ module pri_mont_front_cmd
   end
 `endif
 
-  `PRI_ASSERT(MontTagMatch, match_q == match_now)
+  `PRI_ASSERT(MontTagMatch, match_live == match_now)
 
   // The half flags the last row from its own count, which must match the
   // size of the running command
   for (genvar k = 0; k < NumMontSlots; k++) begin : g_last_check
     `PRI_ASSERT(MontLastRow, !row_now[k] || last_now[k] == (result_row_i[k/2] == run_last_row_q[k]))
+    `PRI_ASSERT(MontLastSlot,
+                slot_last_i[k] ==
+                (result_last_i[k/2] && result_valid_i[k/2] && result_context_i[k/2] == 1'(k % 2)))
   end
   for (genvar k = 0; k < NumMontSlots; k++) begin : g_place_check
     `PRI_ASSERT(

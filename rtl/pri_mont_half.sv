@@ -33,6 +33,7 @@ module pri_mont_half
     output logic                      result_context_o,
     output logic         [IndexW-1:0] result_index_o,
     output logic                      result_last_o,
+    output logic         [       1:0] last_context_o,
     output logic         [DigitW-1:0] result_data_o   [4],
     input  logic                      result_ready_i,
     // status
@@ -467,7 +468,9 @@ module pri_mont_half
 
   out_state_t out_q, out_d;
   (* keep *)logic [6:0] out_n_q;
+  logic       out_last_d;
   logic       out_last_q;
+  logic [1:0] out_last_context_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -502,17 +505,24 @@ module pri_mont_half
   end
 
   // The last row of a result is flagged from a register, because the front
-  // end's launch decision follows it in the same cycle
+  // end's launch decision follows it in the same cycle. Each context has a
+  // flag of its own as well, so that the front end takes it from a register
+  // that drives nothing else in the half.
+  assign out_last_d = out_d.active &&
+      32'(out_d.row) == (32'(words[out_d.context_id]) + Ports - 1) / Ports - 1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_q      <= '0;
-      out_n_q    <= '1;
-      out_last_q <= 1'b0;
+      out_q              <= '0;
+      out_n_q            <= '1;
+      out_last_q         <= 1'b0;
+      out_last_context_q <= '0;
     end else begin
-      out_q <= out_d;
-      out_n_q <= ~7'(out_d);
-      out_last_q <= out_d.active &&
-          32'(out_d.row) == (32'(words[out_d.context_id]) + Ports - 1) / Ports - 1;
+      out_q                 <= out_d;
+      out_n_q               <= ~7'(out_d);
+      out_last_q            <= out_last_d;
+      out_last_context_q[0] <= out_last_d && !out_d.context_id;
+      out_last_context_q[1] <= out_last_d && out_d.context_id;
     end
   end
 
@@ -531,6 +541,7 @@ module pri_mont_half
   assign result_context_o = out_q.context_id;
   assign result_index_o   = IndexW'(Ports * 32'(out_q.row));
   assign result_last_o    = out_last_q;
+  assign last_context_o   = out_last_context_q;
 
   // ===========================================================================
   // Status and state copies
@@ -585,6 +596,8 @@ module pri_mont_half
               || result_payload == $past(result_payload), clk_i, result_check)
   `PRI_ASSERT(HalfStateCopy, state_o == ~state_n_o)
   `PRI_ASSERT(HalfResultLast, result_last_o == (result_valid_o && out_last))
+  `PRI_ASSERT(HalfResultLastContext,
+              last_context_o == (result_last_o ? (result_context_o ? 2'b10 : 2'b01) : 2'b00))
   `PRI_ASSERT(HalfStartFree, !start_i || wiping || !busy_o[start_context_i])
   `PRI_ASSERT(HalfContextOneWords,
               !start_i || !start_context_i || 32'(start_words_i) <= MaxDigits / 4)
