@@ -680,7 +680,9 @@ rows 8c to 8c + 3, and at s above 16 context 0 uses all 16 rows. The store of
 slot k holds one result and a tag register (valid and ``chain_tag_t``).
 
 Every row on a half's result port is written into the store of its slot in
-the cycle it is selected, because the result port never waits. The first row
+the cycle it is selected. The front end takes every row on offer, except
+that it holds the rows of a slot whose previous result is selected in full
+and still waits in the write-back queue (section 5.3). The first row
 of a result clears the slot's valid bit, and the last row writes the new tag
 and sets valid. A result therefore stays in the store, readable, from the
 cycle after its last select until the first row of the slot's next result is
@@ -725,7 +727,16 @@ generating it. Assertion ``MontStoreWritten`` checks that no store row is
 overwritten before its write-back has read it. The queue holds at most one
 result a slot and drains in the cycles the reader leaves free. A command
 reads at most 48 rows, far fewer than the cycles between two results of one
-slot, so a result is written long before its slot selects the next one.
+slot, so with every grant given a result is written long before its slot
+selects the next one.
+
+Refused grants can hold a write-back back for longer than that. The half's
+result port therefore holds the first row of a slot's next result while the
+slot's previous result is selected in full and still queued, and the row is
+selected in the cycle after the write-back ends. The hold is taken from
+registers of the write unit, so it stays off the launch decision, and it
+never acts while every grant is given. The order of the write-backs and
+every cycle figure with no grant refused are unchanged by it.
 
 5.4 Address-compare forwarding
 ------------------------------
@@ -851,7 +862,9 @@ result_last_o            out    the words are the last row of the result,
 last_context_o[1:0]      out    the same flag for each context, from a
                                 register of its own
 result_data_o[3:0]       out    words, beyond s zero
-result_ready_i           in     the four words were taken, always high
+result_ready_i           in     the four words were taken, low while the
+                                slot's previous result waits for its
+                                write-back (section 5.3)
 done_o[1:0]              out    N' stored, or the last result row selected
 busy_o[1:0]              out    context running
 idle_o                   out    nothing running and no wipe in progress

@@ -57,6 +57,8 @@ module pri_mont
   logic       [    IndexW-1:0] result_index   [2];
   logic       [           1:0] result_last;
   logic       [           3:0] slot_last;
+  logic       [           1:0] result_ready;
+  logic       [           3:0] unwritten;
   word_t                       result_data    [2] [NumBanks];
   logic       [      RowW-1:0] result_row     [2];
   chain_row_t                  result_row_data[2];
@@ -136,6 +138,7 @@ module pri_mont
       .result_row_i     (result_row),
       .result_last_i    (result_last),
       .slot_last_i      (slot_last),
+      .result_ready_o   (result_ready),
       .store_take_o     (store_take),
       .first_o          (first_now),
       .nprime_done_i    (nprime_done),
@@ -148,6 +151,7 @@ module pri_mont
       .push_dest_o      (push_dest),
       .push_words_o     (push_words),
       .write_pending_i  (write_pending),
+      .unwritten_i      (unwritten),
       .write_done_i     (write_done),
       .write_empty_i    (write_empty),
       .forward_valid_i  (forward_valid),
@@ -290,6 +294,7 @@ module pri_mont
       .opmem_req_o      (write_req),
       .opmem_gnt_i      (opmem_gnt_i),
       .pending_o        (write_pending),
+      .unwritten_o      (unwritten),
       .done_o           (write_done),
       .empty_o          (write_empty),
       .forward_valid_o  (forward_valid),
@@ -336,7 +341,7 @@ module pri_mont
         .result_last_o   (result_last[h]),
         .last_context_o  (slot_last[2*h+:2]),
         .result_data_o   (result_data[h]),
-        .result_ready_i  (1'b1),
+        .result_ready_i  (result_ready[h]),
         .done_o          (half_done[h]),
         .busy_o          (half_busy[h]),
         .idle_o          (half_idle[h]),

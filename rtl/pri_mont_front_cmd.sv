@@ -34,6 +34,7 @@ module pri_mont_front_cmd
     input  logic               [        RowW-1:0] result_row_i     [           2],
     input  logic               [             1:0] result_last_i,
     input  logic               [NumMontSlots-1:0] slot_last_i,
+    output logic               [             1:0] result_ready_o,
     output logic               [             1:0] store_take_o,
     output logic               [NumMontSlots-1:0] first_o,
     // completions
@@ -48,6 +49,7 @@ module pri_mont_front_cmd
     output opmem_addr_t                           push_dest_o      [NumMontSlots],
     output word_count_t                           push_words_o     [NumMontSlots],
     input  logic               [NumMontSlots-1:0] write_pending_i,
+    input  logic               [NumMontSlots-1:0] unwritten_i,
     input  logic               [NumMontSlots-1:0] write_done_i,
     input  logic                                  write_empty_i,
     // address-compare forwarding
@@ -163,14 +165,18 @@ module pri_mont_front_cmd
   // registers behind the launch, so it stays off the launch paths
   assign running = state_q == WS_IDLE;
 
+  // A row of a slot whose last result still waits for its write-back is
+  // held on the result port, so that the store keeps that result
   always_comb begin
     for (int unsigned k = 0; k < NumMontSlots; k++) begin
-      row_now[k]   = run_valid_q[k] && result_valid_i[k/2] && result_context_i[k/2] == 1'(k % 2);
+      row_now[k] = run_valid_q[k] && result_valid_i[k/2] && result_context_i[k/2] == 1'(k % 2) &&
+          !unwritten_i[k];
       first_now[k] = row_now[k] && result_row_i[k/2] == '0;
-      last_now[k]  = run_valid_q[k] && slot_last_i[k];
+      last_now[k] = run_valid_q[k] && slot_last_i[k] && !unwritten_i[k];
     end
     for (int unsigned h = 0; h < 2; h++) begin
-      store_take_o[h] = running && (row_now[2*h] || row_now[2*h+1]);
+      store_take_o[h]   = running && (row_now[2*h] || row_now[2*h+1]);
+      result_ready_o[h] = !unwritten_i[2*h+32'(result_context_i[h])];
     end
   end
 

@@ -33,6 +33,7 @@ module pri_mont_front_write
     output opmem_port_req_t                    opmem_req_o,
     input  opmem_port_gnt_t                    opmem_gnt_i,
     output logic            [NumMontSlots-1:0] pending_o,
+    output logic            [NumMontSlots-1:0] unwritten_o,
     output logic            [NumMontSlots-1:0] done_o,
     output logic                               empty_o,
     // last result written back on each half
@@ -174,10 +175,16 @@ module pri_mont_front_write
     end
   end
 
-  assign pending_o = pending_q;
-  assign empty_o   = pending_q == '0;
-  assign state_o   = {last_q, busy_q};
-  assign state_n_o = state_n_q;
+  assign pending_o   = pending_q;
+  assign empty_o     = pending_q == '0;
+  assign state_o     = {last_q, busy_q};
+  assign state_n_o   = state_n_q;
+
+  // A slot whose last result is selected and still queued holds the first
+  // row of its next result on the half's result port, so that its store
+  // keeps the result until the write-back has read it. Only refused grants
+  // let the queue fall that far behind.
+  assign unwritten_o = pending_q & complete_q;
 
   // ===========================================================================
   // Forwarding by address
