@@ -1389,7 +1389,9 @@ leaves the engine enters its checks (the verify-after-sign of RSA_CRT, the
 below-modulus compares, the DH release check, the curve rechecks and the
 all-zero X25519 test) from operand memory after its write-back, so a flip
 between the chain and the write-back is caught. The write requests carry the
-parity formed at the carry stage in ``wparity``.
+parity formed at the carry stage in ``wparity``, and operand memory stores it
+as given, as it does for the array (section 5.3), so a word flipped between
+the carry stage and the bank is caught when it is read.
 
 A CLEAR empties the ALU's waiting commands and both store entries without a
 fault and without a done. pri_mont tells pri_malu of it by its clear output

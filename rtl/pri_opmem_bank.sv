@@ -74,15 +74,19 @@ module pri_opmem_bank
   word_t       sel_wdata;
   owner_t      wdata_parity;
 
-  // Each request's parity is formed beside the arbitration and then
-  // selected, so the parity tree does not wait for the grant.
+  // The array and the ALU give the parity formed where their result was
+  // selected, which is stored as given, so a flip on their write-back path
+  // is caught on read. Every other request's parity is formed beside the
+  // arbitration and then selected, so the parity tree does not wait for
+  // the grant.
   always_comb begin
     sel_write  = 1'b0;
     sel_parity = 1'b0;
     sel_addr   = '0;
     sel_wdata  = '0;
     for (int unsigned r = 0; r < NumRequesters; r++) begin
-      wdata_parity[r] = (r == 32'(RQ_MONT)) ? req_i[r].wparity : ^req_i[r].wdata;
+      wdata_parity[r] = ((r == 32'(RQ_MONT)) || (r == 32'(RQ_MALU))) ?
+          req_i[r].wparity : ^req_i[r].wdata;
       sel_write |= grant[r] && req_i[r].write;
       sel_parity |= grant[r] && wdata_parity[r];
       sel_addr |= grant[r] ? req_i[r].addr : '0;

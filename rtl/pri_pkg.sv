@@ -437,9 +437,10 @@ package pri_pkg;
 
   // One request per lane and cycle. Lane b must address bank b
   // (addr[1:0] == b). Writes by RQ_KEY set the secret tag, every other
-  // write clears it. The array's writes carry the parity formed at their
-  // final select in wparity, which is stored as given. Every other
-  // requester's parity is formed from wdata and wparity is unused.
+  // write clears it. The writes of the array and the ALU carry the parity
+  // formed where their result was selected in wparity, which is stored as
+  // given. Every other requester's parity is formed from wdata and wparity
+  // is unused.
   typedef struct packed {
     logic        valid;
     logic        write;

@@ -99,6 +99,7 @@ module tb_pri_opmem;
   bit          fault_next_window;
   int unsigned grant_count        [NumRequesters];
   int unsigned zeroize_done_count;
+  int unsigned parity_error_count;
 
   function automatic bit out_of_window(int r, opmem_addr_t addr);
     return (r < NumCompute) && (!compute_active || (addr[OpmemAddrW-1] != compute_window));
@@ -157,6 +158,9 @@ module tb_pri_opmem;
                       e.bad
                       ));
               end
+              if (rsp[r][b].parity_error === 1'b1) begin
+                parity_error_count++;
+              end
               if (data_ok && e.bad) begin
                 parity_expected              = 1;
                 parity_window_seen[e.window] = 1;
@@ -213,8 +217,9 @@ module tb_pri_opmem;
           end else if (q.write) begin
             shadow_data[word]  = q.wdata;
             shadow_tag[word]   = (winner == RQ_KEY);
-            // The array's parity is stored as it comes
-            shadow_bad[word]   = (winner == RQ_MONT) && (q.wparity != ^q.wdata);
+            // The parity of the array and the ALU is stored as it comes
+            shadow_bad[word]   = ((winner == RQ_MONT) || (winner == RQ_MALU)) &&
+                (q.wparity != ^q.wdata);
             shadow_known[word] = 1;
           end else begin
             next1[winner][b].valid  = 1;
@@ -568,6 +573,25 @@ module tb_pri_opmem;
       read_word(RQ_MALU, addr);
       write_word_parity(RQ_MONT, addr, data, ^data);
       read_word(RQ_MALU, addr);
+    end
+
+    // An ALU write whose word was flipped after the carry stage formed its
+    // parity. Each read must see the error, and a clean rewrite must not.
+    for (int i = 0; i < 16; i++) begin
+      word_t       data = {$urandom, $urandom};
+      word_t       flipped = data ^ (word_t'(1) << $urandom_range(WordW - 1));
+      int unsigned seen = parity_error_count;
+      addr = opmem_addr_t'({1'b0, 10'($urandom)});
+      write_word_parity(RQ_MALU, addr, flipped, ^data);
+      read_word((i % 2) ? RQ_MONT : RQ_DMA, addr);
+      if (parity_error_count != seen + 1) begin
+        error($sformatf("flipped ALU word at %h read without a parity error", addr));
+      end
+      write_word_parity(RQ_MALU, addr, data, ^data);
+      read_word(RQ_DMA, addr);
+      if (parity_error_count != seen + 1) begin
+        error($sformatf("clean ALU word at %h read with a parity error", addr));
+      end
     end
     finish_test("opmem_parity", errors_at_start);
   endtask
