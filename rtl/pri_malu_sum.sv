@@ -28,15 +28,11 @@ module pri_malu_sum
   // Candidate c is a +/- b - c + kN with k = c - 1 or k = c. The smallest
   // candidate that is not negative is the result, so every candidate is
   // computed on every command and only the final select depends on data.
-  addend_e addend    [NumCands];
-  word_t   x1        [NumBanks];
-  word_t   x2        [NumBanks];
-  word_t   x3        [NumBanks];
-  word_t   x4        [NumCands] [NumBanks];
-  logic    spill1_in [NumCands] [NumBanks];
-  logic    spill2_in [NumCands] [NumBanks];
-  logic    spill1_out[NumCands] [NumBanks];
-  logic    spill2_out[NumCands] [NumBanks];
+  addend_e addend[NumCands];
+  word_t   x1    [NumBanks];
+  word_t   x2    [NumBanks];
+  word_t   x3    [NumBanks];
+  word_t   x4    [NumCands] [NumBanks];
 
   // Addends
   always_comb begin
@@ -73,25 +69,6 @@ module pri_malu_sum
     end
   end
 
-  // Each negated operand needs a +1 at bit 0 of word 0: b in the first spill,
-  // c in the second, N in the carry-in of the carry stage.
-  always_comb begin
-    for (int unsigned cand = 0; cand < NumCands; cand++) begin
-      for (int unsigned lane = 0; lane < NumBanks; lane++) begin
-        if (lane != 0) begin
-          spill1_in[cand][lane] = spill1_out[cand][lane-1];
-          spill2_in[cand][lane] = spill2_out[cand][lane-1];
-        end else if (group_i == '0) begin
-          spill1_in[cand][lane] = decode_i.use_b && decode_i.neg_b;
-          spill2_in[cand][lane] = decode_i.use_c;
-        end else begin
-          spill1_in[cand][lane] = spill1_i[cand];
-          spill2_in[cand][lane] = spill2_i[cand];
-        end
-      end
-    end
-  end
-
   // Fields that only the other stages use
   logic unused_decode;
   assign unused_decode = ^{
@@ -105,31 +82,47 @@ module pri_malu_sum
   };
 
   // Word adders
+  // The spills of each word are nets of its own lane, so the chain from lane
+  // to lane is no loop through one array signal.
   for (genvar cand = 0; cand < NumCands; cand++) begin : g_cand
     for (genvar lane = 0; lane < NumBanks; lane++) begin : g_lane
+      logic spill1_in;
+      logic spill2_in;
+      logic spill1_out;
+      logic spill2_out;
+
+      // Each negated operand needs a +1 at bit 0 of word 0: b in the first
+      // spill, c in the second, N in the carry-in of the carry stage.
+      if (lane == 0) begin : g_first
+        assign spill1_in = (group_i == '0) ? (decode_i.use_b && decode_i.neg_b) : spill1_i[cand];
+        assign spill2_in = (group_i == '0) ? decode_i.use_c : spill2_i[cand];
+      end else begin : g_next
+        assign spill1_in = g_lane[lane-1].spill1_out;
+        assign spill2_in = g_lane[lane-1].spill2_out;
+      end
+
       pri_malu_word u_word (
           .x1_i    (x1[lane]),
           .x2_i    (x2[lane]),
           .x3_i    (x3[lane]),
           .x4_i    (x4[cand][lane]),
-          .spill1_i(spill1_in[cand][lane]),
-          .spill2_i(spill2_in[cand][lane]),
+          .spill1_i(spill1_in),
+          .spill2_i(spill2_in),
           .sum0_o  (sum0_o[cand][lane]),
           .sum1_o  (sum1_o[cand][lane]),
           .carry0_o(carry0_o[cand][lane]),
           .carry1_o(carry1_o[cand][lane]),
-          .spill1_o(spill1_out[cand][lane]),
-          .spill2_o(spill2_out[cand][lane])
+          .spill1_o(spill1_out),
+          .spill2_o(spill2_out)
       );
 
       // Bits that leave the word, the dropped top bit of 2N included
-      assign spill_count_o[cand][lane] = count_t'(spill1_out[cand][lane]) +
-          count_t'(spill2_out[cand][lane]) +
+      assign spill_count_o[cand][lane] = count_t'(spill1_out) + count_t'(spill2_out) +
           count_t'((addend[cand] == ADD_TWO_MOD) && modulus_i[lane][WordW-1]);
     end
 
-    assign spill1_o[cand] = spill1_out[cand][NumBanks-1];
-    assign spill2_o[cand] = spill2_out[cand][NumBanks-1];
+    assign spill1_o[cand] = g_lane[NumBanks-1].spill1_out;
+    assign spill2_o[cand] = g_lane[NumBanks-1].spill2_out;
   end
 
 endmodule

@@ -13,7 +13,7 @@ UNIT_TESTS += test-pri_malu-chain
 $(MALU_CHAIN_BIN): $(ROOT)/rtl/pri_malu.f $(ROOT)/rtl/pri_pkg.sv $(wildcard $(ROOT)/rtl/pri_malu*.sv) \
 	$(MALU_DIR)/tb_malu_chain.sv $(MALU_DIR)/tb_malu_chain.cpp
 	mkdir -p $(MALU_CHAIN_BUILD)
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 -Wno-fatal \
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 \
 	  -f rtl/pri_malu.f dv/unit/pri_malu/tb_malu_chain.sv $(MALU_DIR)/tb_malu_chain.cpp \
 	  --top-module tb_malu_chain -Mdir $(MALU_CHAIN_BUILD)/obj -CFLAGS -std=c++17 \
 	  -MAKEFLAGS OPT_FAST=-O1 -LDFLAGS -lcrypto

@@ -12,7 +12,7 @@ UNIT_TESTS += test-pri_malu
 $(MALU_BUILD)/obj/Vtb_malu: $(ROOT)/rtl/pri_malu.f $(ROOT)/rtl/pri_pkg.sv $(wildcard $(ROOT)/rtl/pri_malu*.sv) \
 	$(MALU_DIR)/tb_malu.sv $(MALU_DIR)/tb_malu.cpp
 	mkdir -p $(MALU_BUILD)
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 -Wno-fatal \
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 \
 	  -f rtl/pri_malu.f dv/unit/pri_malu/tb_malu.sv $(MALU_DIR)/tb_malu.cpp \
 	  --top-module tb_malu -Mdir $(MALU_BUILD)/obj -CFLAGS -std=c++17 -MAKEFLAGS OPT_FAST=-O1 \
 	  -LDFLAGS -lcrypto
