@@ -2073,6 +2073,37 @@ void group_chain_faults(Harness& h) {
     }
   }
 
+  // ALU candidates whose owner or number is wrong for the ALU's own store:
+  // the other owner with the number of the stored result, the command's own
+  // tag, and a result whose entry has taken the owner's next result but one
+  for (int pick = 0; pick < 2; ++pick) {
+    for (int kind = 0; kind < 3; ++kind) {
+      Tag wrong;
+      if (kind == 2) {
+        wrong = live;
+        for (int step = 0; step < 2; ++step) {
+          Command next = h.make(kAdd, owner, 0, {chained(held[3]), chained(held[step])});
+          h.issue(next);
+          h.drain();
+          live = h.tag_of(next);
+        }
+        if ((wrong.seq & 1) != (live.seq & 1)) h.fatal("testbench: stale tag in another entry");
+      } else {
+        wrong = Tag{1 - owner, kAlu, live.seq};
+      }
+      Command cmd = h.make(kAdd, owner, 0, {chained(held[3]), chained(live)});
+      if (kind == 1) wrong = h.tag_of(cmd);
+      cmd.src[0] = pick ? chosen(held[3], wrong, 0) : chosen(wrong, held[3], 0);
+      if (h.log()) std::printf("drop: wrong ALU tag, kind %d\n", kind);
+      h.issue(cmd, true);
+      h.drain();
+      Command good = h.make(kAdd, owner, 0, {chained(held[3]), chained(held[0])});
+      h.issue(good);
+      h.drain();
+      live = h.tag_of(good);
+    }
+  }
+
   // A row of a store with bad parity fails the job, and the copy goes on
   h.array_bad_parity(2, 1);
   h.expect_fault(kOpmemParity, "copy of a store row with bad parity");
