@@ -1188,6 +1188,9 @@ starts, so the issuer's scoreboard holds back later writers of those
 registers until ``read_pending_o`` of the ALU falls, as for an array slot.
 ``read_pending_o`` is high from the cycle after an acceptance while a command
 waits or the read stage has not issued every group of a started command.
+Both sequencers hold such writers until the command's done pulse, which
+follows its last read, so they keep the rule without the output, and it is
+left unconnected at the top level.
 
 11.2 Launch, start and row ports
 --------------------------------
