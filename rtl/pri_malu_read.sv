@@ -217,9 +217,15 @@ module pri_malu_read
       ((!r_push || (claimed_q != credit_t'(QueueDepth))) && (!r_mod_read || !r_load_ahead));
 
   // Reads own their lanes ahead of the write queue, so a group takes one
-  // cycle for each memory operand when no grant is refused
-  assign r_request = (r_active_memory && !halt_i && (r_operands != 2'd0) && r_gate) ?
-      (r_needed & ~r_lanes) : '0;
+  // cycle for each memory operand when no grant is refused. A running
+  // command forms its request from the fields it registered at its start,
+  // so that the running flag only picks the result, because the request
+  // sets the grants of every lower requester of operand memory.
+  lanes_t      run_request;
+  opmem_addr_t run_addr    [NumBanks];
+
+  assign r_request = r_valid_q ? (halt_i ? '0 : run_request) :
+      ((r_active_memory && !halt_i && (r_operands != 2'd0) && r_gate) ? r_needed : '0);
   assign r_granted = r_request & opmem_gnt_i;
   assign r_lanes_now = r_lanes | r_granted | ~r_needed;
   assign r_operand_done = r_gate && ((r_operands == 2'd0) || (&r_lanes_now));
@@ -323,12 +329,89 @@ module pri_malu_read
   end
 
   // ===========================================================================
+  // Requests of a running command
+  // ===========================================================================
+
+  // Fields of the command that stay fixed while it reads, taken at its start
+  logic        [1:0] run_count_q;
+  operand_t          run_order_q      [NumOperands];
+  lane_t             run_base_q       [NumOperands];
+  word_count_t       run_words_q;
+  group_t            run_last_index_q;
+  logic              run_halve_q;
+  logic              run_stream_q;
+  logic              run_modulus_q;
+
+  always_ff @(posedge clk_i) begin
+    if (r_active && !r_valid_q) begin
+      run_count_q      <= r_count;
+      run_order_q      <= r_order;
+      run_base_q[0]    <= r_cmd.src_a.addr[LaneW-1:0];
+      run_base_q[1]    <= r_cmd.src_b.addr[LaneW-1:0];
+      run_base_q[2]    <= r_cmd.src_c.addr[LaneW-1:0];
+      run_words_q      <= r_cmd.words;
+      run_last_index_q <= r_last_index;
+      run_halve_q      <= r_decode.halve;
+      run_stream_q     <= r_decode.stream;
+      run_modulus_q    <= r_decode.modulus;
+    end
+  end
+
+  logic     [1:0] run_operands;
+  operand_t       run_slot;
+  lane_t          run_base;
+  row_t           run_row;
+  logic           run_push;
+  logic           run_last_operand;
+  logic           run_gate;
+  lanes_t         run_needed;
+
+  assign run_operands = (r_phase_q == RP_FLUSH) ? 2'd0 : run_count_q;
+  assign run_slot     = run_order_q[r_operand_q];
+
+  always_comb begin
+    case (run_slot)
+      2'd1: begin
+        run_base = run_base_q[1];
+        run_row  = r_rows_q[1];
+      end
+      2'd2: begin
+        run_base = run_base_q[2];
+        run_row  = r_rows_q[2];
+      end
+      default: begin
+        run_base = run_base_q[0];
+        run_row  = r_rows_q[0];
+      end
+    endcase
+  end
+
+  assign run_push = (r_phase_q != RP_MAIN) || (run_halve_q ? (r_group_q != '0) :
+      (run_stream_q || (r_group_q == run_last_index_q)));
+  assign run_last_operand = (run_operands == 2'd0) || (r_operand_q == run_operands - 2'd1);
+  assign run_gate = !run_last_operand ||
+      ((!run_push || (claimed_q != credit_t'(QueueDepth))) &&
+       (!(run_modulus_q && (r_phase_q != RP_FLUSH)) || !r_load_ahead));
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < NumBanks; lane++) begin
+      run_needed[lane] = word_count_t'({r_group_q, lane_t'(lane) - run_base}) < run_words_q;
+      run_addr[lane] = {
+        (lane_t'(lane) < run_base) ? (run_row + row_t'(1)) : run_row, lane_t'(lane)
+      };
+    end
+  end
+
+  assign run_request = ((run_operands != 2'd0) && run_gate) ? (run_needed & ~r_lanes_q) : '0;
+
+  // ===========================================================================
   // Outputs
   // ===========================================================================
 
   always_comb begin
     for (int unsigned lane = 0; lane < NumBanks; lane++) begin
-      addr_o[lane] = {(lane_t'(lane) < r_base) ? r_row_up : r_row, lane_t'(lane)};
+      addr_o[lane] = r_valid_q ? run_addr[lane] :
+          {(lane_t'(lane) < r_base) ? r_row_up : r_row, lane_t'(lane)};
     end
   end
 
