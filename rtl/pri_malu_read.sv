@@ -367,9 +367,12 @@ module pri_malu_read
   lanes_t         run_needed;
 
   assign run_operands = (r_phase_q == RP_FLUSH) ? 2'd0 : run_count_q;
-  assign run_slot     = run_order_q[r_operand_q];
-
   always_comb begin
+    case (r_operand_q)
+      2'd1:    run_slot = run_order_q[1];
+      2'd2:    run_slot = run_order_q[2];
+      default: run_slot = run_order_q[0];
+    endcase
     case (run_slot)
       2'd1: begin
         run_base = run_base_q[1];
