@@ -44,7 +44,8 @@ module pri_ecc_writer
   opmem_addr_t                  addr_q;
   logic          [NumBanks-1:0] pending_q;
   logic          [NumBanks-1:0] pending_d;
-  word_t         [NumBanks-1:0] data_q;
+  word_t         [NumBanks-1:0] rows_q     [2];
+  logic                         front_q;
 
   logic                         accept;
   logic                         row_done;
@@ -60,7 +61,10 @@ module pri_ecc_writer
   // ===========================================================================
 
   // The table is read for the row after the one on the port, so a row's data
-  // is in flops before its requests go out.
+  // is in flops before its requests go out. It is loaded every cycle into the
+  // row buffer behind the port, and a finished row only flips the buffer
+  // select. The grant, which arrives late from the arbiter, then enables the
+  // row pointers alone and not the data.
   assign row_done      = (pending_d == '0);
   assign last_row      = (const_q == const_e'(NumConsts - 1)) && (row_q == last_row_q);
   assign next_row      = (row_q == last_row_q) ? '0 : row_q + RowW'(1);
@@ -131,12 +135,30 @@ module pri_ecc_writer
       const_q    <= K_P;
       row_q      <= '0;
       addr_q     <= req_i.dest;
-      data_q     <= table_data_i;
     end else if ((state_q == WS_WRITE) && row_done) begin
       const_q <= next_const;
       row_q   <= next_row;
       addr_q  <= addr_q + opmem_addr_t'(NumBanks);
-      data_q  <= table_data_i;
+    end
+  end
+
+  // Row buffers
+  always_ff @(posedge clk_i) begin
+    if (state_q == WS_IDLE) begin
+      rows_q[0] <= table_data_i;
+      rows_q[1] <= table_data_i;
+    end else begin
+      rows_q[!front_q] <= table_data_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      front_q <= 1'b0;
+    end else if (state_q == WS_IDLE) begin
+      front_q <= 1'b0;
+    end else if ((state_q == WS_WRITE) && row_done) begin
+      front_q <= !front_q;
     end
   end
 
@@ -149,7 +171,7 @@ module pri_ecc_writer
       opmem_req_o[lane].valid   = (state_q == WS_WRITE) && pending_q[lane] && !cancel_i;
       opmem_req_o[lane].write   = 1'b1;
       opmem_req_o[lane].addr    = addr_q | opmem_addr_t'(lane);
-      opmem_req_o[lane].wdata   = data_q[lane];
+      opmem_req_o[lane].wdata   = rows_q[front_q][lane];
       opmem_req_o[lane].wparity = 1'b0;
     end
   end
