@@ -201,16 +201,31 @@ module pri_ecc_slots
     end
   end
 
+  // The nearest free step ahead is found by a prefix OR over the free steps
+  // and not by a priority chain, which was the counter's longest path. With
+  // no step free the counter moves on by one.
+  logic       [NumSeq-1:0] free_step;
+  logic       [NumSeq-1:0] first_free;
+  chain_seq_t              step_ahead;
+
   always_comb begin
-    seq_next = seq_q + chain_seq_t'(1);
-    for (int step = NumSeq - 1; step >= 1; step--) begin
-      if (!live_seq[seq_q+chain_seq_t'(step)]) begin
-        seq_next = seq_q + chain_seq_t'(step);
-      end
+    for (int unsigned step = 0; step < NumSeq; step++) begin
+      free_step[step] = (step != 0) && !live_seq[seq_q+chain_seq_t'(step)];
+    end
+    for (int unsigned step = 0; step < NumSeq; step++) begin
+      logic [NumSeq-1:0] below;
+      below            = NumSeq'((1 << step) - 1);
+      first_free[step] = free_step[step] && ((free_step & below) == '0);
+    end
+    step_ahead = (free_step == '0) ? chain_seq_t'(1) : '0;
+    for (int unsigned step = 1; step < NumSeq; step++) begin
+      if (first_free[step]) step_ahead = step_ahead | chain_seq_t'(step);
     end
   end
 
-  assign seq_d = issue_product ? seq_next : seq_q;
+  assign seq_next = seq_q + step_ahead;
+
+  assign seq_d    = issue_product ? seq_next : seq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
