@@ -47,7 +47,8 @@ module pri_ecc
     output unit_done_t               const_done_o,
     output opmem_port_req_t          curve_opmem_req_o,
     input  opmem_port_gnt_t          curve_opmem_gnt_i,
-    output state_chk_t               state_chk_o
+    output state_chk_t               state_chk_o,
+    output state_chk_t               slots_state_chk_o
 );
 
   curve_e                     engine_curve;
@@ -105,7 +106,8 @@ module pri_ecc
       .svc_done_i         (svc_done_i),
       .curve_o            (engine_curve),
       .curve_info_i       (engine_info),
-      .state_chk_o        (state_chk_o)
+      .state_chk_o        (state_chk_o),
+      .slots_state_chk_o  (slots_state_chk_o)
   );
 
   pri_ecc_writer u_writer (

@@ -57,7 +57,8 @@ module pri_ecc_board
     output logic                               range_ok_o,
     output logic                               verify_checked_o,
     output logic                               verify_ok_o,
-    output status_e                            release_status_o
+    output status_e                            release_status_o,
+    output state_chk_t                         state_chk_o
 );
 
   `include "pri_assert.svh"
@@ -84,7 +85,8 @@ module pri_ecc_board
 
   localparam int unsigned PairEntries = SlotEntries + AluSlots + 1;
 
-  typedef logic [$clog2(AluSlots)-1:0] alu_ptr_t;
+  localparam int unsigned AluPtrW = $clog2(AluSlots);
+  typedef logic [AluPtrW-1:0] alu_ptr_t;
 
   // ===========================================================================
   // Operand masks
@@ -203,6 +205,8 @@ module pri_ecc_board
   pair_entry_t                   pair_entry    [PairEntries];
   logic                          pair_hazard;
   slot_entry_t [SlotEntries-1:0] slot_entry;
+  logic        [ SlotTableW-1:0] slot_table;
+  logic        [ SlotTableW-1:0] slot_table_d;
 
   pri_ecc_slots u_slots (
       .clk_i         (clk_i),
@@ -234,7 +238,9 @@ module pri_ecc_board
       .chained_b_o   (chained_b),
       .tag_a_o       (tag_a_o),
       .tag_b_o       (tag_b_o),
-      .seq_o         (seq_o)
+      .seq_o         (seq_o),
+      .table_o       (slot_table),
+      .table_d_o     (slot_table_d)
   );
 
   assign chained_a_o = chained_a;
@@ -393,25 +399,59 @@ module pri_ecc_board
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  // Entries are reset so that their complement copy matches from reset on
+  reg_mask_t                 svc_reads_d;
+  reg_mask_t                 svc_writes_d;
+  logic                      svc_renamed_d;
+  logic                      svc_tag_d;
+  alu_entry_t                alu_entry_d   [AluSlots];
+  logic       [AluSlots-1:0] alu_renamed_d;
+  logic       [AluSlots-1:0] alu_tag_d;
+
+  always_comb begin
+    svc_reads_d   = svc_reads_q;
+    svc_writes_d  = svc_writes_q;
+    svc_renamed_d = svc_renamed_q;
+    svc_tag_d     = svc_tag_q;
+    alu_entry_d   = alu_entry_q;
+    alu_renamed_d = alu_renamed_q;
+    alu_tag_d     = alu_tag_q;
     if (issue_svc_i) begin
-      svc_reads_q   <= read_mask;
-      svc_writes_q  <= write_mask;
-      svc_renamed_q <= renamed_i;
-      svc_tag_q     <= instr_tag_i;
+      svc_reads_d   = read_mask;
+      svc_writes_d  = write_mask;
+      svc_renamed_d = renamed_i;
+      svc_tag_d     = instr_tag_i;
     end
     if (issue_alu_i) begin
-      alu_renamed_q[alu_tail_q] <= renamed_i;
-      alu_tag_q[alu_tail_q]     <= instr_tag_i;
-    end
-    if (issue_alu_i) begin
-      alu_entry_q[alu_tail_q] <= '{
+      alu_renamed_d[alu_tail_q] = renamed_i;
+      alu_tag_d[alu_tail_q] = instr_tag_i;
+      alu_entry_d[alu_tail_q] = '{
           reads: read_mask,
           writes: write_mask,
           flags: alu_flags,
           zero_op: (instr_i.alu_op == MA_ZERO),
           check: instr_i.check
       };
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      svc_reads_q   <= '0;
+      svc_writes_q  <= '0;
+      svc_renamed_q <= 1'b0;
+      svc_tag_q     <= 1'b0;
+      alu_entry_q   <= '{default: alu_entry_t'(0)};
+      alu_renamed_q <= '0;
+      alu_tag_q     <= '0;
+    end else begin
+      svc_reads_q   <= svc_reads_d;
+      svc_writes_q  <= svc_writes_d;
+      svc_renamed_q <= svc_renamed_d;
+      svc_tag_q     <= svc_tag_d;
+      alu_entry_q   <= alu_entry_d;
+      alu_renamed_q <= alu_renamed_d;
+      alu_tag_q     <= alu_tag_d;
     end
   end
 
@@ -526,6 +566,67 @@ module pri_ecc_board
 
   logic unused_done;
   assign unused_done = ^{malu_done_i.odd, instr_i};
+
+  // ===========================================================================
+  // Complement copy of the slot table
+  // ===========================================================================
+
+  // The array slots and the ALU and service entries have a pair of their
+  // own, apart from the engine's
+  localparam int unsigned AluEntryW = 2 * MaskFoldW + 5;
+  localparam int unsigned AluTableW = 2 * AluPtrW + 3 * AluSlots + AluSlots * AluEntryW +
+      2 * MaskFoldW + 2;
+
+  function automatic logic [AluEntryW-1:0] alu_entry_bits(alu_entry_t entry);
+    return {
+      mask_fold(entry.reads), mask_fold(entry.writes), entry.flags, entry.zero_op, entry.check
+    };
+  endfunction
+
+  logic [AluTableW-1:0] alu_table;
+  logic [AluTableW-1:0] alu_table_d;
+
+  assign alu_table = {
+    alu_head_q,
+    alu_tail_q,
+    alu_live_q,
+    alu_renamed_q,
+    alu_tag_q,
+    alu_entry_bits(alu_entry_q[3]),
+    alu_entry_bits(alu_entry_q[2]),
+    alu_entry_bits(alu_entry_q[1]),
+    alu_entry_bits(alu_entry_q[0]),
+    mask_fold(svc_reads_q),
+    mask_fold(svc_writes_q),
+    svc_renamed_q,
+    svc_tag_q
+  };
+  assign alu_table_d = {
+    alu_head_d,
+    alu_tail_d,
+    alu_live_d,
+    alu_renamed_d,
+    alu_tag_d,
+    alu_entry_bits(alu_entry_d[3]),
+    alu_entry_bits(alu_entry_d[2]),
+    alu_entry_bits(alu_entry_d[1]),
+    alu_entry_bits(alu_entry_d[0]),
+    mask_fold(svc_reads_d),
+    mask_fold(svc_writes_d),
+    svc_renamed_d,
+    svc_tag_d
+  };
+
+  pri_ecc_copy #(
+      .Bits      (SlotTableW + AluTableW),
+      .FoldStaged(1'b1)
+  ) u_copy (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .value_i({slot_table, alu_table}),
+      .next_i ({slot_table_d, alu_table_d}),
+      .chk_o  (state_chk_o)
+  );
 
   // ===========================================================================
   // Assertions

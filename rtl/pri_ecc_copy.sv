@@ -5,7 +5,8 @@
 module pri_ecc_copy
   import pri_pkg::*;
 #(
-    parameter int unsigned Bits = 32
+    parameter int unsigned Bits       = 32,
+    parameter bit          FoldStaged = 1'b0
 ) (
     input  logic                  clk_i,
     // Assertions also read the reset in their disable condition
@@ -46,10 +47,32 @@ module pri_ecc_copy
 
   // The copy is padded with ones so that each of its chunks is the
   // complement of the value's, and an even chunk count needs one inversion.
-  assign chk_o.value = fold({{(FoldBits - Bits) {1'b0}}, value_i});
-  assign chk_o.value_n = fold(
+  state_chk_t folded;
+
+  assign folded.value = fold({{(FoldBits - Bits) {1'b0}}, value_i});
+  assign folded.value_n = fold(
       {{(FoldBits - Bits) {1'b1}}, copy_n_q}
   ) ^ {StateChkW{FoldWords % 2 == 0}};
+
+  // A wide state is folded over a register stage, so its tree does not meet
+  // the guard's compare in one cycle. The guard then sees a flip one cycle
+  // later.
+  if (FoldStaged) begin : g_staged
+    state_chk_t folded_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        folded_q.value   <= '0;
+        folded_q.value_n <= '1;
+      end else begin
+        folded_q <= folded;
+      end
+    end
+
+    assign chk_o = folded_q;
+  end else begin : g_direct
+    assign chk_o = folded;
+  end
 
   `PRI_ASSERT(copy_matches, copy_n_q == ~value_i)
 

@@ -45,7 +45,8 @@ module pri_ecc_engine
     input  svc_done_t                svc_done_i,
     output curve_e                   curve_o,
     input  curve_info_t              curve_info_i,
-    output state_chk_t               state_chk_o
+    output state_chk_t               state_chk_o,
+    output state_chk_t               slots_state_chk_o
 );
 
   `include "pri_assert.svh"
@@ -642,7 +643,8 @@ module pri_ecc_engine
       .range_ok_o         (range_ok_q),
       .verify_checked_o   (verify_checked_q),
       .verify_ok_o        (verify_ok),
-      .release_status_o   (release_status)
+      .release_status_o   (release_status),
+      .state_chk_o        (slots_state_chk_o)
   );
 
   // ===========================================================================

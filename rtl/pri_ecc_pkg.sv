@@ -326,6 +326,43 @@ package pri_ecc_pkg;
     chain_seq_t seq;
   } slot_entry_t;
 
+  // Register masks enter the slot table's complement copy folded by exclusive
+  // OR. A full copy of every mask doubled the load on the issue decision, and
+  // a flip of one mask bit still changes one folded bit.
+  localparam int unsigned MaskFoldW = 8;
+  localparam int unsigned MaskFoldWords = (EccRegs + MaskFoldW - 1) / MaskFoldW;
+
+  function automatic logic [MaskFoldW-1:0] mask_fold(reg_mask_t mask);
+    logic [MaskFoldWords*MaskFoldW-1:0] padded;
+    logic [              MaskFoldW-1:0] folded;
+    padded = (MaskFoldWords * MaskFoldW)'(mask);
+    folded = '0;
+    for (int unsigned chunk = 0; chunk < MaskFoldWords; chunk++) begin
+      folded = folded ^ padded[chunk*MaskFoldW+:MaskFoldW];
+    end
+    return folded;
+  endfunction
+
+  // Slot table bits under the table's complement copy: the entries, the
+  // sequence counter, and for each slot its head, count, loaded modulus,
+  // launch flags, named slots and pending sequence number
+  localparam int unsigned SlotEntryW = 4 + 2 * MaskFoldW + EccRegW + ChainSeqW;
+  localparam int unsigned SlotTableW = SlotEntries * SlotEntryW + ChainSeqW +
+      NumMontSlots * (7 + NumMontSlots + ChainSeqW);
+
+  function automatic logic [SlotEntryW-1:0] slot_entry_bits(slot_entry_t entry);
+    return {
+      entry.live,
+      entry.product,
+      entry.renamed,
+      entry.step_tag,
+      mask_fold(entry.reads),
+      mask_fold(entry.writes),
+      entry.dest,
+      entry.seq
+    };
+  endfunction
+
   // ===========================================================================
   // Double-scalar loop of ECDSA_VERIFY
   // ===========================================================================

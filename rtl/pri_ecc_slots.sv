@@ -38,7 +38,9 @@ module pri_ecc_slots
     output logic                                  chained_b_o,
     output chain_tag_t                            tag_a_o,
     output chain_tag_t                            tag_b_o,
-    output chain_seq_t                            seq_o
+    output chain_seq_t                            seq_o,
+    output logic               [  SlotTableW-1:0] table_o,
+    output logic               [  SlotTableW-1:0] table_d_o
 );
 
   `include "pri_assert.svh"
@@ -52,6 +54,7 @@ module pri_ecc_slots
   // Each slot keeps its running command and the one in its waiting place,
   // oldest first. A done pulse retires the oldest.
   slot_entry_t [ SlotEntries-1:0] entry_q;
+  slot_entry_t [ SlotEntries-1:0] entry_d;
   logic        [NumMontSlots-1:0] head_q;
   logic        [NumMontSlots-1:0] head_d;
   logic        [             1:0] count_q         [NumMontSlots];
@@ -128,40 +131,44 @@ module pri_ecc_slots
     end
   end
 
+  always_comb begin
+    int unsigned issue_entry;
+    issue_entry = entry_index(issue_slot_i, head_q[issue_slot_i] ^ count_q[issue_slot_i][0]);
+    entry_d     = entry_q;
+    for (int unsigned entry = 0; entry < SlotEntries; entry++) begin
+      if (sources_read[entry]) begin
+        entry_d[entry].reads = '0;
+      end
+    end
+    for (int unsigned slot = 0; slot < NumMontSlots; slot++) begin
+      if (done_i[slot] && (count_q[slot] != 2'd0)) begin
+        entry_d[entry_index(2'(slot), head_q[slot])].live = 1'b0;
+      end
+    end
+    if (issue_i) begin
+      entry_d[issue_entry] = '{
+          live: 1'b1,
+          product: issue_product,
+          renamed: renamed_i,
+          step_tag: instr_tag_i,
+          reads: read_mask_i,
+          writes: write_mask_i,
+          dest: dest_i,
+          seq: seq_q
+      };
+    end
+    if (clear_i) begin
+      for (int unsigned entry = 0; entry < SlotEntries; entry++) begin
+        entry_d[entry].live = 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_q <= '0;
     end else begin
-      for (int unsigned entry = 0; entry < SlotEntries; entry++) begin
-        if (sources_read[entry]) begin
-          entry_q[entry].reads <= '0;
-        end
-      end
-      for (int unsigned slot = 0; slot < NumMontSlots; slot++) begin
-        if (done_i[slot] && (count_q[slot] != 2'd0)) begin
-          entry_q[entry_index(2'(slot), head_q[slot])].live <= 1'b0;
-        end
-      end
-      if (issue_i) begin
-        entry_q[entry_index(
-            issue_slot_i, head_q[issue_slot_i]^count_q[issue_slot_i][0]
-        )] <=
-        '{
-            live: 1'b1,
-            product: issue_product,
-            renamed: renamed_i,
-            step_tag: instr_tag_i,
-            reads: read_mask_i,
-            writes: write_mask_i,
-            dest: dest_i,
-            seq: seq_q
-        };
-      end
-      if (clear_i) begin
-        for (int unsigned entry = 0; entry < SlotEntries; entry++) begin
-          entry_q[entry].live <= 1'b0;
-        end
-      end
+      entry_q <= entry_d;
     end
   end
 
@@ -306,6 +313,7 @@ module pri_ecc_slots
   logic       [NumMontSlots-1:0] names_q    [NumMontSlots];
   logic       [NumMontSlots-1:0] names_d    [NumMontSlots];
   chain_seq_t [NumMontSlots-1:0] pend_seq_q;
+  chain_seq_t [NumMontSlots-1:0] pend_seq_d;
   logic       [NumMontSlots-1:0] launched;
   logic       [NumMontSlots-1:0] pinned;
 
@@ -332,6 +340,7 @@ module pri_ecc_slots
     pending_d  = pending_q & ~launched;
     accepted_d = accepted_q & ~launched;
     names_d    = names_q;
+    pend_seq_d = pend_seq_q;
     if (accept_i) begin
       accepted_d[accept_slot_i] = pending_q[accept_slot_i];
     end
@@ -339,6 +348,7 @@ module pri_ecc_slots
       pending_d[issue_slot_i]  = 1'b1;
       accepted_d[issue_slot_i] = 1'b0;
       names_d[issue_slot_i]    = '0;
+      pend_seq_d[issue_slot_i] = seq_q;
       if (chained_a_o) names_d[issue_slot_i][slot_a] = 1'b1;
       if (chained_b_o) names_d[issue_slot_i][slot_b] = 1'b1;
     end
@@ -358,9 +368,7 @@ module pri_ecc_slots
       pending_q  <= pending_d;
       accepted_q <= accepted_d;
       names_q    <= names_d;
-      if (issue_product) begin
-        pend_seq_q[issue_slot_i] <= seq_q;
-      end
+      pend_seq_q <= pend_seq_d;
     end
   end
 
@@ -421,6 +429,57 @@ module pri_ecc_slots
 
   logic unused_inputs;
   assign unused_inputs = ^{chain_i.last, instr_i};
+
+  // ===========================================================================
+  // Table bits for the complement copy
+  // ===========================================================================
+
+  logic [SlotEntries*SlotEntryW-1:0] entry_bits_q;
+  logic [SlotEntries*SlotEntryW-1:0] entry_bits_d;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < SlotEntries; entry++) begin
+      entry_bits_q[entry*SlotEntryW+:SlotEntryW] = slot_entry_bits(entry_q[entry]);
+      entry_bits_d[entry*SlotEntryW+:SlotEntryW] = slot_entry_bits(entry_d[entry]);
+    end
+  end
+
+  assign table_o = {
+    entry_bits_q,
+    seq_q,
+    head_q,
+    count_q[3],
+    count_q[2],
+    count_q[1],
+    count_q[0],
+    loaded_q,
+    modn_q,
+    pending_q,
+    accepted_q,
+    names_q[3],
+    names_q[2],
+    names_q[1],
+    names_q[0],
+    pend_seq_q
+  };
+  assign table_d_o = {
+    entry_bits_d,
+    (clear_i ? chain_seq_t'(0) : seq_d),
+    head_d,
+    count_d[3],
+    count_d[2],
+    count_d[1],
+    count_d[0],
+    loaded_d,
+    modn_d,
+    pending_d,
+    accepted_d,
+    names_d[3],
+    names_d[2],
+    names_d[1],
+    names_d[0],
+    pend_seq_d
+  };
 
   // ===========================================================================
   // Assertions

@@ -518,10 +518,11 @@ package pri_pkg;
     SC_ECC         = 4'd7,
     SC_MEXP_PRIV   = 4'd8,
     SC_MEXP_LADDER = 4'd9,
-    SC_MONT_FRONT  = 4'd10
+    SC_MONT_FRONT  = 4'd10,
+    SC_ECC_SLOTS   = 4'd11
   } state_source_e;
 
-  localparam int unsigned NumStateChk = 11;
+  localparam int unsigned NumStateChk = 12;
 
   // ===========================================================================
   // Interface: pri_mont commands

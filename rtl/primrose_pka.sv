@@ -644,7 +644,8 @@ module primrose_pka
       .const_done_o       (const_done),
       .curve_opmem_req_o  (opmem_req[RQ_CURVE]),
       .curve_opmem_gnt_i  (opmem_gnt[RQ_CURVE]),
-      .state_chk_o        (state_chk[SC_ECC])
+      .state_chk_o        (state_chk[SC_ECC]),
+      .slots_state_chk_o  (state_chk[SC_ECC_SLOTS])
   );
 
   // ===========================================================================

@@ -140,7 +140,7 @@ module tb_ecc
   opmem_port_gnt_t [NumRequesters-1:0] opmem_gnt;
   opmem_port_rsp_t [NumRequesters-1:0] opmem_rsp;
   opmem_fault_t                        opmem_fault;
-  state_chk_t      [              3:0] state_chk;
+  state_chk_t      [              4:0] state_chk;
   logic                                zeroize_done;
   const_req_t                          const_req;
   unit_done_t                          const_done;
@@ -232,7 +232,7 @@ module tb_ecc
 
   always_comb begin
     state_ok_o = 1'b1;
-    for (int unsigned unit = 0; unit < 4; unit++) begin
+    for (int unsigned unit = 0; unit < 5; unit++) begin
       if (state_chk[unit].value != ~state_chk[unit].value_n) begin
         state_ok_o = 1'b0;
       end
@@ -358,7 +358,8 @@ module tb_ecc
       .svc_done_i      (svc_done),
       .curve_o         (engine_curve),
       .curve_info_i    (engine_info),
-      .state_chk_o     (state_chk[0])
+      .state_chk_o     (state_chk[0]),
+      .slots_state_chk_o(state_chk[4])
   );
 
   pri_ecc_writer u_writer (
