@@ -22,7 +22,11 @@ namespace {
 // =============================================================================
 
 constexpr uint64_t kDefaultSeed = 20261221;
-constexpr unsigned kStateSources = 11;
+constexpr unsigned kStateSources = 12;
+
+// State sources of the point sequencer: engine and slot table
+constexpr int kSourceEcc = 7;
+constexpr int kSourceEccSlots = 11;
 constexpr unsigned kUnits = 5;
 constexpr unsigned kAllIdle = (1u << kUnits) - 1;
 
@@ -425,8 +429,9 @@ void test_faults(Bench& bench) {
   }
 
   // The same bit flipped in two pairs of one unit, which must not cancel:
-  // the exponent sequencers (1, 8, 9) and the array halves and front end (2, 10)
-  const int kSameUnit[][2] = {{1, 8}, {1, 9}, {8, 9}, {2, 10}};
+  // the exponent sequencers (1, 8, 9), the array halves and front end (2, 10)
+  // and the point sequencer's engine and slot table (7, 11)
+  const int kSameUnit[][2] = {{1, 8}, {1, 9}, {8, 9}, {2, 10}, {kSourceEcc, kSourceEccSlots}};
   for (const auto& pair : kSameUnit) {
     cases.push_back({Source::Mismatch, kStStateMismatch, pair[0], pair[1]});
   }
@@ -623,6 +628,44 @@ void test_alarm(Bench& bench) {
   std::printf("alarm: set outside compute, sticky across jobs, cleared by reset\n");
 }
 
+// The slot table pair of the point sequencer, alone and with the same bit of
+// the engine pair, in every bit position
+void test_slot_table(Bench& bench) {
+  auto& dut = bench.dut();
+  for (unsigned bit = 0; bit < 32; ++bit) {
+    for (int both = 0; both < 2; ++both) {
+      bench.reset();
+      bench.step();
+      CHECK(!dut.alarm_o, "slot table: alarm set after reset");
+      bench.set_job(kOpEcdsaSign, bit & 1);
+      bench.dones().clear();
+      dut.units_idle_i = 0;
+      dut.compute_active_i = 1;
+      bench.step();
+      bench.corrupt_source = kSourceEccSlots;
+      bench.corrupt_other = both ? kSourceEcc : -1;
+      bench.corrupt_mask = 1u << bit;
+      bench.step();
+      uint64_t flipped = bench.cycle();
+      while (!dut.halt_o) {
+        bench.step();
+        CHECK(bench.cycle() - flipped <= kHaltLatency, "slot table bit %u%s: no halt", bit,
+              both ? " with the engine" : "");
+      }
+      CHECK(dut.alarm_o, "slot table bit %u%s: no alarm", bit, both ? " with the engine" : "");
+      dut.units_idle_i = kAllIdle;
+      for (int i = 0; i < 6; ++i) bench.step();
+      CHECK(bench.dones().size() == 1 && bench.dones().front().second.status == kStStateMismatch,
+            "slot table bit %u%s: status %02x, expected %02x", bit,
+            both ? " with the engine" : "",
+            bench.dones().empty() ? 0xffu : bench.dones().front().second.status,
+            kStStateMismatch);
+      end_job(bench);
+    }
+  }
+  std::printf("slot table: a flip in each bit of its pair, alone and with the engine's, alarms\n");
+}
+
 void run_all(Bench& bench) {
   CHECK(!bench.dut().alarm_o, "alarm set after reset");
   test_gate(bench);
@@ -632,6 +675,7 @@ void run_all(Bench& bench) {
   test_outside_compute(bench);
   test_halt_minimum(bench);
   test_alarm(bench);
+  test_slot_table(bench);
 }
 
 }  // namespace
