@@ -1516,6 +1516,12 @@ sources are ALU results, are not chained and so wait for an idle slot: D is
 accepted 29 cycles after e, because W_o, W_b and D' occupy the three
 slots. The X25519 step takes 167 cycles.
 
+``make test-pri_ecc-schedule`` prints every command of the middle bit of
+ECDSA_SIGN and ECDH and of the middle X25519 step, with the cycles of its
+acceptance and start, and fails when the bit periods, the product counts,
+the product table or the ALU acceptances above differ from the printed
+schedule.
+
 The compute cycles measured at the top level on P-256 and Curve25519 are
 listed below, with the make target that measured each.
 

@@ -665,18 +665,26 @@ struct BitSchedule {
   int64_t period = 0;
   std::vector<ProductTiming> products;
   std::vector<int64_t> alu;
+  std::vector<int64_t> alu_start;
   bool operator==(const BitSchedule &other) const {
-    return period == other.period && products == other.products && alu == other.alu;
+    return period == other.period && products == other.products && alu == other.alu &&
+           alu_start == other.alu_start;
   }
 };
 
 // A slot takes its products in the order it accepts them, and a product is
 // accepted only when every earlier product of its slot has launched, so its
 // launch is the next one on its slot and its last select the next after that.
+// The ALU starts its commands in the order it accepts them, so the n-th start
+// of the job belongs to the n-th accepted command.
 std::vector<BitSchedule> bit_schedules(const std::vector<ScheduleEvent> &events) {
   std::vector<uint64_t> bits;
+  std::vector<uint64_t> alu_starts;
+  std::map<uint64_t, size_t> alu_index;
   for (const auto &event : events) {
     if (event.kind == 'b') bits.push_back(event.cycle);
+    if (event.kind == 'v') alu_starts.push_back(event.cycle);
+    if (event.kind == 'u') alu_index.emplace(event.cycle, alu_index.size());
   }
   std::vector<BitSchedule> schedules;
   for (size_t bit = 0; bit + 1 < bits.size(); bit++) {
@@ -686,7 +694,12 @@ std::vector<BitSchedule> bit_schedules(const std::vector<ScheduleEvent> &events)
       const ScheduleEvent &event = events[i];
       if (event.cycle < bits[bit] || event.cycle >= bits[bit + 1]) continue;
       int64_t base = int64_t(bits[bit]);
-      if (event.kind == 'u') schedule.alu.push_back(int64_t(event.cycle) - base);
+      if (event.kind == 'u') {
+        size_t index = alu_index.at(event.cycle);
+        schedule.alu.push_back(int64_t(event.cycle) - base);
+        schedule.alu_start.push_back(
+            index < alu_starts.size() ? int64_t(alu_starts[index]) - base : -1);
+      }
       if (event.kind != 'a') continue;
       ProductTiming timing{event.slot, int64_t(event.cycle) - base, -1, -1};
       for (size_t j = i + 1; j < events.size() && timing.last < 0; j++) {
@@ -763,6 +776,132 @@ void check_schedule(Harness &h, const std::string &label, int products_per_bit,
   std::printf("\n    products launched before an earlier accepted one: %d\n", passed);
 }
 
+// =============================================================================
+// Cycle account of the point programs
+// =============================================================================
+
+// Figures of the Interface Specification, section 9.7, for the middle ladder
+// bit of P-256 and the middle step of X25519. Only figures that the section
+// gives are checked: the full product table and the ALU accepts of the
+// ECDSA_SIGN bit, and the period and the product count of the ECDH bit and
+// the X25519 step.
+struct Account {
+  std::string label;
+  int64_t period;
+  size_t products;
+  size_t alu;
+  std::vector<ProductTiming> product_table;
+  std::vector<int64_t> alu_accepts;
+};
+
+// Labels whose recorded bit was compared with the account
+std::set<std::string> g_accounted;
+bool g_account = false;
+
+const std::vector<Account> &accounts() {
+  static const std::vector<Account> table = {
+      {"P-256 jobs ECDSA_SIGN",
+       285,
+       14,
+       14,
+       {{2, 2, 4, 49},
+        {3, 3, 8, 53},
+        {1, 4, 50, 93},
+        {3, 10, 55, 99},
+        {2, 57, 58, 103},
+        {1, 97, 98, 142},
+        {2, 112, 113, 157},
+        {1, 154, 155, 199},
+        {3, 156, 159, 205},
+        {2, 169, 170, 215},
+        {1, 171, 201, 244},
+        {2, 220, 221, 265},
+        {3, 227, 228, 272},
+        {1, 284, 285, 329}},
+       {58, 68, 103, 105, 115, 146, 155, 157, 172, 219, 269, 270, 276, 277}},
+      {"P-256 jobs ECDH", 288, 16, 0, {}, {}},
+      {"Curve25519 jobs X25519", 167, 10, 0, {}, {}},
+  };
+  return table;
+}
+
+// Every command of the middle bit in acceptance order, products and ALU
+// commands together, with the cycles of its acceptance and start
+void print_commands(const std::string &label, size_t bit, const BitSchedule &schedule) {
+  std::printf("  %s bit %zu commands, cycle 0 at the bit instruction:\n", label.c_str(), bit);
+  size_t product = 0, alu = 0;
+  while (product < schedule.products.size() || alu < schedule.alu.size()) {
+    bool take_product =
+        alu >= schedule.alu.size() ||
+        (product < schedule.products.size() && schedule.products[product].accept <= schedule.alu[alu]);
+    if (take_product) {
+      const ProductTiming &t = schedule.products[product++];
+      std::printf("    P%-2zu slot %d  accept %4lld  start %4lld  last %4lld\n", product, t.slot,
+                  (long long)t.accept, (long long)t.launch, (long long)t.last);
+    } else {
+      std::printf("    A%-2zu         accept %4lld  start %4lld\n", alu + 1,
+                  (long long)schedule.alu[alu], (long long)schedule.alu_start[alu]);
+      alu++;
+    }
+  }
+}
+
+// Compares the middle bit of a recorded job with the account and returns the
+// number of figures compared
+int check_account(Harness &h, const std::string &label) {
+  const Account *account = nullptr;
+  for (const Account &entry : accounts()) {
+    if (entry.label == label) account = &entry;
+  }
+  check(account != nullptr, label + ": no account");
+  if (account == nullptr) return 0;
+  std::vector<BitSchedule> schedules = bit_schedules(h.schedule());
+  check(schedules.size() > 2, label + ": too few ladder bits recorded");
+  if (schedules.size() <= 2) return 0;
+  size_t bit = schedules.size() / 2;
+  const BitSchedule &middle = schedules[bit];
+  print_commands(label, bit, middle);
+  int compared = 0;
+  for (size_t i = 0; i < middle.alu.size(); i++) {
+    check(middle.alu_start[i] >= middle.alu[i],
+          label + ": ALU command " + std::to_string(i + 1) + " starts before its acceptance");
+  }
+  check(middle.period == account->period, label + ": bit of " + std::to_string(middle.period) +
+                                              " cycles, the account gives " +
+                                              std::to_string(account->period));
+  check(middle.products.size() == account->products,
+        label + ": " + std::to_string(middle.products.size()) + " products, the account gives " +
+            std::to_string(account->products));
+  compared += 2;
+  if (account->alu != 0) {
+    check(middle.alu.size() == account->alu,
+          label + ": " + std::to_string(middle.alu.size()) + " ALU commands, the account gives " +
+              std::to_string(account->alu));
+    compared++;
+  }
+  for (size_t i = 0; i < account->product_table.size() && i < middle.products.size(); i++) {
+    const ProductTiming &want = account->product_table[i];
+    const ProductTiming &got = middle.products[i];
+    check(got == want, label + ": P" + std::to_string(i + 1) + " slot " +
+                           std::to_string(got.slot) + " accept " + std::to_string(got.accept) +
+                           " start " + std::to_string(got.launch) + " last " +
+                           std::to_string(got.last) + ", the account gives slot " +
+                           std::to_string(want.slot) + " " + std::to_string(want.accept) + " " +
+                           std::to_string(want.launch) + " " + std::to_string(want.last));
+    compared += 4;
+  }
+  for (size_t i = 0; i < account->alu_accepts.size() && i < middle.alu.size(); i++) {
+    check(middle.alu[i] == account->alu_accepts[i],
+          label + ": ALU command " + std::to_string(i + 1) + " accepted at " +
+              std::to_string(middle.alu[i]) + ", the account gives " +
+              std::to_string(account->alu_accepts[i]));
+    compared++;
+  }
+  std::printf("  %s: %d figures compared with the account\n", label.c_str(), compared);
+  g_accounted.insert(label);
+  return compared;
+}
+
 // ECDH: expected status from the specified check order, then x of d Q from
 // OpenSSL
 void test_ecdh(Harness &h, const Config &config, const BIGNUM *d, const BIGNUM *qx,
@@ -788,6 +927,7 @@ void test_ecdh(Harness &h, const Config &config, const BIGNUM *d, const BIGNUM *
   h.record_schedule(false);
   if (!ran || expected != kOk) return;
   if (trace) check_schedule(h, config.label + " ECDH", 16, 14);
+  if (trace && g_account) check_account(h, config.label + " ECDH");
   check_release_flags(config, what, result);
   Point q(EC_POINT_new(model.group.get()));
   EC_POINT_set_affine_coordinates(model.group.get(), q.get(), qx, qy, g_ctx.get());
@@ -888,6 +1028,7 @@ void test_x25519(Harness &h, const Config &config, const BIGNUM *k, const BIGNUM
   h.record_schedule(false);
   if (!ran) return;
   if (trace) check_schedule(h, config.label + " X25519", 10, 8);
+  if (trace && g_account) check_account(h, config.label + " X25519");
   if (timed) record_cycles(config.label + " X25519", result.cycles);
   if (zero) return;
   check_release_flags(config, what, result);
@@ -989,6 +1130,7 @@ void test_sign(Harness &h, const Config &config, const BIGNUM *d, const BIGNUM *
   h.record_schedule(false);
   if (!ran) return;
   if (trace) check_schedule(h, config.label + " ECDSA_SIGN", 14, 14);
+  if (trace && g_account) check_account(h, config.label + " ECDSA_SIGN");
   if (timed) record_cycles(config.label + " ECDSA_SIGN", result.cycles);
   if (expected != kOk) return;
   check_release_flags(config, what, result);
@@ -1152,6 +1294,48 @@ void test_halt(Harness &h, CurveModel &p256) {
   test_double(h, config, point.get(), "double after halt", nullptr);
 }
 
+// One ECDSA_SIGN and one ECDH on P-256 and one X25519 on the shipped table,
+// each recorded and compared with the account
+void run_account(Harness &h, CurveModel &p256) {
+  CurveModel x25519;
+  x25519.name = "Curve25519";
+  x25519.number = kX25519;
+  x25519.p = bn_new();
+  BN_lshift(x25519.p.get(), BN_value_one(), 255);
+  BN_sub_word(x25519.p.get(), 19);
+  x25519.words = 4;
+  Config configs[] = {
+      {&p256, true, true, 0xe, 0, "P-256 jobs"},
+      {&x25519, true, false, 0xe, 1, "Curve25519 jobs"},
+  };
+  for (Config &config : configs) {
+    std::printf("config %s\n", config.label.c_str());
+    h.top()->table_select_i = 0;
+    h.top()->owner_map_i = config.owner_map;
+    uint8_t status = 0xff;
+    check(h.write_constants(config.model->number, reg_addr(config, kRegConst), status) &&
+              status == kOk,
+          config.label + ": constant writer");
+    if (config.model->number == kX25519) {
+      Bn limit = bn_new();
+      BN_lshift(limit.get(), BN_value_one(), 256);
+      Bn k = bn_random_below(limit.get());
+      Bn u = bn_random_below(config.model->p.get());
+      test_x25519(h, config, k.get(), u.get(), "X25519 random key", true);
+      continue;
+    }
+    const CurveModel &model = *config.model;
+    Bn d = bn_random_nonzero_below(model.n.get());
+    Bn e = random_digest(model);
+    test_sign(h, config, d.get(), e.get(), random_words(model.words + 2), "ECDSA_SIGN random key",
+              true);
+    Point peer = random_point(model);
+    Affine pa = affine_of(model, peer.get());
+    d = bn_random_nonzero_below(model.n.get());
+    test_ecdh(h, config, d.get(), pa.x.get(), pa.y.get(), "ECDH random key", true);
+  }
+}
+
 int finish(const std::string &name) {
   for (const std::string &known : g_known) std::printf("KNOWN ISSUE %s\n", known.c_str());
   std::printf("checks %d, failures %zu, known issues %zu\n", g_checks, g_failures.size(),
@@ -1190,6 +1374,7 @@ int main(int argc, char **argv) {
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
     if (arg == "+halt") halt_only = true;
+    if (arg == "+schedule") g_account = true;
     if (arg.rfind("+only=", 0) == 0) only = arg.substr(6);
     if (arg == "+trace") g_trace = true;
     if (arg == "+jobs") jobs_only = true;
@@ -1202,7 +1387,9 @@ int main(int argc, char **argv) {
   std::printf("tb_ecc seed %llu\n", (unsigned long long)seed);
   g_rng.seed(seed);
 
-  const std::string name = halt_only ? "test-pri_ecc-halt" : "test-pri_ecc";
+  const std::string name = halt_only   ? "test-pri_ecc-halt"
+                           : g_account ? "test-pri_ecc-schedule"
+                                       : "test-pri_ecc";
   Harness h(context.get());
   if (!h.reset(kOwnerMap)) {
     std::printf("FAIL %s: operand memory sweep did not finish\n", name.c_str());
@@ -1214,6 +1401,13 @@ int main(int argc, char **argv) {
   CurveModel p521 = named_curve("P-521", NID_secp521r1, kP521);
   if (halt_only) {
     test_halt(h, p256);
+    return finish(name);
+  }
+  if (g_account) {
+    run_account(h, p256);
+    check(g_accounted.size() == accounts().size(),
+          "schedule: " + std::to_string(g_accounted.size()) + " of " +
+              std::to_string(accounts().size()) + " accounts compared");
     return finish(name);
   }
   CurveModel custom = custom_curve(case_path(cases_dir.c_str(), "pri_ecc_curve_general_a.txt"));

@@ -36,6 +36,7 @@ module tb_ecc
     output logic [           1:0] mont_issue_slot_o,
     output logic [           3:0] mont_launch_o,
     output logic [           3:0] mont_last_o,
+    output logic                  malu_start_o,
     output logic                  ladder_bit_o,
     input  logic                  trace_i,
 
@@ -215,6 +216,10 @@ module tb_ecc
   assign mont_issue_slot_o    = mont_cmd.slot;
   assign mont_last_o          = mont_chain.last;
   assign ladder_bit_o         = u_engine.take_bit;
+
+  // An ALU command starts its reads in the cycle it is accepted with nothing
+  // ahead of it, or from the launch register
+  assign malu_start_o         = u_malu.direct || u_malu.launch_q || u_malu.start_now;
 
   // A product shows as running from the cycle after its launch
   chain_ref_t [3:0] running_q;

@@ -356,7 +356,7 @@ inline void wide_set(VlWide<8> &wide, int lane, uint64_t value) {
 
 // One event of the ladder schedule: a product accepted on slot ('a'),
 // launched ('s') or selecting its last row ('l'), an ALU command accepted
-// ('u') or a ladder bit taken ('b')
+// ('u') or started ('v'), or a ladder bit taken ('b')
 struct ScheduleEvent {
   uint64_t cycle;
   char kind;
@@ -572,6 +572,7 @@ class EccHarness {
         if ((top_->mont_last_o >> slot) & 1) schedule_.push_back({cycle_, 'l', slot});
       }
       if (top_->malu_issue_o) schedule_.push_back({cycle_, 'u', -1});
+      if (top_->malu_start_o) schedule_.push_back({cycle_, 'v', -1});
       if (top_->ladder_bit_o) schedule_.push_back({cycle_, 'b', -1});
     }
     top_->contextp()->time(cycle_);

@@ -10,9 +10,10 @@ ECC_LISTS := $(addprefix $(ROOT)/rtl/,pri_opmem.f pri_mont.f pri_malu.f pri_reco
 ECC_CFLAGS := -CFLAGS -std=c++17 -CFLAGS -Wno-deprecated-declarations -CFLAGS -I$(ECC_DIR) \
   -MAKEFLAGS OPT_FAST=-O2 -LDFLAGS -lcrypto
 
-.PHONY: test-pri_ecc test-pri_ecc-halt test-pri_ecc-long check-pri_ecc-curves
+.PHONY: test-pri_ecc test-pri_ecc-halt test-pri_ecc-schedule test-pri_ecc-long \
+  check-pri_ecc-curves
 # The halt run shares the build, so the regression runs it inside test-pri_ecc
-UNIT_TESTS += test-pri_ecc
+UNIT_TESTS += test-pri_ecc test-pri_ecc-schedule
 
 # One file list from the units' lists, each file once
 $(ECC_BUILD)/ecc.f: $(ECC_LISTS)
@@ -35,6 +36,13 @@ test-pri_ecc: $(ECC_BUILD)/obj/Vtb_ecc
 test-pri_ecc-halt: $(ECC_BUILD)/obj/Vtb_ecc
 	cd $(ECC_BUILD) && ./obj/Vtb_ecc +verilator+rand+reset+2 +verilator+seed+$(ECC_SEED) \
 	  +seed=$(ECC_SEED) +halt
+
+# Every command of the middle co-Z bit of ECDSA_SIGN and ECDH on P-256 and of
+# the middle X25519 step, compared with the cycle account of the interface
+# specification
+test-pri_ecc-schedule: $(ECC_BUILD)/obj/Vtb_ecc
+	cd $(ECC_BUILD) && ./obj/Vtb_ecc +verilator+rand+reset+2 +verilator+seed+$(ECC_SEED) \
+	  +seed=$(ECC_SEED) +schedule
 
 # More random keys, every job case on every curve and the edge scalars on
 # all three curves
