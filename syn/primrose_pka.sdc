@@ -22,8 +22,21 @@ if {[llength $reset_port] > 0} {
   set data_inputs [lsearch -inline -all -not -exact $data_inputs $reset_port]
 }
 
-set_input_delay  -max $input_max  -clock clk $data_inputs
-set_input_delay  -min $input_min  -clock clk $data_inputs
+# Input delays count from the clock at a flip-flop of the block, because in
+# the whole design the inputs leave registers of the neighbouring units, whose
+# clock arrives with the latency of the balanced tree. Counted from the clock
+# port, they would leave a whole tree's latency early, so hold would call for
+# buffers on every input path and setup would gain that latency. The layout
+# names the flip-flop (input_reference_pin) when it reads these constraints
+# again before its clock tree. Until then the clock is ideal and the port
+# serves.
+set input_reference {}
+if {[info exists ::input_reference_pin] && [llength $::input_reference_pin] == 1} {
+  set input_reference [list -reference_pin $::input_reference_pin]
+}
+
+set_input_delay  -max $input_max  -clock clk {*}$input_reference $data_inputs
+set_input_delay  -min $input_min  -clock clk {*}$input_reference $data_inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 
@@ -43,8 +56,8 @@ if {[llength $reset_port] > 0} {
   set reset_loads [llength [get_pins -quiet -of_objects [get_nets -of_objects $reset_port] \
                               -filter "direction == input"]]
   if {$reset_loads <= $reset_buffered_loads} {
-    set_input_delay -max $input_max -clock clk $reset_port
-    set_input_delay -min $input_min -clock clk $reset_port
+    set_input_delay -max $input_max -clock clk {*}$input_reference $reset_port
+    set_input_delay -min $input_min -clock clk {*}$input_reference $reset_port
     set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $reset_port
     set reset_timed 1
   }
