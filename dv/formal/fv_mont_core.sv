@@ -117,6 +117,7 @@ module fv_mont_core
   // The harness counts rows on its own
   /* verilator lint_off UNUSEDSIGNAL */
   logic                      result_last;
+  logic         [       1:0] last_context;
   /* verilator lint_on UNUSEDSIGNAL */
   logic         [       1:0] done;
   logic         [       1:0] busy;
@@ -239,6 +240,7 @@ module fv_mont_core
       .result_data_o   (result_data),
       .result_ready_i  (1'b1),
       .result_last_o   (result_last),
+      .last_context_o  (last_context),
       .done_o          (done),
       .busy_o          (busy),
       .idle_o          (idle),
