@@ -22,23 +22,23 @@ if {[llength $reset_port] > 0} {
   set data_inputs [lsearch -inline -all -not -exact $data_inputs $reset_port]
 }
 
-# Input delays count from the clock at a flip-flop of the block, because in
-# the whole design the inputs leave registers of the neighbouring units, whose
+# Port delays count from the clock at a flip-flop of the block, because in
+# the whole design the ports meet registers of the neighbouring units, whose
 # clock arrives with the latency of the balanced tree. Counted from the clock
-# port, they would leave a whole tree's latency early, so hold would call for
-# buffers on every input path and setup would gain that latency. The layout
-# names the flip-flop (input_reference_pin) when it reads these constraints
-# again before its clock tree. Until then the clock is ideal and the port
-# serves.
-set input_reference {}
-if {[info exists ::input_reference_pin] && [llength $::input_reference_pin] == 1} {
-  set input_reference [list -reference_pin $::input_reference_pin]
+# port, an input would leave its register a whole tree's latency early, so
+# hold would call for buffers on every input path, and an output would have
+# that latency less for setup. The layout names the flip-flop
+# (port_reference_pin) when it reads these constraints again before its
+# clock tree. Until then the clock is ideal and the port serves.
+set port_reference {}
+if {[info exists ::port_reference_pin] && [llength $::port_reference_pin] == 1} {
+  set port_reference [list -reference_pin $::port_reference_pin]
 }
 
-set_input_delay  -max $input_max  -clock clk {*}$input_reference $data_inputs
-set_input_delay  -min $input_min  -clock clk {*}$input_reference $data_inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+set_input_delay  -max $input_max  -clock clk {*}$port_reference $data_inputs
+set_input_delay  -min $input_min  -clock clk {*}$port_reference $data_inputs
+set_output_delay -max $output_max -clock clk {*}$port_reference [all_outputs]
+set_output_delay -min $output_min -clock clk {*}$port_reference [all_outputs]
 
 set_load 2 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
@@ -56,8 +56,8 @@ if {[llength $reset_port] > 0} {
   set reset_loads [llength [get_pins -quiet -of_objects [get_nets -of_objects $reset_port] \
                               -filter "direction == input"]]
   if {$reset_loads <= $reset_buffered_loads} {
-    set_input_delay -max $input_max -clock clk {*}$input_reference $reset_port
-    set_input_delay -min $input_min -clock clk {*}$input_reference $reset_port
+    set_input_delay -max $input_max -clock clk {*}$port_reference $reset_port
+    set_input_delay -min $input_min -clock clk {*}$port_reference $reset_port
     set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $reset_port
     set reset_timed 1
   }
