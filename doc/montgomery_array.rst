@@ -912,10 +912,11 @@ the consumer's own last selected row, with no grant refused, in a chain of
 16 products. The block figure is a chained product at s = 8 or 16 less one
 at s = 4, divided by the extra blocks, and the PAIR step is a ladder of 16
 steps on each context with the q steps half a step behind the p steps. The
-chained column was measured by the chain-measure and measure groups of the pri_mont unit
-testbench (``make test-pri_mont``) on this front end with the half engine of
-section 4. The earlier column holds the figures of the design before
-chained issue, counted from acceptance to the done pulse.
+chained column was measured by the chain-measure and measure groups of the
+pri_mont unit testbench (``make test-pri_mont``) on commit 5a0f748, the
+frozen release RTL, with every run of the target passing. The earlier
+column holds the figures of the design before chained issue, counted from
+acceptance to the done pulse.
 
 =========================================================  ======  =======  ========
 Item                                                       Budget  Chained  Earlier
@@ -923,6 +924,7 @@ Item                                                       Budget  Chained  Earl
 L_m, s = 4, inside a chain of dependent products           40      46       54
 Cycles a block, s = 8                                      21      27       34
 Cycles a block, s = 16                                     24      27       31
+Cycles a block, s = 32                                     24      37       -
 PAIR step at s = 16, p and q on two contexts, both         150     161.9    183.6
 MOD_LOAD at any s (s = 4 and s = 64)                       100     83       95
 =========================================================  ======  =======  ========
@@ -932,6 +934,29 @@ keeps a context busy through the cycle of its done pulse, one cycle after
 the last select, and the launch is registered (section 3.3). The rest, and
 the whole of the block figures, are the half engine's. Every figure above
 the budget is a miss and is listed in the known issues with its figure.
+
+The array's synthesis figures on commit 5a0f748 follow, at the ASAP7 slow
+corner with the constraints of Primrose-PKA Synthesis, section 2. Slack is
+the estimate of the layout, which is the pass mark, and the ideal slack is
+the worst endpoint with ideal clocks and unbuffered wide nets. Ends counts
+the endpoints below zero by the ideal timing.
+
+==============  =====================  ========  ========  =========  ====  =======  =========  ======
+Part            Target                 Slack ps  Ideal ps  TNS ps     Ends  Cells    Registers  Result
+==============  =====================  ========  ========  =========  ====  =======  =========  ======
+Front end       ``synth-mont_front``   8         71.9      0.0        0     65,540   10,145     pass
+Half engine     ``synth-mont_half``    0         -144.9    -50,446.4  731   290,468  53,028     pass
+==============  =====================  ========  ========  =========  ====  =======  =========  ======
+
+The front end's worst endpoint ends at a port (``owner_map_i`` to
+``clear_o``). Its command unit comes no closer than 84.9 ps, on the loop from
+a waiting command through its checks, the oldest-first choice and the launch
+into ``run_valid_q``. The half engine's endpoints below zero run from the
+sequencer's cycle count to the read registers of the operand files and the
+lane operand registers, through select nets of 43 to 86 loads that the ideal
+timing leaves unbuffered. On commit 5878269 the same target measured a
+slack of 14 ps and an ideal slack of 17.6 ps. The logic of those paths is
+the same on both commits, so the difference comes from its mapping.
 
 10 Chained Issue
 ================
