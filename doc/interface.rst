@@ -1520,7 +1520,7 @@ slots. The X25519 step takes 167 cycles.
 ECDSA_SIGN and ECDH and of the middle X25519 step, with the cycles of its
 acceptance and start, and fails when the bit periods, the product counts,
 the product table or the ALU acceptances above differ from the printed
-schedule.
+schedule. On commit 5a0f748 it found all 77 figures equal.
 
 The compute cycles measured at the top level on P-256 and Curve25519 are
 listed below, with the make target that measured each.
