@@ -946,12 +946,16 @@ Part            Target                 Slack ps  Ideal ps  TNS ps     Ends  Cell
 ==============  =====================  ========  ========  =========  ====  =======  =========  ======
 Front end       ``synth-mont_front``   8         71.9      0.0        0     65,540   10,145     pass
 Half engine     ``synth-mont_half``    0         -144.9    -50,446.4  731   290,468  53,028     pass
+Whole array     ``synth-mont``         36        -36.2     -231.3     10    628,710  116,176    pass
 ==============  =====================  ========  ========  =========  ====  =======  =========  ======
 
 The front end's worst endpoint ends at a port (``owner_map_i`` to
 ``clear_o``). Its command unit comes no closer than 84.9 ps, on the loop from
 a waiting command through its checks, the oldest-first choice and the launch
-into ``run_valid_q``. The half engine's endpoints below zero run from the
+into ``run_valid_q``. In the whole array the same loop holds eight of the ten
+endpoints below zero (``place_cmd_q`` to ``run_load_q`` at -36.2 ps and to
+``place_valid_q`` at -20.7 ps, 32 to 34 cells), and the other two lie in
+the half engines (-9.9 ps and -7.8 ps). The half engine's endpoints below zero run from the
 sequencer's cycle count to the read registers of the operand files and the
 lane operand registers, through select nets of 43 to 86 loads that the ideal
 timing leaves unbuffered. On commit 5878269 the same target measured a
