@@ -733,9 +733,9 @@ selects the next one.
 Refused grants can hold a write-back back for longer than that. The half's
 result port therefore holds the first row of a slot's next result while the
 slot's previous result is selected in full and still queued, and the row is
-selected in the cycle after the write-back ends. The hold is taken from
-registers of the write unit, so it stays off the launch decision, and it
-never acts while every grant is given. The order of the write-backs and
+selected in the cycle after the write-back ends. The hold is formed from
+registers of the write unit (assertion ``MontStoreWritten`` checks the
+order), and it never acts while every grant is given. The order of the write-backs and
 every cycle figure with no grant refused are unchanged by it.
 
 5.4 Address-compare forwarding
