@@ -18,11 +18,12 @@ test-pri_ring-mutant: $(RING_BUILD)/ring/Vtb_pri_ring
 	    +seed=$(RING_SEED) +test=$$test +config=product || status=1; \
 	done; exit $$status
 
-# Sequencer steps. Their longest job (MOD_RED 4096) takes about 16,000 cycles,
-# so the job watchdog is cut from six million cycles to 60,000 to keep a hung
-# row short.
-COMPUTE_MUTANT_STEPS   ?= RSA_PUB,MOD_MUL,MOD_RED
-COMPUTE_MUTANT_TIMEOUT ?= 60000
+# Sequencer steps. The public steps leave the private-key path idle, so the
+# RSA_CRT 1024 step runs as well. Its jobs (about 54,600 cycles) are the
+# longest, so the job watchdog is cut from six million cycles to 240,000 to
+# keep a hung row short.
+COMPUTE_MUTANT_STEPS   ?= RSA_PUB,MOD_MUL,MOD_RED,RSA_CRT_1024
+COMPUTE_MUTANT_TIMEOUT ?= 240000
 
 test-pri_compute-mutant: $(COMPUTE_BUILD)/obj/Vtb_compute
 	cd $(COMPUTE_BUILD) && ./obj/Vtb_compute +verilator+rand+reset+2 \
