@@ -1523,7 +1523,8 @@ the product table or the ALU acceptances above differ from the printed
 schedule. On commit 5a0f748 it found all 77 figures equal.
 
 The compute cycles measured at the top level on P-256 and Curve25519 are
-listed below, with the make target that measured each.
+listed below, with the make target that measured each. ``make test-top``,
+which runs both tests, gave the same figures on commit 5a0f748.
 
 =============================  =======  ========================================
 Operation                      Cycles   Target
