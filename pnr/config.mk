@@ -30,18 +30,21 @@ export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export MAX_ROUTING_LAYER = M5
 endif
 
-# The array's front end places its two half engines as blocks, side by side
-# in a core wider than it is high. PNR_BLOCK_DIR holds the results of the
-# half's own layout: its abstract, a timing model for each corner and its GDS.
+# The array's front end places its two half engines as blocks at the left and
+# right of its core, facing a channel between them (front_macros.tcl). The
+# core is two halves wide plus a channel of 114 um, and a half high plus a
+# strip of 30 um. PNR_BLOCK_DIR holds the results of the half's own layout:
+# its abstract, a timing model for each corner and its GDS.
 ifeq ($(PNR_UNIT),mont_front)
-export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
-export ADDITIONAL_LEFS  += $(PNR_BLOCK_DIR)/pri_mont_half.lef
-export ADDITIONAL_GDS    = $(PNR_BLOCK_DIR)/6_final.gds
-BLOCK_WC_LIBS            = $(PNR_BLOCK_DIR)/pri_mont_half_WC.lib
-BLOCK_BC_LIBS            = $(PNR_BLOCK_DIR)/pri_mont_half_BC.lib
-export CORE_UTILIZATION  = 60
-export CORE_ASPECT_RATIO = 0.6
-export PLACE_DENSITY     = 0.50
+export PDN_TCL             = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export ADDITIONAL_LEFS    += $(PNR_BLOCK_DIR)/pri_mont_half.lef
+export ADDITIONAL_GDS      = $(PNR_BLOCK_DIR)/6_final.gds
+BLOCK_WC_LIBS              = $(PNR_BLOCK_DIR)/pri_mont_half_WC.lib
+BLOCK_BC_LIBS              = $(PNR_BLOCK_DIR)/pri_mont_half_BC.lib
+export DIE_AREA            = 0 0 822 386
+export CORE_AREA           = 2 2 820 384
+export MACRO_PLACEMENT_TCL = $(PNR_DIR)front_macros.tcl
+export PLACE_DENSITY       = 0.50
 endif
 
 # =============================================================================
@@ -59,8 +62,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(BLOCK_BC_LIBS)
 # Floorplan and placement
 # =============================================================================
 
-export CORE_UTILIZATION ?= 35
-export CORE_ASPECT_RATIO ?= 1
+# The array's front end has a core of fixed size instead
+ifneq ($(PNR_UNIT),mont_front)
+export CORE_UTILIZATION  = 35
+export CORE_ASPECT_RATIO = 1
+endif
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 
