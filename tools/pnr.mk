@@ -8,7 +8,7 @@ PNR_CONFIG  := $(ROOT)/pnr/config.mk
 PNR_CORES   ?= 2
 PNR_TIMEOUT ?= 5400
 PNR_SETTINGS := $(PNR_CONFIG) $(SYNTH_SDC) $(ROOT)/pnr/time_reset.tcl \
-                $(ROOT)/pnr/figures.tcl $(ROOT)/pnr/cts_hold.tcl
+                $(ROOT)/pnr/figures.tcl $(ROOT)/pnr/cts_hold.tcl $(ROOT)/pnr/front_macros.tcl
 PNR_REPORT  := $(ROOT)/pnr/pnr_report.py
 
 # Every unit with a file list is laid out from its own synthesized netlist,
