@@ -4,14 +4,15 @@
 
 FORMAL_DIR     := $(ROOT)/dv/formal
 FORMAL_BUILD   := $(BUILD)/formal
-FORMAL_PROOFS  := ring mont_identity_k2 mont_k2_chain mont_k2_nprime
+FORMAL_PROOFS  := mont_k2_idle_table ring mont_k2_chain mont_k2_nprime mont_identity_k2 \
+                  mont_k2_table_cover
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
-# The product proofs of the array and the reference identity at block size
-# four take longer than ten minutes, so they run in make formal-long,
-# outside CI
-FORMAL_LONG    := formal-mont_k2_idle formal-mont_identity_k4 formal-mont_k4 formal-mont_k2
+# Proofs that take longer than ten minutes, the planted faults and the
+# proofs that multiply in the lanes run in make formal-long, outside CI
+FORMAL_LONG_PROOFS := mont_k2_table mont_k4_table mont_k2_idle mont_identity_k4 mont_k4 mont_k2
+FORMAL_LONG    := $(addprefix formal-,$(FORMAL_LONG_PROOFS)) formal-faults
 # Run by hand, outside CI
-FORMAL_EXTRA   := formal-ring_cover $(FORMAL_LONG)
+FORMAL_EXTRA   := formal-ring_cover $(addprefix formal-,$(FORMAL_LONG_PROOFS))
 SBY            ?= sby
 
 # Unit file list that each proof reads its RTL from
@@ -20,12 +21,16 @@ FORMAL_LIST_ring_cover := pri_ring.f
 FORMAL_LIST_mont_k4 := pri_mont.f
 FORMAL_LIST_mont_k2 := pri_mont.f
 FORMAL_LIST_mont_k2_idle := pri_mont.f
+FORMAL_LIST_mont_k2_idle_table := pri_mont.f
+FORMAL_LIST_mont_k2_table_cover := pri_mont.f
+FORMAL_LIST_mont_k2_table := pri_mont.f
+FORMAL_LIST_mont_k4_table := pri_mont.f
 FORMAL_LIST_mont_k2_nprime := pri_mont.f
 FORMAL_LIST_mont_k2_chain  := pri_mont.f
 FORMAL_LIST_mont_identity_k2 := pri_mont.f
 FORMAL_LIST_mont_identity_k4 := pri_mont.f
 
-.PHONY: formal formal-long $(FORMAL_TARGETS) $(FORMAL_EXTRA) test-fv_ring test-fv_mont
+.PHONY: formal formal-long formal-faults $(FORMAL_TARGETS) $(FORMAL_EXTRA) test-fv_ring test-fv_mont
 
 # Every proof runs, longest first, and a failed proof that is not in the
 # known-failures list fails the target
@@ -82,6 +87,11 @@ $(FORMAL_TARGETS) $(FORMAL_EXTRA): formal-%: $(FORMAL_BUILD)/%.sby
 	      "time limit $$limit s"; \
 	    exit 1; \
 	  fi
+
+# Each planted fault runs the table proof of block size two on a copy of the
+# RTL and must make it fail
+formal-faults: $(FORMAL_DIR)/run_faults.sh $(FORMAL_DIR)/mont_k2_idle_table.sby
+	SBY=$(SBY) $(FORMAL_DIR)/run_faults.sh mont_k2_idle_table
 
 # The harness's concurrent form, run in the simulator under random stimulus
 # that keeps to the assumptions. The ring's own assertions are on as well.

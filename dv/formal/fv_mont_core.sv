@@ -7,21 +7,24 @@
 module fv_mont_core
   import pri_mont_pkg::*;
 #(
-    parameter  int unsigned DigitW      = 4,
-    parameter  int unsigned BlockDigits = 2,
-    parameter  int unsigned Lanes       = 4,
-    parameter  int unsigned MaxDigits   = 16,
-    parameter  int unsigned Words       = 3,
+    parameter  int unsigned DigitW        = 4,
+    parameter  int unsigned BlockDigits   = 2,
+    parameter  int unsigned Lanes         = 4,
+    parameter  int unsigned MaxDigits     = 16,
+    parameter  int unsigned Words         = 3,
     // 0: one product, 1: two chained products, 2: N' of a MOD_LOAD
-    parameter  int unsigned Mode        = 0,
+    parameter  int unsigned Mode          = 0,
     // Context 1 takes operations at free times when set
-    parameter  bit          Other       = 1'b1,
+    parameter  bit          Other         = 1'b1,
     // Results are checked when set, the progress bound alone otherwise
-    parameter  bit          CheckResult = 1'b1,
-    parameter  int unsigned DoneBound   = 60,
-    localparam int unsigned ValueW      = DigitW * Words,
-    localparam int unsigned WordsW      = $clog2(MaxDigits + 1),
-    localparam int unsigned IndexW      = $clog2(MaxDigits)
+    parameter  bit          CheckResult   = 1'b1,
+    parameter  int unsigned DoneBound     = 60,
+    // Lane products and those of the reference are read from one free
+    // table when set
+    parameter  bit          TableProducts = 1'b0,
+    localparam int unsigned ValueW        = DigitW * Words,
+    localparam int unsigned WordsW        = $clog2(MaxDigits + 1),
+    localparam int unsigned IndexW        = $clog2(MaxDigits)
 ) (
     input logic              clk_i,
     // The assertions also sample the reset synchronously
@@ -31,6 +34,10 @@ module fv_mont_core
     input logic [ValueW-1:0] n_i,
     input logic [ValueW-1:0] a_i,
     input logic [ValueW-1:0] b_i,
+    // digit products of the table proofs, read by the formal build alone
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [(2*DigitW<<(2*DigitW))-1:0] table_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // context 1
     input logic              other_start_i,
     input logic              other_nprime_i,
@@ -331,17 +338,28 @@ module fv_mont_core
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign nprime = u_half.g_context[0].u_seq.nprime_q;
+
+  // ===========================================================================
+  // Product table
+  // ===========================================================================
+
+  localparam int unsigned TableW = (2 * DigitW) << (2 * DigitW);
+
+  logic [TableW-1:0] product_table;
+
   assign reference_capture = phase_q == PH_MODULUS;
 
   fv_mont_reference #(
-      .DigitW     (DigitW),
-      .BlockDigits(BlockDigits),
-      .Words      (Words)
+      .DigitW       (DigitW),
+      .BlockDigits  (BlockDigits),
+      .Words        (Words),
+      .TableProducts(TableProducts)
   ) u_reference (
       .n_i     (reference_capture ? n_value : '0),
       .a_i     (reference_capture ? a_operand : '0),
       .b_i     (reference_capture ? b_value : '0),
       .nprime_i(reference_capture ? nprime : '0),
+      .table_i (product_table),
       .low_o   (reference_low),
       .m_o     (reference_m),
       .t_o     (reference_t),
@@ -382,6 +400,54 @@ module fv_mont_core
 
   always_ff @(posedge clk_i) initial_q <= 1'b0;
 
+  if (TableProducts) begin : g_table
+    // The proof script cuts the multiply of every lane, so the first stage
+    // of its product takes a free value, which is tied here to the table.
+    // The table is fixed with the operands.
+    logic [TableW-1:0] table_q;
+    logic [DigitW-1:0] x_past[Lanes];
+    logic [DigitW-1:0] y_past[Lanes];
+    logic [2*DigitW-1:0] first_stage[Lanes];
+    logic [2*DigitW-1:0] expected[Lanes];
+    logic [(1<<(2*DigitW))-1:0] entry_ok;
+
+    assign product_table = table_q;
+
+    always_ff @(posedge clk_i) begin
+      if (phase_q == PH_FILL) table_q <= table_i;
+    end
+
+    // The column carries are sized for digit products, which are never above
+    // (2^DigitW - 1)^2, and a lane with a zero factor must add nothing
+    logic [2*DigitW-1:0] entries[1<<(2*DigitW)];
+
+    for (genvar x = 0; x < 2 ** DigitW; x++) begin : g_x
+      for (genvar y = 0; y < 2 ** DigitW; y++) begin : g_y
+        localparam int unsigned Index = x * 2 ** DigitW + y;
+        assign entries[Index] = table_q[2*DigitW*Index+:2*DigitW];
+        assign entry_ok[Index] = 32'(entries[Index]) <= (2 ** DigitW - 1) ** 2 &&
+            (x != 0 && y != 0 || entries[Index] == '0);
+      end
+    end
+
+    MontTableRange :
+    assume property (@(posedge clk_i) initial_q || phase_q == PH_FILL || &entry_ok);
+
+    for (genvar l = 0; l < Lanes; l++) begin : g_lane
+      always_ff @(posedge clk_i) begin
+        x_past[l] <= u_half.u_issue.g_lane[l].u_lane.x_q;
+        y_past[l] <= u_half.u_issue.g_lane[l].u_lane.y_q;
+      end
+      assign first_stage[l] = u_half.u_issue.g_lane[l].u_lane.g_small.stage_q[0];
+      assign expected[l] = entries[{x_past[l], y_past[l]}];
+      MontLaneTable :
+      assume property (@(posedge clk_i) initial_q || phase_q == PH_FILL ||
+                       first_stage[l] == expected[l]);
+    end
+  end else begin : g_no_table
+    assign product_table = '0;
+  end
+
   always_comb begin
     if (initial_q)
       assume (!rst_ni);
@@ -399,6 +465,8 @@ module fv_mont_core
   MontReferenceExact :
   assume property (@(posedge clk_i) !reference_capture || reference_exact);
 `else
+  assign product_table = '0;
+
   `PRI_ASSUME(MontOperands, phase_q != PH_FILL |-> operands_ok)
   `PRI_ASSUME(MontNPrimeLoaded, Mode == 2 || phase_q == PH_FILL || nprime_ok)
   `PRI_ASSUME(MontReferenceBound, reference_capture |-> reference_t < (RefW'(n_value) << 1))

@@ -39,6 +39,7 @@ module fv_mont_identity #(
       .a_i     (a_i),
       .b_i     (b_i),
       .nprime_i(nprime_i),
+      .table_i ('0),
       .low_o   (low),
       .m_o     (m),
       .t_o     (t),
@@ -79,6 +80,11 @@ module fv_mont_identity #(
   logic identity_ok;
   logic bound_ok;
   logic result_ok;
+  logic products_ok;
+
+  // The digit-by-digit sums are the integer products
+  assign products_ok = ab == IdentityW'(a_i) * IdentityW'(b_i) &&
+      mn == IdentityW'(n_i) * quotient;
 
   assign identity_ok = exact && (IdentityW'(t) << ValueW) == ab + mn &&
       quotient < (IdentityW'(1) << ValueW);
@@ -95,6 +101,7 @@ module fv_mont_identity #(
     MontReferenceIdentity : assert (identity_ok);
     MontReferenceBound : assert (bound_ok);
     MontReferenceResult : assert (result_ok);
+    MontReferenceProducts : assert (products_ok);
   end
 `endif
 

@@ -1,0 +1,55 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_faults.sh : planted faults against a table product proof
+# =============================================================================
+set -u
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+proof=${1:-mont_k2_idle_table}
+build="$root/build/formal/faults"
+sby_cmd=${SBY:-sby}
+mkdir -p "$build"
+
+# Deliberate test bugs, each applied to a copy of the RTL: name, file, sed
+# expression. None of them is ever applied to rtl/.
+faults=(
+  "no_bump|pri_mont_half_retire.sv|s/carry_bump_o\[j\] = place_q\[j\].first \&\& nonzero_in;/carry_bump_o[j] = 1'b0;/"
+  "select_inverted|pri_mont_half_final.sv|s/final_select_q  <= no_borrow_out;/final_select_q  <= !no_borrow_out;/"
+  "digit_rotated|pri_mont_half_issue.sv|s/lane_y_d\[l\] = digits_i\[chosen\]\[l%K\];/lane_y_d[l] = digits_i[chosen][(l+1)%K];/"
+)
+
+status=0
+for entry in "${faults[@]}"; do
+  IFS='|' read -r name file expression <<<"$entry"
+  work="$build/$name"
+  rm -rf "$work"
+  mkdir -p "$work/rtl"
+  cp "$root"/rtl/*.sv "$root"/rtl/*.svh "$work/rtl/"
+  sed -i "$expression" "$work/rtl/$file"
+  if cmp -s "$root/rtl/$file" "$work/rtl/$file"; then
+    echo "FAIL fault $name: the expression did not change $file"
+    status=1
+    continue
+  fi
+
+  # The proof's own settings, with its RTL taken from the copy
+  names=$(sed -n 's|^rtl/||p' "$root/rtl/pri_mont.f" | tr '\n' ' ')
+  files=$(sed -n "s|^rtl/|$work/rtl/|p" "$root/rtl/pri_mont.f" | tr '\n' ' ')
+  awk -v root="$root" -v names="$names" -v files="$files" -v copy="$work" \
+    '{ gsub("@ROOT@/rtl/pri_assert.svh", copy "/rtl/pri_assert.svh"); gsub("@ROOT@", root);
+       gsub("@RTL_NAMES@", names) }
+     /^@RTL_FILES@$/ { n = split(files, list, " "); for (i = 1; i <= n; i++) print list[i]; next }
+     { print }' "$root/dv/formal/$proof.sby" >"$work/$proof.sby"
+
+  (cd "$work" && "$sby_cmd" -d "$work/run" "$work/$proof.sby" >"$work/run.log" 2>&1)
+  if grep -q 'DONE (FAIL' "$work/run.log" && grep -q 'Assert failed' "$work/run.log"; then
+    failed=$(sed -n 's/.*summary: *failed assertion \([^ ]*\) .* step \([0-9]*\).*/\1 at step \2/p' \
+      "$work/run.log" | head -n 1)
+    echo "PASS fault $name: caught, $failed"
+  else
+    result=$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' "$work/run.log")
+    echo "FAIL fault $name: not caught, run ended with ${result:-no result}"
+    status=1
+  fi
+done
+exit $status
