@@ -38,7 +38,9 @@ module pri_ecc_slots
     output logic                                  chained_b_o,
     output chain_tag_t                            tag_a_o,
     output chain_tag_t                            tag_b_o,
-    output chain_seq_t                            seq_o
+    output chain_seq_t                            seq_o,
+    output logic               [  SlotTableW-1:0] table_o,
+    output logic               [  SlotTableW-1:0] table_d_o
 );
 
   `include "pri_assert.svh"
@@ -52,6 +54,7 @@ module pri_ecc_slots
   // Each slot keeps its running command and the one in its waiting place,
   // oldest first. A done pulse retires the oldest.
   slot_entry_t [ SlotEntries-1:0] entry_q;
+  slot_entry_t [ SlotEntries-1:0] entry_d;
   logic        [NumMontSlots-1:0] head_q;
   logic        [NumMontSlots-1:0] head_d;
   logic        [             1:0] count_q         [NumMontSlots];
@@ -128,40 +131,44 @@ module pri_ecc_slots
     end
   end
 
+  always_comb begin
+    int unsigned issue_entry;
+    issue_entry = entry_index(issue_slot_i, head_q[issue_slot_i] ^ count_q[issue_slot_i][0]);
+    entry_d     = entry_q;
+    for (int unsigned entry = 0; entry < SlotEntries; entry++) begin
+      if (sources_read[entry]) begin
+        entry_d[entry].reads = '0;
+      end
+    end
+    for (int unsigned slot = 0; slot < NumMontSlots; slot++) begin
+      if (done_i[slot] && (count_q[slot] != 2'd0)) begin
+        entry_d[entry_index(2'(slot), head_q[slot])].live = 1'b0;
+      end
+    end
+    if (issue_i) begin
+      entry_d[issue_entry] = '{
+          live: 1'b1,
+          product: issue_product,
+          renamed: renamed_i,
+          step_tag: instr_tag_i,
+          reads: read_mask_i,
+          writes: write_mask_i,
+          dest: dest_i,
+          seq: seq_q
+      };
+    end
+    if (clear_i) begin
+      for (int unsigned entry = 0; entry < SlotEntries; entry++) begin
+        entry_d[entry].live = 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_q <= '0;
     end else begin
-      for (int unsigned entry = 0; entry < SlotEntries; entry++) begin
-        if (sources_read[entry]) begin
-          entry_q[entry].reads <= '0;
-        end
-      end
-      for (int unsigned slot = 0; slot < NumMontSlots; slot++) begin
-        if (done_i[slot] && (count_q[slot] != 2'd0)) begin
-          entry_q[entry_index(2'(slot), head_q[slot])].live <= 1'b0;
-        end
-      end
-      if (issue_i) begin
-        entry_q[entry_index(
-            issue_slot_i, head_q[issue_slot_i]^count_q[issue_slot_i][0]
-        )] <=
-        '{
-            live: 1'b1,
-            product: issue_product,
-            renamed: renamed_i,
-            step_tag: instr_tag_i,
-            reads: read_mask_i,
-            writes: write_mask_i,
-            dest: dest_i,
-            seq: seq_q
-        };
-      end
-      if (clear_i) begin
-        for (int unsigned entry = 0; entry < SlotEntries; entry++) begin
-          entry_q[entry].live <= 1'b0;
-        end
-      end
+      entry_q <= entry_d;
     end
   end
 
@@ -201,16 +208,31 @@ module pri_ecc_slots
     end
   end
 
+  // The nearest free step ahead is found by a prefix OR over the free steps
+  // and not by a priority chain, which was the counter's longest path. With
+  // no step free the counter moves on by one.
+  logic       [NumSeq-1:0] free_step;
+  logic       [NumSeq-1:0] first_free;
+  chain_seq_t              step_ahead;
+
   always_comb begin
-    seq_next = seq_q + chain_seq_t'(1);
-    for (int step = NumSeq - 1; step >= 1; step--) begin
-      if (!live_seq[seq_q+chain_seq_t'(step)]) begin
-        seq_next = seq_q + chain_seq_t'(step);
-      end
+    for (int unsigned step = 0; step < NumSeq; step++) begin
+      free_step[step] = (step != 0) && !live_seq[seq_q+chain_seq_t'(step)];
+    end
+    for (int unsigned step = 0; step < NumSeq; step++) begin
+      logic [NumSeq-1:0] below;
+      below            = NumSeq'((1 << step) - 1);
+      first_free[step] = free_step[step] && ((free_step & below) == '0);
+    end
+    step_ahead = (free_step == '0) ? chain_seq_t'(1) : '0;
+    for (int unsigned step = 1; step < NumSeq; step++) begin
+      if (first_free[step]) step_ahead = step_ahead | chain_seq_t'(step);
     end
   end
 
-  assign seq_d = issue_product ? seq_next : seq_q;
+  assign seq_next = seq_q + step_ahead;
+
+  assign seq_d    = issue_product ? seq_next : seq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -291,6 +313,7 @@ module pri_ecc_slots
   logic       [NumMontSlots-1:0] names_q    [NumMontSlots];
   logic       [NumMontSlots-1:0] names_d    [NumMontSlots];
   chain_seq_t [NumMontSlots-1:0] pend_seq_q;
+  chain_seq_t [NumMontSlots-1:0] pend_seq_d;
   logic       [NumMontSlots-1:0] launched;
   logic       [NumMontSlots-1:0] pinned;
 
@@ -317,6 +340,7 @@ module pri_ecc_slots
     pending_d  = pending_q & ~launched;
     accepted_d = accepted_q & ~launched;
     names_d    = names_q;
+    pend_seq_d = pend_seq_q;
     if (accept_i) begin
       accepted_d[accept_slot_i] = pending_q[accept_slot_i];
     end
@@ -324,6 +348,7 @@ module pri_ecc_slots
       pending_d[issue_slot_i]  = 1'b1;
       accepted_d[issue_slot_i] = 1'b0;
       names_d[issue_slot_i]    = '0;
+      pend_seq_d[issue_slot_i] = seq_q;
       if (chained_a_o) names_d[issue_slot_i][slot_a] = 1'b1;
       if (chained_b_o) names_d[issue_slot_i][slot_b] = 1'b1;
     end
@@ -343,9 +368,7 @@ module pri_ecc_slots
       pending_q  <= pending_d;
       accepted_q <= accepted_d;
       names_q    <= names_d;
-      if (issue_product) begin
-        pend_seq_q[issue_slot_i] <= seq_q;
-      end
+      pend_seq_q <= pend_seq_d;
     end
   end
 
@@ -406,6 +429,57 @@ module pri_ecc_slots
 
   logic unused_inputs;
   assign unused_inputs = ^{chain_i.last, instr_i};
+
+  // ===========================================================================
+  // Table bits for the complement copy
+  // ===========================================================================
+
+  logic [SlotEntries*SlotEntryW-1:0] entry_bits_q;
+  logic [SlotEntries*SlotEntryW-1:0] entry_bits_d;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < SlotEntries; entry++) begin
+      entry_bits_q[entry*SlotEntryW+:SlotEntryW] = slot_entry_bits(entry_q[entry]);
+      entry_bits_d[entry*SlotEntryW+:SlotEntryW] = slot_entry_bits(entry_d[entry]);
+    end
+  end
+
+  assign table_o = {
+    entry_bits_q,
+    seq_q,
+    head_q,
+    count_q[3],
+    count_q[2],
+    count_q[1],
+    count_q[0],
+    loaded_q,
+    modn_q,
+    pending_q,
+    accepted_q,
+    names_q[3],
+    names_q[2],
+    names_q[1],
+    names_q[0],
+    pend_seq_q
+  };
+  assign table_d_o = {
+    entry_bits_d,
+    (clear_i ? chain_seq_t'(0) : seq_d),
+    head_d,
+    count_d[3],
+    count_d[2],
+    count_d[1],
+    count_d[0],
+    loaded_d,
+    modn_d,
+    pending_d,
+    accepted_d,
+    names_d[3],
+    names_d[2],
+    names_d[1],
+    names_d[0],
+    pend_seq_d
+  };
 
   // ===========================================================================
   // Assertions

@@ -159,19 +159,20 @@ module pri_key_xfer
       end
       XF_COPY: begin
         // A clear or reload in the cycle of the last write still fails the
-        // copy, so ST_OK never reports a slot that has already changed.
-        if (finish) begin
-          state_d = XF_DONE;
-          if (kill) begin
-            status_d = ST_SLOT_EMPTY;
-          end else if (parity_bad) begin
-            status_d = ST_KEY_PARITY;
-          end else if (xfer_cancel_i) begin
-            status_d = ST_ABORTED;
-          end else begin
-            status_d = ST_OK;
-          end
+        // copy, so ST_OK never reports a slot that has already changed. The
+        // status of an end is taken in every cycle of the copy, and only the
+        // state waits for the last write's grant. The status is read only
+        // with the done pulse.
+        if (kill) begin
+          status_d = ST_SLOT_EMPTY;
+        end else if (parity_bad) begin
+          status_d = ST_KEY_PARITY;
+        end else if (xfer_cancel_i) begin
+          status_d = ST_ABORTED;
+        end else begin
+          status_d = ST_OK;
         end
+        if (finish) state_d = XF_DONE;
       end
       XF_DONE: state_d = XF_IDLE;
       default: state_d = XF_IDLE;
@@ -269,7 +270,10 @@ module pri_key_xfer
   // ===========================================================================
 
   // Credits cover the two read stages, so a granted read always finds room
-  // when it reaches the queue.
+  // when it reaches the queue. A word that arrives as the copy ends is still
+  // pushed, which keeps the operand-memory grant off the enables of the
+  // queue words. The queue is cleared in the next cycle and never written
+  // out, because the state has left XF_COPY.
   word_t                       fifo_data_q  [FifoDepth];
   opmem_addr_t                 fifo_dest_q  [FifoDepth];
   logic        [FifoDepth-1:0] fifo_last_q;
@@ -283,7 +287,7 @@ module pri_key_xfer
   assign head_dest  = fifo_dest_q[fifo_head_q];
   assign pop_last   = fifo_last_q[fifo_head_q];
   assign pop        = !fifo_empty && opmem_gnt_i[head_dest[1:0]];
-  assign push       = copying && p2_valid_q;
+  assign push       = (state_q == XF_COPY) && p2_valid_q;
   assign in_flight  = fifo_count_q + CreditW'(p1_valid_q) + CreditW'(p2_valid_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

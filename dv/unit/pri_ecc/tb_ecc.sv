@@ -36,6 +36,7 @@ module tb_ecc
     output logic [           1:0] mont_issue_slot_o,
     output logic [           3:0] mont_launch_o,
     output logic [           3:0] mont_last_o,
+    output logic                  malu_start_o,
     output logic                  ladder_bit_o,
     input  logic                  trace_i,
 
@@ -140,7 +141,7 @@ module tb_ecc
   opmem_port_gnt_t [NumRequesters-1:0] opmem_gnt;
   opmem_port_rsp_t [NumRequesters-1:0] opmem_rsp;
   opmem_fault_t                        opmem_fault;
-  state_chk_t      [              3:0] state_chk;
+  state_chk_t      [              4:0] state_chk;
   logic                                zeroize_done;
   const_req_t                          const_req;
   unit_done_t                          const_done;
@@ -216,6 +217,10 @@ module tb_ecc
   assign mont_last_o          = mont_chain.last;
   assign ladder_bit_o         = u_engine.take_bit;
 
+  // An ALU command starts its reads in the cycle it is accepted with nothing
+  // ahead of it, or from the launch register
+  assign malu_start_o         = u_malu.direct || u_malu.launch_q || u_malu.start_now;
+
   // A product shows as running from the cycle after its launch
   chain_ref_t [3:0] running_q;
 
@@ -232,7 +237,7 @@ module tb_ecc
 
   always_comb begin
     state_ok_o = 1'b1;
-    for (int unsigned unit = 0; unit < 4; unit++) begin
+    for (int unsigned unit = 0; unit < 5; unit++) begin
       if (state_chk[unit].value != ~state_chk[unit].value_n) begin
         state_ok_o = 1'b0;
       end
@@ -358,7 +363,8 @@ module tb_ecc
       .svc_done_i      (svc_done),
       .curve_o         (engine_curve),
       .curve_info_i    (engine_info),
-      .state_chk_o     (state_chk[0])
+      .state_chk_o     (state_chk[0]),
+      .slots_state_chk_o(state_chk[4])
   );
 
   pri_ecc_writer u_writer (
