@@ -5,7 +5,7 @@
 FORMAL_DIR     := $(ROOT)/dv/formal
 FORMAL_BUILD   := $(BUILD)/formal
 FORMAL_PROOFS  := mont_k2_idle_table ring mont_k2_chain mont_k2_nprime mont_identity_k2 \
-                  mont_k2_table_cover
+                  mont_k2_table_cover mont_lane
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
 # Proofs that take longer than ten minutes, the planted faults and the
 # proofs that multiply in the lanes run in make formal-long, outside CI
@@ -23,6 +23,7 @@ FORMAL_LIST_mont_k2 := pri_mont.f
 FORMAL_LIST_mont_k2_idle := pri_mont.f
 FORMAL_LIST_mont_k2_idle_table := pri_mont.f
 FORMAL_LIST_mont_k2_table_cover := pri_mont.f
+FORMAL_LIST_mont_lane := pri_mont.f
 FORMAL_LIST_mont_k2_table := pri_mont.f
 FORMAL_LIST_mont_k4_table := pri_mont.f
 FORMAL_LIST_mont_k2_nprime := pri_mont.f
