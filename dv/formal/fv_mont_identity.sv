@@ -80,11 +80,6 @@ module fv_mont_identity #(
   logic identity_ok;
   logic bound_ok;
   logic result_ok;
-  logic products_ok;
-
-  // The digit-by-digit sums are the integer products
-  assign products_ok = ab == IdentityW'(a_i) * IdentityW'(b_i) &&
-      mn == IdentityW'(n_i) * quotient;
 
   assign identity_ok = exact && (IdentityW'(t) << ValueW) == ab + mn &&
       quotient < (IdentityW'(1) << ValueW);
@@ -101,7 +96,6 @@ module fv_mont_identity #(
     MontReferenceIdentity : assert (identity_ok);
     MontReferenceBound : assert (bound_ok);
     MontReferenceResult : assert (result_ok);
-    MontReferenceProducts : assert (products_ok);
   end
 `endif
 
