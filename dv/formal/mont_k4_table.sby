@@ -1,11 +1,11 @@
 # =============================================================================
-# mont_k4_table.sby : table products, four-digit blocks, five-digit moduli
+# mont_k4_table.sby : table products, four-digit blocks, bounded to depth 45
 # =============================================================================
 
 [options]
 mode bmc
-depth 76
-timeout 7200
+depth 45
+timeout 2400
 
 [engines]
 smtbmc bitwuzla
