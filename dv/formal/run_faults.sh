@@ -13,7 +13,7 @@ mkdir -p "$build"
 # Deliberate test bugs, each applied to a copy of the RTL: name, file, sed
 # expression. None of them is ever applied to rtl/.
 faults=(
-  "no_bump|pri_mont_half_retire.sv|s/carry_bump_o\[j\] = place_q\[j\].first \&\& nonzero_in;/carry_bump_o[j] = 1'b0;/"
+  "no_dropped_one|pri_mont_half_retire.sv|s/carry_o\[j\] = carry_in + CarryW'(nonzero_in);/carry_o[j] = carry_in;/"
   "select_inverted|pri_mont_half_final.sv|s/final_select_q  <= no_borrow_out;/final_select_q  <= !no_borrow_out;/"
   "digit_rotated|pri_mont_half_issue.sv|s/lane_y_d\[l\] = digits_i\[chosen\]\[l%K\];/lane_y_d[l] = digits_i[chosen][(l+1)%K];/"
 )
