@@ -9,7 +9,7 @@ FORMAL_PROOFS  := mont_k2_idle_table ring mont_k2_chain mont_k2_nprime mont_iden
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
 # Proofs that take longer than ten minutes, the planted faults and the
 # proofs that multiply in the lanes run in make formal-long, outside CI
-FORMAL_LONG_PROOFS := mont_k2_table mont_k4_table mont_k2_idle mont_identity_k4 mont_k4 mont_k2
+FORMAL_LONG_PROOFS := mont_k2_table mont_k4_table mont_k2_s4_table mont_identity_k2_s4 mont_k2_idle mont_identity_k4 mont_k4 mont_k2
 FORMAL_LONG    := $(addprefix formal-,$(FORMAL_LONG_PROOFS)) formal-faults
 # Run by hand, outside CI
 FORMAL_EXTRA   := formal-ring_cover $(addprefix formal-,$(FORMAL_LONG_PROOFS))
@@ -24,6 +24,8 @@ FORMAL_LIST_mont_k2_idle := pri_mont.f
 FORMAL_LIST_mont_k2_idle_table := pri_mont.f
 FORMAL_LIST_mont_k2_table_cover := pri_mont.f
 FORMAL_LIST_mont_lane := pri_mont.f
+FORMAL_LIST_mont_k2_s4_table := pri_mont.f
+FORMAL_LIST_mont_identity_k2_s4 := pri_mont.f
 FORMAL_LIST_mont_k2_table := pri_mont.f
 FORMAL_LIST_mont_k4_table := pri_mont.f
 FORMAL_LIST_mont_k2_nprime := pri_mont.f
@@ -89,10 +91,11 @@ $(FORMAL_TARGETS) $(FORMAL_EXTRA): formal-%: $(FORMAL_BUILD)/%.sby
 	    exit 1; \
 	  fi
 
-# Each planted fault runs the table proof of block size two on a copy of the
+# Each planted fault runs a table proof of block size two on a copy of the
 # RTL and must make it fail
-formal-faults: $(FORMAL_DIR)/run_faults.sh $(FORMAL_DIR)/mont_k2_idle_table.sby
-	SBY=$(SBY) $(FORMAL_DIR)/run_faults.sh mont_k2_idle_table
+formal-faults: $(FORMAL_DIR)/run_faults.sh $(FORMAL_DIR)/mont_k2_idle_table.sby \
+    $(FORMAL_DIR)/mont_k2_s4_table.sby
+	SBY=$(SBY) $(FORMAL_DIR)/run_faults.sh
 
 # The harness's concurrent form, run in the simulator under random stimulus
 # that keeps to the assumptions. The ring's own assertions are on as well.

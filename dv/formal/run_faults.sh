@@ -5,22 +5,23 @@
 set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
-proof=${1:-mont_k2_idle_table}
 build="$root/build/formal/faults"
 sby_cmd=${SBY:-sby}
 mkdir -p "$build"
 
 # Deliberate test bugs, each applied to a copy of the RTL: name, file, sed
-# expression. None of them is ever applied to rtl/.
+# expression and the proof that must fail. None of them is ever applied to
+# rtl/.
 faults=(
-  "no_dropped_one|pri_mont_half_retire.sv|s/carry_o\[j\] = carry_in + CarryW'(nonzero_in);/carry_o[j] = carry_in;/"
-  "select_inverted|pri_mont_half_final.sv|s/final_select_q  <= no_borrow_out;/final_select_q  <= !no_borrow_out;/"
-  "digit_rotated|pri_mont_half_issue.sv|s/lane_y_d\[l\] = digits_i\[chosen\]\[l%K\];/lane_y_d[l] = digits_i[chosen][(l+1)%K];/"
+  "no_dropped_one|pri_mont_half_retire.sv|s/carry_o\[j\] = carry_in + CarryW'(nonzero_in);/carry_o[j] = carry_in;/|mont_k2_idle_table"
+  "no_final_one|pri_mont_half_retire.sv|s/carry_bump_o\[j\] = place_q\[j\].first \&\& nonzero_in;/carry_bump_o[j] = 1'b0;/|mont_k2_s4_table"
+  "select_inverted|pri_mont_half_final.sv|s/final_select_q  <= no_borrow_out;/final_select_q  <= !no_borrow_out;/|mont_k2_idle_table"
+  "digit_rotated|pri_mont_half_issue.sv|s/lane_y_d\[l\] = digits_i\[chosen\]\[l%K\];/lane_y_d[l] = digits_i[chosen][(l+1)%K];/|mont_k2_idle_table"
 )
 
 status=0
 for entry in "${faults[@]}"; do
-  IFS='|' read -r name file expression <<<"$entry"
+  IFS='|' read -r name file expression proof <<<"$entry"
   work="$build/$name"
   rm -rf "$work"
   mkdir -p "$work/rtl"
