@@ -39,6 +39,7 @@ module fv_mont_identity #(
       .a_i     (a_i),
       .b_i     (b_i),
       .nprime_i(nprime_i),
+      .table_i ('0),
       .low_o   (low),
       .m_o     (m),
       .t_o     (t),
