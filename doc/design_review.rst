@@ -1313,3 +1313,261 @@ The table below records the findings.
        compare, and what the index {owner, seq[0]} selects when only one
        owner issues ALU commands.
      - Review of the unit test's package against the field table.
+
+9. Release Closure Review
+=========================
+
+This review was made after the RTL landed. The text reviewed is the change
+of the Primrose-PKA Montgomery Array specification between main 5878269 and
+the frozen release RTL of main 5a0f748: sections 4.9, 5.2, 5.3, 8, 11.1 and
+11.5. The RTL reviewed is that of 5a0f748 for the array's result-port hold
+and split launch decision (pri_mont_half, pri_mont_front_cmd,
+pri_mont_front_write), the point sequencer's slot-table copy (pri_ecc_slots,
+pri_ecc_board, pri_ecc_copy), the guard's halt copies (pri_guard), and the
+timing restructurings of pri_key_xfer, pri_recode_blind, pri_ring_job,
+pri_ring_load, pri_fifo, pri_ecc_writer and pri_malu_read. Cases were worked
+by reading the text and the RTL. No test was rerun for this review, and a
+test or assertion named below was read, not run. Where a run is cited, the
+run and its commit are those recorded by the unit's designer.
+
+.. list-table:: Release closure review findings
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RC-01
+     - A grant refused in the cycle a slot's last row is selected. Slot 2
+       at s = 12 selects rows 0 to 2 of R1 in t to t + 2 and pushes R1 in
+       t. The push loads ``complete_q`` with the row's last flag (0), so in
+       t + 2 the hold term ``pending_q & complete_q`` of slot 2 is still
+       low, ``last_now`` is set and a waiting command launches on the
+       context as with every grant given. ``complete_q`` rises in t + 3, and
+       from then on only R2's first row can be held, which arrives a
+       product latency later. At s = 4 the single row is first and last
+       row at once, so the held row is the last row, and ``last_now`` and
+       every launch that needs it wait with the row. The hold ends in the
+       cycle after the write-back's last row is granted. The case holds.
+     - none
+     - None.
+     - ``MontLastSlot``, ``MontLastRow``, ``MontStoreWritten`` and the
+       ``make test-pri_mont`` group column-refused (30 % of grants
+       refused), which passed on 5a0f748.
+   * - RC-02
+     - Two slots of one half held, and a chained consumer of a held
+       producer. A half's port stays with one context from a result's
+       first row to its last (``out_start`` needs an inactive port), so
+       while slot 2's R2 row is held, slot 3's finished result waits in
+       the half, and with it its tag and every consumer of it. A slot is
+       pending in the write queue only after its first row was selected,
+       so the head of the queue either waits for rows that are on an
+       unheld port or for grants alone, and no cycle of waits through the
+       held port exists. At the top level the array is operand memory's
+       first requester and is refused only until the reset sweep ends, so
+       the grant it waits for never depends on another unit. The delays
+       appear only with refused grants. The case holds.
+     - none
+     - None.
+     - Bench cycle watchdog in ``make test-pri_mont`` column-refused, which
+       uses slots 2 and 3 of one half. Whether both were held at once was
+       not checked.
+   * - RC-03
+     - A hold that spans a CLEAR, a halt or an ownership-map change. A
+       CLEAR keeps the queued complete results, so the held slot's
+       write-back goes on during the drain, the row is then taken by the
+       half but not stored (the unit is not running), and the wipe follows
+       when the queue is empty. A halt drops the queue in its own cycle,
+       the hold falls in the next, and the released row meets the wipe
+       state. A map change needs every slot idle, and a held slot runs.
+       By reading the case holds, but no test holds a row across a CLEAR
+       or a halt, because column-refused issues neither while it refuses
+       grants and the top level never refuses the array.
+     - none
+     - Add a bench group that issues MC_CLEAR and a halt while a row is
+       held.
+     - ``MontMapChangeIdle`` for the map change. The CLEAR and the halt are
+       not covered.
+   * - RC-04
+     - Section 5.3 says that the hold never acts while every grant is
+       given, and that ``MontStoreWritten`` checks the store order. The
+       row select now excludes a slot whose result is complete and queued,
+       so the assertion's antecedent (a take with
+       ``pending_q & complete_q``) can no longer be true, and it checks the
+       hold, not the bound. The claim that the hold never acts without a
+       refusal rests on the bound of section 5.3 and on one temporary
+       count over the unit runs, and no permanent check would see a hold
+       that changed a figure.
+     - low
+     - Assert in the top-level testbench, where the array is never
+       refused after the reset sweep, that ``result_ready_i`` of both
+       halves stays high, and say in 5.3 that ``MontStoreWritten`` now
+       checks the hold.
+     - Not covered.
+   * - RC-05
+     - Two statements of the text do not match the RTL. Section 4.9 says
+       that ``last_context_o`` drives nothing but the front end's launch
+       decision, but through ``last_now`` it also enables
+       ``run_valid_q``, ``stored_valid_q`` and the stored tag and size,
+       drives ``chain_o.last`` to the ALU and ``last_i`` of the
+       write unit, and selects the next compare. Section 5.3 says that the
+       hold stays off the launch decision, but ``unwritten`` gates
+       ``last_now``, which enters the decision at its end. Both terms come
+       from registers, so the timing intent is kept.
+     - low
+     - Say in 4.9 that the flag has no other load in the half, and in 5.3
+       that the hold enters the launch decision at its end from registers.
+     - RTL read.
+   * - RC-06
+     - A command accepted in the cycle its place empties. A place that
+       launches in t is still valid in t, and acceptance needs
+       ``cmd_places & place_valid_q`` to be zero, so the command is
+       accepted in t + 1 at the earliest, when the empty place loads the
+       port. A launch at acceptance needs idle slots, whose running fields
+       follow the port in every cycle, so they hold the command's fields
+       after the launch. ``followed_q`` then selects the waiting compare.
+       The case holds.
+     - none
+     - None.
+     - ``MontAcceptPlace``, ``MontReadySplit``, ``MontTagMatch`` and the
+       bench check of an acceptance into a held place in ``make
+       test-pri_mont``, which passed on 5a0f748.
+   * - RC-07
+     - A halt in the cycle the halt copies would differ. Every copy resets
+       to 0 and loads the same next state. After reset ``active_q`` is low
+       for at least one cycle, so the guard cannot enter GD_HALT in the
+       first cycle, and a copy that leaves reset one cycle late holds the
+       value that the others load. The copies cannot differ without a
+       fault. The case holds.
+     - none
+     - None.
+     - ``halt_is_state`` in the top-level tests (the guard's own bench has
+       one copy), and the synthesis keep check, halt_copy_q 8/8 in
+       ``make synth-design`` on 5a0f748.
+   * - RC-08
+     - A fault on one halt copy. A flip of ``halt_copy_q[HC_MONT]`` to 1
+       for one cycle drops the array's write queue and starts its wipe
+       while the guard stays in GD_RUN and every other unit runs on. No
+       state pair compares the copies, so the job ends by the watchdog or
+       with a wrong result for the release checks to find. The single
+       register of the release could be flipped as well, but it then
+       halted every unit together.
+     - low
+     - Compare the copies with the guard state in every cycle and set the
+       alarm on a difference, as ``halt_is_state`` does in simulation.
+     - Not covered.
+   * - RC-09
+     - A flip in the slot table in the cycle the fold register loads. A
+       bit flipped from t is folded in t and loaded into the staged fold
+       at t + 1, and the guard registers the mismatch at t + 2. The copy
+       loads the complement of the next state formed from the flipped
+       value, so the pair differs in that one compare only, which is
+       enough. The case holds.
+     - none
+     - None.
+     - ``make test-pri_guard`` test_slot_table (each of the 32 folded bits,
+       alone and with the engine's pair). The per-cycle pair check of the
+       pri_ecc bench and ``copy_matches`` cover the absence of false
+       mismatches. No fault is injected into pri_ecc_slots itself.
+   * - RC-10
+     - A slot-table flip in the sequencer's done cycle. pri_ecc gives done
+       in ES_DONE in cycle t, and the guard takes it in t + 1. A flip
+       visible from t reaches the guard's mismatch register only in t + 2,
+       when the guard is already in GD_DONE, so the job is reported with
+       its own status and only ``alarm_o`` is set. A flip of the engine's
+       pair in t is caught in t + 1 and wins over the done. Nothing is
+       issued in ES_DONE, and the engine empties the table (live bits,
+       heads, counts, loaded moduli, sequence counter and launch state) in
+       every ES_IDLE cycle that follows, so the flip cannot change a
+       result. The case holds.
+     - none
+     - None. The unit's description could say that a flip in the done
+       cycle is reported by the alarm alone.
+     - Not covered by a test. RTL read.
+   * - RC-11
+     - An ALU command A reading r, and a later writer W of r. Both
+       sequencers hold W until A's done pulse (pri_ecc_board empties an
+       ALU entry on the done, pri_mexp counts commands until their done),
+       and the done follows A's write-back, which follows its last read.
+       No other unit writes the window during compute. The case holds,
+       but no assertion ties the done to the reads, so the rule that
+       replaced ``read_pending_o`` has no check of its own.
+     - low
+     - Assert in pri_malu that the entry giving a done has
+       ``read_done_q`` set.
+     - Results of the top-level corpus tests against the reference model.
+       Not covered by an assertion.
+   * - RC-12
+     - Operand memory stores the ALU's ``wparity`` as given. Every ALU
+       write leaves through the write queue, whose parity is formed at the
+       carry stage, so no request carries a parity formed elsewhere, and a
+       wrong parity would fault the next read of the word. The case holds.
+     - none
+     - None.
+     - ``make test-pri_malu`` and the top-level tests (a stored bad parity
+       ends the job with ST_OPMEM_PARITY). A word flipped between the carry
+       stage and the bank is not injected by any test.
+   * - RC-13
+     - The FIFO's registered empty flag when push and pop meet on a
+       one-entry FIFO. With one entry the push is refused while the entry
+       is full and the pop while it is empty, so the two never act
+       together. Count 1 with both requested pops alone, and the flag
+       loads ``count_d == 0``, which is 1. A clear loads 1. The case holds.
+     - none
+     - None.
+     - ``empty_is_count`` in every unit bench that instantiates pri_fifo.
+   * - RC-14
+     - A descriptor aborted between its two validation cycles. The abort
+       in the first cycle leaves the low word of the pair address loaded
+       and the high word and the operand-memory offset stale. The job then
+       ends with ST_ABORTED, and JS_RESULT is entered only with ST_OK,
+       which needs both validation cycles and the load, so the stale
+       fields are never sent. The next descriptor starts again at the
+       first cycle. pri_ring_load's pair adds behave in the same way. The
+       case holds.
+     - none
+     - None.
+     - ``result_opmem_current``, ``result_high_opmem_current``,
+       ``result_high_current``, ``in0_high_current`` and
+       ``in2_high_current`` in ``make test-pri_ring``.
+   * - RC-15
+     - A key word that reaches the transfer queue in the cycle the copy
+       ends. It is pushed, but the requests need XF_COPY, and the queue's
+       pointers and words are cleared in XF_DONE, so it is neither written
+       nor kept. The status now loads in every copy cycle and is read only
+       with the done pulse, which follows the finishing cycle. The case
+       holds.
+     - none
+     - None.
+     - ``make test-pri_key``, whose cycle figures were the same before and
+       after the change.
+   * - RC-16
+     - The blinding unit's range compare ahead of the grant. The next
+       range is formed for a start, a granted write and a hold, and the
+       grant selects among them. The case holds.
+     - none
+     - None.
+     - ``next_range_selected`` (the new flag against the former compare in
+       every cycle) in ``make test-pri_recode``.
+   * - RC-17
+     - The curve writer's double row buffer. The back buffer loads the
+       table in every cycle and a finished row flips the select, so the
+       row on the port is the table output of the cycle the previous row
+       finished, as before. In WS_IDLE both buffers load, so the first row
+       is the table output of the acceptance cycle. The case holds.
+     - none
+     - None.
+     - pri_ecc unit and top-level curve tests, whose results depend on
+       every constant written.
+   * - RC-18
+     - pri_malu_read forms a running command's requests and addresses from
+       fields taken at its start. This is equivalent only if those fields
+       of ``r_cmd`` do not change while the command reads. No assertion
+       compares the new request and address with the former formula. The
+       equivalence rests on one temporary check over the unit runs.
+     - low
+     - Keep the former request and address as an assertion of equality
+       while ``r_valid_q`` is set.
+     - Not covered.
