@@ -986,8 +986,11 @@ covered by ``perf_ecdsa256`` in ``make test-top``, and CH-14 by the field
 tables of the specification, from which the testbenches' packing was
 written. CH-01 is covered by ``make test-pri_ecc``, which prints the
 acceptance, launch and last select of every product of one ladder bit and
-compares every bit with the same bit of a second job; no test prints the
-schedule of an X25519 step. CH-06, CH-07, CH-08,
+compares every bit with the same bit of a second job, and by ``make
+test-pri_ecc-schedule``, which prints the acceptance and start of every
+command of the middle bit of a P-256 signature and of ECDH and of the middle
+X25519 step, and compares them with the cycle account of the interface
+specification, section 9.7. CH-06, CH-07, CH-08,
 CH-12 and CH-15 are covered by the chain runs of ``make test-pri_malu`` and
 by ``make test-pri_malu-chain``. CH-09 is covered on the unit side by the
 chain halt run of ``make test-pri_malu``, and at the top level by

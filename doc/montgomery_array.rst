@@ -538,8 +538,10 @@ result_ready_i          in     the four words were taken
 
 The words hold while ``result_valid_o`` is high and ``result_ready_i`` low
 (assertions ``HalfResultHold`` and ``HalfResultStable``). Both last-row
-flags come from registers, and ``last_context_o`` drives nothing but the
-front end's launch decision (assertion ``HalfResultLastContext``).
+flags come from registers. The front end takes the last row of each slot
+from ``last_context_o``, for its launch decision, its run and store
+registers, the last flag of its chain output and its write unit (assertion
+``HalfResultLastContext``).
 
 4.10 Cycle account
 ------------------
