@@ -287,15 +287,19 @@ def main():
         lines_hit = sum(line_hits[name].values())
         lines_all = len(line_hits[name])
         branch_hit, branch_all = branches[name]
+        source = (root / name).read_text() if (root / name).is_file() else ""
+        source = re.sub(r"//.*", "", source)
+        # Package files are never counted. The simulator counts no point in
+        # the functions of a package, except in a build that keeps them apart
+        # (the array proof harness, built with public signals), which would
+        # count one harness's calls only.
+        if re.search(r"^\s*package\b", source, re.M) and \
+                not re.search(r"^\s*module\b", source, re.M):
+            packages.append(module)
+            continue
         if not lines_all and not branch_all and not excluded_count[name]:
-            # Continuous assignments alone carry no point, and the simulator
-            # counts no point in the functions of a package
-            source = (root / name).read_text() if (root / name).is_file() else ""
-            source = re.sub(r"//.*", "", source)
-            if re.search(r"^\s*package\b", source, re.M) and \
-                    not re.search(r"^\s*module\b", source, re.M):
-                packages.append(module)
-            elif re.search(r"\balways|\?|\bif\b|\bcase\b", source):
+            # Continuous assignments alone carry no point
+            if re.search(r"\balways|\?|\bif\b|\bcase\b", source):
                 problems.append(f"{name} was not measured by any run")
             continue
         total_lines[0] += lines_hit
