@@ -45,7 +45,7 @@ RTL_FILES := $(filter-out %pri_pkg.sv,$(wildcard $(ROOT)/rtl/*.sv)) $(ROOT)/rtl/
 
 UNIT_TESTS :=
 
-.PHONY: all lint lint-verilator lint-slang lint-format format test test-long elab clean
+.PHONY: all lint lint-verilator lint-slang lint-format format test test-units-extended test-long elab clean
 
 all: lint test coverage formal elab
 
@@ -62,16 +62,19 @@ include $(ROOT)/dv/formal/formal.mk
 # Mutants of the units whose own tests pass join the test run
 UNIT_TESTS += mutants-ci
 
+# Unit runs outside CI
+# These run in make test-units-extended, and so in make test-long, to keep
+# the CI command within its time limit. The modules they measure keep 90% of
+# lines and branches from the runs of make test.
+UNIT_EXTENDED := test-pri_ecc_verify test-pri_mont_half test-fv_mont
+
 # Longest targets start first, so that the top-level run overlaps the rest.
 # The mutant run builds the unmodified unit testbenches first, which fills the
-# compiler cache for the unit tests (all but those of MUTANTS_PLAIN), and the
-# ECDSA_VERIFY test comes last to find the model of the point sequencer test
-# in the cache.
+# compiler cache for the unit tests (all but those of MUTANTS_PLAIN).
 TEST_ORDER := test-top mutants-ci test-pri_ecc test-pri_compute test-pri_ring test-pri_mont \
   test-pri_key test-pri_csr
-TEST_LAST  := test-pri_ecc_verify
 TEST_LIST  := $(filter $(UNIT_TESTS),$(TEST_ORDER)) \
-  $(sort $(filter-out $(TEST_ORDER) $(TEST_LAST),$(UNIT_TESTS))) $(filter $(UNIT_TESTS),$(TEST_LAST))
+  $(sort $(filter-out $(TEST_ORDER) $(UNIT_EXTENDED),$(UNIT_TESTS)))
 
 # Every test target runs, expected failures are read from the known-failures
 # list, and only an unexpected result fails the run. Each run but those of
@@ -85,6 +88,9 @@ test:
 # runs. Each entry of LONG_REQUIRED names the targets that may stand for one
 # sweep, separated by '|', and the run fails when none of them is defined.
 LONG_REQUIRED := test-top-extended|test-top-long test-pri_mont-sweep
+
+test-units-extended:
+	TEST_PARALLEL=$(TEST_PARALLEL) $(ROOT)/dv/run_tests.sh $(UNIT_EXTENDED)
 
 test-long:
 	@defined=$$($(MAKE) --no-print-directory -pRrq -f $(firstword $(MAKEFILE_LIST)) : \

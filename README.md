@@ -119,7 +119,7 @@ make lint test coverage formal elab
 
 `make lint` runs Verilator `-Wall`, slang and the Verible format check on the
 shipped build (`rtl/primrose_pka.f`); the waivers and their reasons are in
-`rtl/lint.vlt`. `make test` runs every unit testbench, the reference-model
+`rtl/lint.vlt`. `make test` runs every unit testbench but those of `UNIT_EXTENDED`, the reference-model
 self-test, the top-level regression and the mutants of the units listed in
 `dv/mutants/ci_units.txt`, and compares the results with
 `dv/known_failures.txt`. Every simulation build of `make test` counts lines
@@ -139,7 +139,7 @@ split is given in the following table.
 
 | Step | In CI | Outside CI |
 |---|---|---|
-| Unit tests | every unit target of `make test` at its fixed seed | `test-pri_compute-long`, `test-pri_ecc-long`, `test-pri_ecc_verify-long`, `test-pri_mont-sweep`, `test-pri_mont_half-sweep` |
+| Unit tests | every unit target of `make test` at its fixed seed | `test-units-extended` (`test-pri_ecc_verify`, `test-pri_mont_half` and the array proof harness's simulation `test-fv_mont`, listed in `UNIT_EXTENDED` of the Makefile), `test-pri_compute-long`, `test-pri_ecc-long`, `test-pri_ecc_verify-long`, `test-pri_mont-sweep`, `test-pri_mont_half-sweep` |
 | Top level | `test-top`, the tests of `TOP_REGRESSION` in `dv/top/top.mk` | `test-top-long` (`TOP_LONG` and the fault-injection runs), `test-top-extended`, `test-top-ecc-long` |
 | Mutants | `mutants-ci`, the rows of the units in `dv/mutants/ci_units.txt` | `make mutants`, every row, those of the array, the exponent sequencer, the key store and the ring manager included |
 | Coverage | `make coverage` on the data of `make test` | none (a test-plan case without a CI test is listed under its long target) |
