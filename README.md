@@ -105,9 +105,13 @@ cover them, are in `doc/design_review.rst`.
 - Key store of sixteen 225-word slots with word parity, clear on command, on
   parity error and on reset, and an atomic transfer into operand memory that
   a clear or reload of the slot cancels.
-- Complement-encoded copies of the control state, each sequencer state with
-  a value and complement pair of its own, compared every cycle by
-  `pri_guard`, and kept through synthesis.
+- Complement-encoded copies of the control state of the ring manager, the
+  DMA, the key store, the recoding unit, the array and its front end, the
+  ALU, the exponent sequencer with its private and ladder parts, and the
+  point sequencer's engine and slot table, each a value and complement pair
+  of its own, compared every cycle by `pri_guard` and kept through
+  synthesis. The guard gives every consumer of halt a register copy of its
+  own.
 
 ## Build and test
 
@@ -143,7 +147,7 @@ split is given in the following table.
 | Top level | `test-top`, the tests of `TOP_REGRESSION` in `dv/top/top.mk` | `test-top-long` (`TOP_LONG` and the fault-injection runs), `test-top-extended`, `test-top-ecc-long` |
 | Mutants | `mutants-ci`, the rows of the units in `dv/mutants/ci_units.txt` | `make mutants`, every row, those of the array, the exponent sequencer, the key store and the ring manager included |
 | Coverage | `make coverage` on the data of `make test` | none (a test-plan case without a CI test is listed under its long target) |
-| Formal | `make formal`: the unbounded ring proof, the identity of the half engine's block-serial reference at block size 2, and the half engine's N' and chained-progress proofs | `make formal-long` (the half engine's product proofs against the reference at block sizes 2 and 4, with context 1 idle or free, and the reference identity at block size 4), `make formal-ring_cover` |
+| Formal | `make formal`: the unbounded ring proof, the half engine's product proof at block size 2 with the lane multiply cut to a table and context 1 idle, its cover, the unbounded proof of the lane multiply, the reference identity at block size 2, and the half engine's N' and chained-progress proofs | `make formal-long` (the table proofs with context 1 free, at four digits and at block size 4, the planted faults of `formal-faults`, and the earlier proofs that multiply in the lanes), `make formal-ring_cover` |
 | Sign-off | `make elab` | `make synth`, `make synth-design`, `make pnr` (the array as `pnr-mont_half` and `pnr-mont_front`), `make eq`, `make gate-reset-x`, `make gate-top` (the top-level test `gate_set`; commands in `tools/`, layout settings in `pnr/`) |
 
 `make test-long` runs every defined target named `test-*-sweep`,
@@ -173,42 +177,47 @@ Debian's `libssl-dev`, which `.ci/run` installs.
 
 ## Measured results
 
-Each figure names the target that measured it. The figures were measured
-on main c5d9014 and 8d4d374, whose RTL is that of the release except that
-four units (the DMA's pack and unpack, the recoding unit's blinding and
-scan) now drive the write-parity field of their operand-memory requests,
-which operand memory ignores for them. A figure that misses its requirement
-or budget is also listed in the known issues.
+Each figure names the target that measured it. Unless a row says otherwise,
+the figures were measured on main 5a0f748, whose RTL is that of the release.
+A figure that misses its requirement or budget is also listed in the known
+issues.
 
 | Figure | Measured | Requirement or budget | Target |
 |---|---|---|---|
-| RSA-2048 CRT signature with blinding and verify-after-sign, compute cycles; doorbell to completion at 100-cycle host latency | 202,779; 203,174 | 220,000 | `make test-top` (`perf_crt2048`) |
-| ECDSA P-256 signature, compute cycles; doorbell to completion | 109,307; 109,785 | 90,000 | `make test-top` (`perf_ecdsa256`) |
-| ECDSA P-256 verification at WIDTH 4 (its reset value), compute cycles; doorbell to completion | 104,183; 104,547 | 110,000 | `make test-top` (`perf_ecdsa256`) |
-| X25519, compute cycles; doorbell to completion | 71,078; 71,438 | 45,000 (budget) | `make test-top` (`perf_x25519`) |
-| RSA-1024 CRT and DH-1024, compute cycles, the same after a job of either sequencer | 54,608 and 139,435 | | `make test-pri_compute` |
-| Compute-side operand-memory request trace, cycle by cycle, over keys and scalars with all-equal and alternating ladder bits | equal within each opcode: RSA-1024 CRT (4 valid and 4 pattern keys, 54,610 cycles), P-256 ECDSA_SIGN (4 nonces, 109,307), X25519 (4 keys, 71,078) | equal | `make test-top-ct_trace-shards SHARDS=3` |
-| Zero spread, 50 RSA-1024 CRT jobs with random keys and inputs | one compute cycle count, 54,610 | zero spread | `make test-top-crt_spread_50-shards` |
-| Zero spread on the curves, random keys and inputs, beside 4,096-bit RSA_PUB jobs loading in the other window | one count each: P-256 ECDSA_SIGN 109,307 (53 jobs), X25519 71,078 (50), P-384 ECDSA_SIGN 243,901 (20), P-521 ECDSA_SIGN 449,204 (20) | zero spread | `make test-top-ecc_spread-shards SHARDS=12` |
-| Fault injection, 300 RSA-1024 CRT signatures with one flipped bit each in the array pipeline, its write-back path or the operand window | 70 detected (45 operand parity, 24 verify-after-sign, 1 slot ownership), 230 harmless, none released wrong; 40 flips on the write-back path | no failing signature released | `make test-top-fault_crt_300-shards` |
-| Fault injection, 300 P-256 signatures, flips drawn the same way | 47 detected (31 operand parity, 16 curve recheck), 253 harmless, none missed: 100% caught; 40 flips on the write-back path | 95% caught | `make test-top-fault_ecc_300-shards` |
-| Directed flips in the result stores of the last products of RSA-1024 CRT | 8 of 8 reach operand memory flipped and end in ST_OPMEM_PARITY with no result bytes | caught | `make test-top-fault_writeback` |
+| RSA-2048 CRT signature with blinding and verify-after-sign, compute cycles; doorbell to completion at 100-cycle host latency | 202,316; 202,711 | 220,000 | `make test-top` (`perf_crt2048`) |
+| ECDSA P-256 signature, compute cycles; doorbell to completion | 107,535; 108,013 | 90,000 | `make test-top` (`perf_ecdsa256`) |
+| ECDSA P-256 verification at WIDTH 4 (its reset value), compute cycles; doorbell to completion | 107,196; 107,560 | 110,000 | `make test-top` (`perf_ecdsa256`) |
+| X25519, compute cycles; doorbell to completion | 69,220; 69,580 | 45,000 (budget) | `make test-top` (`perf_x25519`) |
+| RSA-2048 RSA_PUB (e = 65537), compute cycles; doorbell to completion | 11,579; 12,017 | | `make test-top` (`perf_rsa2048`) |
+| RSA-1024 CRT, compute cycles, the same after a P-256 signature | 54,255 | | `make test-top` (`ecc_retry`) |
+| Compute-side operand-memory request trace, cycle by cycle, over keys and scalars with all-equal and alternating ladder bits | equal within each opcode: RSA-1024 CRT (8 jobs, 54,240 cycles), P-256 ECDSA_SIGN (4 jobs, 107,521), X25519 (4 jobs, 69,206) | equal | `make test-top-ct_trace-shards SHARDS=3` |
+| Zero spread, 50 RSA-1024 CRT jobs with random keys and inputs | one compute cycle count, 54,255 | zero spread | `make test-top-crt_spread_50-shards` |
+| Zero spread on the curves, random keys and inputs, beside 4,096-bit RSA_PUB jobs loading in the other window | one count each: P-256 ECDSA_SIGN 107,535 (53 jobs), X25519 69,220 (50), P-384 ECDSA_SIGN 242,518 (20), P-521 ECDSA_SIGN 456,550 (20) | zero spread | `make test-top-ecc_spread-shards SHARDS=12` |
+| Fault injection, 300 RSA-1024 CRT signatures with one flipped bit each in the array pipeline, its write-back path or the operand window | 60 detected (37 operand parity, 23 verify-after-sign), 240 harmless, none released wrong; 40 flips on the write-back path | no failing signature released | `make test-top-fault_crt_300-shards` |
+| Fault injection, 300 P-256 signatures, flips drawn the same way | 36 detected (31 operand parity, 5 curve recheck), 264 harmless, none missed: 100% caught; 40 flips on the write-back path | 95% caught | `make test-top-fault_ecc_300-shards` |
+| Directed flips in the result stores of the last products of RSA-1024 CRT; parity errors during Garner | 8 of 8 reach operand memory flipped and end in ST_OPMEM_PARITY with no result bytes; 14 of 14 halts leave operand memory zero | caught | `make test-top-fault_writeback`, `make test-top-fault_halt_garner` |
+| Fault injection, 60 DH-1024 jobs with one flipped bit each | 11 detected (8 operand parity, 3 release check), 49 harmless, none released wrong; 9 flips on the write-back path | all 60 run | `make test-top-fault_dh-shards` |
+| Long curve and corpus runs | on 5a0f748: `ecc_pool`, `ecc_points`, `corpus_curve`, and the slot clear and reload sweeps during the key copy `ecc_edge_clear_sign` and `ecc_edge_reload_sign`, pass; on main 5878269 (the RTL before the changes of 5a0f748, which keep every compute cycle count): `ecc_curves` (every opcode, curve and width) and `crt_spread_odd_20` (20 RSA-1152 CRT jobs, one count 79,822) pass | pass | `make test-top-release` |
 | Chained product at s = 4 (L_m), from the producer's last selected word to its own | 46 | 40 (budget) | `make test-pri_mont` (chain-measure) |
 | Cycles a block, s = 8, 16 and 32 | 27, 27 and 37 | 21, 24, 24 (budgets) | `make test-pri_mont` (chain-measure) |
 | PAIR step at s = 16, p and q half a step apart | 161.9 | 150 (budget) | `make test-pri_mont` (chain-measure) |
-| Half engine alone: cycles a block at s = 8, 16 (one context) and 32 | 24.0, 24.3 and 34.1 | 21, 24, 24 (budgets) | `make test-pri_mont_half` |
 | MOD_LOAD at any s | 83 | 100 | `make test-pri_mont` |
-| ALU command at s = 4 (L_a), plain and fused forms, not chained | 6 and 7 | 7 (budget, inside a chain) | `make test-pri_malu` |
-| Line and branch coverage of the CI tests | 98.2% and 97.9%; pri_mont_front_read (88.2% and 81.6%) and pri_mont_quotient (branches 75.0%) below 90% | 90% per module | `make coverage` (timed CI run of main 8d4d374) |
+| ALU command at s = 4 (L_a): plain and fused forms from memory; chained after an ALU and after an array result | 6 and 7; 2 and 3 | 7 (budget, inside a chain) | `make test-pri_malu`, `make test-pri_malu-chain` |
+| Co-Z ladder bit (signing and ECDH) and X25519 step | 285 and 288; 167 | 202 (budget for the co-Z bit) | `make test-pri_ecc` |
+| Line and branch coverage of the CI tests | 98.5% and 98.4% (98.6% and 98.7% with the three targets of `test-units-extended`); pri_malu_check below 90% (71.1% and 79.2%); every test-plan case reached but the P-256 targets | 90% per module | `make coverage` (two-core CI run of main 5a0f748) |
 | Ring proof: no job lost or duplicated | unbounded, k-induction of length 3, passes | | `make formal-ring` |
-| Half engine at 4-bit digits, block size 2, three digits: N' and the progress of two chained products | bounded proofs to depth 80 and 150 pass | | `make formal-mont_k2_nprime`, `make formal-mont_k2_chain` |
-| Half engine at 4-bit digits: every product equals A B R^-1 mod N below N | not decided: time-out in step 40 of 92 (block size 2) and 72 of 120 (block size 4) within 600 s | proved | `make formal-long` |
-| Deliberate test bugs (mutants) | every row killed or proved equivalent but M18 (waived) | at most two waived | `make mutants`, `make mutants-ci`, `make mutants-prove` |
-| Whole design after synthesis | 789,029 cells, worst slack -124.2 ps with ideal clocks on 130 endpoints, +58 ps by the layout estimate | 0 ps with ideal clocks | `make synth-design` (main c5d9014) |
-| Layout of every unit but the array, one config and SDC, at the WC and BC corners | setup, hold, recovery and removal met, worst setup +35.5 ps (pri_malu, WC), worst hold +5.2 ps (pri_recode, BC), no routing violation or unrouted net | met | `make pnr` (units laid out on main c5d9014, or on 1f73a57 where the netlist is the same byte for byte) |
-| Routed netlists of those eleven units against their RTL | all equivalent | equivalent | `make eq` |
-| Synthesized whole design from unknown state through reset | every control output known through 1,214 cycles; one RSA-1024 public operation passes | | `make gate-reset-x`, `make gate-top` (main c5d9014) |
-| `.ci/run` on two cores (`taskset -c 0,1`, clean clone, empty HOME) | about 2,150 s: 2,022 s for the packages, lint and `make test` of main 8d4d374, and 128 s for coverage, formal and elab on the same clone | 2,700 s | `.ci/run` |
+| Half engine at 4-bit digits, block size 2, three digits, context 1 idle: every product equals A B R^-1 mod N and is below N, with the lane multiply cut to a table of digit products, the lane multiply proved equal to x y and the reference identity proved | passes to depth 64, the product's end; lane multiply unbounded; identity passes; cover reaches a done at step 61 | proved | `make formal` |
+| The same product proof with context 1 free, every interleaving at a block boundary | not decided: steps 0 to 56 pass, step 57 open when stopped at 6,504 s | proved | `make formal-long` (`formal-mont_k2_table`) |
+| Table proof at block size 4, five digits | bounded, passes to depth 45 (block 0's low sum, quotient and M*N pass) | bounded, depth stated | `make formal-long` (`formal-mont_k4_table`) |
+| N' and the progress of two chained products | pass to depth 80 and 150 | | `make formal-mont_k2_nprime`, `make formal-mont_k2_chain` |
+| Deliberate test bugs planted in copies of the half engine | 4 of 4 caught by the table proofs | caught | `make formal-faults` |
+| Deliberate test bugs (mutants) | 33 rows: 28 killed, 5 proved equivalent, none waived | at most two waived | `make mutants`, `make mutants-ci`, `make mutants-prove` |
+| Whole design after synthesis | 812,228 cells, 58 macros, +53 ps by the layout estimate; with ideal clocks worst -131.5 ps, TNS -3,729.6 ps, 228 endpoints below zero (release RTL before the timing changes: -310.6 ps, 992 endpoints) | 0 ps with ideal clocks | `make synth-design` |
+| Unit synthesis runs with ideal clocks | every run passes by the layout estimate; below zero with ideal clocks: `mont_half` -144.9 ps (731 endpoints), `mont` -36.2 ps (10), `key` -29.3 ps (1); worst of the others `malu` +31.3, `ecc` +34.1, `recode` +35.0, `mexp` +30.9 | 0 ps with ideal clocks | `make synth` |
+| Layout of every unit, the array as its two parts (the half engines placed beside the front end), one config and SDC, WC and BC corners | setup, hold, recovery and removal met in every unit: worst setup +10.4 ps (`mont_front`, WC), worst hold +4.4 ps (`mont_half`, BC), no routing violation or unrouted net; the array 780,212 cells, 312,272.4 um2, 80.59 mW at WC | met | `make pnr` |
+| Routed netlists of the 13 layouts against their RTL | all equivalent | equivalent | `make eq` |
+| Synthesized whole design from unknown state through reset, and the gate-level short set | every control output known through 1,214 cycles; `gate_set` passes in 244,357 cycles (RSA_PUB at 2,048 bits 11,579, RSA-1024 CRT 54,255, P-256 ECDSA_SIGN 107,535, X25519 69,220 compute cycles, and the malformed descriptor) | | `make gate-reset-x`, `make gate-top` |
+| `.ci/run` on two cores (`taskset -c 0,1`, clean clone, empty HOME) | passes in 2,616 s on main 793158e (`make test` 2,286 s, formal 285 s), with every other process of the machine kept off the two cores; the release commit also moves `test-pri_ecc_verify`, `test-pri_mont_half` and `test-fv_mont` (about 480 CPU s) to `make test-units-extended` and was not timed end to end | 2,700 s | `.ci/run` |
 
 The stage account of RSA-2048 CRT and the point programs' cycle accounts
 are given in the interface specification (sections 7.6 and 9.7), and the
@@ -218,84 +227,108 @@ array's in the array specification (sections 4.10 and 10.6).
 
 Each line gives the issue and its reason.
 
-- ECDSA P-256 signing misses its target: 109,307 compute cycles against
+- ECDSA P-256 signing misses its target: 107,535 compute cycles against
   90,000 (`test-top-perf_ecdsa256`, in the known failures; verification in
-  the same test meets its target). This is the third attempt. The co-Z
-  step now uses the fused ALU forms and takes the subtractions whose terms
-  cancel from the products, and the array's quotient loop is shorter, but
-  the point sequencer still issues its commands in program order on
-  operand-memory sources: chained sources are not built in `pri_ecc`, so
-  each of a bit's products waits for its producer's done pulse. The stage
-  that holds the job is the co-Z ladder bit (budget 202 cycles). The
-  three-slot ownership map of the specification also bounds a chained bit
-  at about 223 cycles by the account of interface specification section
-  9.6 (signing about 85,000), above the budget of 80,000 and within the
-  target.
-- X25519 takes 71,078 cycles against its budget of 45,000, for the same
-  reason (no chained sources in the point sequencer).
-- The chained ALU of the array specification, section 11, is not built:
-  `pri_malu` reads every source from operand memory and keeps no result
-  store, and the array's ALU ports are tied off at the top level. The
-  inversion service of `pri_mexp` is not chained either. The array's chain
-  tests reach the ALU ports through a model in the array testbench only.
-- The array misses its latency budgets (`make test-pri_mont`): chained L_m
-  46 against 40, 27 cycles a block against 21 and 24, and 161.9 cycles a
-  PAIR step against 150. The running sum addressed by absolute column with
-  the next block's A pass issued ahead, and the last M*N pass on the tail
-  adders (array specification, section 4), are not built, and the front end
-  takes two cycles from a producer's last select to the consumer's start
-  because its launch is registered for timing.
-- Timing is not closed. With ideal clocks the whole design has 130
-  endpoints below zero, worst -124.2 ps (`make synth-design` on main
-  c5d9014): the final subtraction of the half engine and the front end's
-  acceptance of a chained command hold most of them, and the point
-  sequencer's instruction register and the ALU's row counters a few. The
-  unit runs (`make synth`) miss in pri_mont (-147.9 ps ideal, and -9 ps by
-  the layout estimate on a port-to-port path from `halt_i`), pri_mexp
-  (-79.8 ps, from the job fields into the ALU command register), pri_dma
-  (-124.0 ps, AR ready into the read address registers, which met at
-  +87.7 ps before the package change) and pri_ring (-178.6 ps, the
-  pool-level port into the scheduler). Every path is listed with its owner
-  in `syn/README.rst`.
-- The array (about 623,000 cells) has not been laid out; `make pnr` lays
-  out the other eleven units. Every unit port carries the block budget, so
-  paths between units are not timed in layout. The gate-level set ran only
-  RSA-1024 RSA_PUB from reset on the synthesized whole design (`make
-  gate-top`), and one curve set (`ecc_smoke`) on the netlist of 1f73a57;
-  RSA_PUB-2048, RSA-1024 CRT and a malformed descriptor were not run on a
-  netlist.
-- The product proofs of the half engine at 4-bit digits (`make formal-long`)
-  time out in the step in which the product is done, so the array is not
-  proved correct at any size; the interleavings of the other context at a
-  block boundary are not proved. The two proofs run outside CI because they
-  reach their 600 s limits. The proved progress bound of two chained
-  products holds with the other context idle.
+  the same test meets its target). Four attempts were made. The stage that
+  holds it is the co-Z ladder bit, 285 cycles against its budget of 202
+  (`make test-pri_ecc`, interface specification section 9.7): the point
+  sequencer names its products by tag, but its ALU commands read their
+  sources from operand memory, so each waits for the write-back of the
+  product it reads. A version that chained the ALU sources in the point
+  sequencer took 300 to 314 cycles a bit and was not kept.
+- X25519 takes 69,220 cycles against its budget of 45,000 for the same
+  reason. The X25519 step (167 cycles) and Shamir's loop were not
+  rescheduled on chained sources.
+- P-256 verification meets its target with a margin of 2.6% (107,196
+  against 110,000). It rose from 104,183 when the nonce inversion of signing
+  moved beside the table builds on the inversion service.
+- The chained ALU is built and tested in the array and ALU benches, but no
+  sequencer issues a chained ALU command.
+- The array misses its latency budgets (`make test-pri_mont`): chained L_m 46
+  against 40, 27, 27 and 37 cycles a block at s = 8, 16 and 32 against 21
+  and 24, and 161.9 cycles a PAIR step against 150. The running sum
+  addressed by absolute column with the next block's A pass issued ahead,
+  and the last M*N pass on the tail adders (array specification, section
+  4), are not built.
+- Timing is not closed with ideal clocks (`make synth-design`, -131.5 ps on
+  228 endpoints; the layout estimate passes at +53 ps). 209 endpoints
+  follow the ALU arbiter's grant through the same-cycle start of an ALU
+  command whose sources are in memory, its first read requests and the
+  operand-memory grants into the recoding unit, operand memory and the ALU;
+  registering that start would add a cycle to the fused L_a. 19 endpoints
+  lie in the complement copy of the point sequencer's slot table, which
+  takes the table's next state. In the unit runs (`make synth`) the half
+  engine misses by 144.9 ps on 731 endpoints from the sequencer's cycle
+  counter through unbuffered 65-load selects into the operand-file reads,
+  the array by 36.2 ps in the front end's launch loop, and the key store by
+  29.3 ps on one endpoint of the transfer's component base. The paths are
+  listed in `syn/README.rst`. Figures move by up to 100 ps between netlists
+  of nearly the same RTL.
+- The layout counts each unit's port delays from the clock at one of its
+  flip-flops, which assumes a chip clock tree balanced to each unit's
+  latency (about 230 ps for the ring to 638 ps for the array's front end);
+  no whole-design layout checks it. The gate-level runs take the synthesized
+  whole design, not a routed one. The margins are narrow in two places: the
+  front end's worst setup (+10.4 ps) is the combinational `alu_read_i` to
+  `alu_row_o` feed-through, and a half engine's hold is +4.4 ps at BC. The
+  half engine's result words are not registered at its port.
+- The array's result stores, tags and loaded moduli outlive a job when the
+  next job keeps the same slot ownership map. Every issuer names only tags
+  of its own job, so no wrong result is taken in any test, but the exponent
+  sequencer's sequence counter does not skip a tag that is still stored, as
+  the array specification's rule for the array's counters does, and a job's
+  last results stay readable in the stores until they are overwritten.
+- The refused-grant hold of the array's result port (array specification,
+  section 5.3) never acts while every grant is given. This rests on the
+  section's bound and on the array bench, not on a proof or a permanent
+  assertion.
+- The ALU's `read_pending_o` is left unconnected: both sequencers hold
+  later writers until an ALU command's done pulse, which follows its last
+  read. An issuer that released them earlier would need it joined.
+- The ALU's parity is checked at the operand-memory unit only; no bench
+  joins pri_malu to pri_opmem with a bit flipped between them.
+- The array is proved correct at 4-bit digits, block size 2 and three
+  digits with the other context idle only (`formal-mont_k2_idle_table`).
+  With context 1 free the proof passes its first 57 steps, through both low
+  sums and quotients for every interleaving, and is undecided at step 57,
+  so the interleavings of the final step are not proved
+  (`formal-mont_k2_table`, in the known failures). At block size 4 the table
+  proof is bounded at depth 45, short of the product's end, and the
+  reference identity at block size 4 is undecided. The proofs cut the lane
+  multiply to a table of digit products (`dv/formal/README.rst`, section
+  2.3), and the 64-bit multiplier `pri_mul64` is in no proof. The
+  dropped-column carry is never set at three digits in blocks of two, so it
+  is proved only by the four-digit table proof with context 1 idle
+  (`formal-mont_k2_s4_table`, in `make formal-long`). The earlier proofs
+  that multiply in the lanes stay listed as undecided and were not rerun on
+  the release RTL.
+- Coverage (`make coverage`, in the known failures): pri_malu_check is below
+  90% (lines 71.1%, branches 79.2%), because the simulator counts no
+  function arm that ends in a return, and the function was not rewritten
+  after the RTL was frozen. The test-plan case of the P-256 targets is
+  missed because `perf_ecdsa256` fails. The full design never exercises a
+  chained ALU source.
+- Some state has no complement copy: in the point sequencer the writer's
+  state and row pointers, the sticky release-check flags, the instruction
+  register, the return stack, the job registers and the blinding requests,
+  and its double-scalar unit shares the engine's pair. Each pair is folded
+  to 32 bits, so two flips 32 positions apart in one source cancel. The
+  halt copies are not compared with each other, so a flip in one of them
+  halts one unit alone.
+- Two claims rest on temporary checks, not on permanent assertions: that
+  the ALU's read requests, now formed from fields registered at a command's
+  start, equal the former formula (3,164,218 request cycles compared), and
+  that an ALU command's done follows its last read.
+- Long top-level runs not run to their end on the release RTL: `ecc_curves`
+  and `crt_spread_odd_20` passed on main 5878269, the RTL before the changes of
+  5a0f748 (which keep every compute cycle count), and were not repeated on
+  5a0f748;
+  `private_sizes_long` passed its two RSA-4096 CRT jobs (1,376,069 compute
+  cycles each) on 5878269 and was stopped in its DH-4096 and DH-3072 units;
+  `corpus_full` was not run.
 - The ring proof assumes that ENABLE holds each value for two cycles. A
   one-cycle drop of ENABLE as a job starts would fetch its index again; the
   register port cannot make such a pulse.
-- Coverage (`make coverage`, in the known failures): pri_mont_front_read and
-  pri_mont_quotient, both changed in this release, are below 90% in the CI
-  tests, and the test-plan case of the P-256 targets is missed because
-  `perf_ecdsa256` fails. Fifteen test-plan cases have their tests in long
-  targets outside CI, named by the report.
-- The timed two-core `.ci/run` of main 8d4d374 failed in `make test`: the
-  recoding unit's testbench still decoded the operand-memory request without
-  its new parity field, so `test-pri_recode` and the recoding rows of
-  `mutants-ci` failed, and make stopped before coverage, formal and elab.
-  The testbench was fixed, the two targets passed and coverage, formal and
-  elab ran on the same clone (elab then found the parity field undriven in
-  the DMA and recoding units, which was fixed). The release commit was not
-  run end to end on two cores, so its CI time is the sum above, not one
-  run.
-- Of the long top-level runs on the release design, `ct_trace`,
-  `crt_spread_50`, `fault_writeback`, `fault_crt_300`, `fault_ecc_300` and
-  `ecc_spread` were run to their ends (table above). Of the 60 DH-1024
-  flips of `fault_dh`, 49 were scored before the run was stopped (8
-  detected, 41 harmless, none missed). `private_sizes_long`,
-  `crt_spread_odd_20`, `ecc_curves`, `ecc_pool`, `ecc_points`,
-  `corpus_curve`, `corpus_full` and the reload test `ecc_edge_reload_sign`
-  were not run on the release design; the whole release set (`make
-  test-top-release`) is six to seven CPU hours.
 - The request-trace test compares banks and write flags, not addresses, and
   runs each job with nothing loading in the other window. For a valid RSA
   key only the 65 top ladder bits can be chosen; the fully patterned
@@ -305,10 +338,10 @@ Each line gives the issue and its reason.
   takes about 1,100 cycles (accepted in the review, row AR-12).
 - `primrose_pka.sv` and `pri_pkg.sv` are past the 600-line split point
   (mostly instance connections, and types and functions).
-- Mutant row M18 is waived, not killed or proved (reason in
-  `dv/mutants/waived.txt`).
-- The review asks for a point sequencer test that prints the accept and
-  start cycle of every command of one co-Z bit and one X25519 step (row
-  CH-01); it is not written.
 - The second simulator runs the unit testbenches by hand only; no make target
   in CI uses it.
+- The two-core CI time was measured on main 793158e (2,616 s, within the
+  2,700 s limit by 84 s), whose CI share still held the three unit targets
+  that the release commit moves to `make test-units-extended`; the release
+  commit itself was not timed end to end. Its coverage report counted the
+  package files then, and gave 96.5% of lines and 98.2% of branches.
