@@ -1274,13 +1274,19 @@ void edge_cases(Harness &h, const Config &config, bool all) {
 }
 
 // Halt in the middle of a doubling, then a clean doubling on the same units
-void test_halt(Harness &h, CurveModel &p256) {
-  Config config{&p256, true, true, 0xe, 0, "P-256 halt"};
+// Curve constants of a configuration written into its register window
+void write_config_constants(Harness &h, const Config &config, const std::string &what) {
   h.top()->table_select_i = 0;
   h.top()->owner_map_i = config.owner_map;
   uint8_t status = 0xff;
-  check(h.write_constants(kP256, reg_addr(config, kRegConst), status) && status == kOk,
-        "halt test: constant writer");
+  check(h.write_constants(config.model->number, reg_addr(config, kRegConst), status) &&
+            status == kOk,
+        what + ": constant writer");
+}
+
+void test_halt(Harness &h, CurveModel &p256) {
+  Config config{&p256, true, true, 0xe, 0, "P-256 halt"};
+  write_config_constants(h, config, "halt test");
   Point point = random_point(p256);
   Jacobian in = jacobian_of(p256, point.get());
   load_reg(h, config, 0, in.x.get());
@@ -1310,12 +1316,7 @@ void run_account(Harness &h, CurveModel &p256) {
   };
   for (Config &config : configs) {
     std::printf("config %s\n", config.label.c_str());
-    h.top()->table_select_i = 0;
-    h.top()->owner_map_i = config.owner_map;
-    uint8_t status = 0xff;
-    check(h.write_constants(config.model->number, reg_addr(config, kRegConst), status) &&
-              status == kOk,
-          config.label + ": constant writer");
+    write_config_constants(h, config, config.label);
     if (config.model->number == kX25519) {
       Bn limit = bn_new();
       BN_lshift(limit.get(), BN_value_one(), 256);
@@ -1465,12 +1466,7 @@ int main(int argc, char **argv) {
   for (Config &config : jobs) {
     if (!only.empty() && config.label != only) continue;
     std::printf("config %s\n", config.label.c_str());
-    h.top()->table_select_i = 0;
-    h.top()->owner_map_i = config.owner_map;
-    uint8_t status = 0xff;
-    check(h.write_constants(config.model->number, reg_addr(config, kRegConst), status) &&
-              status == kOk,
-          config.label + ": constant writer");
+    write_config_constants(h, config, config.label);
     if (config.model->number == kX25519) {
       x25519_cases(h, config, keys);
       continue;
