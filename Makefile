@@ -58,6 +58,7 @@ include $(sort $(wildcard $(ROOT)/dv/unit/*/unit.mk))
 -include $(ROOT)/dv/top/top.mk
 include $(ROOT)/dv/mutants/mutants.mk
 include $(ROOT)/dv/formal/formal.mk
+include $(ROOT)/dv/equiv/equiv.mk
 
 # Mutants of the units whose own tests pass join the test run
 UNIT_TESTS += mutants-ci
