@@ -35,35 +35,48 @@ module pri_malu_check
   // its producer names no single one and counts as none. An array result
   // is judged on the status of the cycle before, in which a product that
   // selects its last row now was already running, so only the last select
-  // itself is taken from this cycle.
+  // itself is taken from this cycle. Producer codes above CP_ALU name no
+  // store and find no hit.
   function automatic chain_class_e classify(chain_tag_t tag);
-    logic [1:0] slot;
-    logic       stored_hit;
-    logic       run_hit;
-    logic       wait_hit;
-    slot = tag.producer[1:0];
+    chain_class_e       result;
+    logic         [1:0] slot;
+    logic               named;
+    logic               stored_hit;
+    logic               run_hit;
+    logic               wait_hit;
+    result = CL_NONE;
+    slot   = tag.producer[1:0];
+    named  = tag.producer < CP_ALU;
+
+    // ALU store and the other entry
     if (tag.producer == CP_ALU) begin
       stored_hit = store_valid_i[tag.seq[0]] && (store_tag_i[tag.seq[0]] == tag);
       run_hit    = other_valid_i && (other_tag_i == tag);
-      if (stored_hit && run_hit) return CL_NONE;
-      if (stored_hit || (run_hit && other_ready_i)) return CL_HELD;
-      return run_hit ? CL_COMING : CL_NONE;
+      if (stored_hit && run_hit) result = CL_NONE;
+      else if (stored_hit || (run_hit && other_ready_i)) result = CL_HELD;
+      else result = run_hit ? CL_COMING : CL_NONE;
+    end else begin
+      // Array slot
+      stored_hit = named && mont_chain_q_i.stored[slot].valid &&
+                   (mont_chain_q_i.stored[slot].tag == tag);
+      run_hit    = named && mont_chain_q_i.running[slot].valid &&
+                   (mont_chain_q_i.running[slot].tag == tag);
+      wait_hit   = named && mont_chain_q_i.waiting[slot].valid &&
+                   (mont_chain_q_i.waiting[slot].tag == tag);
+      if (run_hit && !stored_hit && !wait_hit &&
+          (mont_chain_q_i.last[slot] || mont_last_i[slot])) begin
+        result = CL_HELD;
+      end else begin
+        unique case ({
+          stored_hit, run_hit, wait_hit
+        })
+          3'b100:         result = CL_HELD;
+          3'b010, 3'b001: result = CL_COMING;
+          default:        result = CL_NONE;
+        endcase
+      end
     end
-    if (tag.producer > CP_ALU) return CL_NONE;
-    stored_hit = mont_chain_q_i.stored[slot].valid && (mont_chain_q_i.stored[slot].tag == tag);
-    run_hit    = mont_chain_q_i.running[slot].valid && (mont_chain_q_i.running[slot].tag == tag);
-    wait_hit   = mont_chain_q_i.waiting[slot].valid && (mont_chain_q_i.waiting[slot].tag == tag);
-    if (run_hit && !stored_hit && !wait_hit &&
-        (mont_chain_q_i.last[slot] || mont_last_i[slot])) begin
-      return CL_HELD;
-    end
-    unique case ({
-      stored_hit, run_hit, wait_hit
-    })
-      3'b100:         return CL_HELD;
-      3'b010, 3'b001: return CL_COMING;
-      default:        return CL_NONE;
-    endcase
+    return result;
   endfunction
 
   // Every candidate of every chained source
