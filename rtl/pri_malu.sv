@@ -776,6 +776,27 @@ module pri_malu
   `PRI_ASSERT(MaluClearQuiet, clear_i |-> !(|(entry_valid_q & launched_q & ~read_done_q)))
   `PRI_ASSERT(job_start_idle, job_start_i |-> !(|entry_valid_q))
 
+  // A command's done pulse follows its last operand-memory read. The entry
+  // whose final row enters the write queue has ended its reads, and every
+  // done pulse is owed by a command whose reads have ended.
+  `PRI_ASSERT(MaluDoneAfterReads, carry_final |-> read_done_q[carry_entry])
+
+`ifndef PRI_NO_ASSERT
+  logic [3:0] done_owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_owed_q <= '0;
+    end else if (halt_i) begin
+      done_owed_q <= '0;
+    end else begin
+      done_owed_q <= done_owed_q + 4'(r_finish) - 4'(done_o.valid);
+    end
+  end
+`endif
+
+  `PRI_ASSERT(MaluDoneOwed, done_o.valid |-> (done_owed_q != '0))
+
   // An ALU result counted as held has its final row in the sum or the carry
   // stage, so the consumer's first read meets it
   for (genvar entry = 0; entry < NumEntries; entry++) begin : g_held_checks

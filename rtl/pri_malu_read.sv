@@ -41,6 +41,8 @@ module pri_malu_read
     output logic            [ReadStateW-1:0] state_next_o
 );
 
+  `include "pri_assert.svh"
+
   // A modular command of more than one group runs a second pass over every
   // group below the last once the signs are known, and writes the last
   // group from the first pass. A halving writes each group one group late
@@ -459,5 +461,30 @@ module pri_malu_read
       claimed_q <= claimed_d;
     end
   end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+  // A running command's request and addresses equal those formed from its
+  // entry as at its start, which holds only while the entry's fields stay
+  // fixed during the read
+  `PRI_ASSERT(
+      MaluRunRequest,
+      r_valid_q |-> (r_request == ({NumBanks{r_active_memory && !halt_i && (r_operands != 2'd0) && r_gate}} & r_needed & ~r_lanes)))
+
+`ifndef PRI_NO_ASSERT
+  logic run_addr_moved;
+
+  always_comb begin
+    run_addr_moved = 1'b0;
+    for (int unsigned lane = 0; lane < NumBanks; lane++) begin
+      run_addr_moved |= addr_o[lane] !=
+          {row_t'(r_row + row_t'(lane_t'(lane) < r_base)), lane_t'(lane)};
+    end
+  end
+`endif
+
+  `PRI_ASSERT(MaluRunAddress, r_valid_q |-> !run_addr_moved)
 
 endmodule
