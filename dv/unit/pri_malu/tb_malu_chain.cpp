@@ -2104,6 +2104,19 @@ void group_chain_faults(Harness& h) {
     }
   }
 
+  // An ALU tag both stored and running names no single result. The second
+  // producer is given the stored result's number, which no issuer does.
+  Command stored = h.make(kAdd, owner, 0, {chained(held[3]), chained(held[0])});
+  h.issue(stored);
+  h.drain();
+  Command twin = h.make(kAdd, owner, 0, {chained(held[1]), chained(held[2])});
+  twin.seq = stored.seq;
+  h.issue(twin);
+  Command named = h.make(kAdd, owner, 0, {chained(h.tag_of(stored)), chained(held[3])});
+  if (h.log()) std::printf("drop: ALU tag stored and running\n");
+  h.issue(named, true);
+  h.drain();
+
   // A row of a store with bad parity fails the job, and the copy goes on
   h.array_bad_parity(2, 1);
   h.expect_fault(kOpmemParity, "copy of a store row with bad parity");
