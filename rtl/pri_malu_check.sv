@@ -55,26 +55,23 @@ module pri_malu_check
       if (stored_hit && run_hit) result = CL_NONE;
       else if (stored_hit || (run_hit && other_ready_i)) result = CL_HELD;
       else result = run_hit ? CL_COMING : CL_NONE;
-    end else begin
-      // Array slot
-      stored_hit = named && mont_chain_q_i.stored[slot].valid &&
-                   (mont_chain_q_i.stored[slot].tag == tag);
-      run_hit    = named && mont_chain_q_i.running[slot].valid &&
-                   (mont_chain_q_i.running[slot].tag == tag);
-      wait_hit   = named && mont_chain_q_i.waiting[slot].valid &&
-                   (mont_chain_q_i.waiting[slot].tag == tag);
-      if (run_hit && !stored_hit && !wait_hit &&
-          (mont_chain_q_i.last[slot] || mont_last_i[slot])) begin
-        result = CL_HELD;
-      end else begin
-        unique case ({
-          stored_hit, run_hit, wait_hit
-        })
-          3'b100:         result = CL_HELD;
-          3'b010, 3'b001: result = CL_COMING;
-          default:        result = CL_NONE;
-        endcase
-      end
+    end
+
+    // Array slot. Other codes find no hit here and keep their class.
+    stored_hit = named && mont_chain_q_i.stored[slot].valid && (mont_chain_q_i.stored[slot].tag == tag);
+    run_hit    = named && mont_chain_q_i.running[slot].valid && (mont_chain_q_i.running[slot].tag == tag);
+    wait_hit   = named && mont_chain_q_i.waiting[slot].valid && (mont_chain_q_i.waiting[slot].tag == tag);
+    if (run_hit && !stored_hit && !wait_hit &&
+        (mont_chain_q_i.last[slot] || mont_last_i[slot])) begin
+      result = CL_HELD;
+    end else if (named) begin
+      unique case ({
+        stored_hit, run_hit, wait_hit
+      })
+        3'b100:         result = CL_HELD;
+        3'b010, 3'b001: result = CL_COMING;
+        default:        result = CL_NONE;
+      endcase
     end
     return result;
   endfunction
