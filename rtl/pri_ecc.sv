@@ -48,7 +48,10 @@ module pri_ecc
     output opmem_port_req_t          curve_opmem_req_o,
     input  opmem_port_gnt_t          curve_opmem_gnt_i,
     output state_chk_t               state_chk_o,
-    output state_chk_t               slots_state_chk_o
+    output state_chk_t               slots_state_chk_o,
+    output state_chk_t               program_state_chk_o,
+    output state_chk_t               shamir_state_chk_o,
+    output state_chk_t               writer_state_chk_o
 );
 
   curve_e                     engine_curve;
@@ -107,7 +110,9 @@ module pri_ecc
       .curve_o            (engine_curve),
       .curve_info_i       (engine_info),
       .state_chk_o        (state_chk_o),
-      .slots_state_chk_o  (slots_state_chk_o)
+      .slots_state_chk_o  (slots_state_chk_o),
+      .program_state_chk_o(program_state_chk_o),
+      .shamir_state_chk_o (shamir_state_chk_o)
   );
 
   pri_ecc_writer u_writer (
@@ -124,7 +129,8 @@ module pri_ecc
       .table_row_o  (writer_row),
       .table_data_i (writer_data),
       .opmem_req_o  (curve_opmem_req_o),
-      .opmem_gnt_i  (curve_opmem_gnt_i)
+      .opmem_gnt_i  (curve_opmem_gnt_i),
+      .state_chk_o  (writer_state_chk_o)
   );
 
 endmodule

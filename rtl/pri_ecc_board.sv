@@ -467,6 +467,86 @@ module pri_ecc_board
   assign head_zero_op = alu_entry_q[alu_head_q].zero_op;
   assign head_check   = alu_entry_q[alu_head_q].check;
 
+  // Check flags
+  logic    zero_d;
+  logic    less_d;
+  logic    equal_d;
+  logic    range_checked_d;
+  logic    range_ok_d;
+  logic    verify_checked_d;
+  logic    curve_fail_d;
+  logic    verify_fail_d;
+  logic    retry_d;
+  logic    zero_out_d;
+  status_e svc_status_d;
+
+  always_comb begin
+    zero_d           = zero_q;
+    less_d           = less_q;
+    equal_d          = equal_q;
+    range_checked_d  = range_checked_q;
+    range_ok_d       = range_ok_q;
+    verify_checked_d = verify_checked_q;
+    curve_fail_d     = curve_fail_q;
+    verify_fail_d    = verify_fail_q;
+    retry_d          = retry_q;
+    zero_out_d       = zero_out_q;
+    svc_status_d     = svc_status_q;
+    if (start_i) begin
+      zero_d           = 1'b0;
+      less_d           = 1'b0;
+      equal_d          = 1'b0;
+      range_checked_d  = 1'b0;
+      range_ok_d       = 1'b1;
+      verify_checked_d = 1'b0;
+      curve_fail_d     = 1'b0;
+      verify_fail_d    = 1'b0;
+      retry_d          = 1'b0;
+      zero_out_d       = 1'b0;
+      svc_status_d     = ST_OK;
+    end else begin
+      if (svc_done_i.valid && svc_busy_q) begin
+        svc_status_d = svc_done_i.status;
+      end
+      if (alu_pop) begin
+        if (head_flags) begin
+          zero_d  = malu_done_i.zero;
+          less_d  = malu_done_i.less;
+          equal_d = malu_done_i.equal;
+        end
+        unique case (head_check)
+          CK_RANGE: begin
+            range_checked_d = 1'b1;
+            range_ok_d      = range_ok_q && malu_done_i.less;
+          end
+          CK_CURVE: begin
+            verify_checked_d = 1'b1;
+            if (head_zero_op ? malu_done_i.zero : !malu_done_i.equal) begin
+              curve_fail_d = 1'b1;
+            end
+          end
+          CK_VERIFY: begin
+            verify_checked_d = 1'b1;
+            if (!malu_done_i.equal) begin
+              verify_fail_d = 1'b1;
+            end
+          end
+          CK_RETRY: begin
+            if (malu_done_i.zero) begin
+              retry_d = 1'b1;
+            end
+          end
+          CK_ZERO: begin
+            if (malu_done_i.zero) begin
+              zero_out_d = 1'b1;
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       zero_q           <= 1'b0;
@@ -480,58 +560,18 @@ module pri_ecc_board
       retry_q          <= 1'b0;
       zero_out_q       <= 1'b0;
       svc_status_q     <= ST_OK;
-    end else if (start_i) begin
-      zero_q           <= 1'b0;
-      less_q           <= 1'b0;
-      equal_q          <= 1'b0;
-      range_checked_q  <= 1'b0;
-      range_ok_q       <= 1'b1;
-      verify_checked_q <= 1'b0;
-      curve_fail_q     <= 1'b0;
-      verify_fail_q    <= 1'b0;
-      retry_q          <= 1'b0;
-      zero_out_q       <= 1'b0;
-      svc_status_q     <= ST_OK;
     end else begin
-      if (svc_done_i.valid && svc_busy_q) begin
-        svc_status_q <= svc_done_i.status;
-      end
-      if (alu_pop) begin
-        if (head_flags) begin
-          zero_q  <= malu_done_i.zero;
-          less_q  <= malu_done_i.less;
-          equal_q <= malu_done_i.equal;
-        end
-        unique case (head_check)
-          CK_RANGE: begin
-            range_checked_q <= 1'b1;
-            range_ok_q      <= range_ok_q && malu_done_i.less;
-          end
-          CK_CURVE: begin
-            verify_checked_q <= 1'b1;
-            if (head_zero_op ? malu_done_i.zero : !malu_done_i.equal) begin
-              curve_fail_q <= 1'b1;
-            end
-          end
-          CK_VERIFY: begin
-            verify_checked_q <= 1'b1;
-            if (!malu_done_i.equal) begin
-              verify_fail_q <= 1'b1;
-            end
-          end
-          CK_RETRY: begin
-            if (malu_done_i.zero) begin
-              retry_q <= 1'b1;
-            end
-          end
-          CK_ZERO: begin
-            if (malu_done_i.zero) begin
-              zero_out_q <= 1'b1;
-            end
-          end
-          default: ;
-        endcase
-      end
+      zero_q           <= zero_d;
+      less_q           <= less_d;
+      equal_q          <= equal_d;
+      range_checked_q  <= range_checked_d;
+      range_ok_q       <= range_ok_d;
+      verify_checked_q <= verify_checked_d;
+      curve_fail_q     <= curve_fail_d;
+      verify_fail_q    <= verify_fail_d;
+      retry_q          <= retry_d;
+      zero_out_q       <= zero_out_d;
+      svc_status_q     <= svc_status_d;
     end
   end
 
@@ -617,14 +657,47 @@ module pri_ecc_board
     svc_tag_d
   };
 
+  // Check flags, the sticky release checks among them
+  localparam int unsigned FlagsW = 10 + $bits(status_e);
+
+  logic [FlagsW-1:0] flags;
+  logic [FlagsW-1:0] flags_d;
+
+  assign flags = {
+    zero_q,
+    less_q,
+    equal_q,
+    range_checked_q,
+    range_ok_q,
+    verify_checked_q,
+    curve_fail_q,
+    verify_fail_q,
+    retry_q,
+    zero_out_q,
+    svc_status_q
+  };
+  assign flags_d = {
+    zero_d,
+    less_d,
+    equal_d,
+    range_checked_d,
+    range_ok_d,
+    verify_checked_d,
+    curve_fail_d,
+    verify_fail_d,
+    retry_d,
+    zero_out_d,
+    svc_status_d
+  };
+
   pri_ecc_copy #(
-      .Bits      (SlotTableW + AluTableW),
+      .Bits      (SlotTableW + AluTableW + FlagsW),
       .FoldStaged(1'b1)
   ) u_copy (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .value_i({slot_table, alu_table}),
-      .next_i ({slot_table_d, alu_table_d}),
+      .value_i({slot_table, alu_table, flags}),
+      .next_i ({slot_table_d, alu_table_d, flags_d}),
       .chk_o  (state_chk_o)
   );
 

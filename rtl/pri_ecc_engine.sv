@@ -46,7 +46,9 @@ module pri_ecc_engine
     output curve_e                   curve_o,
     input  curve_info_t              curve_info_i,
     output state_chk_t               state_chk_o,
-    output state_chk_t               slots_state_chk_o
+    output state_chk_t               slots_state_chk_o,
+    output state_chk_t               program_state_chk_o,
+    output state_chk_t               shamir_state_chk_o
 );
 
   `include "pri_assert.svh"
@@ -55,7 +57,17 @@ module pri_ecc_engine
   // Local types
   // ===========================================================================
 
-  localparam int unsigned StateBits = 114 + ShamirStateW;
+  localparam int unsigned StateBits = 114 + $bits(uop_e) + $bits(blind_req_t);
+  localparam int unsigned ProgramBits = $bits(
+      uinstr_t
+  ) + StackDepth * RomAddrW + $bits(
+      curve_e
+  ) + $bits(
+      word_count_t
+  ) + 1 + $bits(
+      curve_info_t
+  );
+  localparam int unsigned StackIndexW = $clog2(StackDepth);
 
   typedef enum logic [1:0] {
     ES_IDLE  = 2'd0,
@@ -82,6 +94,9 @@ module pri_ecc_engine
   logic          [1:0] scalar_state_d;
   word_t               scalar_word;
   word_t               scalar_word_d;
+  uop_e                scalar_op;
+  uop_e                scalar_op_d;
+  blind_req_t          scalar_req_d;
   logic                word_needed;
   curve_e              curve_q;
   word_count_t         words_q;
@@ -535,7 +550,10 @@ module pri_ecc_engine
       .state_o        (scalar_state),
       .state_d_o      (scalar_state_d),
       .scalar_word_o  (scalar_word),
-      .scalar_word_d_o(scalar_word_d)
+      .scalar_word_d_o(scalar_word_d),
+      .op_o           (scalar_op),
+      .op_d_o         (scalar_op_d),
+      .req_d_o        (scalar_req_d)
   );
 
   // ===========================================================================
@@ -727,7 +745,8 @@ module pri_ecc_engine
     prev_bit_q,
     step_tag_q,
     scalar_word,
-    shamir_state
+    scalar_op,
+    blind_req_o
   };
   assign state_bits_d = {
     state_d,
@@ -748,17 +767,100 @@ module pri_ecc_engine
     prev_bit_d,
     step_tag_d,
     scalar_word_d,
-    shamir_state_d
+    scalar_op_d,
+    scalar_req_d
   };
 
+  // The blind port's command leaves reset as UO_READ
+  localparam logic [StateBits-1:0] StateReset = StateBits'({UO_READ, blind_req_t'('0)});
+
   pri_ecc_copy #(
-      .Bits(StateBits)
+      .Bits      (StateBits),
+      .ResetValue(StateReset)
   ) u_copy (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .value_i(state_bits_q),
       .next_i (state_bits_d),
       .chk_o  (state_chk_o)
+  );
+
+  // Program, return stack and job registers
+  // Stack entries above the pointer are masked, because the stack has no
+  // reset and a dead entry is never read.
+  logic                        job_load;
+  rom_addr_t                   stack_live     [StackDepth];
+  rom_addr_t                   stack_live_d   [StackDepth];
+  logic      [ProgramBits-1:0] program_bits_q;
+  logic      [ProgramBits-1:0] program_bits_d;
+
+  assign job_load = start_i && (state_q == ES_IDLE);
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < StackDepth; entry++) begin
+      stack_live[entry]   = (StackPtrW'(entry) < sp_q) ? stack_q[entry] : '0;
+      stack_live_d[entry] = '0;
+      if (StackPtrW'(entry) < sp_d) begin
+        stack_live_d[entry] = (push && (sp_q[StackIndexW-1:0] == StackIndexW'(entry))) ?
+            ir_addr_q + rom_addr_t'(1) : stack_q[entry];
+      end
+    end
+  end
+
+  assign program_bits_q = {
+    ir_q,
+    stack_live[3],
+    stack_live[2],
+    stack_live[1],
+    stack_live[0],
+    curve_q,
+    words_q,
+    window_q,
+    info_q
+  };
+  assign program_bits_d = {
+    (load_ir ? rom_instr : ir_q),
+    stack_live_d[3],
+    stack_live_d[2],
+    stack_live_d[1],
+    stack_live_d[0],
+    (job_load ? job_i.curve : curve_q),
+    (job_load ? job_i.words : words_q),
+    (job_load ? job_i.window : window_q),
+    (job_load ? curve_info_i : info_q)
+  };
+
+  // The instruction register and the word count leave reset nonzero
+  localparam logic [ProgramBits-1:0] ProgramReset = {
+    u_nop(),
+    {(StackDepth * RomAddrW) {1'b0}},
+    CURVE_P256,
+    word_count_t'(MinWords),
+    1'b0,
+    curve_info_t'('0)
+  };
+
+  pri_ecc_copy #(
+      .Bits      (ProgramBits),
+      .FoldStaged(1'b1),
+      .ResetValue(ProgramReset)
+  ) u_program_copy (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .value_i(program_bits_q),
+      .next_i (program_bits_d),
+      .chk_o  (program_state_chk_o)
+  );
+
+  // Double-scalar unit
+  pri_ecc_copy #(
+      .Bits(ShamirStateW)
+  ) u_shamir_copy (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .value_i(shamir_state),
+      .next_i (shamir_state_d),
+      .chk_o  (shamir_state_chk_o)
   );
 
   // ===========================================================================

@@ -27,7 +27,10 @@ module pri_ecc_scalar
     output logic        [1:0] state_o,
     output logic        [1:0] state_d_o,
     output word_t             scalar_word_o,
-    output word_t             scalar_word_d_o
+    output word_t             scalar_word_d_o,
+    output uop_e              op_o,
+    output uop_e              op_d_o,
+    output blind_req_t        req_d_o
 );
 
   `include "pri_assert.svh"
@@ -41,7 +44,9 @@ module pri_ecc_scalar
   scalar_state_e state_q;
   scalar_state_e state_d;
   uop_e          op_q;
+  uop_e          op_d;
   blind_req_t    req_q;
+  blind_req_t    req_d;
   word_t         read_word_q;
   word_t         read_word_d;
   word_t         scalar_word_q;
@@ -79,6 +84,9 @@ module pri_ecc_scalar
     end
   end
 
+  assign op_d  = (start_i && (state_q == SS_IDLE)) ? op_i : op_q;
+  assign req_d = (start_i && (state_q == SS_IDLE)) ? req_i : req_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= SS_IDLE;
@@ -86,10 +94,8 @@ module pri_ecc_scalar
       req_q   <= '0;
     end else begin
       state_q <= state_d;
-      if (start_i && (state_q == SS_IDLE)) begin
-        op_q  <= op_i;
-        req_q <= req_i;
-      end
+      op_q    <= op_d;
+      req_q   <= req_d;
     end
   end
 
@@ -145,6 +151,9 @@ module pri_ecc_scalar
   assign state_d_o       = state_d;
   assign scalar_word_o   = scalar_word_q;
   assign scalar_word_d_o = scalar_word_d;
+  assign op_o            = op_q;
+  assign op_d_o          = op_d;
+  assign req_d_o         = req_d;
 
   logic unused_index;
   assign unused_index = ^bit_index_i[BitIndexW-1:6];

@@ -22,7 +22,8 @@ module pri_ecc_writer
     output logic            [    RowW-1:0] table_row_o,
     input  word_t           [NumBanks-1:0] table_data_i,
     output opmem_port_req_t                opmem_req_o,
-    input  opmem_port_gnt_t                opmem_gnt_i
+    input  opmem_port_gnt_t                opmem_gnt_i,
+    output state_chk_t                     state_chk_o
 );
 
   `include "pri_assert.svh"
@@ -44,7 +45,8 @@ module pri_ecc_writer
   opmem_addr_t                  addr_q;
   logic          [NumBanks-1:0] pending_q;
   logic          [NumBanks-1:0] pending_d;
-  word_t         [NumBanks-1:0] rows_q     [2];
+  logic          [NumBanks-1:0] pending_next;
+  word_t         [NumBanks-1:0] rows_q       [2];
   logic                         front_q;
 
   logic                         accept;
@@ -108,38 +110,61 @@ module pri_ecc_writer
     endcase
   end
 
+  always_comb begin
+    if (accept && table_info_i.known) begin
+      pending_next = '1;
+    end else if ((state_q == WS_WRITE) && (cancel_i || (row_done && last_row))) begin
+      pending_next = '0;
+    end else if ((state_q == WS_WRITE) && row_done) begin
+      pending_next = '1;
+    end else begin
+      pending_next = pending_d;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q   <= WS_IDLE;
       status_q  <= ST_OK;
       pending_q <= '0;
     end else begin
-      state_q  <= state_d;
-      status_q <= status_d;
-      if (accept && table_info_i.known) begin
-        pending_q <= '1;
-      end else if ((state_q == WS_WRITE) && (cancel_i || (row_done && last_row))) begin
-        pending_q <= '0;
-      end else if ((state_q == WS_WRITE) && row_done) begin
-        pending_q <= '1;
-      end else begin
-        pending_q <= pending_d;
-      end
+      state_q   <= state_d;
+      status_q  <= status_d;
+      pending_q <= pending_next;
+    end
+  end
+
+  curve_e                 curve_d;
+  logic        [RowW-1:0] last_row_d;
+  const_e                 const_d;
+  logic        [RowW-1:0] row_d;
+  opmem_addr_t            addr_d;
+
+  always_comb begin
+    curve_d    = curve_q;
+    last_row_d = last_row_q;
+    const_d    = const_q;
+    row_d      = row_q;
+    addr_d     = addr_q;
+    if (accept) begin
+      curve_d    = req_i.curve;
+      last_row_d = RowW'((table_info_i.words - word_count_t'(1)) >> 2);
+      const_d    = K_P;
+      row_d      = '0;
+      addr_d     = req_i.dest;
+    end else if ((state_q == WS_WRITE) && row_done) begin
+      const_d = next_const;
+      row_d   = next_row;
+      addr_d  = addr_q + opmem_addr_t'(NumBanks);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (accept) begin
-      curve_q    <= req_i.curve;
-      last_row_q <= RowW'((table_info_i.words - word_count_t'(1)) >> 2);
-      const_q    <= K_P;
-      row_q      <= '0;
-      addr_q     <= req_i.dest;
-    end else if ((state_q == WS_WRITE) && row_done) begin
-      const_q <= next_const;
-      row_q   <= next_row;
-      addr_q  <= addr_q + opmem_addr_t'(NumBanks);
-    end
+    curve_q    <= curve_d;
+    last_row_q <= last_row_d;
+    const_q    <= const_d;
+    row_q      <= row_d;
+    addr_q     <= addr_d;
   end
 
   // Row buffers
@@ -178,6 +203,52 @@ module pri_ecc_writer
 
   assign done_o.valid  = (state_q == WS_DONE);
   assign done_o.status = status_q;
+
+  // ===========================================================================
+  // Complement state copy
+  // ===========================================================================
+
+  // The row pointers have no reset and are read only outside WS_IDLE, so
+  // they enter the copy masked by the state
+  localparam int unsigned PointerBits = $bits(
+      curve_e
+  ) + 2 * RowW + $bits(
+      const_e
+  ) + $bits(
+      opmem_addr_t
+  );
+  localparam int unsigned StateBits = $bits(
+      writer_state_e
+  ) + $bits(
+      status_e
+  ) + NumBanks + 1 + PointerBits;
+
+  logic [PointerBits-1:0] pointers;
+  logic [PointerBits-1:0] pointers_d;
+  logic                   front_d;
+
+  assign pointers   = (state_q == WS_IDLE) ? '0 : {curve_q, last_row_q, const_q, row_q, addr_q};
+  assign pointers_d = (state_d == WS_IDLE) ? '0 : {curve_d, last_row_d, const_d, row_d, addr_d};
+
+  always_comb begin
+    front_d = front_q;
+    if (state_q == WS_IDLE) begin
+      front_d = 1'b0;
+    end else if ((state_q == WS_WRITE) && row_done) begin
+      front_d = !front_q;
+    end
+  end
+
+  pri_ecc_copy #(
+      .Bits      (StateBits),
+      .FoldStaged(1'b1)
+  ) u_copy (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .value_i({state_q, status_q, pending_q, front_q, pointers}),
+      .next_i ({state_d, status_d, pending_next, front_d, pointers_d}),
+      .chk_o  (state_chk_o)
+  );
 
   logic unused_info;
   assign unused_info = ^{table_info_i.weierstrass, table_info_i.a_minus3, table_info_i.ladder_top};

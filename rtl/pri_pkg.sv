@@ -520,10 +520,13 @@ package pri_pkg;
     SC_MEXP_PRIV   = 4'd8,
     SC_MEXP_LADDER = 4'd9,
     SC_MONT_FRONT  = 4'd10,
-    SC_ECC_SLOTS   = 4'd11
+    SC_ECC_SLOTS   = 4'd11,
+    SC_ECC_PROGRAM = 4'd12,
+    SC_ECC_SHAMIR  = 4'd13,
+    SC_ECC_WRITER  = 4'd14
   } state_source_e;
 
-  localparam int unsigned NumStateChk = 12;
+  localparam int unsigned NumStateChk = 15;
 
   // ===========================================================================
   // Interface: pri_mont commands

@@ -660,7 +660,10 @@ module primrose_pka
       .curve_opmem_req_o  (opmem_req[RQ_CURVE]),
       .curve_opmem_gnt_i  (opmem_gnt[RQ_CURVE]),
       .state_chk_o        (state_chk[SC_ECC]),
-      .slots_state_chk_o  (state_chk[SC_ECC_SLOTS])
+      .slots_state_chk_o  (state_chk[SC_ECC_SLOTS]),
+      .program_state_chk_o(state_chk[SC_ECC_PROGRAM]),
+      .shamir_state_chk_o (state_chk[SC_ECC_SHAMIR]),
+      .writer_state_chk_o (state_chk[SC_ECC_WRITER])
   );
 
   // ===========================================================================

@@ -141,7 +141,7 @@ module tb_ecc
   opmem_port_gnt_t [NumRequesters-1:0] opmem_gnt;
   opmem_port_rsp_t [NumRequesters-1:0] opmem_rsp;
   opmem_fault_t                        opmem_fault;
-  state_chk_t      [              4:0] state_chk;
+  state_chk_t      [              7:0] state_chk;
   logic                                zeroize_done;
   const_req_t                          const_req;
   unit_done_t                          const_done;
@@ -237,7 +237,7 @@ module tb_ecc
 
   always_comb begin
     state_ok_o = 1'b1;
-    for (int unsigned unit = 0; unit < 5; unit++) begin
+    for (int unsigned unit = 0; unit < 8; unit++) begin
       if (state_chk[unit].value != ~state_chk[unit].value_n) begin
         state_ok_o = 1'b0;
       end
@@ -364,7 +364,9 @@ module tb_ecc
       .curve_o         (engine_curve),
       .curve_info_i    (engine_info),
       .state_chk_o     (state_chk[0]),
-      .slots_state_chk_o(state_chk[4])
+      .slots_state_chk_o(state_chk[4]),
+      .program_state_chk_o(state_chk[5]),
+      .shamir_state_chk_o(state_chk[6])
   );
 
   pri_ecc_writer u_writer (
@@ -381,7 +383,8 @@ module tb_ecc
       .table_row_o  (writer_row),
       .table_data_i (writer_data),
       .opmem_req_o  (curve_req),
-      .opmem_gnt_i  (opmem_gnt[RQ_CURVE])
+      .opmem_gnt_i  (opmem_gnt[RQ_CURVE]),
+      .state_chk_o  (state_chk[7])
   );
 
   // Signed-digit scan of pri_recode for ECDSA_VERIFY
