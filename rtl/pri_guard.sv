@@ -51,6 +51,7 @@ module pri_guard
   // Every fault source and the sequencer's done are registered together, so
   // a fault and a done in the same cycle stay in the same cycle
   logic          [NumStateChk-1:0] mismatch_q;
+  logic                            halt_split_q;
   logic                            active_q;
   logic                            parity_q;
   logic                            window_addr_q;
@@ -60,13 +61,21 @@ module pri_guard
 
   logic          [NumStateChk-1:0] mismatch;
 
+  logic                            halt_split;
+  (* keep *)logic          [    NumHalt-1:0] halt_copy_q;
+
   for (genvar source = 0; source < NumStateChk; source++) begin : g_compare
     assign mismatch[source] = (state_chk_i[source].value ^ state_chk_i[source].value_n) != '1;
   end
 
+  // The halt copies share their next state, so copies that differ are a
+  // flipped register, reported as a state mismatch
+  assign halt_split = (|halt_copy_q) && !(&halt_copy_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mismatch_q    <= '0;
+      halt_split_q  <= 1'b0;
       active_q      <= 1'b0;
       parity_q      <= 1'b0;
       window_addr_q <= 1'b0;
@@ -75,6 +84,7 @@ module pri_guard
       seq_done_q    <= '0;
     end else begin
       mismatch_q    <= mismatch;
+      halt_split_q  <= halt_split;
       active_q      <= compute_active_i;
       parity_q      <= opmem_fault_i.parity && (opmem_fault_i.window == job_i.window);
       window_addr_q <= opmem_fault_i.window_addr && (opmem_fault_i.window == job_i.window);
@@ -91,10 +101,13 @@ module pri_guard
   logic    fault_any;
   status_e fault_status;
 
-  assign fault_any = (|mismatch_q) || parity_q || window_addr_q || mont_q.valid || abort_q.valid;
+  logic    state_fault;
+
+  assign state_fault = (|mismatch_q) || halt_split_q;
+  assign fault_any   = state_fault || parity_q || window_addr_q || mont_q.valid || abort_q.valid;
 
   always_comb begin
-    if (|mismatch_q) fault_status = ST_STATE_MISMATCH;
+    if (state_fault) fault_status = ST_STATE_MISMATCH;
     else if (parity_q) fault_status = ST_OPMEM_PARITY;
     else if (window_addr_q) fault_status = ST_WINDOW_ADDR;
     else if (mont_q.valid) fault_status = mont_q.status;
@@ -220,7 +233,7 @@ module pri_guard
       captured_q <= captured_d;
       settle_q   <= settle_d;
       done_q     <= done_d;
-      alarm_q    <= alarm_q || (|mismatch_q);
+      alarm_q    <= alarm_q || state_fault;
     end
   end
 
@@ -229,8 +242,6 @@ module pri_guard
   // that the top names, so that no single net reaches every unit. The copies
   // share their next state, and the keep attribute stops synthesis from
   // joining them into one flip-flop.
-  (* keep *) logic [NumHalt-1:0] halt_copy_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       halt_copy_q <= '0;
