@@ -13,6 +13,7 @@
 #include <vector>
 
 #include "Vpri_guard.h"
+#include "Vpri_guard___024root.h"
 #include "verilated.h"
 
 namespace {
@@ -22,11 +23,23 @@ namespace {
 // =============================================================================
 
 constexpr uint64_t kDefaultSeed = 20261221;
-constexpr unsigned kStateSources = 12;
+constexpr unsigned kStateSources = 15;
 
-// State sources of the point sequencer: engine and slot table
+// State sources of the point sequencer: engine, slot table, program,
+// double-scalar unit and constant writer
 constexpr int kSourceEcc = 7;
 constexpr int kSourceEccSlots = 11;
+constexpr int kSourceEccProgram = 12;
+constexpr int kSourceEccShamir = 13;
+constexpr int kSourceEccWriter = 14;
+constexpr int kEccSources[] = {kSourceEcc, kSourceEccSlots, kSourceEccProgram, kSourceEccShamir,
+                               kSourceEccWriter};
+
+#ifndef GUARD_HALTS
+#define GUARD_HALTS 1
+#endif
+constexpr unsigned kHalts = GUARD_HALTS;
+constexpr unsigned kAllHalts = (1u << kHalts) - 1;
 constexpr unsigned kUnits = 5;
 constexpr unsigned kAllIdle = (1u << kUnits) - 1;
 
@@ -242,8 +255,24 @@ class Bench {
     corrupt_other = -1;
     dut_->eval();
     ++cycle_;
+    if (context_->gotError() && expect_assertions) {
+      // The simulator stops reporting after the first failure until both
+      // flags are cleared
+      ++assertions_seen;
+      context_->gotError(false);
+      context_->gotFinish(false);
+    }
     CHECK(!context_->gotError(), "assertion failed in the design");
   }
+
+  // Flips one halt copy between two edges
+  void flip_halt_copy(unsigned copy) {
+    dut_->rootp->pri_guard__DOT__halt_copy_q ^= uint8_t(1u << copy);
+    dut_->eval();
+  }
+
+  bool expect_assertions = false;
+  unsigned assertions_seen = 0;
 
   void pulse_seq_done(const SeqDone& done) {
     dut_->seq_done_i = (1u << 12) | (done.status << 4) | (unsigned(done.range_checked) << 3) |
@@ -379,7 +408,7 @@ void run_fault_job(Bench& bench, const FaultCase& fault, bool send_late_done) {
   apply_fault(bench, fault, window);
   uint64_t fault_cycle = bench.cycle();
   bench.step();
-  while (!dut.halt_o) {
+  while (dut.halt_o != kAllHalts) {
     bench.step();
     CHECK(bench.cycle() - fault_cycle <= kHaltLatency, "%s: no halt %u cycles after the fault",
           source_name(fault.source), kHaltLatency);
@@ -394,7 +423,7 @@ void run_fault_job(Bench& bench, const FaultCase& fault, bool send_late_done) {
     for (unsigned i = 0; i < busy; ++i) {
       if (send_late_done && i == 0) bench.pulse_seq_done({kStOk, true, true, true, true});
       bench.step();
-      CHECK(dut.halt_o, "%s: halt dropped with units busy", source_name(fault.source));
+      CHECK(dut.halt_o == kAllHalts, "%s: halt dropped with units busy", source_name(fault.source));
       CHECK(bench.dones().empty(), "%s: compute_done with units busy",
             source_name(fault.source));
     }
@@ -430,10 +459,15 @@ void test_faults(Bench& bench) {
 
   // The same bit flipped in two pairs of one unit, which must not cancel:
   // the exponent sequencers (1, 8, 9), the array halves and front end (2, 10)
-  // and the point sequencer's engine and slot table (7, 11)
-  const int kSameUnit[][2] = {{1, 8}, {1, 9}, {8, 9}, {2, 10}, {kSourceEcc, kSourceEccSlots}};
+  // and every two pairs of the point sequencer (7, 11 to 14)
+  const int kSameUnit[][2] = {{1, 8}, {1, 9}, {8, 9}, {2, 10}};
   for (const auto& pair : kSameUnit) {
     cases.push_back({Source::Mismatch, kStStateMismatch, pair[0], pair[1]});
+  }
+  for (int first : kEccSources) {
+    for (int second : kEccSources) {
+      if (first < second) cases.push_back({Source::Mismatch, kStStateMismatch, first, second});
+    }
   }
   unsigned jobs = 0;
   for (unsigned repeat = 0; repeat < 8; ++repeat) {
@@ -586,7 +620,7 @@ void test_halt_minimum(Bench& bench) {
   unsigned halt_cycles = 0;
   for (int i = 0; i < 10; ++i) {
     bench.step();
-    halt_cycles += dut.halt_o;
+    halt_cycles += dut.halt_o == kAllHalts;
   }
   CHECK(halt_cycles >= 2, "halt lasted %u cycles with units idle", halt_cycles);
   CHECK(bench.dones().size() == 1 && bench.dones().front().second.status == kStWatchdog,
@@ -628,42 +662,135 @@ void test_alarm(Bench& bench) {
   std::printf("alarm: set outside compute, sticky across jobs, cleared by reset\n");
 }
 
-// The slot table pair of the point sequencer, alone and with the same bit of
-// the engine pair, in every bit position
-void test_slot_table(Bench& bench) {
+// Every pair of the point sequencer in every bit position, alone and with the
+// same bit of another of its pairs
+void test_ecc_pairs(Bench& bench) {
   auto& dut = bench.dut();
-  for (unsigned bit = 0; bit < 32; ++bit) {
-    for (int both = 0; both < 2; ++both) {
-      bench.reset();
-      bench.step();
-      CHECK(!dut.alarm_o, "slot table: alarm set after reset");
-      bench.set_job(kOpEcdsaSign, bit & 1);
-      bench.dones().clear();
-      dut.units_idle_i = 0;
-      dut.compute_active_i = 1;
-      bench.step();
-      bench.corrupt_source = kSourceEccSlots;
-      bench.corrupt_other = both ? kSourceEcc : -1;
-      bench.corrupt_mask = 1u << bit;
-      bench.step();
-      uint64_t flipped = bench.cycle();
-      while (!dut.halt_o) {
+  unsigned jobs = 0;
+  for (int source : kEccSources) {
+    int partner = (source == kSourceEcc) ? kSourceEccSlots : kSourceEcc;
+    for (unsigned bit = 0; bit < 32; ++bit) {
+      for (int both = 0; both < 2; ++both) {
+        bench.reset();
         bench.step();
-        CHECK(bench.cycle() - flipped <= kHaltLatency, "slot table bit %u%s: no halt", bit,
-              both ? " with the engine" : "");
+        CHECK(!dut.alarm_o, "source %d: alarm set after reset", source);
+        bench.set_job(kOpEcdsaSign, bit & 1);
+        bench.dones().clear();
+        dut.units_idle_i = 0;
+        dut.compute_active_i = 1;
+        bench.step();
+        bench.corrupt_source = source;
+        bench.corrupt_other = both ? partner : -1;
+        bench.corrupt_mask = 1u << bit;
+        bench.step();
+        uint64_t flipped = bench.cycle();
+        while (dut.halt_o != kAllHalts) {
+          bench.step();
+          CHECK(bench.cycle() - flipped <= kHaltLatency, "source %d bit %u%s: no halt", source,
+                bit, both ? " with its partner" : "");
+        }
+        CHECK(dut.alarm_o, "source %d bit %u%s: no alarm", source, bit,
+              both ? " with its partner" : "");
+        dut.units_idle_i = kAllIdle;
+        for (int i = 0; i < 6; ++i) bench.step();
+        CHECK(bench.dones().size() == 1 &&
+                  bench.dones().front().second.status == kStStateMismatch,
+              "source %d bit %u%s: status %02x, expected %02x", source, bit,
+              both ? " with its partner" : "",
+              bench.dones().empty() ? 0xffu : bench.dones().front().second.status,
+              kStStateMismatch);
+        end_job(bench);
+        ++jobs;
       }
-      CHECK(dut.alarm_o, "slot table bit %u%s: no alarm", bit, both ? " with the engine" : "");
-      dut.units_idle_i = kAllIdle;
-      for (int i = 0; i < 6; ++i) bench.step();
-      CHECK(bench.dones().size() == 1 && bench.dones().front().second.status == kStStateMismatch,
-            "slot table bit %u%s: status %02x, expected %02x", bit,
-            both ? " with the engine" : "",
-            bench.dones().empty() ? 0xffu : bench.dones().front().second.status,
-            kStStateMismatch);
-      end_job(bench);
     }
   }
-  std::printf("slot table: a flip in each bit of its pair, alone and with the engine's, alarms\n");
+  std::printf("point sequencer pairs: %u jobs, a flip in each bit of each of its %zu pairs, "
+              "alone and with another pair, halts with a state mismatch\n",
+              jobs, sizeof(kEccSources) / sizeof(kEccSources[0]));
+}
+
+// A flipped halt copy is a state mismatch: in a job it halts every consumer
+// and ends the job, during a halt it is restored and only raises the alarm,
+// and outside a job it raises the alarm alone. The guard's own assertions on
+// the copies are expected to fire.
+void test_halt_copies(Bench& bench) {
+  auto& dut = bench.dut();
+  CHECK(kHalts > 1, "the guard is built with %u halt copy", kHalts);
+  for (unsigned copy = 0; copy < kHalts; ++copy) {
+    // In a job
+    bench.reset();
+    bench.step();
+    bench.expect_assertions = true;
+    bench.assertions_seen = 0;
+    bench.set_job(kOpRsaCrt, copy & 1);
+    bench.dones().clear();
+    dut.units_idle_i = 0;
+    dut.compute_active_i = 1;
+    for (unsigned i = 0; i < 1 + copy % 4; ++i) bench.step();
+    bench.flip_halt_copy(copy);
+    CHECK(dut.halt_o == (1u << copy), "copy %u: halt_o %02x after the flip", copy, dut.halt_o);
+    uint64_t flipped = bench.cycle();
+    while (dut.halt_o != kAllHalts) {
+      bench.step();
+      CHECK(bench.cycle() - flipped <= kHaltLatency, "copy %u: the other consumers not halted",
+            copy);
+    }
+    CHECK(dut.alarm_o, "copy %u: no alarm", copy);
+    for (int i = 0; i < 4; ++i) {
+      bench.step();
+      CHECK(dut.halt_o == kAllHalts, "copy %u: halt dropped with units busy", copy);
+    }
+    dut.units_idle_i = kAllIdle;
+    for (int i = 0; i < 6; ++i) bench.step();
+    CHECK(bench.dones().size() == 1 && bench.dones().front().second.status == kStStateMismatch,
+          "copy %u: status %02x, expected %02x", copy,
+          bench.dones().empty() ? 0xffu : bench.dones().front().second.status, kStStateMismatch);
+    CHECK(bench.assertions_seen > 0, "copy %u: the halt copy assertion did not fire", copy);
+    end_job(bench);
+
+    // During a halt from an abort
+    bench.reset();
+    bench.step();
+    bench.set_job(kOpDh, 0);
+    bench.dones().clear();
+    dut.units_idle_i = 0;
+    dut.compute_active_i = 1;
+    bench.step();
+    dut.compute_abort_i = (1u << 8) | kStAborted;
+    bench.step();
+    while (dut.halt_o != kAllHalts) bench.step();
+    CHECK(!dut.alarm_o, "copy %u: alarm from an abort", copy);
+    bench.flip_halt_copy(copy);
+    CHECK(dut.halt_o == (kAllHalts & ~(1u << copy)), "copy %u: halt_o %02x after the flip",
+          copy, dut.halt_o);
+    bench.step();
+    CHECK(dut.halt_o == kAllHalts, "copy %u: dropped copy not restored", copy);
+    bench.step();
+    CHECK(dut.alarm_o, "copy %u: no alarm for a copy dropped in a halt", copy);
+    dut.units_idle_i = kAllIdle;
+    for (int i = 0; i < 6; ++i) bench.step();
+    CHECK(bench.dones().size() == 1 && bench.dones().front().second.status == kStAborted,
+          "copy %u: status %02x after a halt from an abort, expected %02x", copy,
+          bench.dones().empty() ? 0xffu : bench.dones().front().second.status, kStAborted);
+    end_job(bench);
+
+    // Outside a job
+    bench.reset();
+    bench.step();
+    bench.dones().clear();
+    dut.compute_active_i = 0;
+    bench.flip_halt_copy(copy);
+    for (int i = 0; i < 5; ++i) {
+      bench.step();
+      CHECK(dut.halt_o == 0, "copy %u: halt outside a job", copy);
+    }
+    CHECK(dut.alarm_o, "copy %u: no alarm outside a job", copy);
+    CHECK(bench.dones().empty(), "copy %u: compute_done outside a job", copy);
+    bench.expect_assertions = false;
+  }
+  std::printf("halt copies: a flip of each of the %u copies in a job, in a halt and outside a "
+              "job\n",
+              kHalts);
 }
 
 void run_all(Bench& bench) {
@@ -675,7 +802,8 @@ void run_all(Bench& bench) {
   test_outside_compute(bench);
   test_halt_minimum(bench);
   test_alarm(bench);
-  test_slot_table(bench);
+  test_ecc_pairs(bench);
+  test_halt_copies(bench);
 }
 
 }  // namespace
