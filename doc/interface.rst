@@ -948,6 +948,64 @@ those responses and then writes the record. The zero rewrite covers the
 same bytes as the result write. Every failed job still writes its
 completion record, and its operand window is zeroized.
 
+8.4 State checks
+----------------
+
+The control state of every sequencer, and of every unit that a sequencer
+drives, is held twice: in its own registers and in a copy that loads the
+complement of the next state. Each state and its copy form a pair of their
+own, and the guard compares every pair in every cycle. A pair that differs
+during compute ends the job with ST_STATE_MISMATCH. A pair that differs at
+any time sets STATUS.ALARM. A difference found after the sequencer has
+reported its result sets STATUS.ALARM alone, and the job keeps its status.
+The pairs are listed in the following table.
+
+==============  =============================================  ==========
+Pair            State                                          Compare
+==============  =============================================  ==========
+SC_RING         ring manager                                   direct
+SC_MEXP         exponent sequencer, public part                direct
+SC_MONT         array halves                                   direct
+SC_MALU         modular ALU                                    direct
+SC_RECODE       recoding unit                                  direct
+SC_KEY          key store                                      direct
+SC_DMA          memory port engine                             direct
+SC_ECC          point sequencer engine: state, counters,       direct
+                ladder bits, scalar word, blind port requests
+SC_MEXP_PRIV    exponent sequencer, private part               direct
+SC_MEXP_LADDER  exponent sequencer, ladder                     direct
+SC_MONT_FRONT   array front end                                direct
+SC_ECC_SLOTS    point sequencer slot table, ALU and service    registered
+                entries, check flags and release checks
+SC_ECC_PROGRAM  point sequencer instruction register, return   registered
+                stack, job registers
+SC_ECC_SHAMIR   point sequencer double-scalar unit             direct
+SC_ECC_WRITER   curve-constant writer: state, status, row      registered
+                pointers and addresses
+==============  =============================================  ==========
+
+A registered pair passes its fold through one register, so its difference
+reaches the guard one cycle after that of a direct pair. Entries of the
+return stack above its pointer, and the writer's row pointers while the
+writer is idle, are not read and enter their copy as zero.
+
+The compare is 32 bits wide. A state of the point sequencer that is wider
+is folded in 32-bit chunks by exclusive OR, where chunk k for k of 1 and
+above enters both at its own bit positions and rotated left by k positions.
+Every state bit then has a pattern of its own in the folded word, so any
+one or two flips in a pair, in the state, the copy or both, change the
+folded pair. A state of at most 16 chunks (512 bits) is folded this way.
+A flip of a state bit together with the same bit of its copy leaves the
+pair consistent and cannot be found.
+
+The guard drives halt to each unit that takes it from a register of its
+own (eight copies), which load the same next state. The guard compares the
+copies with each other in every cycle, and copies that differ are handled
+as a pair that differs: during compute every copy is set and the job ends
+with ST_STATE_MISMATCH, and STATUS.ALARM is set. A copy that differs while
+every copy is already set is restored by the next load, and STATUS.ALARM is
+set.
+
 9 Curve operations
 ==================
 
