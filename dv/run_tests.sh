@@ -12,8 +12,12 @@ coverage_data=${COVERAGE_DATA:-}
 coverage_skip=" ${COVERAGE_SKIP:-} "
 mkdir -p "$log_dir"
 
-expected_fail() {
-  sed -e 's/[[:space:]]*#.*//' -e '/^$/d' "$known" | grep -qx "$1"
+# shellcheck source=dv/known_failures.sh
+. "$root/dv/known_failures.sh"
+
+# Lines of a log that state a failure: the verdict and the problems under it
+failure_lines() {
+  grep -E '^(FAIL |[[:space:]]*problem: )' "$1" 2>/dev/null
 }
 
 # CPU seconds, user plus system, of the children of the calling shell. The
@@ -91,11 +95,14 @@ cpu_total=0
 for target in "$@"; do
   log="$log_dir/$target.log"
   result=$(cat "$log_dir/$target.result" 2>/dev/null || echo fail)
-  if expected_fail "$target"; then
-    if [ "$result" = fail ]; then
+  if pattern=$(known_pattern "$known" "$target"); then
+    if [ "$result" != fail ]; then
+      verdict="passes but is listed as failing"
+      unexpected=1
+    elif fails_as_listed "$pattern" "$(failure_lines "$log")"; then
       verdict="known failure"
     else
-      verdict="passes but is listed as failing"
+      verdict="FAIL, not the listed failure"
       unexpected=1
     fi
   elif [ "$result" = pass ]; then
@@ -106,6 +113,14 @@ for target in "$@"; do
   fi
   grep -E '^(PASS|FAIL|MEASURE) ' "$log" | sort -u | sed "s/^/  [$target] /"
   [ "$verdict" = FAIL ] && tail -n 40 "$log" | sed "s/^/  [$target] /"
+  if [ "$verdict" = "FAIL, not the listed failure" ]; then
+    if [ -z "$pattern" ]; then
+      echo "  [$target] its entry names no failure pattern"
+    else
+      { failure_lines "$log" | grep -Ev -- "$pattern" || echo "no failure line"; } \
+        | sed "s/^/  [$target] not listed: /"
+    fi
+  fi
   read -r build_s run_s build_cpu run_cpu < <(cat "$log_dir/$target.seconds" 2>/dev/null \
     || echo "? ? 0 0")
   cpu_total=$((cpu_total + build_cpu + run_cpu))

@@ -17,9 +17,8 @@ logs="$build/logs"
 parallel=${TOP_PARALLEL:-1}
 resume=${TOP_RESUME:-0}
 
-listed() {
-  [ -f "$known" ] && grep -qx "test-top-$1" <(sed -e 's/[[:space:]]*#.*//' -e '/^$/d' "$known")
-}
+# shellcheck source=dv/known_failures.sh
+. "$root/dv/known_failures.sh"
 
 # Arguments: binary, its tests, then "--" before the next binary and its
 # tests. NAME/N runs test NAME as N shards, one process each.
@@ -132,7 +131,7 @@ report_test() {
   local name=${tests[$t]}
   local shards=${test_shards[$t]}
   local members=("${runs[@]:$first:$shards}")
-  local reason="" shard_logs=() run log status line combined
+  local reason="" fail_lines="" shard_logs=() run log status line lines combined pattern listed=0
   for run in "${members[@]}"; do
     log="$logs/$run.log"
     [ -f "$log" ] && shard_logs+=("$log")
@@ -145,28 +144,34 @@ report_test() {
     if [ "$status" -eq 0 ] && grep -q "^PASS top-$name\$" "$log"; then
       [ "$run" != "$name" ] && echo "  shard $run passed"
     else
-      line=$(grep -m1 '^FAIL ' "$log" 2>/dev/null || echo "FAIL top-$run: exit status $status without a result line")
+      lines=$(grep '^FAIL ' "$log" 2>/dev/null || echo "FAIL top-$run: exit status $status without a result line")
+      line=$(head -n 1 <<<"$lines")
       [ -z "$reason" ] && reason=$line
+      fail_lines+="$lines"$'\n'
       echo "  $line"
       tail -n 20 "$log" 2>/dev/null | sed 's/^/    /'
     fi
   done
   if [ "${members[0]}" != "$name" ]; then
     if ! combined=$(combine "$name" "$shards" "${shard_logs[@]}" </dev/null); then
-      [ -z "$reason" ] && reason=$(echo "$combined" | grep '^FAIL ')
+      line=$(echo "$combined" | grep '^FAIL ')
+      [ -z "$reason" ] && reason=$line
+      fail_lines+="$line"$'\n'
     fi
     echo "$combined" | grep -v '^FAIL '
   fi
+  pattern=$(known_pattern "$known" "test-top-$name") && listed=1
   if [ -z "$reason" ]; then
     if [ "$shards" -gt 1 ] || [ "${members[0]}" != "$name" ]; then
       echo "PASS top-$name ($shards shards)"
     else
       echo "PASS top-$name"
     fi
-    listed "$name" && { echo "  test-top-$name passes but is listed as failing"; failed+=("$name"); }
-  elif listed "$name"; then
+    [ "$listed" = 1 ] && { echo "  test-top-$name passes but is listed as failing"; failed+=("$name"); }
+  elif [ "$listed" = 1 ] && fails_as_listed "$pattern" "$(grep . <<<"$fail_lines")"; then
     echo "  known failure: $reason"
   else
+    [ "$listed" = 1 ] && echo "  test-top-$name is listed as failing, but not with this failure"
     echo "$reason"
     failed+=("$name")
   fi

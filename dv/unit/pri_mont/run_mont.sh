@@ -15,8 +15,12 @@ mkdir -p "$logs"
 logs=$(cd "$logs" && pwd)
 parallel=${MONT_PARALLEL:-2}
 
+# shellcheck source=dv/known_failures.sh
+. "$root/dv/known_failures.sh"
+
+# The failure pattern of a listed run, or status 1
 listed() {
-  [ -f "$known" ] && grep -qx "test-pri_mont-$1" <(sed -e 's/[[:space:]]*#.*//' -e '/^$/d' "$known")
+  known_pattern "$known" "test-pri_mont-$1"
 }
 
 # Each argument is NAME:PLUSARGS, the plusargs separated by spaces
@@ -55,14 +59,16 @@ for name in "${names[@]}"; do
   if [ -z "$reason" ]; then
     grep -E '^(PASS|MEASURE) ' "$log"
     echo "PASS pri_mont-$name seed $seed"
-    if listed "$name"; then
+    if listed "$name" >/dev/null; then
       echo "FAIL pri_mont-$name passes but is listed as failing"
       failed+=("$name")
     fi
-  elif listed "$name"; then
+  elif pattern=$(listed "$name") &&
+    fails_as_listed "$pattern" "$(grep '^FAIL ' "$log" 2>/dev/null || echo "$reason")"; then
     sed 's/^/  /' "$log" | grep -E '^  (PASS|FAIL|MEASURE) ' | head -n 40
     echo "  known failure pri_mont-$name: $reason"
   else
+    listed "$name" >/dev/null && echo "test-pri_mont-$name is listed as failing, but not with this failure"
     grep -E '^(PASS|FAIL|MEASURE) ' "$log" | head -n 60
     tail -n 20 "$log" | sed 's/^/    /'
     echo "$reason"
