@@ -165,6 +165,7 @@ int main(int argc, char** argv) {
   std::setvbuf(stdout, nullptr, _IOLBF, 0);
   std::printf("seed %llu\n", (unsigned long long)seed);
   uint64_t cycles = 0;
+  std::string deferred;
   auto start = std::chrono::steady_clock::now();
   auto speed = [&] {
     double seconds =
@@ -177,10 +178,24 @@ int main(int argc, char** argv) {
     tb::Software software(harness);
     tb::Bench bench{harness, software, seed};
     harness.set_cycle_limit(selected->cycle_limit);
+    // Failures deferred to the end of the test, the first four
+    auto deferred_reasons = [&harness] {
+      std::string reasons;
+      size_t shown = std::min<size_t>(harness.deferred().size(), 4);
+      for (size_t i = 0; i < shown; ++i) reasons += (i ? "; " : "") + harness.deferred()[i];
+      if (harness.deferred().size() > shown) {
+        reasons += tb::format("; %zu more", harness.deferred().size() - shown);
+      }
+      return reasons;
+    };
+
+    // A test stopped by a failed check still reports the failures deferred
+    // before it, so that the first one does not hide them
     try {
       selected->run(bench);
     } catch (...) {
       cycles = harness.cycle();
+      if (!harness.deferred().empty()) deferred = "; deferred: " + deferred_reasons();
       throw;
     }
     cycles = harness.cycle();
@@ -188,22 +203,16 @@ int main(int argc, char** argv) {
                 (unsigned long long)harness.cycle(), software.rsa_checked, software.crt_checked);
     speed();
     if (!harness.deferred().empty()) {
-      std::string reasons;
-      size_t shown = std::min<size_t>(harness.deferred().size(), 4);
-      for (size_t i = 0; i < shown; ++i) reasons += (i ? "; " : "") + harness.deferred()[i];
-      if (harness.deferred().size() > shown) {
-        reasons += tb::format("; %zu more", harness.deferred().size() - shown);
-      }
-      std::printf("FAIL %s: %s\n", label.c_str(), reasons.c_str());
+      std::printf("FAIL %s: %s\n", label.c_str(), deferred_reasons().c_str());
       return 1;
     }
   } catch (const tb::TestFailure& failure) {
     speed();
-    std::printf("FAIL %s: %s\n", label.c_str(), failure.what());
+    std::printf("FAIL %s: %s%s\n", label.c_str(), failure.what(), deferred.c_str());
     return 1;
   } catch (const std::exception& error) {
     speed();
-    std::printf("FAIL %s: exception %s\n", label.c_str(), error.what());
+    std::printf("FAIL %s: exception %s%s\n", label.c_str(), error.what(), deferred.c_str());
     return 1;
   }
   std::printf("PASS %s\n", label.c_str());
