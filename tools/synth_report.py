@@ -53,6 +53,7 @@ class Run:
                 elif key == "boxes":
                     self.boxes = value.split()
         self.errors = []
+        self.misses = []
         self.notes = []
         self.figures = {}
         self.check_paths = []
@@ -389,7 +390,7 @@ def summary(runs):
             format_value(figures.get("area"), 1),
             format_value(figures.get("runtime_s")),
             f"{kept}/{len(run.keep)}",
-            "FAIL" if run.errors else "ok",
+            "FAIL" if run.errors else "miss" if run.misses else "ok",
         ))
     widths = [max(len(row[i]) for row in table) for i in range(len(header))]
     for row in table:
@@ -399,6 +400,8 @@ def summary(runs):
     for run in runs:
         lines.append("")
         lines.append(f"== {run.name}")
+        for miss in run.misses:
+            lines.append(f"  miss: {miss}")
         for error in run.errors:
             lines.append(f"  error: {error}")
         for note in run.notes:
@@ -462,6 +465,11 @@ def main():
             check_keep(args.root, run)
             if run.figures.get("slack_ps", 0) < 0:
                 run.errors.append(f"clock missed by {-run.figures['slack_ps']} ps")
+            # The requirement is the clock with ideal clocks on every endpoint
+            ideal = run.figures.get("ideal_wns_ps")
+            if ideal is not None and ideal < 0:
+                run.misses.append(f"worst slack with ideal clocks {ideal:.1f} ps, "
+                                  f"the requirement is {CLOCK_PS} ps on every endpoint")
         runs.append(run)
 
     text = summary(runs)
@@ -470,8 +478,14 @@ def main():
         args.summary.write_text(text)
 
     failed = [run.name for run in runs if run.errors]
+    missed = [run.name for run in runs if run.misses and not run.errors]
     if failed:
-        print(f"FAIL synth: {', '.join(failed)}")
+        print(f"FAIL synth: {', '.join(failed)}"
+              + (f"; ideal-clock requirement also missed in {', '.join(missed)}" if missed else ""))
+        return 1
+    if missed:
+        print(f"FAIL synth: ideal-clock requirement missed in {', '.join(missed)} "
+              f"(the layout estimate is met)")
         return 1
     print("PASS synth")
     return 0
