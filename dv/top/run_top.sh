@@ -54,8 +54,8 @@ for word in "$@"; do
 done
 
 # Run
-# With TOP_RESUME=1 a shard that passed with the same binary is not run
-# again, and with TOP_REPORT=1 nothing runs and the logs there are reported.
+# With TOP_RESUME=1 a shard that passed with the same binary and seed is
+# not run again, and with TOP_REPORT=1 nothing runs and the logs there are reported.
 # A test's result is printed as soon as its last run has ended.
 start=$SECONDS
 report_only=${TOP_REPORT:-0}
@@ -66,7 +66,7 @@ for i in "${!runs[@]}"; do
   kept[$i]=0
   [ "$report_only" = 1 ] && continue
   if [ "$resume" = 1 ] && [ "$log" -nt "${run_binary[$i]}" ] &&
-    [ "$(cat "$logs/$run.status" 2>/dev/null)" = 0 ]; then
+    [ "$(cat "$logs/$run.status" 2>/dev/null)" = 0 ] && grep -qx "seed $seed" "$log"; then
     kept[$i]=1
   else
     rm -f "$logs/$run.status"
