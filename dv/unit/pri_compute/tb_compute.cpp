@@ -1225,6 +1225,7 @@ int main(int argc, char **argv) {
   context->fatalOnError(false);
   uint64_t seed = kDefaultSeed;
   std::string steps;
+  std::string skip;
   std::string only;
   uint64_t job_timeout = kJobTimeout;
   bool long_run = false;
@@ -1233,6 +1234,7 @@ int main(int argc, char **argv) {
     std::string arg = argv[i];
     if (arg.rfind("+seed=", 0) == 0) seed = std::stoull(arg.substr(6), nullptr, 0);
     if (arg.rfind("+steps=", 0) == 0) steps = "," + arg.substr(7) + ",";
+    if (arg.rfind("+skip=", 0) == 0) skip = "," + arg.substr(6) + ",";
     if (arg.rfind("+job_timeout=", 0) == 0) job_timeout = std::stoull(arg.substr(13));
     if (arg.rfind("+only=", 0) == 0) only = arg.substr(6);
     if (arg == "+long") long_run = true;
@@ -1246,14 +1248,16 @@ int main(int argc, char **argv) {
   bench.job_timeout = job_timeout;
   bench.reset();
 
-  // +steps= runs only the named steps, spaces in a name written as '_', and
-  // +only= the steps whose name starts with its text
+  // +steps= runs only the named steps and +skip= all but the named steps,
+  // spaces in a name written as '_', and +only= the steps whose name starts
+  // with its text
   auto step = [&](const char *name, auto body) {
     if (!bench.failure.empty()) return;
     if (!only.empty() && std::string(name).rfind(only, 0) != 0) return;
     std::string key = name;
     std::replace(key.begin(), key.end(), ' ', '_');
     if (!steps.empty() && steps.find("," + key + ",") == std::string::npos) return;
+    if (skip.find("," + key + ",") != std::string::npos) return;
     printf("%s\n", name);
     body();
   };

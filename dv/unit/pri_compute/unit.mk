@@ -22,9 +22,11 @@ $(COMPUTE_BUILD)/obj/Vtb_compute: $(COMPUTE_BUILD)/compute.f $(wildcard $(ROOT)/
 	  $(COMPUTE_DIR)/tb_compute.cpp --top-module tb_compute -Mdir $(COMPUTE_BUILD)/obj \
 	  -CFLAGS -std=c++17 -MAKEFLAGS OPT_FAST=-O1 -LDFLAGS -lcrypto
 
+# RSA_PUB with full-length random exponents takes a third of the run's
+# cycles, so CI leaves it to the long run, which runs every step
 test-pri_compute: $(COMPUTE_BUILD)/obj/Vtb_compute
 	cd $(COMPUTE_BUILD) && ./obj/Vtb_compute +verilator+rand+reset+2 \
-	  +verilator+seed+$(COMPUTE_SEED)
+	  +verilator+seed+$(COMPUTE_SEED) +skip=RSA_PUB_random
 
 # RSA_CRT and DH at 2,048 bits, the full corner set at 1,024 and the
 # inversion service on every curve modulus, outside CI. Each RSA_CRT job
