@@ -29,7 +29,7 @@ endif
 # Regression list, the CI share, longest first so that the side-by-side
 # runs end together
 TOP_REGRESSION := \
-  corpus_1 rings private_checks private_sizes crt_spread perf_crt2048 \
+  rings private_checks private_sizes crt_spread perf_crt2048 \
   reset_traffic watchdog raw_ops backpressure rsa_pub abort axi_errors corners \
   private_write_error key_port private_entropy irq_race record_error validation \
   input_checks rsa_pub_keys perf_rsa2048 smoke registers
@@ -45,7 +45,7 @@ TOP_RESUME     ?= 0
 
 TOP_LONG := \
   private_sizes_long/$(SHARDS) crt_spread_50/$(SHARDS) crt_spread_odd_20/3 private_corners private_carry private_keyload \
-  private_abort corpus_private corpus_2 private_blinding private_operand_long ct_trace/3 \
+  private_abort corpus_private corpus_1 corpus_2 private_blinding private_operand_long ct_trace/3 \
   corpus_full/$(SHARDS) gate_set
 # Fault injection needs a build of its own, so it stays out of the CI share
 TOP_FAULT_LONG := fault_smoke fault_writeback fault_halt_garner fault_crt_300/$(SHARDS) fault_dh/$(SHARDS)
