@@ -66,14 +66,19 @@ UNIT_TESTS += mutants-ci
 # Unit runs outside CI
 # These run in make test-units-extended, and so in make test-long, to keep
 # the CI command within its time limit. The modules they measure keep 90% of
-# lines and branches from the runs of make test.
-UNIT_EXTENDED := test-pri_ecc_verify test-pri_mont_half test-fv_mont
+# lines and branches from the runs of make test. The point sequencer's job
+# runs leave CI, while its schedule run, which shares their build, and the
+# ECDSA_VERIFY bench, whose model comes from that build through the compiler
+# cache, stay in.
+UNIT_EXTENDED := test-pri_ecc test-pri_mont_half test-fv_mont
 
 # Longest targets start first, so that the top-level run overlaps the rest.
 # The mutant run builds the unmodified unit testbenches first, which fills the
-# compiler cache for the unit tests (all but those of MUTANTS_PLAIN).
-TEST_ORDER := test-top mutants-ci test-pri_ecc test-pri_compute test-pri_ring test-pri_mont \
-  test-pri_key test-pri_csr
+# compiler cache for the unit tests (all but those of MUTANTS_PLAIN). The
+# ECDSA_VERIFY bench starts after the schedule run has built the model that
+# it shares.
+TEST_ORDER := test-top mutants-ci test-pri_compute test-pri_ecc-schedule test-pri_mont \
+  test-pri_ecc_verify test-pri_ring test-pri_key test-pri_csr
 TEST_LIST  := $(filter $(UNIT_TESTS),$(TEST_ORDER)) \
   $(sort $(filter-out $(TEST_ORDER) $(UNIT_EXTENDED),$(UNIT_TESTS)))
 
