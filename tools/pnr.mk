@@ -83,7 +83,7 @@ $(PNR_BUILD)/$(1)/eq/stamp: $(PNR_BUILD)/$(1)/stamp $(call eq_sources,$(1))
 	rm -rf $(PNR_BUILD)/$(1)/eq
 	mkdir -p $(PNR_BUILD)/$(1)/eq/in
 	cd $(PNR_BUILD)/$(1)/eq && $(GATESYN) ref --top $(call synth_top,$(1)) $(addprefix --lib ,$(EQ_LIBS)) \
-	  $(addprefix --blackbox ,$(call synth_boxes,$(1))) \
+	  $(addprefix --blackbox ,$(call synth_boxes,$(1))) $(addprefix -G ,$(call synth_parameters,$(1))) \
 	  -I $(ROOT)/rtl $(EQ_DEFINES) --findings in/findings.txt -o in/ref.v $(call eq_sources,$(1)) \
 	  > ref.log 2>&1
 	cp $(PNR_BUILD)/$(1)/results/asap7/$(1)/base/6_final.v $(PNR_BUILD)/$(1)/eq/in/net.v

@@ -47,9 +47,17 @@ part_boxes_mont_front := pri_mont_half
 
 SYNTH_RUNS := $(SYNTH_UNITS) $(SYNTH_PARTS) primrose_pka
 
+# The guard is synthesized with the number of halt copies that the top gives
+# it, read from the top, since its default of one is not the product's
+TOP_HALT_COPIES := $(shell sed -n 's/^ *localparam int unsigned NumHalt *= *\([0-9][0-9]*\);.*/\1/p' \
+                     $(ROOT)/rtl/primrose_pka.sv)
+unit_parameters_guard := NumHalt=$(TOP_HALT_COPIES)
+unit_inputs_guard     := $(ROOT)/rtl/primrose_pka.sv
+
 synth_top   = $(if $(filter primrose_pka,$(1)),primrose_pka,$(if $(filter $(SYNTH_PARTS),$(1)),$(part_top_$(1)),pri_$(1)))
 synth_list  = $(ROOT)/rtl/$(if $(filter $(SYNTH_PARTS),$(1)),pri_mont,$(call synth_top,$(1))).f
 synth_boxes = $(part_boxes_$(1))
+synth_parameters = $(unit_parameters_$(1))
 synth_srcs  = $(addprefix $(ROOT)/,$(shell grep -v '^+' $(call synth_list,$(1)))) \
               $(wildcard $(ROOT)/rtl/*.svh)
 
@@ -71,17 +79,21 @@ synth-check-platform:
 	  || { echo "FAIL synth: macro Liberty missing for $(SYNTH_MACROS)"; exit 1; }
 	@test $(words $(SYNTH_LEFS)) -eq $(words 1 2 $(SYNTH_MACROS)) \
 	  || { echo "FAIL synth: LEF files missing, found: $(notdir $(SYNTH_LEFS))"; exit 1; }
+	@test -n "$(TOP_HALT_COPIES)" \
+	  || { echo "FAIL synth: the number of halt copies was not found in rtl/primrose_pka.sv"; exit 1; }
 
 # One run per top. A failed run leaves its log and exit code for the summary
 # but no stamp, so the next call runs it again.
 define synth_rule
-$(SYNTH_BUILD)/$(1)/stamp: $(call synth_srcs,$(1)) $(call synth_list,$(1)) $(SYNTH_SCRIPTS) | synth-check-platform
+$(SYNTH_BUILD)/$(1)/stamp: $(call synth_srcs,$(1)) $(call synth_list,$(1)) $(unit_inputs_$(1)) $(SYNTH_SCRIPTS) \
+    | synth-check-platform
 	rm -rf $(SYNTH_BUILD)/$(1)
 	mkdir -p $(SYNTH_BUILD)/$(1)
-	printf 'top %s\nlist %s\nboxes %s\n' $(call synth_top,$(1)) $(call synth_list,$(1)) \
-	  '$(call synth_boxes,$(1))' > $(SYNTH_BUILD)/$(1)/run.txt
+	printf 'top %s\nlist %s\nboxes %s\nparameters %s\n' $(call synth_top,$(1)) $(call synth_list,$(1)) \
+	  '$(call synth_boxes,$(1))' '$(call synth_parameters,$(1))' > $(SYNTH_BUILD)/$(1)/run.txt
 	cd $(SYNTH_BUILD)/$(1) && start=$$$$(date +%s) \
-	  && { $(SYNTH_ENV) SYNTH_BOXES='$(call synth_boxes,$(1))' timeout $(SYNTH_TIMEOUT) $(GATESYN) \
+	  && { $(SYNTH_ENV) SYNTH_BOXES='$(call synth_boxes,$(1))' \
+	       SYNTH_PARAMETERS='$(call synth_parameters,$(1))' timeout $(SYNTH_TIMEOUT) $(GATESYN) \
 	         $(ROOT)/tools/synth.tcl $(call synth_top,$(1)) $(call synth_list,$(1)) $(SYNTH_BUILD)/$(1) \
 	         > log.txt 2>&1; \
 	       echo $$$$? > rc.txt; } \

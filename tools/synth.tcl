@@ -27,6 +27,12 @@ if {[info exists ::env(SYNTH_BOXES)]} {
   set boxes $::env(SYNTH_BOXES)
 }
 
+# Top parameters, for a unit that the design instantiates with values of its own
+set top_parameters {}
+if {[info exists ::env(SYNTH_PARAMETERS)]} {
+  set top_parameters $::env(SYNTH_PARAMETERS)
+}
+
 # =============================================================================
 # File list
 # =============================================================================
@@ -82,6 +88,9 @@ foreach define $defines {
 }
 foreach box $boxes {
   lappend read_args -blackbox $box
+}
+foreach parameter $top_parameters {
+  lappend read_args -parameter $parameter
 }
 read_rtl {*}$read_args $sources
 
