@@ -1,5 +1,5 @@
 # =============================================================================
-# gate.mk : poppy runs of the synthesized netlist
+# gate.mk : poppy runs of the synthesized and routed netlists
 # =============================================================================
 
 GATE_BUILD    := $(BUILD)/gate
@@ -10,7 +10,7 @@ GATE_MODELS   := $(ROOT)/dv/ram_models/fakeram7_256x34.sv
 GATE_TEST     ?= gate_set
 GATE_SEED     ?= 1
 
-.PHONY: gate gate-reset-x gate-top gate-check-cells
+.PHONY: gate gate-reset-x gate-top gate-top-routed gate-check-cells
 
 gate-check-cells:
 	@test $(words $(wildcard $(GATE_CELL_DIR)/*_RVT_*.v)) -eq 5 \
@@ -43,5 +43,39 @@ gate-top: $(GATE_BUILD)/top/Vprimrose_pka
 	@tail -n 4 $(GATE_BUILD)/top/run.log
 	@test "$$(cat $(GATE_BUILD)/top/rc.txt)" = 0 && grep -q '^PASS top-$(GATE_TEST)' $(GATE_BUILD)/top/run.log \
 	  || { echo "FAIL gate-top"; exit 1; }
+
+# =============================================================================
+# Routed units joined by the top's glue
+# =============================================================================
+
+# The array enters as its front end's layout with the half engine's layout
+# under it. The multiplier's own layout is not part of the design.
+GATE_ROUTED_UNITS  := csr dma ecc guard key malu mexp mont_front mont_half opmem recode ring
+GATE_ROUTED_STAMPS := $(foreach unit,$(GATE_ROUTED_UNITS),$(PNR_BUILD)/$(unit)/stamp)
+GATE_ROUTED_NETS   := $(foreach unit,$(GATE_ROUTED_UNITS),$(call pnr_block_dir,$(unit))/6_final.v)
+GATE_GLUE          := $(SYNTH_BUILD)/glue/primrose_pka.v
+GATE_JOIN_CHECK    := $(ROOT)/pnr/join_check.py
+
+$(GATE_BUILD)/top_routed/join.txt: $(SYNTH_BUILD)/glue/stamp $(GATE_ROUTED_STAMPS) $(GATE_JOIN_CHECK)
+	mkdir -p $(GATE_BUILD)/top_routed
+	md5sum $(GATE_GLUE) $(GATE_ROUTED_NETS) > $(GATE_BUILD)/top_routed/netlists.txt
+	$(GATE_JOIN_CHECK) --glue $(GATE_GLUE) $(GATE_ROUTED_NETS) > $@.part
+	mv $@.part $@
+
+$(GATE_BUILD)/top_routed/Vprimrose_pka: $(GATE_BUILD)/top_routed/join.txt $(TOP_SOURCES) $(TOP_HEADERS) \
+    $(TOP_MODEL) $(wildcard $(ROOT)/dv/model/*.h) | gate-check-cells
+	cd $(ROOT) && $(POPPY) verilate --cc --exe --build -j $(JOBS) --x-assign unique --x-initial unique \
+	  --timescale 1ps/1ps -Wno-fatal --top-module primrose_pka $(GATE_GLUE) $(GATE_ROUTED_NETS) \
+	  $(GATE_CELLS) $(GATE_MODELS) \
+	  -Mdir $(GATE_BUILD)/top_routed -MAKEFLAGS OPT_FAST=-O1 \
+	  -CFLAGS "-std=c++17 -I$(TOP_DIR) -I$(ROOT)/dv/model" -LDFLAGS -lcrypto \
+	  $(TOP_SOURCES) $(TOP_MODEL) -o Vprimrose_pka > $(GATE_BUILD)/top_routed/build.log 2>&1
+
+gate-top-routed: $(GATE_BUILD)/top_routed/Vprimrose_pka
+	cd $(GATE_BUILD)/top_routed && ./Vprimrose_pka +verilator+rand+reset+2 +verilator+seed+$(GATE_SEED) \
+	  +test=$(GATE_TEST) +seed=$(GATE_SEED) > run.log 2>&1; echo $$? > rc.txt
+	@tail -n 4 $(GATE_BUILD)/top_routed/run.log
+	@test "$$(cat $(GATE_BUILD)/top_routed/rc.txt)" = 0 && grep -q '^PASS top-$(GATE_TEST)' $(GATE_BUILD)/top_routed/run.log \
+	  || { echo "FAIL gate-top-routed"; exit 1; }
 
 gate: gate-reset-x gate-top

@@ -54,7 +54,14 @@ TOP_HALT_COPIES := $(shell sed -n 's/^ *localparam int unsigned NumHalt *= *\([0
 unit_parameters_guard := NumHalt=$(TOP_HALT_COPIES)
 unit_inputs_guard     := $(ROOT)/rtl/primrose_pka.sv
 
-synth_top   = $(if $(filter primrose_pka,$(1)),primrose_pka,$(if $(filter $(SYNTH_PARTS),$(1)),$(part_top_$(1)),pri_$(1)))
+# The top's own logic with every laid-out unit a black box, which the
+# gate-level run of the routed units joins to their layouts. It is not part
+# of make synth.
+SYNTH_GLUE       := glue
+part_top_glue    := primrose_pka
+part_boxes_glue  := $(addprefix pri_,csr dma ecc guard key malu mexp mont opmem recode ring)
+
+synth_top   = $(or $(part_top_$(1)),$(if $(filter primrose_pka,$(1)),primrose_pka,pri_$(1)))
 synth_list  = $(ROOT)/rtl/$(if $(filter $(SYNTH_PARTS),$(1)),pri_mont,$(call synth_top,$(1))).f
 synth_boxes = $(part_boxes_$(1))
 synth_parameters = $(unit_parameters_$(1))
@@ -69,7 +76,7 @@ SYNTH_ENV := SYNTH_ROOT='$(ROOT)' \
              SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
              SYNTH_THREADS='$(SYNTH_THREADS)'
 
-.PHONY: synth synth-design synth-check-platform $(addprefix synth-,$(SYNTH_UNITS) $(SYNTH_PARTS))
+.PHONY: synth synth-design synth-glue synth-check-platform $(addprefix synth-,$(SYNTH_UNITS) $(SYNTH_PARTS))
 
 synth-check-platform:
 	@test -n "$(FLOW_HOME)" || { echo "FAIL synth: FLOW_HOME is not set"; exit 1; }
@@ -100,7 +107,7 @@ $(SYNTH_BUILD)/$(1)/stamp: $(call synth_srcs,$(1)) $(call synth_list,$(1)) $(uni
 	  && echo $$$$(( $$$$(date +%s) - start )) > runtime.txt \
 	  && if [ "$$$$(cat rc.txt)" = 0 ]; then touch $$@; fi
 endef
-$(foreach run,$(SYNTH_RUNS),$(eval $(call synth_rule,$(run))))
+$(foreach run,$(SYNTH_RUNS) $(SYNTH_GLUE),$(eval $(call synth_rule,$(run))))
 
 $(addprefix synth-,$(SYNTH_UNITS) $(SYNTH_PARTS)): synth-%: $(SYNTH_BUILD)/%/stamp
 	$(ROOT)/tools/synth_report.py --root $(ROOT) $(SYNTH_BUILD)/$*
@@ -108,6 +115,10 @@ $(addprefix synth-,$(SYNTH_UNITS) $(SYNTH_PARTS)): synth-%: $(SYNTH_BUILD)/%/sta
 # Whole design alone
 synth-design: $(SYNTH_BUILD)/primrose_pka/stamp
 	$(ROOT)/tools/synth_report.py --root $(ROOT) $(SYNTH_BUILD)/primrose_pka
+
+# Top-level glue alone
+synth-glue: $(SYNTH_BUILD)/glue/stamp
+	$(ROOT)/tools/synth_report.py --root $(ROOT) $(SYNTH_BUILD)/glue
 
 # Every unit, the parts of the array, then the whole design, with one summary. The runs go one after
 # another even under make -j, so the machine sees SYNTH_THREADS threads.
