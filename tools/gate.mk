@@ -10,7 +10,7 @@ GATE_MODELS   := $(ROOT)/dv/ram_models/fakeram7_256x34.sv
 GATE_TEST     ?= gate_set
 GATE_SEED     ?= 1
 
-.PHONY: gate gate-reset-x gate-top gate-top-routed gate-check-cells
+.PHONY: gate gate-reset-x gate-reset-x-routed gate-top gate-top-routed gate-check-cells
 
 gate-check-cells:
 	@test $(words $(wildcard $(GATE_CELL_DIR)/*_RVT_*.v)) -eq 5 \
@@ -70,6 +70,16 @@ $(GATE_BUILD)/top_routed/Vprimrose_pka: $(GATE_BUILD)/top_routed/join.txt $(TOP_
 	  -Mdir $(GATE_BUILD)/top_routed -MAKEFLAGS OPT_FAST=-O1 \
 	  -CFLAGS "-std=c++17 -I$(TOP_DIR) -I$(ROOT)/dv/model" -LDFLAGS -lcrypto \
 	  $(TOP_SOURCES) $(TOP_MODEL) -o Vprimrose_pka > $(GATE_BUILD)/top_routed/build.log 2>&1
+
+# Reset from unknown state in four states, as gate-reset-x
+gate-reset-x-routed: $(GATE_BUILD)/top_routed/join.txt | gate-check-cells
+	mkdir -p $(GATE_BUILD)/reset_x_routed
+	cd $(GATE_BUILD)/reset_x_routed && { $(POPPY) sim -nospecify --top reset_x_tb \
+	    $(ROOT)/dv/gate/reset_x_tb.sv $(GATE_GLUE) $(GATE_ROUTED_NETS) $(GATE_CELLS) $(GATE_MODELS) \
+	    > sim.log 2>&1; echo $$? > rc.txt; }
+	@tail -n 3 $(GATE_BUILD)/reset_x_routed/sim.log
+	@test "$$(cat $(GATE_BUILD)/reset_x_routed/rc.txt)" = 0 && grep -q '^PASS gate-reset-x' $(GATE_BUILD)/reset_x_routed/sim.log \
+	  || { echo "FAIL gate-reset-x-routed"; exit 1; }
 
 gate-top-routed: $(GATE_BUILD)/top_routed/Vprimrose_pka
 	cd $(GATE_BUILD)/top_routed && ./Vprimrose_pka +verilator+rand+reset+2 +verilator+seed+$(GATE_SEED) \
