@@ -74,20 +74,27 @@ EQ_LIBS        := $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
 EQ_DEFINES     := $(addprefix -D ,$(SYNTH_DEFINES))
 eq_sources      = $(filter-out %.svh,$(call synth_srcs,$(1)))
 
-.PHONY: eq $(addprefix eq-,$(PNR_ALL))
+.PHONY: eq $(addprefix eq-,$(PNR_ALL) $(EQ_GLUE))
+
+# The top's glue is proved from its synthesized netlist, with the units as
+# black boxes on both sides
+EQ_GLUE    := glue
+eq_dir      = $(if $(filter $(EQ_GLUE),$(1)),$(SYNTH_BUILD)/$(1),$(PNR_BUILD)/$(1))
+eq_netlist  = $(if $(filter $(EQ_GLUE),$(1)),$(SYNTH_BUILD)/$(1)/$(call synth_top,$(1)).v,$(PNR_BUILD)/$(1)/results/asap7/$(1)/base/6_final.v)
+eq_after    = $(if $(filter $(EQ_GLUE),$(1)),$(SYNTH_BUILD)/$(1)/stamp,$(PNR_BUILD)/$(1)/stamp)
 
 # The reference keeps the x of the RTL where its findings name one, and the
 # job then lets an x of the reference match any value
 define eq_rule
-$(PNR_BUILD)/$(1)/eq/stamp: $(PNR_BUILD)/$(1)/stamp $(call eq_sources,$(1))
-	rm -rf $(PNR_BUILD)/$(1)/eq
-	mkdir -p $(PNR_BUILD)/$(1)/eq/in
-	cd $(PNR_BUILD)/$(1)/eq && $(GATESYN) ref --top $(call synth_top,$(1)) $(addprefix --lib ,$(EQ_LIBS)) \
+$(call eq_dir,$(1))/eq/stamp: $(call eq_after,$(1)) $(call eq_sources,$(1))
+	rm -rf $(call eq_dir,$(1))/eq
+	mkdir -p $(call eq_dir,$(1))/eq/in
+	cd $(call eq_dir,$(1))/eq && $(GATESYN) ref --top $(call synth_top,$(1)) $(addprefix --lib ,$(EQ_LIBS)) \
 	  $(addprefix --blackbox ,$(call synth_boxes,$(1))) $(addprefix -G ,$(call synth_parameters,$(1))) \
 	  -I $(ROOT)/rtl $(EQ_DEFINES) --findings in/findings.txt -o in/ref.v $(call eq_sources,$(1)) \
 	  > ref.log 2>&1
-	cp $(PNR_BUILD)/$(1)/results/asap7/$(1)/base/6_final.v $(PNR_BUILD)/$(1)/eq/in/net.v
-	cd $(PNR_BUILD)/$(1)/eq && { \
+	cp $(call eq_netlist,$(1)) $(call eq_dir,$(1))/eq/in/net.v
+	cd $(call eq_dir,$(1))/eq && { \
 	  echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
@@ -103,20 +110,20 @@ $(PNR_BUILD)/$(1)/eq/stamp: $(PNR_BUILD)/$(1)/stamp $(call eq_sources,$(1))
 	  echo "threads: $(PNR_CORES)"; \
 	  echo "report_json: report.json"; \
 	} > job.yaml
-	cd $(PNR_BUILD)/$(1)/eq && { timeout $$$$(( $(EQ_TIMEOUT) + 300 )) $(EQCHECK) --config job.yaml \
+	cd $(call eq_dir,$(1))/eq && { timeout $$$$(( $(EQ_TIMEOUT) + 300 )) $(EQCHECK) --config job.yaml \
 	    > eqcheck.log 2>&1; echo $$$$? > rc.txt; } \
 	  && if [ "$$$$(cat rc.txt)" = 0 ]; then touch $$@; fi
 endef
-$(foreach unit,$(PNR_ALL),$(eval $(call eq_rule,$(unit))))
+$(foreach unit,$(PNR_ALL) $(EQ_GLUE),$(eval $(call eq_rule,$(unit))))
 
 # A unit passes only with exit 0 and the verdict line of its log
-eq_verdict = echo "$(1): exit $$(cat $(PNR_BUILD)/$(1)/eq/rc.txt 2>/dev/null || echo none), \
-  $$(grep -o 'Verdict: .*' $(PNR_BUILD)/$(1)/eq/eqcheck.log 2>/dev/null | cut -c1-160 || echo no verdict)"
+eq_verdict = echo "$(1): exit $$(cat $(call eq_dir,$(1))/eq/rc.txt 2>/dev/null || echo none), \
+  $$(grep -o 'Verdict: .*' $(call eq_dir,$(1))/eq/eqcheck.log 2>/dev/null | cut -c1-160 || echo no verdict)"
 
-$(addprefix eq-,$(PNR_ALL)): eq-%:
-	-@$(MAKE) --no-print-directory $(PNR_BUILD)/$*/eq/stamp
+$(addprefix eq-,$(PNR_ALL) $(EQ_GLUE)): eq-%:
+	-@$(MAKE) --no-print-directory $(call eq_dir,$*)/eq/stamp
 	@$(call eq_verdict,$*)
-	@test -f $(PNR_BUILD)/$*/eq/stamp || { echo "FAIL eq-$*"; exit 1; }
+	@test -f $(call eq_dir,$*)/eq/stamp || { echo "FAIL eq-$*"; exit 1; }
 	@echo "PASS eq-$*"
 
 eq:
