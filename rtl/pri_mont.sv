@@ -397,6 +397,17 @@ module pri_mont
     for (int unsigned b = 0; b < NumBanks; b++) port_valid[b] = opmem_req_o[b].valid;
     loading = start != '0 || load_valid[0] != '0 || load_valid[1] != '0;
   end
+
+  // Refused bank since reset
+  logic refused_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refused_q <= 1'b0;
+    end else if ((port_valid & ~opmem_gnt_i) != '0) begin
+      refused_q <= 1'b1;
+    end
+  end
 `endif
 
   `PRI_ASSERT(MontSlotOwner, !fault_o.valid || expect_fault)
@@ -410,5 +421,8 @@ module pri_mont
   end
   `PRI_ASSERT(MontWipeQuiet, wipe |-> port_valid == '0)
   `PRI_ASSERT(MontWipeNoLoad, cmd_state == 2'd1 |-> !loading)
+  // The result port holds a row only after the write-back fell behind a
+  // refused bank (Montgomery Array specification, section 5.3)
+  `PRI_ASSERT(MontHoldRefused, refused_q || (result_valid & ~result_ready) == '0)
 
 endmodule
