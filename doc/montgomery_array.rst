@@ -736,9 +736,12 @@ Refused grants can hold a write-back back for longer than that. The half's
 result port therefore holds the first row of a slot's next result while the
 slot's previous result is selected in full and still queued, and the row is
 selected in the cycle after the write-back ends. The hold is formed from
-registers of the write unit (assertion ``MontStoreWritten`` checks the
-order), and it never acts while every grant is given. The order of the write-backs and
-every cycle figure with no grant refused are unchanged by it.
+registers of the write unit, and ``MontStoreWritten`` now checks the hold
+rather than the bound above. The hold never acts while every grant is given,
+and assertion ``MontHoldRefused`` checks this in simulation: a half may
+offer a row that is not taken only after some bank of the array's port was
+refused since reset. The order of the write-backs and every cycle figure
+with no grant refused are unchanged by the hold.
 
 5.4 Address-compare forwarding
 ------------------------------
