@@ -90,6 +90,7 @@ wall=$((SECONDS - started))
 
 # Report
 unexpected=0
+unexpected_targets=()
 summary=()
 cpu_total=0
 for target in "$@"; do
@@ -126,6 +127,10 @@ for target in "$@"; do
   cpu_total=$((cpu_total + build_cpu + run_cpu))
   summary+=("$(printf '%-26s %-32s %6s %6s %7s' "$target" "$verdict" "$build_s" "$run_s" \
     "$((build_cpu + run_cpu))")")
+  case "$verdict" in
+    pass | "known failure") ;;
+    *) unexpected_targets+=("$target") ;;
+  esac
 done
 
 echo "Test summary, $parallel target(s) at a time, seconds"
@@ -133,4 +138,10 @@ printf '  %-26s %-32s %6s %6s %7s\n' target verdict build run cpu
 printf '  %s\n' "${summary[@]}"
 printf '  %-26s %-32s %13s %7s\n' total "wall $wall s" "" "$cpu_total"
 echo "MEASURE test_wall_seconds $wall"
+
+# Unexpected results again at the end, where a shortened log still shows them
+for target in "${unexpected_targets[@]}"; do
+  echo "Unexpected: $target"
+  tail -n 12 "$log_dir/$target.log" | sed "s/^/  [$target] /"
+done
 exit $unexpected
