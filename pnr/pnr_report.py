@@ -133,6 +133,12 @@ def unit_figures(run_dir):
     if len(reports) != 1:
         raise ReportError(f"{run_dir}: expected one report folder, found {len(reports)}")
     unit = reports[0].parent.name
+    rc_file = run_dir / "rc.txt"
+    rc = rc_file.read_text().strip() if rc_file.is_file() else "missing"
+    if rc != "0":
+        raise ReportError(f"{run_dir}: flow exit code {rc}")
+    if not (run_dir / "results" / "asap7" / unit / "base" / "6_final.gds").is_file():
+        raise ReportError(f"{run_dir}: no 6_final.gds")
     logs = run_dir / "logs" / "asap7" / unit / "base"
     figures = parse_figures(reports[0] / "6_figures.rpt", unit)
     figures["power"] = parse_power(reports[0] / "6_finish.rpt")
