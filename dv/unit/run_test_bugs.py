@@ -6,7 +6,8 @@
 under the build folder, rebuilds the unit testbench there and runs it. A
 mutant counts as killed only when the testbench itself reports FAIL (a check,
 an assertion or its cycle watchdog). A build error or a wall-clock time-out
-is reported as such and is not a kill. The product RTL is never modified."""
+is reported as such and is not a kill. The unmodified copy runs first and
+must pass. The product RTL is never modified."""
 
 import argparse
 import os
@@ -31,10 +32,14 @@ def read_table(path):
 
 
 def plant(root, copy, unit, row):
+    """Copies the RTL and the unit's bench, and applies the row unless it is
+    None."""
     if os.path.exists(copy):
         shutil.rmtree(copy)
     shutil.copytree(os.path.join(root, "rtl"), os.path.join(copy, "rtl"))
     shutil.copytree(os.path.join(root, "dv", "unit", unit), os.path.join(copy, "dv", "unit", unit))
+    if row is None:
+        return None
     target = os.path.join(copy, row["file"])
     with open(target, encoding="utf-8") as source:
         text = source.read()
@@ -63,13 +68,8 @@ def main():
     if args.only:
         wanted = set(args.only.split(","))
         rows = [row for row in rows if row["id"] in wanted]
-    results = []
-    for row in rows:
-        copy = os.path.abspath(os.path.join(args.build, "mutants", row["id"]))
-        problem = plant(args.root, copy, args.unit, row)
-        if problem:
-            results.append((row, "not planted", problem))
-            continue
+    def run_copy(copy):
+        """Builds and runs the unit test in a copy. Returns (verdict, detail)."""
         wrapper = os.path.join(copy, "mutant.mk")
         with open(wrapper, "w", encoding="utf-8") as mk:
             mk.write(f"ROOT := {copy}\nBUILD := {copy}/build\nVERILATOR := {args.verilator}\n")
@@ -77,29 +77,49 @@ def main():
             mk.write(f"include {copy}/dv/unit/{args.unit}/unit.mk\n")
         command = ["make", "--no-print-directory", "-f", wrapper, f"test-{args.unit}"]
         command += [word for word in args.make_args.split() if word]
-        started = time.time()
         try:
             run = subprocess.run(command, capture_output=True, text=True, timeout=args.timeout)
             output = run.stdout + run.stderr
         except subprocess.TimeoutExpired:
-            results.append((row, "timed out", f"after {args.timeout} s"))
-            continue
+            return "timed out", f"after {args.timeout} s"
         lines = output.splitlines()
         fail_lines = [line for line in lines if line.startswith("FAIL ")]
         pass_lines = [line for line in lines if line.startswith("PASS ")]
         stops = [line for line in lines if "Assertion failed" in line]
         errors = [line for line in lines if line.startswith("%Error") and "Assertion" not in line]
         if fail_lines:
-            results.append((row, "killed", fail_lines[0]))
-        elif stops and run.returncode != 0:
-            results.append((row, "killed", stops[0]))
-        elif pass_lines and run.returncode == 0:
-            results.append((row, "survived", ""))
-        elif errors:
-            results.append((row, "build error", errors[0]))
-        else:
-            results.append((row, "no result", lines[-1] if lines else ""))
-        print(f"{row['id']}: {results[-1][1]} ({time.time() - started:.0f} s)", flush=True)
+            return "killed", fail_lines[0]
+        if stops and run.returncode != 0:
+            return "killed", stops[0]
+        if pass_lines and run.returncode == 0:
+            return "survived", ""
+        if errors:
+            return "build error", errors[0]
+        return "no result", lines[-1] if lines else ""
+
+    # The unmodified copy must pass first, or a failure of the copy itself
+    # would count every bug killed
+    started = time.time()
+    copy = os.path.abspath(os.path.join(args.build, "mutants", "base"))
+    plant(args.root, copy, args.unit, None)
+    verdict, detail = run_copy(copy)
+    print(f"base: {'pass' if verdict == 'survived' else verdict} ({time.time() - started:.0f} s)",
+          flush=True)
+    if verdict != "survived":
+        print(f"FAIL mutants-{args.unit}: the unmodified copy does not pass ({verdict}) {detail[:150]}")
+        return 1
+
+    results = []
+    for row in rows:
+        copy = os.path.abspath(os.path.join(args.build, "mutants", row["id"]))
+        problem = plant(args.root, copy, args.unit, row)
+        if problem:
+            results.append((row, "not planted", problem))
+            continue
+        started = time.time()
+        verdict, detail = run_copy(copy)
+        results.append((row, verdict, detail))
+        print(f"{row['id']}: {verdict} ({time.time() - started:.0f} s)", flush=True)
 
     print(f"Deliberate test bugs for {args.unit} (planted in copies, never in the product)")
     for row, verdict, detail in results:
