@@ -1408,7 +1408,7 @@ run and its commit are those recorded by the unit's designer.
        refused after the reset sweep, that ``result_ready_i`` of both
        halves stays high, and say in 5.3 that ``MontStoreWritten`` now
        checks the hold.
-     - Not covered.
+     - From 2f4fb55, ``MontHoldRefused`` in pri_mont (RC-21).
    * - RC-05
      - Two statements of the text do not match the RTL. Section 4.9 says
        that ``last_context_o`` drives nothing but the front end's launch
@@ -1460,7 +1460,8 @@ run and its commit are those recorded by the unit's designer.
      - low
      - Compare the copies with the guard state in every cycle and set the
        alarm on a difference, as ``halt_is_state`` does in simulation.
-     - Not covered.
+     - From 2f4fb55, the guard compares the copies with each other
+       (RC-22).
    * - RC-09
      - A flip in the slot table in the cycle the fold register loads. A
        bit flipped from t is folded in t and loaded into the staged fold
@@ -1500,8 +1501,9 @@ run and its commit are those recorded by the unit's designer.
      - low
      - Assert in pri_malu that the entry giving a done has
        ``read_done_q`` set.
-     - Results of the top-level corpus tests against the reference model.
-       Not covered by an assertion.
+     - Results of the top-level corpus tests against the reference model,
+       and from 2f4fb55 ``MaluDoneAfterReads`` and ``MaluDoneOwed`` in
+       pri_malu (RC-20).
    * - RC-12
      - Operand memory stores the ALU's ``wparity`` as given. Every ALU
        write leaves through the write queue, whose parity is formed at the
@@ -1573,4 +1575,339 @@ run and its commit are those recorded by the unit's designer.
      - low
      - Keep the former request and address as an assertion of equality
        while ``r_valid_q`` is set.
+     - From 2f4fb55, ``MaluRunRequest`` and ``MaluRunAddress`` in
+       pri_malu_read (RC-20).
+
+10. Frozen RTL Review
+=====================
+
+This review was made after the RTL landed. It covers every RTL change
+between the release RTL of main 5a0f748 and the frozen RTL of main 2f4fb55,
+and the equivalence proofs of ``dv/equiv`` that claim them. The changes are
+the single-return form of the ALU chain check's ``classify`` function
+(pri_malu_check), new assertions in pri_malu, pri_malu_read and pri_mont,
+the compare of the guard's halt copies (pri_guard), and the point
+sequencer's new state pairs and fold (pri_ecc_copy, pri_ecc_engine,
+pri_ecc_scalar, pri_ecc_board, pri_ecc_writer and pri_ecc, with the pair
+list of pri_pkg and three connections in primrose_pka). The half engine's
+operand registers were changed on a branch but did not enter the frozen
+RTL, and are not reviewed.
+
+Most cases were worked by reading the RTL. The following were run on
+2f4fb55 for this review: ``make equiv-malu_check``, ``make
+equiv-guard_halt`` and ``make test-pri_guard``, each again with a deliberate
+test bug planted in a copy of the revised module, and a cone query on the
+flattened point sequencer. Any other run cited is a recorded run of the
+unit on the frozen RTL or on the branch commit that led to it.
+
+.. list-table:: Frozen RTL review findings
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RC-19
+     - The single-return ``classify``. A tag whose producer code lies above
+       ``CP_ALU`` returned CL_NONE before any compare. Now ``named`` is 0,
+       so every array hit is 0, the held test and the case on the hits are
+       both skipped, and ``result`` keeps CL_NONE. An ALU tag that is both
+       stored and running gives CL_NONE in the ALU block, and the array
+       block, with ``named`` at 0, keeps it. An array tag with only its run
+       hit and ``last`` set gives CL_HELD in both forms. The case holds.
+     - none
+     - None.
+     - ``make equiv-malu_check`` on 2f4fb55 (68 of 68 cells), which fails
+       with planted bug RB-1 (6 cells unproven), and the chain bench's case
+       of an ALU tag both stored and running.
+   * - RC-20
+     - Whether the ALU's new assertions can fire, or fire falsely. A CLEAR
+       keeps every launched entry, so each counted read finish still ends
+       in a done pulse and ``done_owed_q`` does not drift. A halt clears the
+       count, and the done register loads zero in the same cycle, so no
+       done follows a halt with a zero count. A done register set in the
+       cycle before a halt leaves in the halt cycle, while the count still
+       holds it. The case holds.
+     - none
+     - None.
+     - ``MaluDoneAfterReads``, ``MaluDoneOwed``, ``MaluRunRequest`` and
+       ``MaluRunAddress`` each fired on a deliberate test bug of the ALU
+       bench, and none fires in ``make test-pri_malu`` and
+       ``make test-pri_malu-chain``.
+   * - RC-21
+     - ``MontHoldRefused`` takes a refused bank since reset. The flag never
+       clears, so after the first refused bank of a run the assertion
+       checks nothing. In the array bench's column-refused group the first
+       refusal comes with the first commands, and the hold is unchecked for
+       the rest of the group. At the top level the array is refused only in
+       the reset sweep, before any command, so every top-level run checks
+       the claim of section 5.3 of the array specification, which RC-04
+       asked for.
+     - low
+     - Clear the flag when the write queue is empty, or bound the hold by
+       the bound of section 5.3 counted from the last refusal.
+     - Planted bug M9 of the array bench, and every top-level run.
+   * - RC-22
+     - A flip of one halt copy. ``halt_copy_q[HC_MONT]`` flips to 1 in
+       cycle t of a job. In t the array alone sees halt and ``halt_split``
+       is 1, in t + 1 ``halt_split_q`` makes a state fault and the guard
+       enters GD_HALT, and from t + 2 every copy is set. The job ends with
+       ST_STATE_MISMATCH and the alarm is set. The array leaves its halt in
+       t + 1 for one cycle, but the job ends in a fault and its window is
+       zeroized. A copy that falls to 0 during GD_HALT returns at the next
+       load and sets the alarm, as section 8.4 of the interface
+       specification says. The case holds.
+     - none
+     - None.
+     - ``make test-pri_guard`` on 2f4fb55 (each of the eight copies
+       flipped in a job, in a halt and outside a job), which fails with
+       planted bug RB-4, and mutant G13.
+   * - RC-23
+     - What ``equiv-guard_halt`` shows. Its induction proves that the two
+       guards never diverge once their matched signals have agreed for
+       three cycles, which is the weak equivalence of ``equiv_induct``.
+       Both leave reset agreeing, because the compare register resets to
+       0 and the copies reset equal, so the two are equal from reset. It
+       passes with the compare removed (RB-3), so it shows that fault-free
+       runs are unchanged and nothing of the compare itself. It ties the
+       three new pairs to one consistent value, which holds only if the
+       point sequencer keeps its new pairs consistent, the claim of
+       ``equiv-ecc_state``.
+     - low
+     - None for the proof. The compare rests on the guard bench (RC-22),
+       and the tie on ``copy_matches`` in the simulation runs, because
+       ``equiv-ecc_state`` was not decided (RC-30).
+     - ``make equiv-guard_halt`` on 2f4fb55 (340 of 340 cells), which
+       fails with planted bug RB-2 (3 cells unproven).
+   * - RC-24
+     - pri_guard's ``NumHalt`` keeps its default of 1. With one copy,
+       ``(|halt_copy_q) && !(&halt_copy_q)`` is constant 0. The top sets
+       eight copies, and the bench, the synthesis and the layout of the
+       guard now use eight, but an instance on the default has no compare
+       and no check says so.
+     - low
+     - Give ``NumHalt`` a default of 8, or stop elaboration when it is
+       below 2.
      - Not covered.
+   * - RC-25
+     - ECDSA_VERIFY rests on single unpaired bits. The engine's
+       ``status_q`` is loaded at UO_END and read only by ``done_o.status``
+       in ES_DONE, and it is in no pair. For OP_ECDSA_VERIFY the guard
+       needs neither check and releases the sequencer's status as it is.
+       With a tampered s, UO_END loads ST_SIG_INVALID (8'h01), a flip of
+       bit 0 in the ES_DONE cycle gives ST_OK, and no pair differs. The
+       accept branch itself (``u_cmp`` of T2 with T3 or T6, then
+       ``u_test`` on CD_EQUAL) reads the board's ``equal_q``, which is
+       paired, but it loads pri_malu's ``done_q.equal``, and pri_malu's
+       pair holds ``done_q.valid`` alone, so one flip of the flag in the
+       compare's done cycle also reports the forged signature valid. The
+       guard's ``seq_done_q`` and ``done_q`` are not paired either. The
+       compare operands cannot alias by one flip (T2, T3 and T6 lie at
+       words 56, 0 and 72 at P-256).
+     - medium
+     - After the release, accept ECDSA_VERIFY only when two independent
+       compares agree, one of them into the paired sticky check flags,
+       let the guard require ``verify_checked`` and ``verify_ok`` for
+       OP_ECDSA_VERIFY, and put ``status_q`` into SC_ECC. Until then it
+       stands in the known issues.
+     - Not covered. The forward cone of ``u_engine.status_q`` in the
+       flattened pri_ecc of 2f4fb55 reaches ``done_o`` and no state check
+       output, while that of ``u_engine.state_q`` reaches all four.
+   * - RC-26
+     - SC_ECC_SHAMIR holds 25 bits of the double-scalar unit: its state,
+       request, position, done flags and count. Its token, address, base,
+       window, width, stride, build and read registers are in no pair,
+       while the pair table of section 8.4 of the interface specification
+       names the whole unit. A flip of ``u1_next_q``'s negative flag adds
+       the negative of its table entry, the sum is a wrong point and a
+       valid signature ends with ST_SIG_INVALID. Such flips fail safe,
+       apart from the cases of RC-25.
+     - low
+     - Name in section 8.4 the registers that each pair holds.
+     - Not covered.
+   * - RC-27
+     - Section 8.4 of the interface specification says that any one or two
+       flips in a pair change the folded pair. The slot table's register
+       masks enter their copy through an 8-bit fold of their own
+       (``mask_fold``), so two flips 8 bits apart in one mask register
+       cancel before the 32-bit fold.
+     - low
+     - Add the exception to section 8.4.
+     - Not covered.
+   * - RC-28
+     - A flip of the instruction register in a registered pair, at
+       ``u_end(ST_SIG_INVALID)``. ``ir_q`` loads a flipped status field at
+       edge t. The copy loads the true next state, the fold register
+       shows the difference in t + 1 and the guard's ``mismatch_q`` in
+       t + 2. The engine loads ST_OK and enters ES_DONE in t + 1, and the
+       guard's ``seq_done_q`` holds the done in t + 2. In GD_RUN a fault
+       takes priority over a done in the same cycle, so the job ends with
+       ST_STATE_MISMATCH. The case holds with no cycle to spare, and a flip
+       one cycle later, in the done cycle, sets the alarm alone, as
+       section 8.4 says.
+     - none
+     - None. A further register on the fault path of a registered pair
+       would turn this case into an alarm alone.
+     - Reading only.
+   * - RC-29
+     - The copies' reset values. ``ResetValue`` gives each copy the reset
+       of its state: UO_READ in the engine's blind command, ``u_nop()``,
+       ``MinWords`` and CURVE_P256 in the program pair, zero elsewhere
+       (ST_OK, WS_IDLE and CURVE_P256 encode as 0). A copy whose reset
+       differed would disagree in the first cycle after reset, and
+       ``copy_matches`` would fire in every run. The case holds.
+     - none
+     - None.
+     - ``copy_matches`` in the point sequencer's bench and the top-level
+       runs on the frozen RTL.
+   * - RC-30
+     - ``equiv-ecc_state`` compares the point sequencer with its release
+       form register by register from a common zero state, and checks each
+       copy register against its state after a reset. It does not check
+       the folded ``state_chk`` outputs, so a fault in the fold itself is
+       outside it, and the fold rests on the fold bench, which flips every
+       single and double bit of a 200-bit and a 512-bit state.
+     - low
+     - Assert in the proof that each folded pair is a value and its
+       complement.
+     - Not proved. ``make equiv-ecc_state`` on the frozen RTL passed its
+       base case at depth 2 and timed out in the induction step at its
+       3,000 s limit. The point sequencer's change therefore rests on its
+       unit runs and the top-level runs repeated on the frozen RTL, and the
+       consistency of the new pairs on ``copy_matches`` in those runs.
+
+The deliberate test bugs of this review were each applied to a copy of the
+frozen RTL, never to ``rtl/``, and are given in the following table.
+
+.. list-table:: Deliberate test bugs of the frozen RTL review
+   :header-rows: 1
+   :widths: 8 22 40 30
+
+   * - ID
+     - File
+     - Bug
+     - Result
+   * - RB-1
+     - pri_malu_check.sv
+     - The arm ``3'b010, 3'b001`` of ``classify`` reduced to ``3'b010``
+     - ``make equiv-malu_check`` fails, 6 cells unproven
+   * - RB-2
+     - pri_guard.sv
+     - Halt copy 0 loaded with 0 instead of the shared next state
+     - ``make equiv-guard_halt`` fails, 3 cells unproven
+   * - RB-3
+     - pri_guard.sv
+     - ``halt_split`` tied to 0
+     - ``make equiv-guard_halt`` passes, as RC-23 expects
+   * - RB-4
+     - pri_guard.sv
+     - Halt copies compared over copies 0 to 6 only
+     - ``make test-pri_guard`` fails on copy 7, whose flip leaves the
+       other consumers running
+
+10.1 Verification Checks
+------------------------
+
+The scripts that judge the runs were probed in the same way before the RTL
+froze, for checks that cannot fail and results counted as passes. The
+findings are given in the following table, in the form of the table above.
+Where a fix was made in the scripts, the last column says how it was
+checked.
+
+.. list-table:: Verification check findings
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - VC-01
+     - A target in the known-failures list passed whatever its failure.
+       With ``coverage-report`` listed, ``make coverage`` with no data at
+       all printed 0.0% of lines and 134 problems and exited 0, so the 90%
+       rule, the test-plan cases and the check that every run passed were
+       never enforced in CI.
+     - high
+     - Each entry names the failure it is known for as an extended regular
+       expression, and a listed target is a known failure only when every
+       FAIL and problem line of its log matches. The runners of the top
+       level, the array bench and the chain bench read the same form.
+     - ``make coverage`` without data now fails with the problems listed.
+       The CI-share data of main 793158e give exactly the two listed
+       problems. ``make test-top``, ``make test-pri_mont`` and
+       ``make test-pri_malu-chain`` pass with the new form.
+   * - VC-02
+     - A proof listed as undecided passed when it found a counterexample.
+       With RB-5 planted, ``formal-mont_k2_table`` ended ``DONE (FAIL``
+       with ``MontLowSum`` failed at step 17, and the run counted a known
+       failure.
+     - high
+     - The entries of the undecided proofs accept a time-out only.
+     - The recorded time-out line matches and the step-17 failure does
+       not.
+   * - VC-03
+     - ``perf_ecdsa256`` always stops at its cycle check, and a stopped
+       top-level test printed only that reason. A wrong signature or
+       verification status of the test, deferred to its end, never
+       reached its FAIL line, so the listed cycle miss hid it.
+     - high
+     - A stopped test adds its deferred failures to its FAIL line, and the
+       entry matches only the cycle message with verification within
+       110,000 cycles.
+     - ``make test-top``, in which the recorded line of ``perf_ecdsa256``
+       is the known failure.
+   * - VC-04
+     - An equivalence script ending in a plain ``equiv_status`` passed on
+       exit 0. With RB-6 planted, 96 of 160 cells were unproven and the
+       run printed PASS. A bounded miter would also have passed.
+     - medium
+     - A script must end in ``equiv_status -assert`` and its log show
+       proven cells, and a miter must run in mode prove.
+     - RB-6 now fails. ``equiv-malu_check`` and ``equiv-guard_halt`` pass.
+   * - VC-05
+     - The layout summary never reads the flow's exit code or looks for
+       the GDS, and ``make pnr`` reads every unit folder whether or not its
+       run ended. Reports of a unit whose flow failed after them, with
+       exit code 2 and no GDS, gave ``PASS pnr``.
+     - medium
+     - Fail a unit whose exit code is missing or not 0, or whose
+       ``6_final.gds`` is missing.
+     - Not fixed in the release.
+   * - VC-06
+     - The synthesis summary passed every run that met the layout estimate,
+       so ``make synth-design`` printed PASS on a netlist 131.5 ps short of
+       the clock with ideal clocks, which the requirement sets.
+     - medium
+     - A run short of the clock with ideal clocks is listed as a miss and
+       fails the target.
+     - The whole-design run of the release RTL, read again, now fails.
+   * - VC-07
+     - With ``TOP_RESUME=1`` a shard log that passed with the same binary
+       was kept even when the seed had changed.
+     - low
+     - A shard is kept only when its log ran the same seed.
+     - Reading only.
+   * - VC-08
+     - A missed cover property is listed and never fails the coverage
+       check, as the coverage document says.
+     - low
+     - None.
+     - Not covered.
+   * - VC-09
+     - The runner of the unit benches' own planted bugs runs no unmodified
+       copy first, so a copy that fails for a reason of its own would count
+       every bug killed.
+     - low
+     - Run the unmodified copy first, as the mutant campaign does, and
+       stop when it fails.
+     - ``make mutants-pri_guard`` passes its base copy and kills 14 of 14.
+       A source whose own bench fails now stops at the base copy.
+
+RB-5 and RB-6 were applied to copies only. RB-5 reads digit ``(l+1)%K``
+instead of ``l%K`` in pri_mont_half_issue.sv, and RB-6 loads the point
+sequencer's complement register with the next state instead of its
+complement in pri_ecc_copy.sv.
