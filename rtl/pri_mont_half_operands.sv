@@ -94,47 +94,38 @@ module pri_mont_half_operands
     end
   end
 
-  // Each context's word is read on a port of its own, and a copy per file of
-  // the arbiter's choice picks between the two registered words. The choice
-  // settles late in the cycle and would otherwise select every word ahead of
-  // the read registers.
-  logic [EntryW-1:0] a_read_entry [Groups][2];
-  logic              a_read_select[Groups][2];
-  logic [DigitW-1:0] a_read_data  [Groups][2];
+  logic [EntryW-1:0] a_read_entry [Groups][1];
+  logic [EntryW-1:0] a_read_other [Groups][1];
+  logic              a_read_select[Groups][1];
+  logic [DigitW-1:0] a_read_data  [Groups][1];
   logic [EntryW-1:0] b_read_entry [Groups][2];
   logic              b_read_select[Groups][2];
   logic [DigitW-1:0] b_read_data  [Groups][2];
-  logic [EntryW-1:0] n_read_entry [Groups][3];
-  logic              n_read_select[Groups][3];
-  logic [DigitW-1:0] n_read_data  [Groups][3];
+  logic [EntryW-1:0] n_read_entry [Groups][2];
+  logic [EntryW-1:0] n_read_other [Groups][2];
+  logic              n_read_select[Groups][2];
+  logic [DigitW-1:0] n_read_data  [Groups][2];
   logic [DigitW-1:0] n_pair_unused[Groups][2];
 
-  // Copies of the choice, kept apart through synthesis
-  (* keep *)logic [Groups-1:0] a_pick_q;
-  (* keep *)logic [Groups-1:0] n_pick_q;
-
-  always_ff @(posedge clk_i) begin
-    a_pick_q <= {Groups{read_context_i}};
-    n_pick_q <= {Groups{read_context_i}};
-  end
-
   for (genvar g = 0; g < Groups; g++) begin : g_group
-    assign a_read_entry[g][0] = a_entry_i[0];
-    assign a_read_entry[g][1] = a_entry_i[1];
-    assign a_read_select[g]   = '{default: 1'b0};
-    assign b_read_entry[g][0] = b_entry_i[0];
-    assign b_read_entry[g][1] = b_entry_i[1];
-    assign b_read_select[g]   = '{default: 1'b0};
-    assign n_read_entry[g][0] = n_entry_i[0];
-    assign n_read_entry[g][1] = final_n_entry_i[g];
-    assign n_read_entry[g][2] = n_entry_i[1];
-    assign n_read_select[g]   = '{default: 1'b0};
+    assign a_read_entry[g][0]  = a_entry_i[0];
+    assign a_read_other[g][0]  = a_entry_i[1];
+    assign a_read_select[g][0] = read_context_i;
+    assign b_read_entry[g][0]  = b_entry_i[0];
+    assign b_read_entry[g][1]  = b_entry_i[1];
+    assign b_read_select[g]    = '{default: 1'b0};
+    assign n_read_entry[g][0]  = n_entry_i[0];
+    assign n_read_other[g][0]  = n_entry_i[1];
+    assign n_read_select[g][0] = read_context_i;
+    assign n_read_entry[g][1]  = final_n_entry_i[g];
+    assign n_read_other[g][1]  = final_n_entry_i[g];
+    assign n_read_select[g][1] = 1'b0;
 
     pri_mont_half_file #(
         .Width     (DigitW),
         .Entries   (Entries),
         .WritePorts(AWrites),
-        .ReadPorts (2)
+        .ReadPorts (1)
     ) u_a_file (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
@@ -143,7 +134,7 @@ module pri_mont_half_operands
         .write_entry_i(a_write_entry[g]),
         .write_data_i (a_write_data[g]),
         .read_entry_i (a_read_entry[g]),
-        .read_other_i (a_read_entry[g]),
+        .read_other_i (a_read_other[g]),
         .read_select_i(a_read_select[g]),
         .read_data_o  (a_read_data[g]),
         .pair_entry_i (pair_entry_i),
@@ -174,7 +165,7 @@ module pri_mont_half_operands
         .Width     (DigitW),
         .Entries   (Entries),
         .WritePorts(LoadPorts),
-        .ReadPorts (3)
+        .ReadPorts (2)
     ) u_n_file (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
@@ -183,7 +174,7 @@ module pri_mont_half_operands
         .write_entry_i(n_write_entry[g]),
         .write_data_i (n_write_data[g]),
         .read_entry_i (n_read_entry[g]),
-        .read_other_i (n_read_entry[g]),
+        .read_other_i (n_read_other[g]),
         .read_select_i(n_read_select[g]),
         .read_data_o  (n_read_data[g]),
         .pair_entry_i (pair_entry_i),
@@ -193,8 +184,8 @@ module pri_mont_half_operands
 
   always_comb begin
     for (int unsigned g = 0; g < Groups; g++) begin
-      a_data_o[g]    = a_read_data[g][a_pick_q[g]];
-      n_data_o[g]    = n_pick_q[g] ? n_read_data[g][2] : n_read_data[g][0];
+      a_data_o[g]    = a_read_data[g][0];
+      n_data_o[g]    = n_read_data[g][0];
       final_n_o[g]   = n_read_data[g][1];
       b_data_o[0][g] = b_read_data[g][0];
       b_data_o[1][g] = b_read_data[g][1];
