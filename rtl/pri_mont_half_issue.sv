@@ -112,13 +112,9 @@ module pri_mont_half_issue
   // Operand select, registered beside the file reads
   // ===========================================================================
 
-  // The lane operands of both contexts are registered, and a copy of the
-  // arbiter's choice per lane picks between them behind the registers. The
-  // choice settles late in the cycle and would otherwise select every
-  // operand bit ahead of the registers.
   issue_tag_t              issue;
-  logic       [DigitW-1:0] lane_x_d    [     2] [Lanes];
-  logic       [DigitW-1:0] lane_y_d    [     2] [Lanes];
+  logic       [DigitW-1:0] lane_x_d    [ Lanes];
+  logic       [DigitW-1:0] lane_y_d    [ Lanes];
   logic                    word_valid_d[Groups];
 
   always_comb begin
@@ -135,48 +131,44 @@ module pri_mont_half_issue
     read_context_o   = chosen;
     lane_x_d         = '{default: '0};
     lane_y_d         = '{default: '0};
+    for (int unsigned k = 0; k < K; k++) begin
+      x_digits[k] = factor_x_i[chosen][DigitW*k+:DigitW];
+      y_digits[k] = factor_y_i[chosen][DigitW*k+:DigitW];
+    end
     for (int unsigned g = 0; g < Groups; g++) begin
       word_valid_d[g] = Groups * 32'(issue.cycle) + g < 32'(words_i[chosen]);
     end
-    for (int unsigned c = 0; c < 2; c++) begin
-      for (int unsigned k = 0; k < K; k++) begin
-        x_digits[k] = factor_x_i[c][DigitW*k+:DigitW];
-        y_digits[k] = factor_y_i[c][DigitW*k+:DigitW];
+    first = (issue.kind == IK_Q2) ? Lanes : 0;
+    unique case (issue.kind)
+      IK_A, IK_MN: begin
+        for (int unsigned l = 0; l < Lanes; l++) begin
+          lane_y_d[l] = digits_i[chosen][l%K];
+        end
       end
-      first = (tag_i[c].kind == IK_Q2) ? Lanes : 0;
-      unique case (tag_i[c].kind)
-        IK_A, IK_MN: begin
-          for (int unsigned l = 0; l < Lanes; l++) begin
-            lane_y_d[c][l] = digits_i[c][l%K];
+      IK_Q1, IK_Q2: begin
+        for (int unsigned l = 0; l < Lanes; l++) begin
+          if (first + l < Products) begin
+            lane_x_d[l] = x_digits[pair_a(K, first+l)];
+            lane_y_d[l] = y_digits[pair_b(K, first+l)];
           end
         end
-        IK_Q1, IK_Q2: begin
-          for (int unsigned l = 0; l < Lanes; l++) begin
-            if (first + l < Products) begin
-              lane_x_d[c][l] = x_digits[pair_a(K, first+l)];
-              lane_y_d[c][l] = y_digits[pair_b(K, first+l)];
-            end
-          end
-        end
-        IK_SHORT: begin
-          lane_x_d[c][0] = x_digits[0];
-          lane_y_d[c][0] = y_digits[0];
-        end
-        default: ;
-      endcase
-    end
+      end
+      IK_SHORT: begin
+        lane_x_d[0] = x_digits[0];
+        lane_y_d[0] = y_digits[0];
+      end
+      default: ;
+    endcase
     if (!any_request) begin
       issue = '0;
     end
   end
 
   issue_tag_t              tag_q       [IssueLat];
-  logic       [DigitW-1:0] lane_x_q    [       2] [Lanes];
-  logic       [DigitW-1:0] lane_y_q    [       2] [Lanes];
+  logic       [DigitW-1:0] lane_x_q    [   Lanes];
+  logic       [DigitW-1:0] lane_y_q    [   Lanes];
   logic                    word_valid_q[  Groups];
   logic                    late_q;
-  // Copies of the choice, one per lane, kept apart through synthesis
-  (* keep *)logic       [ Lanes-1:0] lane_pick_q;
 
   always_ff @(posedge clk_i) begin
     if (wipe_i) begin
@@ -190,7 +182,6 @@ module pri_mont_half_issue
       word_valid_q <= word_valid_d;
       late_q       <= any_request && late_i[chosen];
     end
-    lane_pick_q <= {Lanes{chosen}};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -219,8 +210,8 @@ module pri_mont_half_issue
       late_x[k] = factor_x_i[tag_q[0].context_id][DigitW*k+:DigitW];
     end
     for (int unsigned l = 0; l < Lanes; l++) begin
-      lane_x[l] = lane_x_q[lane_pick_q[l]][l];
-      lane_y[l] = lane_y_q[lane_pick_q[l]][l];
+      lane_x[l] = lane_x_q[l];
+      lane_y[l] = lane_y_q[l];
       if (late_q && tag_q[0].kind == IK_Q1 && l < Products) begin
         lane_x[l] = late_x[pair_a(K, l)];
       end
