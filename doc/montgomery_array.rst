@@ -942,16 +942,21 @@ the budget is a miss and is listed in the known issues with its figure.
 
 The array's synthesis figures on commit 5a0f748 follow, at the ASAP7 slow
 corner with the constraints of Primrose-PKA Synthesis, section 2. Slack is
-the estimate of the layout, which is the pass mark, and the ideal slack is
-the worst endpoint with ideal clocks and unbuffered wide nets. Ends counts
-the endpoints below zero by the ideal timing.
+the estimate of the layout, and the ideal slack is the worst endpoint with
+ideal clocks and unbuffered wide nets. The requirement is the clock period
+on every endpoint with ideal clocks, so a run with an ideal slack below zero
+is a miss even where the estimate is met. Ends counts the endpoints below
+zero by the ideal timing. The half engine and the whole array were run
+again on the frozen commit 2f4fb55, whose array differs from 5a0f748 only
+in assertions and in the package's state-check enumeration, and gave the same
+figures.
 
 ==============  =====================  ========  ========  =========  ====  =======  =========  ======
 Part            Target                 Slack ps  Ideal ps  TNS ps     Ends  Cells    Registers  Result
 ==============  =====================  ========  ========  =========  ====  =======  =========  ======
 Front end       ``synth-mont_front``   8         71.9      0.0        0     65,540   10,145     pass
-Half engine     ``synth-mont_half``    0         -144.9    -50,446.4  731   290,468  53,028     pass
-Whole array     ``synth-mont``         36        -36.2     -231.3     10    628,710  116,176    pass
+Half engine     ``synth-mont_half``    0         -144.9    -50,446.4  731   290,468  53,028     miss
+Whole array     ``synth-mont``         36        -36.2     -231.3     10    628,710  116,176    miss
 ==============  =====================  ========  ========  =========  ====  =======  =========  ======
 
 The front end's worst endpoint ends at a port (``owner_map_i`` to
@@ -966,6 +971,17 @@ lane operand registers, through select nets of 43 to 86 loads that the ideal
 timing leaves unbuffered. On commit 5878269 the same target measured a
 slack of 14 ps and an ideal slack of 17.6 ps. The logic of those paths is
 the same on both commits, so the difference comes from its mapping.
+
+Every one of those endpoints is selected by the issue arbiter's choice of
+context, which settles late in the cycle and fans out to every lane operand
+bit and every operand-file word. Commit 289aa76 registers the lane
+operands of both contexts and picks between them behind the registers, with
+a kept copy of the choice per lane. Its issue unit was proved equivalent to
+the release issue unit at its ports (``equiv-mont_half_issue`` of that
+commit), and there ``synth-mont_half`` measured a slack of 26 ps, an ideal
+slack of 8.1 ps and no endpoint below zero, with 293,947 cells and 53,804
+registers. It is not part of this release, because it changes the fault
+targets and the layout of the half engine.
 
 10 Chained Issue
 ================
