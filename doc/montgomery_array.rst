@@ -980,8 +980,13 @@ a kept copy of the choice per lane. Its issue unit was proved equivalent to
 the release issue unit at its ports (``equiv-mont_half_issue`` of that
 commit), and there ``synth-mont_half`` measured a slack of 26 ps, an ideal
 slack of 8.1 ps and no endpoint below zero, with 293,947 cells and 53,804
-registers. It is not part of this release, because it changes the fault
-targets and the layout of the half engine.
+registers. The whole array on the same commit did worse than the release,
+however. ``synth-mont`` measured a slack of 21 ps and an ideal slack of
+-114.0 ps on 293 endpoints (TNS -12,252.3 ps), 261 of them read registers
+of the operand files, whose words the change still selects ahead of the
+registers. The change alone therefore does not meet the requirement, and it
+is not part of this release, also because it changes the fault targets and
+the layout of the half engine.
 
 10 Chained Issue
 ================
