@@ -11,7 +11,9 @@ FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
 # of two, those that multiply in the lanes and the planted faults run in
 # make formal-long, outside CI
 FORMAL_LONG_PROOFS := mont_k2_table mont_k4_table mont_k2_s4_table mont_identity_k2_s4 mont_k2_idle mont_identity_k4 mont_k4 mont_k2
-FORMAL_LONG    := $(addprefix formal-,$(FORMAL_LONG_PROOFS)) formal-faults
+# Proofs whose .sby file holds several tasks, each of which must pass
+FORMAL_TASK_PROOFS := mul_tile mul64
+FORMAL_LONG    := $(addprefix formal-,$(FORMAL_LONG_PROOFS) $(FORMAL_TASK_PROOFS)) formal-faults
 # Run by hand, outside CI
 FORMAL_EXTRA   := formal-ring_cover $(addprefix formal-,$(FORMAL_LONG_PROOFS))
 SBY            ?= sby
@@ -33,8 +35,11 @@ FORMAL_LIST_mont_k2_nprime := pri_mont.f
 FORMAL_LIST_mont_k2_chain  := pri_mont.f
 FORMAL_LIST_mont_identity_k2 := pri_mont.f
 FORMAL_LIST_mont_identity_k4 := pri_mont.f
+FORMAL_LIST_mul_tile := pri_mont.f
+FORMAL_LIST_mul64 := pri_mont.f
 
-.PHONY: formal formal-long formal-faults $(FORMAL_TARGETS) $(FORMAL_EXTRA) test-fv_ring test-fv_mont
+.PHONY: formal formal-long formal-faults $(FORMAL_TARGETS) $(FORMAL_EXTRA) \
+  $(addprefix formal-,$(FORMAL_TASK_PROOFS)) test-fv_ring test-fv_mont
 
 # Every proof runs, longest first, and a failed proof that is not in the
 # known-failures list fails the target
@@ -91,6 +96,29 @@ $(FORMAL_TARGETS) $(FORMAL_EXTRA): formal-%: $(FORMAL_BUILD)/%.sby
 	      "time limit $$limit s"; \
 	    exit 1; \
 	  fi
+
+# Each task of a task proof runs in its own folder, and the proof passes
+# only when every task listed in its .sby file ends with status PASS
+$(addprefix formal-,$(FORMAL_TASK_PROOFS)): formal-%: $(FORMAL_BUILD)/%.sby
+	@tasks=$$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^$$/d;p}' $<); \
+	  test -n "$$tasks" || { echo "FAIL formal-$*: no tasks in $<"; exit 1; }; \
+	  failed=""; \
+	  for task in $$tasks; do \
+	    rm -rf $(FORMAL_BUILD)/$*_$$task; \
+	    start=$$(date +%s); \
+	    if (cd $(FORMAL_BUILD) && $(SBY) -d $(FORMAL_BUILD)/$*_$$task $< $$task \
+	          > $(FORMAL_BUILD)/$*_$$task.log 2>&1) && \
+	       grep -q 'DONE (PASS' $(FORMAL_BUILD)/$*_$$task.log; then \
+	      echo "PASS formal-$*: task $$task in $$(( $$(date +%s) - start )) s"; \
+	    else \
+	      tail -n 5 $(FORMAL_BUILD)/$*_$$task.log; \
+	      status=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(FORMAL_BUILD)/$*_$$task.log); \
+	      echo "FAIL formal-$*: task $$task ended with $${status:-no result}"; \
+	      failed="$$failed $$task"; \
+	    fi; \
+	  done; \
+	  if [ -n "$$failed" ]; then echo "FAIL formal-$*: tasks$$failed"; exit 1; fi; \
+	  echo "PASS formal-$*: every task passed"
 
 # Each planted fault runs a table proof of block size two on a copy of the
 # RTL and must make it fail
