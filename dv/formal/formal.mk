@@ -120,10 +120,10 @@ $(addprefix formal-,$(FORMAL_TASK_PROOFS)): formal-%: $(FORMAL_BUILD)/%.sby
 	  if [ -n "$$failed" ]; then echo "FAIL formal-$*: tasks$$failed"; exit 1; fi; \
 	  echo "PASS formal-$*: every task passed"
 
-# Each planted fault runs a table proof of block size two on a copy of the
-# RTL and must make it fail
+# Each planted fault runs a table proof of block size two, or a part of a
+# multiplier proof, on a copy of the RTL and must make it fail
 formal-faults: $(FORMAL_DIR)/run_faults.sh $(FORMAL_DIR)/mont_k2_idle_table.sby \
-    $(FORMAL_DIR)/mont_k2_s4_table.sby
+    $(FORMAL_DIR)/mont_k2_s4_table.sby $(FORMAL_DIR)/mul_tile.sby $(FORMAL_DIR)/mul64.sby
 	SBY=$(SBY) $(FORMAL_DIR)/run_faults.sh
 
 # The harness's concurrent form, run in the simulator under random stimulus

@@ -10,18 +10,24 @@ sby_cmd=${SBY:-sby}
 mkdir -p "$build"
 
 # Deliberate test bugs, each applied to a copy of the RTL: name, file, sed
-# expression and the proof that must fail. None of them is ever applied to
-# rtl/.
+# expression and the proof that must fail, with its task after a colon for a
+# proof of several tasks. None of them is ever applied to rtl/.
 faults=(
   "no_dropped_one|pri_mont_half_retire.sv|s/carry_o\[j\] = carry_in + CarryW'(nonzero_in);/carry_o[j] = carry_in;/|mont_k2_idle_table"
   "no_final_one|pri_mont_half_retire.sv|s/carry_bump_o\[j\] = place_q\[j\].first \&\& nonzero_in;/carry_bump_o[j] = 1'b0;/|mont_k2_s4_table"
   "select_inverted|pri_mont_half_final.sv|s/final_select_q  <= no_borrow_out;/final_select_q  <= !no_borrow_out;/|mont_k2_idle_table"
   "digit_rotated|pri_mont_half_issue.sv|s/lane_y_d\[l\] = digits_i\[chosen\]\[l%K\];/lane_y_d[l] = digits_i[chosen][(l+1)%K];/|mont_k2_idle_table"
+  "tile_majority|pri_mul_tile.sv|s/((x \& y) | (x \& z) | (y \& z)) << 1/((x \& y) | (x \& z)) << 1/|mul_tile:level1"
+  "pack_shifted|pri_mul64.sv|s/packed_rows\[4\*i+2\]\[OddLow+:4\*TileW\]/packed_rows[4*i+2][EvenLow+:4*TileW]/|mul64:pack"
+  "chunk_carry_dropped|pri_mul64.sv|s/chunk_carry = gen_q\[k\] | (prop_q\[k\] \& chunk_carry);/chunk_carry = gen_q[k];/|mul64:registers"
 )
 
 status=0
 for entry in "${faults[@]}"; do
-  IFS='|' read -r name file expression proof <<<"$entry"
+  IFS='|' read -r name file expression target <<<"$entry"
+  proof=${target%%:*}
+  task=""
+  [ "$proof" != "$target" ] && task=${target#*:}
   work="$build/$name"
   rm -rf "$work"
   mkdir -p "$work/rtl"
@@ -42,7 +48,8 @@ for entry in "${faults[@]}"; do
      /^@RTL_FILES@$/ { n = split(files, list, " "); for (i = 1; i <= n; i++) print list[i]; next }
      { print }' "$root/dv/formal/$proof.sby" >"$work/$proof.sby"
 
-  (cd "$work" && "$sby_cmd" -d "$work/run" "$work/$proof.sby" >"$work/run.log" 2>&1)
+  # shellcheck disable=SC2086
+  (cd "$work" && "$sby_cmd" -d "$work/run" "$work/$proof.sby" $task >"$work/run.log" 2>&1)
   if grep -q 'DONE (FAIL' "$work/run.log" && grep -q 'Assert failed' "$work/run.log"; then
     failed=$(sed -n 's/.*summary: *failed assertion \([^ ]*\) .* step \([0-9]*\).*/\1 at step \2/p' \
       "$work/run.log" | head -n 1)
