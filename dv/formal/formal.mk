@@ -13,7 +13,8 @@ FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
 FORMAL_LONG_PROOFS := mont_k2_table mont_k4_table mont_k2_s4_table mont_identity_k2_s4 mont_k2_idle mont_identity_k4 mont_k4 mont_k2
 # Proofs whose .sby file holds several tasks, each of which must pass
 FORMAL_TASK_PROOFS := mul_tile mul64
-FORMAL_LONG    := $(addprefix formal-,$(FORMAL_LONG_PROOFS) $(FORMAL_TASK_PROOFS)) formal-faults
+FORMAL_LONG    := $(addprefix formal-,$(FORMAL_LONG_PROOFS) $(FORMAL_TASK_PROOFS)) \
+                  formal-mont_quotient_k4 formal-faults
 # Run by hand, outside CI
 FORMAL_EXTRA   := formal-ring_cover $(addprefix formal-,$(FORMAL_LONG_PROOFS))
 SBY            ?= sby
@@ -39,7 +40,7 @@ FORMAL_LIST_mul_tile := pri_mont.f
 FORMAL_LIST_mul64 := pri_mont.f
 
 .PHONY: formal formal-long formal-faults $(FORMAL_TARGETS) $(FORMAL_EXTRA) \
-  $(addprefix formal-,$(FORMAL_TASK_PROOFS)) test-fv_ring test-fv_mont
+  $(addprefix formal-,$(FORMAL_TASK_PROOFS)) formal-mont_quotient_k4 test-fv_ring test-fv_mont
 
 # Every proof runs, longest first, and a failed proof that is not in the
 # known-failures list fails the target
@@ -119,6 +120,24 @@ $(addprefix formal-,$(FORMAL_TASK_PROOFS)): formal-%: $(FORMAL_BUILD)/%.sby
 	  done; \
 	  if [ -n "$$failed" ]; then echo "FAIL formal-$*: tasks$$failed"; exit 1; fi; \
 	  echo "PASS formal-$*: every task passed"
+
+# Exhaustive check of the first-block quotient of the block size 4 reference
+# over every low sum and every odd low block of N, 2^31 cases, shared among
+# QUOTIENT_THREADS threads. The simulator build has no coverage counters,
+# since the run is one long loop.
+FV_QUOTIENT_BUILD := $(BUILD)/fv_quotient
+QUOTIENT_THREADS  ?= $(JOBS)
+
+$(FV_QUOTIENT_BUILD)/Vfv_mont_reference: $(FORMAL_DIR)/fv_mont_reference.sv \
+    $(FORMAL_DIR)/tb_mont_quotient.cpp
+	mkdir -p $(FV_QUOTIENT_BUILD)
+	cd $(ROOT) && $(VERILATOR) --cc --exe --build -j 2 -O3 $(VFLAGS_PLAIN) \
+	  dv/formal/fv_mont_reference.sv --top-module fv_mont_reference -GDigitW=4 -GBlockDigits=4 \
+	  -GWords=5 -GTableProducts=0 --Mdir $(FV_QUOTIENT_BUILD) -CFLAGS -std=c++17 -CFLAGS -O2 \
+	  $(FORMAL_DIR)/tb_mont_quotient.cpp
+
+formal-mont_quotient_k4: $(FV_QUOTIENT_BUILD)/Vfv_mont_reference
+	$(FV_QUOTIENT_BUILD)/Vfv_mont_reference +threads=$(QUOTIENT_THREADS)
 
 # Each planted fault runs a table proof of block size two, or a part of a
 # multiplier proof, on a copy of the RTL and must make it fail

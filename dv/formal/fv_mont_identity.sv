@@ -6,6 +6,9 @@ module fv_mont_identity #(
     parameter  int unsigned DigitW      = 4,
     parameter  int unsigned BlockDigits = 2,
     parameter  int unsigned Words       = 3,
+    // The first block's dropped digits are assumed zero, as the exhaustive
+    // check of that block shows, when set
+    parameter  bit          FirstExact  = 1'b0,
     localparam int unsigned ValueW      = DigitW * Words,
     localparam int unsigned BlockW      = DigitW * BlockDigits,
     localparam int unsigned Blocks      = (Words + BlockDigits - 1) / BlockDigits,
@@ -90,9 +93,14 @@ module fv_mont_identity #(
 
 `ifdef FORMAL
   // Combinational, so the properties are immediate assertions
+  logic first_exact;
+
+  assign first_exact = (u_reference.partial[0] & ((RefW'(1) << BlockW) - 1'b1)) == '0;
+
   always_comb begin
     assume (operands_ok);
     assume (nprime_ok);
+    if (FirstExact) assume (first_exact);
     MontReferenceIdentity : assert (identity_ok);
     MontReferenceBound : assert (bound_ok);
     MontReferenceResult : assert (result_ok);

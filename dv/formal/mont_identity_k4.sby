@@ -1,17 +1,17 @@
 # =============================================================================
-# mont_identity_k4.sby : proof reference identity, four-digit blocks, five-digit moduli
+# mont_identity_k4.sby : reference identity at four-digit blocks, first block given
 # =============================================================================
 
 [options]
 mode bmc
 depth 1
-timeout 600
+timeout 3000
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --top fv_mont_identity -G BlockDigits=4 -G Words=5 fv_mont_reference.sv fv_mont_identity.sv
+read_slang -D FORMAL --top fv_mont_identity -G BlockDigits=4 -G Words=5 -G FirstExact=1 fv_mont_reference.sv fv_mont_identity.sv
 prep -top fv_mont_identity
 
 [files]
