@@ -5,7 +5,7 @@
 [options]
 mode bmc
 depth 1
-timeout 3000
+timeout 1200
 
 [engines]
 smtbmc bitwuzla
