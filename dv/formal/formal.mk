@@ -11,7 +11,10 @@ FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
 # of two, those that multiply in the lanes and the planted faults run in
 # make formal-long, outside CI
 FORMAL_LONG_PROOFS := mont_k2_table mont_k4_table mont_k2_s4_table mont_identity_k2_s4 mont_k2_idle mont_identity_k4 mont_k4 mont_k2
-FORMAL_LONG    := $(addprefix formal-,$(FORMAL_LONG_PROOFS)) formal-faults
+# Proofs whose .sby file holds several tasks, each of which must pass
+FORMAL_TASK_PROOFS := mul_tile mul64
+FORMAL_LONG    := $(addprefix formal-,$(FORMAL_LONG_PROOFS) $(FORMAL_TASK_PROOFS)) \
+                  formal-mont_quotient_k4 formal-faults
 # Run by hand, outside CI
 FORMAL_EXTRA   := formal-ring_cover $(addprefix formal-,$(FORMAL_LONG_PROOFS))
 SBY            ?= sby
@@ -33,8 +36,11 @@ FORMAL_LIST_mont_k2_nprime := pri_mont.f
 FORMAL_LIST_mont_k2_chain  := pri_mont.f
 FORMAL_LIST_mont_identity_k2 := pri_mont.f
 FORMAL_LIST_mont_identity_k4 := pri_mont.f
+FORMAL_LIST_mul_tile := pri_mont.f
+FORMAL_LIST_mul64 := pri_mont.f
 
-.PHONY: formal formal-long formal-faults $(FORMAL_TARGETS) $(FORMAL_EXTRA) test-fv_ring test-fv_mont
+.PHONY: formal formal-long formal-faults $(FORMAL_TARGETS) $(FORMAL_EXTRA) \
+  $(addprefix formal-,$(FORMAL_TASK_PROOFS)) formal-mont_quotient_k4 test-fv_ring test-fv_mont
 
 # Every proof runs, longest first, and a failed proof that is not in the
 # known-failures list fails the target
@@ -92,10 +98,51 @@ $(FORMAL_TARGETS) $(FORMAL_EXTRA): formal-%: $(FORMAL_BUILD)/%.sby
 	    exit 1; \
 	  fi
 
-# Each planted fault runs a table proof of block size two on a copy of the
-# RTL and must make it fail
+# Each task of a task proof runs in its own folder, and the proof passes
+# only when every task listed in its .sby file ends with status PASS
+$(addprefix formal-,$(FORMAL_TASK_PROOFS)): formal-%: $(FORMAL_BUILD)/%.sby
+	@tasks=$$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^$$/d;p}' $<); \
+	  test -n "$$tasks" || { echo "FAIL formal-$*: no tasks in $<"; exit 1; }; \
+	  failed=""; \
+	  for task in $$tasks; do \
+	    rm -rf $(FORMAL_BUILD)/$*_$$task; \
+	    start=$$(date +%s); \
+	    if (cd $(FORMAL_BUILD) && $(SBY) -d $(FORMAL_BUILD)/$*_$$task $< $$task \
+	          > $(FORMAL_BUILD)/$*_$$task.log 2>&1) && \
+	       grep -q 'DONE (PASS' $(FORMAL_BUILD)/$*_$$task.log; then \
+	      echo "PASS formal-$*: task $$task in $$(( $$(date +%s) - start )) s"; \
+	    else \
+	      tail -n 5 $(FORMAL_BUILD)/$*_$$task.log; \
+	      status=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(FORMAL_BUILD)/$*_$$task.log); \
+	      echo "FAIL formal-$*: task $$task ended with $${status:-no result}"; \
+	      failed="$$failed $$task"; \
+	    fi; \
+	  done; \
+	  if [ -n "$$failed" ]; then echo "FAIL formal-$*: tasks$$failed"; exit 1; fi; \
+	  echo "PASS formal-$*: every task passed"
+
+# Exhaustive check of the first-block quotient of the block size 4 reference
+# over every low sum and every odd low block of N, 2^31 cases, shared among
+# QUOTIENT_THREADS threads. The simulator build has no coverage counters,
+# since the run is one long loop.
+FV_QUOTIENT_BUILD := $(BUILD)/fv_quotient
+QUOTIENT_THREADS  ?= $(JOBS)
+
+$(FV_QUOTIENT_BUILD)/Vfv_mont_reference: $(FORMAL_DIR)/fv_mont_reference.sv \
+    $(FORMAL_DIR)/tb_mont_quotient.cpp
+	mkdir -p $(FV_QUOTIENT_BUILD)
+	cd $(ROOT) && $(VERILATOR) --cc --exe --build -j 2 -O3 $(VFLAGS_PLAIN) \
+	  dv/formal/fv_mont_reference.sv --top-module fv_mont_reference -GDigitW=4 -GBlockDigits=4 \
+	  -GWords=5 -GTableProducts=0 --Mdir $(FV_QUOTIENT_BUILD) -CFLAGS -std=c++17 -CFLAGS -O2 \
+	  $(FORMAL_DIR)/tb_mont_quotient.cpp
+
+formal-mont_quotient_k4: $(FV_QUOTIENT_BUILD)/Vfv_mont_reference
+	$(FV_QUOTIENT_BUILD)/Vfv_mont_reference +threads=$(QUOTIENT_THREADS)
+
+# Each planted fault runs a table proof of block size two, or a part of a
+# multiplier proof, on a copy of the RTL and must make it fail
 formal-faults: $(FORMAL_DIR)/run_faults.sh $(FORMAL_DIR)/mont_k2_idle_table.sby \
-    $(FORMAL_DIR)/mont_k2_s4_table.sby
+    $(FORMAL_DIR)/mont_k2_s4_table.sby $(FORMAL_DIR)/mul_tile.sby $(FORMAL_DIR)/mul64.sby
 	SBY=$(SBY) $(FORMAL_DIR)/run_faults.sh
 
 # The harness's concurrent form, run in the simulator under random stimulus
