@@ -5,12 +5,12 @@
 FORMAL_DIR     := $(ROOT)/dv/formal
 FORMAL_BUILD   := $(BUILD)/formal
 FORMAL_PROOFS  := mont_k2_idle_table ring mont_k2_chain mont_k2_nprime mont_identity_k2 \
-                  mont_k2_table_cover mont_lane
+                  mont_lane
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
 # Proofs that take longer than ten minutes, those at four digits in blocks
-# of two, those that multiply in the lanes and the planted faults run in
-# make formal-long, outside CI
-FORMAL_LONG_PROOFS := mont_k2_table mont_k4_table mont_k2_s4_table mont_identity_k2_s4 mont_k2_idle mont_identity_k4 mont_k4 mont_k2
+# of two, those that multiply in the lanes, the cover run of the table proof
+# and the planted faults run in make formal-long, outside CI
+FORMAL_LONG_PROOFS := mont_k2_table_cover mont_k2_table mont_k4_table mont_k2_s4_table mont_identity_k2_s4 mont_k2_idle mont_identity_k4 mont_k4 mont_k2
 # Proofs whose .sby file holds several tasks, each of which must pass
 FORMAL_TASK_PROOFS := mul_tile mul64
 FORMAL_LONG    := $(addprefix formal-,$(FORMAL_LONG_PROOFS) $(FORMAL_TASK_PROOFS)) \
