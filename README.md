@@ -108,10 +108,12 @@ cover them, are in `doc/design_review.rst`.
 - Complement-encoded copies of the control state of the ring manager, the
   DMA, the key store, the recoding unit, the array and its front end, the
   ALU, the exponent sequencer with its private and ladder parts, and the
-  point sequencer's engine and slot table, each a value and complement pair
+  point sequencer's engine, slot table, program and job registers,
+  double-scalar unit and constant writer, each a value and complement pair
   of its own, compared every cycle by `pri_guard` and kept through
-  synthesis. The guard gives every consumer of halt a register copy of its
-  own.
+  synthesis. The point sequencer's pairs are folded to 32 bits so that no
+  one or two flipped bits cancel. The guard gives every consumer of halt a
+  register copy of its own and compares the copies with each other.
 
 ## Build and test
 
@@ -126,7 +128,9 @@ shipped build (`rtl/primrose_pka.f`); the waivers and their reasons are in
 `rtl/lint.vlt`. `make test` runs every unit testbench but those of `UNIT_EXTENDED`, the reference-model
 self-test, the top-level regression and the mutants of the units listed in
 `dv/mutants/ci_units.txt`, and compares the results with
-`dv/known_failures.txt`. Every simulation build of `make test` counts lines
+`dv/known_failures.txt`, whose every entry names the failure it is known
+for: a listed target that fails in any other way, or passes, fails the
+run. Every simulation build of `make test` counts lines
 and branches, and `make coverage` merges what the runs wrote and checks 90%
 of lines and branches per module and the test plan's cover points
 (`dv/coverage/README.rst`). `make formal` runs the SymbiYosys proofs, each
@@ -143,12 +147,12 @@ split is given in the following table.
 
 | Step | In CI | Outside CI |
 |---|---|---|
-| Unit tests | every unit target of `make test` at its fixed seed | `test-units-extended` (`test-pri_ecc_verify`, `test-pri_mont_half` and the array proof harness's simulation `test-fv_mont`, listed in `UNIT_EXTENDED` of the Makefile), `test-pri_compute-long`, `test-pri_ecc-long`, `test-pri_ecc_verify-long`, `test-pri_mont-sweep`, `test-pri_mont_half-sweep` |
-| Top level | `test-top`, the tests of `TOP_REGRESSION` in `dv/top/top.mk` | `test-top-long` (`TOP_LONG` and the fault-injection runs), `test-top-extended`, `test-top-ecc-long` |
+| Unit tests | every unit target of `make test` at its fixed seed (the point sequencer through `test-pri_ecc-schedule` and `test-pri_ecc_verify`) | `test-units-extended` (`test-pri_ecc`, `test-pri_mont_half` and the array proof harness's simulation `test-fv_mont`, listed in `UNIT_EXTENDED` of the Makefile), `test-pri_compute-long` (which also runs the RSA_PUB step with full-length random exponents that `test-pri_compute` leaves out), `test-pri_ecc-long`, `test-pri_ecc_verify-long`, `test-pri_mont-sweep`, `test-pri_mont_half-sweep` |
+| Top level | `test-top`, the tests of `TOP_REGRESSION` in `dv/top/top.mk` | `test-top-long` (`TOP_LONG` with `corpus_1`, and the fault-injection runs), `test-top-extended`, `test-top-ecc-long` |
 | Mutants | `mutants-ci`, the rows of the units in `dv/mutants/ci_units.txt` | `make mutants`, every row, those of the array, the exponent sequencer, the key store and the ring manager included |
 | Coverage | `make coverage` on the data of `make test` | none (a test-plan case without a CI test is listed under its long target) |
-| Formal | `make formal`: the unbounded ring proof, the half engine's product proof at block size 2 with the lane multiply cut to a table and context 1 idle, its cover, the unbounded proof of the lane multiply, the reference identity at block size 2, and the half engine's N' and chained-progress proofs | `make formal-long` (the table proofs with context 1 free, at four digits and at block size 4, the planted faults of `formal-faults`, and the earlier proofs that multiply in the lanes), `make formal-ring_cover` |
-| Sign-off | `make elab` | `make synth`, `make synth-design`, `make pnr` (the array as `pnr-mont_half` and `pnr-mont_front`), `make eq`, `make gate-reset-x`, `make gate-top` (the top-level test `gate_set`; commands in `tools/`, layout settings in `pnr/`) |
+| Formal | `make formal`: the unbounded ring proof, the half engine's product proof at block size 2 with the lane multiply cut to a table and context 1 idle, the unbounded proof of the lane multiply, the reference identity at block size 2, and the half engine's N' and chained-progress proofs | `make formal-long` (the cover run of the table proof, the table proofs with context 1 free, at four digits and at block size 4, the split reference identity at block size 4 with its exhaustive first-block check `formal-mont_quotient_k4`, the multiply tile and 64-bit lane multiplier proofs `formal-mul_tile` and `formal-mul64`, the planted faults of `formal-faults`, and the earlier proofs that multiply in the lanes), `make formal-ring_cover` |
+| Sign-off | `make elab` | `make synth`, `make synth-design`, `make pnr` (the array as `pnr-mont_half` and `pnr-mont_front`), `make eq`, `make gate-reset-x`, `make gate-top` (the top-level test `gate_set`), `make synth-glue`, `make eq-glue`, `make gate-reset-x-routed` and `make gate-top-routed` (the routed units joined by the synthesized top-level glue), `make equiv` (RTL changes against the release RTL, `dv/equiv/README.rst`); commands in `tools/`, layout settings in `pnr/` |
 
 `make test-long` runs every defined target named `test-*-sweep`,
 `test-*-long` or `test-*-extended`. The long curve runs are split into
@@ -177,47 +181,53 @@ Debian's `libssl-dev`, which `.ci/run` installs.
 
 ## Measured results
 
-Each figure names the target that measured it. Unless a row says otherwise,
-the figures were measured on main 5a0f748, whose RTL is that of the release.
-A figure that misses its requirement or budget is also listed in the known
-issues.
+Each figure names the target that measured it. The release RTL is that of
+main 2f4fb55. It differs from 5a0f748 in the point sequencer's state
+copies, the guard's halt copy compare, the ALU chain check's classify
+function (proved equal) and simulation assertions, and it keeps every
+compute cycle count. Unless a row says otherwise, the figures were measured
+on 5a0f748. A figure that misses its requirement or budget is also listed
+in the known issues.
 
 | Figure | Measured | Requirement or budget | Target |
 |---|---|---|---|
-| RSA-2048 CRT signature with blinding and verify-after-sign, compute cycles; doorbell to completion at 100-cycle host latency | 202,316; 202,711 | 220,000 | `make test-top` (`perf_crt2048`) |
-| ECDSA P-256 signature, compute cycles; doorbell to completion | 107,535; 108,013 | 90,000 | `make test-top` (`perf_ecdsa256`) |
-| ECDSA P-256 verification at WIDTH 4 (its reset value), compute cycles; doorbell to completion | 107,196; 107,560 | 110,000 | `make test-top` (`perf_ecdsa256`) |
-| X25519, compute cycles; doorbell to completion | 69,220; 69,580 | 45,000 (budget) | `make test-top` (`perf_x25519`) |
-| RSA-2048 RSA_PUB (e = 65537), compute cycles; doorbell to completion | 11,579; 12,017 | | `make test-top` (`perf_rsa2048`) |
+| RSA-2048 CRT signature with blinding and verify-after-sign, compute cycles; doorbell to completion at 100-cycle host latency | 202,316; 202,711 (the same on 2f4fb55) | 220,000 | `make test-top` (`perf_crt2048`) |
+| ECDSA P-256 signature, compute cycles; doorbell to completion | 107,535; 108,013 (the same on 2f4fb55) | 90,000 | `make test-top` (`perf_ecdsa256`) |
+| ECDSA P-256 verification at WIDTH 4 (its reset value), compute cycles; doorbell to completion | 107,196; 107,560 (the same on 2f4fb55) | 110,000 | `make test-top` (`perf_ecdsa256`) |
+| X25519, compute cycles; doorbell to completion | 69,220; 69,580 (the same on 2f4fb55) | 45,000 (budget) | `make test-top` (`perf_x25519`) |
+| RSA-2048 RSA_PUB (e = 65537), compute cycles; doorbell to completion | 11,579; 12,017 (the same on 2f4fb55) | | `make test-top` (`perf_rsa2048`) |
 | RSA-1024 CRT, compute cycles, the same after a P-256 signature | 54,255 | | `make test-top` (`ecc_retry`) |
-| Compute-side operand-memory request trace, cycle by cycle, over keys and scalars with all-equal and alternating ladder bits | equal within each opcode: RSA-1024 CRT (8 jobs, 54,240 cycles), P-256 ECDSA_SIGN (4 jobs, 107,521), X25519 (4 jobs, 69,206) | equal | `make test-top-ct_trace-shards SHARDS=3` |
+| Compute-side operand-memory request trace, cycle by cycle, over keys and scalars with all-equal and alternating ladder bits | equal within each opcode: RSA-1024 CRT (8 jobs, 54,240 cycles), P-256 ECDSA_SIGN (4 jobs, 107,521), X25519 (4 jobs, 69,206); the same on 2f4fb55 and 5a0f748, with equal trace hashes | equal | `make test-top-ct_trace-shards SHARDS=3` |
 | Zero spread, 50 RSA-1024 CRT jobs with random keys and inputs | one compute cycle count, 54,255 | zero spread | `make test-top-crt_spread_50-shards` |
 | Zero spread on the curves, random keys and inputs, beside 4,096-bit RSA_PUB jobs loading in the other window | one count each: P-256 ECDSA_SIGN 107,535 (53 jobs), X25519 69,220 (50), P-384 ECDSA_SIGN 242,518 (20), P-521 ECDSA_SIGN 456,550 (20) | zero spread | `make test-top-ecc_spread-shards SHARDS=12` |
 | Fault injection, 300 RSA-1024 CRT signatures with one flipped bit each in the array pipeline, its write-back path or the operand window | 60 detected (37 operand parity, 23 verify-after-sign), 240 harmless, none released wrong; 40 flips on the write-back path | no failing signature released | `make test-top-fault_crt_300-shards` |
-| Fault injection, 300 P-256 signatures, flips drawn the same way | 36 detected (31 operand parity, 5 curve recheck), 264 harmless, none missed: 100% caught; 40 flips on the write-back path | 95% caught | `make test-top-fault_ecc_300-shards` |
-| Directed flips in the result stores of the last products of RSA-1024 CRT; parity errors during Garner | 8 of 8 reach operand memory flipped and end in ST_OPMEM_PARITY with no result bytes; 14 of 14 halts leave operand memory zero | caught | `make test-top-fault_writeback`, `make test-top-fault_halt_garner` |
+| Fault injection, 300 P-256 signatures, flips drawn the same way (2f4fb55) | 41 detected (31 operand parity, 10 curve recheck), 259 harmless, none missed: 100% caught; 44 flips on the write-back path (5a0f748: 36 detected, 264 harmless, 100%) | 95% caught | `make test-top-fault_ecc_300-shards` |
+| Directed flips in the result stores of the last products of RSA-1024 CRT; parity errors during Garner | 8 of 8 reach operand memory flipped and end in ST_OPMEM_PARITY with no result bytes; 14 of 14 halts leave operand memory zero (on 2f4fb55 and 5a0f748) | caught | `make test-top-fault_writeback`, `make test-top-fault_halt_garner` |
 | Fault injection, 60 DH-1024 jobs with one flipped bit each | 11 detected (8 operand parity, 3 release check), 49 harmless, none released wrong; 9 flips on the write-back path | all 60 run | `make test-top-fault_dh-shards` |
-| Long curve and corpus runs | on 5a0f748: `ecc_pool`, `ecc_points`, `corpus_curve`, and the slot clear and reload sweeps during the key copy `ecc_edge_clear_sign` and `ecc_edge_reload_sign`, pass; on main 5878269 (the RTL before the changes of 5a0f748, which keep every compute cycle count): `ecc_curves` (every opcode, curve and width) and `crt_spread_odd_20` (20 RSA-1152 CRT jobs, one count 79,822) pass | pass | `make test-top-release` |
+| Long curve and corpus runs | on 5a0f748: `ecc_pool`, `ecc_points`, `corpus_curve`, the slot clear and reload sweeps during the key copy `ecc_edge_clear_sign` and `ecc_edge_reload_sign`, and `crt_spread_odd_20` (20 RSA-1152 CRT jobs, one count 79,822) pass; `ecc_curves` (every opcode, curve and width, 11,121,200 cycles) passes, two of its units on 5a0f748 and eight on 2f4fb55, with every log equal to that of 5878269 | pass | `make test-top-release`, `make test-top-ecc_curves-shards SHARDS=10` |
+| RSA_CRT and DH at 1,024 to 4,096 bits, every result checked by OpenSSL | passes on 5a0f748, 20 jobs, one compute count a size: RSA_CRT 54,255, 202,316, 661,957 and 1,376,069 at 1,024, 2,048, 3,072 and 4,096 bits; DH 139,375, 647,584, 2,002,468 and 4,573,939 | pass | `make test-top-private_sizes_long-shards SHARDS=10` |
 | Chained product at s = 4 (L_m), from the producer's last selected word to its own | 46 | 40 (budget) | `make test-pri_mont` (chain-measure) |
 | Cycles a block, s = 8, 16 and 32 | 27, 27 and 37 | 21, 24, 24 (budgets) | `make test-pri_mont` (chain-measure) |
 | PAIR step at s = 16, p and q half a step apart | 161.9 | 150 (budget) | `make test-pri_mont` (chain-measure) |
 | MOD_LOAD at any s | 83 | 100 | `make test-pri_mont` |
 | ALU command at s = 4 (L_a): plain and fused forms from memory; chained after an ALU and after an array result | 6 and 7; 2 and 3 | 7 (budget, inside a chain) | `make test-pri_malu`, `make test-pri_malu-chain` |
 | Co-Z ladder bit (signing and ECDH) and X25519 step | 285 and 288; 167 | 202 (budget for the co-Z bit) | `make test-pri_ecc` |
-| Line and branch coverage of the CI tests | 98.5% and 98.4% (98.6% and 98.7% with the three targets of `test-units-extended`); pri_malu_check below 90% (71.1% and 79.2%); every test-plan case reached but the P-256 targets | 90% per module | `make coverage` (two-core CI run of main 5a0f748) |
+| Line and branch coverage of the CI tests (2f4fb55) | 98.4% and 98.5%, every module at 90% or more (pri_malu_check 100% and 100%); every test-plan case reached but the P-256 targets, 16 of them by `make test-top-long` | 90% per module | `make test coverage` (two jobs) |
 | Ring proof: no job lost or duplicated | unbounded, k-induction of length 3, passes | | `make formal-ring` |
-| Half engine at 4-bit digits, block size 2, three digits, context 1 idle: every product equals A B R^-1 mod N and is below N, with the lane multiply cut to a table of digit products, the lane multiply proved equal to x y and the reference identity proved | passes to depth 64, the product's end; lane multiply unbounded; identity passes; cover reaches a done at step 61 | proved | `make formal` |
+| Half engine at 4-bit digits, block size 2, three digits, context 1 idle: every product equals A B R^-1 mod N and is below N, with the lane multiply cut to a table of digit products, the lane multiply proved equal to x y and the reference identity proved | passes to depth 64, the product's end; lane multiply unbounded; identity passes; cover reaches a done at step 61 (2f4fb55) | proved | `make formal`, `make formal-mont_k2_table_cover` |
 | The same product proof with context 1 free, every interleaving at a block boundary | not decided: steps 0 to 56 pass, step 57 open when stopped at 6,504 s | proved | `make formal-long` (`formal-mont_k2_table`) |
-| Table proof at block size 4, five digits | bounded, passes to depth 45 (block 0's low sum, quotient and M*N pass) | bounded, depth stated | `make formal-long` (`formal-mont_k4_table`) |
+| Table proof at block size 4, five digits; reference identity at block size 4 | table proof bounded, passes to depth 45 (block 0's low sum, quotient and M*N pass; step 45 open after 13.5 minutes in a run to depth 76); the identity passes with the first block's quotient assumed exact, which an exhaustive check of all 2^31 cases shows | bounded, depth stated | `make formal-long` (`formal-mont_k4_table`, `formal-mont_identity_k4`, `formal-mont_quotient_k4`) |
 | N' and the progress of two chained products | pass to depth 80 and 150 | | `make formal-mont_k2_nprime`, `make formal-mont_k2_chain` |
-| Deliberate test bugs planted in copies of the half engine | 4 of 4 caught by the table proofs | caught | `make formal-faults` |
+| Multiply tile and 64-bit lane multiplier | each tree level keeps the sum of its rows, the tile rows pack at their weights and the last stages add modulo 2^128: 7 and 8 tasks pass | proved | `make formal-mul_tile`, `make formal-mul64` |
+| Deliberate test bugs planted in copies of the half engine and the multiplier | 7 of 7 caught by the table and multiplier proofs | caught | `make formal-faults` |
 | Deliberate test bugs (mutants) | 33 rows: 28 killed, 5 proved equivalent, none waived | at most two waived | `make mutants`, `make mutants-ci`, `make mutants-prove` |
-| Whole design after synthesis | 812,228 cells, 58 macros, +53 ps by the layout estimate; with ideal clocks worst -131.5 ps, TNS -3,729.6 ps, 228 endpoints below zero (release RTL before the timing changes: -310.6 ps, 992 endpoints) | 0 ps with ideal clocks | `make synth-design` |
-| Unit synthesis runs with ideal clocks | every run passes by the layout estimate; below zero with ideal clocks: `mont_half` -144.9 ps (731 endpoints), `mont` -36.2 ps (10), `key` -29.3 ps (1); worst of the others `malu` +31.3, `ecc` +34.1, `recode` +35.0, `mexp` +30.9 | 0 ps with ideal clocks | `make synth` |
-| Layout of every unit, the array as its two parts (the half engines placed beside the front end), one config and SDC, WC and BC corners | setup, hold, recovery and removal met in every unit: worst setup +10.4 ps (`mont_front`, WC), worst hold +4.4 ps (`mont_half`, BC), no routing violation or unrouted net; the array 780,212 cells, 312,272.4 um2, 80.59 mW at WC | met | `make pnr` |
-| Routed netlists of the 13 layouts against their RTL | all equivalent | equivalent | `make eq` |
-| Synthesized whole design from unknown state through reset, and the gate-level short set | every control output known through 1,214 cycles; `gate_set` passes in 244,357 cycles (RSA_PUB at 2,048 bits 11,579, RSA-1024 CRT 54,255, P-256 ECDSA_SIGN 107,535, X25519 69,220 compute cycles, and the malformed descriptor) | | `make gate-reset-x`, `make gate-top` |
-| `.ci/run` on two cores (`taskset -c 0,1`, clean clone, empty HOME) | passes in 2,616 s on main 793158e (`make test` 2,286 s, formal 285 s), with every other process of the machine kept off the two cores; the release commit also moves `test-pri_ecc_verify`, `test-pri_mont_half` and `test-fv_mont` (about 480 CPU s) to `make test-units-extended` and was not timed end to end | 2,700 s | `.ci/run` |
+| RTL changes after 5a0f748 against their release form | the ALU chain check (68 of 68 equivalences) and the guard with its halt copy compare, the new state pairs held consistent (340 of 340), proved equal; the point sequencer's new state copies proved equal to the complement of their states at full width; the point sequencer's function not proved equal (the induction step was not decided within 3,000 s) | equal | `make equiv-malu_check`, `make equiv-guard_halt`, `make equiv-ecc_pairs`, `make equiv-ecc_state` |
+| Whole design after synthesis (2f4fb55) | 812,994 cells, 58 macros, +23 ps by the layout estimate; with ideal clocks worst -171.2 ps, TNS -2,916.2 ps, 58 endpoints below zero, so the target fails (5a0f748: -131.5 ps, 228 endpoints) | 0 ps with ideal clocks | `make synth-design` |
+| Unit synthesis runs with ideal clocks | every run passes by the layout estimate; below zero with ideal clocks, so these targets fail: `mont_half` -144.9 ps (731 endpoints), `mont` -36.2 ps (10), `key` -29.3 ps (1); worst of the others `ecc` +35.7 (2f4fb55), `malu` +31.3, `recode` +35.0, `mexp` +30.9 | 0 ps with ideal clocks | `make synth` |
+| Layout of every unit, the array as its two parts (the half engines placed beside the front end), one config and SDC, WC and BC corners | setup, hold, recovery and removal met in every unit: worst setup +10.4 ps (`mont_front`, WC), worst hold +4.4 ps (`mont_half`, BC), no routing violation or unrouted net; the array 780,212 cells, 312,272.4 um2, 80.59 mW at WC; `ecc` and `guard` laid out again on 2f4fb55 (setup +218.7 and +919.9 ps; the guard now with the top's eight halt copies, where the earlier runs took one), the others unchanged in netlist or proved against it | met | `make pnr` |
+| Routed netlists of the 13 layouts against their RTL, and the top-level glue | all equivalent (`malu` and `mont_front` laid out on 5a0f748 and proved against the 2f4fb55 RTL) | equivalent | `make eq`, `make eq-glue` |
+| Gate level from unknown state through reset, and the gate-level short set | every control output known through 1,214 cycles, on the synthesized whole design and on the routed units joined by the glue; `gate_set` on the routed units passes in 244,357 cycles (RSA_PUB at 2,048 bits 11,579, RSA-1024 CRT 54,255, P-256 ECDSA_SIGN 107,535, X25519 69,220 compute cycles, and the malformed descriptor), on 2f4fb55 and on 5a0f748; on 5a0f748 the synthesized whole design passes the same set | | `make gate-reset-x`, `make gate-reset-x-routed`, `make gate-top-routed` |
+| `.ci/run` on two cores (`taskset -c 0,1`, clean clone, empty HOME, every other process of the machine kept on other cores) | about 2,850 s, over the limit: a run of main 0da84b3 (the same CI share with the cover proof still in `make formal`) reached the end of `make test` after 2,494 s, where a full disk stopped it, and `make formal` takes about 300 s more on two cores; the run of the release commit was not finished when the figures were written | 2,700 s | `.ci/run` |
 
 The stage account of RSA-2048 CRT and the point programs' cycle accounts
 are given in the interface specification (sections 7.6 and 9.7), and the
@@ -250,25 +260,37 @@ Each line gives the issue and its reason.
   addressed by absolute column with the next block's A pass issued ahead,
   and the last M*N pass on the tail adders (array specification, section
   4), are not built.
-- Timing is not closed with ideal clocks (`make synth-design`, -131.5 ps on
-  228 endpoints; the layout estimate passes at +53 ps). 209 endpoints
-  follow the ALU arbiter's grant through the same-cycle start of an ALU
-  command whose sources are in memory, its first read requests and the
-  operand-memory grants into the recoding unit, operand memory and the ALU;
-  registering that start would add a cycle to the fused L_a. 19 endpoints
-  lie in the complement copy of the point sequencer's slot table, which
-  takes the table's next state. In the unit runs (`make synth`) the half
-  engine misses by 144.9 ps on 731 endpoints from the sequencer's cycle
-  counter through unbuffered 65-load selects into the operand-file reads,
-  the array by 36.2 ps in the front end's launch loop, and the key store by
-  29.3 ps on one endpoint of the transfer's component base. The paths are
-  listed in `syn/README.rst`. Figures move by up to 100 ps between netlists
-  of nearly the same RTL.
+- Timing is not closed with ideal clocks, so `make synth-design` and the
+  unit runs named here fail. On the release RTL the whole design misses by
+  171.2 ps on 58 endpoints (the layout estimate passes at +23 ps). The worst
+  path is the array front end's launch loop (`place_cmd_q` to
+  `place_valid_q`, 32 cells), whose RTL is that of 5a0f748, where the same
+  path had +23.6 ps; whole-design figures move by up to 200 ps between
+  netlists of nearly the same RTL. 14 endpoints lie in the new complement
+  copy of the point sequencer's program registers, which takes the
+  instruction register's next state (-93.4 ps). The ALU arbiter's grant
+  path of 5a0f748 no longer has an endpoint below zero. In the unit runs
+  (`make synth`) the half engine misses by 144.9 ps on 731 endpoints from
+  the issue arbiter's late choice through unbuffered selects into the lane
+  operand and operand-file registers, the array by 36.2 ps in the front
+  end's launch loop, and the key store by 29.3 ps on one endpoint of the
+  transfer's component base. A cycle-identical issue unit that registers
+  both contexts' lane operands and selects behind them was proved equal to
+  its release form (`equiv_induct`) and brings the half engine's run to
+  +8.1 ps, but the whole array's run to -114.0 ps on 293 endpoints, because
+  the operand-file reads keep their select ahead of the registers, so it
+  was not taken. A key transfer that gives +16.0 ps is not equal at its
+  ports (its end status differs after a failed copy) and was not taken.
+  The paths are listed in `syn/README.rst`.
 - The layout counts each unit's port delays from the clock at one of its
   flip-flops, which assumes a chip clock tree balanced to each unit's
   latency (about 230 ps for the ring to 638 ps for the array's front end);
-  no whole-design layout checks it. The gate-level runs take the synthesized
-  whole design, not a routed one. The margins are narrow in two places: the
+  no whole-design layout checks it. The gate-level set runs on the routed
+  units joined by the synthesized glue in function only (zero delay), so
+  the timing between units is not analysed, and the joined netlist is
+  proved part by part (13 unit proofs and the glue), not as one design. It
+  starts from random two-state values; only the reset check starts from
+  unknown values. The margins are narrow in two places: the
   front end's worst setup (+10.4 ps) is the combinational `alu_read_i` to
   `alu_row_o` feed-through, and a half engine's hold is +4.4 ps at BC. The
   half engine's result words are not registered at its port.
@@ -280,8 +302,9 @@ Each line gives the issue and its reason.
   last results stay readable in the stores until they are overwritten.
 - The refused-grant hold of the array's result port (array specification,
   section 5.3) never acts while every grant is given. This rests on the
-  section's bound and on the array bench, not on a proof or a permanent
-  assertion.
+  section's bound, the array bench and the assertion `MontHoldRefused`,
+  not on a proof, and the assertion checks nothing after the first refused
+  bank of a run.
 - The ALU's `read_pending_o` is left unconnected: both sequencers hold
   later writers until an ALU command's done pulse, which follows its last
   read. An issuer that released them earlier would need it joined.
@@ -292,40 +315,59 @@ Each line gives the issue and its reason.
   With context 1 free the proof passes its first 57 steps, through both low
   sums and quotients for every interleaving, and is undecided at step 57,
   so the interleavings of the final step are not proved
-  (`formal-mont_k2_table`, in the known failures). At block size 4 the table
-  proof is bounded at depth 45, short of the product's end, and the
-  reference identity at block size 4 is undecided. The proofs cut the lane
-  multiply to a table of digit products (`dv/formal/README.rst`, section
-  2.3), and the 64-bit multiplier `pri_mul64` is in no proof. The
-  dropped-column carry is never set at three digits in blocks of two, so it
-  is proved only by the four-digit table proof with context 1 idle
-  (`formal-mont_k2_s4_table`, in `make formal-long`). The earlier proofs
-  that multiply in the lanes stay listed as undecided and were not rerun on
-  the release RTL.
-- Coverage (`make coverage`, in the known failures): pri_malu_check is below
-  90% (lines 71.1%, branches 79.2%), because the simulator counts no
-  function arm that ends in a return, and the function was not rewritten
-  after the RTL was frozen. The test-plan case of the P-256 targets is
-  missed because `perf_ecdsa256` fails. The full design never exercises a
-  chained ALU source.
-- Some state has no complement copy: in the point sequencer the writer's
-  state and row pointers, the sticky release-check flags, the instruction
-  register, the return stack, the job registers and the blinding requests,
-  and its double-scalar unit shares the engine's pair. Each pair is folded
-  to 32 bits, so two flips 32 positions apart in one source cancel. The
-  halt copies are not compared with each other, so a flip in one of them
-  halts one unit alone.
-- Two claims rest on temporary checks, not on permanent assertions: that
-  the ALU's read requests, now formed from fields registered at a command's
-  start, equal the former formula (3,164,218 request cycles compared), and
-  that an ALU command's done follows its last read.
-- Long top-level runs not run to their end on the release RTL: `ecc_curves`
-  and `crt_spread_odd_20` passed on main 5878269, the RTL before the changes of
-  5a0f748 (which keep every compute cycle count), and were not repeated on
-  5a0f748;
-  `private_sizes_long` passed its two RSA-4096 CRT jobs (1,376,069 compute
-  cycles each) on 5878269 and was stopped in its DH-4096 and DH-3072 units;
-  `corpus_full` was not run.
+  (`formal-mont_k2_table`, in the known failures); other engines did no
+  better. At block size 4 the table proof is bounded at depth 45, short of
+  the product's end. The reference identity at block size 4 passes only
+  with its first block's quotient assumed exact, which an exhaustive
+  simulation of the 2^31 cases checks rather than a proof. The proofs cut
+  the lane multiply to a table of digit products (`dv/formal/README.rst`),
+  and the 64-bit multiplier and its tile are proved on their own, level by
+  level, with the schoolbook expansion and one reordering of sums left to
+  arithmetic; no proof places them in a 64-bit lane. The dropped-column
+  carry is never set at three digits in blocks of two, so it is proved only
+  by the four-digit table proof with context 1 idle
+  (`formal-mont_k2_s4_table`, in `make formal-long`). The earlier proofs that multiply in the lanes stay
+  listed as undecided and were not rerun on the release RTL.
+- Coverage (`make coverage`, in the known failures): the test-plan case of
+  the P-256 targets is missed because `perf_ecdsa256` fails. The full
+  design never exercises a chained ALU source. The CI share no longer runs
+  the point sequencer's job runs (`test-pri_ecc`, in
+  `make test-units-extended`); in CI the sequencer is checked by its
+  schedule run, the ECDSA_VERIFY bench and the top-level curve tests, and
+  `pri_ecc_engine` (92.6% of lines) and `pri_key` (90.7%) sit close to the
+  limit.
+- The point sequencer's folded pairs catch any one or two flipped bits, but
+  three or more can cancel, and a state bit flipped with its own copy bit
+  cannot be seen. The slot table's register masks enter its copy through
+  an 8-bit fold of their own, so two flips 8 bits apart in one mask cancel.
+  A flip of the slot-table, program or writer pair in the sequencer's done
+  cycle sets the alarm only. The double-scalar unit's pair holds its 25
+  control bits, not its whole state.
+- The point sequencer with its new state copies is not proved equal to its
+  release form (`make equiv-ecc_state`: the induction step was not decided
+  within 3,000 s). Its function rests on the repeated unit and top-level
+  runs, in which every compute cycle count and trace is unchanged. The
+  guard's proof (`make equiv-guard_halt`) holds the new pairs consistent,
+  which `make equiv-ecc_pairs` proves, and shows fault-free equality only; the halt copy compare
+  itself rests on the guard bench. The guard's `NumHalt` defaults to 1,
+  at which the compare never fires; the top sets 8.
+- ECDSA_VERIFY has no second check of its outcome (design review, row
+  RC-25). The guard releases the point sequencer's status for this opcode
+  as it is, and the engine's status register, the ALU's equal flag of the
+  final compare and the guard's done registers are in no complement pair,
+  so one flipped bit there can report a forged signature as valid.
+- Long top-level runs on the release RTL: `ct_trace`, `fault_writeback`
+  and `fault_halt_garner` were repeated on 2f4fb55 with unchanged results,
+  and `fault_ecc_300` was repeated on 2f4fb55 (300 of 300 caught). The other long runs of the table above ran on 5a0f748 and
+  were not repeated. `corpus_full` (about 30 million cycles) was not run
+  to its end: 3 of its 24 units passed on 2f4fb55, so the check that every
+  aimed status code returns over the whole corpus was not made. No
+  top-level run flips the point sequencer's or the guard's state pairs;
+  they are flipped only in the guard bench.
+  The fault-injection build counts every array register, so the
+  simulation-only flag of the assertion `MontHoldRefused` is one more flip
+  target on 2f4fb55 (137,876 bits against 137,875), and its flips can only
+  be harmless.
 - The ring proof assumes that ENABLE holds each value for two cycles. A
   one-cycle drop of ENABLE as a job starts would fetch its index again; the
   register port cannot make such a pulse.
@@ -340,8 +382,12 @@ Each line gives the issue and its reason.
   (mostly instance connections, and types and functions).
 - The second simulator runs the unit testbenches by hand only; no make target
   in CI uses it.
-- The two-core CI time was measured on main 793158e (2,616 s, within the
-  2,700 s limit by 84 s), whose CI share still held the three unit targets
-  that the release commit moves to `make test-units-extended`; the release
-  commit itself was not timed end to end. Its coverage report counted the
-  package files then, and gave 96.5% of lines and 98.2% of branches.
+- The two-core CI times given for earlier releases (2,616 s on 793158e)
+  were not two-core figures: the script that kept other processes off the
+  two cores lost the deep processes of the run and moved them to other
+  cores. The CI command of the release misses its size on two cores: `make test`
+  alone took 2,494 s of the 2,700 s, so with formal, coverage, lint and
+  elaboration it needs about 2,850 s. The point sequencer's job runs,
+  `corpus_1` and the RSA_PUB step with random exponents already run
+  outside CI; the array's unit runs (`test-pri_mont`, about 630 CPU s) and
+  the mutant share (about 600 CPU s) are the next candidates.
