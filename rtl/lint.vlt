@@ -7,10 +7,9 @@
 // The register file gives no meaning to AXI4-Lite protection bits
 lint_off -rule UNUSEDSIGNAL -file "*rtl/primrose_pka.sv" -match "*s_axil_*prot*"
 
-// The curve-constant writer port of operand memory is tied off until the point
-// sequencer joins the design
-lint_off -rule UNUSEDSIGNAL -file "*rtl/primrose_pka.sv" -match "*opmem_gnt*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/primrose_pka.sv" -match "*opmem_rsp*"
+// The curve-constant writer (RQ_CURVE) only writes, so its response lane of
+// operand memory is never read
+lint_off -rule UNUSEDSIGNAL -file "*rtl/primrose_pka.sv" -match "*'opmem_rsp'[1339:1072]"
 
 // Package constants are shared with the testbenches and the register header
 lint_off -rule UNUSEDPARAM -file "*rtl/pri_pkg.sv"
