@@ -77,7 +77,8 @@ Signal                Dir    Width  Meaning
 The write address and write data channels are independent, and either may
 arrive first. One write and one read are in progress at a time, and a read
 may proceed while a write is in progress. Every channel may be held off by
-backpressure. Address bits 1:0 are ignored.
+backpressure. An access whose address bits 1:0 are not zero answers SLVERR
+and changes nothing, and such a read returns 0.
 
 2.3 Memory port
 ---------------
@@ -128,8 +129,9 @@ Every burst is INCR with 1 to 16 beats of 16 bytes and never crosses a
 outstanding. All IDs are 0, so responses must return in issue order. A
 write whose first or last beat is partial uses byte strobes, and bytes
 outside the target range are never written. SLVERR and DECERR are both
-treated as an error. EXOKAY is treated as OKAY. The engine accepts one beat
-per cycle when the host allows.
+treated as an error. EXOKAY is treated as OKAY. The engine takes at most one
+read beat per cycle, and m_axi_rready can be low in any cycle, for example
+while operand memory serves the compute stage.
 
 The engine reads descriptors, operands and nothing else. It writes results
 and completion records and nothing else.
@@ -201,8 +203,10 @@ apply to every access:
 * A write with a strobe other than 4'hF answers SLVERR and changes nothing.
 * A write to a read-only register answers OKAY and changes nothing.
 * Bits not listed read as zero and ignore writes.
-* A read and a write of the same register that complete in the same cycle
-  return the value from before the write.
+* A write takes effect in the cycle in which its s_axil_bvalid rises. A read
+  returns the value held in the cycle before its s_axil_rvalid rises, so a
+  read whose rvalid rises no later than the write's bvalid returns the value
+  from before the write.
 
 3.2 Global registers
 --------------------
@@ -267,8 +271,9 @@ STATUS          0x2C     RO      0x8    0 ENABLED, 1 STOPPED, 2 BUSY, 3 PHASE
 
 Field behaviour is as follows.
 
-* SIZE takes values from 2 to 12. A write below 2 stores 2 and a write above
-  12 stores 12. A write while CTRL.ENABLE is set is ignored.
+* SIZE takes values from 2 to 12. The whole value written is clamped, so a
+  value below 2 stores 2 and a value above 12 stores 12. A write while
+  CTRL.ENABLE is set is ignored.
 * CTRL.ENABLE holds the value written. Writing CTRL with ENABLE set clears
   STOPPED. ABORT and RESET_INDEX act when written as 1 and read as 0.
 * RESET_INDEX acts only while ENABLE is clear and BUSY is clear, and is
@@ -278,7 +283,8 @@ Field behaviour is as follows.
 * A WEIGHT of 0 counts as 1.
 * STATUS.ENABLED mirrors CTRL.ENABLE. STOPPED is set by an abort.
   BUSY is set while a descriptor read, a job or a completion write of the
-  ring is in progress. PHASE is the value written into the next record. It
+  ring is in progress. A descriptor that was read ahead and waits to start
+  does not set BUSY. PHASE is the value written into the next record. It
   resets to 1, so the reset value of STATUS is 0x8.
 
 4 Rings
@@ -325,12 +331,20 @@ error is logged with RECORD_FAILED set (section 11).
 A ring is eligible to start a job when it is enabled, not stopped, has a
 descriptor read ahead, has a free completion entry and, for an operation that
 takes random words, the pool holds enough words. Eligible rings are served in
-weighted round-robin order. The ring under the pointer starts up to WEIGHT
-jobs in a row before the pointer moves to the next ring, and rings that are
-not eligible are skipped. When the pointer reaches a ring that lacks only
-random words, the pool is held for that ring until its job starts or the ring
-is disabled or aborted. Jobs of other rings that take no random words go on
-meanwhile.
+weighted round-robin order. After reset the pointer is on ring 0. The ring
+under the pointer starts up to WEIGHT jobs in a row before the pointer moves
+to the next ring, and rings that are not eligible are skipped. A ring is
+passed over when a job starts on a later ring in pointer order while the
+pointer is on it or on an earlier one.
+
+When the pointer reaches or passes over a ring that lacks only random words,
+the pool is held for that ring until its job starts or the ring is disabled
+or aborted. Where several such rings are passed over at once, the first in
+pointer order holds the pool. While the pool is held, only the holding ring
+takes random words, and jobs of other rings that take no random words go on.
+A descriptor that fails a check of steps 1 to 7 of section 8.2 needs no
+random words to start. One that fails only a slot check waits for the words
+of its opcode.
 
 A failing or stopped ring does not delay the jobs of any other ring.
 
@@ -941,12 +955,12 @@ consumed.
 
 A job that fails writes no result bytes. A job that fails before its store
 stage does not write the result buffer at all. When a job fails after its
-first result burst was issued (ST_AXI_WRITE, or an abort or watchdog
-expiry in the store stage), the engine waits for the responses of all
-issued bursts, writes zeros over every byte of every issued burst, waits for
-those responses and then writes the record. The zero rewrite covers the
-same bytes as the result write. Every failed job still writes its
-completion record, and its operand window is zeroized.
+first result burst was issued (ST_AXI_WRITE, or a watchdog expiry in the store
+stage), the engine waits for the responses of all issued bursts, writes zeros
+over every byte of every issued burst, waits for those responses and then
+writes the record. The zero rewrite covers the same bytes as the result write.
+Every failed job still writes its completion record, and its operand window is
+zeroized.
 
 8.4 State checks
 ----------------
@@ -1650,9 +1664,10 @@ slot.
 10.3 Clear, parity and use
 --------------------------
 
-Writing 1 to bit k of SLOT_CLEAR makes slot k not loaded from the next cycle
-and zeroizes it. A parity error on a read of a slot word zeroizes that slot
-and fails the job with ST_KEY_PARITY. Reset zeroizes every slot.
+Writing 1 to bit k of SLOT_CLEAR makes slot k not loaded from the cycle after
+the write takes effect (section 3.1) and zeroizes it. A parity error on a read
+of a slot word zeroizes that slot and fails the job with ST_KEY_PARITY. Reset
+zeroizes every slot.
 
 A job that uses a slot copies its components into its operand window during
 the load stage, one after the other in the order of section 10.2, each
@@ -1684,11 +1699,13 @@ The outputs are ``irq_ring_o[r] = IRQ_STATUS[r] & IRQ_ENABLE[r]`` and
 the ring bit. When a hardware set and a software clear of the same bit fall
 in the same cycle, the bit is set.
 
-An error event occurs for every record with a status of 0x10 or above, and
-for every record whose write failed. It stores status, ring, index and
-RECORD_FAILED in ERR_INFO and increments ERR_COUNT. An error event in the
-same cycle as a write to ERR_COUNT leaves ERR_COUNT at 1, and a key-load
-error in the same cycle as a write to KEY_STATUS leaves it at 1.
+An error event occurs for every record with a status of 0x10 or above, and for
+every record whose write failed. A record with a status of 0x10 or above whose
+write also failed makes one error event, with RECORD_FAILED set. It stores
+status, ring, index and RECORD_FAILED in ERR_INFO and increments ERR_COUNT. An
+error event in the same cycle as a write to ERR_COUNT leaves ERR_COUNT at 1,
+and a key-load error in the same cycle as a write to KEY_STATUS leaves it at
+1.
 
 12 Abort and watchdog
 =====================
@@ -1818,8 +1835,8 @@ below. Where the order is free, any of the stated outcomes is correct.
    * - Doorbell write that moves SQ_TAIL back over pending entries
      - Not supported. Up to two withdrawn entries that were already read
        ahead may still run.
-   * - Register write and register read of the same register in one cycle
-     - The read returns the value before the write.
+   * - Register write and register read of the same register
+     - As given by the access rules of section 3.1.
    * - Two register writes, such as a write to IRQ_STATUS and a write to
        another register
      - The register port takes one write at a time, so the writes apply in
@@ -1836,9 +1853,11 @@ below. Where the order is free, any of the stated outcomes is correct.
    * - SLOT_CLEAR of a slot after a job has finished copying it
      - The job completes normally with its window copy. Later jobs see the
        slot empty.
-   * - SLOT_CLEAR of a slot during a key load to the same slot, up to and
-       including its final beat
-     - The slot ends empty and the load counts as a key-load error.
+   * - SLOT_CLEAR of a slot during a key load to the same slot
+     - When a SLOT_CLEAR takes effect in any cycle from the load's header beat
+       to its final beat, the slot ends empty and the load counts as a
+       key-load error. When it takes effect after the final beat, the load
+       completes and the slot is then cleared.
    * - SLOT_GRANT or WIDTH write while a job runs
      - The job keeps the values it took when it entered the load stage.
    * - WATCHDOG write while a job runs
