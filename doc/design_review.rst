@@ -1911,3 +1911,139 @@ RB-5 and RB-6 were applied to copies only. RB-5 reads digit ``(l+1)%K``
 instead of ``l%K`` in pri_mont_half_issue.sv, and RB-6 loads the point
 sequencer's complement register with the next state instead of its
 complement in pri_ecc_copy.sv.
+
+11. Scheduling and Store Stage Review
+=====================================
+
+This review covers two rules of the interface specification that were
+revised after a ring whose jobs need many random words was seen to starve
+and a late watchdog expiry was seen to leave a result in host memory: the
+hold of the entropy pool (section 4.3) and the store stage's failure path
+(sections 8.3 and 12). It was made from the requirements and the
+specification alone, by working cases step by step and with a small
+scheduler model outside the project. Each row gives the case, its severity
+as found, the fix taken into the specification and the design, and the test
+or run that covers it.
+
+.. list-table:: Scheduling and store stage review findings
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR-01
+     - The pool held for the first ring from the pointer that lacks only
+       random words. Rings 1 and 2 each have a backlog of P-521
+       ECDSA_SIGN, ring 3 of RSA_PUB, WEIGHT[1] is 2. After ring 1's job
+       starts, the pointer stays on ring 1 for its row, ring 3 starts next
+       and passes over rings 1 and 2, and ring 1 holds the pool again.
+       Ring 2 is never first from the pointer and never starts (the model
+       gave ring 1 90 jobs and ring 2 none in 2,000,000 cycles).
+     - high
+     - The hold no longer follows the pointer. When the pool is not held
+       and rings lack only random words, it is held for the first of them
+       in ring order after the ring that held it last. A ring then holds
+       the pool after at most seven holds of other rings.
+     - pri_ring unit test (``pool`` cases with WEIGHT 1, 2 and 255), and
+       the top-level pool test of the starving P-521 signature.
+   * - SR-02
+     - A ring whose descriptor fails only its slot check waits for the
+       words of its opcode and holds the pool. With the entropy source
+       delivering nothing, another ring's DH jobs wait although the pool
+       holds words they could take.
+     - high
+     - None. The hold ends once the words of the held job have arrived,
+       as for any hold, so the delay of the other ring is bounded by the
+       entropy rate. With no words arriving, every job that takes words
+       waits in any case. The case is listed in the README's known issues.
+     - Not covered.
+   * - SR-03
+     - Abort and watchdog expiry of one job in the same cycle of the store
+       stage. Section 15 gave ST_ABORTED, section 4.4 completed the job,
+       and section 12 gave ST_WATCHDOG with a zero rewrite.
+     - high
+     - Section 12 applies the abort's path to validation, load and compute
+       only, and section 15 gives ST_ABORTED there and the expiry's
+       outcome in the store stage, where the abort does not apply.
+     - Not covered by a test of its own. The expiry's outcomes are
+       covered by the store-stage watchdog sweeps of the pri_ring unit
+       test and the top level.
+   * - SR-04
+     - The requirements list a ring abort among the failures that fail a
+       job in the same way, but a job in the store stage completes with
+       ST_OK when its ring is aborted.
+     - high
+     - None. A job in the store stage has passed every check of its
+       opcode, and the architecture completes it and stops the ring after
+       it. The deviation is listed in the README's known issues.
+     - Top-level abort tests (``make test-top``).
+   * - SR-05
+     - A result word that flips after the parity scan of the store stage
+       and is read with bad parity for the second burst would fail the job
+       after the first burst, which section 8.3 did not cover.
+     - high
+     - No fault in the design. The result is written from the copy that
+       the scan read, so no word is read again after the scan. Section 8.2
+       now says in which stage each fault status can end a job.
+     - Reading only.
+   * - SR-06
+     - An expiry while ``m_axi_awvalid`` of the first result burst is high
+       and not yet accepted. "Issued" was not defined.
+     - medium
+     - A burst is issued in the cycle in which its ``m_axi_awvalid``
+       rises (section 8.3).
+     - Store-stage watchdog sweeps, one cycle at a time, in the pri_ring
+       unit test and at the top level.
+   * - SR-07
+     - Expiry in the cycle of a SLVERR write response, an expiry during
+       the zero rewrite of a job that failed with ST_AXI_WRITE, and an
+       expiry of a job whose status was already decided.
+     - medium
+     - Section 12: the count stops once the responses of the result write
+       are in, a decided status is kept, and a SLVERR or DECERR response
+       in the cycle of the expiry gives ST_AXI_WRITE (also a row of
+       section 15).
+     - Not covered by a test of its own.
+   * - SR-08
+     - A zero-rewrite burst that answers SLVERR. Whether it is repeated
+       and which status the record carries was not stated.
+     - medium
+     - Section 8.3: the burst is not repeated and the buffer can still
+       hold result bytes, because host memory refused the zeros. No record
+       field reports it. Listed in the README's known issues.
+     - Not covered.
+   * - SR-09
+     - RSA_PUB at 4,096 bits, expiry after the first of two bursts. It was
+       not clear whether the zero rewrite covers the issued burst or the
+       whole result.
+     - medium
+     - Section 8.3: the rewrite uses the addresses, lengths and strobes of
+       the issued bursts and writes no other byte.
+     - The store-stage watchdog sweeps check the zero writes against the
+       bytes of the result they replace.
+   * - SR-10
+     - Section 4.4 stops an aborted ring at once, while section 15 stops
+       it after its store-stage job.
+     - medium
+     - Section 15: STOPPED is set when the abort takes effect, and BUSY
+       stays set until the store-stage job has written its record.
+     - Not covered by a test of its own.
+   * - SR-11
+     - A start that passes over a ring and so creates a hold could not
+       take its own words in the same cycle. "The words of its opcode"
+       left out the curve.
+     - low
+     - The first case is gone with SR-01. Section 4.3 now says the words
+       of the opcode and curve.
+     - As SR-01.
+   * - SR-12
+     - Missing rows for a disable or abort of the holding ring, and no rule
+       for a reset during a zero rewrite.
+     - low
+     - A row of section 15 for the holding ring, and section 13 says that
+       a reset abandons the store stage's writes, so a buffer of a job
+       with no record can hold result bytes.
+     - Not covered.

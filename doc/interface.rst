@@ -333,18 +333,22 @@ descriptor read ahead, has a free completion entry and, for an operation that
 takes random words, the pool holds enough words. Eligible rings are served in
 weighted round-robin order. After reset the pointer is on ring 0. The ring
 under the pointer starts up to WEIGHT jobs in a row before the pointer moves
-to the next ring, and rings that are not eligible are skipped. A ring is
-passed over when a job starts on a later ring in pointer order while the
-pointer is on it or on an earlier one.
+to the next ring, and rings that are not eligible are skipped.
 
-When the pointer reaches or passes over a ring that lacks only random words,
-the pool is held for that ring until its job starts or the ring is disabled
-or aborted. Where several such rings are passed over at once, the first in
-pointer order holds the pool. While the pool is held, only the holding ring
-takes random words, and jobs of other rings that take no random words go on.
+A ring lacks only random words when it would be eligible but for the words
+its job takes. The pool is held for one such ring at a time, whatever the
+pointer and the weights. When the pool is not held and one or more rings lack
+only random words, it is held for the first of them in ring order after the
+ring that held it last (ring 0 after reset). The holding ring keeps the pool
+until its job starts or the ring is disabled or aborted. While the pool is
+held, only the holding ring takes random words, and jobs of other rings that
+take no random words go on. A ring that lacks only random words therefore
+holds the pool after at most seven holds of other rings, each of which lasts
+until the words of one job (at most 11) are in the pool and that job starts.
+
 A descriptor that fails a check of steps 1 to 7 of section 8.2 needs no
 random words to start. One that fails only a slot check waits for the words
-of its opcode.
+of its opcode and curve.
 
 A failing or stopped ring does not delay the jobs of any other ring.
 
@@ -942,9 +946,11 @@ Store:
 21. ST_AXI_WRITE: any write response of the result answered SLVERR or
     DECERR.
 
-ST_ABORTED, ST_WATCHDOG, ST_OPMEM_PARITY, ST_STATE_MISMATCH, ST_SLOT_OWNER
-and ST_WINDOW_ADDR can end a job at any point of the stages listed in
-section 12.
+ST_ABORTED and ST_WATCHDOG end a job in the stages that sections 4.4 and 12
+give. ST_OPMEM_PARITY can end a job in the load, compute or store stage, but
+in the store stage only through the scan of step 20, because the result is
+written from the copy that the scan read. ST_STATE_MISMATCH, ST_SLOT_OWNER
+and ST_WINDOW_ADDR end a job only in the compute stage.
 
 A descriptor whose read answered SLVERR or DECERR completes in its place in
 the ring with ST_AXI_READ, tag 0 and compute cycles 0. Its SQ entry is
@@ -958,9 +964,14 @@ stage does not write the result buffer at all. When a job fails after its
 first result burst was issued (ST_AXI_WRITE, or a watchdog expiry in the store
 stage), the engine waits for the responses of all issued bursts, writes zeros
 over every byte of every issued burst, waits for those responses and then
-writes the record. The zero rewrite covers the same bytes as the result write.
-Every failed job still writes its completion record, and its operand window is
-zeroized.
+writes the record. A burst is issued in the cycle in which its
+``m_axi_awvalid`` rises. The zero rewrite uses the addresses, lengths and
+strobes of the issued bursts and writes no other byte. A zero-rewrite burst
+that answers SLVERR or DECERR is not repeated. The job then keeps ST_AXI_WRITE,
+and a job that failed by a watchdog expiry ends with ST_AXI_WRITE or
+ST_WATCHDOG, either of which is correct. Host memory has refused the zeros,
+so the buffer can still hold result bytes. Every failed job still writes its completion record, and
+its operand window is zeroized.
 
 8.4 State checks
 ----------------
@@ -1715,9 +1726,11 @@ An abort ends the ring's jobs as described in section 4.4.
 The watchdog counts, for each job, the cycles in which that job is being
 validated, loaded, computed or stored, but not the cycles in which it waits
 for a stage to become free. The job takes the WATCHDOG value when it enters
-the load stage, and a value of 0 disables the watchdog for that job. When the
-count reaches the limit the job fails with ST_WATCHDOG by the same path as an
-abort in that stage. The outcome in each stage is listed below.
+the load stage, and a value of 0 disables the watchdog for that job. The
+count stops once the responses of the job's result write are in, and a
+status already decided is kept. When the count reaches the limit the job
+fails with ST_WATCHDOG. In validation, load and compute it takes the same
+path as an abort in that stage. The outcome in each stage is listed below.
 
 ===============================  ==========================================================
 Stage at expiry                  Outcome
@@ -1730,6 +1743,8 @@ Store, before the first result   Nothing is written to the result buffer, the re
 burst                            carries ST_WATCHDOG.
 Store, after a result burst      Issued bursts are completed and rewritten with zeros
 was issued                       (section 8.3), then the record carries ST_WATCHDOG.
+                                 When a write response of the result answers SLVERR
+                                 or DECERR, the record carries ST_AXI_WRITE.
 Store, record write issued       The watchdog no longer applies, and the record carries
                                  the status already decided.
 ===============================  ==========================================================
@@ -1746,9 +1761,10 @@ every valid output (``s_axil_bvalid``, ``s_axil_rvalid``, ``m_axi_awvalid``,
 low. Reset returns every register to its reset value, empties the entropy
 pool, disables every ring and sets every PHASE to 1. AXI transactions in
 flight when reset is asserted are abandoned, so the host side of the memory
-port must be reset at the same time. A key load in progress is abandoned and
-its slot is zeroized by the sweep, and the words in the entropy pool are
-lost.
+port must be reset at the same time. A job in its store stage is abandoned
+with its writes, so the result buffer of a job that wrote no record can
+hold result bytes. A key load in progress is abandoned and its slot is
+zeroized by the sweep, and the words in the entropy pool are lost.
 
 After ``rst_ni`` rises the engine zeroizes both operand-memory windows and
 all sixteen key slots. STATUS.READY is set when both sweeps are done, at most
@@ -1863,8 +1879,12 @@ below. Where the order is free, any of the stated outcomes is correct.
    * - WATCHDOG write while a job runs
      - The job keeps the limit it took when it entered the load stage.
    * - Abort of a ring whose job is in the store stage
-     - The job completes with its own status and result. The ring stops
-       after it.
+     - The job completes with its own status and result. STOPPED is set when
+       the abort takes effect, and BUSY stays set until the job has written
+       its record.
+   * - Disable or abort of the ring that holds the pool (section 4.3)
+     - The hold ends in the cycle the ring is halted. The next ring in ring
+       order that lacks only random words holds the pool.
    * - Abort of a ring whose job is in load or compute while another ring's
        job is in the other stage
      - The aborted ring's job completes with ST_ABORTED. The other job is
@@ -1872,7 +1892,12 @@ below. Where the order is free, any of the stated outcomes is correct.
    * - Watchdog expiry while the job is in any stage
      - As listed in section 12.
    * - Abort and watchdog expiry of one job in the same cycle
-     - The job completes with ST_ABORTED.
+     - In validation, load or compute the job completes with ST_ABORTED. In
+       the store stage the abort does not apply, and the expiry acts as
+       section 12 lists.
+   * - Watchdog expiry and a write response with SLVERR or DECERR of one
+       job in the same cycle
+     - The job completes with ST_AXI_WRITE after the zero rewrite.
    * - Abort after a job failed (status decided, record not yet written)
      - The job keeps its status.
    * - Write error in the middle of ring A's result write while ring B is
