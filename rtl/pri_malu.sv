@@ -798,10 +798,12 @@ module pri_malu
   `PRI_ASSERT(MaluDoneOwed, done_o.valid |-> (done_owed_q != '0))
 
   // An ALU result counted as held has its final row in the sum or the carry
-  // stage, so the consumer's first read meets it
+  // stage, so the consumer's first read meets it. The halt cycle is left
+  // out, because the halt holds back the carry stage's push while the entry
+  // stays valid until the end of that cycle.
   for (genvar entry = 0; entry < NumEntries; entry++) begin : g_held_checks
     `PRI_ASSERT(MaluHeldSelects,
-                (entry_valid_q[entry] && other_ready[entry]) |->
+                (entry_valid_q[entry] && other_ready[entry] && !halt_i) |->
                 ((arrival.valid && arrival.complete && arrival.done && (arrival.entry == 1'(entry))) ||
                  (carry_final && (carry_entry == 1'(entry)))))
   end

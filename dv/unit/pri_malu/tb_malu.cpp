@@ -859,6 +859,53 @@ void halt(Bench &bench) {
   }
 }
 
+// Halt in every cycle of one command, and of two commands back to back,
+// from acceptance to the cycle after the done pulse. A halt that rises just
+// after the final group has arrived meets the final row in the carry stage,
+// where the halt holds back its push.
+void halt_every_cycle(Bench &bench) {
+  Slots slots;
+  bench.deny_rate = 0.0;
+  for (int s : {3, 4, 5, 7}) {
+    for (int op : {kAdd, kSub, kHalve, kCopy}) {
+      for (int commands : {1, 2}) {
+        Bn n = bench.make_modulus(0, s);
+        load_modulus(bench, 0, n.get(), s);
+        bench.drain();
+        std::vector<Bn> edges = bench.edge_operands(n.get(), s);
+        Words a = bn_to_words(edges[5].get(), s);
+        Words b = bn_to_words(edges[6].get(), s);
+
+        uint64_t start = bench.cycle;
+        for (int i = 0; i < commands; i++) run_command(bench, slots, op, 0, s, a, b, a, false);
+        bench.drain();
+        uint64_t span = bench.cycle - start;
+
+        for (uint64_t delay = 0; delay <= span; delay++) {
+          load_modulus(bench, 0, n.get(), s);
+          bench.drain();
+          for (int i = 0; i < commands; i++) run_command(bench, slots, op, 0, s, a, b, a, false);
+          for (uint64_t i = 0; i < delay; i++) bench.step();
+          bench.pending.clear();
+          halt_until_idle(bench);
+
+          // Working again after the modulus reload
+          load_modulus(bench, 0, n.get(), s);
+          run_command(bench, slots, op, 0, s, a, b, a, false);
+          bench.drain();
+          bench.checks++;
+          if (!bench.failure.empty()) {
+            bench.failure += std::string(", halt ") + std::to_string(delay) + " cycles after " +
+                             std::to_string(commands) + " x " + op_name(op) + " at s = " +
+                             std::to_string(s);
+            return;
+          }
+        }
+      }
+    }
+  }
+}
+
 // A halt zeroizes both modulus copies: a halving on either context without
 // a reload must behave as if N were zero
 void zeroize(Bench &bench) {
@@ -1344,6 +1391,7 @@ int main(int argc, char **argv) {
     sweep(bench);
     if (bench.failure.empty()) latency(bench);
     if (bench.failure.empty()) halt(bench);
+    if (bench.failure.empty()) halt_every_cycle(bench);
     if (bench.failure.empty()) zeroize(bench);
   }
   if (bench.failure.empty()) chain_latency(bench);
