@@ -387,7 +387,38 @@ module pri_key
   `PRI_ASSERT(no_ready_in_sweep, !sweep_done_q |-> !key_ready_o && !xfer_ready_o)
   `PRI_ASSERT(sweep_done_stays, sweep_done_q |=> sweep_done_q)
   `PRI_ASSERT(state_copy_matches, state_chk_o.value == ~state_chk_o.value_n)
-  `PRI_ASSERT(load_error_is_a_pulse, load_error_o |=> !load_error_o)
+
+  // Load errors
+  // Rejected loads can end in consecutive cycles, so the error pulses can
+  // touch. Each pulse follows the final beat of exactly one load, which left
+  // its slot empty, and a load whose data beats differ in number from the
+  // header's words raises its pulse. The beats are counted here apart from
+  // load_count_q, up to 256, which is more than any header asks for.
+`ifndef PRI_NO_ASSERT
+  logic [8:0] beats_q;
+  logic [7:0] words_q;
+  logic [8:0] end_beats;
+  logic [7:0] end_words;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beats_q <= '0;
+      words_q <= '0;
+    end else if (header_beat) begin
+      beats_q <= '0;
+      words_q <= header.words;
+    end else if (data_beat && !beats_q[8]) begin
+      beats_q <= beats_q + 9'd1;
+    end
+  end
+
+  assign end_beats = (load_state_q == LD_HEADER) ? 9'd0 : (beats_q + 9'(!beats_q[8]));
+  assign end_words = (load_state_q == LD_HEADER) ? header.words : words_q;
+`endif
+
+  `PRI_ASSERT(load_error_after_end, load_error_o |-> $past(load_end) && !loaded_q[$past(end_slot)])
+  `PRI_ASSERT(load_error_on_beat_count,
+              (load_end && (end_beats != {1'b0, end_words})) |=> load_error_o)
 
   // The key store never reads operand memory
   logic [NumBanks-1:0] read_response;

@@ -72,6 +72,8 @@ module tb_pri_key;
   int              failed_tests;
   int              passed_tests;
   int              load_errors;
+  int              load_error_pairs;
+  logic            load_error_before;
   int              done_pulses;
 
   always @(posedge clk) begin
@@ -92,6 +94,8 @@ module tb_pri_key;
   always @(posedge clk) begin
     if (rst_n) begin
       if (load_error) load_errors++;
+      if (load_error && load_error_before) load_error_pairs++;
+      load_error_before = load_error;
       if (xfer_done.valid) done_pulses++;
       if (state_chk.value !== ~state_chk.value_n) error("state copy differs from its complement");
     end
@@ -977,6 +981,100 @@ module tb_pri_key;
     finish_test("key_reset_mid_load", errors_at_start);
   endtask
 
+  // Beats in consecutive cycles, held while ready is low. Ready depends only
+  // on registers, so it is read at the falling edge before the beat is taken.
+  task automatic send_burst(word_t data[$], int slots[$], bit lasts[$]);
+    foreach (data[i]) begin
+      int waited = 0;
+      @(negedge clk);
+      key_valid = 1;
+      key_data  = data[i];
+      key_slot  = SlotIdW'(slots[i]);
+      key_last  = lasts[i];
+      while (!key_ready) begin
+        @(negedge clk);
+        if (++waited > BeatBound) begin
+          error("key beat not accepted within its bound");
+          break;
+        end
+      end
+    end
+    @(negedge clk);
+    key_valid = 0;
+    key_last  = 0;
+    key_data  = '0;
+  endtask
+
+  // Loads that end in consecutive cycles, rejected and good, each with one
+  // load_error pulse for every rejected load
+  task automatic test_back_to_back_ends();
+    int    errors_at_start = errors;
+    word_t p256 = make_header(KEY_ECC, 0, 0, 4);
+    word_t data                                 [$];
+    word_t beats                                [$];
+    int    slots                                [$];
+    bit    lasts                                [$];
+    int    errors_seen;
+    int    pairs_seen;
+    apply_reset();
+    begin
+      int cycles;
+      wait_sweep(cycles);
+    end
+    grant_percent = 100;
+    load_good(3, KEY_ECC, 0, 0);
+    load_good(5, KEY_ECC, 0, 0);
+
+    // Two header beats with last, so no data beat follows either
+    errors_seen = load_errors;
+    pairs_seen  = load_error_pairs;
+
+    beats       = '{p256, p256};
+    slots       = '{3, 5};
+    lasts       = '{1, 1};
+    send_burst(beats, slots, lasts);
+    repeat (3) @(negedge clk);
+    clear_model(3);
+    clear_model(5);
+    if (load_errors != errors_seen + 2) begin
+      error($sformatf("two header-only loads gave %0d pulses", load_errors - errors_seen));
+    end
+    if (load_error_pairs == pairs_seen) error("rejected loads did not end in consecutive cycles");
+    check_slot_info();
+
+    // The same slot twice, then a short load and a header-only load
+    errors_seen = load_errors;
+    random_words(2, data);
+    beats = '{p256, p256, p256, data[0], data[1], p256};
+    slots = '{6, 6, 7, 7, 7, 8};
+    lasts = '{1, 1, 0, 0, 1, 1};
+    send_burst(beats, slots, lasts);
+    repeat (3) @(negedge clk);
+    if (load_errors != errors_seen + 4) begin
+      error($sformatf("four rejected loads gave %0d pulses", load_errors - errors_seen));
+    end
+    check_slot_info();
+
+    // A good load between rejected ones, its final beat next to theirs
+    errors_seen = load_errors;
+    random_words(4, data);
+    beats = '{p256, p256, data[0], data[1], data[2], data[3], p256};
+    slots = '{9, 10, 10, 10, 10, 10, 11};
+    lasts = '{1, 0, 0, 0, 0, 1, 1};
+    send_burst(beats, slots, lasts);
+    repeat (3) @(negedge clk);
+    set_model(10, KEY_ECC, 0, 0, data);
+    if (load_errors != errors_seen + 2) begin
+      error($sformatf("good load between bad ones gave %0d pulses", load_errors - errors_seen));
+    end
+    check_slot_info();
+    settle();
+    for (int k = 0; k < NumSlots; k++) check_slot_array(k, "after back-to-back loads");
+    copy_and_check(10, 11'd0, ST_OK);
+    copy_and_check(3, 11'd0, ST_SLOT_EMPTY);
+    finish_test("key_back_to_back_ends", errors_at_start);
+  endtask
+
   // A load streams into one slot while another slot is copied
   task automatic test_load_during_copy();
     int errors_at_start = errors;
@@ -1031,6 +1129,7 @@ module tb_pri_key;
     test_cancel();
     test_reset_mid_load();
     test_load_during_copy();
+    test_back_to_back_ends();
 
     $display("%0d passed, %0d failed", passed_tests, failed_tests);
     if (failed_tests == 0) begin
