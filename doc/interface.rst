@@ -366,7 +366,8 @@ effect on each of the ring's jobs depends on its stage:
 * Descriptors read ahead are dropped. SQ_HEAD is not moved, so they are read
   again when the ring is restarted.
 * A job in the load or compute stage ends with ST_ABORTED and writes no
-  result. Its operand reads are drained and discarded.
+  result. Its operand reads are drained and discarded. The compute cycles
+  recorded for a job aborted in compute are given in section 12.
 * A job in the store stage has passed its checks and completes normally.
 
 A job whose status was already decided before the abort (for example a job
@@ -1737,8 +1738,8 @@ Stage at expiry                  Outcome
 ===============================  ==========================================================
 Validation or load               Operand reads are drained, nothing is written to the
                                  result buffer, the record carries ST_WATCHDOG.
-Compute                          Compute stops, the record carries ST_WATCHDOG with the
-                                 compute cycles counted so far.
+Compute                          Compute stops, and the record carries ST_WATCHDOG with
+                                 the compute cycles of section 6.
 Store, before the first result   Nothing is written to the result buffer, the record
 burst                            carries ST_WATCHDOG.
 Store, after a result burst      Issued bursts are completed and rewritten with zeros
@@ -1748,6 +1749,13 @@ was issued                       (section 8.3), then the record carries ST_WATCH
 Store, record write issued       The watchdog no longer applies, and the record carries
                                  the status already decided.
 ===============================  ==========================================================
+
+The compute cycles of a job stopped in compute, by an expiry or an abort,
+count to the cycle in which the compute stage reports its status (section
+6), so they include the cycles the stage takes to stop. Stopping adds at
+most 37 cycles, counting the cycle in which the expiry or abort takes
+effect, whatever the opcode and size, so a stop in the first cycle of
+compute records 37.
 
 The watchdog of a failing job does not stop its ring.
 
