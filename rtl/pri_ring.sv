@@ -666,8 +666,8 @@ module pri_ring
         (job_state[w] inside {JS_VALIDATE, JS_LOAD, JS_DRAIN}) |-> load_turn_q == ThisWindow)
     `PRI_ASSERT(compute_only_in_turn, (job_state[w] == JS_COMPUTE) |-> compute_turn_q == ThisWindow)
     `PRI_ASSERT(store_only_in_turn,
-                (job_state[w] inside {JS_RESULT, JS_RESULT_HIGH, JS_WIPE, JS_RECORD_ADDR, JS_RECORD,
-                 JS_ZEROIZE}) |->
+                (job_state[w] inside {JS_RESULT, JS_RESULT_HIGH, JS_WIPE, JS_WIPE_HIGH, JS_RECORD_ADDR,
+                 JS_RECORD, JS_ZEROIZE}) |->
                 store_turn_q == ThisWindow)
     `PRI_ASSERT(operand_cmd_for_loading_window,
                 (dma_cmd_valid_o && (dma_cmd_o.kind == DK_OPERAND) && (dma_cmd_o.window == ThisWindow))

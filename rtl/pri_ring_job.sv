@@ -143,8 +143,10 @@ module pri_ring_job
   logic expired;
 
   logic result_state;
+  logic wipe_state;
 
   assign result_state = (state_q == JS_RESULT) || (state_q == JS_RESULT_HIGH);
+  assign wipe_state = (state_q == JS_WIPE) || (state_q == JS_WIPE_HIGH);
   assign active = (state_q == JS_VALIDATE) || (state_q == JS_LOAD) || (state_q == JS_COMPUTE) ||
                   (result_state && !rsp_seen_q);
 
@@ -253,8 +255,8 @@ module pri_ring_job
   record_t             record;
 
   // A signature is written as r from register 3, then s from register 4 at
-  // result_addr + F. When the second write fails, the first one is written
-  // again from no words at all, which sends F zero octets.
+  // result_addr + F. A result is wiped by writing it again from no words at
+  // all, which sends zero octets over the same bytes.
   logic     [    63:0] result_high_q;
   logic                result_carry_q;
   logic     [LenW-1:0] result_len;
@@ -314,13 +316,12 @@ module pri_ring_job
     result_cmd.opmem_addr  = result_opmem_q;
     if (info.result_pair) begin
       result_cmd.byte_len = LenW'(pair_octets(curve_e'(entry_q.curve)));
-      if (state_q == JS_RESULT_HIGH) begin
+      if ((state_q == JS_RESULT_HIGH) || (state_q == JS_WIPE_HIGH)) begin
         result_cmd.host_addr  = result_high_q;
         result_cmd.opmem_addr = result_high_opmem_q;
-      end else if (state_q == JS_WIPE) begin
-        result_cmd.field_words = '0;
       end
     end
+    if (wipe_state) result_cmd.field_words = '0;
   end
 
   always_comb begin
@@ -349,7 +350,7 @@ module pri_ring_job
     end else if ((state_q == JS_RESULT) || (state_q == JS_RESULT_HIGH)) begin
       cmd_valid_o = !sent_q && !expired;
       cmd_o       = result_cmd;
-    end else if (state_q == JS_WIPE) begin
+    end else if (wipe_state) begin
       cmd_valid_o = !sent_q;
       cmd_o       = result_cmd;
     end else if (state_q == JS_RECORD) begin
@@ -370,6 +371,7 @@ module pri_ring_job
   logic    record_rsp;
   logic    result_end;
   status_e result_status;
+  logic    result_kept;
 
   assign stop        = abort_i || expired;
   assign stop_status = abort_i ? ST_ABORTED : ST_WATCHDOG;
@@ -385,6 +387,12 @@ module pri_ring_job
     else if (cancel_q) result_status = ST_WATCHDOG;
     else result_status = rsp_status_q;
   end
+
+  // The write unit decides on its zero rewrite once its last burst has been
+  // answered, and answers ST_ABORTED when the cancel came before that. A
+  // write answered ST_OK under a cancel was left in host memory, so the job
+  // wipes it itself before the record.
+  assign result_kept = cancel_q && (rsp_status_q == ST_OK);
 
   always_comb begin
     state_d        = state_q;
@@ -451,15 +459,23 @@ module pri_ring_job
       JS_RESULT: begin
         if (!sent_q && expired) state_d = JS_RECORD_ADDR;
         else if (result_end) begin
-          state_d = (info.result_pair && (result_status == ST_OK)) ? JS_RESULT_HIGH :
-              JS_RECORD_ADDR;
+          if (result_kept) state_d = JS_WIPE;
+          else if (info.result_pair && (result_status == ST_OK)) state_d = JS_RESULT_HIGH;
+          else state_d = JS_RECORD_ADDR;
         end
       end
 
+      // Both halves are wiped when s was left in host memory
       JS_RESULT_HIGH: begin
         if (!sent_q && expired) state_d = JS_WIPE;
-        else if (result_end) state_d = (result_status == ST_OK) ? JS_RECORD_ADDR : JS_WIPE;
+        else if (result_end) begin
+          if (result_kept) state_d = JS_WIPE_HIGH;
+          else if (result_status == ST_OK) state_d = JS_RECORD_ADDR;
+          else state_d = JS_WIPE;
+        end
       end
+
+      JS_WIPE_HIGH: if (rsp_seen_q) state_d = JS_WIPE;
 
       JS_WIPE: if (rsp_seen_q) state_d = JS_RECORD_ADDR;
 
@@ -547,8 +563,8 @@ module pri_ring_job
           else if (result_end) status_q <= result_status;
         end
 
-        JS_DRAIN, JS_WAIT_STORE, JS_WIPE, JS_RECORD_ADDR, JS_RECORD, JS_ZEROIZE: ;
-        default:                                                                 ;
+        JS_DRAIN, JS_WAIT_STORE, JS_WIPE, JS_WIPE_HIGH, JS_RECORD_ADDR, JS_RECORD, JS_ZEROIZE: ;
+        default:                                                                               ;
       endcase
     end
   end
@@ -674,9 +690,8 @@ module pri_ring_job
   // Assertions
   // ===========================================================================
 
-  `PRI_ASSERT(
-      result_opmem_current,
-      (state_q inside {JS_RESULT, JS_RESULT_HIGH, JS_WIPE}) |-> (result_opmem_q == result_opmem))
+  `PRI_ASSERT(result_opmem_current,
+              (result_state || wipe_state) |-> (result_opmem_q == result_opmem))
   `PRI_ASSERT(
       result_high_opmem_current,
       (state_q == JS_RESULT_HIGH) |-> (result_high_opmem_q == result_opmem + opmem_addr_t'(pad4(
@@ -686,13 +701,36 @@ module pri_ring_job
       (state_q == JS_RESULT_HIGH) |-> (result_high_q == entry_q.result_addr + 64'(pair_octets(
       curve_e'(entry_q.curve)))))
   `PRI_ASSERT(start_only_when_idle, start_i |-> state_q == JS_IDLE)
-  `PRI_ASSERT(result_rsp_expected, result_rsp |-> (result_state || (state_q == JS_WIPE)) && sent_q)
+  `PRI_ASSERT(result_rsp_expected, result_rsp |-> (result_state || wipe_state) && sent_q)
   `PRI_ASSERT(record_rsp_expected, record_rsp |-> (state_q == JS_RECORD) && sent_q)
   `PRI_ASSERT(done_only_in_compute, compute_done_i.valid |-> state_q == JS_COMPUTE)
   `PRI_ASSERT(no_load_cmd_outside_load,
               (cmd_valid_o && (cmd_o.kind == DK_OPERAND)) |-> state_q == JS_LOAD)
   `PRI_ASSERT(failed_job_no_result, result_state |-> status_q == ST_OK)
-  `PRI_ASSERT(wipe_only_after_failure, (state_q == JS_WIPE) |-> status_q != ST_OK)
-  `PRI_ASSERT(no_cancel_during_wipe, (state_q == JS_WIPE) |-> !dma_cancel_o)
+  `PRI_ASSERT(wipe_only_after_failure, wipe_state |-> status_q != ST_OK)
+  `PRI_ASSERT(no_cancel_during_wipe, wipe_state |-> !dma_cancel_o)
+  `PRI_ASSERT(high_wipe_of_pair, (state_q == JS_WIPE_HIGH) |-> info.result_pair)
+
+  // Result halves answered ST_OK and not wiped since, kept for checking only
+`ifndef PRI_NO_ASSERT
+  logic [1:0] written_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+    end else if (state_q == JS_IDLE) begin
+      written_q <= '0;
+    end else if (result_rsp) begin
+      if ((state_q == JS_RESULT) && (rsp_i.status == ST_OK)) written_q[0] <= 1'b1;
+      if ((state_q == JS_RESULT_HIGH) && (rsp_i.status == ST_OK)) written_q[1] <= 1'b1;
+      if (state_q == JS_WIPE) written_q[0] <= 1'b0;
+      if (state_q == JS_WIPE_HIGH) written_q[1] <= 1'b0;
+    end
+  end
+
+  `PRI_ASSERT(
+      failed_job_leaves_no_result,
+      (cmd_valid_o && (cmd_o.kind == DK_RECORD) && (status_q != ST_OK)) |-> (written_q == '0))
+`endif
 
 endmodule

@@ -49,7 +49,8 @@ package pri_ring_pkg;
     JS_RECORD       = 4'd9,
     JS_ZEROIZE      = 4'd10,
     JS_RESULT_HIGH  = 4'd11,
-    JS_WIPE         = 4'd12
+    JS_WIPE         = 4'd12,
+    JS_WIPE_HIGH    = 4'd13
   } job_state_e;
 
   typedef enum logic [1:0] {

@@ -521,7 +521,7 @@ module fv_ring
       occupied[w] = job_state[w] != JS_IDLE;
       in_load[w] = job_state[w] inside {JS_VALIDATE, JS_LOAD, JS_DRAIN};
       past_compute[w] = job_state[w] inside {JS_WAIT_STORE, JS_RESULT, JS_RESULT_HIGH, JS_WIPE,
-                                             JS_RECORD_ADDR, JS_RECORD, JS_ZEROIZE};
+                                             JS_WIPE_HIGH, JS_RECORD_ADDR, JS_RECORD, JS_ZEROIZE};
       past_load[w] = past_compute[w] || (job_state[w] inside {JS_WAIT_COMPUTE, JS_COMPUTE});
       in_store[w] = past_compute[w] && (job_state[w] != JS_WAIT_STORE);
     end
@@ -530,7 +530,7 @@ module fv_ring
   always_comb begin
     windows_ok = 1'b1;
     for (int unsigned w = 0; w < NumJobs; w++) begin
-      if (job_state[w] > JS_WIPE) windows_ok = 1'b0;
+      if (job_state[w] > JS_WIPE_HIGH) windows_ok = 1'b0;
       if (held_q[w] != (occupied[w] && job_state[w] != JS_ZEROIZE)) windows_ok = 1'b0;
       if (held_q[w] && (held_ring_q[w] != job_ring[w] || held_index_q[w] != job_index[w])) begin
         windows_ok = 1'b0;

@@ -165,6 +165,8 @@ module tb_pri_ring;
   bit          write_bad                                                        [longint unsigned];
   record_t     record_mem                                                       [longint unsigned];
   int unsigned result_writes                                                    [longint unsigned];
+  int unsigned result_lengths                                                   [longint unsigned];
+  longint      result_answered                                                  [longint unsigned];
 
   // The bases sit just below a carry of the index into the upper address
   // bits, and for ring 0 below a carry that runs through every upper bit
@@ -201,6 +203,7 @@ module tb_pri_ring;
     bit          expect_result;
     bit          expect_compute;
     bit          fixed;            // expected status given by the test
+    bit          watchdog_either;  // ST_OK with its result or ST_WATCHDOG without
     bit          allow_compute;    // compute may or may not have run
     longint      start_cycle;
     longint      done_cycle;
@@ -440,6 +443,10 @@ module tb_pri_ring;
       reads_seen[cmd.host_addr] = reads_seen.exists(cmd.host_addr) ? reads_seen[cmd.host_addr] + 1 : 1;
     end else if (cmd.kind == DK_RESULT && cmd.field_words == 0) begin
       if (!result_writes.exists(cmd.host_addr)) error($sformatf("zero write at %h before a result", cmd.host_addr));
+      else if (result_lengths[cmd.host_addr] != int'(cmd.byte_len)) begin
+        error($sformatf("zero write at %h of %0d bytes over a result of %0d", cmd.host_addr,
+                        cmd.byte_len, result_lengths[cmd.host_addr]));
+      end
       wipes_seen[cmd.host_addr] = 1;
       return;
     end else if (cmd.kind == DK_RESULT && expect_write.exists(cmd.host_addr)) begin
@@ -685,6 +692,7 @@ module tb_pri_ring;
     job_info_t       job;
     longint unsigned addr;
     job.fixed           = 0;
+    job.watchdog_either = 0;
     job.allow_compute   = 0;
     job.start_cycle     = 0;
     job.done_cycle      = 0;
@@ -799,6 +807,13 @@ module tb_pri_ring;
     end
     id  = ring_jobs[ring][done_count[ring]];
     job = jobs[id];
+    if (job.watchdog_either) begin
+      job.expected_status = (record.status == ST_OK) ? ST_OK : ST_WATCHDOG;
+      job.expect_result   = (record.status == ST_OK);
+      job.expect_compute  = (record.status == ST_OK);
+      job.allow_compute   = 1;
+      jobs[id]            = job;
+    end
     if (cmd.host_addr != cq_base_of(ring) + 64'(cq_position[ring]) * 16) begin
       error($sformatf(
             "ring %0d record at %h, expected position %0d", ring, cmd.host_addr, cq_position[ring]
@@ -918,7 +933,11 @@ module tb_pri_ring;
         // A write of no words is the zero rewrite of an earlier result
         if (rsp.status == ST_OK && item.cmd.field_words == 0) begin
           result_writes.delete(item.cmd.host_addr);
-        end else if (rsp.status == ST_OK) result_writes[item.cmd.host_addr] = 1;
+        end else if (rsp.status == ST_OK) begin
+          result_writes[item.cmd.host_addr]   = 1;
+          result_lengths[item.cmd.host_addr]  = int'(item.cmd.byte_len);
+          result_answered[item.cmd.host_addr] = longint'(cycle);
+        end
       end
       default: begin
         if (write_bad.exists(item.cmd.host_addr)) rsp.status = ST_AXI_WRITE;
@@ -1790,6 +1809,80 @@ module tb_pri_ring;
     wait_all_done();
   endtask
 
+  // Watchdog expiry in each cycle around the result writes. A job either
+  // completes with its result or fails with ST_WATCHDOG and leaves no result
+  // bytes in host memory, so a write answered before the expiry must be
+  // written again with zeros. The limit is swept from before the first result
+  // write to past the last answer, measured on a run without a limit.
+  longint start_seen;
+
+  always @(posedge clk) if (rst_n && dut.start) start_seen = longint'(cycle);
+
+  function automatic descriptor_t store_sweep_desc(bit sign);
+    return sign ? curve_desc(OP_ECDSA_SIGN, 0, 0) : raw_desc(OP_MOD_MUL, 454);
+  endfunction
+
+  task automatic run_alone(descriptor_t desc, int unsigned limit, output int id);
+    global_cfg.watchdog_limit <= limit;
+    id                        = queue_job(0, desc, 20);
+    jobs[id].watchdog_either  = 1;
+    doorbell(0);
+    while (!jobs[id].completed) @(posedge clk);
+    ring_cfg[0].cq_head <= ring_index_t'(cq_position[0]);
+    wait_cycles(40);
+  endtask
+
+  task automatic store_sweep(bit sign);
+    descriptor_t     desc;
+    longint unsigned high_addr;
+    int              id;
+    int              first;
+    int              last;
+    int              late_low;
+    int              late_high;
+    bit              ok_seen;
+    bit              failed;
+
+    // Active cycles up to each answer of a result write
+    desc      = store_sweep_desc(sign);
+    high_addr = desc.result_addr + 64'(curve_f[0]);
+    run_alone(desc, 0, id);
+    if (jobs[id].expected_status != ST_OK || !result_answered.exists(desc.result_addr)) begin
+      error("sweep job without a limit did not complete");
+      return;
+    end
+    first = int'(result_answered[desc.result_addr] - start_seen);
+    last  = sign ? int'(result_answered[high_addr] - start_seen) : first;
+
+    late_low  = 0;
+    late_high = 0;
+    ok_seen   = 0;
+    for (int limit = first - 24; limit <= last + 6; limit++) begin
+      desc      = store_sweep_desc(sign);
+      high_addr = desc.result_addr + 64'(curve_f[0]);
+      run_alone(desc, limit, id);
+      failed = (jobs[id].expected_status == ST_WATCHDOG);
+      if (failed && ok_seen) error($sformatf("limit %0d expired after a lower limit passed", limit));
+      if (!failed) ok_seen = 1;
+      if (failed && result_answered.exists(desc.result_addr)) late_low++;
+      if (failed && sign && result_answered.exists(high_addr)) late_high++;
+    end
+    $display("  %s: limits %0d to %0d, %0d and %0d expiries after an answered write",
+             sign ? "ECDSA_SIGN" : "MOD_MUL", first - 24, last + 6, late_low, late_high);
+    if (!ok_seen) error("no limit of the sweep let the job complete");
+    if (late_low == 0) error("no expiry fell after the first result write was answered");
+    if (sign && late_high == 0) error("no expiry fell after the s half was answered");
+  endtask
+
+  task automatic test_watchdog_store();
+    slot_info[0] <= '{loaded: 1'b1, key_type: KEY_ECC, size_bits: '0, curve: CURVE_P256};
+    global_cfg.grant[0] <= 8'h01;
+    write_latency = 5;
+    enable_ring(0);
+    store_sweep(0);
+    store_sweep(1);
+  endtask
+
   // A job waiting behind a long job of another ring does not expire
   task automatic test_wait_long();
     int long_id;
@@ -2281,6 +2374,7 @@ module tb_pri_ring;
       "validate":  test_validate();
       "abort":     test_abort();
       "watchdog":  test_watchdog();
+      "watchdog_store": test_watchdog_store();
       "wait_long": test_wait_long();
       "no_stall":  test_no_stall();
       "pool":      test_pool();
