@@ -39,6 +39,9 @@ module pri_ring_sched
   ring_id_t                offset;
   ring_id_t                next_ring;
   logic     [         7:0] next_weight;
+  logic     [NumRings-1:0] lacking_rotated;
+  logic                    lacking_found;
+  ring_id_t                lacking_offset;
 
   // ===========================================================================
   // Eligibility
@@ -70,6 +73,19 @@ module pri_ring_sched
     next_ring = ptr_q + offset;
   end
 
+  // First ring from the pointer on that lacks only random words
+  always_comb begin
+    lacking_rotated = (lacks_words >> ptr_q) | (lacks_words << (NumRings - 32'(ptr_q)));
+    lacking_found   = 1'b0;
+    lacking_offset  = '0;
+    for (int r = NumRings - 1; r >= 0; r--) begin
+      if (lacking_rotated[r]) begin
+        lacking_found  = 1'b1;
+        lacking_offset = ring_id_t'(r);
+      end
+    end
+  end
+
   // ===========================================================================
   // Pointer, credit and reservation
   // ===========================================================================
@@ -82,11 +98,6 @@ module pri_ring_sched
     start_o         = 1'b0;
     start_ring_o    = ptr_q;
     next_weight     = weight_i[next_ring];
-
-    if (!reserve_valid_q && lacks_words[ptr_q]) begin
-      reserve_valid_d = 1'b1;
-      reserve_ring_d  = ptr_q;
-    end
 
     if (allow_i) begin
       if (eligible[ptr_q]) begin
@@ -108,6 +119,14 @@ module pri_ring_sched
           credit_d = 8'd1;
         end
       end
+    end
+
+    // The pool is held for a lacking ring under the pointer, or for the
+    // first one that a start of a later ring passes over
+    if (!reserve_valid_q && lacking_found && ((lacking_offset == '0) ||
+        (start_o && (start_ring_o != ptr_q) && (lacking_offset < offset)))) begin
+      reserve_valid_d = 1'b1;
+      reserve_ring_d  = ptr_q + lacking_offset;
     end
 
     if (reserve_valid_q && ((start_o && (start_ring_o == reserve_ring_q)) ||
@@ -142,5 +161,19 @@ module pri_ring_sched
   `PRI_ASSERT(
       reserved_pool_kept,
       (start_o && reserve_valid_q && (need_i[start_ring_o] != '0)) |-> (start_ring_o == reserve_ring_q))
+
+  // A ring lacking only random words that is under the pointer, or lies
+  // between the pointer and the ring that starts, leaves the pool held
+`ifndef PRI_NO_ASSERT
+  logic [NumRings-1:0] passed;
+
+  for (genvar r = 0; r < NumRings; r++) begin : g_passed
+    assign passed[r] = (ring_id_t'(r) == ptr_q) ||
+                       (start_o && ((ring_id_t'(r) - ptr_q) < (start_ring_o - ptr_q)));
+  end
+
+  `PRI_ASSERT(lacking_ring_holds_pool,
+              (!reserve_valid_q && |(lacks_words & passed)) |=> reserve_valid_q)
+`endif
 
 endmodule

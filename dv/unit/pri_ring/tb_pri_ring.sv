@@ -2245,6 +2245,48 @@ module tb_pri_ring;
     wait_all_done(200000);
   endtask
 
+  // A ring that lacks random words and is passed over, never reached, by the
+  // pointer. Ring 2's job moves the pointer past ring 0, and ring 1 stays
+  // eligible with ECDH jobs of one word each while ring 0 waits for the
+  // eleven words of a P-521 signature. Once a start passes ring 0 the pool is
+  // held for it, so it starts as soon as eleven words have come in.
+  task automatic test_pool_passed();
+    int     big_id;
+    longint doorbell_cycle;
+    longint bound;
+    int     small_before;
+    slot_info[0] <= '{loaded: 1'b1, key_type: KEY_ECC, size_bits: '0, curve: CURVE_P256};
+    slot_info[1] <= '{loaded: 1'b1, key_type: KEY_ECC, size_bits: '0, curve: CURVE_P521};
+    global_cfg.grant[0] <= 8'h02;
+    global_cfg.grant[1] <= 8'h01;
+    entropy_period = 400;
+    pool           = 6;
+    enable_ring(0);
+    enable_ring(1);
+    enable_ring(2);
+    void'(mod_mul(2, 50));
+    doorbell(2);
+    wait_cycles(100);
+    for (int i = 0; i < 30; i++) begin
+      void'(queue_job(1, curve_desc(OP_ECDH, 0, 0), 20, ST_RESULT_RANGE));
+    end
+    doorbell(1);
+    wait_cycles(100);
+    big_id = queue_job(0, curve_desc(OP_ECDSA_SIGN, 2, 1), 20);
+    doorbell(0);
+    doorbell_cycle = longint'(cycle);
+
+    // Eleven words from an empty pool, with room for the jobs in flight
+    bound = doorbell_cycle + 12 * longint'(entropy_period) + 2000;
+    while (!jobs[big_id].completed && longint'(cycle) < bound) @(posedge clk);
+    small_before = done_count[1];
+    $display("  ring 0 completed after %0d cycles and %0d ring 1 jobs",
+             longint'(cycle) - doorbell_cycle, small_before);
+    if (!jobs[big_id].completed) error("passed-over ring lacking random words starved");
+    wait_all_done(40 * entropy_period);
+    if (done_count[1] == small_before) error("ring 1 did not go on after ring 0");
+  endtask
+
   // Completion order and phase across several wraps on two rings
   task automatic test_order();
     int total;
@@ -2378,6 +2420,7 @@ module tb_pri_ring;
       "wait_long": test_wait_long();
       "no_stall":  test_no_stall();
       "pool":      test_pool();
+      "pool_passed": test_pool_passed();
       "curve":     test_curve();
       "order":     test_order();
       "random":    test_random();
