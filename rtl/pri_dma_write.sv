@@ -399,6 +399,8 @@ module pri_dma_write
   `PRI_ASSERT(aw_burst_length, aw_valid_o |-> aw_o.len < 8'(AxiMaxBeats))
   `PRI_ASSERT(no_write_after_cancel, (aw_load && state_q == WR_SEND) |-> !cancelled)
   `PRI_ASSERT(rewrite_is_zero, (w_valid_o && state_q == WR_ZERO) |-> w_data_o == '0)
+  // The job takes a result answered ST_OK as not rewritten
+  `PRI_ASSERT(rewrite_answers_failure, (state_q == WR_ZERO) |-> status_q != ST_OK)
   `PRI_ASSERT(no_write_before_scan, aw_load |-> state_q inside {WR_SEND, WR_ZERO})
   `PRI_ASSERT(b_only_when_expected, b_valid_i |-> writes_reserved_q != '0)
 
