@@ -2280,9 +2280,13 @@ module tb_pri_ring;
     bound = doorbell_cycle + 12 * longint'(entropy_period) + 2000;
     while (!jobs[big_id].completed && longint'(cycle) < bound) @(posedge clk);
     small_before = done_count[1];
-    $display("  ring 0 completed after %0d cycles and %0d ring 1 jobs",
-             longint'(cycle) - doorbell_cycle, small_before);
-    if (!jobs[big_id].completed) error("passed-over ring lacking random words starved");
+    if (!jobs[big_id].completed) begin
+      error($sformatf("passed-over ring lacking random words starved, %0d ring 1 jobs done",
+                      small_before));
+    end else begin
+      $display("  ring 0 completed %0d cycles after its doorbell, after %0d ring 1 jobs",
+               longint'(cycle) - doorbell_cycle, small_before);
+    end
     wait_all_done(40 * entropy_period);
     if (done_count[1] == small_before) error("ring 1 did not go on after ring 0");
   endtask
