@@ -39,8 +39,8 @@ module pri_ring_sched
   ring_id_t                offset;
   ring_id_t                next_ring;
   logic     [         7:0] next_weight;
+  ring_id_t                hold_base;
   logic     [NumRings-1:0] lacking_rotated;
-  logic                    lacking_found;
   ring_id_t                lacking_offset;
 
   // ===========================================================================
@@ -73,16 +73,16 @@ module pri_ring_sched
     next_ring = ptr_q + offset;
   end
 
-  // First ring from the pointer on that lacks only random words
+  // First lacking ring after the last holder
+  // reserve_ring_q keeps the last holder after a release, so the search
+  // starts one ring past it and reaches it last. The pointer and the weights
+  // take no part, which bounds the wait of a lacking ring to seven holds.
   always_comb begin
-    lacking_rotated = (lacks_words >> ptr_q) | (lacks_words << (NumRings - 32'(ptr_q)));
-    lacking_found   = 1'b0;
+    hold_base       = reserve_ring_q + 1'b1;
+    lacking_rotated = (lacks_words >> hold_base) | (lacks_words << (NumRings - 32'(hold_base)));
     lacking_offset  = '0;
     for (int r = NumRings - 1; r >= 0; r--) begin
-      if (lacking_rotated[r]) begin
-        lacking_found  = 1'b1;
-        lacking_offset = ring_id_t'(r);
-      end
+      if (lacking_rotated[r]) lacking_offset = ring_id_t'(r);
     end
   end
 
@@ -121,12 +121,9 @@ module pri_ring_sched
       end
     end
 
-    // The pool is held for a lacking ring under the pointer, or for the
-    // first one that a start of a later ring passes over
-    if (!reserve_valid_q && lacking_found && ((lacking_offset == '0) ||
-        (start_o && (start_ring_o != ptr_q) && (lacking_offset < offset)))) begin
+    if (!reserve_valid_q && |lacks_words) begin
       reserve_valid_d = 1'b1;
-      reserve_ring_d  = ptr_q + lacking_offset;
+      reserve_ring_d  = hold_base + lacking_offset;
     end
 
     if (reserve_valid_q && ((start_o && (start_ring_o == reserve_ring_q)) ||
@@ -162,18 +159,28 @@ module pri_ring_sched
       reserved_pool_kept,
       (start_o && reserve_valid_q && (need_i[start_ring_o] != '0)) |-> (start_ring_o == reserve_ring_q))
 
-  // A ring lacking only random words that is under the pointer, or lies
-  // between the pointer and the ring that starts, leaves the pool held
+  // Hold order
 `ifndef PRI_NO_ASSERT
-  logic [NumRings-1:0] passed;
+  logic [NumRings-1:0] lacking_before_holder;
+  logic                holder_starts;
 
-  for (genvar r = 0; r < NumRings; r++) begin : g_passed
-    assign passed[r] = (ring_id_t'(r) == ptr_q) ||
-                       (start_o && ((ring_id_t'(r) - ptr_q) < (start_ring_o - ptr_q)));
+  assign holder_starts = start_o && (start_ring_o == reserve_ring_q);
+
+  for (genvar r = 0; r < NumRings; r++) begin : g_before
+    assign lacking_before_holder[r] =
+        lacks_words[r] &&
+        ((ring_id_t'(r) - reserve_ring_q - 1'b1) < (reserve_ring_d - reserve_ring_q - 1'b1));
   end
 
-  `PRI_ASSERT(lacking_ring_holds_pool,
-              (!reserve_valid_q && |(lacks_words & passed)) |=> reserve_valid_q)
+  `PRI_ASSERT(lacking_ring_holds_pool, (!reserve_valid_q && |lacks_words) |=> reserve_valid_q)
+  `PRI_ASSERT(
+      hold_goes_to_next_lacking,
+      (!reserve_valid_q && |lacks_words) |-> (lacks_words[reserve_ring_d] && !(|lacking_before_holder)))
+  `PRI_ASSERT(no_hold_without_lacking, (!reserve_valid_q && !(|lacks_words)) |-> !reserve_valid_d)
+  `PRI_ASSERT(last_holder_kept, !reserve_valid_d |-> (reserve_ring_d == reserve_ring_q))
+  `PRI_ASSERT(
+      hold_kept_until_start,
+      (reserve_valid_q && !halted_i[reserve_ring_q] && !holder_starts) |-> (reserve_valid_d && (reserve_ring_d == reserve_ring_q)))
 `endif
 
 endmodule

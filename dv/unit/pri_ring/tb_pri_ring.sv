@@ -2291,6 +2291,126 @@ module tb_pri_ring;
     if (done_count[1] == small_before) error("ring 1 did not go on after ring 0");
   endtask
 
+  // Rings 1 and 2 keep backlogs of P-521 signing jobs, ring 3 one of RSA_PUB
+  // jobs that take no random words, and ring 1 starts up to the given weight
+  // in a row. With slow entropy the pool is held almost all the time, and it
+  // must pass between the two signing rings whatever the pointer does.
+  //
+  // Wait bound of a signing ring. Once the ring lacks only random words, at
+  // most seven holds of other rings come before its own, and each hold, its
+  // own included, lasts until the words of one job (11 for P-521) are in the
+  // pool and that job starts. That is at most 8 * 11 = 88 word arrivals, one
+  // every entropy_period cycles. Each of the eight starts can also wait for
+  // its load window to come free, for one start of ring 3 that the pointer
+  // reaches first, and for its own load. The bench allows JobCycles for each
+  // of these three. The wait is counted from the compute start of the ring's
+  // previous job, or from its doorbell, which comes no later than the moment
+  // it lacks only random words.
+  //
+  // With only two rings lacking words the holds must also alternate between
+  // them, so no signing ring starts twice in a row.
+  task automatic test_pool_rotation(int unsigned weight);
+    localparam int unsigned HeavyJobs = 30;
+    localparam int unsigned HeavyStarts = 6;
+    localparam int unsigned LightOutstanding = 6;
+    localparam longint JobCycles = 1000;
+    int unsigned heavy_words;
+    longint      bound;
+    longint      since     [3];
+    int          started   [3];
+    int          heavy_last;
+    int          light_queued;
+    int          light_before;
+    longint      longest   [3];
+    int          next_order;
+    bit          failed;
+
+    slot_info[1] <= '{loaded: 1'b1, key_type: KEY_ECC, size_bits: '0, curve: CURVE_P521};
+    global_cfg.grant[1] <= 8'h06;
+    heavy_words    = curve_random_words(OP_ECDSA_SIGN, int'(CURVE_P521));
+    entropy_period = 300;
+    pool           = 0;
+    if (op_info(OP_RSA_PUB).entropy_words != 0) error("RSA_PUB takes random words");
+    bound = 8 * longint'(heavy_words) * longint'(entropy_period) + 8 * 3 * JobCycles;
+    $display("  ring 1 weight %0d, %0d words per signing job, wait bound %0d cycles", weight,
+             heavy_words, bound);
+
+    enable_ring(1, 6, weight);
+    enable_ring(2);
+    enable_ring(3);
+    for (int i = 0; i < int'(HeavyJobs); i++) begin
+      void'(queue_job(1, curve_desc(OP_ECDSA_SIGN, int'(CURVE_P521), 1), 20));
+      void'(queue_job(2, curve_desc(OP_ECDSA_SIGN, int'(CURVE_P521), 1), 20));
+    end
+    for (int i = 0; i < int'(LightOutstanding); i++) begin
+      void'(queue_job(3, raw_desc(OP_RSA_PUB, 1024), 30));
+    end
+    light_queued = int'(LightOutstanding);
+    doorbell(1);
+    doorbell(2);
+    doorbell(3);
+    since[1]   = longint'(cycle);
+    since[2]   = longint'(cycle);
+    started    = '{0, 0, 0};
+    longest    = '{0, 0, 0};
+    heavy_last = 0;
+    next_order = start_order.size();
+    failed     = 0;
+    light_before = done_count[3];
+
+    // Follow the starts
+    while (!failed && (started[1] < int'(HeavyStarts) || started[2] < int'(HeavyStarts))) begin
+      @(posedge clk);
+      while (next_order < start_order.size()) begin
+        int ring;
+        ring = start_order[next_order];
+        next_order++;
+        if (ring == 3) continue;
+        if (longint'(cycle) - since[ring] > longest[ring]) begin
+          longest[ring] = longint'(cycle) - since[ring];
+        end
+        if (ring == heavy_last) begin
+          error($sformatf("ring %0d started two signing jobs in a row", ring));
+        end
+        heavy_last = ring;
+        started[ring]++;
+        since[ring] = longint'(cycle);
+      end
+      for (int ring = 1; ring <= 2; ring++) begin
+        if (longint'(cycle) - since[ring] > bound) begin
+          error($sformatf("ring %0d waited over %0d cycles, %0d and %0d starts of rings 1 and 2",
+                          ring, bound, started[1], started[2]));
+          failed = 1;
+        end
+      end
+
+      // Keep ring 3 busy and the completion rings drained
+      if (light_queued - (done_count[3] - light_before) < int'(LightOutstanding)) begin
+        void'(queue_job(3, raw_desc(OP_RSA_PUB, 1024), 30));
+        light_queued++;
+        ring_cfg[3].sq_tail <= ring_index_t'(sq_tail[3]);
+      end
+      for (int ring = 1; ring <= 3; ring++) begin
+        ring_cfg[ring].cq_head <= ring_index_t'(cq_position[ring]);
+      end
+    end
+    $display("  longest wait ring 1 %0d cycles, ring 2 %0d cycles, %0d ring 3 jobs done",
+             longest[1], longest[2], done_count[3] - light_before);
+    if (done_count[3] - light_before < started[1] + started[2]) begin
+      error("ring 3 did not go on while the pool was held");
+    end
+
+    // Drain the backlogs with a full pool
+    entropy_period = 0;
+    while (pending_jobs() != 0 && longint'(cycle) < test_bound - 1000) begin
+      @(posedge clk);
+      for (int ring = 1; ring <= 3; ring++) begin
+        ring_cfg[ring].cq_head <= ring_index_t'(cq_position[ring]);
+      end
+    end
+    wait_all_done(1000);
+  endtask
+
   // Completion order and phase across several wraps on two rings
   task automatic test_order();
     int total;
@@ -2425,6 +2545,8 @@ module tb_pri_ring;
       "no_stall":  test_no_stall();
       "pool":      test_pool();
       "pool_passed": test_pool_passed();
+      "pool_rotation": test_pool_rotation(2);
+      "pool_rotation_255": test_pool_rotation(255);
       "curve":     test_curve();
       "order":     test_order();
       "random":    test_random();

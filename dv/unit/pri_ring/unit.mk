@@ -6,7 +6,7 @@ RING_DIR   := $(ROOT)/dv/unit/pri_ring
 RING_BUILD := $(BUILD)/pri_ring
 RING_SEED  ?= 5
 RING_TESTS := weights prefetch doorbell validate abort watchdog watchdog_store wait_long no_stall \
-  order random curve pool pool_passed
+  order random curve pool pool_passed pool_rotation pool_rotation_255
 
 # The pool test runs curve signing jobs in the product build and the larger
 # random-word needs of the full build's RSA_CRT and DH
