@@ -165,6 +165,8 @@ module tb_pri_ring;
   bit          write_bad                                                        [longint unsigned];
   record_t     record_mem                                                       [longint unsigned];
   int unsigned result_writes                                                    [longint unsigned];
+  int unsigned result_lengths                                                   [longint unsigned];
+  longint      result_answered                                                  [longint unsigned];
 
   // The bases sit just below a carry of the index into the upper address
   // bits, and for ring 0 below a carry that runs through every upper bit
@@ -201,6 +203,7 @@ module tb_pri_ring;
     bit          expect_result;
     bit          expect_compute;
     bit          fixed;            // expected status given by the test
+    bit          watchdog_either;  // ST_OK with its result or ST_WATCHDOG without
     bit          allow_compute;    // compute may or may not have run
     longint      start_cycle;
     longint      done_cycle;
@@ -440,6 +443,10 @@ module tb_pri_ring;
       reads_seen[cmd.host_addr] = reads_seen.exists(cmd.host_addr) ? reads_seen[cmd.host_addr] + 1 : 1;
     end else if (cmd.kind == DK_RESULT && cmd.field_words == 0) begin
       if (!result_writes.exists(cmd.host_addr)) error($sformatf("zero write at %h before a result", cmd.host_addr));
+      else if (result_lengths[cmd.host_addr] != int'(cmd.byte_len)) begin
+        error($sformatf("zero write at %h of %0d bytes over a result of %0d", cmd.host_addr,
+                        cmd.byte_len, result_lengths[cmd.host_addr]));
+      end
       wipes_seen[cmd.host_addr] = 1;
       return;
     end else if (cmd.kind == DK_RESULT && expect_write.exists(cmd.host_addr)) begin
@@ -685,6 +692,7 @@ module tb_pri_ring;
     job_info_t       job;
     longint unsigned addr;
     job.fixed           = 0;
+    job.watchdog_either = 0;
     job.allow_compute   = 0;
     job.start_cycle     = 0;
     job.done_cycle      = 0;
@@ -799,6 +807,13 @@ module tb_pri_ring;
     end
     id  = ring_jobs[ring][done_count[ring]];
     job = jobs[id];
+    if (job.watchdog_either) begin
+      job.expected_status = (record.status == ST_OK) ? ST_OK : ST_WATCHDOG;
+      job.expect_result   = (record.status == ST_OK);
+      job.expect_compute  = (record.status == ST_OK);
+      job.allow_compute   = 1;
+      jobs[id]            = job;
+    end
     if (cmd.host_addr != cq_base_of(ring) + 64'(cq_position[ring]) * 16) begin
       error($sformatf(
             "ring %0d record at %h, expected position %0d", ring, cmd.host_addr, cq_position[ring]
@@ -918,7 +933,11 @@ module tb_pri_ring;
         // A write of no words is the zero rewrite of an earlier result
         if (rsp.status == ST_OK && item.cmd.field_words == 0) begin
           result_writes.delete(item.cmd.host_addr);
-        end else if (rsp.status == ST_OK) result_writes[item.cmd.host_addr] = 1;
+        end else if (rsp.status == ST_OK) begin
+          result_writes[item.cmd.host_addr]   = 1;
+          result_lengths[item.cmd.host_addr]  = int'(item.cmd.byte_len);
+          result_answered[item.cmd.host_addr] = longint'(cycle);
+        end
       end
       default: begin
         if (write_bad.exists(item.cmd.host_addr)) rsp.status = ST_AXI_WRITE;
@@ -1790,6 +1809,80 @@ module tb_pri_ring;
     wait_all_done();
   endtask
 
+  // Watchdog expiry in each cycle around the result writes. A job either
+  // completes with its result or fails with ST_WATCHDOG and leaves no result
+  // bytes in host memory, so a write answered before the expiry must be
+  // written again with zeros. The limit is swept from before the first result
+  // write to past the last answer, measured on a run without a limit.
+  longint start_seen;
+
+  always @(posedge clk) if (rst_n && dut.start) start_seen = longint'(cycle);
+
+  function automatic descriptor_t store_sweep_desc(bit sign);
+    return sign ? curve_desc(OP_ECDSA_SIGN, 0, 0) : raw_desc(OP_MOD_MUL, 454);
+  endfunction
+
+  task automatic run_alone(descriptor_t desc, int unsigned limit, output int id);
+    global_cfg.watchdog_limit <= limit;
+    id                        = queue_job(0, desc, 20);
+    jobs[id].watchdog_either  = 1;
+    doorbell(0);
+    while (!jobs[id].completed) @(posedge clk);
+    ring_cfg[0].cq_head <= ring_index_t'(cq_position[0]);
+    wait_cycles(40);
+  endtask
+
+  task automatic store_sweep(bit sign);
+    descriptor_t     desc;
+    longint unsigned high_addr;
+    int              id;
+    int              first;
+    int              last;
+    int              late_low;
+    int              late_high;
+    bit              ok_seen;
+    bit              failed;
+
+    // Active cycles up to each answer of a result write
+    desc      = store_sweep_desc(sign);
+    high_addr = desc.result_addr + 64'(curve_f[0]);
+    run_alone(desc, 0, id);
+    if (jobs[id].expected_status != ST_OK || !result_answered.exists(desc.result_addr)) begin
+      error("sweep job without a limit did not complete");
+      return;
+    end
+    first = int'(result_answered[desc.result_addr] - start_seen);
+    last  = sign ? int'(result_answered[high_addr] - start_seen) : first;
+
+    late_low  = 0;
+    late_high = 0;
+    ok_seen   = 0;
+    for (int limit = first - 24; limit <= last + 6; limit++) begin
+      desc      = store_sweep_desc(sign);
+      high_addr = desc.result_addr + 64'(curve_f[0]);
+      run_alone(desc, limit, id);
+      failed = (jobs[id].expected_status == ST_WATCHDOG);
+      if (failed && ok_seen) error($sformatf("limit %0d expired after a lower limit passed", limit));
+      if (!failed) ok_seen = 1;
+      if (failed && result_answered.exists(desc.result_addr)) late_low++;
+      if (failed && sign && result_answered.exists(high_addr)) late_high++;
+    end
+    $display("  %s: limits %0d to %0d, %0d and %0d expiries after an answered write",
+             sign ? "ECDSA_SIGN" : "MOD_MUL", first - 24, last + 6, late_low, late_high);
+    if (!ok_seen) error("no limit of the sweep let the job complete");
+    if (late_low == 0) error("no expiry fell after the first result write was answered");
+    if (sign && late_high == 0) error("no expiry fell after the s half was answered");
+  endtask
+
+  task automatic test_watchdog_store();
+    slot_info[0] <= '{loaded: 1'b1, key_type: KEY_ECC, size_bits: '0, curve: CURVE_P256};
+    global_cfg.grant[0] <= 8'h01;
+    write_latency = 5;
+    enable_ring(0);
+    store_sweep(0);
+    store_sweep(1);
+  endtask
+
   // A job waiting behind a long job of another ring does not expire
   task automatic test_wait_long();
     int long_id;
@@ -2152,6 +2245,172 @@ module tb_pri_ring;
     wait_all_done(200000);
   endtask
 
+  // A ring that lacks random words and is passed over, never reached, by the
+  // pointer. Ring 2's job moves the pointer past ring 0, and ring 1 stays
+  // eligible with ECDH jobs of one word each while ring 0 waits for the
+  // eleven words of a P-521 signature. Once a start passes ring 0 the pool is
+  // held for it, so it starts as soon as eleven words have come in.
+  task automatic test_pool_passed();
+    int     big_id;
+    longint doorbell_cycle;
+    longint bound;
+    int     small_before;
+    slot_info[0] <= '{loaded: 1'b1, key_type: KEY_ECC, size_bits: '0, curve: CURVE_P256};
+    slot_info[1] <= '{loaded: 1'b1, key_type: KEY_ECC, size_bits: '0, curve: CURVE_P521};
+    global_cfg.grant[0] <= 8'h02;
+    global_cfg.grant[1] <= 8'h01;
+    entropy_period = 400;
+    pool           = 6;
+    enable_ring(0);
+    enable_ring(1);
+    enable_ring(2);
+    void'(mod_mul(2, 50));
+    doorbell(2);
+    wait_cycles(100);
+    for (int i = 0; i < 30; i++) begin
+      void'(queue_job(1, curve_desc(OP_ECDH, 0, 0), 20, ST_RESULT_RANGE));
+    end
+    doorbell(1);
+    wait_cycles(100);
+    big_id = queue_job(0, curve_desc(OP_ECDSA_SIGN, 2, 1), 20);
+    doorbell(0);
+    doorbell_cycle = longint'(cycle);
+
+    // Eleven words from an empty pool, with room for the jobs in flight
+    bound = doorbell_cycle + 12 * longint'(entropy_period) + 2000;
+    while (!jobs[big_id].completed && longint'(cycle) < bound) @(posedge clk);
+    small_before = done_count[1];
+    if (!jobs[big_id].completed) begin
+      error($sformatf("passed-over ring lacking random words starved, %0d ring 1 jobs done",
+                      small_before));
+    end else begin
+      $display("  ring 0 completed %0d cycles after its doorbell, after %0d ring 1 jobs",
+               longint'(cycle) - doorbell_cycle, small_before);
+    end
+    wait_all_done(40 * entropy_period);
+    if (done_count[1] == small_before) error("ring 1 did not go on after ring 0");
+  endtask
+
+  // Rings 1 and 2 keep backlogs of P-521 signing jobs, ring 3 one of RSA_PUB
+  // jobs that take no random words, and ring 1 starts up to the given weight
+  // in a row. With slow entropy the pool is held almost all the time, and it
+  // must pass between the two signing rings whatever the pointer does.
+  //
+  // Wait bound of a signing ring. Once the ring lacks only random words, at
+  // most seven holds of other rings come before its own, and each hold, its
+  // own included, lasts until the words of one job (11 for P-521) are in the
+  // pool and that job starts. That is at most 8 * 11 = 88 word arrivals, one
+  // every entropy_period cycles. Each of the eight starts can also wait for
+  // its load window to come free, for one start of ring 3 that the pointer
+  // reaches first, and for its own load. The bench allows JobCycles for each
+  // of these three. The wait is counted from the compute start of the ring's
+  // previous job, or from its doorbell, which comes no later than the moment
+  // it lacks only random words.
+  //
+  // With only two rings lacking words the holds must also alternate between
+  // them, so no signing ring starts twice in a row.
+  task automatic test_pool_rotation(int unsigned weight);
+    localparam int unsigned HeavyJobs = 30;
+    localparam int unsigned HeavyStarts = 6;
+    localparam int unsigned LightOutstanding = 6;
+    localparam longint JobCycles = 1000;
+    int unsigned heavy_words;
+    longint      bound;
+    longint      since     [3];
+    int          started   [3];
+    int          heavy_last;
+    int          light_queued;
+    int          light_before;
+    longint      longest   [3];
+    int          next_order;
+    bit          failed;
+
+    slot_info[1] <= '{loaded: 1'b1, key_type: KEY_ECC, size_bits: '0, curve: CURVE_P521};
+    global_cfg.grant[1] <= 8'h06;
+    heavy_words    = curve_random_words(OP_ECDSA_SIGN, int'(CURVE_P521));
+    entropy_period = 300;
+    pool           = 0;
+    if (op_info(OP_RSA_PUB).entropy_words != 0) error("RSA_PUB takes random words");
+    bound = 8 * longint'(heavy_words) * longint'(entropy_period) + 8 * 3 * JobCycles;
+    $display("  ring 1 weight %0d, %0d words per signing job, wait bound %0d cycles", weight,
+             heavy_words, bound);
+
+    enable_ring(1, 6, weight);
+    enable_ring(2);
+    enable_ring(3);
+    for (int i = 0; i < int'(HeavyJobs); i++) begin
+      void'(queue_job(1, curve_desc(OP_ECDSA_SIGN, int'(CURVE_P521), 1), 20));
+      void'(queue_job(2, curve_desc(OP_ECDSA_SIGN, int'(CURVE_P521), 1), 20));
+    end
+    for (int i = 0; i < int'(LightOutstanding); i++) begin
+      void'(queue_job(3, raw_desc(OP_RSA_PUB, 1024), 30));
+    end
+    light_queued = int'(LightOutstanding);
+    doorbell(1);
+    doorbell(2);
+    doorbell(3);
+    since[1]   = longint'(cycle);
+    since[2]   = longint'(cycle);
+    started    = '{0, 0, 0};
+    longest    = '{0, 0, 0};
+    heavy_last = 0;
+    next_order = start_order.size();
+    failed     = 0;
+    light_before = done_count[3];
+
+    // Follow the starts
+    while (!failed && (started[1] < int'(HeavyStarts) || started[2] < int'(HeavyStarts))) begin
+      @(posedge clk);
+      while (next_order < start_order.size()) begin
+        int ring;
+        ring = start_order[next_order];
+        next_order++;
+        if (ring == 3) continue;
+        if (longint'(cycle) - since[ring] > longest[ring]) begin
+          longest[ring] = longint'(cycle) - since[ring];
+        end
+        if (ring == heavy_last) begin
+          error($sformatf("ring %0d started two signing jobs in a row", ring));
+        end
+        heavy_last = ring;
+        started[ring]++;
+        since[ring] = longint'(cycle);
+      end
+      for (int ring = 1; ring <= 2; ring++) begin
+        if (longint'(cycle) - since[ring] > bound) begin
+          error($sformatf("ring %0d waited over %0d cycles, %0d and %0d starts of rings 1 and 2",
+                          ring, bound, started[1], started[2]));
+          failed = 1;
+        end
+      end
+
+      // Keep ring 3 busy and the completion rings drained
+      if (light_queued - (done_count[3] - light_before) < int'(LightOutstanding)) begin
+        void'(queue_job(3, raw_desc(OP_RSA_PUB, 1024), 30));
+        light_queued++;
+        ring_cfg[3].sq_tail <= ring_index_t'(sq_tail[3]);
+      end
+      for (int ring = 1; ring <= 3; ring++) begin
+        ring_cfg[ring].cq_head <= ring_index_t'(cq_position[ring]);
+      end
+    end
+    $display("  longest wait ring 1 %0d cycles, ring 2 %0d cycles, %0d ring 3 jobs done",
+             longest[1], longest[2], done_count[3] - light_before);
+    if (done_count[3] - light_before < started[1] + started[2]) begin
+      error("ring 3 did not go on while the pool was held");
+    end
+
+    // Drain the backlogs with a full pool
+    entropy_period = 0;
+    while (pending_jobs() != 0 && longint'(cycle) < test_bound - 1000) begin
+      @(posedge clk);
+      for (int ring = 1; ring <= 3; ring++) begin
+        ring_cfg[ring].cq_head <= ring_index_t'(cq_position[ring]);
+      end
+    end
+    wait_all_done(1000);
+  endtask
+
   // Completion order and phase across several wraps on two rings
   task automatic test_order();
     int total;
@@ -2281,9 +2540,13 @@ module tb_pri_ring;
       "validate":  test_validate();
       "abort":     test_abort();
       "watchdog":  test_watchdog();
+      "watchdog_store": test_watchdog_store();
       "wait_long": test_wait_long();
       "no_stall":  test_no_stall();
       "pool":      test_pool();
+      "pool_passed": test_pool_passed();
+      "pool_rotation": test_pool_rotation(2);
+      "pool_rotation_255": test_pool_rotation(255);
       "curve":     test_curve();
       "order":     test_order();
       "random":    test_random();
