@@ -2047,3 +2047,73 @@ or run that covers it.
        a reset abandons the store stage's writes, so a buffer of a job
        with no record can hold result bytes.
      - Not covered.
+
+12. Window Width Review
+=======================
+
+This review covers the reset value of the WIDTH register, raised from 4 to
+6 after valid P-256 signatures built for u1 and u2 with nonzero bits four
+apart were seen to take verification above its requirement. It was made from
+the requirements and the interface specification alone (sections 3.2, 7.4,
+9.4, 9.6.5, 9.7 and 15), by recomputing the window counts and the cycle
+accounts. Each row gives the case, its severity as found, the fix and the
+test or run that covers it.
+
+.. list-table:: Window width review findings
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - WR-01
+     - WIDTH is one register for every opcode. The specification advised
+       software that runs mostly RSA_PUB with e = 65537 to write a smaller
+       width, which puts a P-256 verification of a dense digit pattern
+       above 110,000 cycles. RSA_PUB at 1,024 bits rises from 5,093 to
+       8,141 cycles at the new reset value.
+     - medium
+     - The advice is removed, and section 9.6.5 states that a width below
+       6 puts the worst P-256 verification above its requirement. A
+       separate width for ECDSA_VERIFY would be a new register and was not
+       taken. The slower RSA_PUB is listed in the README's known issues.
+     - ``make test-top-perf_ecdsa256`` (worst pattern at the reset width),
+       ``make test-top-perf_rsa2048``.
+   * - WR-02
+     - The specification gave 256 / w windows for the worst scalar. A
+       scalar below 2^256 recodes to at most 257 signed digits, so the
+       bound is ceil(257 / w), which is 65, 52 and 43 for w = 4, 5 and 6.
+       The measured patterns have positive digits only.
+     - low
+     - Section 9.6.5 gives the bound. Patterns with negative digits at
+       the densest spacing are added to the P-256 target test.
+     - ``make test-top-perf_ecdsa256``.
+   * - WR-03
+     - The ECDSA_VERIFY row of the cycle account in section 9.6.5 was not
+       recomputed for the new width and gives about 65,000 cycles, while
+       the worst measured verification exceeds the budget of 85,000.
+     - low
+     - Section 9.6.5 says that the account holds for a random signature
+       and that the worst patterns miss the budget, and section 9.7 gives
+       the measured worst case.
+     - ``make test-top-perf_ecdsa256``.
+   * - WR-04
+     - Section 7.4 said that the verify-after-sign of RSA_CRT uses sliding
+       windows with w = 2, while section 7.6 runs it as a ladder of 64
+       paired steps.
+     - low
+     - Section 7.4 says that the verify-after-sign does not use WIDTH and
+       refers to section 7.6.
+     - Reading only.
+   * - WR-05
+     - A WIDTH, SLOT_GRANT or WATCHDOG write that takes effect in the cycle
+       in which a job enters its load stage. Section 15 did not say which
+       value the job takes. The measured rows of section 9.7 named no
+       commit.
+     - low
+     - Section 15 gives the cycle in which the job takes each register,
+       relative to its entry to the load stage. The README names the
+       commit of the measured figures.
+     - Not covered.

@@ -224,7 +224,7 @@ IRQ_STATUS         0x010        W1C     0             7:0 RING, 8 JOB_FAULT, 9 K
                                                       10 ALARM
 IRQ_ENABLE         0x014        RW      0             Same bits as IRQ_STATUS
 WATCHDOG           0x018        RW      0             31:0 job cycle limit, 0 disables
-WIDTH              0x01C        RW      4             2:0 exponent window width
+WIDTH              0x01C        RW      6             2:0 exponent window width
 SLOT_STATUS        0x020        RO      0             15:0 bit k set when slot k is loaded
 SLOT_CLEAR         0x024        WO      0             15:0 write 1 to clear slot k
 ERR_INFO           0x028        RO      0             7:0 STATUS, 10:8 RING, 11 RECORD_FAILED,
@@ -488,9 +488,9 @@ memory (section 8.3).
 -------------------------
 
 RSA_PUB, MOD_EXP and MOD_INV use a sliding window over the exponent with a
-table of 2^(w-1) odd powers. The verify-after-sign of RSA_CRT uses the same
-method with w = 2 whatever WIDTH holds. Each job takes its width w when it enters the
-load stage as the WIDTH register clamped to the range 2 to 6 and then
+table of 2^(w-1) odd powers. The verify-after-sign of RSA_CRT does not use
+WIDTH, because it runs a ladder of fixed length (section 7.6). Each job
+takes its width w in its load stage (section 15) as the WIDTH register clamped to the range 2 to 6 and then
 limited by the largest width whose table fits in the job's window of 1,024
 words beside the eight fixed regions. With s = max(3, ceil(size_bits / 64))
 words per operand and pad4(s) = s rounded up to a multiple of four, the
@@ -1500,7 +1500,7 @@ ECDSA_SIGN     321 bits of 223, inversion of 268 products,            about    8
 ECDH           321 bits of 246, Z inversion, checks                   about
                                                                       91,000
 ECDSA_VERIFY   inversion of s, 256 doublings of 148 and the           about    85,000
-               additions of the windows, at width 4                   65,000
+               additions of the windows, at width 6                   65,000
 X25519         255 steps of 164, Z inversion, Kummer-line check       about    45,000
                beside the inversion                                   53,000
 =============  =====================================================  =======  =======
@@ -1509,9 +1509,21 @@ The ECDSA_SIGN account exceeds its budget by about 5,000 cycles and meets
 the requirement of 90,000. The three slots hold the excess: a bit needs 191
 cycles of each slot against the 202 of the budget, and the chained path and
 the slots together give 223. The X25519 account exceeds its budget by about
-8,000 cycles for the same reason. The WIDTH register keeps its reset value
-of 4, because P-256 verification stays below 110,000 cycles at width 4 on
-this account.
+8,000 cycles for the same reason.
+
+The ECDSA_VERIFY account holds for a random signature. The worst digit
+patterns take longer and miss the budget, as the measured rows of section
+9.7 show.
+
+The WIDTH register resets to 6. The double-scalar loop adds one table entry
+for each window of u1 and of u2. A scalar below 2^256 has at most 257
+canonical signed digits, so it has at most ceil(257 / w) windows, which is
+65, 52 and 43 for w = 4, 5 and 6. At width 4 the worst case takes P-256
+verification above 110,000 cycles, and at width 6 it stays below. Note that
+WIDTH also sets the table of RSA_PUB, MOD_EXP and MOD_INV, where width 6
+costs a short exponent such as 65537 a larger table than width 4 does. A
+width below 6 puts P-256 verification of the worst patterns above its
+requirement.
 
 9.7 Built programs and measured cycles
 --------------------------------------
@@ -1607,20 +1619,22 @@ the product table or the ALU acceptances above differ from the printed
 schedule. On commit 5a0f748 it found all 77 figures equal.
 
 The compute cycles measured at the top level on P-256 and Curve25519 are
-listed below, with the make target that measured each. ``make test-top``,
-which runs both tests, gave the same figures on commit 5a0f748.
+listed below, with the make target that measured each. The verification row
+gives the worst of a random signature and signatures built for u1 and u2
+with nonzero bits four, five and six apart and alternating, at the reset
+width.
 
 =============================  =======  ========================================
 Operation                      Cycles   Target
 =============================  =======  ========================================
 ECDSA_SIGN                     107,535  ``make test-top-perf_ecdsa256``
-ECDSA_VERIFY, WIDTH 4          107,196  ``make test-top-perf_ecdsa256``
+ECDSA_VERIFY, WIDTH 6, worst   100,788  ``make test-top-perf_ecdsa256``
 X25519                         69,220   ``make test-top-perf_x25519``
 =============================  =======  ========================================
 
 ECDSA_SIGN misses the requirement of 90,000 cycles and the budget of 80,000,
 and X25519 misses its budget of 45,000, for the reasons above.
-ECDSA_VERIFY at width 4 meets the requirement of 110,000 cycles.
+ECDSA_VERIFY meets the requirement of 110,000 cycles at width 6.
 
 10 Key slots
 ============
@@ -1727,7 +1741,7 @@ An abort ends the ring's jobs as described in section 4.4.
 The watchdog counts, for each job, the cycles in which that job is being
 validated, loaded, computed or stored, but not the cycles in which it waits
 for a stage to become free. The job takes the WATCHDOG value when it enters
-the load stage, and a value of 0 disables the watchdog for that job. The
+the load stage (section 15), and a value of 0 disables the watchdog for that job. The
 count stops once the responses of the job's result write are in, and a
 status already decided is kept. When the count reaches the limit the job
 fails with ST_WATCHDOG. In validation, load and compute it takes the same
@@ -1882,10 +1896,14 @@ below. Where the order is free, any of the stated outcomes is correct.
        to its final beat, the slot ends empty and the load counts as a
        key-load error. When it takes effect after the final beat, the load
        completes and the slot is then cleared.
-   * - SLOT_GRANT or WIDTH write while a job runs
-     - The job keeps the values it took when it entered the load stage.
-   * - WATCHDOG write while a job runs
-     - The job keeps the limit it took when it entered the load stage.
+   * - WATCHDOG, SLOT_GRANT or WIDTH write as a job enters its load stage
+     - The job takes WATCHDOG in the cycle in which it enters its load stage,
+       SLOT_GRANT in the cycle after and WIDTH in the cycle after that. A
+       write that takes effect (section 3.1) in or before the cycle in which
+       the job takes the register applies to the job, and a later write does
+       not.
+   * - WATCHDOG, SLOT_GRANT or WIDTH write while a job runs
+     - The job keeps the values it took in its load stage.
    * - Abort of a ring whose job is in the store stage
      - The job completes with its own status and result. STOPPED is set when
        the abort takes effect, and BUSY stays set until the job has written
