@@ -151,7 +151,7 @@ module pri_csr
       irq_status_q <= '0;
       irq_enable_q <= '0;
       watchdog_q   <= '0;
-      width_q      <= 3'd4;
+      width_q      <= 3'd6;
       err_info_q   <= '0;
       err_count_q  <= '0;
       key_count_q  <= '0;

@@ -59,7 +59,7 @@
 
 // WIDTH
 #define PKA_WIDTH_MASK  0x7u
-#define PKA_WIDTH_RESET 4u
+#define PKA_WIDTH_RESET 6u
 
 // ERR_INFO
 #define PKA_ERR_INFO_STATUS_SHIFT 0

@@ -420,7 +420,7 @@ unsigned Model::effective_width(uint16_t size_bits) const {
 // =============================================================================
 
 void Model::reset() {
-  width_ = 4;
+  width_ = 6;
   watchdog_ = 0;
   grant_.fill(0);
   for (Slot& slot : slots_) slot = Slot();

@@ -242,7 +242,7 @@ class Model {
 
   bool entropy_fail_ = false;
   std::vector<uint64_t> random_words_;
-  uint32_t width_ = 4;
+  uint32_t width_ = 6;
   uint32_t watchdog_ = 0;
   std::array<uint8_t, kNumSlots> grant_{};
   std::array<Slot, kNumSlots> slots_{};

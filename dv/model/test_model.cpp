@@ -887,7 +887,7 @@ void test_keys() {
   model.write_reg(0x01c, 0xff);
   expect(model.width_reg() == 7, "WIDTH keeps bits 2:0");
   model.reset();
-  expect(model.slot_status() == 0 && model.slot_grant(7) == 0 && model.width_reg() == 4,
+  expect(model.slot_status() == 0 && model.slot_grant(7) == 0 && model.width_reg() == 6,
          "reset state");
 }
 

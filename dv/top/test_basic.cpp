@@ -74,7 +74,7 @@ TOP_TEST(registers, 200000) {
     uint32_t value;
   };
   const Reset globals[] = {{reg::kStatus, 1},    {reg::kIrqStatus, 0}, {reg::kIrqEnable, 0},
-                           {reg::kWatchdog, 0},  {reg::kWidth, 4},     {reg::kSlotStatus, 0},
+                           {reg::kWatchdog, 0},  {reg::kWidth, 6},     {reg::kSlotStatus, 0},
                            {reg::kSlotClear, 0}, {reg::kErrInfo, 0},   {reg::kErrCount, 0},
                            {reg::kKeyStatus, 0}};
   for (const auto& entry : globals) {

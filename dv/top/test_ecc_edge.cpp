@@ -737,7 +737,7 @@ void run_widths(Bench& bench, const std::vector<uint8_t>& curves, bool thorough)
              "%s verification took %u compute cycles at WIDTH 6 and %u at WIDTH %u, its largest",
              name.c_str(), clamped.cycles, good.cycles, width);
   }
-  h.reg_write(reg::kWidth, 4);
+  h.reg_write(reg::kWidth, 6);
   std::printf("curve results checked by OpenSSL: %u\n", curve_checked());
 }
 

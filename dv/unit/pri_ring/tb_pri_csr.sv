@@ -207,7 +207,7 @@ module tb_pri_csr;
     check_read(RegIrqStatus, 32'h0, "IRQ_STATUS");
     check_read(RegIrqEnable, 32'h0, "IRQ_ENABLE");
     check_read(RegWatchdog, 32'h0, "WATCHDOG");
-    check_read(RegWidth, 32'h4, "WIDTH");
+    check_read(RegWidth, 32'h6, "WIDTH");
     check_read(RegSlotStatus, 32'h0, "SLOT_STATUS");
     check_read(RegSlotClear, 32'h0, "SLOT_CLEAR");
     check_read(RegErrInfo, 32'h0, "ERR_INFO");
@@ -228,7 +228,7 @@ module tb_pri_csr;
       check_read(ring_reg(r, RrCqHead), 0, "CQ_HEAD");
       check_read(ring_reg(r, RrStatus), 0, "ring STATUS");
     end
-    if (global_cfg.width != 3'd4 || global_cfg.watchdog_limit != 0 || global_cfg.grant != 0) begin
+    if (global_cfg.width != 3'd6 || global_cfg.watchdog_limit != 0 || global_cfg.grant != 0) begin
       error("global settings differ from reset values");
     end
     if (irq_ring != 0 || irq_error) error("interrupt raised after reset");
@@ -255,9 +255,9 @@ module tb_pri_csr;
     write_ok(RegWatchdog, 32'hdead_beef);
     check_read(RegWatchdog, 32'hdead_beef, "WATCHDOG");
     if (global_cfg.watchdog_limit != 32'hdead_beef) error("watchdog limit not driven");
-    write_ok(RegWidth, 32'hffff_fff6);
-    check_read(RegWidth, 32'h6, "WIDTH");
-    if (global_cfg.width != 3'd6) error("width not driven");
+    write_ok(RegWidth, 32'hffff_fff5);
+    check_read(RegWidth, 32'h5, "WIDTH");
+    if (global_cfg.width != 3'd5) error("width not driven");
     write_ok(RegSlotGrant + 12'(4 * 5), 32'h1234_56a5);
     check_read(RegSlotGrant + 12'(4 * 5), 32'ha5, "SLOT_GRANT[5]");
     if (global_cfg.grant[5] != 8'ha5) error("grant not driven");
@@ -502,7 +502,7 @@ module tb_pri_csr;
     repeat (5) @(posedge clk);
     if (axil_rsp.aw_ready || axil_rsp.w_ready) error("third write accepted while two are open");
     check_read(RegWatchdog, 32'h11, "first write while its response waits");
-    check_read(RegWidth, 32'h6, "second write before the first response is taken");
+    check_read(RegWidth, 32'h5, "second write before the first response is taken");
     take_response();
     take_response();
     check_read(RegWidth, 32'h3, "second write after the responses");
