@@ -121,6 +121,46 @@ bool openssl_ecdsa_sign_nonce(uint8_t curve, const Octets& d, const Octets& dige
   return true;
 }
 
+bool openssl_ecdsa_for_scalars(uint8_t curve, const AffinePoint& q, const Octets& u1,
+                               const Octets& u2, Octets* digest, Signature* signature) {
+  Key key = public_key(curve, q);
+  check(key != nullptr, "Q not on the curve");
+  const EC_GROUP* group = EC_KEY_get0_group(key.get());
+  const BIGNUM* n = EC_GROUP_get0_order(group);
+  check(BN_num_bits(n) % 8 == 0, "order not a whole number of octets");
+  Ctx ctx(BN_CTX_new());
+  Point point(EC_POINT_new(group));
+  Bn x = bn_of({});
+  Bn r = bn_of({});
+  Bn s = bn_of({});
+  Bn e = bn_of({});
+  Bn first = bn_of(u1);
+  Bn second = bn_of(u2);
+  check(ctx && point, "allocation");
+  check(!BN_is_zero(second.get()) && BN_cmp(first.get(), n) < 0 && BN_cmp(second.get(), n) < 0,
+        "u1 and u2 below n, u2 nonzero");
+
+  // R = u1 G + u2 Q
+  check(EC_POINT_mul(group, point.get(), first.get(), EC_KEY_get0_public_key(key.get()),
+                     second.get(), ctx.get()),
+        "u1 G + u2 Q");
+  if (EC_POINT_is_at_infinity(group, point.get())) return false;
+  check(EC_POINT_get_affine_coordinates(group, point.get(), x.get(), nullptr, ctx.get()), "x(R)");
+  check(BN_nnmod(r.get(), x.get(), n, ctx.get()), "x(R) mod n");
+  if (BN_is_zero(r.get())) return false;
+
+  // s = r / u2, e = u1 s
+  check(BN_mod_inverse(s.get(), second.get(), n, ctx.get()) != nullptr, "1 / u2");
+  check(BN_mod_mul(s.get(), s.get(), r.get(), n, ctx.get()), "r / u2");
+  check(BN_mod_mul(e.get(), first.get(), s.get(), n, ctx.get()), "u1 s");
+
+  digest->assign(size_t(BN_num_bytes(n)), 0);
+  check(BN_bn2binpad(e.get(), digest->data(), int(digest->size())) > 0, "digest octets");
+  signature->r = octets_of(r.get());
+  signature->s = octets_of(s.get());
+  return true;
+}
+
 int openssl_ecdsa_verify(uint8_t curve, const AffinePoint& q, const Octets& digest,
                          const Signature& signature) {
   Key key = public_key(curve, q);

@@ -22,6 +22,13 @@ Signature openssl_ecdsa_sign(uint8_t curve, const Octets& d, const Octets& diges
 bool openssl_ecdsa_sign_nonce(uint8_t curve, const Octets& d, const Octets& digest, const Octets& k,
                               Signature* signature);
 
+// Valid signature whose verification computes the given u1 and u2:
+// R = u1 G + u2 Q, r = x(R) mod n, s = r / u2 and e = u1 s mod n, with the
+// digest e in the octets of n. False when R is at infinity or r is zero. The
+// digest must not be truncated, so n must have a whole number of octets.
+bool openssl_ecdsa_for_scalars(uint8_t curve, const AffinePoint& q, const Octets& u1,
+                               const Octets& u2, Octets* digest, Signature* signature);
+
 // ECDSA_do_verify: 1 good, 0 wrong, -1 refused
 int openssl_ecdsa_verify(uint8_t curve, const AffinePoint& q, const Octets& digest,
                          const Signature& signature);
