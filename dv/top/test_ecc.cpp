@@ -444,6 +444,95 @@ TOP_TEST(ecc_retry, 4000000) {
 // P-256 targets at 100-cycle host latency
 // =============================================================================
 
+struct VerifyCase {
+  std::string name;
+  Octets q_pair;
+  Octets digest;
+  Octets signature_pair;
+};
+
+struct Figures {
+  uint32_t compute = 0;
+  uint64_t latency = 0;  // doorbell to record
+};
+
+// Recoded u1 and u2 with one nonzero digit every few positions give the most
+// window additions. u2 is offset by two bits, so the additions of u1 and u2
+// fall on different doublings.
+struct ScalarPattern {
+  const char* name;
+  unsigned u1_start, u1_step;
+  unsigned u2_start, u2_step;
+};
+
+const ScalarPattern kDensePatterns[] = {
+    {"bits4", 0, 4, 2, 4},      // 0x1111...1, 0x4444...4
+    {"bits5", 0, 5, 2, 5},
+    {"bits6", 0, 6, 2, 6},
+    {"alternate", 1, 2, 0, 2},  // 0xaaaa...a, 0x5555...5
+    {"nibble8", 3, 4, 3, 4},    // 0x8888...8 twice
+};
+
+// Bits start, start + step and so on of a 256-bit value, reduced below n
+Octets spaced_bits(unsigned start, unsigned step) {
+  const Octets& n = pri::curve_params(pri::CURVE_P256).n;
+  BN_CTX* ctx = BN_CTX_new();
+  BIGNUM* value = BN_new();
+  BIGNUM* order = BN_bin2bn(n.data(), int(n.size()), nullptr);
+  for (unsigned bit = start; bit < 256; bit += step) BN_set_bit(value, int(bit));
+  BN_nnmod(value, value, order, ctx);
+  Octets out(32);
+  BN_bn2binpad(value, out.data(), 32);
+  for (BIGNUM* bn : {value, order}) BN_free(bn);
+  BN_CTX_free(ctx);
+  return out;
+}
+
+// A random signature of the digest, then one signature for each dense pattern,
+// all under the key's Q. The pattern signatures are built with OpenSSL's
+// point arithmetic and must pass its own ECDSA_do_verify.
+std::vector<VerifyCase> p256_verify_set(Rng& rng, const CurveKey& key, const Octets& digest) {
+  const uint8_t curve = pri::CURVE_P256;
+  Octets q_pair = point_pair(curve, key.pub);
+  std::vector<VerifyCase> cases;
+  pri::Signature sig = seeded_signature(rng, curve, key.scalar, digest);
+  cases.push_back({"random", q_pair, digest, pri::pair_octets(curve, sig.r, sig.s)});
+
+  for (const ScalarPattern& pattern : kDensePatterns) {
+    Octets u1 = spaced_bits(pattern.u1_start, pattern.u1_step);
+    Octets u2 = spaced_bits(pattern.u2_start, pattern.u2_step);
+    Octets e;
+    pri::Signature built;
+    TB_CHECK(pri::openssl_ecdsa_for_scalars(curve, key.pub, u1, u2, &e, &built),
+             "pattern %s gives r = 0 or R at infinity", pattern.name);
+    TB_CHECK(pri::openssl_ecdsa_verify(curve, key.pub, e, built) == 1,
+             "ECDSA_do_verify refuses the signature of pattern %s", pattern.name);
+    std::printf("pattern %s: u1 %s, u2 %s\n", pattern.name, hex(u1, 32).c_str(),
+                hex(u2, 32).c_str());
+    cases.push_back({pattern.name, q_pair, e, pri::pair_octets(curve, built.r, built.s)});
+  }
+  return cases;
+}
+
+// One job alone on an idle engine, so its latency holds no queueing
+Figures verify_alone(Bench& bench, WordScript& script, const VerifyCase& verify,
+                     const std::string& name) {
+  Job& job = submit_curve(
+      bench, script, 0,
+      verify_fields(bench, pri::CURVE_P256, verify.q_pair, verify.digest, verify.signature_pair),
+      name);
+  expect_model(job, pri::ST_OK);
+  bench.sw.wait_all(kJobBound);
+  expect_status(job, pri::ST_OK);
+  return {job.cycles, job.record_cycle - job.doorbell_cycle};
+}
+
+void measure_figures(const std::string& prefix, const Figures& figures) {
+  measure(prefix + "_compute_cycles", figures.compute);
+  measure(prefix + "_doorbell_to_completion", figures.latency);
+}
+
+// Both targets are judged from doorbell to record at the WIDTH reset value
 TOP_TEST(perf_ecdsa256, 3000000) {
   Harness& h = bench.h;
   Software& sw = bench.sw;
@@ -456,29 +545,105 @@ TOP_TEST(perf_ecdsa256, 3000000) {
   CurveKey key = make_curve_key(h.rng, curve);
   load_curve_key(bench, 0, key, 0x01);
 
+  // Signature
   Octets digest = h.rng.bytes(32);
   Job& sign = submit_curve(bench, script, 0, sign_fields(bench, curve, 0, digest), "sign");
   expect_model(sign, pri::ST_OK);
   sw.wait_all(kJobBound);
-  pri::Signature sig = seeded_signature(h.rng, curve, key.scalar, digest);
-  Job& verify = submit_curve(
-      bench, script, 0,
-      verify_fields(bench, curve, point_pair(curve, key.pub), digest,
-                    pri::pair_octets(curve, sig.r, sig.s)),
-      "verify");
-  expect_model(verify, pri::ST_OK);
-  sw.wait_all(kJobBound);
-  measure("p256_sign_compute_cycles", sign.cycles);
-  measure("p256_sign_doorbell_to_completion", sign.record_cycle - sign.doorbell_cycle);
-  measure("p256_sign_target", 90000);
-  measure("p256_verify_compute_cycles", verify.cycles);
-  measure("p256_verify_doorbell_to_completion", verify.record_cycle - verify.doorbell_cycle);
-  measure("p256_verify_target", 110000);
   expect_status(sign, pri::ST_OK);
-  expect_status(verify, pri::ST_OK);
-  TB_CHECK(sign.cycles <= 90000 && verify.cycles <= 110000,
-           "P-256 sign took %u compute cycles (target 90000), verify %u (target 110000)",
-           sign.cycles, verify.cycles);
+  Figures signature{sign.cycles, sign.record_cycle - sign.doorbell_cycle};
+  measure_figures("p256_sign", signature);
+  measure("p256_sign_target", 90000);
+
+  // The whole set takes about five minutes in the CI build, so at WIDTH 4 to
+  // 6 the random signature runs with the alternating pattern and the one with
+  // a nonzero bit every WIDTH bits, which was the slowest at each of these
+  // widths in perf_ecdsa256_width. Any other width runs every pattern.
+  std::vector<VerifyCase> cases = p256_verify_set(h.rng, key, digest);
+  uint32_t width = h.reg_read(reg::kWidth);
+  measure("p256_verify_width", width);
+  bool every = width < 4 || width > 6;
+  std::set<std::string> chosen = {"random", format("bits%u", width), "alternate"};
+
+  // Verifications, one at a time
+  Figures worst;
+  std::string worst_name;
+  for (const VerifyCase& verify : cases) {
+    if (!every && !chosen.count(verify.name)) {
+      std::printf("pattern %s not run at WIDTH %u\n", verify.name.c_str(), width);
+      continue;
+    }
+    Figures figures = verify_alone(bench, script, verify, "verify_" + verify.name);
+    measure_figures("p256_verify_" + verify.name, figures);
+    if (figures.latency > worst.latency) {
+      worst = figures;
+      worst_name = verify.name;
+    }
+  }
+  measure("p256_verify_worst_doorbell_to_completion", worst.latency);
+  measure("p256_verify_target", 110000);
+  print_checked();
+
+  TB_CHECK(signature.latency <= 90000 && worst.latency <= 110000,
+           "P-256 sign took %llu cycles from doorbell to record (target 90000), worst "
+           "verification %llu (target 110000) by %s",
+           (unsigned long long)signature.latency, (unsigned long long)worst.latency,
+           worst_name.c_str());
+}
+
+// The verification set of perf_ecdsa256 and RSA_PUB with e = 65537 at WIDTH 4,
+// 5 and 6, each written while the engine is idle. Figures only, beside the
+// clamp of RSA-2048 to width 5.
+TOP_TEST(perf_ecdsa256_width, 8000000) {
+  Harness& h = bench.h;
+  Software& sw = bench.sw;
+  WordScript script(h, bench.seed);
+  script.restart();
+  bring_up(bench);
+  h.mem.config.latency_min = h.mem.config.latency_max = 100;
+  sw.setup_ring(0, 2);
+  CurveKey key = make_curve_key(h.rng, pri::CURVE_P256);
+  std::vector<VerifyCase> cases = p256_verify_set(h.rng, key, h.rng.bytes(32));
+
+  std::map<unsigned, Bytes> moduli;
+  std::map<unsigned, Bytes> messages;
+  for (unsigned bits : {1024u, 2048u}) {
+    moduli[bits] = random_bits(h.rng, bits, true, true);
+    messages[bits] = random_below(h.rng, moduli[bits]);
+  }
+
+  std::map<unsigned, uint32_t> rsa2048_cycles;
+  for (unsigned width : {4u, 5u, 6u}) {
+    h.reg_write(reg::kWidth, width);
+    TB_CHECK(h.reg_read(reg::kWidth) == width, "WIDTH reads %u after writing %u",
+             h.reg_read(reg::kWidth), width);
+
+    Figures worst;
+    for (const VerifyCase& verify : cases) {
+      std::string name = format("p256_w%u_verify_%s", width, verify.name.c_str());
+      Figures figures = verify_alone(bench, script, verify, name);
+      measure_figures(name, figures);
+      if (figures.latency > worst.latency) worst = figures;
+    }
+    measure(format("p256_w%u_verify_worst_doorbell_to_completion", width), worst.latency);
+
+    for (unsigned bits : {1024u, 2048u}) {
+      std::string name = format("rsa%u_w%u_pub", bits, width);
+      Job& job = submit_op(bench, 0, pri::OP_RSA_PUB, uint16_t(bits),
+                           {moduli[bits], messages[bits], from_u64(65537)}, name);
+      expect_model(job, pri::ST_OK);
+      sw.wait_all(kJobBound);
+      expect_status(job, pri::ST_OK);
+      measure_figures(name, {job.cycles, job.record_cycle - job.doorbell_cycle});
+      if (bits == 2048) rsa2048_cycles[width] = job.cycles;
+    }
+  }
+  print_checked();
+
+  // RSA-2048 is clamped to width 5 (interface specification, section 7.4)
+  TB_CHECK(rsa2048_cycles[6] == rsa2048_cycles[5],
+           "RSA_PUB-2048 took %u compute cycles at WIDTH 6 and %u at WIDTH 5, its largest",
+           rsa2048_cycles[6], rsa2048_cycles[5]);
 }
 
 // X25519 at 100-cycle host latency. The requirements set no X25519 target,

@@ -56,6 +56,7 @@ TOP_ECC_LONG       := ecc_spread/$(SHARDS) ecc_curves/$(SHARDS)
 TOP_ECC_LONG       += ecc_pool corpus_curve ecc_points ecc_smoke
 TOP_ECC_LONG       += ecc_edge_scalars_p521 ecc_edge_scalars_p384 ecc_edge_abort ecc_edge_widths
 TOP_ECC_LONG       += ecc_edge_scalars_p256 ecc_edge_clear_sign ecc_edge_reload_sign ecc_edge_width_p256
+TOP_ECC_LONG       += perf_ecdsa256_width
 TOP_ECC_FAULT_LONG := fault_ecc_300/$(SHARDS) fault_ecc_smoke
 TOP_REGRESSION     := $(TOP_ECC_REGRESSION) $(TOP_REGRESSION)
 TOP_LONG           := $(TOP_ECC_LONG) $(TOP_LONG)
@@ -178,6 +179,10 @@ $(TOP_SHARD_TARGETS): test-top-%-shards: $(TOP_LONG_BIN)
 
 $(TOP_FAULT_SHARD_TARGETS): test-top-%-shards: $(TOP_FAULT_BIN)
 	$(TOP_SHARD_RUN) $(TOP_FAULT_BIN) $*/$(SHARDS)
+
+# Width measurement alone, from the long-run build
+test-top-perf_ecdsa256_width: $(TOP_LONG_BIN)
+	cd $(TOP_BUILD) && $(TOP_LONG_BIN) +test=perf_ecdsa256_width +seed=$(TOP_SEED) $(TOP_RUNARGS)
 
 test-top-fault_%: $(TOP_FAULT_BIN)
 	cd $(TOP_BUILD) && $(TOP_FAULT_BIN) +test=fault_$* +seed=$(TOP_SEED) $(TOP_RUNARGS)
