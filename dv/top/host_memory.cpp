@@ -264,6 +264,8 @@ void HostMemory::sample(const AxiManagerPins& pins, uint64_t cycle) {
     if (!config.per_id_order && !reads_.empty()) {
       burst.due_cycle = std::max(burst.due_cycle, reads_.back().due_cycle);
     }
+    burst.log_index = read_log_.size();
+    read_log_.push_back(burst);
     reads_.push_back(burst);
     ++read_bursts_;
     peak_reads_ = std::max(peak_reads_, unsigned(reads_.size()));
@@ -280,6 +282,7 @@ void HostMemory::sample(const AxiManagerPins& pins, uint64_t cycle) {
   if (r_active_ && pins.r_ready) {
     ReadBurst& burst = reads_[size_t(r_current_)];
     if (burst.next_beat == burst.ar.len) {
+      read_log_[burst.log_index].last_cycle = cycle;
       reads_.erase(reads_.begin() + r_current_);
     } else {
       ++burst.next_beat;

@@ -103,6 +103,8 @@ class HostMemory {
     uint64_t accept_cycle = 0;
     uint64_t due_cycle = 0;
     unsigned next_beat = 0;
+    uint64_t last_cycle = 0;  // last R beat, 0 while in flight
+    size_t log_index = 0;
   };
 
   struct Range {
@@ -131,6 +133,8 @@ class HostMemory {
 
   // Every write burst that reached the port, committed or refused
   const std::vector<WriteBurst>& write_log() const { return write_log_; }
+  // Every read burst accepted on AR, in acceptance order
+  const std::vector<ReadBurst>& read_log() const { return read_log_; }
   // Committed writes that touched [low, high), and of them those with a nonzero byte
   bool written(uint64_t low, uint64_t high) const;
   bool written_nonzero(uint64_t low, uint64_t high) const;
@@ -177,6 +181,7 @@ class HostMemory {
   std::vector<Range> read_errors_;
   std::vector<Range> write_errors_;
   std::vector<WriteBurst> write_log_;
+  std::vector<ReadBurst> read_log_;
   std::vector<std::string> violations_;
 
   // Write side

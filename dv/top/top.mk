@@ -61,6 +61,9 @@ TOP_REGRESSION     := $(TOP_ECC_REGRESSION) $(TOP_REGRESSION)
 TOP_LONG           := $(TOP_ECC_LONG) $(TOP_LONG)
 TOP_FAULT_LONG     += $(TOP_ECC_FAULT_LONG)
 
+# Stops, pool holds and key loads at their timing edges
+TOP_REGRESSION += store_watchdog key_reject_run
+
 # Top-level tests run side by side, each one process
 TOP_PARALLEL ?= 2
 

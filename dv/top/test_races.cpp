@@ -1,0 +1,744 @@
+// =============================================================================
+// test_races.cpp : stops, pool holds and key loads at their edges
+// =============================================================================
+
+#include <algorithm>
+#include <memory>
+
+#include "ecc_bench.h"
+
+namespace tb {
+namespace {
+
+constexpr uint64_t kJobBound = 3000000;
+
+// =============================================================================
+// Port timeline of one job
+// =============================================================================
+
+// A job's bus events, read from the host-memory logs. The watchdog of a job
+// starts when it enters its load stage, which lies between the end of its
+// descriptor read and its first operand read, so the worked cycles at any
+// later cycle T lie between T - first_operand and T - descriptor_done.
+struct Timeline {
+  uint64_t descriptor_done = 0;
+  uint64_t first_operand = 0;
+  uint64_t last_operand = 0;
+  std::vector<HostMemory::WriteBurst> result;
+  uint64_t record = 0;
+  bool record_seen = false;
+};
+
+bool inside(uint64_t addr, uint64_t base, uint64_t length) {
+  return addr >= base && addr < base + length;
+}
+
+Timeline timeline_of(Bench& bench, const Job& job, size_t reads_from, size_t writes_from) {
+  Harness& h = bench.h;
+  const Software::Ring& ring = bench.sw.rings[job.ring];
+  const pri::Descriptor& f = job.fields;
+  uint64_t descriptor = ring.sq_base + 64ULL * job.index;
+  Timeline line;
+
+  const auto& reads = h.mem.read_log();
+  for (size_t i = reads_from; i < reads.size(); ++i) {
+    uint64_t addr = reads[i].ar.addr;
+    if (addr == descriptor) {
+      line.descriptor_done = reads[i].last_cycle;
+      continue;
+    }
+    bool operand = (f.in0_len && inside(addr, f.in0_addr & ~15ULL, f.in0_len + 16)) ||
+                   (f.in1_len && inside(addr, f.in1_addr & ~15ULL, f.in1_len + 16)) ||
+                   (f.in2_len && inside(addr, f.in2_addr & ~15ULL, f.in2_len + 16));
+    if (!operand) continue;
+    if (!line.first_operand) line.first_operand = reads[i].accept_cycle;
+    line.last_operand = std::max(line.last_operand, reads[i].last_cycle);
+  }
+
+  const auto& writes = h.mem.write_log();
+  uint64_t records = 16ULL << ring.size_log2;
+  for (size_t i = writes_from; i < writes.size(); ++i) {
+    if (f.result_len && inside(writes[i].addr, f.result_addr, f.result_len)) {
+      line.result.push_back(writes[i]);
+    } else if (inside(writes[i].addr, ring.cq_base, records) && !line.record_seen) {
+      line.record = writes[i].accept_cycle;
+      line.record_seen = true;
+    }
+  }
+  return line;
+}
+
+bool all_zero(const HostMemory::WriteBurst& burst) {
+  for (size_t i = 0; i < burst.data.size(); ++i)
+    if (burst.strobe[i] && burst.data[i]) return false;
+  return true;
+}
+
+// Waits until the ring reports STOPPED and not BUSY
+void wait_stopped(Bench& bench, unsigned ring) {
+  Harness& h = bench.h;
+  h.wait([&] { return (h.reg_read(reg::ring(ring, reg::kRingStatus)) & 6) == 2; }, 200000,
+         format("ring %u stopping after abort", ring));
+}
+
+// Result buffer of `bytes` that lies within one 4 KiB page, so that every
+// run of a sweep writes it with the same bursts
+uint64_t one_page_buffer(Bench& bench, uint32_t bytes) {
+  for (;;) {
+    uint64_t addr = bench.sw.alloc(bytes);
+    if ((addr & 0xfff) + bytes <= 4096) return addr;
+  }
+}
+
+// =============================================================================
+// Watchdog sweep over the store stage
+// =============================================================================
+
+// Outcome rules of a watchdog expiry at limit L, from the interface
+// specification, sections 8.3 and 12. With the reference timeline R of the
+// same job run without a limit:
+//   L well below the worked cycles at R's first result burst: ST_WATCHDOG and
+//     the result buffer untouched
+//   L above the worked cycles at R's record write: ST_OK with the model's result
+//   between: ST_OK, or ST_WATCHDOG with every issued burst rewritten with
+//     zeros before the record, and every buffer byte zero or its canary
+// Once one limit gives ST_OK every larger limit must too.
+struct StoreSweep {
+  std::function<Job&(const std::string&)> submit;
+  unsigned focus_burst = 0;  // the sweep starts ahead of this result burst
+  unsigned lead = 8;         // worked cycles swept ahead of it
+  std::vector<uint32_t> extra;
+  uint64_t job_bound = kJobBound;
+};
+
+void check_store_run(Bench& bench, const Job& job, const Timeline& line, uint32_t limit,
+                     bool must_fail_clean, bool must_pass) {
+  Harness& h = bench.h;
+  const pri::Descriptor& f = job.fields;
+  TB_CHECK(job.status == pri::ST_OK || job.status == pri::ST_WATCHDOG,
+           "limit %u: job %s ended with %s, expected OK or WATCHDOG", limit, job.name.c_str(),
+           pri::status_name(job.status));
+  if (must_pass) {
+    TB_CHECK(job.status == pri::ST_OK,
+             "limit %u: ended with %s although the limit is above the worked cycles at the "
+             "record write",
+             limit, pri::status_name(job.status));
+  }
+  if (must_fail_clean) {
+    TB_CHECK(job.status == pri::ST_WATCHDOG && line.result.empty(),
+             "limit %u: ended with %s after %zu result bursts, expected WATCHDOG before the "
+             "first result burst",
+             limit, pri::status_name(job.status), line.result.size());
+  }
+  TB_CHECK(line.record_seen, "limit %u: no record write seen", limit);
+  for (const auto& burst : line.result) {
+    TB_CHECK(burst.accept_cycle < line.record, "limit %u: result burst at %llx after the record",
+             limit, (unsigned long long)burst.addr);
+  }
+
+  if (job.status == pri::ST_OK) {
+    for (const auto& burst : line.result) {
+      TB_CHECK(!all_zero(burst), "limit %u: job ended OK after a zero rewrite at %llx", limit,
+               (unsigned long long)burst.addr);
+    }
+    return;
+  }
+
+  // Failed job: no result byte stays in memory
+  Bytes seen = h.mem.peek(f.result_addr, job.result_buffer);
+  for (size_t i = 0; i < seen.size(); ++i) {
+    TB_CHECK(seen[i] == 0 || seen[i] == job.canary[i],
+             "limit %u: ST_WATCHDOG, but result byte %zu holds %02x (canary %02x) after %zu "
+             "result bursts",
+             limit, i, seen[i], job.canary[i], line.result.size());
+  }
+
+  // Every issued burst is followed by its zero rewrite over the same bytes
+  for (size_t i = 0; i < line.result.size(); ++i) {
+    const auto& burst = line.result[i];
+    if (all_zero(burst)) continue;
+    bool rewritten = false;
+    for (size_t j = i + 1; j < line.result.size() && !rewritten; ++j) {
+      const auto& zero = line.result[j];
+      rewritten = zero.addr == burst.addr && zero.beats == burst.beats &&
+                  zero.strobe == burst.strobe && all_zero(zero) && zero.resp == kRespOkay;
+    }
+    TB_CHECK(rewritten, "limit %u: ST_WATCHDOG, but the result burst at %llx (%u beats) was not "
+             "rewritten with zeros before the record",
+             limit, (unsigned long long)burst.addr, burst.beats);
+  }
+}
+
+void run_store_sweep(Bench& bench, const StoreSweep& sweep) {
+  Harness& h = bench.h;
+  Software& sw = bench.sw;
+
+  // Reference run without a limit
+  h.reg_write(reg::kWatchdog, 0);
+  size_t reads_from = h.mem.read_log().size();
+  size_t writes_from = h.mem.write_log().size();
+  Job& reference = sweep.submit("reference");
+  TB_CHECK(reference.expected.status == pri::ST_OK, "reference job is not a good job for the model");
+  sw.wait_jobs({&reference}, sweep.job_bound);
+  TB_CHECK(reference.status == pri::ST_OK, "reference job ended with %s",
+           pri::status_name(reference.status));
+  Timeline ref = timeline_of(bench, reference, reads_from, writes_from);
+  TB_CHECK(ref.descriptor_done && ref.first_operand && ref.record_seen,
+           "reference job: descriptor read, operand read or record not seen");
+  TB_CHECK(ref.result.size() > sweep.focus_burst, "reference job wrote %zu result bursts",
+           ref.result.size());
+  for (const auto& burst : ref.result) {
+    std::printf("reference result burst at %llx, %u beats, AW at +%llu from the first operand read\n",
+                (unsigned long long)burst.addr, burst.beats,
+                (unsigned long long)(burst.accept_cycle - ref.first_operand));
+  }
+
+  // Worked cycles at the focus burst and at the record, low and high bounds
+  uint64_t focus_low = ref.result[sweep.focus_burst].accept_cycle - ref.first_operand;
+  uint64_t first_low = ref.result[0].accept_cycle - ref.first_operand;
+  uint64_t record_high = ref.record - ref.descriptor_done + 1;
+  std::printf("worked cycles: first result burst >= %llu, record <= %llu\n",
+              (unsigned long long)first_low, (unsigned long long)record_high);
+
+  // Every fourth limit over the lead, then every limit from a few cycles
+  // ahead of the focus burst to past the record
+  std::vector<uint32_t> limits;
+  uint64_t dense = focus_low > 6 ? focus_low - 6 : 1;
+  for (uint64_t limit = focus_low > sweep.lead ? focus_low - sweep.lead : 1; limit < dense;
+       limit += 4)
+    limits.push_back(uint32_t(limit));
+  for (uint64_t limit = dense; limit <= record_high + 4; ++limit) limits.push_back(uint32_t(limit));
+  for (uint32_t limit : sweep.extra)
+    if (std::find(limits.begin(), limits.end(), limit) == limits.end()) limits.push_back(limit);
+  std::sort(limits.begin(), limits.end());
+
+  uint32_t first_ok = 0;
+  unsigned failed = 0;
+  for (uint32_t limit : limits) {
+    h.reg_write(reg::kWatchdog, limit);
+    reads_from = h.mem.read_log().size();
+    writes_from = h.mem.write_log().size();
+    Job& job = sweep.submit(format("limit_%u", limit));
+    job.also = {pri::ST_WATCHDOG};
+    sw.wait_jobs({&job}, sweep.job_bound);
+    Timeline line = timeline_of(bench, job, reads_from, writes_from);
+    bool must_fail_clean = uint64_t(limit) + 4 < first_low;
+    bool must_pass = limit > record_high + 2;
+    std::printf("limit %u: %s, %zu result bursts\n", limit, pri::status_name(job.status),
+                line.result.size());
+    check_store_run(bench, job, line, limit, must_fail_clean, must_pass);
+    if (job.status == pri::ST_OK && !first_ok) first_ok = limit;
+    TB_CHECK(job.status == pri::ST_OK || !first_ok,
+             "limit %u ended with %s although limit %u ended OK", limit,
+             pri::status_name(job.status), first_ok);
+    if (job.status != pri::ST_OK) ++failed;
+  }
+  std::printf("%zu limits from %u to %u: %u ended with WATCHDOG, first OK at %u\n", limits.size(),
+              limits.front(), limits.back(), failed, first_ok);
+  TB_CHECK(first_ok, "no limit up to %u let the job complete", limits.back());
+
+  // No limit again
+  h.reg_write(reg::kWatchdog, 0);
+  Job& after = sweep.submit("after");
+  sw.wait_jobs({&after}, sweep.job_bound);
+  TB_CHECK(after.status == pri::ST_OK, "job after the sweep ended with %s",
+           pri::status_name(after.status));
+}
+
+}  // namespace
+
+// A 454-bit MOD_MUL at 5-cycle host latency: a 57-octet result in one
+// burst of four beats
+TOP_TEST(store_watchdog, 2000000) {
+  Harness& h = bench.h;
+  Software& sw = bench.sw;
+  bring_up(bench);
+  h.mem.config.latency_min = h.mem.config.latency_max = 5;
+  sw.setup_ring(0, 4);
+
+  const unsigned bits = 454;
+  Bytes n = random_bits(h.rng, bits, true, true);
+  Bytes a = random_below(h.rng, n);
+  Bytes b = random_below(h.rng, n);
+  pri::Descriptor fields = make_descriptor(pri::OP_MOD_MUL, bits, 0);
+  fields.in0_addr = sw.place(n);
+  fields.in0_len = uint32_t(n.size());
+  fields.in1_addr = sw.place(a);
+  fields.in1_len = uint32_t(a.size());
+  fields.in2_addr = sw.place(b);
+  fields.in2_len = uint32_t(b.size());
+  fields.result_len = result_bytes(bits) + 16;
+
+  StoreSweep sweep;
+  sweep.submit = [&](const std::string& name) -> Job& {
+    pri::Descriptor job_fields = fields;
+    job_fields.tag = uint32_t(h.rng.next());
+    job_fields.result_addr = one_page_buffer(bench, job_fields.result_len);
+    h.mem.poke(job_fields.result_addr, h.rng.bytes(job_fields.result_len));
+    return sw.submit(0, job_fields, name);
+  };
+  sweep.lead = 16;
+  sweep.extra = {1616};
+  run_store_sweep(bench, sweep);
+}
+
+// The s half of a P-256 ECDSA_SIGN, the second of two result bursts
+TOP_TEST(store_watchdog_sign, 20000000) {
+  Harness& h = bench.h;
+  Software& sw = bench.sw;
+  WordScript script(h, bench.seed);
+  script.restart();
+  bring_up(bench);
+  h.mem.config.latency_min = h.mem.config.latency_max = 5;
+  sw.setup_ring(0, 4);
+  const uint8_t curve = pri::CURVE_P256;
+  CurveKey key = make_curve_key(h.rng, curve);
+  load_curve_key(bench, 0, key, 0x01);
+  Octets digest = h.rng.bytes(32);
+
+  StoreSweep sweep;
+  sweep.submit = [&](const std::string& name) -> Job& {
+    pri::Descriptor fields = sign_fields(bench, curve, 0, digest);
+    fields.result_addr = one_page_buffer(bench, fields.result_len);
+    h.mem.poke(fields.result_addr, h.rng.bytes(fields.result_len));
+    return submit_curve(bench, script, 0, fields, name);
+  };
+  sweep.focus_burst = 1;
+  sweep.lead = 8;
+  sweep.job_bound = 400000;
+  run_store_sweep(bench, sweep);
+}
+
+// =============================================================================
+// Pool held for a ring that lacks only random words
+// =============================================================================
+
+// Rings 0, 1 and 2 at WEIGHT 1. Ring 2 runs one job that takes no words,
+// ring 1 is kept full of DH jobs that take one word each and fail their
+// compute checks, and ring 0 gets one P-521 ECDSA_SIGN, which takes eleven.
+// The source offers one word every 400 cycles.
+TOP_TEST(pool_hold, 1000000) {
+  Harness& h = bench.h;
+  Software& sw = bench.sw;
+  const uint64_t spacing = 400;
+
+  // Entropy: none through bring-up, then `initial` words at full rate, then
+  // one word every `pace` cycles
+  size_t initial = 0;
+  uint64_t pace = 0;
+  h.ent.enabled = false;
+  h.monitors.push_back([&h, &initial, &pace](uint64_t cycle) {
+    const auto& words = h.ent.accepted();
+    if (words.size() < initial)
+      h.ent.enabled = true;
+    else if (pace)
+      h.ent.enabled = words.empty() || cycle + 1 >= words.back().cycle + pace;
+    else
+      h.ent.enabled = false;
+  });
+
+  bring_up(bench);
+  enable_error_irqs(h);
+  Bytes p = random_bits(h.rng, 1024, true, true);
+  TB_CHECK(h.key_load(1, dh_beats(p, random_below(h.rng, p), 1024)), "the model refused the DH key");
+  h.reg_write(reg::kSlotGrant + 4 * 1, 0x02);
+  CurveKey wide = make_curve_key(h.rng, pri::CURVE_P521);
+  load_curve_key(bench, 2, wide, 0x01);
+  sw.setup_ring(0, 2);
+  sw.setup_ring(1, 3);
+  sw.setup_ring(2, 2);
+
+  // Six words in the pool
+  initial = 6;
+  h.wait([&] { return h.ent.accepted().size() >= initial; }, 2000, "six entropy words");
+  pace = spacing;
+
+  // Ring 1's jobs: g of all ones is not below p
+  uint64_t g_addr = sw.place(all_ones(1024));
+  unsigned dh_count = 0;
+  auto fill_ring1 = [&] {
+    bool added = false;
+    while (sw.free_entries(1) > 0) {
+      pri::Descriptor f = make_descriptor(pri::OP_DH, 1024, uint32_t(h.rng.next()));
+      f.slot = 1;
+      f.in0_addr = g_addr;
+      f.in0_len = 128;
+      f.result_len = 128;
+      f.result_addr = sw.alloc(128);
+      h.mem.poke(f.result_addr, h.rng.bytes(128));
+      Job& job = sw.submit(1, f, format("dh_%u", dh_count++), false);
+      TB_CHECK(job.expected.status == pri::ST_OPERAND_RANGE, "DH job: the model gives %s",
+               pri::status_name(job.expected.status));
+      added = true;
+    }
+    if (added) sw.doorbell(1);
+  };
+  auto ring1_done = [&] {
+    unsigned count = 0;
+    for (const auto& job : sw.jobs)
+      if (job->ring == 1 && job->done) ++count;
+    return count;
+  };
+
+  // Ring 2's short job moves the pointer past ring 0
+  Bytes n = random_bits(h.rng, 160, true, true);
+  Job& other = submit_op(bench, 2, pri::OP_MOD_MUL, 160,
+                         {n, random_below(h.rng, n), random_below(h.rng, n)}, "ring2");
+  h.wait([&] { return h.reg_read(reg::ring(2, reg::kSqHead)) == 1; }, 20000, "ring 2's job into load");
+
+  // The signature, then ring 1 filled
+  h.model.set_random_words({h.rng.next(), h.rng.next(), h.rng.next(), h.rng.next(), h.rng.next(),
+                            h.rng.next(), h.rng.next(), h.rng.next(), h.rng.next(), h.rng.next(),
+                            h.rng.next()});
+  pri::Descriptor sign_desc = sign_fields(bench, pri::CURVE_P521, 2, h.rng.bytes(64));
+  Job& sign = sw.submit(0, sign_desc, "p521_sign");
+  h.model.clear_random_words();
+  size_t pool_at_doorbell = h.ent.accepted().size();
+  fill_ring1();
+  std::printf("ring 0 rung with %zu words in the pool\n", pool_at_doorbell);
+
+  // Bound on ring 0's start. The reservation is made at the first scheduling
+  // decision after ring 0's descriptor has been read, and from then on only
+  // jobs of other rings that take no words may start. At that point the
+  // pool may have been emptied by ring 1 (the worst case), so the eleven
+  // words of a P-521 signature are in the pool within 11 x 400 cycles. The
+  // load stage is then held by at most ring 2's job, which has left it by its
+  // record, or one DH job, which fails its compute checks within its load
+  // and check cycles. 2,000 cycles cover that DH job, the descriptor read and
+  // the scheduling. The bound counts from ring 0's doorbell or ring 2's
+  // record, whichever is later.
+  const uint64_t words_needed = pri::curve_random_words(pri::OP_ECDSA_SIGN, pri::CURVE_P521);
+  const uint64_t bound = words_needed * spacing + 2000;
+  uint64_t started = 0;
+  unsigned ring1_before = 0;
+  for (;;) {
+    h.step(16);
+    sw.poll_all();
+    fill_ring1();
+    if (h.reg_read(reg::ring(0, reg::kSqHead)) == 1) {
+      started = h.cycle();
+      ring1_before = ring1_done();
+      break;
+    }
+    TB_CHECK(h.cycle() - sign.doorbell_cycle < 200000, "ring 2's job did not complete");
+    if (!other.done) continue;
+    uint64_t anchor = std::max(sign.doorbell_cycle, other.record_cycle);
+    TB_CHECK(h.cycle() <= anchor + bound,
+             "ring 0's P-521 ECDSA_SIGN did not start within %llu cycles (%llu words at one per "
+             "%llu cycles, plus 2,000) of cycle %llu, while ring 1 completed %u DH jobs",
+             (unsigned long long)bound, (unsigned long long)words_needed,
+             (unsigned long long)spacing, (unsigned long long)anchor, ring1_done());
+  }
+  uint64_t anchor = std::max(sign.doorbell_cycle, other.done ? other.record_cycle : 0);
+  std::printf("ring 0's job started %llu cycles after cycle %llu (bound %llu), ring 1 completed %u "
+              "jobs before it\n",
+              (unsigned long long)(started - anchor), (unsigned long long)anchor,
+              (unsigned long long)bound, ring1_before);
+  measure("pool_hold_start_cycles", started - anchor);
+
+  // Ring 1 goes on: a DH job enters load, so the signature has moved on to
+  // its compute stage
+  uint32_t head1 = h.reg_read(reg::ring(1, reg::kSqHead));
+  h.wait([&] { return h.reg_read(reg::ring(1, reg::kSqHead)) != head1; }, 2 * spacing + 2000,
+         "ring 1's next job into load after ring 0's job started");
+
+  // Abort of ring 0 in compute
+  sign.expected =
+      pri::Model::predict_cancelled(0, sign.index, sign.desc.data(), pri::ST_ABORTED);
+  sw.abort(0);
+  wait_stopped(bench, 0);
+  sw.wait_jobs({&sign}, 20000);
+  TB_CHECK(sign.status == pri::ST_ABORTED, "P-521 signature aborted in compute ended with %s",
+           pri::status_name(sign.status));
+  TB_CHECK(sign.cycles > 0, "aborted signature carries no compute cycles, so it was not in compute");
+
+  // Three more DH jobs, then the pipeline drains at full entropy rate
+  unsigned ring1_after_abort = ring1_done();
+  uint64_t since = h.cycle();
+  while (ring1_done() < ring1_after_abort + 3) {
+    TB_CHECK(h.cycle() - since < 4 * spacing + 2000,
+             "ring 1 completed %u jobs in %llu cycles after ring 0's abort",
+             ring1_done() - ring1_after_abort, (unsigned long long)(h.cycle() - since));
+    h.step(16);
+    sw.poll_all();
+    fill_ring1();
+  }
+  pace = 1;
+  sw.wait_all(kJobBound);
+  TB_CHECK(other.status == pri::ST_OK, "ring 2's job ended with %s", pri::status_name(other.status));
+  for (const auto& job : sw.jobs) {
+    if (job->ring == 1)
+      TB_CHECK(job->status == pri::ST_OPERAND_RANGE, "job %s ended with %s", job->name.c_str(),
+               pri::status_name(job->status));
+  }
+  std::printf("ring 1 completed %u DH jobs\n", ring1_done());
+}
+
+// =============================================================================
+// Abort and watchdog swept through the compute stage
+// =============================================================================
+
+namespace {
+
+// Writes CTRL with ABORT a set number of cycles after the last operand beat
+// of the job has arrived
+struct AbortTrigger {
+  bool armed = false;
+  size_t reads_from = 0;
+  std::vector<std::pair<uint64_t, uint64_t>> operands;  // byte ranges
+  uint64_t beats_needed = 0;
+  uint64_t offset = 0;
+  uint64_t fire_at = 0;
+  bool fired = false;
+  size_t handle = 0;
+};
+
+uint64_t beats_of(uint64_t addr, uint64_t length) {
+  return length ? ((addr + length + 15) >> 4) - (addr >> 4) : 0;
+}
+
+void watch_abort(Harness& h, AbortTrigger& trigger, unsigned ring) {
+  h.monitors.push_back([&h, &trigger, ring](uint64_t cycle) {
+    if (!trigger.armed || trigger.fired) return;
+    if (!trigger.fire_at) {
+      uint64_t beats = 0;
+      uint64_t last = 0;
+      const auto& reads = h.mem.read_log();
+      for (size_t i = trigger.reads_from; i < reads.size(); ++i) {
+        uint64_t addr = reads[i].ar.addr;
+        bool operand = std::any_of(trigger.operands.begin(), trigger.operands.end(),
+                                   [addr](const std::pair<uint64_t, uint64_t>& range) {
+                                     return addr + 16 > range.first && addr < range.second;
+                                   });
+        if (!operand || !reads[i].last_cycle) continue;
+        beats += reads[i].ar.len + 1u;
+        last = std::max(last, reads[i].last_cycle);
+      }
+      if (beats < trigger.beats_needed) return;
+      trigger.fire_at = last + trigger.offset;
+    }
+    if (cycle + 1 >= trigger.fire_at) {
+      trigger.handle = h.axil.write(reg::ring(ring, reg::kCtrl), reg::kCtrlEnable | reg::kCtrlAbort);
+      trigger.fired = true;
+    }
+  });
+}
+
+struct StopCounts {
+  unsigned aborted = 0;
+  unsigned watchdog = 0;
+  unsigned late = 0;
+  unsigned runs = 0;
+};
+
+void sweep_compute_stops(Bench& bench, AbortTrigger& trigger, unsigned bits, StopCounts& counts) {
+  Harness& h = bench.h;
+  Software& sw = bench.sw;
+  Bytes n = random_bits(h.rng, bits, true, true);
+  Bytes a = random_below(h.rng, n);
+  Bytes b = random_below(h.rng, n);
+  pri::Descriptor fields = make_descriptor(pri::OP_MOD_MUL, uint16_t(bits), 0);
+  fields.in0_addr = sw.place(n);
+  fields.in0_len = uint32_t(n.size());
+  fields.in1_addr = sw.place(a);
+  fields.in1_len = uint32_t(a.size());
+  fields.in2_addr = sw.place(b);
+  fields.in2_len = uint32_t(b.size());
+  fields.result_len = result_bytes(uint16_t(bits)) + 16;
+  auto submit = [&](const std::string& name) -> Job& {
+    pri::Descriptor job_fields = fields;
+    job_fields.tag = uint32_t(h.rng.next());
+    job_fields.result_addr = sw.alloc(job_fields.result_len);
+    h.mem.poke(job_fields.result_addr, h.rng.bytes(job_fields.result_len));
+    return sw.submit(0, job_fields, name);
+  };
+  auto good_job = [&](const std::string& name) {
+    Job& job = submit(name);
+    TB_CHECK(job.expected.status == pri::ST_OK, "%s is not a good job for the model", name.c_str());
+    sw.wait_jobs({&job}, kJobBound);
+    TB_CHECK(job.status == pri::ST_OK, "job %s ended with %s", name.c_str(),
+             pri::status_name(job.status));
+  };
+
+  // Reference run without a stop
+  size_t reads_from = h.mem.read_log().size();
+  size_t writes_from = h.mem.write_log().size();
+  Job& reference = submit(format("mul%u_reference", bits));
+  sw.wait_jobs({&reference}, kJobBound);
+  TB_CHECK(reference.status == pri::ST_OK, "reference MOD_MUL-%u ended with %s", bits,
+           pri::status_name(reference.status));
+  Timeline ref = timeline_of(bench, reference, reads_from, writes_from);
+  TB_CHECK(ref.last_operand && !ref.result.empty(), "MOD_MUL-%u: operand reads or result not seen",
+           bits);
+  uint64_t compute_span = ref.result[0].accept_cycle - ref.last_operand;
+
+  // Abort at even offsets from the last operand beat to past the first result burst
+  trigger.operands = {{fields.in0_addr, fields.in0_addr + fields.in0_len},
+                      {fields.in1_addr, fields.in1_addr + fields.in1_len},
+                      {fields.in2_addr, fields.in2_addr + fields.in2_len}};
+  trigger.beats_needed = beats_of(fields.in0_addr, fields.in0_len) +
+                         beats_of(fields.in1_addr, fields.in1_len) +
+                         beats_of(fields.in2_addr, fields.in2_len);
+  for (uint64_t offset = 0; offset <= compute_span + 2; offset += 2) {
+    trigger.reads_from = h.mem.read_log().size();
+    trigger.offset = offset;
+    trigger.fire_at = 0;
+    trigger.fired = false;
+    trigger.armed = true;
+    Job& job = submit(format("mul%u_abort_%llu", bits, (unsigned long long)offset));
+    job.may_abort = true;
+    sw.wait_jobs({&job}, kJobBound);
+    h.wait([&] { return trigger.fired && h.axil.op(trigger.handle).done; }, 20000, "abort write");
+    trigger.armed = false;
+    TB_CHECK(job.status == pri::ST_ABORTED || job.status == pri::ST_OK,
+             "MOD_MUL-%u aborted %llu cycles after its last operand beat ended with %s", bits,
+             (unsigned long long)offset, pri::status_name(job.status));
+    ++(job.status == pri::ST_ABORTED ? counts.aborted : counts.late);
+    ++counts.runs;
+    wait_stopped(bench, 0);
+    sw.enable(0);
+    good_job(format("mul%u_after_abort_%llu", bits, (unsigned long long)offset));
+  }
+
+  // Watchdog at odd limits over the same span in worked cycles
+  uint64_t low = ref.last_operand - ref.descriptor_done + 1;
+  uint64_t high = ref.result[0].accept_cycle - ref.first_operand + 3;
+  for (uint64_t limit = low | 1; limit <= high; limit += 2) {
+    h.reg_write(reg::kWatchdog, uint32_t(limit));
+    reads_from = h.mem.read_log().size();
+    writes_from = h.mem.write_log().size();
+    Job& job = submit(format("mul%u_limit_%llu", bits, (unsigned long long)limit));
+    job.also = {pri::ST_WATCHDOG};
+    sw.wait_jobs({&job}, kJobBound);
+    h.reg_write(reg::kWatchdog, 0);
+    Timeline line = timeline_of(bench, job, reads_from, writes_from);
+    check_store_run(bench, job, line, uint32_t(limit), false, false);
+    ++(job.status == pri::ST_WATCHDOG ? counts.watchdog : counts.late);
+    ++counts.runs;
+    good_job(format("mul%u_after_limit_%llu", bits, (unsigned long long)limit));
+  }
+}
+
+void run_compute_stops(Bench& bench, const std::vector<unsigned>& sizes) {
+  Harness& h = bench.h;
+  Software& sw = bench.sw;
+  bring_up(bench);
+  h.mem.config.latency_min = 3;
+  h.mem.config.latency_max = 5;
+  sw.setup_ring(0, 4);
+  AbortTrigger trigger;
+  watch_abort(h, trigger, 0);
+  StopCounts counts;
+  for (unsigned bits : sizes) {
+    StopCounts before = counts;
+    sweep_compute_stops(bench, trigger, bits, counts);
+    std::printf("MOD_MUL-%u: %u stops, %u ABORTED, %u WATCHDOG, %u too late\n", bits,
+                counts.runs - before.runs, counts.aborted - before.aborted,
+                counts.watchdog - before.watchdog, counts.late - before.late);
+  }
+  TB_CHECK(counts.aborted > 0 && counts.watchdog > 0,
+           "no stop fell in the compute stage (%u ABORTED, %u WATCHDOG)", counts.aborted,
+           counts.watchdog);
+}
+
+}  // namespace
+
+TOP_TEST(compute_stop, 4000000) { run_compute_stops(bench, {160, 277, 400}); }
+
+TOP_TEST(compute_stop_long, 40000000) {
+  std::vector<unsigned> sizes;
+  for (unsigned bits = 160; bits <= 400; bits += 8) sizes.push_back(bits);
+  run_compute_stops(bench, sizes);
+}
+
+// =============================================================================
+// Rejected key loads back to back
+// =============================================================================
+
+TOP_TEST(key_reject_run, 200000) {
+  Harness& h = bench.h;
+  bring_up(bench);
+  h.key.gap = 0.0;
+  h.reg_write(reg::kIrqEnable, reg::kIrqKeyLoadError);
+  std::vector<uint64_t> beat_cycles;
+  uint64_t beats_seen = 0;
+  h.monitors.push_back([&h, &beat_cycles, &beats_seen](uint64_t cycle) {
+    if (h.key.accepted_beats() != beats_seen) {
+      beats_seen = h.key.accepted_beats();
+      beat_cycles.push_back(cycle);
+    }
+  });
+  auto p256 = [&] {
+    std::vector<uint64_t> beats{key_header(pri::KEY_ECC, 0, pri::CURVE_P256, 4)};
+    for (unsigned i = 0; i < 4; ++i) beats.push_back(h.rng.next());
+    return beats;
+  };
+  const std::vector<uint64_t> bare{key_header(pri::KEY_ECC, 0, pri::CURVE_P256, 4)};
+
+  // Loads queued together go out on consecutive cycles
+  auto queue = [&](const std::vector<std::pair<unsigned, std::vector<uint64_t>>>& loads,
+                   const char* what) {
+    std::printf("%s from cycle %llu\n", what, (unsigned long long)h.cycle());
+    size_t first = beat_cycles.size();
+    size_t beats = 0;
+    for (const auto& load : loads) {
+      h.key.load(load.first, load.second);
+      beats += load.second.size();
+    }
+    h.wait([&] { return h.key.idle(); }, 2000, what);
+    h.step(8);
+    TB_CHECK(beat_cycles.size() == first + beats, "%s: %zu beats accepted, %zu sent", what,
+             beat_cycles.size() - first, beats);
+    for (size_t i = first + 1; i < beat_cycles.size(); ++i)
+      TB_CHECK(beat_cycles[i] == beat_cycles[i - 1] + 1,
+               "%s: key_ready_o fell between beats, so the loads were not back to back", what);
+    unsigned rejected = 0;
+    for (const auto& load : loads)
+      if (!h.model.key_load(load.first, load.second)) ++rejected;
+    return rejected;
+  };
+  auto expect = [&](unsigned rejected, const char* what) {
+    uint32_t count = h.reg_read(reg::kKeyStatus);
+    TB_CHECK(count == rejected, "%s: KEY_STATUS %u, expected %u", what, count, rejected);
+    uint32_t irq = h.reg_read(reg::kIrqStatus);
+    TB_CHECK(bool(irq & reg::kIrqKeyLoadError) == (rejected > 0),
+             "%s: IRQ_STATUS %03x with %u rejected loads", what, irq, rejected);
+    TB_CHECK(h.irq_error() == (rejected > 0), "%s: irq_error_o %d", what, h.irq_error());
+    uint32_t slots = h.reg_read(reg::kSlotStatus);
+    TB_CHECK(slots == h.model.slot_status(), "%s: SLOT_STATUS %04x, expected %04x", what, slots,
+             h.model.slot_status());
+    h.reg_write(reg::kKeyStatus, 0);
+    h.reg_write(reg::kIrqStatus, reg::kIrqKeyLoadError);
+  };
+  auto preload = [&](std::initializer_list<unsigned> slots) {
+    for (unsigned slot : slots) TB_CHECK(h.key_load(slot, p256()), "the model refused a P-256 key");
+    TB_CHECK(h.reg_read(reg::kSlotStatus) == h.model.slot_status(), "SLOT_STATUS after the preload");
+  };
+
+  // Two header beats with key_last_i and no data beat
+  preload({3, 5});
+  unsigned rejected = queue({{3, bare}, {5, bare}}, "two bare headers");
+  TB_CHECK(rejected == 2 && !h.model.slot_loaded(3) && !h.model.slot_loaded(5),
+           "the model accepts a bare header");
+  expect(rejected, "two bare headers");
+
+  // Three in a row
+  preload({3, 5, 7});
+  rejected = queue({{3, bare}, {5, bare}, {7, bare}}, "three bare headers");
+  TB_CHECK(rejected == 3, "the model accepts a bare header");
+  expect(rejected, "three bare headers");
+
+  // An accepted load, then a rejected one in the next cycle
+  preload({5});
+  rejected = queue({{3, p256()}, {5, bare}}, "accepted then rejected");
+  TB_CHECK(rejected == 1 && h.model.slot_loaded(3) && !h.model.slot_loaded(5),
+           "the model's view of the accepted and rejected pair");
+  expect(rejected, "accepted then rejected");
+
+  // A good load afterwards
+  rejected = queue({{5, p256()}}, "good load after the rejections");
+  TB_CHECK(rejected == 0, "the model refused a P-256 key");
+  expect(0, "good load after the rejections");
+}
+
+}  // namespace tb
