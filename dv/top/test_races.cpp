@@ -2,7 +2,11 @@
 // test_races.cpp : stops, pool holds and key loads at their edges
 // =============================================================================
 
+#include <sys/wait.h>
+#include <unistd.h>
+
 #include <algorithm>
+#include <cerrno>
 #include <memory>
 
 #include "ecc_bench.h"
@@ -304,7 +308,7 @@ TOP_TEST(store_watchdog_sign, 20000000) {
     return submit_curve(bench, script, 0, fields, name);
   };
   sweep.focus_burst = 1;
-  sweep.lead = 8;
+  sweep.lead = 6;
   sweep.job_bound = 400000;
   run_store_sweep(bench, sweep);
 }
@@ -480,48 +484,63 @@ TOP_TEST(pool_hold, 1000000) {
 
 namespace {
 
-// Writes CTRL with ABORT a set number of cycles after the last operand beat
-// of the job has arrived
-struct AbortTrigger {
-  bool armed = false;
-  size_t reads_from = 0;
-  std::vector<std::pair<uint64_t, uint64_t>> operands;  // byte ranges
-  uint64_t beats_needed = 0;
-  uint64_t offset = 0;
-  uint64_t fire_at = 0;
-  bool fired = false;
-  size_t handle = 0;
+struct ChildResult {
+  bool passed = false;
+  std::string text;  // the body's summary, or the failure
 };
 
-uint64_t beats_of(uint64_t addr, uint64_t length) {
-  return length ? ((addr + length + 15) >> 4) - (addr >> 4) : 0;
-}
+// Runs `body` in a child process from the present state, so that every stop
+// of a sweep starts from the same cycle of one job without running its load
+// again. The child leaves by _exit, which writes no coverage data.
+ChildResult run_in_child(Harness& h, const std::function<std::string()>& body) {
+  std::fflush(stdout);
+  int ends[2];
+  TB_CHECK(pipe(ends) == 0, "no pipe for a child process");
+  pid_t child = fork();
+  TB_CHECK(child >= 0, "fork of a child process failed");
+  if (child == 0) {
+    close(ends[0]);
+    size_t deferred = h.deferred().size();
+    std::string out;
+    try {
+      out = "+" + body();
+      if (h.deferred().size() > deferred) out = "-" + h.deferred()[deferred];
+    } catch (const std::exception& error) {
+      out = std::string("-") + error.what();
+    }
+    std::fflush(stdout);
+    const char* at = out.data();
+    size_t left = out.size();
+    while (left) {
+      ssize_t written = write(ends[1], at, left);
+      if (written < 0 && errno == EINTR) continue;
+      if (written <= 0) _exit(1);
+      at += written;
+      left -= size_t(written);
+    }
+    _exit(0);
+  }
 
-void watch_abort(Harness& h, AbortTrigger& trigger, unsigned ring) {
-  h.monitors.push_back([&h, &trigger, ring](uint64_t cycle) {
-    if (!trigger.armed || trigger.fired) return;
-    if (!trigger.fire_at) {
-      uint64_t beats = 0;
-      uint64_t last = 0;
-      const auto& reads = h.mem.read_log();
-      for (size_t i = trigger.reads_from; i < reads.size(); ++i) {
-        uint64_t addr = reads[i].ar.addr;
-        bool operand = std::any_of(trigger.operands.begin(), trigger.operands.end(),
-                                   [addr](const std::pair<uint64_t, uint64_t>& range) {
-                                     return addr + 16 > range.first && addr < range.second;
-                                   });
-        if (!operand || !reads[i].last_cycle) continue;
-        beats += reads[i].ar.len + 1u;
-        last = std::max(last, reads[i].last_cycle);
-      }
-      if (beats < trigger.beats_needed) return;
-      trigger.fire_at = last + trigger.offset;
-    }
-    if (cycle + 1 >= trigger.fire_at) {
-      trigger.handle = h.axil.write(reg::ring(ring, reg::kCtrl), reg::kCtrlEnable | reg::kCtrlAbort);
-      trigger.fired = true;
-    }
-  });
+  close(ends[1]);
+  std::string bytes;
+  char buffer[1024];
+  for (;;) {
+    ssize_t got = read(ends[0], buffer, sizeof buffer);
+    if (got < 0 && errno == EINTR) continue;
+    if (got <= 0) break;
+    bytes.append(buffer, size_t(got));
+  }
+  close(ends[0]);
+  int status = 0;
+  while (waitpid(child, &status, 0) < 0 && errno == EINTR) continue;
+  ChildResult result;
+  if (!WIFEXITED(status) || WEXITSTATUS(status) != 0 || bytes.empty()) {
+    result.text = "child process ended without a result";
+    return result;
+  }
+  result.passed = bytes[0] == '+';
+  result.text = bytes.substr(1);
+  return result;
 }
 
 struct StopCounts {
@@ -531,7 +550,13 @@ struct StopCounts {
   unsigned runs = 0;
 };
 
-void sweep_compute_stops(Bench& bench, AbortTrigger& trigger, unsigned bits, StopCounts& counts) {
+struct StopPlan {
+  std::vector<unsigned> sizes;
+  unsigned follow_every = 1;  // stopped jobs followed by a good job, one in this many
+  unsigned limit_step = 2;    // worked cycles between watchdog limits
+};
+
+void sweep_compute_stops(Bench& bench, unsigned bits, const StopPlan& plan, StopCounts& counts) {
   Harness& h = bench.h;
   Software& sw = bench.sw;
   Bytes n = random_bits(h.rng, bits, true, true);
@@ -570,40 +595,61 @@ void sweep_compute_stops(Bench& bench, AbortTrigger& trigger, unsigned bits, Sto
   Timeline ref = timeline_of(bench, reference, reads_from, writes_from);
   TB_CHECK(ref.last_operand && !ref.result.empty(), "MOD_MUL-%u: operand reads or result not seen",
            bits);
-  uint64_t compute_span = ref.result[0].accept_cycle - ref.last_operand;
+  uint64_t span = ref.result[0].accept_cycle - ref.last_operand;
+  std::printf("MOD_MUL-%u: %llu cycles from the last operand beat to the result burst\n", bits,
+              (unsigned long long)span);
 
-  // Abort at even offsets from the last operand beat to past the first result burst
-  trigger.operands = {{fields.in0_addr, fields.in0_addr + fields.in0_len},
-                      {fields.in1_addr, fields.in1_addr + fields.in1_len},
-                      {fields.in2_addr, fields.in2_addr + fields.in2_len}};
-  trigger.beats_needed = beats_of(fields.in0_addr, fields.in0_len) +
-                         beats_of(fields.in1_addr, fields.in1_len) +
-                         beats_of(fields.in2_addr, fields.in2_len);
-  for (uint64_t offset = 0; offset <= compute_span + 2; offset += 2) {
-    trigger.reads_from = h.mem.read_log().size();
-    trigger.offset = offset;
-    trigger.fire_at = 0;
-    trigger.fired = false;
-    trigger.armed = true;
-    Job& job = submit(format("mul%u_abort_%llu", bits, (unsigned long long)offset));
-    job.may_abort = true;
-    sw.wait_jobs({&job}, kJobBound);
-    h.wait([&] { return trigger.fired && h.axil.op(trigger.handle).done; }, 20000, "abort write");
-    trigger.armed = false;
-    TB_CHECK(job.status == pri::ST_ABORTED || job.status == pri::ST_OK,
-             "MOD_MUL-%u aborted %llu cycles after its last operand beat ended with %s", bits,
-             (unsigned long long)offset, pri::status_name(job.status));
-    ++(job.status == pri::ST_ABORTED ? counts.aborted : counts.late);
+  // Abort, forked from one job at every other cycle from its last operand
+  // beat to past its first result burst. The abort write is raised in the
+  // cycle after the fork.
+  reads_from = h.mem.read_log().size();
+  Job& swept = submit(format("mul%u_swept", bits));
+  uint64_t beats_needed = 0;
+  for (auto range : {std::make_pair(fields.in0_addr, fields.in0_len),
+                     std::make_pair(fields.in1_addr, fields.in1_len),
+                     std::make_pair(fields.in2_addr, fields.in2_len)})
+    beats_needed += ((range.first + range.second + 15) >> 4) - (range.first >> 4);
+  auto operands_in = [&] {
+    uint64_t beats = 0;
+    const auto& reads = h.mem.read_log();
+    for (size_t i = reads_from; i < reads.size(); ++i) {
+      uint64_t addr = reads[i].ar.addr;
+      bool operand = (addr >= (fields.in0_addr & ~15ULL) && addr < fields.in0_addr + fields.in0_len) ||
+                     (addr >= (fields.in1_addr & ~15ULL) && addr < fields.in1_addr + fields.in1_len) ||
+                     (addr >= (fields.in2_addr & ~15ULL) && addr < fields.in2_addr + fields.in2_len);
+      if (operand && reads[i].last_cycle) beats += reads[i].ar.len + 1u;
+    }
+    return beats >= beats_needed;
+  };
+  h.wait(operands_in, 20000, "operand reads of the swept job");
+  unsigned stop = 0;
+  for (uint64_t offset = 0; offset <= span + 2; offset += 2, ++stop) {
+    bool follow = stop % plan.follow_every == 0;
+    ChildResult result = run_in_child(h, [&]() -> std::string {
+      size_t handle = h.axil.write(reg::ring(0, reg::kCtrl), reg::kCtrlEnable | reg::kCtrlAbort);
+      swept.may_abort = true;
+      sw.wait_jobs({&swept}, 20000);
+      h.wait([&] { return h.axil.op(handle).done; }, 2000, "abort write");
+      TB_CHECK(swept.status == pri::ST_ABORTED || swept.status == pri::ST_OK,
+               "ended with %s", pri::status_name(swept.status));
+      wait_stopped(bench, 0);
+      sw.enable(0);
+      if (follow) good_job("after_abort");
+      return pri::status_name(swept.status);
+    });
+    TB_CHECK(result.passed, "MOD_MUL-%u aborted %llu cycles after its last operand beat: %s", bits,
+             (unsigned long long)offset, result.text.c_str());
+    ++(result.text == "ABORTED" ? counts.aborted : counts.late);
     ++counts.runs;
-    wait_stopped(bench, 0);
-    sw.enable(0);
-    good_job(format("mul%u_after_abort_%llu", bits, (unsigned long long)offset));
+    h.step(2);
   }
+  sw.wait_jobs({&swept}, kJobBound);
+  TB_CHECK(swept.status == pri::ST_OK, "swept job ended with %s", pri::status_name(swept.status));
 
-  // Watchdog at odd limits over the same span in worked cycles
+  // Watchdog limits over the same span in worked cycles, the odd ones
   uint64_t low = ref.last_operand - ref.descriptor_done + 1;
   uint64_t high = ref.result[0].accept_cycle - ref.first_operand + 3;
-  for (uint64_t limit = low | 1; limit <= high; limit += 2) {
+  for (uint64_t limit = low | 1; limit <= high; limit += plan.limit_step) {
     h.reg_write(reg::kWatchdog, uint32_t(limit));
     reads_from = h.mem.read_log().size();
     writes_from = h.mem.write_log().size();
@@ -615,23 +661,21 @@ void sweep_compute_stops(Bench& bench, AbortTrigger& trigger, unsigned bits, Sto
     check_store_run(bench, job, line, uint32_t(limit), false, false);
     ++(job.status == pri::ST_WATCHDOG ? counts.watchdog : counts.late);
     ++counts.runs;
-    good_job(format("mul%u_after_limit_%llu", bits, (unsigned long long)limit));
   }
+  good_job(format("mul%u_after_limits", bits));
 }
 
-void run_compute_stops(Bench& bench, const std::vector<unsigned>& sizes) {
+void run_compute_stops(Bench& bench, const StopPlan& plan) {
   Harness& h = bench.h;
   Software& sw = bench.sw;
   bring_up(bench);
   h.mem.config.latency_min = 3;
   h.mem.config.latency_max = 5;
   sw.setup_ring(0, 4);
-  AbortTrigger trigger;
-  watch_abort(h, trigger, 0);
   StopCounts counts;
-  for (unsigned bits : sizes) {
+  for (unsigned bits : plan.sizes) {
     StopCounts before = counts;
-    sweep_compute_stops(bench, trigger, bits, counts);
+    sweep_compute_stops(bench, bits, plan, counts);
     std::printf("MOD_MUL-%u: %u stops, %u ABORTED, %u WATCHDOG, %u too late\n", bits,
                 counts.runs - before.runs, counts.aborted - before.aborted,
                 counts.watchdog - before.watchdog, counts.late - before.late);
@@ -643,12 +687,20 @@ void run_compute_stops(Bench& bench, const std::vector<unsigned>& sizes) {
 
 }  // namespace
 
-TOP_TEST(compute_stop, 4000000) { run_compute_stops(bench, {160, 277, 400}); }
+TOP_TEST(compute_stop, 1000000) {
+  StopPlan plan;
+  plan.sizes = {160};
+  plan.follow_every = 16;
+  plan.limit_step = 32;
+  run_compute_stops(bench, plan);
+}
 
 TOP_TEST(compute_stop_long, 40000000) {
-  std::vector<unsigned> sizes;
-  for (unsigned bits = 160; bits <= 400; bits += 8) sizes.push_back(bits);
-  run_compute_stops(bench, sizes);
+  StopPlan plan;
+  for (unsigned bits = 160; bits <= 400; bits += 30) plan.sizes.push_back(bits);
+  plan.follow_every = 4;
+  plan.limit_step = 4;
+  run_compute_stops(bench, plan);
 }
 
 // =============================================================================

@@ -62,7 +62,7 @@ TOP_LONG           := $(TOP_ECC_LONG) $(TOP_LONG)
 TOP_FAULT_LONG     += $(TOP_ECC_FAULT_LONG)
 
 # Stops, pool holds and key loads at their timing edges
-TOP_REGRESSION += store_watchdog pool_hold key_reject_run
+TOP_REGRESSION += store_watchdog pool_hold compute_stop key_reject_run
 
 # Top-level tests run side by side, each one process
 TOP_PARALLEL ?= 2
