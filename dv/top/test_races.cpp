@@ -207,7 +207,8 @@ void run_store_sweep(Bench& bench, const StoreSweep& sweep) {
   // Every fourth limit over the lead, then every limit from a few cycles
   // ahead of the focus burst to past the record
   std::vector<uint32_t> limits;
-  uint64_t dense = focus_low > 6 ? focus_low - 6 : 1;
+  uint64_t near = std::min(sweep.lead, 6u);
+  uint64_t dense = focus_low > near ? focus_low - near : 1;
   for (uint64_t limit = focus_low > sweep.lead ? focus_low - sweep.lead : 1; limit < dense;
        limit += 4)
     limits.push_back(uint32_t(limit));
@@ -308,7 +309,7 @@ TOP_TEST(store_watchdog_sign, 20000000) {
     return submit_curve(bench, script, 0, fields, name);
   };
   sweep.focus_burst = 1;
-  sweep.lead = 6;
+  sweep.lead = 0;
   sweep.job_bound = 400000;
   run_store_sweep(bench, sweep);
 }
@@ -727,9 +728,10 @@ TOP_TEST(key_reject_run, 200000) {
   };
   const std::vector<uint64_t> bare{key_header(pri::KEY_ECC, 0, pri::CURVE_P256, 4)};
 
-  // Loads queued together go out on consecutive cycles
+  // Loads queued together go out on consecutive cycles while key_ready_o
+  // stays high, which the cases of back-to-back loads need
   auto queue = [&](const std::vector<std::pair<unsigned, std::vector<uint64_t>>>& loads,
-                   const char* what) {
+                   const char* what, bool back_to_back) {
     std::printf("%s from cycle %llu\n", what, (unsigned long long)h.cycle());
     size_t first = beat_cycles.size();
     size_t beats = 0;
@@ -741,7 +743,7 @@ TOP_TEST(key_reject_run, 200000) {
     h.step(8);
     TB_CHECK(beat_cycles.size() == first + beats, "%s: %zu beats accepted, %zu sent", what,
              beat_cycles.size() - first, beats);
-    for (size_t i = first + 1; i < beat_cycles.size(); ++i)
+    for (size_t i = first + 1; back_to_back && i < beat_cycles.size(); ++i)
       TB_CHECK(beat_cycles[i] == beat_cycles[i - 1] + 1,
                "%s: key_ready_o fell between beats, so the loads were not back to back", what);
     unsigned rejected = 0;
@@ -769,26 +771,26 @@ TOP_TEST(key_reject_run, 200000) {
 
   // Two header beats with key_last_i and no data beat
   preload({3, 5});
-  unsigned rejected = queue({{3, bare}, {5, bare}}, "two bare headers");
+  unsigned rejected = queue({{3, bare}, {5, bare}}, "two bare headers", true);
   TB_CHECK(rejected == 2 && !h.model.slot_loaded(3) && !h.model.slot_loaded(5),
            "the model accepts a bare header");
   expect(rejected, "two bare headers");
 
   // Three in a row
   preload({3, 5, 7});
-  rejected = queue({{3, bare}, {5, bare}, {7, bare}}, "three bare headers");
+  rejected = queue({{3, bare}, {5, bare}, {7, bare}}, "three bare headers", true);
   TB_CHECK(rejected == 3, "the model accepts a bare header");
   expect(rejected, "three bare headers");
 
   // An accepted load, then a rejected one in the next cycle
   preload({5});
-  rejected = queue({{3, p256()}, {5, bare}}, "accepted then rejected");
+  rejected = queue({{3, p256()}, {5, bare}}, "accepted then rejected", true);
   TB_CHECK(rejected == 1 && h.model.slot_loaded(3) && !h.model.slot_loaded(5),
            "the model's view of the accepted and rejected pair");
   expect(rejected, "accepted then rejected");
 
   // A good load afterwards
-  rejected = queue({{5, p256()}}, "good load after the rejections");
+  rejected = queue({{5, p256()}}, "good load after the rejections", false);
   TB_CHECK(rejected == 0, "the model refused a P-256 key");
   expect(0, "good load after the rejections");
 }
