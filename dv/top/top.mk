@@ -63,6 +63,7 @@ TOP_FAULT_LONG     += $(TOP_ECC_FAULT_LONG)
 
 # Stops, pool holds and key loads at their timing edges
 TOP_REGRESSION += store_watchdog pool_hold compute_stop key_reject_run
+TOP_LONG       += store_watchdog_sign compute_stop_long
 
 # Top-level tests run side by side, each one process
 TOP_PARALLEL ?= 2
