@@ -38,15 +38,16 @@ cover them, are in `doc/design_review.rst`.
 ## Features that work
 
 - Eight rings with two prefetched descriptors each, weighted round-robin
-  counted in jobs, a pool reservation so that a ring needing many random words
-  cannot starve, per-ring abort and a watchdog that counts only the cycles a
+  counted in jobs, the random-word pool held for a ring that lacks only
+  random words, in ring order after the last holder, so that such a ring
+  waits for at most seven holds of other rings, per-ring abort and a watchdog that counts only the cycles a
   job is being worked on.
 - Three-stage job pipeline (load, compute, store) on two operand windows, so
   one job loads while the previous one computes; completions of a ring leave
   in submission order.
 - Descriptor validation and input checks with one status code each, and one
   store-stage failure path that rewrites zeros over any result bytes already
-  written.
+  written, after a late watchdog expiry too.
 - AXI4 manager with eight reads and four writes outstanding, bursts of up to
   16 beats that never cross 4 KiB, octet strings of any length converted to
   and from little-endian words, leading-zero strip and length checks.
@@ -186,16 +187,23 @@ main 2f4fb55. It differs from 5a0f748 in the point sequencer's state
 copies, the guard's halt copy compare, the ALU chain check's classify
 function (proved equal) and simulation assertions, and it keeps every
 compute cycle count. Unless a row says otherwise, the figures were measured
-on 5a0f748. A figure that misses its requirement or budget is also listed
+on 5a0f748. Main 4c480a4 then changes the ring manager (the store stage's
+wipe after a late watchdog expiry and the pool hold order), the reset value
+of WIDTH (4 to 6) and three assertions. Rows that name 4c480a4 were
+measured on it. Compute cycle counts that do not depend on WIDTH are the
+same on it in every top-level test it ran (`make test-top` targets
+`perf_ecdsa256`, `perf_rsa2048`, `watchdog`, `abort`, `registers`,
+`ecc_edge_width_p256` and the new `store_watchdog`, `pool_hold`,
+`compute_stop` and `key_reject_run`). A figure that misses its requirement or budget is also listed
 in the known issues.
 
 | Figure | Measured | Requirement or budget | Target |
 |---|---|---|---|
 | RSA-2048 CRT signature with blinding and verify-after-sign, compute cycles; doorbell to completion at 100-cycle host latency | 202,316; 202,711 (the same on 2f4fb55) | 220,000 | `make test-top` (`perf_crt2048`) |
 | ECDSA P-256 signature, compute cycles; doorbell to completion | 107,535; 108,013 (the same on 2f4fb55) | 90,000 | `make test-top` (`perf_ecdsa256`) |
-| ECDSA P-256 verification at WIDTH 4 (its reset value), compute cycles; doorbell to completion | 107,196; 107,560 (the same on 2f4fb55) | 110,000 | `make test-top` (`perf_ecdsa256`) |
+| ECDSA P-256 verification at WIDTH 6 (its reset value), worst of a random signature and signatures built for u1 and u2 with nonzero bits four, five and six apart and alternating, compute cycles; doorbell to completion (4c480a4) | 100,788; 101,152 (bits six apart); the random signature 95,233; 95,597 | 110,000 | `make test-top` (`perf_ecdsa256`) |
 | X25519, compute cycles; doorbell to completion | 69,220; 69,580 (the same on 2f4fb55) | 45,000 (budget) | `make test-top` (`perf_x25519`) |
-| RSA-2048 RSA_PUB (e = 65537), compute cycles; doorbell to completion | 11,579; 12,017 (the same on 2f4fb55) | | `make test-top` (`perf_rsa2048`) |
+| RSA-2048 RSA_PUB (e = 65537) at WIDTH 6, clamped to 5 at this size, compute cycles; doorbell to completion (4c480a4) | 14,019; 14,457 (11,579; 12,017 at WIDTH 4 on 2f4fb55) | | `make test-top` (`perf_rsa2048`) |
 | RSA-1024 CRT, compute cycles, the same after a P-256 signature | 54,255 | | `make test-top` (`ecc_retry`) |
 | Compute-side operand-memory request trace, cycle by cycle, over keys and scalars with all-equal and alternating ladder bits | equal within each opcode: RSA-1024 CRT (8 jobs, 54,240 cycles), P-256 ECDSA_SIGN (4 jobs, 107,521), X25519 (4 jobs, 69,206); the same on 2f4fb55 and 5a0f748, with equal trace hashes | equal | `make test-top-ct_trace-shards SHARDS=3` |
 | Zero spread, 50 RSA-1024 CRT jobs with random keys and inputs | one compute cycle count, 54,255 | zero spread | `make test-top-crt_spread_50-shards` |
@@ -238,8 +246,9 @@ array's in the array specification (sections 4.10 and 10.6).
 Each line gives the issue and its reason.
 
 - ECDSA P-256 signing misses its target: 107,535 compute cycles against
-  90,000 (`test-top-perf_ecdsa256`, in the known failures; verification in
-  the same test meets its target). Four attempts were made. The stage that
+  90,000 and 108,013 from doorbell to record (`test-top-perf_ecdsa256`,
+  in the known failures, which bound both figures; the worst verification
+  in the same test meets its target). Four attempts were made. The stage that
   holds it is the co-Z ladder bit, 285 cycles against its budget of 202
   (`make test-pri_ecc`, interface specification section 9.7): the point
   sequencer names its products by tag, but its ALU commands read their
@@ -249,9 +258,30 @@ Each line gives the issue and its reason.
 - X25519 takes 69,220 cycles against its budget of 45,000 for the same
   reason. The X25519 step (167 cycles) and Shamir's loop were not
   rescheduled on chained sources.
-- P-256 verification meets its target with a margin of 2.6% (107,196
-  against 110,000). It rose from 104,183 when the nonce inversion of signing
-  moved beside the table builds on the inversion service.
+- WIDTH resets to 6, because at width 4 valid P-256 signatures with
+  nonzero bits of u1 and u2 four apart take 119,280 cycles from doorbell to
+  record (`make test-top-perf_ecdsa256_width`). The register sets the
+  window of every opcode, so RSA_PUB with
+  e = 65537 is slower than at width 4 (8,141 against 5,093 cycles at 1,024
+  bits, 14,457 against 12,017 at 2,048), and a width below 6 puts the worst
+  P-256 verification above 110,000 (interface specification, section
+  9.6.5). Patterns with negative signed digits at the densest spacing are
+  not measured.
+- A descriptor that fails only its slot check waits for the random words
+  of its opcode and holds the pool, so with a slow entropy source it delays
+  other rings' word-taking jobs until the words arrive (design review, row
+  SR-02).
+- A job in the store stage completes normally when its ring is aborted
+  (interface specification, section 4.4), although the requirements list a
+  ring abort among the failures (design review, row SR-04).
+- A zero rewrite that host memory answers with SLVERR or DECERR is not
+  repeated, so the buffer can keep result bytes, and a reset during the
+  store stage abandons its writes (design review, rows SR-08 and SR-12).
+- The RTL changes of 4c480a4 (ring manager, register unit reset value,
+  assertions) were not taken through layout, routed-netlist equivalence and
+  the gate-level runs again: the sign-off rows of the table above are those
+  of 2f4fb55. The long top-level runs (`make test-top-long`), `make formal`,
+  the mutants and `make coverage` were not repeated on 4c480a4 either.
 - The chained ALU is built and tested in the array and ALU benches, but no
   sequencer issues a chained ALU command.
 - The array misses its latency budgets (`make test-pri_mont`): chained L_m 46
