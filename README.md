@@ -9,10 +9,11 @@ and random words through an entropy port. The target is ASAP7 at one 480 MHz
 clock.
 
 The ports, registers, descriptor and completion layouts, operations, status
-codes and every ordering rule are specified in `doc/interface.rst`. The array
-is specified in `doc/montgomery_array.rst`, and the review findings against
-the architecture, the array and the curve operations, with the tests that
-cover them, are in `doc/design_review.rst`.
+codes and every ordering rule are specified in the Primrose-PKA interface
+specification. The array is specified in Primrose-PKA Montgomery Array, and
+the review findings against the architecture, the array, the curve
+operations and the scheduling, with the tests that cover them, are in
+Primrose-PKA Design Review Findings. The three documents are in `doc/`.
 
 ## Block diagram
 
@@ -134,8 +135,8 @@ for: a listed target that fails in any other way, or passes, fails the
 run. Every simulation build of `make test` counts lines
 and branches, and `make coverage` merges what the runs wrote and checks 90%
 of lines and branches per module and the test plan's cover points
-(`dv/coverage/README.rst`). `make formal` runs the SymbiYosys proofs, each
-with a time limit (`dv/formal/README.rst`). Both read the known-failures list
+(Primrose-PKA RTL Coverage, in `dv/coverage/`). `make formal` runs the
+SymbiYosys proofs, each with a time limit (Formal proofs, in `dv/formal/`). Both read the known-failures list
 too. `make elab` reads the whole design under the
 synthesis tool's chip rules and refuses latches, loops and undriven or
 multiply driven nets. The commands of the synthesis tool, the simulator and
@@ -153,7 +154,7 @@ split is given in the following table.
 | Mutants | `mutants-ci`, the rows of the units in `dv/mutants/ci_units.txt` | `make mutants`, every row, those of the array, the exponent sequencer, the key store and the ring manager included |
 | Coverage | `make coverage` on the data of `make test` | none (a test-plan case without a CI test is listed under its long target) |
 | Formal | `make formal`: the unbounded ring proof, the half engine's product proof at block size 2 with the lane multiply cut to a table and context 1 idle, the unbounded proof of the lane multiply, the reference identity at block size 2, and the half engine's N' and chained-progress proofs | `make formal-long` (the cover run of the table proof, the table proofs with context 1 free, at four digits and at block size 4, the split reference identity at block size 4 with its exhaustive first-block check `formal-mont_quotient_k4`, the multiply tile and 64-bit lane multiplier proofs `formal-mul_tile` and `formal-mul64`, the planted faults of `formal-faults`, and the earlier proofs that multiply in the lanes), `make formal-ring_cover` |
-| Sign-off | `make elab` | `make synth`, `make synth-design`, `make pnr` (the array as `pnr-mont_half` and `pnr-mont_front`), `make eq`, `make gate-reset-x`, `make gate-top` (the top-level test `gate_set`), `make synth-glue`, `make eq-glue`, `make gate-reset-x-routed` and `make gate-top-routed` (the routed units joined by the synthesized top-level glue), `make equiv` (RTL changes against the release RTL, `dv/equiv/README.rst`); commands in `tools/`, layout settings in `pnr/` |
+| Sign-off | `make elab` | `make synth`, `make synth-design`, `make pnr` (the array as `pnr-mont_half` and `pnr-mont_front`), `make eq`, `make gate-reset-x`, `make gate-top` (the top-level test `gate_set`), `make synth-glue`, `make eq-glue`, `make gate-reset-x-routed` and `make gate-top-routed` (the routed units joined by the synthesized top-level glue), `make equiv` (RTL changes against an earlier RTL, described in `dv/equiv/`); commands in `tools/`, layout settings in `pnr/` |
 
 `make test-long` runs every defined target named `test-*-sweep`,
 `test-*-long` or `test-*-extended`. The long curve runs are split into
@@ -311,7 +312,7 @@ Each line gives the issue and its reason.
   the operand-file reads keep their select ahead of the registers, so it
   was not taken. A key transfer that gives +16.0 ps is not equal at its
   ports (its end status differs after a failed copy) and was not taken.
-  The paths are listed in `syn/README.rst`.
+  The paths are listed in the results of Primrose-PKA Synthesis (`syn/`).
 - The layout counts each unit's port delays from the clock at one of its
   flip-flops, which assumes a chip clock tree balanced to each unit's
   latency (about 230 ps for the ring to 638 ps for the array's front end);
@@ -350,7 +351,7 @@ Each line gives the issue and its reason.
   the product's end. The reference identity at block size 4 passes only
   with its first block's quotient assumed exact, which an exhaustive
   simulation of the 2^31 cases checks rather than a proof. The proofs cut
-  the lane multiply to a table of digit products (`dv/formal/README.rst`),
+  the lane multiply to a table of digit products (Formal proofs, section 1),
   and the 64-bit multiplier and its tile are proved on their own, level by
   level, with the schoolbook expansion and one reordering of sums left to
   arithmetic; no proof places them in a 64-bit lane. The dropped-column
