@@ -231,11 +231,11 @@ in the known issues.
 | Deliberate test bugs planted in copies of the half engine and the multiplier | 7 of 7 caught by the table and multiplier proofs | caught | `make formal-faults` |
 | Deliberate test bugs (mutants) | 33 rows: 28 killed, 5 proved equivalent, none waived | at most two waived | `make mutants`, `make mutants-ci`, `make mutants-prove` |
 | RTL changes after 5a0f748 against their release form | the ALU chain check (68 of 68 equivalences) and the guard with its halt copy compare, the new state pairs held consistent (340 of 340), proved equal; the point sequencer's new state copies proved equal to the complement of their states at full width; the point sequencer's function not proved equal (the induction step was not decided within 3,000 s) | equal | `make equiv-malu_check`, `make equiv-guard_halt`, `make equiv-ecc_pairs`, `make equiv-ecc_state` |
-| Whole design after synthesis (2f4fb55) | 812,994 cells, 58 macros, +23 ps by the layout estimate; with ideal clocks worst -171.2 ps, TNS -2,916.2 ps, 58 endpoints below zero, so the target fails (5a0f748: -131.5 ps, 228 endpoints) | 0 ps with ideal clocks | `make synth-design` |
-| Unit synthesis runs with ideal clocks | every run passes by the layout estimate; below zero with ideal clocks, so these targets fail: `mont_half` -144.9 ps (731 endpoints), `mont` -36.2 ps (10), `key` -29.3 ps (1); worst of the others `ecc` +35.7 (2f4fb55), `malu` +31.3, `recode` +35.0, `mexp` +30.9 | 0 ps with ideal clocks | `make synth` |
-| Layout of every unit, the array as its two parts (the half engines placed beside the front end), one config and SDC, WC and BC corners | setup, hold, recovery and removal met in every unit: worst setup +10.4 ps (`mont_front`, WC), worst hold +4.4 ps (`mont_half`, BC), no routing violation or unrouted net; the array 780,212 cells, 312,272.4 um2, 80.59 mW at WC; `ecc` and `guard` laid out again on 2f4fb55 (setup +218.7 and +919.9 ps; the guard now with the top's eight halt copies, where the earlier runs took one), the others unchanged in netlist or proved against it | met | `make pnr` |
-| Routed netlists of the 13 layouts against their RTL, and the top-level glue | all equivalent (`malu` and `mont_front` laid out on 5a0f748 and proved against the 2f4fb55 RTL) | equivalent | `make eq`, `make eq-glue` |
-| Gate level from unknown state through reset, and the gate-level short set | every control output known through 1,214 cycles, on the synthesized whole design and on the routed units joined by the glue; `gate_set` on the routed units passes in 244,357 cycles (RSA_PUB at 2,048 bits 11,579, RSA-1024 CRT 54,255, P-256 ECDSA_SIGN 107,535, X25519 69,220 compute cycles, and the malformed descriptor), on 2f4fb55 and on 5a0f748; on 5a0f748 the synthesized whole design passes the same set | | `make gate-reset-x`, `make gate-reset-x-routed`, `make gate-top-routed` |
+| Whole design after synthesis (dc1a80a) | 815,083 cells, 58 macros, +64 ps by the layout estimate; with ideal clocks worst -126.2 ps, TNS -6,621.9 ps, 179 endpoints below zero, so the target fails | 0 ps with ideal clocks | `make synth-design` |
+| Unit synthesis runs with ideal clocks (dc1a80a) | every run passes by the layout estimate; below zero with ideal clocks, so these targets fail: `mont_half` -144.9 ps (731 endpoints), `mont` -36.2 ps (10), `key` -29.3 ps (1); worst of the others `recode` +35.0, `ecc` +35.7, `mexp` +30.9, `ring` +44.0 | 0 ps with ideal clocks | `make synth` |
+| Layout of every unit, the array as its two parts (the half engines placed beside the front end), one config and SDC, WC and BC corners (dc1a80a) | setup, hold, recovery and removal met in all 13 layouts: worst setup +10.4 ps (`mont_front`, WC), worst hold +3.2 ps (`malu`, BC), no routing violation or unrouted net; the array 780,212 cells, 312,272.4 um2, 80.59 mW at WC. Every layout is a full run from the unit's synthesized netlist; the project has no ECO or metal-change script | met | `make pnr` |
+| Routed netlists of the 13 layouts against their RTL, and the top-level glue (dc1a80a) | all equivalent | equivalent | `make eq`, `make eq-glue` |
+| Gate level from unknown state through reset, and the gate-level short set (dc1a80a) | every control output known through 1,214 cycles, on the synthesized whole design and on the routed units joined by the glue (1,091,304 cells, 58 macros); `gate_set` passes in 246,797 cycles on both netlists (RSA_PUB at 2,048 bits 14,019, RSA-1024 CRT 54,255, P-256 ECDSA_SIGN 107,535, X25519 69,220 compute cycles, and the malformed descriptor), the same cycles as the RTL | | `make gate-reset-x`, `make gate-reset-x-routed`, `make gate-top`, `make gate-top-routed` |
 | `.ci/run` on two cores (`taskset -c 0,1`, clean clone, empty HOME, every other process of the machine kept on other cores) | about 2,850 s, over the limit: a run of main 0da84b3 (the same CI share with the cover proof still in `make formal`) reached the end of `make test` after 2,494 s, where a full disk stopped it, and `make formal` takes about 300 s more on two cores; the run of the release commit was not finished when the figures were written | 2,700 s | `.ci/run` |
 
 The stage account of RSA-2048 CRT and the point programs' cycle accounts
@@ -292,27 +292,27 @@ Each line gives the issue and its reason.
   and the last M*N pass on the tail adders (array specification, section
   4), are not built.
 - Timing is not closed with ideal clocks, so `make synth-design` and the
-  unit runs named here fail. On the release RTL the whole design misses by
-  171.2 ps on 58 endpoints (the layout estimate passes at +23 ps). The worst
-  path is the array front end's launch loop (`place_cmd_q` to
-  `place_valid_q`, 32 cells), whose RTL is that of 5a0f748, where the same
-  path had +23.6 ps; whole-design figures move by up to 200 ps between
-  netlists of nearly the same RTL. 14 endpoints lie in the new complement
-  copy of the point sequencer's program registers, which takes the
-  instruction register's next state (-93.4 ps). The ALU arbiter's grant
-  path of 5a0f748 no longer has an endpoint below zero. In the unit runs
+  unit runs named here fail (dc1a80a). The whole design misses by 126.2 ps
+  on 179 endpoints, while the layout estimate passes at +64 ps. 30
+  endpoints run from the registered empty flag of the array arbiter's
+  queue, which selects over the whole command width, to the ALU's read-row
+  registers (28 cells); the other 149 run from the point sequencer's slot
+  board to its instruction register and to the complement copies of its
+  slot table and program state (-90.8 ps). Whole-design figures move by up
+  to 200 ps between netlists of nearly the same RTL. In the unit runs
   (`make synth`) the half engine misses by 144.9 ps on 731 endpoints from
-  the issue arbiter's late choice through unbuffered selects into the lane
+  each context's cycle count through the issue selects into the lane
   operand and operand-file registers, the array by 36.2 ps in the front
   end's launch loop, and the key store by 29.3 ps on one endpoint of the
-  transfer's component base. A cycle-identical issue unit that registers
-  both contexts' lane operands and selects behind them was proved equal to
-  its release form (`equiv_induct`) and brings the half engine's run to
-  +8.1 ps, but the whole array's run to -114.0 ps on 293 endpoints, because
-  the operand-file reads keep their select ahead of the registers, so it
-  was not taken. A key transfer that gives +16.0 ps is not equal at its
-  ports (its end status differs after a failed copy) and was not taken.
-  The paths are listed in the results of Primrose-PKA Synthesis (`syn/`).
+  transfer's component base. The half engine's paths keep at most one
+  endpoint below zero in the whole array's run and none in the whole
+  design. An issue unit that registers both contexts' lane operands and
+  selects behind them, proved equal to the built one (`equiv_induct`),
+  gives the half engine's run +8.1 ps but the whole array's run -114.0 ps
+  on 293 endpoints, because the operand-file reads keep their select ahead
+  of the registers. A key transfer without the end-status load gives
+  +16.0 ps but differs at its ports after a failed copy. Neither is built.
+  The paths are given in the results of Primrose-PKA Synthesis (`syn/`).
 - The layout counts each unit's port delays from the clock at one of its
   flip-flops, which assumes a chip clock tree balanced to each unit's
   latency (about 230 ps for the ring to 638 ps for the array's front end);
@@ -323,7 +323,8 @@ Each line gives the issue and its reason.
   starts from random two-state values; only the reset check starts from
   unknown values. The margins are narrow in two places: the
   front end's worst setup (+10.4 ps) is the combinational `alu_read_i` to
-  `alu_row_o` feed-through, and a half engine's hold is +4.4 ps at BC. The
+  `alu_row_o` feed-through, and the ALU's worst hold is +3.2 ps at BC
+  (`make pnr`, dc1a80a). The
   half engine's result words are not registered at its port.
 - The array's result stores, tags and loaded moduli outlive a job when the
   next job keeps the same slot ownership map. Every issuer names only tags
