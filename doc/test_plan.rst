@@ -12,10 +12,17 @@ Primrose-PKA Private-Key Test Plan
 The RSA_CRT and DH cases below run in the top-level testbench. Each one
 names its test, which ``make test-top-NAME`` runs alone. The CI share
 (``make test-top``) runs private_checks, private_sizes, private_entropy,
-private_write_error, crt_spread, perf_crt2048 and fault_smoke, and ``make
-test-top-long`` runs the others. Expected values come from the reference model, which its
-self-test (``make test-model``) checks against the RSA private-key operation
-of OpenSSL and against BN_mod_exp.
+private_write_error, crt_spread and perf_crt2048. ``make test-top-long``
+runs private_sizes_long, private_corners, private_carry, private_blinding,
+private_operand_long, private_keyload, private_abort, corpus_private,
+corpus_full, crt_spread_50, crt_spread_odd_20 and ct_trace from the long-run
+build, and fault_smoke, fault_crt_300, fault_dh, fault_writeback and
+fault_halt_garner from the fault-injection build. crt_spread_odd,
+private_sizes_4096_crt, private_sizes_4096_dh and private_sizes_4096_dh_top
+are in no make list and run only alone, by ``make test-top-NAME``. Expected
+values come from the reference model, which its self-test (``make
+test-model``) checks against the RSA private-key operation of OpenSSL and
+against BN_mod_exp.
 
 .. list-table:: Built private-key cases
    :header-rows: 1
@@ -104,9 +111,10 @@ of OpenSSL and against BN_mod_exp.
 ==============
 
 The ECDSA_SIGN, ECDSA_VERIFY, ECDH and X25519 cases below run in the same
-testbench. The CI share runs ecc_checks, ecc_retry, ecc_smoke and
-perf_ecdsa256, ``make test-top-long`` runs the others, and ``make
-test-top-ecc`` and ``make test-top-ecc-long`` run the curve tests alone.
+testbench. The CI share runs ecc_retry, ecc_checks, perf_ecdsa256,
+ecc_edge_clear_ecdh and perf_x25519, ``make test-top-long`` runs the others,
+and ``make test-top-ecc`` and ``make test-top-ecc-long`` run the curve tests
+alone.
 Expected completions come from the curve part of the reference model, which
 takes the nonce of ECDSA_SIGN from the random words the job is given. Its
 self-test (part of ``make test-model``) checks every model signature with
@@ -168,8 +176,11 @@ job.
        completes.
      - ecc_pool
    * - P-256 targets
-     - Compute cycles of one signature and one verification at 100-cycle
-       host latency, against 90,000 and 110,000 cycles.
+     - At 100-cycle host latency and the WIDTH reset value, one signature
+       and verifications one at a time of a random signature and of
+       signatures built for dense u1 and u2 patterns, each judged from
+       doorbell to record. The signature must take at most 90,000 cycles
+       and the slowest verification at most 110,000.
      - perf_ecdsa256
    * - Curve fault injection
      - 300 P-256 signatures with one bit flipped in the array, its write-back
