@@ -92,13 +92,13 @@ by pri_ecc in the next job a fault, because that load unloads a context that
 the new map gives to another owner.
 
 With this table a half takes one product of up to 64 words on its eight
-lanes. This replaces the full-array mode of Primrose-PKA Architecture,
-section 5, in which all sixteen lanes ran one product above 32 words. Two
-products above 32 words now run side by side, one on each half, in the time
-the full array took for the two one after the other, and the issuers need no
-third mode. The ladder step of Primrose-PKA Architecture, section 7, becomes
-one PAIR at every size: on contexts 0 and 1 side by side (p and q of RSA_CRT)
-up to 16 words, and on context 0 from 17 to 64 words.
+lanes. The array has no full-array mode, in which all sixteen lanes would
+run one product above 32 words (Primrose-PKA Architecture, section 5). Two
+products above 32 words run side by side, one on each half, in the time the
+full array would take for the two one after the other, and the issuers need
+no third mode. The ladder step of Primrose-PKA Architecture, section 7,
+becomes one PAIR at every size: on contexts 0 and 1 side by side (p and q of
+RSA_CRT) up to 16 words, and on context 0 from 17 to 64 words.
 
 3 Commands
 ==========
@@ -181,12 +181,12 @@ high, ``halt_i`` is low, no CLEAR or wipe is in progress, and
   chained source (``chain`` set in ``src_a``, ``src_b`` or ``src_c``),
 * every slot it names is idle (``slot_busy_o`` low), when it has none.
 
-The second rule keeps the behaviour of the earlier design for issuers that
-do not chain. The command then occupies the places of the slots it names,
-before its candidates are checked (section 3.4). A place is empty from the
-cycle after its command is launched (section 3.3) or dropped, so a command
-accepted in cycle t can be launched in cycle t + 1 at the earliest. MC_CLEAR uses no place and is accepted whenever no wipe is in
-progress. ``cmd_ready_o`` depends only on registered state and on the
+The second rule serves issuers that do not chain. The command then occupies
+the places of the slots it names, before its candidates are checked (section
+3.4). A place is empty from the cycle after its command is launched (section
+3.3) or dropped, so a command accepted in cycle t can be launched in cycle t
++ 1 at the earliest. MC_CLEAR uses no place and is accepted whenever no wipe
+is in progress. ``cmd_ready_o`` depends only on registered state and on the
 ``op``, ``slot``, ``both_halves`` and ``chain`` fields of ``cmd_i``. A
 sequencer offers a command once its places are empty (``place_busy_o``), so
 a command never blocks the port behind a full place.
@@ -242,8 +242,7 @@ D + 1. A halt in D cancels the launch.
 A command without chained sources that is accepted in a cycle in which its
 slots are idle, the reader meets rule 4 and no waiting command is launched
 is launched in the cycle of its acceptance without taking a place. Its first
-memory row then lands three cycles after the acceptance, as in the earlier
-design.
+memory row then lands three cycles after the acceptance.
 
 The launch is registered because the candidate compares, the choice of the
 oldest command and the store multiplexers do not fit in one cycle at
@@ -608,11 +607,13 @@ rows ready. About three of those cycles find no row ready, so the step is
 
 The half engine as built implements the quotient pass, the low sum from the
 column tree and the first Q cycle and first M*N row granted ahead of their
-factor (section 4.4). It does not yet address the running sum by absolute
+factor (section 4.4). It does not address the running sum by absolute
 column (section 4.2), issue the next A pass ahead of the M*N columns, retire
 the top rows of the last M*N pass on the tail adders (section 4.3) or take
 the shortcuts of the final step (section 4.7). Its figures, measured by
-``make test-pri_mont_half``, are listed below.
+``make test-pri_mont_half`` on 5d81e54, are listed below. The half engine of
+that commit differs from the release RTL in its timing paths, and the
+figures were not measured on the release RTL.
 
 ======================================================  ========  ========
 Item                                                    Account   Measured
@@ -736,7 +737,7 @@ Refused grants can hold a write-back back for longer than that. The half's
 result port therefore holds the first row of a slot's next result while the
 slot's previous result is selected in full and still queued, and the row is
 selected in the cycle after the write-back ends. The hold is formed from
-registers of the write unit, and ``MontStoreWritten`` now checks the hold
+registers of the write unit, and ``MontStoreWritten`` checks the hold
 rather than the bound above. The hold never acts while every grant is given,
 and assertion ``MontHoldRefused`` checks this in simulation: a half may
 offer a row that is not taken only after some bank of the array's port was
@@ -746,16 +747,16 @@ with no grant refused are unchanged by the hold.
 5.4 Address-compare forwarding
 ------------------------------
 
-A source with ``forward`` set and ``chain`` clear keeps the behaviour of the
-earlier design, for issuers that do not name results by tag. Each half
-remembers the slot and the destination address of the last result it wrote
-back. A forwarded source naming that half is copied from the slot's store
-when its destination equals ``src.addr``, its write-back has ended and the
-slot runs no product at the launch, so the copy ends long before the slot
-selects its next result. Otherwise it is read from operand memory at
-``src.addr``, which holds the same words. Which path such a source takes
-depends on addresses, so an address that depends on a secret is never
-forwarded (Primrose-PKA Interface Specification, section 14).
+A source with ``forward`` set and ``chain`` clear serves issuers that do not
+name results by tag. Each half remembers the slot and the destination
+address of the last result it wrote back. A forwarded source naming that
+half is copied from the slot's store when its destination equals
+``src.addr``, its write-back has ended and the slot runs no product at the
+launch, so the copy ends long before the slot selects its next result.
+Otherwise it is read from operand memory at ``src.addr``, which holds the
+same words. Which path such a source takes depends on addresses, so an
+address that depends on a secret is never forwarded (Primrose-PKA Interface
+Specification, section 14).
 
 6 Clear, Halt and State Copies
 ==============================
@@ -917,28 +918,29 @@ the consumer's own last selected row, with no grant refused, in a chain of
 16 products. The block figure is a chained product at s = 8 or 16 less one
 at s = 4, divided by the extra blocks, and the PAIR step is a ladder of 16
 steps on each context with the q steps half a step behind the p steps. The
-chained column was measured by the chain-measure and measure groups of the
-pri_mont unit testbench (``make test-pri_mont``) on commit 5a0f748, the
-frozen release RTL, with every run of the target passing. The earlier
-column holds the figures of the design before chained issue, counted from
-acceptance to the done pulse.
+measured column was measured by the chain-measure and measure groups of the
+pri_mont unit testbench (``make test-pri_mont``) on commit 5a0f748, with
+every run of the target passing. The array of the release RTL (commit
+4c480a4) differs from that of 5a0f748 only in assertions and in the
+package's state-check enumeration.
 
-=========================================================  ======  =======  ========
-Item                                                       Budget  Chained  Earlier
-=========================================================  ======  =======  ========
-L_m, s = 4, inside a chain of dependent products           40      46       54
-Cycles a block, s = 8                                      21      27       34
-Cycles a block, s = 16                                     24      27       31
-Cycles a block, s = 32                                     24      37       -
-PAIR step at s = 16, p and q on two contexts, both         150     161.9    183.6
-MOD_LOAD at any s (s = 4 and s = 64)                       100     83       95
-=========================================================  ======  =======  ========
+=========================================================  ======  ========
+Item                                                       Budget  Measured
+=========================================================  ======  ========
+L_m, s = 4, inside a chain of dependent products           40      46
+Cycles a block, s = 8                                      21      27
+Cycles a block, s = 16                                     24      27
+Cycles a block, s = 32                                     24      37
+PAIR step at s = 16, p and q on two contexts, both         150     161.9
+MOD_LOAD at any s (s = 4 and s = 64)                       100     83
+=========================================================  ======  ========
 
 Of the 46 cycles of the chained L_m, the front end takes 3, because the half
 keeps a context busy through the cycle of its done pulse, one cycle after
 the last select, and the launch is registered (section 3.3). The rest, and
 the whole of the block figures, are the half engine's. Every figure above
-the budget is a miss and is listed in the known issues with its figure.
+the budget is a miss and is listed with its figure in Primrose-PKA, section
+Known issues.
 
 The array's synthesis figures on commit 5a0f748 follow, at the ASAP7 slow
 corner with the constraints of Primrose-PKA Synthesis, section 2. Slack is
@@ -946,10 +948,8 @@ the estimate of the layout, and the ideal slack is the worst endpoint with
 ideal clocks and unbuffered wide nets. The requirement is the clock period
 on every endpoint with ideal clocks, so a run with an ideal slack below zero
 is a miss even where the estimate is met. Ends counts the endpoints below
-zero by the ideal timing. The half engine and the whole array were run
-again on the frozen commit 2f4fb55, whose array differs from 5a0f748 only
-in assertions and in the package's state-check enumeration, and gave the same
-figures.
+zero by the ideal timing. The half engine and the whole array gave the same
+figures on commit 2f4fb55, whose array is that of the release RTL.
 
 ==============  =====================  ========  ========  =========  ====  =======  =========  ======
 Part            Target                 Slack ps  Ideal ps  TNS ps     Ends  Cells    Registers  Result
@@ -968,25 +968,22 @@ endpoints below zero (``place_cmd_q`` to ``run_load_q`` at -36.2 ps and to
 the half engines (-9.9 ps and -7.8 ps). The half engine's endpoints below zero run from the
 sequencer's cycle count to the read registers of the operand files and the
 lane operand registers, through select nets of 43 to 86 loads that the ideal
-timing leaves unbuffered. On commit 5878269 the same target measured a
-slack of 14 ps and an ideal slack of 17.6 ps. The logic of those paths is
-the same on both commits, so the difference comes from its mapping.
+timing leaves unbuffered.
 
 Every one of those endpoints is selected by the issue arbiter's choice of
 context, which settles late in the cycle and fans out to every lane operand
-bit and every operand-file word. Commit 289aa76 registers the lane
-operands of both contexts and picks between them behind the registers, with
-a kept copy of the choice per lane. Its issue unit was proved equivalent to
-the release issue unit at its ports (``equiv-mont_half_issue`` of that
-commit), and there ``synth-mont_half`` measured a slack of 26 ps, an ideal
-slack of 8.1 ps and no endpoint below zero, with 293,947 cells and 53,804
-registers. The whole array on the same commit did worse than the release,
-however. ``synth-mont`` measured a slack of 21 ps and an ideal slack of
--114.0 ps on 293 endpoints (TNS -12,252.3 ps), 261 of them read registers
-of the operand files, whose words the change still selects ahead of the
-registers. The change alone therefore does not meet the requirement, and it
-is not part of this release, also because it changes the fault targets and
-the layout of the half engine.
+bit and every operand-file word. An alternative issue unit registers the
+lane operands of both contexts and picks between them behind the registers,
+with a kept copy of the choice per lane (commit 289aa76). It is proved
+equivalent to the release issue unit at its ports (``equiv-mont_half_issue``
+of that commit). With it ``synth-mont_half`` measures a slack of 26 ps, an
+ideal slack of 8.1 ps and no endpoint below zero, with 293,947 cells and
+53,804 registers, but ``synth-mont`` measures a slack of 21 ps and an ideal
+slack of -114.0 ps on 293 endpoints (TNS -12,252.3 ps), 261 of them read
+registers of the operand files, whose words it still selects ahead of the
+registers. It therefore does not meet the requirement alone, and it is not
+part of the release RTL, also because it changes the fault targets and the
+layout of the half engine.
 
 10 Chained Issue
 ================
@@ -1228,8 +1225,9 @@ with the top cycles of the last M*N pass on the tail adders). Section 4
 estimates the step at 150 cycles, the budget, with each context leaving the
 lanes about 22 cycles between its steps, which the other context fills, so
 the extra front-end cycle is hidden as long as the other context has rows
-ready. With the earlier half engine the step measures 165.9 cycles (section
-9).
+ready. The half engine as built does not retire the last M*N pass on the
+tail adders (section 4.10), and the step measures 161.9 cycles in the whole
+array (section 9).
 
 11 ALU on the Chain
 ===================
@@ -1283,8 +1281,8 @@ left unconnected at the top level.
 --------------------------------
 
 A command whose sources are all in operand memory starts in the cycle it is
-accepted when no command waits and the read stage is idle, as before, and
-waits otherwise. A waiting command classifies its candidates every cycle as
+accepted when no command waits and the read stage is idle, and waits
+otherwise. A waiting command classifies its candidates every cycle as
 held, coming or naming no result, by the rules of section 10.2, from its own
 status and from the array's ``chain_o`` registered for one cycle, of which
 only ``last`` is taken from the current cycle. An array result is therefore
