@@ -13,8 +13,9 @@ The architecture was reviewed before design work by working concrete cases
 through it: operations that meet on the same state, full queues, errors and
 resets in mid-operation, and recomputed budgets. The table below records each
 failing case, its severity, the fix taken into the architecture, and the test
-or run that covers it. A row marked pending names the test that is planned but
-has not yet run on the design.
+or run that covers it, with the commit of each recorded result. The release
+RTL is that of commit 4c480a4. A result of an earlier commit whose RTL
+differs names that commit.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -34,11 +35,13 @@ has not yet run on the design.
      - The load stage copies curve constants into the window through a
        load-side curve-constant writer. The ALU writes small immediates.
      - Immediates: top-level RSA_PUB tests (``make test-top``). Curve
-       constants: every curve opcode at the top level (``ecc_smoke`` and
-       ``ecc_checks`` in ``make test-top``, P-256 and Curve25519); every curve
-       in ``make test-pri_ecc`` and ``make test-pri_ecc_verify``. The
-       top-level run of P-384 and P-521 (``ecc_curves`` in
-       ``make test-top-ecc-long``) has not been run.
+       constants: every curve opcode on P-256 and Curve25519 in
+       ``make test-top`` (``ecc_retry``, ``ecc_checks``, ``perf_ecdsa256``
+       and ``perf_x25519``), and every opcode on every curve in
+       ``ecc_curves`` (``make test-top-ecc_curves-shards SHARDS=10``), which
+       passes with units 6 and 7 run on 5a0f748 and the others on 2f4fb55.
+       Every curve in ``make test-pri_ecc`` and
+       ``make test-pri_ecc_verify``.
    * - DR-02
      - DH with a 4,096-bit prime cannot use pair mode, which holds at most
        32 words per half. RSA-3072 and RSA-4096 CRT cannot put p and q on two
@@ -50,8 +53,9 @@ has not yet run on the design.
        full-array mode (section 2, AR-12).
      - RSA_CRT and DH at 1,024 bits in ``make test-pri_compute`` and at 2,048
        bits in ``make test-pri_compute-long``. Top-level sizes in
-       ``make test-top`` (1,024 bits) and ``make test-top-long``. Array
-       modes: pri_mont unit test.
+       ``make test-top`` (1,024 bits) and in ``private_sizes_long`` of
+       ``make test-top-long``, which passes at 1,024 to 4,096 bits on
+       5a0f748. Array modes: pri_mont unit test.
    * - DR-03
      - An RSA-1024 CRT job computes while a P-521 signing job loads. The
        random-word copy for the loading job shares a compute-priority
@@ -61,9 +65,11 @@ has not yet run on the design.
      - The random-word fill is a load-side requester of its own. The compute
        side of pri_recode touches only the computing window.
      - Fill port: pri_recode unit test. Zero-spread test with a loading job
-       that waits on entropy: top-level ``crt_spread_odd`` (six jobs) and
-       ``crt_spread_odd_20`` in ``make test-top-long``, one compute cycle
-       count over 20 RSA-1152 CRT jobs.
+       that waits on entropy: ``crt_spread_odd_20`` in ``make
+       test-top-long``, one compute cycle count of 79,822 over 20 RSA-1152
+       CRT jobs on 5a0f748 (``make test-top-crt_spread_odd_20-shards
+       SHARDS=3``). ``crt_spread_odd`` runs six such jobs and is in no make
+       list (``make test-top-crt_spread_odd``).
    * - DR-04
      - Ring 0 queues P-521 signing jobs while the entropy port is idle. Its job
        waits in the single load stage, and ring 1's RSA_PUB jobs stall until
@@ -89,8 +95,9 @@ has not yet run on the design.
        CR-02: with the table layout of the specification, section 9.4, the
        limits are 6, 5 and 4 for P-256, P-384 and P-521.
      - ``make test-pri_ecc_verify`` (P-384 with WIDTH 6 clamped to 5, P-521
-       in the long target) and the ring's curve test (latched widths). The
-       top-level run at WIDTH 6 on P-521 has not been run.
+       in the long target) and the ring's curve test (latched widths). At
+       the top level ``ecc_curves`` verifies on P-521 at WIDTH 6, which
+       passes on 2f4fb55 (``make test-top-ecc_curves-shards SHARDS=10``).
    * - DR-07
      - An RSA_PUB-4096 result is written as two bursts, then the watchdog
        expires or a result word has bad parity. The failed job leaves result
@@ -116,9 +123,9 @@ has not yet run on the design.
        status other than an input error or a fault.
      - medium
      - Status SIG_INVALID: no fault, no error interrupt, no result bytes.
-     - ``ecc_checks`` and ``ecc_smoke`` in ``make test-top`` (tampered
-       signatures end with ST_SIG_INVALID, no JOB_FAULT, no error interrupt),
-       and ``make test-pri_ecc_verify``.
+     - ``ecc_checks`` in ``make test-top`` and ``ecc_curves`` in ``make
+       test-top-long`` (tampered signatures end with ST_SIG_INVALID, no
+       JOB_FAULT, no error interrupt), and ``make test-pri_ecc_verify``.
    * - DR-10
      - The array proof at three 4-bit digits covers one partial block only, so
        the hand-off from block to block is never proved.
@@ -126,8 +133,14 @@ has not yet run on the design.
      - Block size is a parameter. The proof runs at block size 2 with three
        digits, and a bounded proof at block size 4 with five digits states its
        depth. Directed all-ones moduli at 5, 6, 9 and 17 words.
-     - All-ones moduli: pri_mont unit test. Proofs: both bounded runs time
-       out before the product completes (``make formal``).
+     - All-ones moduli: pri_mont unit test. Proofs: at block size 2 with
+       context 1 idle, ``formal-mont_k2_idle_table`` passes to depth 64, the
+       product's end (``make formal``, on be9a2a8, 2f4fb55 with the proof
+       folder). At block size 4, ``formal-mont_k4_table`` passes to its
+       stated depth of 45, short of the product's end (``make formal-long``,
+       on 41635c9). With context 1 free, ``formal-mont_k2_table`` is not
+       decided at step 57 (on 2d82173). The half engine of these trees is
+       that of the release RTL.
    * - DR-11
      - The budgets of 30 cycles per product and 6 per ALU command at four
        words ignore operand reads through one-port banks, the ALU's modulus
@@ -138,7 +151,9 @@ has not yet run on the design.
        copied across a half's lanes, the ALU keeps its modulus, and the ALU
        has fused three-operand forms.
      - Product and ALU latencies: pri_mont and pri_malu unit tests. P-256
-       signing cycles: pending.
+       signing: 107,535 compute cycles, missing 90,000
+       (``make test-top-perf_ecdsa256`` on 4c480a4), listed in Primrose-PKA,
+       section Known issues.
    * - DR-12
      - A final subtraction over 64 words with a lane-to-lane carry-select
        chain takes about 9 ns, and a 256-bit sum with three select levels about
@@ -146,16 +161,20 @@ has not yet run on the design.
      - medium
      - A registered generate and propagate stage with a borrow lookahead (two
        cycles at any size). Two stages for every 256-bit sum.
-     - ``make synth``: the final subtraction meets timing, but the array's
-       column adders miss by up to 111 ps (listed as a known issue).
+     - The timing of the array and its half engine in ``make synth``, and
+       of the whole design in ``make synth-design``. Their slack and the
+       endpoints that miss the clock are given in Primrose-PKA Synthesis,
+       section 4, and the misses are listed in Primrose-PKA, section
+       Known issues.
    * - DR-13
      - A flipped bit in the final select of the last product modulo N releases
        s + N, which passes verify-after-sign.
      - medium
      - Every modular result is compared below its modulus before release.
      - Result-range gate: pri_guard unit test and top-level tests. Fault
-       injection: ``fault_smoke`` and 300 RSA-1024 flips in
-       ``make test-top-long``, of which 131 ran on the final design with no
+       injection: ``fault_crt_300`` in ``make test-top-long`` ran all 300
+       RSA-1024 flips on 5a0f748 (``make
+       test-top-fault_crt_300-shards``): 60 detected, 240 harmless and no
        wrong signature released.
    * - DR-14
      - Fault-injection scoring was undefined, and most uniformly drawn flips
@@ -183,10 +202,12 @@ has not yet run on the design.
      - Every region starts on a four-word boundary and is a multiple of four
        words long, so word i of every region is in bank i mod 4.
      - By construction in the window layout of the package. Odd prime word
-       count: ``crt_spread_odd_20`` in ``make test-top-long``, one count over
-       20 RSA-1152 CRT jobs. P-384 and P-521: one count over three jobs of
-       each in the point sequencer's testbench; the top-level spread run
-       (``ecc_spread`` in ``make test-top-ecc-long``) has not been run.
+       count: ``crt_spread_odd_20`` in ``make test-top-long``, one count of
+       79,822 over 20 RSA-1152 CRT jobs on 5a0f748. P-384 and P-521: one
+       count over three jobs of each in the point sequencer's testbench, and
+       ``ecc_spread`` (``make test-top-ecc_spread-shards SHARDS=12``), one
+       count each over 20 P-384 and 20 P-521 signatures beside 4,096-bit
+       RSA_PUB loads, all 38 units passing on 5a0f748.
    * - DR-17
      - The watchdog counted waiting time. A job queued behind another ring's
        long job (for example a second 4,096-bit DH job) expired although it
@@ -202,32 +223,37 @@ has not yet run on the design.
      - medium
      - ECDH carries Z through the ladder on the slots of the point sequencer
        (1 to 3, CR-11), so no recovery division is needed.
-     - ``ecc_points`` in ``make test-top-ecc-long`` (run once, passes) and
-       ``make test-pri_ecc``.
+     - ``ecc_points`` in ``make test-top-ecc-long``, which passes on
+       5a0f748 with 17 results checked by OpenSSL, and ``make
+       test-pri_ecc``.
    * - DR-19
      - A ring whose jobs need many random words is skipped forever while a
        slow entropy source is drained by another ring whose jobs need fewer.
      - medium
-     - When the round-robin pointer reaches a ring that lacks only random
-       words, the pool is reserved for it until its job starts or the ring is
-       aborted or disabled. Jobs that need no random words go on.
-     - pri_ring unit test (``pool``: ring 1's P-521 signing job starts after
-       two of ring 0's P-256 signing jobs while the entropy source is slow).
+     - When the pool is not held and rings lack only random words, it is
+       held for the first of them in ring order after the ring that held it
+       last, until that ring's job starts or the ring is aborted or
+       disabled (interface specification, section 4.3, and row SR-01 of
+       section 11). Jobs that need no random words go on.
+     - pri_ring unit test (``pool`` cases) and ``pool_hold`` in ``make
+       test-top``, which passes on 4c480a4.
    * - DR-20
      - A DH result is checked only for its range, so a flipped bit in a ladder
        product releases a wrong result computed from the secret exponent.
      - medium
      - The ladder ends with R0 = g^x and R1 = g^(x+1). The release gate
        requires R1 = g R0 mod p, which costs one product and a compare.
-     - DH release check in the pri_guard unit test. A ladder fault that the
-       check catches: ``fault_dh`` in ``make test-top-long``, 14 of its 60
-       runs on the final design, one ending with ST_VERIFY_FAIL.
+     - DH release check in the pri_guard unit test. Ladder faults that the
+       check catches: ``fault_dh`` in ``make test-top-long`` ran all 60 DH-1024
+       flips on 5a0f748 (``make test-top-fault_dh-shards``), 11 detected, 3
+       of them with ST_VERIFY_FAIL, 49 harmless and no wrong result
+       released.
 
 
 2. Concurrent Array Review
 ==========================
 
-The array microarchitecture of the Primrose-PKA Montgomery Array specification replaces the single engine and the full-array mode of the architecture with two halves of two contexts each. It was reviewed before its RTL by working concrete cases through it, cycle by cycle where it mattered: four slots in flight, a PAIR beside a MUL, CLEAR and halt in mid-product, ownership faults while other slots run, forwarding beside write-back, and sizes from 3 to 64 words. The table below records each failing case found, its fix and the test or run that covers it.
+The array microarchitecture of the Primrose-PKA Montgomery Array specification has two halves of two contexts each, in place of the single engine and the full-array mode of the architecture. It was reviewed before its RTL by working concrete cases through it, cycle by cycle where it mattered: four slots in flight, a PAIR beside a MUL, CLEAR and halt in mid-product, ownership faults while other slots run, forwarding beside write-back, and sizes from 3 to 64 words. The table below records each failing case found, its fix and the test or run that covers it.
 
 .. list-table:: Concurrent array review findings
    :header-rows: 1
@@ -295,9 +321,10 @@ The array microarchitecture of the Primrose-PKA Montgomery Array specification r
        against a budget of 21.
      - medium
      - None in this version. Issuing the next A pass before M is known would
-       give about 20 cycles. The miss is listed in the known issues when
-       measured.
-     - Quotient loop measured by make test-pri_mont.
+       give about 20 cycles. The miss is listed in Primrose-PKA, section
+       Known issues.
+     - Cycles a block measured by make test-pri_mont: 27 at s = 8 on
+       5a0f748, against 21.
    * - AR-07
      - L_m at s = 4 with one operand forwarded is at least 33 cycles from the
        stated latencies, against 32, which moves P-256 signing to about 81,300
@@ -305,7 +332,9 @@ The array microarchitecture of the Primrose-PKA Montgomery Array specification r
      - medium
      - None in this version. The budget stands and the measured figure is
        listed.
-     - L_m measured by make test-pri_mont. P-256 signing when built.
+     - L_m measured by make test-pri_mont: 46 on 5a0f748. P-256 signing:
+       107,535 compute cycles (``make test-top-perf_ecdsa256`` on
+       4c480a4).
    * - AR-08
      - A PAIR step at s = 16 on two contexts issues 144 lane cycles on each
        half, so it needs at least about 167 cycles against 150. RSA-2048 CRT
@@ -315,8 +344,10 @@ The array microarchitecture of the Primrose-PKA Montgomery Array specification r
      - None in this version. The budget stands and the measured figure is
        listed. Reading the squaring half's second operand once would recover
        cycles.
-     - PAIR step measured by make test-pri_mont; RSA-2048 CRT measured at the
-       top level.
+     - PAIR step measured by make test-pri_mont: 161.9 cycles on 5a0f748.
+       RSA-2048 CRT: 202,316 compute cycles (``make
+       test-top-perf_crt2048`` on dc1a80a, whose RTL is the release
+       RTL).
    * - AR-09
      - A refused bank in the first A read lets a plain word count pass a stale
        entry to a group, and refusals of the array during compute would make
@@ -339,15 +370,16 @@ The array microarchitecture of the Primrose-PKA Montgomery Array specification r
      - low
      - The 100-cycle budget is stated without contention, with up to about 20
        cycles more under contention.
-     - MOD_LOAD measured by make test-pri_mont.
+     - MOD_LOAD measured by make test-pri_mont: 83 cycles at s = 4 and
+       s = 64 on 5a0f748.
    * - AR-12
      - Without the full-array mode a single 4,096-bit product takes about 1,200
        cycles instead of about 570, so RSA_PUB-4096, RSA-4096 verify and
        MOD_EXP-4096 take about twice as long. No target is broken. The package
        comment and the DR-02 test forms still named the old mode.
      - low
-     - Accepted. The package comment and DR-02 now describe the one-PAIR step
-       at every size, and 4,096-bit figures are recorded when measured.
+     - Accepted. The package comment and DR-02 describe the one-PAIR step
+       at every size.
      - DH and RSA_CRT at 3,072 and 4,096 bits at the top level.
    * - AR-13
      - Three collisions had no stated outcome: both halves starting write-back
@@ -367,8 +399,8 @@ The array microarchitecture of the Primrose-PKA Montgomery Array specification r
        fault.
      - pri_mont unit test (CLEAR with the other owner).
    * - AR-15
-     - Found at the top level after the curve operations were connected, not
-       by the review: an RSA_PUB job with a 64-word modulus leaves it in
+     - A case found by the top-level tests rather than by the review: an
+       RSA_PUB job with a 64-word modulus leaves it in
        context 0 of half 0. The next job is a curve job, whose map gives
        slot 0 to pri_mexp and slot 1 to pri_ecc. pri_ecc's first MOD_LOAD of
        slot 1 unloads the wide context 0 of the other owner, so a valid job
@@ -436,10 +468,10 @@ its fix and the test or run that covers it.
      - An operand whose address depends on a secret bit is always read from
        operand memory (specification, section 14).
      - The assertion ``no_forwarding`` in pri_ecc, ``ecc_retry`` (one count
-       per opcode, with RSA_CRT jobs before and after the signatures) and
-       the edge-scalar tests. The full
-       ``ecc_spread`` run was not completed (16 P-521 signatures, one
-       count).
+       per opcode, with RSA_CRT jobs before and after the signatures), the
+       edge-scalar tests and ``ecc_spread``, whose 38 units pass on 5a0f748
+       with one count for each opcode and curve (``make
+       test-top-ecc_spread-shards SHARDS=12``).
    * - CR-04
      - The blind port was given to the exponentiation sequencer whenever its
        service ran. A scalar-word read of the point sequencer issued beside
@@ -471,8 +503,10 @@ its fix and the test or run that covers it.
        P-256 verification against 110,000.
      - medium
      - The tokens of u1 and u2 are delivered together by bit position.
-     - ``perf_ecdsa256`` in ``make test-top`` (121,221 cycles) and
-       ``make test-pri_ecc_verify`` (104,530 at width 6).
+     - ``perf_ecdsa256`` in ``make test-top``: the worst of its
+       verifications takes 100,788 compute cycles at WIDTH 6 on 4c480a4,
+       within 110,000. ``make test-pri_ecc_verify`` checks the joint loop
+       against OpenSSL.
    * - CR-07
      - A valid signature made with Q = G and e = r gives u1 = u2, so a loop
        addition meets two equal points, returns Z = 0 and the job ends with
@@ -495,11 +529,13 @@ its fix and the test or run that covers it.
      - medium
      - The scalar word, bit counter and swap bit are in the complement state
        copy, and the blinded scalar is checked as (a' mod n)^2 = a^2 mod n
-       (section 4, SR-01). The specification states what the Kummer-line
+       (section 4, SF-01). The specification states what the Kummer-line
        check covers.
      - ``fault_ecc_300`` (300 P-256 signing flips in the array and the
-       window: 44 detected, 256 harmless, none missed). The sequencer's own
-       scalar word and bit counter are not among the flip targets.
+       window, ``make test-top-fault_ecc_300-shards``): 41 detected, 259
+       harmless and none missed, on 2f4fb55 and on dc1a80a, whose RTL is
+       the release RTL. The sequencer's own scalar word and bit counter are
+       not among the flip targets.
    * - CR-10
      - The inversion service given the job's width of 6 builds a table of 32
        entries from its scratch register and overwrites the ladder's
@@ -515,16 +551,18 @@ its fix and the test or run that covers it.
        service, so the products fault on ownership.
      - low
      - Z is carried on the point sequencer's slots 1 to 3 (DR-18 reworded).
-     - ``ecc_points`` (top level, run once) and ``make test-pri_ecc``.
+     - ``ecc_points`` (top level, passes on 5a0f748) and ``make
+       test-pri_ecc``.
 
 4. Scalar Fold Review
 =====================
 
-The co-Z ladder ended valid jobs with ST_CURVE_RECHECK when a ladder value
-met the point at infinity (always for a = n - 1, and for a = 1 whenever
-r_a + c was even). The interface specification, section 9.3, was changed to
-fold a secret scalar to a_s = min(a, n - a) and to make m = r_a + c odd, and
-the change was reviewed before its RTL.
+This review covers the fold of a secret scalar in the interface
+specification, section 9.3: a is folded to a_s = min(a, n - a) and
+m = r_a + c is made odd. Without the fold a ladder value of the co-Z ladder
+meets the point at infinity for a = n - 1, and for a = 1 whenever r_a + c is
+even, and a valid job ends with ST_CURVE_RECHECK. The fold was reviewed
+before its RTL.
 
 The argument for the change is as follows. After the step for bit j the
 ladder holds R0 = p_j Q and R1 = (p_j + 1) Q, where p_j is a' shifted right
@@ -539,14 +577,15 @@ j is t - 1 or more, and m + 1 is below 2^(t - 1). The sum computed inside a
 step is (2 p_j + 1) Q, which is R0 or R1 of the next step, so it is covered
 by the same argument.
 
-The reviewer recomputed the claim. For P-256, P-384 and P-521, 38,316
+The claim was recomputed. For P-256, P-384 and P-521, 38,316
 prefix cases (a = 1, 2, 3, n - 1, n - 2, n - 3, (n - 1) / 2, (n + 1) / 2,
 2^k and n - 2^k, and random a, with r_a = 0, 1, 2^63, 2^64 - 1 and random
 values) had no p_j, p_j + 1 or 2 p_j + 1 divisible by n, and 78 full co-Z
 ladders with Z carried gave OpenSSL's x. Every a and r_a for every prime n
 of 8 to 11 bits, with a 2-bit to 4-bit word in place of r_a, gave no
-failing case in 4,411,400. The old scheme failed a = n - 1 for every r_a
-tried and a = 1 for every even r_a + c, so the check can fail. The top bit
+failing case in 4,411,400. The same check finds the scheme without the fold
+failing a = n - 1 for every r_a tried and a = 1 for every even r_a + c, so
+it can fail. The top bit
 of a' stays at t + 65, and 42 signatures and 90 ECDH jobs (60 with
 Q = (0, sqrt(b))) computed with the fold matched OpenSSL. The table below
 records the findings.
@@ -560,7 +599,7 @@ records the findings.
      - Severity
      - Fix
      - Covered by
-   * - SR-01
+   * - SF-01
      - CR-09 checks the blinded nonce against k modulo n. After the fold,
        a' mod n is n - k whenever k is above (n - 1) / 2 (P-256, v = n - 1,
        r_k = 0 gives a' mod n = 1), so about half of all valid signatures
@@ -571,7 +610,7 @@ records the findings.
        register, before the ladder starts (section 9.3).
      - ``ecc_edge_scalars_p256``, ``_p384`` and ``_p521`` at the top level
        (k and n - k both released correctly) and ``make test-pri_ecc``.
-   * - SR-02
+   * - SF-02
      - Section 14 did not cover the fold. A compare that stops at the first
        differing word would pass a random-key spread run, because k and
        n - k almost always differ in the top word.
@@ -581,17 +620,17 @@ records the findings.
      - ``ecc_edge_scalars_p256``, ``_p384`` and ``_p521``: a = (n - 1) / 2,
        (n + 1) / 2, 1, n - 1 and others give one compute cycle count per
        opcode and curve.
-   * - SR-03
-     - The rule that n - 1 and 1 complete had no test. Cases that fail the
-       old scheme: d = n - 1, d = 1 with r_d = 0 on P-256, any d below 2^33
-       with r_d = 0 on P-256 (d = 12345).
+   * - SF-03
+     - The rule that n - 1 and 1 complete had no test. Cases that fail
+       without the fold: d = n - 1, d = 1 with r_d = 0 on P-256, any d below
+       2^33 with r_d = 0 on P-256 (d = 12345).
      - medium
      - Directed tests of ECDH and ECDSA_SIGN with these scalars.
      - ``ecc_edge_scalars_p256``, ``_p384`` and ``_p521`` (ECDH with d = 1,
        2, 3, n - 1, n - 2, (n - 1) / 2, (n + 1) / 2 and ECDSA_SIGN with
        k = 1, n - 1, (n - 1) / 2, each with r + c = 0 and -1 modulo 2^40),
-       all ST_OK; 9 of the 20 P-256 cases failed before the fold.
-   * - SR-04
+       all ST_OK. Nine of the 20 P-256 cases fail without the fold.
+   * - SF-04
      - The window did not say where a_s is kept. Written over k, the
        released s becomes n - s for k above (n - 1) / 2, which verifies and
        passes the s k check, so only a comparison with a model finds it.
@@ -599,22 +638,22 @@ records the findings.
      - a_s goes to a working register and k keeps its own (section 9.3).
      - The edge-scalar signatures, each equal to the model's and to
        OpenSSL's for the same nonce.
-   * - SR-05
-     - The argument for the change sat in the datasheet with gaps (j = 0,
-       j of t - 1 or more, the sums inside a step).
+   * - SF-05
+     - The argument for the fold in the datasheet had gaps (j = 0, j of
+       t - 1 or more, the sums inside a step).
      - low
      - The rule stays in section 9.3 and the argument is given in full
        above.
      - This section.
-   * - SR-06
+   * - SF-06
      - The top-bit statement was limited to a from 1 to n - 1, leaving out
        k = 0, which runs the full ladder before ST_SIGN_RETRY.
      - low
      - The statement covers every a below n.
      - Section 9.3.
-   * - SR-07
+   * - SF-07
      - "Only x1 is used" ignored the on-curve recheck of y1, ECDH's point
-       is now d Q or -d Q, and the random-word table still described a
+       is d Q or -d Q under the fold, and the random-word table described a
        fully random r_a.
      - low
      - Reworded in sections 9.3 and 9.4, and the random-word table gives
@@ -624,15 +663,15 @@ records the findings.
 5. Dependent Products Review
 ============================
 
-After two attempts the array's product latency (54 cycles at s = 4 and 34
-a block) kept RSA-2048 CRT at 240,221 compute cycles and P-256 signing at
-130,224. The architecture was changed so that a dependent command never
-waits for a done pulse, a pass through the command arbiter and an operand
-read (Primrose-PKA Architecture, section 5, Dependent products, and the
-budgets of section 11), and the change was reviewed by working concrete
-cases through it before its specification was written. The table below
-records the findings and the fixes taken into the architecture, with the
-tests and runs on the release design.
+This review covers dependent products (Primrose-PKA Architecture, section
+5, Dependent products, and the budgets of section 11): a dependent command
+never waits for a done pulse, a pass through the command arbiter and an
+operand read. A product issued on its producer's done pulse has a latency of
+54 cycles at s = 4 and 34 a block, which puts RSA-2048 CRT at about 240,000
+compute cycles and P-256 signing at about 130,000. The architecture was
+reviewed by working concrete cases through it before its specification was
+written. The table below records the findings and the fixes taken into the
+architecture, with the tests and runs that cover them.
 
 .. list-table:: Dependent products review findings
    :header-rows: 1
@@ -663,8 +702,10 @@ tests and runs on the release design.
        crossed chains on every slot pair, halt and CLEAR with commands
        waiting, a broken store lifetime that faults. The progress bound of
        two chained products is proved with the other context idle
-       (``make formal-mont_k2_chain``). Chained ALU commands are not built,
-       so the busy-ALU case is run against a model of the ALU only.
+       (``make formal-mont_k2_chain``). No sequencer issues chained ALU
+       commands. The ALU's side of the chain runs with the real pri_malu in
+       the joined runs alu-chain, alu-handoff and alu-faults of
+       ``make test-pri_mont``.
    * - DR-22
      - One product at s = 32: block 1's A rows, issued ahead, arrive before
        or after the M*N pass of block 0 has shifted the running sum by four
@@ -677,11 +718,12 @@ tests and runs on the release design.
        whenever it arrives. A-pass rows run ahead only as far as the column
        sums keep their rows, and a column's carry has room for an A row and
        an M*N row in one write.
-     - The absolute-column running sum is not built, and the half engine
-       keeps its earlier addressing. The proof with the other context's
-       issue left free times out (``make formal-long``). Random chained
-       products at s = 3 to 64 beside products on the other slots:
-       ``make test-pri_mont`` (chain-random).
+     - The absolute-column running sum is not built (Primrose-PKA
+       Montgomery Array, section 4.10). The product proof with the other
+       context's issue left free is not decided at step 57
+       (``formal-mont_k2_table`` in ``make formal-long``, on 2d82173).
+       Random chained products at s = 3 to 64 beside products on the other
+       slots: ``make test-pri_mont`` (chain-random).
    * - DR-23
      - In a ladder the secret bit decides whether a chained operand comes
        from the own half, the other half or the ALU. At every bit change
@@ -694,13 +736,13 @@ tests and runs on the release design.
        into a consumer has the same registered latency, a consumer starts a
        fixed number of cycles after the latest candidate's last word, both
        halves of a pair start together and write-backs leave in a fixed
-       order. Address-compare forwarding keeps the old rule for
+       order. Address-compare forwarding keeps the rule of CR-03 for
        secret-dependent addresses.
      - ``make test-top-ct_trace-shards`` (equal request traces for RSA-1024
        CRT, P-256 ECDSA_SIGN and X25519 with all-equal and alternating
        ladder bits), the chain-ladder run of ``make test-pri_mont`` (both
        bit values, with and without refused grants) and the zero-spread
-       runs of the README.
+       runs given in Primrose-PKA, section Measured results.
    * - DR-24
      - RSA-1024 CRT: a bit flips in the write-back data register while
        Garner's last product is written. Verify-after-sign and the range
@@ -713,8 +755,9 @@ tests and runs on the release design.
        operand memory.
      - ``make test-top-fault_writeback`` (directed flips in the result
        stores reach operand memory and end in ST_OPMEM_PARITY with no
-       result bytes) and the fault campaigns of the README, which draw a
-       tenth of their flips on the write-back path.
+       result bytes) and the fault campaigns given in Primrose-PKA, section
+       Measured results, which draw a tenth of their flips on the
+       write-back path.
    * - DR-25
      - A chained L_m of 32 at s = 4 is out of reach (about 39 cycles from
        the producer's last selected word), and the co-Z program held about
@@ -730,11 +773,14 @@ tests and runs on the release design.
        products), about 79,500 cycles. The q ladder runs a fixed half step
        behind p, the last block's top M*N cycles move to the tail adders
        and verify-after-sign runs as paired steps, about 207,000 cycles.
-     - ``make test-pri_mont``: L_m 46, 27 cycles a block, 161.9 a PAIR
-       step, each above its budget. ``make test-top``: RSA-2048 CRT
-       202,779 cycles (target met), P-256 verification 104,183 (met), P-256
-       signing 109,307 (missed, chained sources not built in the point
-       sequencer).
+     - ``make test-pri_mont`` on 5a0f748: L_m 46, 27 cycles a block, 161.9
+       a PAIR step, each above its budget. ``make test-top``: RSA-2048 CRT
+       202,316 compute cycles, target met (``perf_crt2048`` on dc1a80a,
+       whose RTL is the release RTL), the worst P-256 verification 100,788,
+       met, and P-256 signing 107,535, missed (``perf_ecdsa256`` on
+       4c480a4). The signing ladder misses because the point sequencer's
+       ALU commands read their sources from operand memory (interface
+       specification, section 9.7).
 
 6. Chained Issue Specification Review
 =====================================
@@ -822,7 +868,7 @@ run that covers each.
      - s = 9 (P-521), last block 2 keeps one digit of M. Montgomery Array,
        section 4.4, says M*N rows 0 and 1 write zero into the four entries
        4b to 4b + 3 (8 to 11) and add the carry into column 4b + 4 (12).
-       Section 4.7 puts T at base + s mod 4, column 9 upward, so a designer
+       Section 4.7 puts T at base + s mod 4, column 9 upward, so a design
        following 4.4 zeroes T_0 to T_2 and adds the carry into T_3. The
        same holds at s = 3, 5, 6, 7 and 17.
      - medium
@@ -976,7 +1022,7 @@ run that covers each.
      - pri_malu unit test of back-to-back chained commands at s = 4 and
        s = 9 that checks the start cycles.
 
-On the release design, rows CH-03, CH-05, CH-06 and CH-10 are covered by the
+Rows CH-03, CH-05, CH-06 and CH-10 are covered by the
 runs chain, chain-alu, chain-faults and load-beside of ``make
 test-pri_mont``, and the ALU side of CH-05 and CH-06 by its joined runs
 alu-chain and alu-faults, which connect the real pri_malu to the array.
@@ -1152,12 +1198,12 @@ records its findings.
      - State in section 10.3, rule 3, that the writer waits on
        read_pending_o of the slot of the reading command, whichever
        issuer owns that slot, so an issuer that writes a register another
-       issuer's command reads watches that slot too. ecc and mexp confirm
-       in their notes that their scoreboards do so (the board asked them).
+       issuer's command reads watches that slot too.
      - The pri_mont testbench checks in every cycle that read_pending_o[k]
        is high while a command naming k waits or its launched command on
-       k has a memory row not yet granted; a top-level ECDSA_SIGN run
-       with refused banks (vtop) covers the issuers.
+       k has a memory row not yet granted. The issuers are covered by the
+       top-level ECDSA_SIGN runs only, in which the array is never refused
+       a bank.
    * - LC-07
      - The cycle of acceptance. A command without chained sources accepted
        in t on idle slots with the reader free is launched in t without a
@@ -1175,8 +1221,8 @@ records its findings.
        acceptance, and in 10.3 that an issuer counts a command as pending
        from the cycle it offers it, so a writer offered in the same cycle
        to either unit is held back by the issuer itself.
-     - Top-level tests of the point programs (vtop); no unit test can see
-       an issuer's same-cycle offers.
+     - Top-level tests of the point programs. No unit test can see an
+       issuer's same-cycle offers.
    * - LC-08
      - The launch edge and the end. A waiting command launched in D holds
        read_pending_o[k] through its place in D, and the launched part
@@ -1317,23 +1363,23 @@ The table below records the findings.
        owner issues ALU commands.
      - Review of the unit test's package against the field table.
 
-9. Release Closure Review
-=========================
+9. Timing Closure Review
+========================
 
-This review was made after the RTL landed. The text reviewed is the change
-of the Primrose-PKA Montgomery Array specification between main 5878269 and
-the frozen release RTL of main 5a0f748: sections 4.9, 5.2, 5.3, 8, 11.1 and
-11.5. The RTL reviewed is that of 5a0f748 for the array's result-port hold
+This review covers the change of the Primrose-PKA Montgomery Array
+specification between commits 5878269 and 5a0f748 (sections 4.9, 5.2, 5.3,
+8, 11.1 and 11.5) and the RTL of 5a0f748 for the array's result-port hold
 and split launch decision (pri_mont_half, pri_mont_front_cmd,
 pri_mont_front_write), the point sequencer's slot-table copy (pri_ecc_slots,
 pri_ecc_board, pri_ecc_copy), the guard's halt copies (pri_guard), and the
 timing restructurings of pri_key_xfer, pri_recode_blind, pri_ring_job,
-pri_ring_load, pri_fifo, pri_ecc_writer and pri_malu_read. Cases were worked
-by reading the text and the RTL. No test was rerun for this review, and a
-test or assertion named below was read, not run. Where a run is cited, the
-run and its commit are those recorded by the unit's designer.
+pri_ring_load, pri_fifo, pri_ecc_writer and pri_malu_read. Cases were
+worked by reading the text and the RTL. No test was run for this review, and a test or assertion named below was read,
+not run. Where a run is cited, it is the run of the unit's own target
+recorded on the commit given. Section 10 covers the RTL changes after
+5a0f748.
 
-.. list-table:: Release closure review findings
+.. list-table:: Timing closure review findings
    :header-rows: 1
    :widths: 6 40 8 30 16
 
@@ -1578,29 +1624,29 @@ run and its commit are those recorded by the unit's designer.
      - From 2f4fb55, ``MaluRunRequest`` and ``MaluRunAddress`` in
        pri_malu_read (RC-20).
 
-10. Frozen RTL Review
+10. State Pair Review
 =====================
 
-This review was made after the RTL landed. It covers every RTL change
-between the release RTL of main 5a0f748 and the frozen RTL of main 2f4fb55,
-and the equivalence proofs of ``dv/equiv`` that claim them. The changes are
-the single-return form of the ALU chain check's ``classify`` function
-(pri_malu_check), new assertions in pri_malu, pri_malu_read and pri_mont,
-the compare of the guard's halt copies (pri_guard), and the point
-sequencer's new state pairs and fold (pri_ecc_copy, pri_ecc_engine,
-pri_ecc_scalar, pri_ecc_board, pri_ecc_writer and pri_ecc, with the pair
-list of pri_pkg and three connections in primrose_pka). The half engine's
-operand registers were changed on a branch but did not enter the frozen
-RTL, and are not reviewed.
+This review covers every RTL change between commits 5a0f748 and 2f4fb55,
+and the equivalence proofs of ``dv/equiv`` that claim them. The changes are the single-return form of the
+ALU chain check's ``classify`` function (pri_malu_check), new assertions in
+pri_malu, pri_malu_read and pri_mont, the compare of the guard's halt copies
+(pri_guard), and the point sequencer's new state pairs and fold
+(pri_ecc_copy, pri_ecc_engine, pri_ecc_scalar, pri_ecc_board,
+pri_ecc_writer and pri_ecc, with the pair list of pri_pkg and three
+connections in primrose_pka). Of these units only pri_malu differs in the
+release RTL of 4c480a4, by the halt cycle left out of its assertion
+``MaluHeldSelects``. The half engine with registered lane operands of
+commit 289aa76 is not part of the release RTL and is not reviewed.
 
 Most cases were worked by reading the RTL. The following were run on
 2f4fb55 for this review: ``make equiv-malu_check``, ``make
 equiv-guard_halt`` and ``make test-pri_guard``, each again with a deliberate
 test bug planted in a copy of the revised module, and a cone query on the
 flattened point sequencer. Any other run cited is a recorded run of the
-unit on the frozen RTL or on the branch commit that led to it.
+unit on 2f4fb55 or on the commit that led to it.
 
-.. list-table:: Frozen RTL review findings
+.. list-table:: State pair review findings
    :header-rows: 1
    :widths: 6 40 8 30 16
 
@@ -1710,8 +1756,8 @@ unit on the frozen RTL or on the branch commit that led to it.
      - After the release, accept ECDSA_VERIFY only when two independent
        compares agree, one of them into the paired sticky check flags,
        let the guard require ``verify_checked`` and ``verify_ok`` for
-       OP_ECDSA_VERIFY, and put ``status_q`` into SC_ECC. Until then it
-       stands in the known issues.
+       OP_ECDSA_VERIFY, and put ``status_q`` into SC_ECC. The case is
+       listed in Primrose-PKA, section Known issues.
      - Not covered. The forward cone of ``u_engine.status_q`` in the
        flattened pri_ecc of 2f4fb55 reaches ``done_o`` and no state check
        output, while that of ``u_engine.state_q`` reaches all four.
@@ -1761,7 +1807,7 @@ unit on the frozen RTL or on the branch commit that led to it.
      - none
      - None.
      - ``copy_matches`` in the point sequencer's bench and the top-level
-       runs on the frozen RTL.
+       runs on 2f4fb55.
    * - RC-30
      - ``equiv-ecc_state`` compares the point sequencer with its release
        form register by register from a common zero state, and checks each
@@ -1772,16 +1818,16 @@ unit on the frozen RTL or on the branch commit that led to it.
      - low
      - Assert in the proof that each folded pair is a value and its
        complement.
-     - Not proved. ``make equiv-ecc_state`` on the frozen RTL passed its
-       base case at depth 2 and timed out in the induction step at its
-       3,000 s limit. The point sequencer's change therefore rests on its
-       unit runs and the top-level runs repeated on the frozen RTL, and the
-       consistency of the new pairs on ``copy_matches`` in those runs.
+     - Not proved. ``make equiv-ecc_state`` on 2f4fb55 passed its base
+       case at depth 2 and timed out in the induction step at its 3,000 s
+       limit. The point sequencer's change therefore rests on its unit runs
+       and the top-level runs repeated on 2f4fb55, and the consistency of
+       the new pairs on ``copy_matches`` in those runs.
 
 The deliberate test bugs of this review were each applied to a copy of the
-frozen RTL, never to ``rtl/``, and are given in the following table.
+RTL of 2f4fb55, never to ``rtl/``, and are given in the following table.
 
-.. list-table:: Deliberate test bugs of the frozen RTL review
+.. list-table:: Deliberate test bugs of the state pair review
    :header-rows: 1
    :widths: 8 22 40 30
 
@@ -1810,11 +1856,10 @@ frozen RTL, never to ``rtl/``, and are given in the following table.
 10.1 Verification Checks
 ------------------------
 
-The scripts that judge the runs were probed in the same way before the RTL
-froze, for checks that cannot fail and results counted as passes. The
-findings are given in the following table, in the form of the table above.
-Where a fix was made in the scripts, the last column says how it was
-checked.
+The scripts that judge the runs were probed in the same way, for checks
+that cannot fail and results counted as passes. The findings are given in
+the following table, in the form of the table above. Where a fix was made
+in the scripts, the last column says how it was checked.
 
 .. list-table:: Verification check findings
    :header-rows: 1
@@ -1836,8 +1881,8 @@ checked.
        expression, and a listed target is a known failure only when every
        FAIL and problem line of its log matches. The runners of the top
        level, the array bench and the chain bench read the same form.
-     - ``make coverage`` without data now fails with the problems listed.
-       The CI-share data of main 793158e give exactly the two listed
+     - ``make coverage`` without data fails with the problems listed.
+       The CI-share data of 793158e give exactly the two listed
        problems. ``make test-top``, ``make test-pri_mont`` and
        ``make test-pri_malu-chain`` pass with the new form.
    * - VC-02
@@ -1867,7 +1912,7 @@ checked.
      - medium
      - A script must end in ``equiv_status -assert`` and its log show
        proven cells, and a miter must run in mode prove.
-     - RB-6 now fails. ``equiv-malu_check`` and ``equiv-guard_halt`` pass.
+     - RB-6 fails. ``equiv-malu_check`` and ``equiv-guard_halt`` pass.
    * - VC-05
      - The layout summary never reads the flow's exit code or looks for
        the GDS, and ``make pnr`` reads every unit folder whether or not its
@@ -1876,7 +1921,8 @@ checked.
      - medium
      - Fail a unit whose exit code is missing or not 0, or whose
        ``6_final.gds`` is missing.
-     - Not fixed in the release.
+     - The layout summary of ``make pnr`` fails such a unit. The check was
+       read, and no run with a failed flow is recorded.
    * - VC-06
      - The synthesis summary passed every run that met the layout estimate,
        so ``make synth-design`` printed PASS on a netlist 131.5 ps short of
@@ -1884,7 +1930,8 @@ checked.
      - medium
      - A run short of the clock with ideal clocks is listed as a miss and
        fails the target.
-     - The whole-design run of the release RTL, read again, now fails.
+     - The whole-design run of 2f4fb55 fails on its ideal-clock slack
+       (``make synth-design``).
    * - VC-07
      - With ``TOP_RESUME=1`` a shard log that passed with the same binary
        was kept even when the seed had changed.
@@ -1905,7 +1952,7 @@ checked.
      - Run the unmodified copy first, as the mutant campaign does, and
        stop when it fails.
      - ``make mutants-pri_guard`` passes its base copy and kills 14 of 14.
-       A source whose own bench fails now stops at the base copy.
+       A source whose own bench fails stops at the base copy.
 
 RB-5 and RB-6 were applied to copies only. RB-5 reads digit ``(l+1)%K``
 instead of ``l%K`` in pri_mont_half_issue.sv, and RB-6 loads the point
@@ -1915,11 +1962,10 @@ complement in pri_ecc_copy.sv.
 11. Scheduling and Store Stage Review
 =====================================
 
-This review covers two rules of the interface specification that were
-revised after a ring whose jobs need many random words was seen to starve
-and a late watchdog expiry was seen to leave a result in host memory: the
-hold of the entropy pool (section 4.3) and the store stage's failure path
-(sections 8.3 and 12). It was made from the requirements and the
+This review covers two rules of the interface specification: the hold of
+the entropy pool for a ring that lacks only random words (section 4.3) and
+the store stage's failure path, with its zero rewrite after a late watchdog
+expiry (sections 8.3 and 12). It was made from the requirements and the
 specification alone, by working cases step by step and with a small
 scheduler model outside the project. Each row gives the case, its severity
 as found, the fix taken into the specification and the design, and the test
@@ -1943,12 +1989,13 @@ or run that covers it.
        Ring 2 is never first from the pointer and never starts (the model
        gave ring 1 90 jobs and ring 2 none in 2,000,000 cycles).
      - high
-     - The hold no longer follows the pointer. When the pool is not held
+     - The hold does not follow the pointer. When the pool is not held
        and rings lack only random words, it is held for the first of them
        in ring order after the ring that held it last. A ring then holds
        the pool after at most seven holds of other rings.
      - pri_ring unit test (``pool`` cases with WEIGHT 1, 2 and 255), and
-       the top-level pool test of the starving P-521 signature.
+       ``pool_hold`` in ``make test-top`` (a P-521 signature beside a ring
+       of one-word DH jobs), which passes on 4c480a4.
    * - SR-02
      - A ring whose descriptor fails only its slot check waits for the
        words of its opcode and holds the pool. With the entropy source
@@ -1958,7 +2005,8 @@ or run that covers it.
      - None. The hold ends once the words of the held job have arrived,
        as for any hold, so the delay of the other ring is bounded by the
        entropy rate. With no words arriving, every job that takes words
-       waits in any case. The case is listed in the README's known issues.
+       waits in any case. The case is listed in Primrose-PKA, section
+       Known issues.
      - Not covered.
    * - SR-03
      - Abort and watchdog expiry of one job in the same cycle of the store
@@ -1973,12 +2021,14 @@ or run that covers it.
        test and the top level.
    * - SR-04
      - The requirements list a ring abort among the failures that fail a
-       job in the same way, but a job in the store stage completes with
-       ST_OK when its ring is aborted.
+       job in the same way, but a job that has left the compute stage,
+       waiting for the store stage or in it, completes with its status
+       (ST_OK for a good job) when its ring is aborted.
      - high
-     - None. A job in the store stage has passed every check of its
-       opcode, and the architecture completes it and stops the ring after
-       it. The deviation is listed in the README's known issues.
+     - None. Such a job has passed every check of its opcode, and the
+       architecture completes it and stops the ring after it (interface
+       specification, section 4.4). The deviation is listed in
+       Primrose-PKA, section Known issues.
      - Top-level abort tests (``make test-top``).
    * - SR-05
      - A result word that flips after the parity scan of the store stage
@@ -1987,7 +2037,7 @@ or run that covers it.
      - high
      - No fault in the design. The result is written from the copy that
        the scan read, so no word is read again after the scan. Section 8.2
-       now says in which stage each fault status can end a job.
+       says in which stage each fault status can end a job.
      - Reading only.
    * - SR-06
      - An expiry while ``m_axi_awvalid`` of the first result burst is high
@@ -2004,16 +2054,17 @@ or run that covers it.
      - medium
      - Section 12: the count stops once the responses of the result write
        are in, a decided status is kept, and a SLVERR or DECERR response
-       in the cycle of the expiry gives ST_AXI_WRITE (also a row of
-       section 15).
+       of a result burst no later than the cycle after the expiry gives
+       ST_AXI_WRITE (also a row of section 15).
      - Not covered by a test of its own.
    * - SR-08
      - A zero-rewrite burst that answers SLVERR. Whether it is repeated
        and which status the record carries was not stated.
      - medium
-     - Section 8.3: the burst is not repeated and the buffer can still
-       hold result bytes, because host memory refused the zeros. No record
-       field reports it. Listed in the README's known issues.
+     - Section 8.3: the burst is not repeated and leaves the status as it
+       was, and the buffer can still hold result bytes, because host memory
+       refused the zeros. No record field reports it. Listed in
+       Primrose-PKA, section Known issues.
      - Not covered.
    * - SR-09
      - RSA_PUB at 4,096 bits, expiry after the first of two bursts. It was
@@ -2036,8 +2087,8 @@ or run that covers it.
        take its own words in the same cycle. "The words of its opcode"
        left out the curve.
      - low
-     - The first case is gone with SR-01. Section 4.3 now says the words
-       of the opcode and curve.
+     - The first case does not arise under the rule of SR-01. Section 4.3
+       says the words of the opcode and curve.
      - As SR-01.
    * - SR-12
      - Missing rows for a disable or abort of the holding ring, and no rule
@@ -2051,9 +2102,11 @@ or run that covers it.
 12. Window Width Review
 =======================
 
-This review covers the reset value of the WIDTH register, raised from 4 to
-6 after valid P-256 signatures built for u1 and u2 with nonzero bits four
-apart were seen to take verification above its requirement. It was made from
+This review covers the reset value of 6 of the WIDTH register, at which the
+verification of valid P-256 signatures built for u1 and u2 with nonzero
+bits four apart stays within its requirement. At width 4 such a
+verification takes 119,280 cycles from doorbell to record (``make
+test-top-perf_ecdsa256_width`` on 2f4fb55). The review was made from
 the requirements and the interface specification alone (sections 3.2, 7.4,
 9.4, 9.6.5, 9.7 and 15), by recomputing the window counts and the cycle
 accounts. Each row gives the case, its severity as found, the fix and the
@@ -2069,18 +2122,22 @@ test or run that covers it.
      - Fix
      - Covered by
    * - WR-01
-     - WIDTH is one register for every opcode. The specification advised
-       software that runs mostly RSA_PUB with e = 65537 to write a smaller
-       width, which puts a P-256 verification of a dense digit pattern
-       above 110,000 cycles. RSA_PUB at 1,024 bits rises from 5,093 to
-       8,141 cycles at the new reset value.
+     - WIDTH is one register for every opcode. Software that runs mostly
+       RSA_PUB with e = 65537 gains from a smaller width, but a width below
+       6 puts a P-256 verification of a dense digit pattern above 110,000
+       cycles. RSA_PUB at 1,024 bits takes 5,093 cycles from doorbell to
+       record at width 4 and 8,141 at width 6 (``make
+       test-top-perf_ecdsa256_width`` on 2f4fb55).
      - medium
-     - The advice is removed, and section 9.6.5 states that a width below
-       6 puts the worst P-256 verification above its requirement. A
-       separate width for ECDSA_VERIFY would be a new register and was not
-       taken. The slower RSA_PUB is listed in the README's known issues.
-     - ``make test-top-perf_ecdsa256`` (worst pattern at the reset width),
-       ``make test-top-perf_rsa2048``.
+     - Section 9.6.5 states that a width below 6 puts the worst P-256
+       verification above its requirement, and the specification gives
+       software no advice to lower the width. A separate width for
+       ECDSA_VERIFY would be a new register and was not taken. The slower
+       RSA_PUB is listed in Primrose-PKA, section Known issues.
+     - ``make test-top-perf_ecdsa256``: worst verification 100,788 compute
+       cycles at the reset width on 4c480a4, within 110,000.
+       ``make test-top-perf_rsa2048``: 14,019 compute cycles at the reset
+       width on 4c480a4.
    * - WR-02
      - The specification gave 256 / w windows for the worst scalar. A
        scalar below 2^256 recodes to at most 257 signed digits, so the
@@ -2114,6 +2171,7 @@ test or run that covers it.
        commit.
      - low
      - Section 15 gives the cycle in which the job takes each register,
-       relative to its entry to the load stage. The README names the
-       commit of the measured figures.
+       relative to its entry to the load stage. Section 9.7 and
+       Primrose-PKA, section Measured results, name the commit of each
+       measured figure.
      - Not covered.
