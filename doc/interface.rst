@@ -365,10 +365,12 @@ effect on each of the ring's jobs depends on its stage:
 
 * Descriptors read ahead are dropped. SQ_HEAD is not moved, so they are read
   again when the ring is restarted.
-* A job in the load or compute stage ends with ST_ABORTED and writes no
+* A job in the load or compute stage, or one that has left the load stage
+  and waits for the compute stage, ends with ST_ABORTED and writes no
   result. Its operand reads are drained and discarded. The compute cycles
   recorded for a job aborted in compute are given in section 12.
-* A job in the store stage has passed its checks and completes normally.
+* A job that has left the compute stage, whether it waits for the store
+  stage or is in it, completes normally.
 
 A job whose status was already decided before the abort (for example a job
 that failed validation and waits to write its record) keeps that status.
@@ -661,7 +663,7 @@ of e. It runs exactly 64 steps of one MC_PAIR on context 0 at s_n, issued
 and selected by the bits of e in the same way as the ladder steps. It starts from
 R0 = R mod N and R1 = s R mod N, both given by one MC_PAIR of R^2 mod N with
 1 and with s, and ends with one product of R0 and 1. The verify therefore
-takes 66 array commands at every e, and it no longer pads to a deadline.
+takes 66 array commands at every e.
 
 The release checks take every operand from operand memory after its
 write-back, never from a result store. The range compare of s, the first
@@ -681,8 +683,9 @@ that product's result from the store of the slot. The table entries and the
 input come from operand memory, so src and exponent must not change until
 the service's done. The done comes after the write-back of the last
 product, and pri_ecc reads the result from operand memory. The service
-takes the cycles below, measured by ``make test-pri_compute`` with the other
-slots idle.
+takes the cycles below with the other slots idle, measured by ``make
+test-pri_compute-long COMPUTE_ONLY="Inversion service"`` on dc1a80a, whose
+RTL is the release RTL of 4c480a4.
 
 ==========  ========  =========
 Modulus     Products  Cycles
@@ -691,10 +694,10 @@ P-256 p     301       13,687
 P-521 p     696       67,252
 ==========  ========  =========
 
-A product at s = 4 takes 45.5 cycles, the chained product latency of the
-array (Primrose-PKA Montgomery Array, section 9). With products running on
-slots 1 to 3 the P-256 inversion takes 14,136 cycles, because slot 1 shares
-the lanes of half 0.
+A product at s = 4 therefore takes about 45.5 cycles, close to the chained
+product latency of the array (Primrose-PKA Montgomery Array, section 9).
+With products running on slots 1 to 3 the P-256 inversion takes 14,136
+cycles in the same run, because slot 1 shares the lanes of half 0.
 
 With p and q side by side, each array step of the entry of p is posted and
 the same step of q runs beside it on context 1, so both primes enter in
@@ -705,39 +708,37 @@ of R^2 mod N are chained on one another as in section 7.4.
 The compute cycles of RSA-2048 CRT are accounted below by stage. The stage
 boundaries are taken from the private-key sequencer's program counter. The
 measured column is the stage report of ``make test-pri_compute-long
-COMPUTE_ONLY="RSA_CRT 2048"``, whose jobs of one size take the same count.
-The earlier column is the same report on the design before the ladder steps
-were chained, and the planned column is the budget of each stage.
+COMPUTE_ONLY="RSA_CRT 2048"`` on dc1a80a, whose eight jobs give the same
+report, and the planned column is the budget of each stage.
 
-=====================================  =========  =========  =========  ========================
-Stage                                  Earlier    Measured   Planned    Method
-=====================================  =========  =========  =========  ========================
-Input checks                           151        143        149        one ALU check at a time
-R^2 mod N, blinding of dp and dq       3,289      3,256      3,280      load of N and both
-                                                                        blindings posted beside
-                                                                        the doublings, chained
-                                                                        squarings
-y = R_p^4 mod N                        101        74         0          copy of R^2 mod N when
-                                                                        s_n = 2 s_p
-Entry of p and of q                    1,612      968        1,400      q beside p on context 1
-MOD_LOAD of p and q, ladder switch     5          5          100        p and q stay loaded
-                                                                        from their entry
-Garner                                 1,356      1,207      1,250      no reload of p
-Verify-after-sign                      21,436     20,146     20,700     64 MC_PAIR steps at
-                                                                        s = 32, entry and exit
-Start, range compare, done             27         25         29
-Outside the ladder                     27,977     25,824     26,908
-Ladder, 1,089 steps and D              196,084    176,488    163,414    q behind p by D = 64,
-                                       (180.0)    (162.0)    (150)      chained steps
-RSA-2048 CRT compute cycles            224,061    202,314    190,322    budget 207,000, target
-                                                                        220,000
-=====================================  =========  =========  =========  ========================
+=====================================  =========  =========  ========================
+Stage                                  Measured   Planned    Method
+=====================================  =========  =========  ========================
+Input checks                           143        149        one ALU check at a time
+R^2 mod N, blinding of dp and dq       3,256      3,280      load of N and both
+                                                             blindings posted beside
+                                                             the doublings, chained
+                                                             squarings
+y = R_p^4 mod N                        74         0          copy of R^2 mod N when
+                                                             s_n = 2 s_p
+Entry of p and of q                    968        1,400      q beside p on context 1
+MOD_LOAD of p and q, ladder switch     5          100        p and q stay loaded
+                                                             from their entry
+Garner                                 1,207      1,250      no reload of p
+Verify-after-sign                      20,146     20,700     64 MC_PAIR steps at
+                                                             s = 32, entry and exit
+Start, range compare, done             25         29
+Outside the ladder                     25,824     26,908
+Ladder, 1,089 steps and D              176,488    163,414    q behind p by D = 64,
+                                       (162.0)    (150)      chained steps
+RSA-2048 CRT compute cycles            202,314    190,322    budget 207,000, target
+                                                             220,000
+=====================================  =========  =========  ========================
 
 The ladder step stays above the planned 150 cycles because of the array's
-product latency (Primrose-PKA Montgomery Array, section 9). On the same
-design ``make test-top-perf_crt2048`` measures 202,316 compute cycles and
-202,711 cycles from doorbell to completion, within the target of 220,000 and
-the budget of 207,000.
+product latency (Primrose-PKA Montgomery Array, section 9). At the top level
+``make test-top-perf_crt2048`` measures 202,316 compute cycles and 202,711
+cycles from doorbell to completion on dc1a80a. Both are within the target of 220,000 and the budget of 207,000.
 
 The compute cycle count of RSA_CRT and DH depends only on the opcode and
 size_bits (section 14).
@@ -846,7 +847,7 @@ ST_KEY_PARITY       0x43   A key-slot word read for the job had bad parity.
 ST_ENTROPY          0x44   A random word given to the job carried the health
                            flag.
 ST_ABORTED          0x45   The ring was aborted while the job was in its load
-                           or compute stage.
+                           or compute stage or waited for the compute stage.
 ST_WATCHDOG         0x46   The job reached the WATCHDOG limit (section 12).
 ST_VERIFY_FAIL      0x47   A private-key result failed its verify check
                            (sections 7.6 and 9.4).
@@ -968,11 +969,11 @@ over every byte of every issued burst, waits for those responses and then
 writes the record. A burst is issued in the cycle in which its
 ``m_axi_awvalid`` rises. The zero rewrite uses the addresses, lengths and
 strobes of the issued bursts and writes no other byte. A zero-rewrite burst
-that answers SLVERR or DECERR is not repeated. The job then keeps ST_AXI_WRITE,
-and a job that failed by a watchdog expiry ends with ST_AXI_WRITE or
-ST_WATCHDOG, either of which is correct. Host memory has refused the zeros,
-so the buffer can still hold result bytes. Every failed job still writes its completion record, and
-its operand window is zeroized.
+that answers SLVERR or DECERR is not repeated and leaves the job's status as
+it was (ST_AXI_WRITE, or the status of section 12 after a watchdog expiry).
+Host memory has then refused the zeros, so the buffer can still hold result
+bytes. Every failed job still writes its completion record, and its operand
+window is zeroized.
 
 8.4 State checks
 ----------------
@@ -1505,11 +1506,13 @@ X25519         255 steps of 164, Z inversion, Kummer-line check       about    4
                beside the inversion                                   53,000
 =============  =====================================================  =======  =======
 
-The ECDSA_SIGN account exceeds its budget by about 5,000 cycles and meets
-the requirement of 90,000. The three slots hold the excess: a bit needs 191
-cycles of each slot against the 202 of the budget, and the chained path and
-the slots together give 223. The X25519 account exceeds its budget by about
-8,000 cycles for the same reason.
+These are the accounts of the planned programs. The ECDSA_SIGN account
+exceeds its budget by about 5,000 cycles and stays within the requirement of
+90,000. The three slots hold the excess: a bit needs 191 cycles of each slot
+against the 202 of the budget, and the chained path and the slots together
+give 223. The X25519 account exceeds its budget by about 8,000 cycles for
+the same reason. The built programs take longer, and their measured cycles,
+which miss the ECDSA_SIGN requirement, are given in section 9.7.
 
 The ECDSA_VERIFY account holds for a random signature. The worst digit
 patterns take longer and miss the budget, as the measured rows of section
@@ -1616,7 +1619,10 @@ slots. The X25519 step takes 167 cycles.
 ECDSA_SIGN and ECDH and of the middle X25519 step, with the cycles of its
 acceptance and start, and fails when the bit periods, the product counts,
 the product table or the ALU acceptances above differ from the printed
-schedule. On commit 5a0f748 it found all 77 figures equal.
+schedule. The figures of the table and the bit periods above were measured
+on 5a0f748, where that target passes with all 77 figures equal. The point
+sequencer of the release RTL differs from that of 5a0f748 only in its state
+copies and their fold.
 
 The compute cycles measured at the top level on P-256 and Curve25519 are
 listed below, with the make target that measured each. The verification row
@@ -1627,9 +1633,9 @@ width.
 =============================  =======  ========================================
 Operation                      Cycles   Target
 =============================  =======  ========================================
-ECDSA_SIGN                     107,535  ``make test-top-perf_ecdsa256``
+ECDSA_SIGN                     107,535  ``make test-top-perf_ecdsa256`` on 4c480a4
 ECDSA_VERIFY, WIDTH 6, worst   100,788  ``make test-top-perf_ecdsa256``
-X25519                         69,220   ``make test-top-perf_x25519``
+X25519                         69,220   ``make test-top-perf_x25519`` on dc1a80a
 =============================  =======  ========================================
 
 ECDSA_SIGN misses the requirement of 90,000 cycles and the budget of 80,000,
@@ -1758,8 +1764,9 @@ Store, before the first result   Nothing is written to the result buffer, the re
 burst                            carries ST_WATCHDOG.
 Store, after a result burst      Issued bursts are completed and rewritten with zeros
 was issued                       (section 8.3), then the record carries ST_WATCHDOG.
-                                 When a write response of the result answers SLVERR
-                                 or DECERR, the record carries ST_AXI_WRITE.
+                                 It carries ST_AXI_WRITE instead when a write
+                                 response of a result burst answered SLVERR or
+                                 DECERR no later than the cycle after the expiry.
 Store, record write issued       The watchdog no longer applies, and the record carries
                                  the status already decided.
 ===============================  ==========================================================
@@ -1837,8 +1844,8 @@ chained step independent of the secret:
   last selected words.
 
 The cycles and the operand-memory traffic of a step therefore do not depend
-on the bit. A source that an issuer still forwards by comparing its address
-with the array's last result keeps the earlier rule: an operand whose
+on the bit. For a source that an issuer forwards by comparing its address
+with the array's last result, the rule is that an operand whose
 address depends on a secret bit is read from operand memory, never taken
 from a result store, so that the bank traffic is the same for both values of
 the bit.
@@ -1904,7 +1911,7 @@ below. Where the order is free, any of the stated outcomes is correct.
        not.
    * - WATCHDOG, SLOT_GRANT or WIDTH write while a job runs
      - The job keeps the values it took in its load stage.
-   * - Abort of a ring whose job is in the store stage
+   * - Abort of a ring whose job waits for the store stage or is in it
      - The job completes with its own status and result. STOPPED is set when
        the abort takes effect, and BUSY stays set until the job has written
        its record.
@@ -1923,7 +1930,8 @@ below. Where the order is free, any of the stated outcomes is correct.
        section 12 lists.
    * - Watchdog expiry and a write response with SLVERR or DECERR of one
        job in the same cycle
-     - The job completes with ST_AXI_WRITE after the zero rewrite.
+     - The job completes with ST_AXI_WRITE after the zero rewrite, by the
+       rule of section 12.
    * - Abort after a job failed (status decided, record not yet written)
      - The job keeps its status.
    * - Write error in the middle of ring A's result write while ring B is
