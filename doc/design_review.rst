@@ -558,13 +558,13 @@ its fix and the test or run that covers it.
 =====================
 
 This review covers the fold of a secret scalar in the interface
-specification, section 9.3: a is folded to a_s = min(a, n - a) and
-m = r_a + c is made odd. Without the fold a ladder value of the co-Z ladder
-meets the point at infinity for a = n - 1, and for a = 1 whenever r_a + c is
-even, and a valid job ends with ST_CURVE_RECHECK. The fold was reviewed
-before its RTL.
+specification, section 9.3: a is folded to a_s = min(a, n - a) and m = r_a +
+c is made odd. Without the fold a ladder value of the co-Z ladder meets the
+point at infinity for a = n - 1, and for a = 1 whenever r_a + c is even, and
+a valid job ends with ST_CURVE_RECHECK. The fold was reviewed before its
+RTL.
 
-The argument for the change is as follows. After the step for bit j the
+The argument for the fold is as follows. After the step for bit j the
 ladder holds R0 = p_j Q and R1 = (p_j + 1) Q, where p_j is a' shifted right
 by j bits, and p_j 2^j = a' - (a' mod 2^j), which is a_s - (a' mod 2^j)
 modulo n. For j of t or more, p_j is at least 1 and p_j + 1 is below 2^67,
@@ -577,18 +577,17 @@ j is t - 1 or more, and m + 1 is below 2^(t - 1). The sum computed inside a
 step is (2 p_j + 1) Q, which is R0 or R1 of the next step, so it is covered
 by the same argument.
 
-The claim was recomputed. For P-256, P-384 and P-521, 38,316
-prefix cases (a = 1, 2, 3, n - 1, n - 2, n - 3, (n - 1) / 2, (n + 1) / 2,
-2^k and n - 2^k, and random a, with r_a = 0, 1, 2^63, 2^64 - 1 and random
-values) had no p_j, p_j + 1 or 2 p_j + 1 divisible by n, and 78 full co-Z
-ladders with Z carried gave OpenSSL's x. Every a and r_a for every prime n
-of 8 to 11 bits, with a 2-bit to 4-bit word in place of r_a, gave no
-failing case in 4,411,400. The same check finds the scheme without the fold
-failing a = n - 1 for every r_a tried and a = 1 for every even r_a + c, so
-it can fail. The top bit
-of a' stays at t + 65, and 42 signatures and 90 ECDH jobs (60 with
-Q = (0, sqrt(b))) computed with the fold matched OpenSSL. The table below
-records the findings.
+The claim was recomputed. For P-256, P-384 and P-521, 38,316 prefix cases (a
+= 1, 2, 3, n - 1, n - 2, n - 3, (n - 1) / 2, (n + 1) / 2, 2^k and n - 2^k,
+and random a, with r_a = 0, 1, 2^63, 2^64 - 1 and random values) had no p_j,
+p_j + 1 or 2 p_j + 1 divisible by n, and 78 full co-Z ladders with Z carried
+gave OpenSSL's x. Every a and r_a for every prime n of 8 to 11 bits, with a
+2-bit to 4-bit word in place of r_a, gave no failing case in 4,411,400. The
+same check finds the scheme without the fold failing a = n - 1 for every r_a
+tried and a = 1 for every even r_a + c, so it can fail. The top bit of a'
+stays at t + 65, and 42 signatures and 90 ECDH jobs (60 with Q = (0,
+sqrt(b))) computed with the fold matched OpenSSL. The table below records
+the findings.
 
 .. list-table:: Scalar fold review findings
    :header-rows: 1
@@ -663,8 +662,8 @@ records the findings.
 5. Dependent Products Review
 ============================
 
-This review covers dependent products (Primrose-PKA Architecture, section
-5, Dependent products, and the budgets of section 11): a dependent command
+This review covers dependent products (Primrose-PKA Architecture, section 5,
+Dependent products, and the budgets of section 11): a dependent command
 never waits for a done pulse, a pass through the command arbiter and an
 operand read. A product issued on its producer's done pulse has a latency of
 54 cycles at s = 4 and 34 a block, which puts RSA-2048 CRT at about 240,000
@@ -1373,11 +1372,11 @@ and split launch decision (pri_mont_half, pri_mont_front_cmd,
 pri_mont_front_write), the point sequencer's slot-table copy (pri_ecc_slots,
 pri_ecc_board, pri_ecc_copy), the guard's halt copies (pri_guard), and the
 timing restructurings of pri_key_xfer, pri_recode_blind, pri_ring_job,
-pri_ring_load, pri_fifo, pri_ecc_writer and pri_malu_read. Cases were
-worked by reading the text and the RTL. No test was run for this review, and a test or assertion named below was read,
-not run. Where a run is cited, it is the run of the unit's own target
-recorded on the commit given. Section 10 covers the RTL changes after
-5a0f748.
+pri_ring_load, pri_fifo, pri_ecc_writer and pri_malu_read. Cases were worked
+by reading the text and the RTL. No test was run for this review, and a test
+or assertion named below was read, not run. Where a run is cited, it is the
+run of the unit's own target recorded on the commit given. Section 10 covers
+the RTL changes after 5a0f748.
 
 .. list-table:: Timing closure review findings
    :header-rows: 1
@@ -1627,17 +1626,18 @@ recorded on the commit given. Section 10 covers the RTL changes after
 10. State Pair Review
 =====================
 
-This review covers every RTL change between commits 5a0f748 and 2f4fb55,
-and the equivalence proofs of ``dv/equiv`` that claim them. The changes are the single-return form of the
-ALU chain check's ``classify`` function (pri_malu_check), new assertions in
-pri_malu, pri_malu_read and pri_mont, the compare of the guard's halt copies
-(pri_guard), and the point sequencer's new state pairs and fold
-(pri_ecc_copy, pri_ecc_engine, pri_ecc_scalar, pri_ecc_board,
-pri_ecc_writer and pri_ecc, with the pair list of pri_pkg and three
-connections in primrose_pka). Of these units only pri_malu differs in the
-release RTL of 4c480a4, by the halt cycle left out of its assertion
-``MaluHeldSelects``. The half engine with registered lane operands of
-commit 289aa76 is not part of the release RTL and is not reviewed.
+This review covers every RTL change between commits 5a0f748 and 2f4fb55, and
+the equivalence proofs of ``dv/equiv`` that claim them. The changes are the
+single-return form of the ALU chain check's ``classify`` function
+(pri_malu_check), new assertions in pri_malu, pri_malu_read and pri_mont,
+the compare of the guard's halt copies (pri_guard), and the point
+sequencer's new state pairs and fold (pri_ecc_copy, pri_ecc_engine,
+pri_ecc_scalar, pri_ecc_board, pri_ecc_writer and pri_ecc, with the pair
+list of pri_pkg and three connections in primrose_pka). Of these units only
+pri_malu differs in the release RTL of 4c480a4, by the halt cycle left out
+of its assertion ``MaluHeldSelects``. The half engine with registered lane
+operands of commit 289aa76 is not part of the release RTL and is not
+reviewed.
 
 Most cases were worked by reading the RTL. The following were run on
 2f4fb55 for this review: ``make equiv-malu_check``, ``make
@@ -1962,9 +1962,9 @@ complement in pri_ecc_copy.sv.
 11. Scheduling and Store Stage Review
 =====================================
 
-This review covers two rules of the interface specification: the hold of
-the entropy pool for a ring that lacks only random words (section 4.3) and
-the store stage's failure path, with its zero rewrite after a late watchdog
+This review covers two rules of the interface specification: the hold of the
+entropy pool for a ring that lacks only random words (section 4.3) and the
+store stage's failure path, with its zero rewrite after a late watchdog
 expiry (sections 8.3 and 12). It was made from the requirements and the
 specification alone, by working cases step by step and with a small
 scheduler model outside the project. Each row gives the case, its severity
@@ -2103,14 +2103,14 @@ or run that covers it.
 =======================
 
 This review covers the reset value of 6 of the WIDTH register, at which the
-verification of valid P-256 signatures built for u1 and u2 with nonzero
-bits four apart stays within its requirement. At width 4 such a
-verification takes 119,280 cycles from doorbell to record (``make
-test-top-perf_ecdsa256_width`` on 2f4fb55). The review was made from
-the requirements and the interface specification alone (sections 3.2, 7.4,
-9.4, 9.6.5, 9.7 and 15), by recomputing the window counts and the cycle
-accounts. Each row gives the case, its severity as found, the fix and the
-test or run that covers it.
+verification of valid P-256 signatures built for u1 and u2 with nonzero bits
+four apart stays within its requirement. At width 4 such a verification
+takes 119,280 cycles from doorbell to record (``make
+test-top-perf_ecdsa256_width`` on 2f4fb55). The review was made from the
+requirements and the interface specification alone (sections 3.2, 7.4, 9.4,
+9.6.5, 9.7 and 15), by recomputing the window counts and the cycle accounts.
+Each row gives the case, its severity as found, the fix and the test or run
+that covers it.
 
 .. list-table:: Window width review findings
    :header-rows: 1
