@@ -2175,3 +2175,70 @@ that covers it.
        Primrose-PKA, section Measured results, name the commit of each
        measured figure.
      - Not covered.
+
+13. Store Stage and Pool Hold Design Review
+===========================================
+
+This review covers the design of the rules of section 11 as built: the job
+control's wipe after a late watchdog expiry, the write unit's zero rewrite and
+the scheduler's hold order. It was made from the interface specification and
+the RTL, by working each cycle of the store stage and of a hold through the
+design and by top-level and scheduler runs built for each case. Each row
+gives the case, its severity, the fix or the reason for none, and the test
+or run that covers it.
+
+.. list-table:: Store stage and pool hold design review findings
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SD-01
+     - MOD_MUL of 454 bits, host latency 5. The expiry falls while the
+       result burst's write response is held, and the response arrives
+       about 2,900 cycles later as SLVERR, while the zero rewrite answers
+       OKAY. The record carries ST_WATCHDOG.
+     - low
+     - No fault. Section 12 gives ST_AXI_WRITE only for a SLVERR or
+       DECERR response no later than the cycle after the expiry, and
+       ST_WATCHDOG otherwise.
+     - Store-stage watchdog sweeps of the pri_ring unit test and the top
+       level (``store_watchdog``).
+   * - SD-02
+     - MOD_MUL of 454 bits. The result burst answers OKAY, the expiry
+       falls in the three cycles before the job takes the write unit's
+       answer, and the job's own zero burst answers SLVERR. The write unit
+       treats it as a failed result write and writes the zeros a second
+       time, against section 8.3. The wipe of r after the s half of
+       ECDSA_SIGN fails repeats its zeros in the same way.
+     - low
+     - None in this release. The repeat writes zeros only, to the bytes
+       of the refused burst, and the status is that of section 12. The
+       mend is to leave a command that carries no result words out of the
+       write unit's rewrite. Listed in Primrose-PKA, section Known issues.
+     - A known failure of the test suite (see the known-failures list).
+   * - SD-03
+     - The expiry falls up to three cycles after the last write response
+       of the result, before the job takes the write unit's answer. The
+       job wipes the acknowledged result and records ST_WATCHDOG, while
+       section 12 said that the count stops once the responses are in.
+     - low
+     - Section 12 says that the count stops in the cycle in which the
+       store stage takes the write unit's answer, at most three cycles
+       after the last write response. The outcome fails safe.
+     - ``store_watchdog`` and ``store_watchdog_sign`` sweeps, one cycle
+       at a time.
+   * - SD-04
+     - Ring 0 held the pool last. Ring 2 lacks only random words and is
+       aborted in the same cycle, while ring 5 also lacks them. The pool
+       is held for ring 2 in the next cycle and released the cycle after,
+       so ring 5 waits behind one more hold.
+     - low
+     - None in this release. The hold of a stopped ring lasts two cycles
+       and the bound of seven holds of section 4.3 is kept. The mend is to
+       leave halted rings out of the scheduler's hold search. Listed in
+       Primrose-PKA, section Known issues.
+     - A known failure of the test suite (see the known-failures list).

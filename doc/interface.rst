@@ -1748,8 +1748,10 @@ The watchdog counts, for each job, the cycles in which that job is being
 validated, loaded, computed or stored, but not the cycles in which it waits
 for a stage to become free. The job takes the WATCHDOG value when it enters
 the load stage (section 15), and a value of 0 disables the watchdog for that job. The
-count stops once the responses of the job's result write are in, and a
-status already decided is kept. When the count reaches the limit the job
+count stops in the cycle in which the store stage takes the write unit's
+answer to the result write, at most three cycles after its last write
+response, and a status already decided is kept. An expiry in those cycles
+fails the job, whose result is then rewritten with zeros. When the count reaches the limit the job
 fails with ST_WATCHDOG. In validation, load and compute it takes the same
 path as an abort in that stage. The outcome in each stage is listed below.
 
