@@ -488,28 +488,156 @@ Octets spaced_bits(unsigned start, unsigned step) {
   return out;
 }
 
-// A random signature of the digest, then one signature for each dense pattern,
-// all under the key's Q. The pattern signatures are built with OpenSSL's
-// point arithmetic and must pass its own ECDSA_do_verify.
+// =============================================================================
+// Signed-digit patterns
+// =============================================================================
+
+// Digit i of a scalar stands at index i, from 0 up to 256
+using Digits = std::vector<int>;
+constexpr unsigned kDigits = 257;
+
+// A string with no two adjacent nonzero digits and a positive value is its
+// own canonical recoding, so u recodes to the digits it was built from.
+// Every string has +1 at its top, because u is positive. The negative
+// patterns put u2 two digits above u1, as the positive ones do.
+struct DigitPattern {
+  std::string name;
+  Digits u1, u2;
+};
+
+// +1 at top, then nonzero digits at next, next - step and so on down to
+// digit 0, all -1 or alternating from -1
+Digits spaced_digits(unsigned top, unsigned next, unsigned step, bool alternate) {
+  Digits digits(kDigits, 0);
+  digits[top] = 1;
+  int sign = -1;
+  for (int at = int(next); at >= 0; at -= int(step)) {
+    digits[at] = sign;
+    if (alternate) sign = -sign;
+  }
+  return digits;
+}
+
+std::vector<DigitPattern> negative_patterns() {
+  std::vector<DigitPattern> patterns;
+  for (unsigned w : {4u, 5u, 6u}) {
+    unsigned top1 = 255 - 255 % w;
+    unsigned top2 = 2 + (253 / w) * w;
+    patterns.push_back({format("minus%u", w), spaced_digits(top1, top1 - w, w, false),
+                        spaced_digits(top2, top2 - w, w, false)});
+    patterns.push_back({format("mixed%u", w), spaced_digits(top1, top1 - w, w, true),
+                        spaced_digits(top2, top2 - w, w, true)});
+
+    // u1 has ceil(257 / w) nonzero digits, the most windows a scalar can have
+    patterns.push_back({format("carry%u", w), spaced_digits(256, 256 - w, w, false),
+                        spaced_digits(256, 254, w, false)});
+  }
+  return patterns;
+}
+
+// u = sum d_i 2^i mod n
+Octets digits_value(const Digits& digits) {
+  const Octets& n = pri::curve_params(pri::CURVE_P256).n;
+  BN_CTX* ctx = BN_CTX_new();
+  BIGNUM* plus = BN_new();
+  BIGNUM* minus = BN_new();
+  BIGNUM* value = BN_new();
+  BIGNUM* order = BN_bin2bn(n.data(), int(n.size()), nullptr);
+  for (unsigned i = 0; i < digits.size(); ++i) {
+    if (digits[i] > 0) BN_set_bit(plus, int(i));
+    if (digits[i] < 0) BN_set_bit(minus, int(i));
+  }
+  BN_mod_sub(value, plus, minus, order, ctx);
+  Octets out(32);
+  BN_bn2binpad(value, out.data(), 32);
+  for (BIGNUM* bn : {plus, minus, value, order}) BN_free(bn);
+  BN_CTX_free(ctx);
+  return out;
+}
+
+// Canonical recoding of a big-endian value, least significant digit first
+Digits canonical_digits(const Octets& value) {
+  BIGNUM* rest = BN_bin2bn(value.data(), int(value.size()), nullptr);
+  Digits digits;
+  while (!BN_is_zero(rest)) {
+    int digit = 0;
+    if (BN_is_odd(rest)) {
+      digit = BN_mod_word(rest, 4) == 1 ? 1 : -1;
+      if (digit > 0)
+        BN_sub_word(rest, 1);
+      else
+        BN_add_word(rest, 1);
+    }
+    digits.push_back(digit);
+    BN_rshift1(rest, rest);
+  }
+  BN_free(rest);
+  digits.resize(std::max<size_t>(digits.size(), kDigits), 0);
+  return digits;
+}
+
+unsigned nonzero_digits(const Digits& digits) {
+  return unsigned(std::count_if(digits.begin(), digits.end(), [](int d) { return d != 0; }));
+}
+
+unsigned top_digit(const Digits& digits) {
+  unsigned top = 0;
+  for (unsigned i = 0; i < digits.size(); ++i)
+    if (digits[i] != 0) top = i;
+  return top;
+}
+
+// Scalar of one negative pattern, checked against its own recoding
+Octets recoded_scalar(const std::string& name, const char* which, const Digits& intended) {
+  Octets u = digits_value(intended);
+  Digits recoded = canonical_digits(u);
+  unsigned want = nonzero_digits(intended);
+  unsigned got = nonzero_digits(recoded);
+  TB_CHECK(got == want, "pattern %s: %s %s recodes to %u nonzero digits, built with %u", name.c_str(),
+           which, hex(u, 32).c_str(), got, want);
+  TB_CHECK(recoded == intended, "pattern %s: %s %s recodes to other digits than it was built from",
+           name.c_str(), which, hex(u, 32).c_str());
+  return u;
+}
+
+// =============================================================================
+// Verification set
+// =============================================================================
+
+// R = u1 G + u2 Q by OpenSSL's point arithmetic, which must then pass its own
+// ECDSA_do_verify
+VerifyCase scalar_case(const std::string& name, const CurveKey& key, const Octets& u1,
+                       const Octets& u2) {
+  const uint8_t curve = pri::CURVE_P256;
+  Octets e;
+  pri::Signature built;
+  TB_CHECK(pri::openssl_ecdsa_for_scalars(curve, key.pub, u1, u2, &e, &built),
+           "pattern %s gives r = 0 or R at infinity", name.c_str());
+  TB_CHECK(pri::openssl_ecdsa_verify(curve, key.pub, e, built) == 1,
+           "ECDSA_do_verify refuses the signature of pattern %s", name.c_str());
+  std::printf("pattern %s: u1 %s, u2 %s\n", name.c_str(), hex(u1, 32).c_str(), hex(u2, 32).c_str());
+  return {name, point_pair(curve, key.pub), e, pri::pair_octets(curve, built.r, built.s)};
+}
+
+// A random signature of the digest, one signature for each dense pattern and
+// one for each negative pattern, all under the key's Q
 std::vector<VerifyCase> p256_verify_set(Rng& rng, const CurveKey& key, const Octets& digest) {
   const uint8_t curve = pri::CURVE_P256;
-  Octets q_pair = point_pair(curve, key.pub);
   std::vector<VerifyCase> cases;
   pri::Signature sig = seeded_signature(rng, curve, key.scalar, digest);
-  cases.push_back({"random", q_pair, digest, pri::pair_octets(curve, sig.r, sig.s)});
+  cases.push_back({"random", point_pair(curve, key.pub), digest, pri::pair_octets(curve, sig.r, sig.s)});
 
-  for (const ScalarPattern& pattern : kDensePatterns) {
-    Octets u1 = spaced_bits(pattern.u1_start, pattern.u1_step);
-    Octets u2 = spaced_bits(pattern.u2_start, pattern.u2_step);
-    Octets e;
-    pri::Signature built;
-    TB_CHECK(pri::openssl_ecdsa_for_scalars(curve, key.pub, u1, u2, &e, &built),
-             "pattern %s gives r = 0 or R at infinity", pattern.name);
-    TB_CHECK(pri::openssl_ecdsa_verify(curve, key.pub, e, built) == 1,
-             "ECDSA_do_verify refuses the signature of pattern %s", pattern.name);
-    std::printf("pattern %s: u1 %s, u2 %s\n", pattern.name, hex(u1, 32).c_str(),
-                hex(u2, 32).c_str());
-    cases.push_back({pattern.name, q_pair, e, pri::pair_octets(curve, built.r, built.s)});
+  for (const ScalarPattern& pattern : kDensePatterns)
+    cases.push_back(scalar_case(pattern.name, key, spaced_bits(pattern.u1_start, pattern.u1_step),
+                                spaced_bits(pattern.u2_start, pattern.u2_step)));
+
+  for (const DigitPattern& pattern : negative_patterns()) {
+    Octets u1 = recoded_scalar(pattern.name, "u1", pattern.u1);
+    Octets u2 = recoded_scalar(pattern.name, "u2", pattern.u2);
+    std::printf("pattern %s: %u and %u nonzero digits, top digits %u and %u\n",
+                pattern.name.c_str(), nonzero_digits(pattern.u1), nonzero_digits(pattern.u2),
+                top_digit(canonical_digits(u1)), top_digit(canonical_digits(u2)));
+    cases.push_back(scalar_case(pattern.name, key, u1, u2));
   }
   return cases;
 }
