@@ -683,15 +683,16 @@ TOP_TEST(perf_ecdsa256, 3000000) {
   measure_figures("p256_sign", signature);
   measure("p256_sign_target", 90000);
 
-  // The whole set takes about five minutes in the CI build, so at WIDTH 4 to
-  // 6 the random signature runs with the alternating pattern and the one with
-  // a nonzero bit every WIDTH bits, which was the slowest at each of these
-  // widths in perf_ecdsa256_width. Any other width runs every pattern.
+  // The whole set is too long for the CI build, so at WIDTH 4 to 6 the random
+  // signature runs with the alternating pattern, the positive and the
+  // negative pattern that were the slowest of their kind at that width in
+  // perf_ecdsa256_width. Any other width runs every pattern.
   std::vector<VerifyCase> cases = p256_verify_set(h.rng, key, digest);
   uint32_t width = h.reg_read(reg::kWidth);
   measure("p256_verify_width", width);
   bool every = width < 4 || width > 6;
-  std::set<std::string> chosen = {"random", format("bits%u", width), "alternate"};
+  std::set<std::string> chosen = {"random", "alternate", format("bits%u", width),
+                                  format("carry%u", width)};
 
   // Verifications, one at a time
   Figures worst;
