@@ -2089,7 +2089,9 @@ test or run that covers it.
      - low
      - Section 9.6.5 gives the bound. Patterns with negative digits at
        the densest spacing are added to the P-256 target test.
-     - ``make test-top-perf_ecdsa256``.
+     - ``make test-top-perf_ecdsa256`` (carry6, with a nonzero digit 256,
+       at the reset width), ``make test-top-perf_ecdsa256_width`` (every
+       negative-digit pattern at widths 4, 5 and 6).
    * - WR-03
      - The ECDSA_VERIFY row of the cycle account in section 9.6.5 was not
        recomputed for the new width and gives about 65,000 cycles, while

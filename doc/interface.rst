@@ -1620,15 +1620,18 @@ schedule. On commit 5a0f748 it found all 77 figures equal.
 
 The compute cycles measured at the top level on P-256 and Curve25519 are
 listed below, with the make target that measured each. The verification row
-gives the worst of a random signature and signatures built for u1 and u2
-with nonzero bits four, five and six apart and alternating, at the reset
-width.
+gives the worst of a random signature and signatures built for chosen u1 and
+u2 at the reset width. Their canonical recodings have nonzero digits four,
+five or six apart, which are all positive, all negative below a positive top
+digit, or alternating in sign, or which carry into digit 256, and one pair
+has nonzero bits two apart. The worst is the carrying pattern with digits
+six apart.
 
 =============================  =======  ========================================
 Operation                      Cycles   Target
 =============================  =======  ========================================
 ECDSA_SIGN                     107,535  ``make test-top-perf_ecdsa256``
-ECDSA_VERIFY, WIDTH 6, worst   100,788  ``make test-top-perf_ecdsa256``
+ECDSA_VERIFY, WIDTH 6, worst   101,253  ``make test-top-perf_ecdsa256``
 X25519                         69,220   ``make test-top-perf_x25519``
 =============================  =======  ========================================
 
