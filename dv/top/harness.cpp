@@ -4,6 +4,10 @@
 
 #include "harness.h"
 
+#include <sys/wait.h>
+#include <unistd.h>
+
+#include <cerrno>
 #include <cstdarg>
 #include <cstdio>
 
@@ -289,6 +293,54 @@ bool Harness::key_load(unsigned slot, const std::vector<uint64_t>& beats, uint64
   wait([&] { return key.idle(); }, bound, format("key load into slot %u", slot));
   step(8);
   return model.key_load(slot, beats);
+}
+
+// =============================================================================
+// Child processes
+// =============================================================================
+
+bool run_child_bytes(const std::function<std::string()>& body, std::string& bytes) {
+  std::fflush(stdout);
+  int ends[2];
+  TB_CHECK(pipe(ends) == 0, "no pipe for a child process");
+  pid_t child = fork();
+  TB_CHECK(child >= 0, "fork of a child process failed");
+
+  if (child == 0) {
+    close(ends[0]);
+    std::string out;
+    try {
+      out = body();
+    } catch (...) {
+      std::fflush(stdout);
+      _exit(1);
+    }
+    std::fflush(stdout);
+    const char* at = out.data();
+    size_t left = out.size();
+    while (left) {
+      ssize_t written = write(ends[1], at, left);
+      if (written < 0 && errno == EINTR) continue;
+      if (written <= 0) _exit(1);
+      at += written;
+      left -= size_t(written);
+    }
+    _exit(0);
+  }
+
+  close(ends[1]);
+  bytes.clear();
+  char buffer[4096];
+  for (;;) {
+    ssize_t got = read(ends[0], buffer, sizeof buffer);
+    if (got < 0 && errno == EINTR) continue;
+    if (got <= 0) break;
+    bytes.append(buffer, size_t(got));
+  }
+  close(ends[0]);
+  int status = 0;
+  while (waitpid(child, &status, 0) < 0 && errno == EINTR) continue;
+  return WIFEXITED(status) && WEXITSTATUS(status) == 0;
 }
 
 }  // namespace tb

@@ -143,6 +143,17 @@ class Harness : public pri::HostView {
   std::vector<std::string> deferred_keys_;
 };
 
+// =============================================================================
+// Child processes
+// =============================================================================
+
+// Forks, runs `body` in the child and hands its bytes to the parent through a
+// pipe. The child leaves with _exit, so nothing of the parent's is flushed or
+// destroyed twice, and an exception that escapes `body` ends it as a failure.
+// The parent goes on from the state of the fork. Returns false when the child
+// ended without delivering its bytes.
+bool run_child_bytes(const std::function<std::string()>& body, std::string& bytes);
+
 }  // namespace tb
 
 #endif  // HARNESS_H

@@ -238,6 +238,14 @@ void Software::wait_jobs(const std::vector<Job*>& wanted, uint64_t progress_boun
   }
 }
 
+// Steps as wait_jobs does, to `target` or the job's record
+void Software::advance(const Job& job, uint64_t target) {
+  while (h_.cycle() < target && !job.done) {
+    h_.step(std::min<uint64_t>(8, target - h_.cycle()));
+    poll_all();
+  }
+}
+
 void Software::wait_all(uint64_t progress_bound) {
   std::vector<Job*> wanted;
   for (auto& job : jobs) {

@@ -76,6 +76,7 @@ class Software {
   unsigned poll_all();
   void wait_all(uint64_t progress_bound);
   void wait_jobs(const std::vector<Job*>& jobs, uint64_t progress_bound);
+  void advance(const Job& job, uint64_t target);
   unsigned outstanding() const;
 
   // Interrupt mode: wait for a ring line, clear its status bit, then drain

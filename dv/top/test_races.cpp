@@ -2,11 +2,7 @@
 // test_races.cpp : stops, pool holds and key loads at their edges
 // =============================================================================
 
-#include <sys/wait.h>
-#include <unistd.h>
-
 #include <algorithm>
-#include <cerrno>
 #include <memory>
 
 #include "ecc_bench.h"
@@ -494,48 +490,22 @@ struct ChildResult {
 // of a sweep starts from the same cycle of one job without running its load
 // again. The child leaves by _exit, which writes no coverage data.
 ChildResult run_in_child(Harness& h, const std::function<std::string()>& body) {
-  std::fflush(stdout);
-  int ends[2];
-  TB_CHECK(pipe(ends) == 0, "no pipe for a child process");
-  pid_t child = fork();
-  TB_CHECK(child >= 0, "fork of a child process failed");
-  if (child == 0) {
-    close(ends[0]);
-    size_t deferred = h.deferred().size();
-    std::string out;
-    try {
-      out = "+" + body();
-      if (h.deferred().size() > deferred) out = "-" + h.deferred()[deferred];
-    } catch (const std::exception& error) {
-      out = std::string("-") + error.what();
-    }
-    std::fflush(stdout);
-    const char* at = out.data();
-    size_t left = out.size();
-    while (left) {
-      ssize_t written = write(ends[1], at, left);
-      if (written < 0 && errno == EINTR) continue;
-      if (written <= 0) _exit(1);
-      at += written;
-      left -= size_t(written);
-    }
-    _exit(0);
-  }
-
-  close(ends[1]);
   std::string bytes;
-  char buffer[1024];
-  for (;;) {
-    ssize_t got = read(ends[0], buffer, sizeof buffer);
-    if (got < 0 && errno == EINTR) continue;
-    if (got <= 0) break;
-    bytes.append(buffer, size_t(got));
-  }
-  close(ends[0]);
-  int status = 0;
-  while (waitpid(child, &status, 0) < 0 && errno == EINTR) continue;
+  bool ended = run_child_bytes(
+      [&]() -> std::string {
+        size_t deferred = h.deferred().size();
+        std::string out;
+        try {
+          out = "+" + body();
+          if (h.deferred().size() > deferred) out = "-" + h.deferred()[deferred];
+        } catch (const std::exception& error) {
+          out = std::string("-") + error.what();
+        }
+        return out;
+      },
+      bytes);
   ChildResult result;
-  if (!WIFEXITED(status) || WEXITSTATUS(status) != 0 || bytes.empty()) {
+  if (!ended || bytes.empty()) {
     result.text = "child process ended without a result";
     return result;
   }

@@ -4,11 +4,7 @@
 
 #include "fault_targets.h"
 
-#include <sys/wait.h>
-#include <unistd.h>
-
 #include <algorithm>
-#include <cerrno>
 #include <chrono>
 #include <cstring>
 #include <map>
@@ -159,54 +155,6 @@ std::string flip_bit(Rng& rng, const Targets& targets, Group group) {
 }
 
 // =============================================================================
-// Child processes
-// =============================================================================
-
-bool run_child_bytes(const std::function<std::string()>& body, std::string& bytes) {
-  std::fflush(stdout);
-  int ends[2];
-  TB_CHECK(pipe(ends) == 0, "no pipe for a child process");
-  pid_t child = fork();
-  TB_CHECK(child >= 0, "fork of a child process failed");
-
-  if (child == 0) {
-    close(ends[0]);
-    std::string out;
-    try {
-      out = body();
-    } catch (...) {
-      std::fflush(stdout);
-      _exit(1);
-    }
-    std::fflush(stdout);
-    const char* at = out.data();
-    size_t left = out.size();
-    while (left) {
-      ssize_t written = write(ends[1], at, left);
-      if (written < 0 && errno == EINTR) continue;
-      if (written <= 0) _exit(1);
-      at += written;
-      left -= size_t(written);
-    }
-    _exit(0);
-  }
-
-  close(ends[1]);
-  bytes.clear();
-  char buffer[4096];
-  for (;;) {
-    ssize_t got = read(ends[0], buffer, sizeof buffer);
-    if (got < 0 && errno == EINTR) continue;
-    if (got <= 0) break;
-    bytes.append(buffer, size_t(got));
-  }
-  close(ends[0]);
-  int status = 0;
-  while (waitpid(child, &status, 0) < 0 && errno == EINTR) continue;
-  return WIFEXITED(status) && WEXITSTATUS(status) == 0;
-}
-
-// =============================================================================
 // Campaigns
 // =============================================================================
 
@@ -276,14 +224,6 @@ State capture(Harness& h) {
   return state;
 }
 
-// Steps as the job waits do, to `target` or the job's record
-void advance(Bench& bench, const Job& job, uint64_t target) {
-  while (bench.h.cycle() < target && !job.done) {
-    bench.h.step(std::min<uint64_t>(8, target - bench.h.cycle()));
-    bench.sw.poll_all();
-  }
-}
-
 // The first of the two fault-free runs of the job goes to a child, and the
 // parent repeats it from the same state. A faulted run whose state equals
 // this run's at a checkpoint has the fault-free future, so it ends there.
@@ -296,7 +236,7 @@ Mirror mirror_run(Bench& bench, const Campaign& campaign, uint32_t watchdog, con
         try {
           Job& job = campaign.start(watchdog);
           while (!job.done) {
-            advance(bench, job, (h.cycle() / kCheckpoint + 1) * kCheckpoint);
+            bench.sw.advance(job, (h.cycle() / kCheckpoint + 1) * kCheckpoint);
             if (job.done) break;
             State state = capture(h);
             words.insert(words.end(), {h.cycle(), state.model, state.bench});
@@ -339,7 +279,7 @@ Report fork_run(Bench& bench, const Campaign& campaign, const Targets& targets, 
           uint64_t rejoined = 0;
           uint64_t last = mirror.empty() ? 0 : mirror.rbegin()->first;
           while (!job.done && h.cycle() < last && !rejoined) {
-            advance(bench, job, (h.cycle() / kCheckpoint + 1) * kCheckpoint);
+            bench.sw.advance(job, (h.cycle() / kCheckpoint + 1) * kCheckpoint);
             auto found = mirror.find(h.cycle());
             if (!job.done && found != mirror.end() && capture(h) == found->second)
               rejoined = h.cycle();
@@ -459,7 +399,7 @@ void run_campaign(Bench& bench, const Campaign& campaign) {
     Plan& plan = plans[run];
     uint64_t at = job.doorbell_cycle + plan.offset;
     while (h.cycle() < at && !job.done) {
-      advance(bench, job, std::min(at, (h.cycle() / kCheckpoint + 1) * kCheckpoint));
+      bench.sw.advance(job, std::min(at, (h.cycle() / kCheckpoint + 1) * kCheckpoint));
       auto found = mirror.find(h.cycle());
       if (!job.done && found != mirror.end() && !(capture(h) == found->second)) {
         std::printf("the repeated fault-free job left the first at cycle %llu, so no run ends "

@@ -62,14 +62,7 @@ std::string flip_bit(Rng& rng, const Targets& targets, Group group);
 // Child processes
 // =============================================================================
 
-// Forks, runs `body` in the child and hands its bytes to the parent through a
-// pipe. The child leaves with _exit, so nothing of the parent's is flushed or
-// destroyed twice, and an exception that escapes `body` ends it as a failure.
-// The parent goes on from the state of the fork. Returns false when the child
-// ended without delivering its bytes.
-bool run_child_bytes(const std::function<std::string()>& body, std::string& bytes);
-
-// The same for one fixed-size result
+// run_child_bytes of the harness for one fixed-size result
 template <typename Result, typename Body>
 bool run_child(Body&& body, Result& result) {
   static_assert(std::is_trivially_copyable<Result>::value, "a child result crosses a pipe");

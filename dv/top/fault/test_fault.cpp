@@ -242,10 +242,7 @@ TOP_TEST(fault_writeback, 40000000) {
   Rng draws(bench.seed * 0x9e3779b97f4a7c15ull + 77);
   for (const Point& point : points) {
     uint64_t at = job.doorbell_cycle + point.offset;
-    while (h.cycle() < at && !job.done) {
-      h.step(std::min<uint64_t>(8, at - h.cycle()));
-      sw.poll_all();
-    }
+    sw.advance(job, at);
     TB_CHECK(!job.done, "the job ended before +%llu", (unsigned long long)point.offset);
     unsigned bit = unsigned(draws.range(0, 63));
     std::string key = format("%u %llu ", point.aim, (unsigned long long)point.word.offset);

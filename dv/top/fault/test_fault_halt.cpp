@@ -306,10 +306,7 @@ TOP_TEST(fault_halt_garner, 40000000) {
   unsigned with_alu_due = 0;
   for (const Point& point : points) {
     uint64_t at = job.doorbell_cycle + point.fork;
-    while (h.cycle() < at && !job.done) {
-      h.step(std::min<uint64_t>(8, at - h.cycle()));
-      sw.poll_all();
-    }
+    sw.advance(job, at);
     TB_CHECK(!job.done, "the job ended before +%llu", (unsigned long long)point.fork);
     unsigned bit = unsigned(draws.range(0, 63));
     ChildResult result = child_result<ChildResult>([&]() {
