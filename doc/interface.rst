@@ -1630,8 +1630,10 @@ gives the worst of a random signature and signatures built for chosen u1 and
 u2 at the reset width. Their canonical recodings have nonzero digits four,
 five or six apart, which are all positive, all negative below a positive top
 digit, or alternating in sign, or which carry into digit 256, and one pair
-has nonzero bits two apart. The worst is the carrying pattern with digits
-six apart.
+has nonzero bits two apart (``make test-top-perf_ecdsa256_width`` on
+fac948e runs them all). The worst is the carrying pattern with digits six
+apart, which ``make test-top-perf_ecdsa256`` runs at the reset width with
+the random signature and two other patterns.
 
 =============================  =======  ========================================
 Operation                      Cycles   Target
