@@ -202,7 +202,7 @@ in the known issues.
 |---|---|---|---|
 | RSA-2048 CRT signature with blinding and verify-after-sign, compute cycles; doorbell to completion at 100-cycle host latency | 202,316; 202,711 (the same on 2f4fb55) | 220,000 | `make test-top` (`perf_crt2048`) |
 | ECDSA P-256 signature, compute cycles; doorbell to completion | 107,535; 108,013 (the same on 2f4fb55) | 90,000 | `make test-top` (`perf_ecdsa256`) |
-| ECDSA P-256 verification at WIDTH 6 (its reset value), worst of a random signature and signatures built for u1 and u2 with nonzero bits four, five and six apart and alternating, compute cycles; doorbell to completion (4c480a4) | 100,788; 101,152 (bits six apart); the random signature 95,233; 95,597 | 110,000 | `make test-top` (`perf_ecdsa256`) |
+| ECDSA P-256 verification at WIDTH 6 (its reset value), worst of a random signature and signatures built for u1 and u2 whose recodings have nonzero digits four, five or six apart (all positive, all negative below a positive top digit, alternating in sign, or carrying into digit 256) and the alternating-bits pair, compute cycles; doorbell to completion | 101,253; 101,617 (carry6, 2582bd7); the random signature 95,233; 95,597 | 110,000 | `make test-top` (`perf_ecdsa256`), `make test-top-perf_ecdsa256_width` (every pattern at WIDTH 4, 5 and 6, fac948e) |
 | X25519, compute cycles; doorbell to completion | 69,220; 69,580 (the same on 2f4fb55) | 45,000 (budget) | `make test-top` (`perf_x25519`) |
 | RSA-2048 RSA_PUB (e = 65537) at WIDTH 6, clamped to 5 at this size, compute cycles; doorbell to completion (4c480a4) | 14,019; 14,457 (11,579; 12,017 at WIDTH 4 on 2f4fb55) | | `make test-top` (`perf_rsa2048`) |
 | RSA-1024 CRT, compute cycles, the same after a P-256 signature | 54,255 | | `make test-top` (`ecc_retry`) |
@@ -259,15 +259,13 @@ Each line gives the issue and its reason.
 - X25519 takes 69,220 cycles against its budget of 45,000 for the same
   reason. The X25519 step (167 cycles) and Shamir's loop were not
   rescheduled on chained sources.
-- WIDTH resets to 6, because at width 4 valid P-256 signatures with
-  nonzero bits of u1 and u2 four apart take 119,280 cycles from doorbell to
-  record (`make test-top-perf_ecdsa256_width`). The register sets the
-  window of every opcode, so RSA_PUB with
+- WIDTH resets to 6, because at width 4 valid P-256 signatures whose u1
+  and u2 recode to nonzero digits four apart take up to 120,202 cycles
+  from doorbell to record (carry4, `make test-top-perf_ecdsa256_width`,
+  fac948e). The register sets the window of every opcode, so RSA_PUB with
   e = 65537 is slower than at width 4 (8,141 against 5,093 cycles at 1,024
-  bits, 14,457 against 12,017 at 2,048), and a width below 6 puts the worst
-  P-256 verification above 110,000 (interface specification, section
-  9.6.5). Patterns with negative signed digits at the densest spacing are
-  not measured.
+  bits, 14,457 against 12,017 at 2,048), and width 4 puts the worst P-256
+  verification above 110,000 (interface specification, section 9.6.5).
 - A descriptor that fails only its slot check waits for the random words
   of its opcode and holds the pool, so with a slow entropy source it delays
   other rings' word-taking jobs until the words arrive (design review, row
