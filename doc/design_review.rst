@@ -2123,13 +2123,13 @@ that covers it.
      - Covered by
    * - WR-01
      - WIDTH is one register for every opcode. Software that runs mostly
-       RSA_PUB with e = 65537 gains from a smaller width, but a width below
-       6 puts a P-256 verification of a dense digit pattern above 110,000
-       cycles. RSA_PUB at 1,024 bits takes 5,093 cycles from doorbell to
+       RSA_PUB with e = 65537 gains from a smaller width, but width 4
+       puts a P-256 verification of a dense digit pattern above 110,000
+       cycles, and width 5 leaves it less than 2% below. RSA_PUB at 1,024 bits takes 5,093 cycles from doorbell to
        record at width 4 and 8,141 at width 6 (``make
        test-top-perf_ecdsa256_width`` on 2f4fb55).
      - medium
-     - Section 9.6.5 states that a width below 6 puts the worst P-256
+     - Section 9.6.5 states that width 4 puts the worst P-256
        verification above its requirement, and the specification gives
        software no advice to lower the width. A separate width for
        ECDSA_VERIFY would be a new register and was not taken. The slower

@@ -1522,11 +1522,11 @@ The WIDTH register resets to 6. The double-scalar loop adds one table entry
 for each window of u1 and of u2. A scalar below 2^256 has at most 257
 canonical signed digits, so it has at most ceil(257 / w) windows, which is
 65, 52 and 43 for w = 4, 5 and 6. At width 4 the worst case takes P-256
-verification above 110,000 cycles, and at width 6 it stays below. Note that
-WIDTH also sets the table of RSA_PUB, MOD_EXP and MOD_INV, where width 6
-costs a short exponent such as 65537 a larger table than width 4 does. A
-width below 6 puts P-256 verification of the worst patterns above its
-requirement.
+verification above 110,000 cycles, and at widths 5 and 6 it stays below,
+at width 5 by less than 2% (``make test-top-perf_ecdsa256_width`` on
+fac948e). Note that WIDTH also sets the table of RSA_PUB, MOD_EXP and
+MOD_INV, where width 6 costs a short exponent such as 65537 a larger table
+than width 4 does.
 
 9.7 Built programs and measured cycles
 --------------------------------------
