@@ -183,44 +183,39 @@ Debian's `libssl-dev`, which `.ci/run` installs.
 
 ## Measured results
 
-Each figure names the target that measured it. The release RTL is that of
-main 2f4fb55. It differs from 5a0f748 in the point sequencer's state
-copies, the guard's halt copy compare, the ALU chain check's classify
-function (proved equal) and simulation assertions, and it keeps every
-compute cycle count. Unless a row says otherwise, the figures were measured
-on 5a0f748. Main 4c480a4 then changes the ring manager (the store stage's
-wipe after a late watchdog expiry and the pool hold order), the reset value
-of WIDTH (4 to 6) and three assertions. Rows that name 4c480a4 were
-measured on it. Compute cycle counts that do not depend on WIDTH are the
-same on it in every top-level test it ran (`make test-top` targets
-`perf_ecdsa256`, `perf_rsa2048`, `watchdog`, `abort`, `registers`,
-`ecc_edge_width_p256` and the new `store_watchdog`, `pool_hold`,
-`compute_stop` and `key_reject_run`). A figure that misses its requirement or budget is also listed
-in the known issues.
+Each figure names the target that measured it and the commit it was
+measured on. The release RTL is that of main 4c480a4, and `rtl/` has not
+changed since, so dc1a80a and the later commits named below hold the same
+RTL. A row that names 2f4fb55 or 5a0f748 was not repeated on the release
+RTL. 2f4fb55 differs from it in the ring manager's store stage and pool
+hold, the reset value of WIDTH (4) and three assertions, and 5a0f748 also
+in the point sequencer's state copies and the guard's halt copy compare;
+none of these changes a compute cycle count at the same WIDTH. A figure
+that misses its requirement or budget is also listed in the known issues.
 
 | Figure | Measured | Requirement or budget | Target |
 |---|---|---|---|
-| RSA-2048 CRT signature with blinding and verify-after-sign, compute cycles; doorbell to completion at 100-cycle host latency | 202,316; 202,711 (the same on 2f4fb55) | 220,000 | `make test-top` (`perf_crt2048`) |
-| ECDSA P-256 signature, compute cycles; doorbell to completion | 107,535; 108,013 (the same on 2f4fb55) | 90,000 | `make test-top` (`perf_ecdsa256`) |
+| RSA-2048 CRT signature with blinding and verify-after-sign, compute cycles; doorbell to completion at 100-cycle host latency | 202,316; 202,711 (dc1a80a) | 220,000 | `make test-top` (`perf_crt2048`) |
+| ECDSA P-256 signature, compute cycles; doorbell to completion | 107,535; 108,013 (2582bd7) | 90,000 | `make test-top` (`perf_ecdsa256`) |
 | ECDSA P-256 verification at WIDTH 6 (its reset value), worst of a random signature and signatures built for u1 and u2 whose recodings have nonzero digits four, five or six apart (all positive, all negative below a positive top digit, alternating in sign, or carrying into digit 256) and the alternating-bits pair, compute cycles; doorbell to completion | 101,253; 101,617 (carry6, 2582bd7); the random signature 95,233; 95,597 | 110,000 | `make test-top` (`perf_ecdsa256`), `make test-top-perf_ecdsa256_width` (every pattern at WIDTH 4, 5 and 6, fac948e) |
-| X25519, compute cycles; doorbell to completion | 69,220; 69,580 (the same on 2f4fb55) | 45,000 (budget) | `make test-top` (`perf_x25519`) |
-| RSA-2048 RSA_PUB (e = 65537) at WIDTH 6, clamped to 5 at this size, compute cycles; doorbell to completion (4c480a4) | 14,019; 14,457 (11,579; 12,017 at WIDTH 4 on 2f4fb55) | | `make test-top` (`perf_rsa2048`) |
-| RSA-1024 CRT, compute cycles, the same after a P-256 signature | 54,255 | | `make test-top` (`ecc_retry`) |
-| Compute-side operand-memory request trace, cycle by cycle, over keys and scalars with all-equal and alternating ladder bits | equal within each opcode: RSA-1024 CRT (8 jobs, 54,240 cycles), P-256 ECDSA_SIGN (4 jobs, 107,521), X25519 (4 jobs, 69,206); the same on 2f4fb55 and 5a0f748, with equal trace hashes | equal | `make test-top-ct_trace-shards SHARDS=3` |
-| Zero spread, 50 RSA-1024 CRT jobs with random keys and inputs | one compute cycle count, 54,255 | zero spread | `make test-top-crt_spread_50-shards` |
+| X25519, compute cycles; doorbell to completion | 69,220; 69,580 (dc1a80a) | 45,000 (budget) | `make test-top` (`perf_x25519`) |
+| RSA-2048 RSA_PUB (e = 65537) at WIDTH 6, clamped to 5 at this size, compute cycles; doorbell to completion | 14,019; 14,457 (4c480a4); 11,579; 12,017 at WIDTH 4 (fac948e) | | `make test-top` (`perf_rsa2048`), `make test-top-perf_ecdsa256_width` |
+| RSA-1024 CRT, compute cycles, the same after a P-256 signature | 54,255 (dc1a80a) | | `make test-top` (`ecc_retry`) |
+| Compute-side operand-memory request trace, cycle by cycle, over keys and scalars with all-equal and alternating ladder bits | equal within each opcode: RSA-1024 CRT (8 jobs, 54,240 cycles), P-256 ECDSA_SIGN (4 jobs, 107,521), X25519 (4 jobs, 69,206) (dc1a80a, with trace hashes equal to those of 2f4fb55 and 5a0f748) | equal | `make test-top-ct_trace-shards SHARDS=3` |
+| Zero spread, 50 RSA-1024 CRT jobs with random keys and inputs | one compute cycle count, 54,255 (dc1a80a) | zero spread | `make test-top-crt_spread_50-shards` |
 | Zero spread on the curves, random keys and inputs, beside 4,096-bit RSA_PUB jobs loading in the other window | one count each: P-256 ECDSA_SIGN 107,535 (53 jobs), X25519 69,220 (50), P-384 ECDSA_SIGN 242,518 (20), P-521 ECDSA_SIGN 456,550 (20) | zero spread | `make test-top-ecc_spread-shards SHARDS=12` |
-| Fault injection, 300 RSA-1024 CRT signatures with one flipped bit each in the array pipeline, its write-back path or the operand window | 60 detected (37 operand parity, 23 verify-after-sign), 240 harmless, none released wrong; 40 flips on the write-back path | no failing signature released | `make test-top-fault_crt_300-shards` |
-| Fault injection, 300 P-256 signatures, flips drawn the same way (2f4fb55) | 41 detected (31 operand parity, 10 curve recheck), 259 harmless, none missed: 100% caught; 44 flips on the write-back path (5a0f748: 36 detected, 264 harmless, 100%) | 95% caught | `make test-top-fault_ecc_300-shards` |
+| Fault injection, 300 RSA-1024 CRT signatures with one flipped bit each in the array pipeline, its write-back path or the operand window | 56 detected (37 operand parity, 19 verify-after-sign), 244 harmless, none released wrong; 44 flips on the write-back path (dc1a80a, the same on 2f4fb55) | no failing signature released | `make test-top-fault_crt_300-shards` |
+| Fault injection, 300 P-256 signatures, flips drawn the same way | 41 detected, 259 harmless, none missed: 100% caught (dc1a80a); on 2f4fb55 the same counts, 31 operand parity and 10 curve recheck, with 44 flips on the write-back path | 95% caught | `make test-top-fault_ecc_300-shards` |
 | Directed flips in the result stores of the last products of RSA-1024 CRT; parity errors during Garner | 8 of 8 reach operand memory flipped and end in ST_OPMEM_PARITY with no result bytes; 14 of 14 halts leave operand memory zero (on 2f4fb55 and 5a0f748) | caught | `make test-top-fault_writeback`, `make test-top-fault_halt_garner` |
 | Fault injection, 60 DH-1024 jobs with one flipped bit each | 11 detected (8 operand parity, 3 release check), 49 harmless, none released wrong; 9 flips on the write-back path | all 60 run | `make test-top-fault_dh-shards` |
 | Long curve and corpus runs | on 5a0f748: `ecc_pool`, `ecc_points`, `corpus_curve`, the slot clear and reload sweeps during the key copy `ecc_edge_clear_sign` and `ecc_edge_reload_sign`, and `crt_spread_odd_20` (20 RSA-1152 CRT jobs, one count 79,822) pass; `ecc_curves` (every opcode, curve and width, 11,121,200 cycles) passes, two of its units on 5a0f748 and eight on 2f4fb55, with every log equal to that of 5878269 | pass | `make test-top-release`, `make test-top-ecc_curves-shards SHARDS=10` |
 | RSA_CRT and DH at 1,024 to 4,096 bits, every result checked by OpenSSL | passes on 5a0f748, 20 jobs, one compute count a size: RSA_CRT 54,255, 202,316, 661,957 and 1,376,069 at 1,024, 2,048, 3,072 and 4,096 bits; DH 139,375, 647,584, 2,002,468 and 4,573,939 | pass | `make test-top-private_sizes_long-shards SHARDS=10` |
-| Chained product at s = 4 (L_m), from the producer's last selected word to its own | 46 | 40 (budget) | `make test-pri_mont` (chain-measure) |
-| Cycles a block, s = 8, 16 and 32 | 27, 27 and 37 | 21, 24, 24 (budgets) | `make test-pri_mont` (chain-measure) |
-| PAIR step at s = 16, p and q half a step apart | 161.9 | 150 (budget) | `make test-pri_mont` (chain-measure) |
-| MOD_LOAD at any s | 83 | 100 | `make test-pri_mont` |
-| ALU command at s = 4 (L_a): plain and fused forms from memory; chained after an ALU and after an array result | 6 and 7; 2 and 3 | 7 (budget, inside a chain) | `make test-pri_malu`, `make test-pri_malu-chain` |
-| Co-Z ladder bit (signing and ECDH) and X25519 step | 285 and 288; 167 | 202 (budget for the co-Z bit) | `make test-pri_ecc` |
+| Chained product at s = 4 (L_m), from the producer's last selected word to its own (dc1a80a) | 46 | 40 (budget) | `make test-pri_mont` (chain-measure) |
+| Cycles a block, s = 8, 16 and 32 (dc1a80a) | 27, 27 and 37 | 21, 24, 24 (budgets) | `make test-pri_mont` (chain-measure) |
+| PAIR step at s = 16, p and q half a step apart (dc1a80a) | 161.9 | 150 (budget) | `make test-pri_mont` (chain-measure) |
+| MOD_LOAD at any s (dc1a80a) | 83 | 100 | `make test-pri_mont` |
+| ALU command at s = 4 (L_a): plain and fused forms from memory; chained after an ALU and after an array result (dc1a80a) | 6 and 7; 2 and 3 | 7 (budget, inside a chain) | `make test-pri_malu`, `make test-pri_malu-chain` |
+| Co-Z ladder bit (signing and ECDH) and X25519 step | 285 and 288; 167 (5a0f748; `make test-pri_ecc-schedule`, which fails on any other bit period, passes on dc1a80a) | 202 (budget for the co-Z bit) | `make test-pri_ecc`, `make test-pri_ecc-schedule` |
 | Line and branch coverage of the CI tests (2f4fb55) | 98.4% and 98.5%, every module at 90% or more (pri_malu_check 100% and 100%); every test-plan case reached but the P-256 targets, 16 of them by `make test-top-long` | 90% per module | `make test coverage` (two jobs) |
 | Ring proof: no job lost or duplicated (dc1a80a) | unbounded, k-induction of length 3, passes; its cover run reaches a completion at step 20 of 24 | | `make formal-ring`, `make formal-ring_cover` |
 | Half engine at 4-bit digits, block size 2, three digits, context 1 idle: every product equals A B R^-1 mod N and is below N, with the lane multiply cut to a table of digit products, the lane multiply proved equal to x y and the reference identity proved | passes to depth 64, the product's end; lane multiply unbounded; identity passes (dc1a80a); cover reaches a done at step 61 (be9a2a8, whose array RTL and harness are those of the release) | proved | `make formal`, `make formal-mont_k2_table_cover` |
