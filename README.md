@@ -271,6 +271,16 @@ Each line gives the issue and its reason.
 - A zero rewrite that host memory answers with SLVERR or DECERR is not
   repeated, so the buffer can keep result bytes, and a reset during the
   store stage abandons its writes (design review, rows SR-08 and SR-12).
+- When a watchdog expiry falls in the last three cycles of the store stage
+  and the job's own zero burst answers SLVERR or DECERR, the write unit
+  writes the zeros a second time, against the interface specification
+  (section 8.3); the wipe of r after a failed s half of ECDSA_SIGN does the
+  same. Only zeros are written, and the status is that of section 12
+  (design review, row SD-02; a known failure of the test suite).
+- A ring aborted in the cycle in which it would take the pool's hold holds
+  it for two cycles, so the next ring that lacks only random words waits
+  behind one more hold (design review, row SD-04; a known failure of the
+  test suite). The bound of seven holds is kept.
 - The RTL changes of 4c480a4 (ring manager, register unit reset value,
   assertions) were not taken through layout, routed-netlist equivalence and
   the gate-level runs again: the sign-off rows of the table above are those
