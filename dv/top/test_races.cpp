@@ -250,6 +250,43 @@ void run_store_sweep(Bench& bench, const StoreSweep& sweep) {
            pri::status_name(after.status));
 }
 
+// Refusal of a job's result range: every write into it that follows the
+// first one answers SLVERR. The host memory's write hook is chained and put
+// back when the test ends.
+class Refusal {
+ public:
+  explicit Refusal(HostMemory& mem) : mem_(mem), previous_(mem.on_write) {
+    auto state = state_;
+    HostMemory* memory = &mem_;
+    auto previous = previous_;
+    mem_.on_write = [state, memory, previous](const HostMemory::WriteBurst& burst) {
+      if (previous) previous(burst);
+      if (state->armed && burst.addr >= state->low && burst.addr < state->high) {
+        memory->add_write_error(state->low, state->high, kRespSlverr);
+        state->armed = false;
+      }
+    };
+  }
+  ~Refusal() { mem_.on_write = previous_; }
+
+  void arm(uint64_t addr, uint32_t length, bool refuse) {
+    mem_.clear_errors();
+    state_->low = addr;
+    state_->high = addr + length;
+    state_->armed = refuse;
+  }
+
+ private:
+  struct State {
+    uint64_t low = 0;
+    uint64_t high = 0;
+    bool armed = false;
+  };
+  HostMemory& mem_;
+  std::function<void(const HostMemory::WriteBurst&)> previous_;
+  std::shared_ptr<State> state_ = std::make_shared<State>();
+};
+
 }  // namespace
 
 // A 454-bit MOD_MUL at 5-cycle host latency: a 57-octet result in one
@@ -312,6 +349,236 @@ TOP_TEST(store_watchdog_sign, 20000000) {
   sweep.lead = 0;
   sweep.job_bound = 400000;
   run_store_sweep(bench, sweep);
+}
+
+// =============================================================================
+// Refused zero rewrite after a late expiry
+// =============================================================================
+
+// The job of store_watchdog with its result range refusing every write that
+// follows the data burst, so that the zero rewrite answers SLVERR. The data
+// burst answers OKAY and the SLVERR comes well after any expiry, so every
+// limit must end ST_OK or ST_WATCHDOG (interface specification, section 12).
+// A zero-rewrite burst that answers SLVERR is not repeated (section 8.3), so
+// a failed job that issued the data burst writes exactly one zero burst. The
+// buffer may then still hold the result, so the test judges the buffer
+// itself.
+TOP_TEST(store_zero_refused, 2000000) {
+  Harness& h = bench.h;
+  Software& sw = bench.sw;
+  bring_up(bench);
+  h.mem.config.latency_min = h.mem.config.latency_max = 5;
+  sw.setup_ring(0, 4);
+
+  const unsigned bits = 454;
+  Bytes n = random_bits(h.rng, bits, true, true);
+  Bytes a = random_below(h.rng, n);
+  Bytes b = random_below(h.rng, n);
+  pri::Descriptor fields = make_descriptor(pri::OP_MOD_MUL, bits, 0);
+  fields.in0_addr = sw.place(n);
+  fields.in0_len = uint32_t(n.size());
+  fields.in1_addr = sw.place(a);
+  fields.in1_len = uint32_t(a.size());
+  fields.in2_addr = sw.place(b);
+  fields.in2_len = uint32_t(b.size());
+  fields.result_len = result_bytes(bits) + 16;
+
+  Refusal refusal(h.mem);
+
+  auto submit = [&](const std::string& name, bool refuse) -> Job& {
+    pri::Descriptor job_fields = fields;
+    job_fields.tag = uint32_t(h.rng.next());
+    job_fields.result_addr = one_page_buffer(bench, job_fields.result_len);
+    h.mem.poke(job_fields.result_addr, h.rng.bytes(job_fields.result_len));
+    refusal.arm(job_fields.result_addr, job_fields.result_len, refuse);
+    return sw.submit(0, job_fields, name);
+  };
+
+  // Reference run without a limit, every write answered OKAY
+  h.reg_write(reg::kWatchdog, 0);
+  size_t reads_from = h.mem.read_log().size();
+  size_t writes_from = h.mem.write_log().size();
+  Job& reference = submit("reference", false);
+  TB_CHECK(reference.expected.status == pri::ST_OK, "reference job is not a good job for the model");
+  sw.wait_jobs({&reference}, kJobBound);
+  TB_CHECK(reference.status == pri::ST_OK, "reference job ended with %s",
+           pri::status_name(reference.status));
+  Timeline ref = timeline_of(bench, reference, reads_from, writes_from);
+  TB_CHECK(ref.descriptor_done && ref.first_operand && ref.record_seen && ref.result.size() == 1,
+           "reference job: descriptor read, operand read or record not seen, or %zu result "
+           "bursts where one was expected",
+           ref.result.size());
+  uint64_t first_low = ref.result[0].accept_cycle - ref.first_operand;
+  uint64_t record_high = ref.record - ref.descriptor_done + 1;
+  std::printf("reference: doorbell to record %llu cycles, worked cycles at the result burst >= "
+              "%llu, at the record <= %llu\n",
+              (unsigned long long)(reference.record_cycle - reference.doorbell_cycle),
+              (unsigned long long)first_low, (unsigned long long)record_high);
+
+  // Every limit from just ahead of the result burst to past the record
+  uint32_t first_ok = 0;
+  unsigned refused = 0;
+  for (uint64_t value = first_low > 2 ? first_low - 2 : 1; value <= record_high + 4; ++value) {
+    uint32_t limit = uint32_t(value);
+    h.reg_write(reg::kWatchdog, limit);
+    reads_from = h.mem.read_log().size();
+    writes_from = h.mem.write_log().size();
+    Job& job = submit(format("limit_%u", limit), true);
+    job.also = {pri::ST_WATCHDOG};
+    pri::Expected model = job.expected;
+    job.expected.result_written = false;
+    uint32_t buffer = job.result_buffer;
+    job.result_buffer = 0;
+    sw.wait_jobs({&job}, kJobBound);
+    Timeline line = timeline_of(bench, job, reads_from, writes_from);
+    const pri::Descriptor& f = job.fields;
+    Bytes seen = h.mem.peek(f.result_addr, buffer);
+    std::printf("limit %u: %s, %zu result bursts\n", limit, pri::status_name(job.status),
+                line.result.size());
+
+    TB_CHECK(job.status == pri::ST_OK || job.status == pri::ST_WATCHDOG,
+             "limit %u: ended with %s, expected OK or WATCHDOG", limit,
+             pri::status_name(job.status));
+    TB_CHECK(line.record_seen, "limit %u: no record write seen", limit);
+    for (const auto& burst : line.result) {
+      TB_CHECK(burst.accept_cycle < line.record, "limit %u: result burst at %llx after the record",
+               limit, (unsigned long long)burst.addr);
+    }
+
+    // Completed job: the data burst alone, and the model's result
+    if (job.status == pri::ST_OK) {
+      if (!first_ok) first_ok = limit;
+      TB_CHECK(line.result.size() == 1 && !all_zero(line.result[0]) &&
+                   line.result[0].resp == kRespOkay,
+               "limit %u: ended OK after %zu result bursts", limit, line.result.size());
+      for (size_t i = 0; i < seen.size(); ++i) {
+        uint8_t want = i < model.result.size() ? model.result[i] : job.canary[i];
+        TB_CHECK(seen[i] == want, "limit %u: ended OK, result byte %zu is %02x, expected %02x",
+                 limit, i, seen[i], want);
+      }
+      continue;
+    }
+    TB_CHECK(!first_ok, "limit %u ended with %s although limit %u ended OK", limit,
+             pri::status_name(job.status), first_ok);
+    if (line.result.empty()) continue;
+
+    // Failed job after the data burst: one zero burst over the same bytes
+    const auto& data = line.result[0];
+    TB_CHECK(!all_zero(data) && data.resp == kRespOkay,
+             "limit %u: the first result burst at %llx is not the data burst answered OKAY", limit,
+             (unsigned long long)data.addr);
+    unsigned zeros = 0;
+    for (size_t i = 1; i < line.result.size(); ++i) {
+      const auto& zero = line.result[i];
+      TB_CHECK(zero.addr == data.addr && zero.beats == data.beats && zero.strobe == data.strobe &&
+                   all_zero(zero),
+               "limit %u: result burst %zu at %llx is not a zero rewrite of the data burst", limit,
+               i, (unsigned long long)zero.addr);
+      TB_CHECK(zero.resp == kRespSlverr, "limit %u: zero rewrite at %llx was not refused", limit,
+               (unsigned long long)zero.addr);
+      ++zeros;
+    }
+    TB_CHECK(zeros == 1,
+             "limit %u: ST_WATCHDOG with %u zero rewrites of the burst at %llx, each answered "
+             "SLVERR, where one is written and not repeated",
+             limit, zeros, (unsigned long long)data.addr);
+    for (size_t i = 0; i < seen.size(); ++i) {
+      bool covered = i < data.strobe.size() && data.strobe[i];
+      TB_CHECK(covered || seen[i] == job.canary[i],
+               "limit %u: byte %zu outside the data burst is %02x (was %02x)", limit, i, seen[i],
+               job.canary[i]);
+    }
+    ++refused;
+  }
+  std::printf("%u limits ended WATCHDOG after a refused zero rewrite, first OK at %u\n", refused,
+              first_ok);
+  TB_CHECK(refused, "no limit ended with a refused zero rewrite");
+  TB_CHECK(first_ok, "no limit up to %llu let the job complete",
+           (unsigned long long)(record_high + 4));
+
+  // No limit and no refusal again
+  h.reg_write(reg::kWatchdog, 0);
+  Job& after = submit("after", false);
+  sw.wait_jobs({&after}, kJobBound);
+  TB_CHECK(after.status == pri::ST_OK, "job after the sweep ended with %s",
+           pri::status_name(after.status));
+}
+
+// A P-256 ECDSA_SIGN whose result range refuses every write after the r
+// half, so the s half answers SLVERR. The job ends ST_AXI_WRITE, and both
+// issued bursts are rewritten with zeros exactly once, each refused and not
+// repeated (interface specification, section 8.3).
+TOP_TEST(sign_zero_refused, 2000000) {
+  Harness& h = bench.h;
+  Software& sw = bench.sw;
+  WordScript script(h, bench.seed);
+  script.restart();
+  bring_up(bench);
+  h.mem.config.latency_min = h.mem.config.latency_max = 5;
+  sw.setup_ring(0, 4);
+  const uint8_t curve = pri::CURVE_P256;
+  CurveKey key = make_curve_key(h.rng, curve);
+  load_curve_key(bench, 0, key, 0x01);
+  Refusal refusal(h.mem);
+
+  pri::Descriptor fields = sign_fields(bench, curve, 0, h.rng.bytes(32));
+  fields.result_addr = one_page_buffer(bench, fields.result_len);
+  h.mem.poke(fields.result_addr, h.rng.bytes(fields.result_len));
+  refusal.arm(fields.result_addr, fields.result_len, true);
+  size_t reads_from = h.mem.read_log().size();
+  size_t writes_from = h.mem.write_log().size();
+  Job& job = submit_curve(bench, script, 0, fields, "sign");
+  job.also = {pri::ST_AXI_WRITE};
+  job.expected.result_written = false;
+  uint32_t buffer = job.result_buffer;
+  job.result_buffer = 0;
+  sw.wait_jobs({&job}, 400000);
+  Timeline line = timeline_of(bench, job, reads_from, writes_from);
+  for (const auto& burst : line.result) {
+    std::printf("result burst at %llx, %u beats, resp %u, %s\n", (unsigned long long)burst.addr,
+                burst.beats, burst.resp, all_zero(burst) ? "zeros" : "data");
+  }
+
+  TB_CHECK(job.status == pri::ST_AXI_WRITE, "ended with %s, expected AXI_WRITE",
+           pri::status_name(job.status));
+  TB_CHECK(line.record_seen, "no record write seen");
+  std::vector<HostMemory::WriteBurst> data;
+  std::vector<HostMemory::WriteBurst> zeros;
+  for (const auto& burst : line.result) {
+    TB_CHECK(burst.accept_cycle < line.record, "result burst at %llx after the record",
+             (unsigned long long)burst.addr);
+    (all_zero(burst) ? zeros : data).push_back(burst);
+  }
+  TB_CHECK(data.size() == 2 && data[0].resp == kRespOkay && data[1].resp == kRespSlverr,
+           "%zu data bursts, expected r answered OKAY and s answered SLVERR", data.size());
+  for (const auto& issued : data) {
+    unsigned count = 0;
+    for (const auto& zero : zeros) {
+      if (zero.addr != issued.addr) continue;
+      TB_CHECK(zero.beats == issued.beats && zero.strobe == issued.strobe && zero.resp == kRespSlverr,
+               "zero rewrite at %llx differs from its burst or was not refused",
+               (unsigned long long)zero.addr);
+      ++count;
+    }
+    TB_CHECK(count == 1,
+             "%u zero rewrites of the burst at %llx, each answered SLVERR, where one is written "
+             "and not repeated",
+             count, (unsigned long long)issued.addr);
+  }
+  TB_CHECK(zeros.size() == data.size(), "%zu zero bursts for %zu issued bursts", zeros.size(),
+           data.size());
+  Bytes seen = h.mem.peek(fields.result_addr, buffer);
+  for (size_t i = 0; i < seen.size(); ++i) {
+    bool covered = false;
+    for (const auto& burst : data) {
+      uint64_t offset = fields.result_addr + i - burst.addr;
+      if (fields.result_addr + i >= burst.addr && offset < burst.strobe.size() &&
+          burst.strobe[offset])
+        covered = true;
+    }
+    TB_CHECK(covered || seen[i] == job.canary[i], "byte %zu outside the issued bursts is %02x", i,
+             seen[i]);
+  }
 }
 
 // =============================================================================

@@ -63,7 +63,8 @@ TOP_LONG           := $(TOP_ECC_LONG) $(TOP_LONG)
 TOP_FAULT_LONG     += $(TOP_ECC_FAULT_LONG)
 
 # Stops, pool holds and key loads at their timing edges
-TOP_REGRESSION += store_watchdog pool_hold compute_stop key_reject_run
+TOP_REGRESSION += store_watchdog pool_hold compute_stop key_reject_run store_zero_refused \
+  sign_zero_refused
 TOP_LONG       += store_watchdog_sign compute_stop_long
 
 # Top-level tests run side by side, each one process

@@ -15,8 +15,8 @@ RING_FULL_TESTS := $(RING_TESTS)
 RING_RTL := $(shell sed -n 's|^rtl/|$(ROOT)/rtl/|p' $(ROOT)/rtl/pri_ring.f)
 CSR_RTL  := $(shell sed -n 's|^rtl/|$(ROOT)/rtl/|p' $(ROOT)/rtl/pri_csr.f)
 
-.PHONY: test-pri_ring test-pri_csr
-UNIT_TESTS += test-pri_ring test-pri_csr
+.PHONY: test-pri_ring test-pri_ring_sched test-pri_csr
+UNIT_TESTS += test-pri_ring test-pri_ring_sched test-pri_csr
 
 $(RING_BUILD)/ring/Vtb_pri_ring: $(RING_RTL) $(ROOT)/rtl/pri_ring.f $(ROOT)/rtl/pri_assert.svh \
   $(RING_DIR)/tb_pri_ring.sv
@@ -50,6 +50,18 @@ test-pri_ring: $(RING_BUILD)/ring/Vtb_pri_ring $(RING_BUILD)/full/Vtb_pri_ring
 	  ./full/Vtb_pri_ring +verilator+rand+reset+2 +verilator+seed+$(RING_SEED) \
 	    +seed=$(RING_SEED) +test=$$test +config=full || status=1; \
 	done; exit $$status
+
+# The scheduler alone, with its inputs set cycle by cycle
+$(RING_BUILD)/sched/Vtb_pri_ring_sched: $(RING_RTL) $(ROOT)/rtl/pri_ring.f $(ROOT)/rtl/pri_assert.svh \
+  $(RING_DIR)/tb_pri_ring_sched.sv
+	mkdir -p $(RING_BUILD)
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS_COMMON) --binary --timing -j 2 -Wno-fatal \
+	  -f rtl/pri_ring.f dv/unit/pri_ring/tb_pri_ring_sched.sv --top-module tb_pri_ring_sched \
+	  -Mdir $(RING_BUILD)/sched -MAKEFLAGS OPT_FAST=-O0
+
+test-pri_ring_sched: $(RING_BUILD)/sched/Vtb_pri_ring_sched
+	cd $(RING_BUILD) && ./sched/Vtb_pri_ring_sched +verilator+rand+reset+2 \
+	  +verilator+seed+$(RING_SEED)
 
 $(RING_BUILD)/csr/Vtb_pri_csr: $(CSR_RTL) $(ROOT)/rtl/pri_csr.f $(ROOT)/rtl/pri_assert.svh \
   $(RING_DIR)/tb_pri_csr.sv

@@ -278,6 +278,16 @@ Each line gives the issue and its reason.
 - A zero rewrite that host memory answers with SLVERR or DECERR is not
   repeated, so the buffer can keep result bytes, and a reset during the
   store stage abandons its writes (design review, rows SR-08 and SR-12).
+- The release RTL repeats a refused zero rewrite when the watchdog expires
+  after the result burst's response and before the store stage takes it
+  (`test-top-store_zero_refused`, limits 1,615 to 1,617), and repeats the
+  refused zero rewrite of the r half of ECDSA_SIGN after the s half fails
+  (`test-top-sign_zero_refused`), against interface specification section
+  8.3. It also holds the pool for a ring aborted in
+  the cycle the pool passes to it and then passes the pool on after that
+  ring, so a ring that lacks words one or two cycles later goes ahead of
+  the next waiting ring (`test-pri_ring_sched`), against sections 4.3 and
+  4.4. Both are in the known failures and are not mended in this release.
 - The RTL changes of 4c480a4 (ring manager, register unit reset value,
   assertions) were not taken through layout, routed-netlist equivalence and
   the gate-level runs again: the sign-off rows of the table above are those
