@@ -276,11 +276,15 @@ Each line gives the issue and its reason.
   writes the zeros a second time, against the interface specification
   (section 8.3); the wipe of r after a failed s half of ECDSA_SIGN does the
   same. Only zeros are written, and the status is that of section 12
-  (design review, row SD-02; a known failure of the test suite).
-- A ring aborted in the cycle in which it would take the pool's hold holds
-  it for two cycles, so the next ring that lacks only random words waits
-  behind one more hold (design review, row SD-04; a known failure of the
-  test suite). The bound of seven holds is kept.
+  (design review, row SD-02; known failures `test-top-store_zero_refused`,
+  limits 1,615 to 1,617, and `test-top-sign_zero_refused`).
+- A ring aborted in the cycle in which the pool's hold passes to it holds
+  the pool for two cycles, and the hold then goes on in ring order after
+  it, so a ring that lacks words one or two cycles later goes ahead of the
+  next waiting ring (design review, row SD-04; known failure
+  `test-pri_ring_sched`, sections 4.3 and 4.4). The bound of seven holds
+  is kept. The case is shown at the scheduler's ports only; a sweep of the
+  abort through the ring manager's bench did not reach it.
 - The RTL changes of 4c480a4 (ring manager, register unit reset value,
   assertions) were not taken through layout, routed-netlist equivalence and
   the gate-level runs again: the sign-off rows of the table above are those
