@@ -2221,7 +2221,8 @@ or run that covers it.
        of the refused burst, and the status is that of section 12. The
        mend is to leave a command that carries no result words out of the
        write unit's rewrite. Listed in Primrose-PKA, section Known issues.
-     - A known failure of the test suite (see the known-failures list).
+     - ``store_zero_refused`` and ``sign_zero_refused`` in ``make
+       test-top``, known failures of the release RTL.
    * - SD-03
      - The expiry falls up to three cycles after the last write response
        of the result, before the job takes the write unit's answer. The
@@ -2243,4 +2244,5 @@ or run that covers it.
        and the bound of seven holds of section 4.3 is kept. The mend is to
        leave halted rings out of the scheduler's hold search. Listed in
        Primrose-PKA, section Known issues.
-     - A known failure of the test suite (see the known-failures list).
+     - ``ring_sched_pool_abort`` in ``make test-pri_ring_sched``, a
+       known failure of the release RTL.
