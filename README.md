@@ -285,11 +285,6 @@ Each line gives the issue and its reason.
   `test-pri_ring_sched`, sections 4.3 and 4.4). The bound of seven holds
   is kept. The case is shown at the scheduler's ports only; a sweep of the
   abort through the ring manager's bench did not reach it.
-- The RTL changes of 4c480a4 (ring manager, register unit reset value,
-  assertions) were not taken through layout, routed-netlist equivalence and
-  the gate-level runs again: the sign-off rows of the table above are those
-  of 2f4fb55. The long top-level runs (`make test-top-long`), `make formal`,
-  the mutants and `make coverage` were not repeated on 4c480a4 either.
 - The chained ALU is built and tested in the array and ALU benches, but no
   sequencer issues a chained ALU command.
 - The array misses its latency budgets (`make test-pri_mont`): chained L_m 46
@@ -369,7 +364,7 @@ Each line gives the issue and its reason.
   listed as undecided and were not rerun on the release RTL.
 - Coverage (`make coverage`, in the known failures): the test-plan case of
   the P-256 targets is missed because `perf_ecdsa256` fails. The full
-  design never exercises a chained ALU source. The CI share no longer runs
+  design never exercises a chained ALU source. The CI share does not run
   the point sequencer's job runs (`test-pri_ecc`, in
   `make test-units-extended`); in CI the sequencer is checked by its
   schedule run, the ECDSA_VERIFY bench and the top-level curve tests, and
