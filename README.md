@@ -203,13 +203,13 @@ that misses its requirement or budget is also listed in the known issues.
 | RSA-1024 CRT, compute cycles, the same after a P-256 signature | 54,255 (dc1a80a) | | `make test-top` (`ecc_retry`) |
 | Compute-side operand-memory request trace, cycle by cycle, over keys and scalars with all-equal and alternating ladder bits | equal within each opcode: RSA-1024 CRT (8 jobs, 54,240 cycles), P-256 ECDSA_SIGN (4 jobs, 107,521), X25519 (4 jobs, 69,206) (dc1a80a, with trace hashes equal to those of 2f4fb55 and 5a0f748) | equal | `make test-top-ct_trace-shards SHARDS=3` |
 | Zero spread, 50 RSA-1024 CRT jobs with random keys and inputs | one compute cycle count, 54,255 (dc1a80a) | zero spread | `make test-top-crt_spread_50-shards` |
-| Zero spread on the curves, random keys and inputs, beside 4,096-bit RSA_PUB jobs loading in the other window | one count each: P-256 ECDSA_SIGN 107,535 (53 jobs), X25519 69,220 (50), P-384 ECDSA_SIGN 242,518 (20), P-521 ECDSA_SIGN 456,550 (20) | zero spread | `make test-top-ecc_spread-shards SHARDS=12` |
+| Zero spread on the curves, random keys and inputs, beside 4,096-bit RSA_PUB jobs loading in the other window | one count each: P-256 ECDSA_SIGN 107,535 (53 jobs), X25519 69,220 (50), P-384 ECDSA_SIGN 242,518 (20), P-521 ECDSA_SIGN 456,550 (20) (dc1a80a) | zero spread | `make test-top-ecc_spread-shards SHARDS=12` |
 | Fault injection, 300 RSA-1024 CRT signatures with one flipped bit each in the array pipeline, its write-back path or the operand window | 56 detected (37 operand parity, 19 verify-after-sign), 244 harmless, none released wrong; 44 flips on the write-back path (dc1a80a, the same on 2f4fb55) | no failing signature released | `make test-top-fault_crt_300-shards` |
 | Fault injection, 300 P-256 signatures, flips drawn the same way | 41 detected, 259 harmless, none missed: 100% caught (dc1a80a); on 2f4fb55 the same counts, 31 operand parity and 10 curve recheck, with 44 flips on the write-back path | 95% caught | `make test-top-fault_ecc_300-shards` |
-| Directed flips in the result stores of the last products of RSA-1024 CRT; parity errors during Garner | 8 of 8 reach operand memory flipped and end in ST_OPMEM_PARITY with no result bytes; 14 of 14 halts leave operand memory zero (on 2f4fb55 and 5a0f748) | caught | `make test-top-fault_writeback`, `make test-top-fault_halt_garner` |
-| Fault injection, 60 DH-1024 jobs with one flipped bit each | 11 detected (8 operand parity, 3 release check), 49 harmless, none released wrong; 9 flips on the write-back path | all 60 run | `make test-top-fault_dh-shards` |
-| Long curve and corpus runs | on 5a0f748: `ecc_pool`, `ecc_points`, `corpus_curve`, the slot clear and reload sweeps during the key copy `ecc_edge_clear_sign` and `ecc_edge_reload_sign`, and `crt_spread_odd_20` (20 RSA-1152 CRT jobs, one count 79,822) pass; `ecc_curves` (every opcode, curve and width, 11,121,200 cycles) passes, two of its units on 5a0f748 and eight on 2f4fb55, with every log equal to that of 5878269 | pass | `make test-top-release`, `make test-top-ecc_curves-shards SHARDS=10` |
-| RSA_CRT and DH at 1,024 to 4,096 bits, every result checked by OpenSSL | passes on 5a0f748, 20 jobs, one compute count a size: RSA_CRT 54,255, 202,316, 661,957 and 1,376,069 at 1,024, 2,048, 3,072 and 4,096 bits; DH 139,375, 647,584, 2,002,468 and 4,573,939 | pass | `make test-top-private_sizes_long-shards SHARDS=10` |
+| Directed flips in the result stores of the last products of RSA-1024 CRT; parity errors during Garner | 8 of 8 reach operand memory flipped and end in ST_OPMEM_PARITY with no result bytes; 14 of 14 halts leave operand memory zero (dc1a80a) | caught | `make test-top-fault_writeback`, `make test-top-fault_halt_garner` |
+| Fault injection, 60 DH-1024 jobs with one flipped bit each | 14 detected (8 operand parity, 6 release check), 46 harmless, none released wrong; 8 flips on the write-back path (dc1a80a) | all 60 run | `make test-top-fault_dh-shards SHARDS=3` |
+| Long curve and corpus runs | on dc1a80a: `ecc_points`, `corpus_curve` (600 cases, every aimed code), the slot clear and reload sweeps during the key copy `ecc_edge_clear_sign` and `ecc_edge_reload_sign`, `crt_spread_odd_20` (20 RSA-1152 CRT jobs, one count 79,822), `ecc_pool` (a P-521 signature waited 700,088 cycles for its words) and `ecc_curves` (every opcode, curve and width, with the counts of the earlier runs) pass; `corpus_1` (1,500 cases) returns all 14 aimed codes | pass | `make test-top-release`, `make test-top-ecc_curves-shards SHARDS=10`, `make test-top-long` |
+| RSA_CRT and DH at 1,024 to 4,096 bits, every result checked by OpenSSL | passes on dc1a80a, 20 jobs, one compute count a size: RSA_CRT 54,255, 202,316, 661,957 and 1,376,069 at 1,024, 2,048, 3,072 and 4,096 bits; DH 139,375, 647,584, 2,002,468 and 4,573,939 | pass | `make test-top-private_sizes_long-shards SHARDS=10` |
 | Chained product at s = 4 (L_m), from the producer's last selected word to its own (dc1a80a) | 46 | 40 (budget) | `make test-pri_mont` (chain-measure) |
 | Cycles a block, s = 8, 16 and 32 (dc1a80a) | 27, 27 and 37 | 21, 24, 24 (budgets) | `make test-pri_mont` (chain-measure) |
 | PAIR step at s = 16, p and q half a step apart (dc1a80a) | 161.9 | 150 (budget) | `make test-pri_mont` (chain-measure) |
@@ -390,18 +390,18 @@ Each line gives the issue and its reason.
   as it is, and the engine's status register, the ALU's equal flag of the
   final compare and the guard's done registers are in no complement pair,
   so one flipped bit there can report a forged signature as valid.
-- Long top-level runs on the release RTL: `ct_trace`, `fault_writeback`
-  and `fault_halt_garner` were repeated on 2f4fb55 with unchanged results,
-  and `fault_ecc_300` was repeated on 2f4fb55 (300 of 300 caught). The other long runs of the table above ran on 5a0f748 and
-  were not repeated. `corpus_full` (about 30 million cycles) was not run
-  to its end: 3 of its 24 units passed on 2f4fb55, so the check that every
-  aimed status code returns over the whole corpus was not made. No
-  top-level run flips the point sequencer's or the guard's state pairs;
-  they are flipped only in the guard bench.
-  The fault-injection build counts every array register, so the
-  simulation-only flag of the assertion `MontHoldRefused` is one more flip
-  target on 2f4fb55 (137,876 bits against 137,875), and its flips can only
-  be harmless.
+- `corpus_full` (about 30 million cycles) has not been run to its end on
+  the release RTL, so the check that every aimed status code returns over
+  the whole corpus rests on `corpus_1` and `corpus_curve`. No top-level run
+  flips the point sequencer's or the guard's state pairs; they are flipped
+  only in the guard bench. The fault-injection build counts every array
+  register, so the simulation-only flag of the assertion `MontHoldRefused`
+  is one more flip target (137,876 bits), and its flips can only be
+  harmless.
+- No mutant row lies on the ring manager's store-stage wipe or its hold
+  order, and the ring proof runs without the design's assertions, so the
+  new ring assertions (`failed_job_leaves_no_result`,
+  `hold_goes_to_next_lacking` and others) are checked in simulation only.
 - The ring proof assumes that ENABLE holds each value for two cycles. A
   one-cycle drop of ENABLE as a job starts would fetch its index again; the
   register port cannot make such a pulse.
