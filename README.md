@@ -208,7 +208,7 @@ that misses its requirement or budget is also listed in the known issues.
 | Fault injection, 300 P-256 signatures, flips drawn the same way | 41 detected, 259 harmless, none missed: 100% caught (dc1a80a); on 2f4fb55 the same counts, 31 operand parity and 10 curve recheck, with 44 flips on the write-back path | 95% caught | `make test-top-fault_ecc_300-shards` |
 | Directed flips in the result stores of the last products of RSA-1024 CRT; parity errors during Garner | 8 of 8 reach operand memory flipped and end in ST_OPMEM_PARITY with no result bytes; 14 of 14 halts leave operand memory zero (dc1a80a) | caught | `make test-top-fault_writeback`, `make test-top-fault_halt_garner` |
 | Fault injection, 60 DH-1024 jobs with one flipped bit each | 14 detected (8 operand parity, 6 release check), 46 harmless, none released wrong; 8 flips on the write-back path (dc1a80a) | all 60 run | `make test-top-fault_dh-shards SHARDS=3` |
-| Long curve and corpus runs | on dc1a80a: `ecc_points`, `corpus_curve` (600 cases, every aimed code), the slot clear and reload sweeps during the key copy `ecc_edge_clear_sign` and `ecc_edge_reload_sign`, `crt_spread_odd_20` (20 RSA-1152 CRT jobs, one count 79,822), `ecc_pool` (a P-521 signature waited 700,088 cycles for its words) and `ecc_curves` (every opcode, curve and width, with the counts of the earlier runs) pass; `corpus_1` (1,500 cases) returns all 14 aimed codes | pass | `make test-top-release`, `make test-top-ecc_curves-shards SHARDS=10`, `make test-top-long` |
+| Long curve and corpus runs | on dc1a80a: `ecc_points`, `corpus_curve` (600 cases, every aimed code), the slot clear and reload sweeps during the key copy `ecc_edge_clear_sign` and `ecc_edge_reload_sign`, `crt_spread_odd_20` (20 RSA-1152 CRT jobs, one count 79,822), `ecc_pool` (a P-521 signature waited 700,088 cycles for its words) and `ecc_curves` (every opcode, curve and width, with the counts of the earlier runs) pass; `corpus_1` (1,500 cases) returns all 14 aimed codes; `corpus_full` (12,000 malformed cases in 24 units, 35,676,888 cycles) passes on 07f512f with every one of its 15 aimed codes returned | pass | `make test-top-release`, `make test-top-ecc_curves-shards SHARDS=10`, `make test-top-long`, `make test-top-corpus_full-shards SHARDS=12` |
 | RSA_CRT and DH at 1,024 to 4,096 bits, every result checked by OpenSSL | passes on dc1a80a, 20 jobs, one compute count a size: RSA_CRT 54,255, 202,316, 661,957 and 1,376,069 at 1,024, 2,048, 3,072 and 4,096 bits; DH 139,375, 647,584, 2,002,468 and 4,573,939 | pass | `make test-top-private_sizes_long-shards SHARDS=10` |
 | Chained product at s = 4 (L_m), from the producer's last selected word to its own (dc1a80a) | 46 | 40 (budget) | `make test-pri_mont` (chain-measure) |
 | Cycles a block, s = 8, 16 and 32 (dc1a80a) | 27, 27 and 37 | 21, 24, 24 (budgets) | `make test-pri_mont` (chain-measure) |
@@ -390,9 +390,7 @@ Each line gives the issue and its reason.
   as it is, and the engine's status register, the ALU's equal flag of the
   final compare and the guard's done registers are in no complement pair,
   so one flipped bit there can report a forged signature as valid.
-- `corpus_full` (about 30 million cycles) has not been run to its end on
-  the release RTL, so the check that every aimed status code returns over
-  the whole corpus rests on `corpus_1` and `corpus_curve`. No top-level run
+- No top-level run
   flips the point sequencer's or the guard's state pairs; they are flipped
   only in the guard bench. The fault-injection build counts every array
   register, so the simulation-only flag of the assertion `MontHoldRefused`
