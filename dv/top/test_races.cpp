@@ -285,15 +285,10 @@ class Refusal {
 
 }  // namespace
 
-// A 454-bit MOD_MUL at 5-cycle host latency: a 57-octet result in one
-// burst of four beats
-TOP_TEST(store_watchdog, 2000000) {
+// A 454-bit MOD_MUL: a 57-octet result in one burst of four beats
+static pri::Descriptor late_store_fields(Bench& bench) {
   Harness& h = bench.h;
   Software& sw = bench.sw;
-  bring_up(bench);
-  h.mem.config.latency_min = h.mem.config.latency_max = 5;
-  sw.setup_ring(0, 4);
-
   const unsigned bits = 454;
   Bytes n = random_bits(h.rng, bits, true, true);
   Bytes a = random_below(h.rng, n);
@@ -306,6 +301,18 @@ TOP_TEST(store_watchdog, 2000000) {
   fields.in2_addr = sw.place(b);
   fields.in2_len = uint32_t(b.size());
   fields.result_len = result_bytes(bits) + 16;
+  return fields;
+}
+
+// The job of late_store_fields at 5-cycle host latency
+TOP_TEST(store_watchdog, 2000000) {
+  Harness& h = bench.h;
+  Software& sw = bench.sw;
+  bring_up(bench);
+  h.mem.config.latency_min = h.mem.config.latency_max = 5;
+  sw.setup_ring(0, 4);
+
+  pri::Descriptor fields = late_store_fields(bench);
 
   StoreSweep sweep;
   sweep.submit = [&](const std::string& name) -> Job& {
@@ -366,18 +373,7 @@ TOP_TEST(store_zero_refused, 2000000) {
   h.mem.config.latency_min = h.mem.config.latency_max = 5;
   sw.setup_ring(0, 4);
 
-  const unsigned bits = 454;
-  Bytes n = random_bits(h.rng, bits, true, true);
-  Bytes a = random_below(h.rng, n);
-  Bytes b = random_below(h.rng, n);
-  pri::Descriptor fields = make_descriptor(pri::OP_MOD_MUL, bits, 0);
-  fields.in0_addr = sw.place(n);
-  fields.in0_len = uint32_t(n.size());
-  fields.in1_addr = sw.place(a);
-  fields.in1_len = uint32_t(a.size());
-  fields.in2_addr = sw.place(b);
-  fields.in2_len = uint32_t(b.size());
-  fields.result_len = result_bytes(bits) + 16;
+  pri::Descriptor fields = late_store_fields(bench);
 
   Refusal refusal(h.mem);
 
