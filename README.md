@@ -236,7 +236,7 @@ in the known issues.
 | Layout of every unit, the array as its two parts (the half engines placed beside the front end), one config and SDC, WC and BC corners | setup, hold, recovery and removal met in every unit: worst setup +10.4 ps (`mont_front`, WC), worst hold +4.4 ps (`mont_half`, BC), no routing violation or unrouted net; the array 780,212 cells, 312,272.4 um2, 80.59 mW at WC; `ecc` and `guard` laid out again on 2f4fb55 (setup +218.7 and +919.9 ps; the guard now with the top's eight halt copies, where the earlier runs took one), the others unchanged in netlist or proved against it | met | `make pnr` |
 | Routed netlists of the 13 layouts against their RTL, and the top-level glue | all equivalent (`malu` and `mont_front` laid out on 5a0f748 and proved against the 2f4fb55 RTL) | equivalent | `make eq`, `make eq-glue` |
 | Gate level from unknown state through reset, and the gate-level short set | every control output known through 1,214 cycles, on the synthesized whole design and on the routed units joined by the glue; `gate_set` on the routed units passes in 244,357 cycles (RSA_PUB at 2,048 bits 11,579, RSA-1024 CRT 54,255, P-256 ECDSA_SIGN 107,535, X25519 69,220 compute cycles, and the malformed descriptor), on 2f4fb55 and on 5a0f748; on 5a0f748 the synthesized whole design passes the same set | | `make gate-reset-x`, `make gate-reset-x-routed`, `make gate-top-routed` |
-| `.ci/run` on two cores (`taskset -c 0,1`, clean clone, empty HOME, every other process of the machine kept on other cores) | about 2,850 s, over the limit: a run of main 0da84b3 (the same CI share with the cover proof still in `make formal`) reached the end of `make test` after 2,494 s, where a full disk stopped it, and `make formal` takes about 300 s more on two cores; the run of the release commit was not finished when the figures were written | 2,700 s | `.ci/run` |
+| `.ci/run` on two cores (`taskset -c 0,1`, clean clone, empty HOME, every other process of the machine kept on other cores) | 1,604 s on cdc4019 (`make test` 1,438 s, `make formal` 140 s, lint 20 s, coverage 2 s, elaboration 1 s, package install 3 s) | 2,700 s | `.ci/run` |
 
 The stage account of RSA-2048 CRT and the point programs' cycle accounts
 are given in the interface specification (sections 7.6 and 9.7), and the
@@ -413,12 +413,12 @@ Each line gives the issue and its reason.
   (mostly instance connections, and types and functions).
 - The second simulator runs the unit testbenches by hand only; no make target
   in CI uses it.
-- The two-core CI times given for earlier releases (2,616 s on 793158e)
-  were not two-core figures: the script that kept other processes off the
-  two cores lost the deep processes of the run and moved them to other
-  cores. The CI command of the release misses its size on two cores: `make test`
-  alone took 2,494 s of the 2,700 s, so with formal, coverage, lint and
-  elaboration it needs about 2,850 s. The point sequencer's job runs,
-  `corpus_1` and the RSA_PUB step with random exponents already run
-  outside CI; the array's unit runs (`test-pri_mont`, about 630 CPU s) and
-  the mutant share (about 600 CPU s) are the next candidates.
+- The CI command takes 1,604 s of its 2,700 s on two cores (cdc4019,
+  `.ci/run`), and two runs of the same CI share took 1,604 s and 1,716 s
+  while other work loaded the remaining six cores. `make test` is most of it
+  (1,438 s) and keeps both cores busy (2,863 CPU s), so a target added to
+  the CI share costs about half its CPU time in wall time. The array's unit
+  runs (`test-pri_mont`, about 340 CPU s) are the first to move to `make
+  test-units-extended` if the share grows. Every module keeps 90% of lines
+  and branches without them (`make coverage-report` on the data of a `make
+  test` run of dc1a80a, with `test-pri_mont` left out of `COVERAGE_TESTS`).
