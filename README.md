@@ -236,7 +236,7 @@ in the known issues.
 | Layout of every unit, the array as its two parts (the half engines placed beside the front end), one config and SDC, WC and BC corners (dc1a80a) | setup, hold, recovery and removal met in all 13 layouts: worst setup +10.4 ps (`mont_front`, WC), worst hold +3.2 ps (`malu`, BC), no routing violation or unrouted net; the array 780,212 cells, 312,272.4 um2, 80.59 mW at WC. Every layout is a full run from the unit's synthesized netlist; the project has no ECO or metal-change script | met | `make pnr` |
 | Routed netlists of the 13 layouts against their RTL, and the top-level glue (dc1a80a) | all equivalent | equivalent | `make eq`, `make eq-glue` |
 | Gate level from unknown state through reset, and the gate-level short set (dc1a80a) | every control output known through 1,214 cycles, on the synthesized whole design and on the routed units joined by the glue (1,091,304 cells, 58 macros); `gate_set` passes in 246,797 cycles on both netlists (RSA_PUB at 2,048 bits 14,019, RSA-1024 CRT 54,255, P-256 ECDSA_SIGN 107,535, X25519 69,220 compute cycles, and the malformed descriptor), the same cycles as the RTL | | `make gate-reset-x`, `make gate-reset-x-routed`, `make gate-top`, `make gate-top-routed` |
-| `.ci/run` on two cores (`taskset -c 0,1`, clean clone, empty HOME, every other process of the machine kept on other cores) | 1,604 s on cdc4019 (`make test` 1,438 s, `make formal` 140 s, lint 20 s, coverage 2 s, elaboration 1 s, package install 3 s) | 2,700 s | `.ci/run` |
+| `.ci/run` on two cores (`taskset -c 0,1`, clean clone, empty HOME, every other process of the machine kept on other cores) | 1,577 s on 7cb120a (`make test` 1,417 s, `make formal` 137 s, lint 18 s, coverage 2 s, elaboration 1 s, package install 2 s) | 2,700 s | `.ci/run` |
 
 The stage account of RSA-2048 CRT and the point programs' cycle accounts
 are given in the interface specification (sections 7.6 and 9.7), and the
@@ -414,10 +414,10 @@ Each line gives the issue and its reason.
   (mostly instance connections, and types and functions).
 - The second simulator runs the unit testbenches by hand only; no make target
   in CI uses it.
-- The CI command takes 1,604 s of its 2,700 s on two cores (cdc4019,
-  `.ci/run`), and two runs of the same CI share took 1,604 s and 1,716 s
+- The CI command takes 1,577 s of its 2,700 s on two cores (7cb120a,
+  `.ci/run`), and four runs of the same CI share took 1,577 s to 1,716 s
   while other work loaded the remaining six cores. `make test` is most of it
-  (1,438 s) and keeps both cores busy (2,863 CPU s), so a target added to
+  (1,417 s) and keeps both cores busy (2,816 CPU s), so a target added to
   the CI share costs about half its CPU time in wall time. The array's unit
   runs (`test-pri_mont`, about 340 CPU s) are the first to move to `make
   test-units-extended` if the share grows. Every module keeps 90% of lines
