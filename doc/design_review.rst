@@ -2123,13 +2123,13 @@ that covers it.
      - Covered by
    * - WR-01
      - WIDTH is one register for every opcode. Software that runs mostly
-       RSA_PUB with e = 65537 gains from a smaller width, but a width below
-       6 puts a P-256 verification of a dense digit pattern above 110,000
-       cycles. RSA_PUB at 1,024 bits takes 5,093 cycles from doorbell to
+       RSA_PUB with e = 65537 gains from a smaller width, but width 4
+       puts a P-256 verification of a dense digit pattern above 110,000
+       cycles, and width 5 leaves it less than 2% below. RSA_PUB at 1,024 bits takes 5,093 cycles from doorbell to
        record at width 4 and 8,141 at width 6 (``make
        test-top-perf_ecdsa256_width`` on 2f4fb55).
      - medium
-     - Section 9.6.5 states that a width below 6 puts the worst P-256
+     - Section 9.6.5 states that width 4 puts the worst P-256
        verification above its requirement, and the specification gives
        software no advice to lower the width. A separate width for
        ECDSA_VERIFY would be a new register and was not taken. The slower
@@ -2146,7 +2146,9 @@ that covers it.
      - low
      - Section 9.6.5 gives the bound. Patterns with negative digits at
        the densest spacing are added to the P-256 target test.
-     - ``make test-top-perf_ecdsa256``.
+     - ``make test-top-perf_ecdsa256`` (carry6, with a nonzero digit 256,
+       at the reset width), ``make test-top-perf_ecdsa256_width`` (every
+       negative-digit pattern at widths 4, 5 and 6).
    * - WR-03
      - The ECDSA_VERIFY row of the cycle account in section 9.6.5 was not
        recomputed for the new width and gives about 65,000 cycles, while
@@ -2219,7 +2221,8 @@ or run that covers it.
        of the refused burst, and the status is that of section 12. The
        mend is to leave a command that carries no result words out of the
        write unit's rewrite. Listed in Primrose-PKA, section Known issues.
-     - A known failure of the test suite (see the known-failures list).
+     - ``store_zero_refused`` and ``sign_zero_refused`` in ``make
+       test-top``, known failures of the release RTL.
    * - SD-03
      - The expiry falls up to three cycles after the last write response
        of the result, before the job takes the write unit's answer. The
@@ -2241,4 +2244,5 @@ or run that covers it.
        and the bound of seven holds of section 4.3 is kept. The mend is to
        leave halted rings out of the scheduler's hold search. Listed in
        Primrose-PKA, section Known issues.
-     - A known failure of the test suite (see the known-failures list).
+     - ``ring_sched_pool_abort`` in ``make test-pri_ring_sched``, a
+       known failure of the release RTL.

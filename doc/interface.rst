@@ -1522,11 +1522,11 @@ The WIDTH register resets to 6. The double-scalar loop adds one table entry
 for each window of u1 and of u2. A scalar below 2^256 has at most 257
 canonical signed digits, so it has at most ceil(257 / w) windows, which is
 65, 52 and 43 for w = 4, 5 and 6. At width 4 the worst case takes P-256
-verification above 110,000 cycles, and at width 6 it stays below. Note that
-WIDTH also sets the table of RSA_PUB, MOD_EXP and MOD_INV, where width 6
-costs a short exponent such as 65537 a larger table than width 4 does. A
-width below 6 puts P-256 verification of the worst patterns above its
-requirement.
+verification above 110,000 cycles, and at widths 5 and 6 it stays below,
+at width 5 by less than 2% (``make test-top-perf_ecdsa256_width`` on
+fac948e). Note that WIDTH also sets the table of RSA_PUB, MOD_EXP and
+MOD_INV, where width 6 costs a short exponent such as 65537 a larger table
+than width 4 does.
 
 9.7 Built programs and measured cycles
 --------------------------------------
@@ -1626,15 +1626,20 @@ copies and their fold.
 
 The compute cycles measured at the top level on P-256 and Curve25519 are
 listed below, with the make target that measured each. The verification row
-gives the worst of a random signature and signatures built for u1 and u2
-with nonzero bits four, five and six apart and alternating, at the reset
-width.
+gives the worst of a random signature and signatures built for chosen u1 and
+u2 at the reset width. Their canonical recodings have nonzero digits four,
+five or six apart, which are all positive, all negative below a positive top
+digit, or alternating in sign, or which carry into digit 256, and one pair
+has nonzero bits two apart (``make test-top-perf_ecdsa256_width`` on
+fac948e runs them all). The worst is the carrying pattern with digits six
+apart, which ``make test-top-perf_ecdsa256`` runs at the reset width with
+the random signature and two other patterns.
 
 =============================  =======  ========================================
 Operation                      Cycles   Target
 =============================  =======  ========================================
 ECDSA_SIGN                     107,535  ``make test-top-perf_ecdsa256`` on 4c480a4
-ECDSA_VERIFY, WIDTH 6, worst   100,788  ``make test-top-perf_ecdsa256``
+ECDSA_VERIFY, WIDTH 6, worst   101,253  ``make test-top-perf_ecdsa256`` on 2582bd7
 X25519                         69,220   ``make test-top-perf_x25519`` on dc1a80a
 =============================  =======  ========================================
 
