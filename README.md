@@ -265,8 +265,8 @@ Each line gives the issue and its reason.
   of its opcode and holds the pool, so with a slow entropy source it delays
   other rings' word-taking jobs until the words arrive (design review, row
   SR-02).
-- A job in the store stage completes normally when its ring is aborted
-  (interface specification, section 4.4), although the requirements list a
+- A job waiting for the store stage or in it completes normally when its
+  ring is aborted (interface specification, section 4.4), although the requirements list a
   ring abort among the failures (design review, row SR-04).
 - A zero rewrite that host memory answers with SLVERR or DECERR is not
   repeated, so the buffer can keep result bytes, and a reset during the
