@@ -350,7 +350,8 @@ A descriptor that fails a check of steps 1 to 7 of section 8.2 needs no
 random words to start. One that fails only a slot check waits for the words
 of its opcode and curve.
 
-A failing or stopped ring does not delay the jobs of any other ring.
+Apart from the pool hold of a descriptor that fails only a slot check, a
+failing or stopped ring does not delay the jobs of any other ring.
 
 4.4 Enable, disable and abort
 -----------------------------
@@ -1906,10 +1907,12 @@ below. Where the order is free, any of the stated outcomes is correct.
      - The job completes normally with its window copy. Later jobs see the
        slot empty.
    * - SLOT_CLEAR of a slot during a key load to the same slot
-     - When a SLOT_CLEAR takes effect in any cycle from the load's header beat
-       to its final beat, the slot ends empty and the load counts as a
-       key-load error. When it takes effect after the final beat, the load
-       completes and the slot is then cleared.
+     - When a SLOT_CLEAR takes effect in any cycle after the load's header
+       beat up to its final beat, the slot ends empty and the load counts as
+       a key-load error. When it takes effect in the cycle of the header beat
+       or earlier, the load fills the cleared slot, and when it takes effect
+       after the final beat, the load completes and the slot is then
+       cleared.
    * - WATCHDOG, SLOT_GRANT or WIDTH write as a job enters its load stage
      - The job takes WATCHDOG in the cycle in which it enters its load stage,
        SLOT_GRANT in the cycle after and WIDTH in the cycle after that. A
