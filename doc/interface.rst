@@ -508,6 +508,25 @@ size_bits           s            Largest width
 2,561..4,096        41..64       4
 ==================  ===========  ===================
 
+The compute stage then limits w by the length of the exponent, so that the
+table costs no more products than it saves. With b the significant bits of
+the exponent that the job scans (e for RSA_PUB and MOD_EXP, N - 2 for
+MOD_INV), w is at most the width listed below. A window of width w spends
+2^(w-1) products on the table and about b / (w + 1) multiplies on the
+exponent, and each row starts at the length from which its width costs no
+more products in all than the width below it.
+
+==================  ===================
+Exponent bits b     Largest width
+==================  ===================
+0..23               2
+24..79              3
+80..239             4
+240..671            5
+672 and more        6
+==================  ===================
+
+An exponent of 65,537 (b = 17) therefore takes w = 2 whatever WIDTH holds.
 The width changes the compute cycle count only. Results do not depend on
 it.
 
@@ -1525,9 +1544,9 @@ canonical signed digits, so it has at most ceil(257 / w) windows, which is
 65, 52 and 43 for w = 4, 5 and 6. At width 4 the worst case takes P-256
 verification above 110,000 cycles, and at widths 5 and 6 it stays below,
 at width 5 by less than 2% (``make test-top-perf_ecdsa256_width`` on
-fac948e). Note that WIDTH also sets the table of RSA_PUB, MOD_EXP and
-MOD_INV, where width 6 costs a short exponent such as 65537 a larger table
-than width 4 does.
+fac948e). WIDTH also sets the table of RSA_PUB, MOD_EXP and MOD_INV, where
+the limit by exponent length of section 7.4 keeps the table of a short
+exponent such as 65,537 at two entries.
 
 9.7 Built programs and measured cycles
 --------------------------------------
