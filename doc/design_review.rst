@@ -2246,3 +2246,76 @@ or run that covers it.
        Primrose-PKA, section Known issues.
      - ``ring_sched_pool_abort`` in ``make test-pri_ring_sched``, a
        known failure of the release RTL.
+
+14. Exponent Width Limit Review
+===============================
+
+This review covers the limit by exponent length of section 7.4 of the
+interface specification, written so that RSA_PUB with e = 65537 builds no
+table that its two windows cannot use at the reset value of WIDTH. It was
+made from the requirements and the interface specification alone, before the
+RTL, by working the cost account and the cases of b named below. Each row
+gives the case, its severity, the fix and the test or run that covers it.
+
+.. list-table:: Exponent width limit review findings
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - EW-01
+     - The table was said to cost no more products than it saves. That
+       holds on average only: a MOD_EXP exponent of 600 one bits takes
+       w = 5 (16 table and 120 window products), where width 6 would
+       take 132.
+     - low
+     - Section 7.4 says that each row minimizes the products on average
+       for a random exponent of b bits and gives the row start
+       b = w (w + 1) 2^(w-2).
+     - Reading only.
+   * - EW-02
+     - MOD_INV takes b from N - 2, which is one bit shorter than N when
+       N = 2^(size_bits - 1) + 1. At 240 and 672 bits this moves w, and
+       a model written from size_bits disagrees.
+     - low
+     - Section 7.4 takes b = size_bits for MOD_INV.
+     - Pending.
+   * - EW-03
+     - b could be counted at byte or word granularity, so that 65537
+       counts as 24 or 64 bits and takes w = 3. Both cycle figures would
+       still be met, so they alone do not catch it.
+     - low
+     - Section 7.4 defines b = floor(log2 E) + 1 of the exponent's value,
+       with neither the input length nor leading zero bits counted.
+     - Pending.
+   * - EW-04
+     - The scope was implicit. Applied to u1 and u2 of ECDSA_VERIFY
+       (b of about 256) the rule would give w = 5 and a worst P-256
+       verification within 2% of 110,000 cycles.
+     - low
+     - Section 7.4 limits RSA_PUB, MOD_EXP and MOD_INV only, and names
+       section 9.4 for ECDSA_VERIFY and width 3 for the inversion
+       service.
+     - Pending.
+   * - EW-05
+     - Section 7.4 said that the job takes its width in its load stage,
+       and the limit acts in the compute stage. A WIDTH write between the
+       two stages, while the other window computes, could be read either
+       way.
+     - low
+     - Section 7.4 gives w as one formula, takes WIDTH once in the load
+       stage and says that the compute stage never reads it. The section
+       15 row on WIDTH writes covers a job waiting for its compute stage.
+     - Pending.
+   * - EW-06
+     - Tests written for the width go stale: the size clamp of the
+       ``widths`` test is no longer reached with its 160-bit exponents,
+       and the RSA-2048 comparison of WIDTH 6 with WIDTH 5 passes with or
+       without the limit.
+     - low
+     - No change to the specification. The tests reach each width with
+       exponents whose length allows it.
+     - Pending.

@@ -492,32 +492,39 @@ memory (section 8.3).
 
 RSA_PUB, MOD_EXP and MOD_INV use a sliding window over the exponent with a
 table of 2^(w-1) odd powers. The verify-after-sign of RSA_CRT does not use
-WIDTH, because it runs a ladder of fixed length (section 7.6). Each job
-takes its width w in its load stage (section 15) as the WIDTH register clamped to the range 2 to 6 and then
-limited by the largest width whose table fits in the job's window of 1,024
-words beside the eight fixed regions. With s = max(3, ceil(size_bits / 64))
-words per operand and pad4(s) = s rounded up to a multiple of four, the
-largest width w satisfies (8 + 2^(w-1)) * pad4(s) <= 1,024. The resulting
-limits are listed below.
+WIDTH, because it runs a ladder of fixed length (section 7.6). The width of
+a job is
+
+   w = min(WIDTH clamped to 2..6, size limit, length limit).
+
+The job takes WIDTH once, in its load stage (section 15), and applies the
+size limit there. The size limit is the largest width whose table fits in
+the job's window of 1,024 words beside the eight fixed regions. With
+s = max(3, ceil(size_bits / 64)) words per operand and pad4(s) = s rounded
+up to a multiple of four, it is the largest w with
+(8 + 2^(w-1)) * pad4(s) <= 1,024. The resulting limits are listed below.
 
 ==================  ===========  ===================
-size_bits           s            Largest width
+size_bits           s            Size limit
 ==================  ===========  ===================
 129..1,536          3..24        6
 1,537..2,560        25..40       5
 2,561..4,096        41..64       4
 ==================  ===========  ===================
 
-The compute stage then limits w by the length of the exponent, so that the
-table costs no more products than it saves. With b the significant bits of
-the exponent that the job scans (e for RSA_PUB and MOD_EXP, N - 2 for
-MOD_INV), w is at most the width listed below. A window of width w spends
-2^(w-1) products on the table and about b / (w + 1) multiplies on the
-exponent, and each row starts at the length from which its width costs no
-more products in all than the width below it.
+The compute stage applies the length limit to that width and never reads
+WIDTH again. Let b = floor(log2 E) + 1 be the significant bits of the value
+E of the exponent (e for RSA_PUB and MOD_EXP), so neither the input's length
+nor leading zero bits count. MOD_INV scans N - 2 and takes b = size_bits,
+the length of N (section 7.2). The length limit is listed below. A width-w
+window spends 2^(w-1) products on the table and, for a random exponent,
+about b / (w + 1) multiplies on the exponent, so each row starts at
+b = w (w + 1) 2^(w-2), the length from which its width costs no more
+products on average than the width below it. An exponent with a dense bit
+pattern can cost a few products more than at the next width.
 
 ==================  ===================
-Exponent bits b     Largest width
+Exponent bits b     Length limit
 ==================  ===================
 0..23               2
 24..79              3
@@ -527,8 +534,9 @@ Exponent bits b     Largest width
 ==================  ===================
 
 An exponent of 65,537 (b = 17) therefore takes w = 2 whatever WIDTH holds.
-The width changes the compute cycle count only. Results do not depend on
-it.
+The length limit applies to these three opcodes only. ECDSA_VERIFY takes its
+width by section 9.4 and the inversion service uses a width of 3. The width
+changes the compute cycle count only. Results do not depend on it.
 
 The products of an exponentiation are chained (Primrose-PKA Montgomery
 Array, section 10). Every table product after the first, every squaring and
@@ -1938,7 +1946,8 @@ below. Where the order is free, any of the stated outcomes is correct.
        write that takes effect (section 3.1) in or before the cycle in which
        the job takes the register applies to the job, and a later write does
        not.
-   * - WATCHDOG, SLOT_GRANT or WIDTH write while a job runs
+   * - WATCHDOG, SLOT_GRANT or WIDTH write while a job runs or waits for
+       its compute stage
      - The job keeps the values it took in its load stage.
    * - Abort of a ring whose job waits for the store stage or is in it
      - The job completes with its own status and result. STOPPED is set when
