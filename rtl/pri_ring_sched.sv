@@ -49,13 +49,17 @@ module pri_ring_sched
 
   // Once the pool is reserved, only the reserving ring may take random words.
   // Rings whose next job needs none are not affected.
+  // Halted rings are left out of lacks_words because the abort pulse reaches
+  // halted_i a cycle before ready_i falls. A ring aborted as the pool is freed
+  // would otherwise hold it for a cycle and move the hold search past itself.
   always_comb begin
     for (int unsigned r = 0; r < NumRings; r++) begin
       pool_ok[r] = (need_i[r] == '0) ||
                    ((need_i[r] <= pool_level_i) &&
                     (!reserve_valid_q || (reserve_ring_q == ring_id_t'(r))));
       eligible[r] = ready_i[r] && pool_ok[r];
-      lacks_words[r] = ready_i[r] && (need_i[r] != '0) && (need_i[r] > pool_level_i);
+      lacks_words[r] = ready_i[r] && !halted_i[r] && (need_i[r] != '0) &&
+                       (need_i[r] > pool_level_i);
     end
   end
 
@@ -177,6 +181,8 @@ module pri_ring_sched
       hold_goes_to_next_lacking,
       (!reserve_valid_q && |lacks_words) |-> (lacks_words[reserve_ring_d] && !(|lacking_before_holder)))
   `PRI_ASSERT(no_hold_without_lacking, (!reserve_valid_q && !(|lacks_words)) |-> !reserve_valid_d)
+  `PRI_ASSERT(no_hold_for_halted,
+              (!reserve_valid_q && reserve_valid_d) |-> !halted_i[reserve_ring_d])
   `PRI_ASSERT(last_holder_kept, !reserve_valid_d |-> (reserve_ring_d == reserve_ring_q))
   `PRI_ASSERT(
       hold_kept_until_start,

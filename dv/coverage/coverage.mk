@@ -7,10 +7,8 @@ COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_DATA  := $(COVERAGE_BUILD)/data
 
 # The mutant run simulates planted faults and the model self-test simulates
-# no RTL, so neither leaves data. The scheduler bench is a known failure of
-# the release RTL and stops before its model writes data. Its module is
-# counted by the ring bench and the top level.
-COVERAGE_SKIP  := mutants-ci test-model test-pri_ring_sched
+# no RTL, so neither leaves data.
+COVERAGE_SKIP  := mutants-ci test-model
 COVERAGE_TESTS  = $(filter-out $(COVERAGE_SKIP),$(TEST_LIST))
 
 # Simulator options of every build. The testbench sources are not counted.
