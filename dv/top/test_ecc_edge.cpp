@@ -602,7 +602,7 @@ TOP_TEST(ecc_edge_abort, 15000000) {
       {"nonce_inversion_16000", start + 16000, false},
       {"compute_40000", start + 40000, false},
       {"compute_80000", start + 80000, false},
-      {"compute_115000", start + 115000, false},
+      {"compute_three_quarters", start + 3 * compute / 4, false},
       {"late_minus_20000", start + compute - 20000, false},
       {"late_minus_14000", start + compute - 14000, false},
       {"z_inversion_minus_9000", start + compute - 9000, false},
