@@ -145,6 +145,19 @@ def statement_parts(code, continuation):
     if label and label.group(1) not in KEYWORDS | {"begin"}:
         pos += label.end()
 
+        # Case item whose statement is an if
+        labelled = None if hint else re.match(r"if\s*\(", code[pos:])
+        if labelled:
+            open_index = pos + labelled.end() - 1
+            close = matching_close(code, open_index)
+            if close < 0:
+                spans.append((open_index + 1, len(code)))
+                return "control", None, spans
+            spans.append((open_index + 1, close))
+            hint = "control"
+            pos = close + 1
+            pos += len(code[pos:]) - len(code[pos:].lstrip())
+
     returned = re.match(r"return\s+(.*?);?\s*$", code[pos:])
     if returned:
         spans.append((pos + returned.start(1), pos + returned.end(1)))
@@ -513,6 +526,21 @@ def retire(root, table_path, results_path):
     return left
 
 
+def line_ranges(entries, files):
+    """Maps each file named in --lines to its ranges of line numbers."""
+    ranges = {}
+    owned = {path for path, _ in files}
+    for entry in entries:
+        match = re.fullmatch(r"(\S+):(\d+)-(\d+)", entry)
+        if not match or int(match.group(2)) > int(match.group(3)):
+            sys.exit(f"--lines {entry}: expected FILE:FIRST-LAST")
+        path = match.group(1)
+        if path not in owned:
+            sys.exit(f"--lines {entry}: {path} is not a file of a single unit")
+        ranges.setdefault(path, []).append((int(match.group(2)), int(match.group(3))))
+    return ranges
+
+
 def active_counts(rows_path):
     counts = {"control": 0, "data": 0}
     draws = 0
@@ -543,6 +571,10 @@ def main():
                         help="comma-separated units whose files alone are drawn from")
     parser.add_argument("--new-since", default="",
                         help="commit: only lines added or changed after it are drawn")
+    parser.add_argument("--lines", action="append", default=[], metavar="FILE:FIRST-LAST",
+                        help="only these lines of a file are drawn, the option may repeat")
+    parser.add_argument("--test", default="",
+                        help="test target of the drawn rows instead of their unit's")
     parser.add_argument("--dry-run", action="store_true")
     args = parser.parse_args()
 
@@ -569,6 +601,9 @@ def main():
         if unknown:
             sys.exit(f"unknown units: {', '.join(sorted(unknown))}")
         files = [(path, unit) for path, unit in files if unit in chosen]
+    ranges = line_ranges(args.lines, files) if args.lines else None
+    if ranges is not None:
+        files = [(path, unit) for path, unit in files if path in ranges]
     enums = enum_successors(sorted(
         os.path.join(root, "rtl", name) for name in os.listdir(os.path.join(root, "rtl"))
         if name.endswith(".sv")))
@@ -581,6 +616,9 @@ def main():
         fresh = new_lines(root, args.new_since, path) if args.new_since else None
         for number, raw, code, spans, kind in logic_lines(os.path.join(root, path)):
             if fresh is not None and number not in fresh:
+                continue
+            if ranges is not None and not any(first <= number <= last
+                                              for first, last in ranges[path]):
                 continue
             pool[f"{path}:{number}"] = (unit, path, number, raw, code, spans, kind)
 
@@ -606,7 +644,7 @@ def main():
             rows.append({
                 "id": f"M{next_id:02d}", "unit": unit, "file": path, "line": str(number),
                 "class": kind, "operator": operator, "old": raw.strip(),
-                "new": (mutated + comment).strip(), "test": TEST_TARGET[unit],
+                "new": (mutated + comment).strip(), "test": args.test or TEST_TARGET[unit],
             })
             next_id += 1
             wanted[kind] -= 1
@@ -629,6 +667,10 @@ def main():
         if args.units or args.new_since:
             scope = (f", units {args.units or 'all'}"
                      + (f", lines new since {args.new_since[:12]}" if args.new_since else ""))
+        if args.lines:
+            scope += f", lines {' '.join(args.lines)}"
+        if args.test:
+            scope += f", test {args.test}"
         table.write(f"# draw {args.seed_name}: {args.control} control, {args.data} data, "
                     f"pool {len(pool)} lines{scope}, RTL digest {digest.hexdigest()[:16]}\n")
         table.write("\n".join(lines) + "\n")

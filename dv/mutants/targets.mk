@@ -5,7 +5,8 @@
 # Each target builds one configuration of its unit testbench, from the unit
 # fragment's own rule, and runs the tests that kill the unit's rows
 
-.PHONY: test-pri_ring-mutant test-pri_compute-mutant test-pri_mont-mutant
+.PHONY: test-pri_ring-mutant test-pri_ring-store-mutant test-pri_compute-mutant \
+  test-pri_mont-mutant
 
 # Ring on the product package. The weights test kills every ring row of the
 # table, while several other tests run to their cycle bound on a broken ring.
@@ -14,6 +15,19 @@ RING_MUTANT_TESTS ?= weights
 test-pri_ring-mutant: $(RING_BUILD)/ring/Vtb_pri_ring
 	cd $(RING_BUILD) && status=0; \
 	for test in $(RING_MUTANT_TESTS); do \
+	  ./ring/Vtb_pri_ring +verilator+rand+reset+2 +verilator+seed+$(RING_SEED) \
+	    +seed=$(RING_SEED) +test=$$test +config=product || status=1; \
+	done; exit $$status
+
+# Store stage of the ring on the same build. These tests expire the watchdog
+# around the result writes, abort a job in the store, and refuse either half
+# of a signature, so they reach the wipe states that the weights test never
+# enters. Together they run in about two seconds.
+RING_STORE_MUTANT_TESTS ?= watchdog watchdog_store curve abort
+
+test-pri_ring-store-mutant: $(RING_BUILD)/ring/Vtb_pri_ring
+	cd $(RING_BUILD) && status=0; \
+	for test in $(RING_STORE_MUTANT_TESTS); do \
 	  ./ring/Vtb_pri_ring +verilator+rand+reset+2 +verilator+seed+$(RING_SEED) \
 	    +seed=$(RING_SEED) +test=$$test +config=product || status=1; \
 	done; exit $$status
