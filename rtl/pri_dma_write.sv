@@ -50,6 +50,7 @@ module pri_dma_write
   logic        [  AxiDataW-1:0] record_q;
   status_e                      status_q;
   logic        [BeatCountW-1:0] issued_beats_q;
+  logic                         wipe_q;
 
   logic                         is_result;
   logic                         cancelled;
@@ -105,7 +106,9 @@ module pri_dma_write
   // only while the phase is not halted. This keeps the cancel input off their
   // enables. A halted result phase never loads again, and the zero rewrite
   // starts from the buffer address, so the skipped advance is never used.
-  assign gen_halt = (state_q == WR_SEND) && (cancelled || status_q != ST_OK);
+  // A wipe is never halted, so a refused burst does not keep zeros from the
+  // bursts after it.
+  assign gen_halt = (state_q == WR_SEND) && !wipe_q && (cancelled || status_q != ST_OK);
   assign gen_stop = (remaining_q == '0) || gen_halt;
   assign aw_slot = gen_active_q && !gen_setup_q && (remaining_q != '0) && (!aw_valid_q || aw_ready_i)
                    && (writes_reserved_q < WritesOutW'(AxiWritesOut));
@@ -251,10 +254,12 @@ module pri_dma_write
   // Command sequence
   // ===========================================================================
 
-  assign cmd_pop_o    = (state_q == WR_IDLE) && cmd_valid_i;
+  assign cmd_pop_o = (state_q == WR_IDLE) && cmd_valid_i;
   assign stream_flush = phase_done && (state_q == WR_SEND || state_q == WR_ZERO);
 
-  assign rewrite      = is_result && (status_q != ST_OK || cancelled) && (issued_beats_q != '0);
+  // A wipe already wrote zeros, so a refused one is answered without a rewrite
+  assign rewrite = is_result && !wipe_q && (status_q != ST_OK || cancelled)
+                   && (issued_beats_q != '0);
 
   always_comb begin
     state_d       = state_q;
@@ -312,6 +317,7 @@ module pri_dma_write
       status_q      <= ST_OK;
       phase_start_q <= 1'b0;
       phase_zero_q  <= 1'b0;
+      wipe_q        <= 1'b0;
     end else begin
       state_q       <= state_d;
       phase_start_q <= start_request;
@@ -323,6 +329,8 @@ module pri_dma_write
         ring_q      <= cmd_i.ring;
         host_addr_q <= cmd_i.host_addr;
         byte_len_q  <= cmd_i.byte_len;
+        // The job wipes a result by writing it again from no words
+        wipe_q      <= (cmd_i.kind == DK_RESULT) && (cmd_i.field_words == '0);
         status_q    <= (cmd_i.kind == DK_RESULT && cancel_i[cmd_i.window]) ? ST_ABORTED : ST_OK;
       end else if (status_q == ST_OK) begin
         if (state_q == WR_SCAN && !scan_busy && scan_parity) status_q <= ST_OPMEM_PARITY;
@@ -397,7 +405,7 @@ module pri_dma_write
       aw_within_page,
       aw_valid_o |-> ({1'b0, aw_o.addr[PageOffsetW-1:0]} + ((13'(aw_o.len) + 1'b1) << 4)) <= 13'(4096))
   `PRI_ASSERT(aw_burst_length, aw_valid_o |-> aw_o.len < 8'(AxiMaxBeats))
-  `PRI_ASSERT(no_write_after_cancel, (aw_load && state_q == WR_SEND) |-> !cancelled)
+  `PRI_ASSERT(no_write_after_cancel, (aw_load && state_q == WR_SEND && !wipe_q) |-> !cancelled)
   `PRI_ASSERT(rewrite_is_zero, (w_valid_o && state_q == WR_ZERO) |-> w_data_o == '0)
   // The job takes a result answered ST_OK as not rewritten
   `PRI_ASSERT(rewrite_answers_failure, (state_q == WR_ZERO) |-> status_q != ST_OK)
@@ -445,6 +453,17 @@ module pri_dma_write
   `PRI_ASSERT(w_after_aw, w_valid_o |-> check_count_q != '0)
   `PRI_ASSERT(w_last_matches_aw_len,
               w_hs |-> (w_last_o == (check_beats_q == {1'b0, check_len_q[check_head_q]})))
+
+  // Wipes are told apart here again, from the command itself
+  logic check_wipe_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) check_wipe_q <= 1'b0;
+    else if (cmd_pop_o) check_wipe_q <= (cmd_i.kind == DK_RESULT) && (cmd_i.field_words == '0);
+  end
+
+  `PRI_ASSERT(wipe_is_zero, (w_valid_o && check_wipe_q) |-> w_data_o == '0)
+  `PRI_ASSERT(wipe_not_rewritten, (state_q == WR_ZERO) |-> !check_wipe_q)
 `endif
 
 endmodule

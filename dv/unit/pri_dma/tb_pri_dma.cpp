@@ -1270,6 +1270,62 @@ void group_errors(Bench& bench) {
   if (bench.zeroed_bytes == 0) fail("no result write error exercised the zero rewrite");
 }
 
+// Wipes are result commands of no words. Each one runs alone, so the write
+// beats it caused can be counted: one zero beat over every 16 bytes, whatever
+// the responses, with no rewrite after a refused burst and no burst held back.
+void group_wipes(Bench& bench) {
+  int refused = 0;
+  for (int i = 0; i < 48; i++) {
+    busy_config(bench, 40);
+    if (i % 3 == 0) bench.axi().config.aw_ready = 0.2;
+    int length = (i % 4 == 3) ? 1024 : bench.random(1, 1024);
+    uint64_t host = host_buffer(bench, length, i % 3 != 1);
+    int beats = (length + 15) / 16;
+    int error_beat = -1;
+    switch (i % 4) {
+      case 0: error_beat = 0; break;
+      case 1: error_beat = bench.random(0, beats - 1); break;
+      case 2: error_beat = beats - 1; break;
+      default: error_beat = (i % 8 == 3) ? -1 : 0; break;
+    }
+    Resp resp = (i % 2) ? kDecerr : kSlverr;
+    std::vector<ErrorRange> ranges;
+    if (error_beat >= 0) {
+      uint64_t beat = host + 16ull * error_beat;
+      ranges.push_back({beat, beat + 16, resp});
+    }
+    bench.axi().errors = ranges;
+    int window = i % 2;
+    Command cmd = bench.result({}, length, host, bench.claim(window), window);
+    if (cmd.expect_status != (error_beat >= 0 ? kAxiWrite : kOk)) {
+      abort_test("wipe stimulus missed its range");
+    }
+    uint64_t w_beats = bench.axi().w_beats;
+    bench.submit(cmd);
+    bench.drain();
+    uint64_t seen_beats = bench.axi().w_beats - w_beats;
+    if (seen_beats != static_cast<uint64_t>(beats)) {
+      const char* answer = error_beat < 0 ? "no error" : resp == kDecerr ? "DECERR" : "SLVERR";
+      fail("wipe of %d bytes at %#llx, %s on beat %d: %llu write beats, expected %d", length,
+           (unsigned long long)host, answer, error_beat, (unsigned long long)seen_beats, beats);
+    }
+    for (int byte = 0; byte < length; byte++) {
+      uint64_t addr = host + byte;
+      if (bench.axi().resp_of(addr) == kDecerr) continue;
+      if (!bench.memory().written(addr) || bench.memory().read(addr) != 0) {
+        fail("wipe of %d bytes at %#llx left byte %d = %02x", length, (unsigned long long)host,
+             byte, bench.memory().read(addr));
+        break;
+      }
+    }
+    if (error_beat >= 0) refused++;
+  }
+  bench.axi().errors.clear();
+  std::printf("  wipes: %d of %d refused, %d answered AXI_WRITE\n", refused, 48,
+              bench.count(kResult, kAxiWrite));
+  if (bench.count(kResult, kAxiWrite) != refused) fail("refused wipes were not answered AXI_WRITE");
+}
+
 void group_scan_refusal(Bench& bench) {
   busy_config(bench, 20);
   for (int i = 0; i < 24; i++) {
@@ -1497,6 +1553,7 @@ int main(int argc, char** argv) {
       {"length_check", [&] { group_length_check(bench); }},
       {"descriptors", [&] { group_descriptors(bench); }},
       {"errors", [&] { group_errors(bench); }},
+      {"wipes", [&] { group_wipes(bench); }},
       {"scan_refusal", [&] { group_scan_refusal(bench); }},
       {"cancel", [&] { group_cancel(bench); }},
       {"outstanding", [&] { group_outstanding(bench); }},
