@@ -2281,7 +2281,9 @@ gives the case, its severity, the fix and the test or run that covers it.
        N = 2^(size_bits - 1) + 1. At 240 and 672 bits this moves w, and
        a model written from size_bits disagrees.
      - low
-     - Section 7.4 takes b = size_bits for MOD_INV.
+     - Section 7.4 takes b from the exponent scanned, N - 2, as for the
+       other opcodes, and names the one N for which it differs from
+       size_bits.
      - Pending.
    * - EW-03
      - b could be counted at byte or word granularity, so that 65537

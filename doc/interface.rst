@@ -514,9 +514,10 @@ size_bits           s            Size limit
 
 The compute stage applies the length limit to that width and never reads
 WIDTH again. Let b = floor(log2 E) + 1 be the significant bits of the value
-E of the exponent (e for RSA_PUB and MOD_EXP), so neither the input's length
-nor leading zero bits count. MOD_INV scans N - 2 and takes b = size_bits,
-the length of N (section 7.2). The length limit is listed below. A width-w
+E of the exponent that the job scans (e for RSA_PUB and MOD_EXP, N - 2 for
+MOD_INV), so neither the input's length nor leading zero bits count. For
+MOD_INV, b equals size_bits except for N = 2^(size_bits - 1) + 1, where it is
+one less. The length limit is listed below. A width-w
 window spends 2^(w-1) products on the table and, for a random exponent,
 about b / (w + 1) multiplies on the exponent, so each row starts at
 b = w (w + 1) 2^(w-2), the length from which its width costs no more
