@@ -68,6 +68,34 @@ module pri_mexp_addr
   logic        [1:0] svc_mod_id_q;
   opmem_addr_t       svc_next_q;
 
+  // Window width limited by the exponent length
+  // RSA_PUB and MOD_EXP take the limit of input 2 as the job starts. MOD_INV
+  // takes its limit in PH_INV_LENGTH, once it is known whether N - 2 is one
+  // bit shorter than N, which moves the limit at 240 and 672 bits. Both
+  // candidate widths come from registers, so the compare only selects one.
+  logic              inv_length_done;
+  size_bits_t        top_bit;
+  logic        [2:0] exp_limit;
+  logic        [2:0] job_limit;
+  logic        [2:0] full_limit;
+  logic        [2:0] short_limit;
+  logic        [2:0] job_width;
+  logic        [2:0] full_width;
+  logic        [2:0] short_width;
+
+  assign inv_length_done = (phase_i == PH_INV_LENGTH) && wait_i && malu_done_i.valid;
+  assign top_bit = in0_bits_q - size_bits_t'(1);
+
+  assign exp_limit = exponent_width(size_bits_t'(job_i.in2_bits));
+  assign job_limit = (job_i.opcode inside {OP_RSA_PUB, OP_MOD_EXP}) ? exp_limit : 3'(WidthMax);
+
+  assign full_limit = exponent_width(in0_bits_q);
+  assign short_limit = exponent_width(top_bit);
+
+  assign job_width = (job_limit < job_i.width) ? job_limit : job_i.width;
+  assign full_width = (full_limit < width_q) ? full_limit : width_q;
+  assign short_width = (short_limit < width_q) ? short_limit : width_q;
+
   // While the sequencer is idle the job registers follow the job port, so
   // they hold the job in the cycle after its start and the start decode
   // stays off their data
@@ -84,8 +112,10 @@ module pri_mexp_addr
       size_bits_q <= job_i.size_bits;
       in0_bits_q  <= size_bits_t'(job_i.in0_bits);
       in2_bits_q  <= size_bits_t'(job_i.in2_bits);
-      width_q     <= job_i.width;
+      width_q     <= job_width;
       stride_q    <= opmem_addr_t'(pad4(job_i.words));
+    end else if (inv_length_done) begin
+      width_q <= malu_done_i.less ? short_width : full_width;
     end
   end
 
@@ -153,11 +183,8 @@ module pri_mexp_addr
   // Commands
   // ===========================================================================
 
-  malu_cmd_t  alu_cmd;
-  mont_cmd_t  mul_cmd;
-  size_bits_t top_bit;
-
-  assign top_bit = in0_bits_q - size_bits_t'(1);
+  malu_cmd_t alu_cmd;
+  mont_cmd_t mul_cmd;
 
   pri_mexp_cmd u_cmd (
       .phase_i     (phase_i),
@@ -227,7 +254,7 @@ module pri_mexp_addr
   // Exponent length of MOD_INV: N - 2 is one bit shorter than N only when
   // N = 2^(bitlen - 1) + 1
   always_ff @(posedge clk_i) begin
-    if ((phase_i == PH_INV_LENGTH) && wait_i && malu_done_i.valid) begin
+    if (inv_length_done) begin
       exp_bits_q <= malu_done_i.less ? top_bit : in0_bits_q;
     end
   end
@@ -287,6 +314,10 @@ module pri_mexp_addr
 
   `PRI_ASSERT_KNOWN(load_known, track_job_i || load_svc_i)
   `PRI_ASSERT(svc_load_idle, load_svc_i |-> track_job_i)
+
+  // The table and the scanner take one width, within the exponent's limit
+  `PRI_ASSERT(width_by_exponent,
+              (phase_i == PH_TABLE_ENTER) && !svc_i |-> width_q <= exponent_width(scan_req_o.bits))
 
   // Service products write only dest and the four scratch registers
   opmem_addr_t svc_dest;

@@ -308,6 +308,15 @@ package pri_pkg;
     return width;
   endfunction
 
+  // Largest width whose table pays for itself on an exponent of this length
+  function automatic logic [2:0] exponent_width(size_bits_t bits);
+    if (bits <= size_bits_t'(23)) return 3'd2;
+    if (bits <= size_bits_t'(79)) return 3'd3;
+    if (bits <= size_bits_t'(239)) return 3'd4;
+    if (bits <= size_bits_t'(671)) return 3'd5;
+    return 3'd6;
+  endfunction
+
   // ===========================================================================
   // Operation table
   // ===========================================================================

@@ -415,6 +415,30 @@ unsigned Model::effective_width(uint16_t size_bits) const {
   return std::min(width, max_width(words_of(size_bits)));
 }
 
+// Rows of the exponent-length table (interface specification, section 7.4)
+unsigned Model::exponent_width(unsigned exponent_bits) {
+  if (exponent_bits <= 23) return 2;
+  if (exponent_bits <= 79) return 3;
+  if (exponent_bits <= 239) return 4;
+  if (exponent_bits <= 671) return 5;
+  return 6;
+}
+
+unsigned Model::job_width(uint16_t size_bits, unsigned exponent_bits) const {
+  return std::min(effective_width(size_bits), exponent_width(exponent_bits));
+}
+
+unsigned Model::scanned_bits(uint8_t opcode, const std::vector<uint8_t>& n,
+                             const std::vector<uint8_t>& e) {
+  const std::vector<uint8_t>& source = opcode == OP_MOD_INV ? n : e;
+  Bn value = new_bn();
+  if (!source.empty())
+    check(BN_bin2bn(source.data(), int(source.size()), value.get()) != nullptr, "BN_bin2bn");
+  if (opcode == OP_MOD_INV && !BN_is_zero(value.get()))
+    check(BN_sub_word(value.get(), 2) == 1, "BN_sub_word");
+  return BN_is_negative(value.get()) ? 0 : unsigned(BN_num_bits(value.get()));
+}
+
 // =============================================================================
 // Registers and key slots
 // =============================================================================

@@ -217,8 +217,18 @@ class Model {
   void clear_random_words() { random_words_.clear(); }
   const std::vector<uint64_t>& random_words() const { return random_words_; }
 
-  // Effective exponent window width for a size in bits
+  // Exponent window width that the load stage gives a job of this size
   unsigned effective_width(uint16_t size_bits) const;
+
+  // Width that the compute stage takes, the load-stage width limited by the
+  // significant bits of the exponent scanned (see scanned_bits)
+  unsigned job_width(uint16_t size_bits, unsigned exponent_bits) const;
+  static unsigned exponent_width(unsigned exponent_bits);
+
+  // Significant bits of the exponent a job scans: e (big-endian octets) for
+  // RSA_PUB and MOD_EXP, N - 2 for MOD_INV
+  static unsigned scanned_bits(uint8_t opcode, const std::vector<uint8_t>& n,
+                               const std::vector<uint8_t>& e);
 
   // Words of a size (s), at least three
   static unsigned words_of(unsigned size_bits);

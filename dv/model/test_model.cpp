@@ -906,6 +906,50 @@ void test_widths() {
          "WIDTH 7 clamps to 6 and to the size limit");
   model.write_reg(0x01c, 3);
   expect(model.effective_width(4096) == 3, "WIDTH 3 below every limit");
+
+  // Limit by exponent length, from the product count of the table and the
+  // windows: a row's width is taken once 2^(w-1) + b / (w + 1) is no more
+  // than the same count at w - 1, compared in whole numbers
+  for (unsigned bits = 0; bits <= 4096; ++bits) {
+    unsigned want = 2;
+    for (unsigned w = 3; w <= 6; ++w) {
+      unsigned wider = (1u << (w - 1)) * w * (w + 1) + bits * w;
+      unsigned narrower = (1u << (w - 2)) * w * (w + 1) + bits * (w + 1);
+      if (wider <= narrower) want = w;
+    }
+    expect(pri::Model::exponent_width(bits) == want, "exponent_width b=" + std::to_string(bits));
+  }
+  model.write_reg(0x01c, 6);
+  expect(model.job_width(2048, 17) == 2 && model.job_width(1024, 17) == 2,
+         "e = 65537 takes width 2 at WIDTH 6");
+  expect(model.job_width(1024, 1024) == 6 && model.job_width(2048, 2048) == 5 &&
+             model.job_width(4096, 4096) == 4,
+         "full-length exponents keep the size limit");
+  expect(model.job_width(1024, 160) == 4 && model.job_width(1024, 672) == 6,
+         "160-bit exponent takes width 4, 672 bits width 6");
+  model.write_reg(0x01c, 3);
+  expect(model.job_width(1024, 1024) == 3 && model.job_width(1024, 23) == 2,
+         "WIDTH 3 limited to 2 by a 23-bit exponent only");
+
+  // Exponent scanned: e, or N - 2 for MOD_INV, one bit shorter than N only
+  // for N = 2^(k - 1) + 1
+  Bytes n240(30, 0);
+  n240[0] = 0x80;
+  n240[29] = 0x01;
+  Bytes n240_other = n240;
+  n240_other[29] = 0x03;
+  Bytes e65537 = {0x01, 0x00, 0x01};
+  expect(pri::Model::scanned_bits(pri::OP_RSA_PUB, n240, e65537) == 17 &&
+             pri::Model::scanned_bits(pri::OP_MOD_EXP, n240, e65537) == 17,
+         "e = 65537 scans 17 bits");
+  expect(pri::Model::scanned_bits(pri::OP_MOD_INV, n240, {}) == 239,
+         "MOD_INV with N = 2^239 + 1 scans 239 bits");
+  expect(pri::Model::scanned_bits(pri::OP_MOD_INV, n240_other, {}) == 240,
+         "MOD_INV with N = 2^239 + 3 scans 240 bits");
+  model.write_reg(0x01c, 6);
+  expect(model.job_width(240, pri::Model::scanned_bits(pri::OP_MOD_INV, n240, {})) == 4 &&
+             model.job_width(240, pri::Model::scanned_bits(pri::OP_MOD_INV, n240_other, {})) == 5,
+         "MOD_INV at 240 bits takes width 4 or 5 by the length of N - 2");
 }
 
 // =============================================================================

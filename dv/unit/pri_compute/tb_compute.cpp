@@ -59,7 +59,7 @@ enum Status : uint8_t {
 
 constexpr int kRandomOffset = 992;
 
-enum Region { kRegN = 0, kRegA = 1, kRegB = 2, kRegRes = 6 };
+enum Region { kRegN = 0, kRegA = 1, kRegB = 2, kRegRes = 6, kRegTable = 8 };
 
 using Words = std::vector<uint64_t>;
 
@@ -119,6 +119,20 @@ int max_width(int words) {
 int effective_width(int reg, int words) {
   int width = reg < 2 ? 2 : (reg > 6 ? 6 : reg);
   return width < max_width(words) ? width : max_width(words);
+}
+
+// Width the compute stage builds its table for: the load-stage width limited
+// by the significant bits of the exponent scanned (e, or N - 2 for MOD_INV)
+int exponent_width(int exponent_bits) {
+  if (exponent_bits <= 23) return 2;
+  if (exponent_bits <= 79) return 3;
+  if (exponent_bits <= 239) return 4;
+  if (exponent_bits <= 671) return 5;
+  return 6;
+}
+int table_width(int reg, int words, int exponent_bits) {
+  int width = effective_width(reg, words);
+  return width < exponent_width(exponent_bits) ? width : exponent_width(exponent_bits);
 }
 int region_base(int window, int region, int words) {
   return window * kWindowWords + region * pad4(words);
@@ -688,6 +702,139 @@ void mod_inv_short_exponent(Bench &bench, int bits) {
   job.expected = mod_exp(job.a.get(), exponent.get(), job.n.get());
   job.name = "MOD_INV " + std::to_string(bits) + " N = 2^" + std::to_string(bits - 1) + " + 1";
   bench.run(job);
+}
+
+// Table entries a job leaves in its window. The region of the largest table
+// of the size is poisoned before the job. The first 2^(w-1) entries must
+// hold the odd powers a^d R mod N of the width the exponent allows, and the
+// rest must keep the poison.
+void width_job(Bench &bench, Job job) {
+  int s = words_of(job.size_bits);
+  int stride = pad4(s);
+  int entries = 1 << (max_width(s) - 1);
+  int table = region_base(job.window, kRegTable, s);
+  Bn exponent = bn_copy(job.opcode == kModInv ? job.n.get() : job.b.get());
+  if (job.opcode == kModInv) BN_sub_word(exponent.get(), 2);
+  int width = table_width(job.width_register, s, BN_num_bits(exponent.get()));
+  job.expected = mod_exp(job.a.get(), exponent.get(), job.n.get());
+  job.name += ", width " + std::to_string(width);
+
+  Words poison(size_t(entries) * stride);
+  for (auto &word : poison) word = bench.rng();
+  bench.write_words(table, poison);
+  bench.run(job);
+  if (!bench.failure.empty()) return;
+
+  BN_CTX *bn_ctx = BN_CTX_new();
+  Bn r = bn_new(), power = bn_new(), square = bn_new();
+  BN_set_bit(r.get(), 64 * s);
+  BN_mod_mul(power.get(), job.a.get(), r.get(), job.n.get(), bn_ctx);
+  BN_mod_sqr(square.get(), job.a.get(), job.n.get(), bn_ctx);
+  Words seen = bench.read_words(table, entries * stride);
+  std::string verdict;
+  for (int entry = 0; entry < entries && verdict.empty(); entry++) {
+    Words words(seen.begin() + entry * stride, seen.begin() + (entry + 1) * stride);
+    Words kept(poison.begin() + entry * stride, poison.begin() + (entry + 1) * stride);
+    if (entry < (1 << (width - 1))) {
+      // An entry is s words, and the padding up to the stride is not written
+      words.resize(s);
+      if (BN_cmp(bn_from_words(words).get(), power.get()) != 0) {
+        verdict = "entry " + std::to_string(entry) + " is not a^" + std::to_string(2 * entry + 1) +
+                  " R mod N";
+      }
+    } else if (words != kept) {
+      verdict = "entry " + std::to_string(entry) + " written, table wider than width " +
+                std::to_string(width);
+    }
+    BN_mod_mul(power.get(), power.get(), square.get(), job.n.get(), bn_ctx);
+  }
+  BN_CTX_free(bn_ctx);
+
+  bench.jobs_run++;
+  std::string name = job.name + " table";
+  if (!verdict.empty()) {
+    bench.failed_jobs.push_back(name + ": " + verdict);
+    printf("  %-44s FAIL %s\n", name.c_str(), verdict.c_str());
+  } else {
+    bench.jobs_passed++;
+    printf("  %-44s ok, %d of %d entries\n", name.c_str(), 1 << (width - 1), entries);
+  }
+}
+
+Job width_exp(Bench &bench, int opcode, int bits, int exponent_bits, int width_register) {
+  Job job;
+  job.opcode = opcode;
+  job.size_bits = bits;
+  job.width_register = width_register;
+  job.n = bench.random_bits(bits, true, true);
+  job.a = bench.random_below(job.n.get());
+  job.b = bench.random_bits(exponent_bits, true, false);
+  job.window = int(bench.rng() & 1);
+  job.name = std::string(opcode == kRsaPub ? "RSA_PUB " : "MOD_EXP ") + std::to_string(bits) +
+             " e of " + std::to_string(exponent_bits) + " bits, WIDTH " +
+             std::to_string(width_register);
+  return job;
+}
+
+// MOD_INV scans N - 2, one bit shorter than N for N = 2^(bits - 1) + 1
+Job width_inv(Bench &bench, int bits, bool short_exponent, int width_register) {
+  Job job;
+  job.opcode = kModInv;
+  job.size_bits = bits;
+  job.width_register = width_register;
+  if (short_exponent) {
+    job.n = bn_new();
+    BN_set_bit(job.n.get(), bits - 1);
+    BN_add_word(job.n.get(), 1);
+  } else {
+    job.n = bench.prime(bits);
+  }
+  job.a = bench.random_below(job.n.get());
+  if (BN_is_zero(job.a.get())) BN_one(job.a.get());
+  job.window = int(bench.rng() & 1);
+  job.name = "MOD_INV " + std::to_string(bits) + (short_exponent ? " N = 2^" : " prime") +
+             (short_exponent ? std::to_string(bits - 1) + " + 1" : "") + ", WIDTH " +
+             std::to_string(width_register);
+  return job;
+}
+
+// The same RSA_PUB job at two WIDTH values that the exponent limits to one
+// width takes the same cycles
+void width_cycles(Bench &bench, int bits, int low, int high) {
+  Job first;
+  first.opcode = kRsaPub;
+  first.size_bits = bits;
+  first.n = bench.random_bits(bits, true, true);
+  first.a = bench.random_below(first.n.get());
+  first.b = word_value(65537);
+  first.expected = mod_exp(first.a.get(), first.b.get(), first.n.get());
+  Job second;
+  second.opcode = kRsaPub;
+  second.size_bits = bits;
+  second.n = bn_copy(first.n.get());
+  second.a = bn_copy(first.a.get());
+  second.b = bn_copy(first.b.get());
+  second.expected = bn_copy(first.expected.get());
+  first.width_register = low;
+  second.width_register = high;
+  first.name = "RSA_PUB " + std::to_string(bits) + " e = 65537, WIDTH " + std::to_string(low);
+  second.name = "RSA_PUB " + std::to_string(bits) + " e = 65537, WIDTH " + std::to_string(high);
+  uint64_t low_cycles = bench.run(first);
+  uint64_t high_cycles = bench.run(second);
+  if (!bench.failure.empty()) return;
+  printf("MEASURE pri_compute RSA_PUB-%d e=65537 WIDTH %d compute cycles %llu\n", bits, high,
+         (unsigned long long)high_cycles);
+  bench.jobs_run++;
+  std::string name = "RSA_PUB " + std::to_string(bits) + " e = 65537 cycles by WIDTH";
+  if (low_cycles != high_cycles) {
+    std::string verdict = std::to_string(low_cycles) + " cycles at WIDTH " + std::to_string(low) +
+                          ", " + std::to_string(high_cycles) + " at WIDTH " + std::to_string(high);
+    bench.failed_jobs.push_back(name + ": " + verdict);
+    printf("  %-44s FAIL %s\n", name.c_str(), verdict.c_str());
+  } else {
+    bench.jobs_passed++;
+    printf("  %-44s ok, %llu cycles at both\n", name.c_str(), (unsigned long long)low_cycles);
+  }
 }
 
 void mod_red(Bench &bench, int bits, bool full) {
@@ -1285,6 +1432,22 @@ int main(int argc, char **argv) {
   step("MOD_INV", [&] {
     for (int bits : {129, 256, 521}) mod_inv(bench, bits);
     mod_inv_short_exponent(bench, 256);
+  });
+  step("Window width", [&] {
+    width_job(bench, width_exp(bench, kRsaPub, 1024, 17, 6));
+    width_job(bench, width_exp(bench, kRsaPub, 2048, 17, 6));
+    for (int exponent_bits : {23, 24, 79, 80, 239, 240, 671, 672}) {
+      width_job(bench, width_exp(bench, kModExp, 1024, exponent_bits, 6));
+    }
+    width_job(bench, width_exp(bench, kModExp, 1024, 200, 3));
+    width_job(bench, width_exp(bench, kModExp, 1600, 672, 7));
+    width_job(bench, width_inv(bench, 240, true, 6));
+    width_job(bench, width_inv(bench, 240, false, 6));
+    width_job(bench, width_inv(bench, 672, true, 6));
+    width_job(bench, width_inv(bench, 672, false, 6));
+    width_job(bench, width_inv(bench, 672, false, 4));
+    width_cycles(bench, 1024, 2, 6);
+    width_cycles(bench, 2048, 2, 6);
   });
   step("MOD_RED", [&] {
     for (int bits : {129, 200, 256, 300, 1024, 4096}) mod_red(bench, bits, bits % 2 == 0);
