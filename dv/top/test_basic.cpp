@@ -306,22 +306,63 @@ TOP_TEST(corners, 20000000) {
 }
 
 // =============================================================================
-// RSA-2048 public operation at 100-cycle host latency
+// RSA public operation at 100-cycle host latency
 // =============================================================================
 
-TOP_TEST(perf_rsa2048, 4000000) {
+namespace {
+
+// Stated figures of RSA_PUB with e = 65537 at 100-cycle host latency
+constexpr uint64_t kRsa2048ComputeBound = 11579;
+constexpr uint64_t kRsa2048DoorbellBound = 12017;
+constexpr uint64_t kRsa1024ComputeBound = 4687;
+
+// One RSA_PUB job with e = 65537 on an idle engine, bounded by the stated
+// figures. A doorbell bound of 0 prints that figure without bounding it.
+void perf_rsa_pub(Bench& bench, unsigned bits, uint64_t compute_bound, uint64_t doorbell_bound) {
   Harness& h = bench.h;
   bring_up(bench);
   h.mem.config.latency_min = h.mem.config.latency_max = 100;
   bench.sw.setup_ring(0, 2);
-  Bytes n = random_bits(h.rng, 2048, true, true);
+  uint32_t width = h.reg_read(reg::kWidth);
+  TB_CHECK(width == 6, "WIDTH reads %u after reset, 6 expected", width);
+
+  Bytes n = random_bits(h.rng, bits, true, true);
   Bytes m = random_below(h.rng, n);
-  Job& job = rsa_pub(bench, 0, 2048, n, from_u64(65537), m, "rsa2048");
+  std::string name = format("rsa%u", bits);
+  Job& job = rsa_pub(bench, 0, bits, n, from_u64(65537), m, name);
   expect_ok(job);
   bench.sw.wait_all(kJobBound);
+  TB_CHECK(job.status == pri::ST_OK, "RSA-%u RSA_PUB ended with %s", bits,
+           pri::status_name(job.status));
   TB_CHECK(job.record_cycle > job.doorbell_cycle, "record arrival before the doorbell");
-  measure("rsa2048_pub_compute_cycles", job.cycles);
-  measure("rsa2048_pub_doorbell_to_completion", job.record_cycle - job.doorbell_cycle);
+
+  uint64_t compute = job.cycles;
+  uint64_t latency = job.record_cycle - job.doorbell_cycle;
+  measure(format("rsa%u_pub_compute_cycles", bits), compute);
+  measure(format("rsa%u_pub_doorbell_to_completion", bits), latency);
+  measure(format("rsa%u_pub_compute_bound", bits), compute_bound);
+  if (doorbell_bound) measure(format("rsa%u_pub_doorbell_bound", bits), doorbell_bound);
+
+  std::string missed;
+  if (compute > compute_bound) {
+    missed += format("%llu compute cycles (bound %llu)", (unsigned long long)compute,
+                     (unsigned long long)compute_bound);
+  }
+  if (doorbell_bound && latency > doorbell_bound) {
+    missed += format("%s%llu cycles from doorbell to record (bound %llu)",
+                     missed.empty() ? "" : ", ", (unsigned long long)latency,
+                     (unsigned long long)doorbell_bound);
+  }
+  TB_CHECK(missed.empty(), "RSA-%u RSA_PUB with e = 65537 at WIDTH 6 took %s", bits,
+           missed.c_str());
 }
+
+}  // namespace
+
+TOP_TEST(perf_rsa2048, 4000000) {
+  perf_rsa_pub(bench, 2048, kRsa2048ComputeBound, kRsa2048DoorbellBound);
+}
+
+TOP_TEST(perf_rsa1024, 2000000) { perf_rsa_pub(bench, 1024, kRsa1024ComputeBound, 0); }
 
 }  // namespace tb
