@@ -32,10 +32,10 @@ TOP_REGRESSION := \
   rings private_checks private_sizes crt_spread perf_crt2048 \
   reset_traffic watchdog raw_ops backpressure rsa_pub abort axi_errors corners \
   private_write_error key_port private_entropy irq_race record_error validation \
-  input_checks rsa_pub_keys perf_rsa2048 smoke registers
+  input_checks rsa_pub_keys width_limit perf_rsa2048 perf_rsa1024 smoke registers
 
 # Longer sweeps, run on their own
-TOP_EXTENDED := rsa_pub_sweep raw_sweep widths backpressure_long corpus
+TOP_EXTENDED := rsa_pub_sweep raw_sweep widths width_limit_sweep backpressure_long corpus
 
 # Long runs split into shards, one process each, whose logs are combined and
 # checked as one test. NAME/N in a list runs N shards of NAME.
