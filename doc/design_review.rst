@@ -2130,14 +2130,16 @@ that covers it.
        test-top-perf_ecdsa256_width`` on 2f4fb55).
      - medium
      - Section 9.6.5 states that width 4 puts the worst P-256
-       verification above its requirement, and the specification gives
-       software no advice to lower the width. A separate width for
-       ECDSA_VERIFY would be a new register and was not taken. The slower
-       RSA_PUB is listed in Primrose-PKA, section Known issues.
-     - ``make test-top-perf_ecdsa256``: worst verification 100,788 compute
-       cycles at the reset width on 4c480a4, within 110,000.
-       ``make test-top-perf_rsa2048``: 14,019 compute cycles at the reset
-       width on 4c480a4.
+       verification above its requirement. A separate width for
+       ECDSA_VERIFY would be a new register and was not taken. Section
+       7.4 limits the width of RSA_PUB, MOD_EXP and MOD_INV by the
+       exponent's length (section 14), so e = 65537 takes width 2 at any
+       WIDTH.
+     - ``make test-top-perf_ecdsa256``: worst verification 101,617
+       cycles from doorbell to record at the reset width. ``make
+       test-top-perf_rsa2048`` and ``perf_rsa1024``: 9,749 and 3,925
+       compute cycles at the reset width, each bounded by the figure of
+       width 4.
    * - WR-02
      - The specification gave 256 / w windows for the worst scalar. A
        scalar below 2^256 recodes to at most 257 signed digits, so the
@@ -2217,12 +2219,15 @@ or run that covers it.
        time, against section 8.3. The wipe of r after the s half of
        ECDSA_SIGN fails repeats its zeros in the same way.
      - low
-     - None in this release. The repeat writes zeros only, to the bytes
-       of the refused burst, and the status is that of section 12. The
-       mend is to leave a command that carries no result words out of the
-       write unit's rewrite. Listed in Primrose-PKA, section Known issues.
+     - The write unit marks a result command of no words, which is how
+       the job sends its own wipe, when it takes the command. A marked
+       command is neither rewritten nor halted by a refused burst, so each
+       of its bursts is written once and the bursts after a refusal are
+       still written. A refused real result still gets its one zero
+       rewrite.
      - ``store_zero_refused`` and ``sign_zero_refused`` in ``make
-       test-top``, known failures of the release RTL.
+       test-top``, the ``wipes`` group of ``make test-pri_dma``, and the
+       assertions ``wipe_not_rewritten`` and ``wipe_is_zero``.
    * - SD-03
      - The expiry falls up to three cycles after the last write response
        of the result, before the job takes the write unit's answer. The
@@ -2240,12 +2245,14 @@ or run that covers it.
        is held for ring 2 in the next cycle and released the cycle after,
        so ring 5 waits behind one more hold.
      - low
-     - None in this release. The hold of a stopped ring lasts two cycles
-       and the bound of seven holds of section 4.3 is kept. The mend is to
-       leave halted rings out of the scheduler's hold search. Listed in
-       Primrose-PKA, section Known issues.
-     - ``ring_sched_pool_abort`` in ``make test-pri_ring_sched``, a
-       known failure of the release RTL.
+     - The scheduler leaves halted rings, the abort pulse's cycle
+       included, out of its search for the next holder, so the hold goes
+       to the next lacking ring in ring order. The disable path does not
+       share the cause, because ready and halted both follow the
+       registered enable.
+     - ``ring_sched_pool_abort`` and ``ring_sched_holder_halted`` (abort
+       and disable of the holder) in ``make test-pri_ring_sched``, the
+       assertion ``no_hold_for_halted`` and ``make formal-ring``.
 
 14. Exponent Width Limit Review
 ===============================
