@@ -54,7 +54,8 @@ Primrose-PKA Design Review Findings. The three documents are in `doc/`.
   and from little-endian words, leading-zero strip and length checks.
 - RSA_PUB, MOD_MUL, MOD_EXP, MOD_INV (Fermat) and MOD_RED from 129 to 4,096
   bits (1,024 to 4,096 for RSA_PUB), with R^2 mod N computed on chip, sliding
-  windows over constant-length-nonzero partitions of the exponent and a
+  windows over constant-length-nonzero partitions of the exponent, whose
+  width is limited by the exponent's length (e = 65537 takes width 2), and a
   compare of every result below its modulus before release.
 - RSA_CRT and DH from 1,024 to 4,096 bits with the key taken from a granted
   slot: exponents blinded by a 64-bit random multiple of p - 1, a Montgomery
@@ -254,13 +255,10 @@ Each line gives the issue and its reason.
 - X25519 takes 69,220 cycles against its budget of 45,000 for the same
   reason. The X25519 step (167 cycles) and Shamir's loop were not
   rescheduled on chained sources.
-- WIDTH resets to 6, because at width 4 valid P-256 signatures whose u1
-  and u2 recode to nonzero digits four apart take up to 120,202 cycles
-  from doorbell to record (carry4, `make test-top-perf_ecdsa256_width`,
-  fac948e). The register sets the window of every opcode, so RSA_PUB with
-  e = 65537 is slower than at width 4 (8,141 against 5,093 cycles at 1,024
-  bits, 14,457 against 12,017 at 2,048), and width 4 puts the worst P-256
-  verification above 110,000 (interface specification, section 9.6.5).
+- WIDTH resets to 6 and sets the window of ECDSA_VERIFY, so software that
+  writes 4 puts the worst P-256 verification above 110,000 cycles (120,202
+  from doorbell to record, carry4, `make test-top-perf_ecdsa256_width`,
+  fac948e; interface specification, section 9.6.5).
 - A descriptor that fails only its slot check waits for the random words
   of its opcode and holds the pool, so with a slow entropy source it delays
   other rings' word-taking jobs until the words arrive (design review, row
@@ -271,20 +269,12 @@ Each line gives the issue and its reason.
 - A zero rewrite that host memory answers with SLVERR or DECERR is not
   repeated, so the buffer can keep result bytes, and a reset during the
   store stage abandons its writes (design review, rows SR-08 and SR-12).
-- When a watchdog expiry falls in the last three cycles of the store stage
-  and the job's own zero burst answers SLVERR or DECERR, the write unit
-  writes the zeros a second time, against the interface specification
-  (section 8.3); the wipe of r after a failed s half of ECDSA_SIGN does the
-  same. Only zeros are written, and the status is that of section 12
-  (design review, row SD-02; known failures `test-top-store_zero_refused`,
-  limits 1,615 to 1,617, and `test-top-sign_zero_refused`).
-- A ring aborted in the cycle in which the pool's hold passes to it holds
-  the pool for two cycles, and the hold then goes on in ring order after
-  it, so a ring that lacks words one or two cycles later goes ahead of the
-  next waiting ring (design review, row SD-04; known failure
-  `test-pri_ring_sched`, sections 4.3 and 4.4). The bound of seven holds
-  is kept. The case is shown at the scheduler's ports only; a sweep of the
-  abort through the ring manager's bench did not reach it.
+- A ring aborted in the cycle in which the scheduler picks it for a start
+  loses that start, which the ring manager cancels, and the other rings
+  lose that one cycle of the start grant, which keeps the abort off the
+  pointer rotation for timing.
+- The write unit's mark of the job's own wipe is not among the state
+  registers that its complement copy checks for faults.
 - The chained ALU is built and tested in the array and ALU benches, but no
   sequencer issues a chained ALU command.
 - The array misses its latency budgets (`make test-pri_mont`): chained L_m 46
