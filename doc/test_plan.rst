@@ -201,3 +201,40 @@ job.
        those patterns. The compute-side operand-memory requests are the same
        in every cycle for every job of one opcode.
      - ct_trace
+
+3. Exponent Window Width Cases
+==============================
+
+RSA_PUB, MOD_EXP and MOD_INV take the window width of section 7.4 of the
+interface specification. The width is judged from the compute cycles of the
+completion record: runs of one job at WIDTH values that the rule maps to one
+width must take equal counts, and runs that it maps to different widths
+must differ. Inputs are chosen so that the widths compared cost different
+numbers of products. Results are compared with the reference model and
+OpenSSL as in every other job. The CI share runs width_leading_zeros,
+width_mod_inv_edge and width_stage_race. The cases are listed below.
+
+.. list-table:: Window width cases
+   :header-rows: 1
+   :widths: 24 48 28
+
+   * - Case
+     - Stimulus and expected outcome
+     - Test
+   * - Length by value
+     - RSA_PUB-1024 with e = 65537 in 3, 8 and 128 bytes at WIDTH 2 to 6.
+       All fifteen runs take w = 2 and equal counts. The 24-bit exponent
+       2^23 + 1 takes more cycles at WIDTH 3 than at WIDTH 2, and as many at
+       WIDTH 6 as at WIDTH 3.
+     - width_leading_zeros
+   * - MOD_INV at the row edge
+     - MOD_INV-240 with N = 2^239 + 1 and with a 240-bit prime, WIDTH 6
+       equal to WIDTH 5 and different from WIDTH 4. MOD_INV-200 with a prime,
+       WIDTH 6 and 5 equal to WIDTH 4 and different from WIDTH 3.
+     - width_mod_inv_edge
+   * - WIDTH write before the compute stage
+     - MOD_EXP-1024 with a 672-bit exponent loads at WIDTH 6 while a
+       MOD_EXP-1024 job computes, and WIDTH 2 is written after its last
+       input beat and before the other job can leave compute. Its count
+       equals the count of the same job alone at WIDTH 6.
+     - width_stage_race

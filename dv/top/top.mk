@@ -67,6 +67,9 @@ TOP_REGRESSION += store_watchdog pool_hold compute_stop key_reject_run store_zer
   sign_zero_refused
 TOP_LONG       += store_watchdog_sign compute_stop_long
 
+# Window width by exponent length and by the stage that takes WIDTH
+TOP_REGRESSION += width_stage_race width_mod_inv_edge width_leading_zeros
+
 # Top-level tests run side by side, each one process
 TOP_PARALLEL ?= 2
 
