@@ -212,7 +212,8 @@ width must take equal counts, and runs that it maps to different widths
 must differ. Inputs are chosen so that the widths compared cost different
 numbers of products. Results are compared with the reference model and
 OpenSSL as in every other job. The CI share runs width_leading_zeros,
-width_mod_inv_edge and width_stage_race. The cases are listed below.
+width_mod_inv_edge and width_stage_race, and ``make test-top-extended`` runs
+widths. The cases are listed below.
 
 .. list-table:: Window width cases
    :header-rows: 1
@@ -238,3 +239,9 @@ width_mod_inv_edge and width_stage_race. The cases are listed below.
        input beat and before the other job can leave compute. Its count
        equals the count of the same job alone at WIDTH 6.
      - width_stage_race
+   * - Every WIDTH value and the size limits
+     - MOD_EXP-1024 with a 672-bit exponent at WIDTH 0 to 7, MOD_EXP-2048
+       with a 672-bit exponent at WIDTH 4 to 7 and MOD_EXP-4096 with a
+       240-bit exponent at WIDTH 3 to 6, so that the size limits of 5 and 4
+       are reached.
+     - widths

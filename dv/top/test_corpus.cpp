@@ -8,6 +8,7 @@
 #include "bench.h"
 #include "corpus.h"
 #include "shards.h"
+#include "width_rule.h"
 
 namespace tb {
 namespace {
@@ -260,26 +261,56 @@ TOP_TEST(raw_sweep, 400000000) {
   }
 }
 
-// Every WIDTH value, at sizes where the clamp by size takes effect
+// Every WIDTH value at 1,024 bits, and the size limits at 2,048 and 4,096
+// bits. The exponents are long enough that their length limit lies above
+// every width the size allows, so WIDTH and the size alone decide. Runs of one
+// size share their operands, so WIDTH values of one width must take equal
+// compute cycles and those of different widths different counts.
 TOP_TEST(widths, 100000000) {
   Harness& h = bench.h;
   bring_up(bench);
   bench.sw.setup_ring(2, 5);
-  for (uint32_t width = 0; width < 8; ++width) {
-    h.reg_write(reg::kWidth, width);
-    TB_CHECK(h.reg_read(reg::kWidth) == width, "WIDTH reads %u after writing %u",
-             h.reg_read(reg::kWidth), width);
-    for (unsigned bits : {1024u, 2048u, 4096u}) {
-      Bytes n = random_bits(h.rng, bits, true, true);
-      Bytes a = random_below(h.rng, n);
-      Job& job =
-          submit_op(bench, 2, pri::OP_MOD_EXP, uint16_t(bits), {n, a, random_bits(h.rng, 160)},
-                    format("exp%u_w%u", bits, width), JobOptions().exp_check());
-      bench.sw.wait_jobs({&job}, kJobBound);
-      std::printf("MOD_EXP %u bits, 160-bit exponent, WIDTH %u: %u compute cycles\n", bits, width,
-                  job.cycles);
+
+  struct Size {
+    unsigned bits;
+    unsigned exponent_bits;
+    std::vector<uint32_t> widths;
+  };
+  const Size sizes[] = {{1024, 672, {0, 1, 2, 3, 4, 5, 6, 7}},
+                        {2048, 672, {4, 5, 6, 7}},
+                        {4096, 240, {3, 4, 5, 6}}};
+  for (const Size& size : sizes) {
+    unsigned limit = width_size_limit(size.bits);
+    TB_CHECK(width_length_limit(size.exponent_bits) >= std::min(limit + 1, 6u),
+             "%u-bit exponents do not reach the size limit at %u bits", size.exponent_bits,
+             size.bits);
+    std::vector<unsigned> reached;
+    for (uint32_t width : size.widths) {
+      unsigned w = window_width(width, size.bits, size.exponent_bits);
+      if (std::find(reached.begin(), reached.end(), w) == reached.end()) reached.push_back(w);
     }
+    Bytes n = random_bits(h.rng, size.bits, true, true);
+    Bytes a = random_below(h.rng, n);
+    Bytes e;
+    do e = random_bits(h.rng, size.exponent_bits);
+    while (!widths_apart(e, reached));
+
+    std::vector<WidthRun> runs;
+    for (uint32_t width : size.widths) {
+      h.reg_write(reg::kWidth, width);
+      TB_CHECK(h.reg_read(reg::kWidth) == width, "WIDTH reads %u after writing %u",
+               h.reg_read(reg::kWidth), width);
+      Job& job = submit_op(bench, 2, pri::OP_MOD_EXP, uint16_t(size.bits), {n, a, e},
+                           format("exp%u_w%u", size.bits, width), JobOptions().exp_check());
+      bench.sw.wait_jobs({&job}, kJobBound);
+      unsigned w = window_width(width, size.bits, size.exponent_bits);
+      std::printf("MOD_EXP %u bits, %u-bit exponent, WIDTH %u: w = %u, %u compute cycles\n",
+                  size.bits, size.exponent_bits, width, w, job.cycles);
+      runs.push_back({format("WIDTH %u", width), w, job.cycles});
+    }
+    compare_runs(h, format("MOD_EXP-%u", size.bits), runs);
   }
+  h.reg_write(reg::kWidth, 6);
 }
 
 }  // namespace tb

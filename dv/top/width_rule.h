@@ -50,10 +50,13 @@ inline unsigned window_width(uint32_t width_reg, unsigned size_bits, unsigned ex
 // =============================================================================
 
 // Table, squarings and window multiplies of a left-to-right sliding window.
-// The first window takes the accumulator from the table. Tests use it only
-// to pick inputs whose widths cost different products, never as an
-// expected cycle count.
-inline unsigned window_products(const Bytes& exponent, unsigned width) {
+// The first window takes the accumulator from the table, and with
+// `first_window_squared` its bits still cost a squaring each, as in a
+// sequence that squares once for every bit below the top one. Tests use the
+// count only to pick inputs whose widths cost different products, never as
+// an expected cycle count.
+inline unsigned window_products(const Bytes& exponent, unsigned width,
+                                bool first_window_squared = false) {
   unsigned bits = bit_length(exponent);
   auto bit = [&](unsigned index) {
     return (exponent[exponent.size() - 1 - index / 8] >> (index % 8)) & 1;
@@ -69,20 +72,25 @@ inline unsigned window_products(const Bytes& exponent, unsigned width) {
     }
     int low = std::max(top - int(width) + 1, 0);
     while (!bit(unsigned(low))) ++low;
-    if (!first) products += unsigned(top - low + 1) + 1;
+    unsigned length = unsigned(top - low + 1);
+    if (!first) products += length + 1;
+    if (first && first_window_squared) products += length - 1;
     first = false;
     top = low - 1;
   }
   return products;
 }
 
-// True when every two of the widths cost at least two products apart
+// True when every two of the widths cost at least two products apart, with
+// and without squarings for the first window
 inline bool widths_apart(const Bytes& exponent, const std::vector<unsigned>& widths) {
-  for (size_t i = 0; i < widths.size(); ++i) {
-    for (size_t j = i + 1; j < widths.size(); ++j) {
-      int first = int(window_products(exponent, widths[i]));
-      int second = int(window_products(exponent, widths[j]));
-      if (std::abs(first - second) < 2) return false;
+  for (bool squared : {false, true}) {
+    for (size_t i = 0; i < widths.size(); ++i) {
+      for (size_t j = i + 1; j < widths.size(); ++j) {
+        int first = int(window_products(exponent, widths[i], squared));
+        int second = int(window_products(exponent, widths[j], squared));
+        if (std::abs(first - second) < 2) return false;
+      }
     }
   }
   return true;
