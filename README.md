@@ -185,14 +185,19 @@ Debian's `libssl-dev`, which `.ci/run` installs.
 ## Measured results
 
 Each figure names the target that measured it and the commit it was
-measured on. The release RTL is that of main 4c480a4, and `rtl/` has not
-changed since, so dc1a80a and the later commits named below hold the same
-RTL. A row that names 2f4fb55 or 5a0f748 was not repeated on the release
-RTL. 2f4fb55 differs from it in the ring manager's store stage and pool
-hold, the reset value of WIDTH (4) and three assertions, and 5a0f748 also
-in the point sequencer's state copies and the guard's halt copy compare;
-none of these changes a compute cycle count at the same WIDTH. A figure
-that misses its requirement or budget is also listed in the known issues.
+measured on. The release RTL is that of main d963494, and `rtl/` has not
+changed since. It differs from the RTL of 4c480a4 and dc1a80a in three
+places: the write unit never rewrites the job's own wipe, the scheduler
+leaves halted rings out of its pool hold search, and the exponent's length
+limits the window width of RSA_PUB, MOD_EXP and MOD_INV. Only the last
+changes a compute cycle count, and only for those three opcodes, so a row
+of another operation that names dc1a80a or 4c480a4 was not repeated on the
+release RTL. A row that names 2f4fb55 or 5a0f748 was not repeated either.
+2f4fb55 also differs in the ring manager's store stage and pool hold, the
+reset value of WIDTH (4) and three assertions, and 5a0f748 also in the point
+sequencer's state copies and the guard's halt copy compare; none of these
+changes a compute cycle count at the same WIDTH. A figure that misses its
+requirement or budget is also listed in the known issues.
 
 | Figure | Measured | Requirement or budget | Target |
 |---|---|---|---|
@@ -200,7 +205,7 @@ that misses its requirement or budget is also listed in the known issues.
 | ECDSA P-256 signature, compute cycles; doorbell to completion | 107,535; 108,013 (2582bd7) | 90,000 | `make test-top` (`perf_ecdsa256`) |
 | ECDSA P-256 verification at WIDTH 6 (its reset value), worst of a random signature and signatures built for u1 and u2 whose recodings have nonzero digits four, five or six apart (all positive, all negative below a positive top digit, alternating in sign, or carrying into digit 256) and the alternating-bits pair, compute cycles; doorbell to completion | 101,253; 101,617 (carry6, 2582bd7); the random signature 95,233; 95,597 | 110,000 | `make test-top` (`perf_ecdsa256`), `make test-top-perf_ecdsa256_width` (every pattern at WIDTH 4, 5 and 6, fac948e) |
 | X25519, compute cycles; doorbell to completion | 69,220; 69,580 (dc1a80a) | 45,000 (budget) | `make test-top` (`perf_x25519`) |
-| RSA-2048 RSA_PUB (e = 65537) at WIDTH 6, clamped to 5 at this size, compute cycles; doorbell to completion | 14,019; 14,457 (4c480a4); 11,579; 12,017 at WIDTH 4 (fac948e) | | `make test-top` (`perf_rsa2048`), `make test-top-perf_ecdsa256_width` |
+| RSA_PUB (e = 65537) at WIDTH 6, which the exponent's length limits to 2, compute cycles; doorbell to completion, 2,048 and 1,024 bits | 9,749; 10,187 and 3,925; 4,331 (1baac03), the same at WIDTH 4 and 5 | no slower than at width 4 before the limit: 11,579; 12,017 and 4,687 | `make test-top` (`perf_rsa2048`, `perf_rsa1024`), `make test-top-perf_ecdsa256_width` |
 | RSA-1024 CRT, compute cycles, the same after a P-256 signature | 54,255 (dc1a80a) | | `make test-top` (`ecc_retry`) |
 | Compute-side operand-memory request trace, cycle by cycle, over keys and scalars with all-equal and alternating ladder bits | equal within each opcode: RSA-1024 CRT (8 jobs, 54,240 cycles), P-256 ECDSA_SIGN (4 jobs, 107,521), X25519 (4 jobs, 69,206) (dc1a80a, with trace hashes equal to those of 2f4fb55 and 5a0f748) | equal | `make test-top-ct_trace-shards SHARDS=3` |
 | Zero spread, 50 RSA-1024 CRT jobs with random keys and inputs | one compute cycle count, 54,255 (dc1a80a) | zero spread | `make test-top-crt_spread_50-shards` |
@@ -227,10 +232,10 @@ that misses its requirement or budget is also listed in the known issues.
 | Deliberate test bugs planted in copies of the half engine and the multiplier (dc1a80a) | 7 of 7 caught by the table and multiplier proofs | caught | `make formal-faults` |
 | Deliberate test bugs (mutants), dc1a80a | 33 rows: 28 killed, 5 proved equivalent, none waived; no row lies on the ring manager's store-stage wipe or hold order | at most two waived | `make mutants`, `make mutants-ci`, `make mutants-prove` |
 | RTL changes after 5a0f748 against their release form | the ALU chain check (68 of 68 equivalences) and the guard with its halt copy compare, the new state pairs held consistent (340 of 340), proved equal; the point sequencer's new state copies proved equal to the complement of their states at full width; the point sequencer's function not proved equal (the induction step was not decided within 3,000 s) | equal | `make equiv-malu_check`, `make equiv-guard_halt`, `make equiv-ecc_pairs`, `make equiv-ecc_state` |
-| Whole design after synthesis (dc1a80a) | 815,083 cells, 58 macros, +64 ps by the layout estimate; with ideal clocks worst -126.2 ps, TNS -6,621.9 ps, 179 endpoints below zero, so the target fails | 0 ps with ideal clocks | `make synth-design` |
-| Unit synthesis runs with ideal clocks (dc1a80a) | every run passes by the layout estimate; below zero with ideal clocks, so these targets fail: `mont_half` -144.9 ps (731 endpoints), `mont` -36.2 ps (10), `key` -29.3 ps (1); worst of the others `recode` +35.0, `ecc` +35.7, `mexp` +30.9, `ring` +44.0 | 0 ps with ideal clocks | `make synth` |
-| Layout of every unit, the array as its two parts (the half engines placed beside the front end), one config and SDC, WC and BC corners (dc1a80a) | setup, hold, recovery and removal met in all 13 layouts: worst setup +10.4 ps (`mont_front`, WC), worst hold +3.2 ps (`malu`, BC), no routing violation or unrouted net; the array 780,212 cells, 312,272.4 um2, 80.59 mW at WC. Every layout is a full run from the unit's synthesized netlist; the project has no ECO or metal-change script | met | `make pnr` |
-| Routed netlists of the 13 layouts against their RTL, and the top-level glue (dc1a80a) | all equivalent | equivalent | `make eq`, `make eq-glue` |
+| Whole design after synthesis (86d88fe) | 814,896 cells, 58 macros, +8 ps by the layout estimate; with ideal clocks worst -115.9 ps, TNS -6,517.7 ps, 139 endpoints below zero, so the target fails | 0 ps with ideal clocks | `make synth-design` |
+| Unit synthesis runs with ideal clocks (86d88fe) | every run passes by the layout estimate; below zero with ideal clocks, so these targets fail: `mont_half` -144.9 ps (731 endpoints), `mont` -36.2 ps (10), `key` -29.3 ps (1); worst of the others `recode` +35.0, `ecc` +35.7, `ring` +43.8, `mexp` +74.0 | 0 ps with ideal clocks | `make synth` |
+| Layout of every unit, the array as its two parts (the half engines placed beside the front end), one config and SDC, WC and BC corners (86d88fe; ten units laid out on 9c66e40 from netlists equal byte for byte to those of 86d88fe) | setup, hold, recovery and removal met in all 13 layouts: worst setup +10.4 ps (`mont_front`, WC), worst hold +3.2 ps (`malu`, BC), no routing violation or unrouted net; the array 780,212 cells, 312,272.4 um2, 80.59 mW at WC. Every layout is a full run from the unit's synthesized netlist; the project has no ECO or metal-change script | met | `make pnr` |
+| Routed netlists of the 13 layouts against their RTL, and the top-level glue (86d88fe) | all equivalent | equivalent | `make eq`, `make eq-glue` |
 | Gate level from unknown state through reset, and the gate-level short set (dc1a80a) | every control output known through 1,214 cycles, on the synthesized whole design and on the routed units joined by the glue (1,091,304 cells, 58 macros); `gate_set` passes in 246,797 cycles on both netlists (RSA_PUB at 2,048 bits 14,019, RSA-1024 CRT 54,255, P-256 ECDSA_SIGN 107,535, X25519 69,220 compute cycles, and the malformed descriptor), the same cycles as the RTL | | `make gate-reset-x`, `make gate-reset-x-routed`, `make gate-top`, `make gate-top-routed` |
 | `.ci/run` on two cores (`taskset -c 0,1`, clean clone, empty HOME, every other process of the machine kept on other cores) | 1,693 s on b06127c (`make test` 1,517 s, `make formal` 145 s, lint 23 s, packages 4 s, coverage 3 s, elaboration 1 s); four earlier runs of the same RTL took 1,577 s to 1,716 s | 2,700 s | `.ci/run` |
 
@@ -284,21 +289,23 @@ Each line gives the issue and its reason.
   and the last M*N pass on the tail adders (array specification, section
   4), are not built.
 - Timing is not closed with ideal clocks, so `make synth-design` and the
-  unit runs named here fail (dc1a80a). The whole design misses by 126.2 ps
-  on 179 endpoints, while the layout estimate passes at +64 ps. 30
-  endpoints run from the registered empty flag of the array arbiter's
-  queue, which selects over the whole command width, to the ALU's read-row
-  registers (28 cells); the other 149 run from the point sequencer's slot
-  board to its instruction register and to the complement copies of its
-  slot table and program state (-90.8 ps). Whole-design figures move by up
-  to 200 ps between netlists of nearly the same RTL. In the unit runs
+  unit runs named here fail (86d88fe). The whole design misses by 115.9 ps
+  on 139 endpoints, while the layout estimate passes at +8 ps. 59 endpoints
+  run from the registered empty flag of the array arbiter's queue, which
+  selects over the whole command width, to the ALU's read-stage registers
+  (-115.9 ps, 20 cells), 21 from the point sequencer's slot board to its instruction
+  register and the complement copies of its slot table and program state
+  (-58.9 ps), and 59 from the half engines' cycle counts to their operand
+  A files (-107.6 ps), which the array's own run keeps at +12.4 ps.
+  Whole-design figures move by up to 200 ps between netlists of nearly the
+  same RTL. In the unit runs
   (`make synth`) the half engine misses by 144.9 ps on 731 endpoints from
   each context's cycle count through the issue selects into the lane
   operand and operand-file registers, the array by 36.2 ps in the front
   end's launch loop, and the key store by 29.3 ps on one endpoint of the
   transfer's component base. The half engine's paths keep at most one
-  endpoint below zero in the whole array's run and none in the whole
-  design. An issue unit that registers both contexts' lane operands and
+  endpoint below zero in the whole array's run, against the 59 of the
+  whole design above. An issue unit that registers both contexts' lane operands and
   selects behind them, proved equal to the built one (`equiv_induct`),
   gives the half engine's run +8.1 ps but the whole array's run -114.0 ps
   on 293 endpoints, because the operand-file reads keep their select ahead
