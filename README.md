@@ -236,7 +236,7 @@ requirement or budget is also listed in the known issues.
 | Unit synthesis runs with ideal clocks (86d88fe) | every run passes by the layout estimate; below zero with ideal clocks, so these targets fail: `mont_half` -144.9 ps (731 endpoints), `mont` -36.2 ps (10), `key` -29.3 ps (1); worst of the others `recode` +35.0, `ecc` +35.7, `ring` +43.8, `mexp` +74.0 | 0 ps with ideal clocks | `make synth` |
 | Layout of every unit, the array as its two parts (the half engines placed beside the front end), one config and SDC, WC and BC corners (86d88fe; ten units laid out on 9c66e40 from netlists equal byte for byte to those of 86d88fe) | setup, hold, recovery and removal met in all 13 layouts: worst setup +10.4 ps (`mont_front`, WC), worst hold +3.2 ps (`malu`, BC), no routing violation or unrouted net; the array 780,212 cells, 312,272.4 um2, 80.59 mW at WC. Every layout is a full run from the unit's synthesized netlist; the project has no ECO or metal-change script | met | `make pnr` |
 | Routed netlists of the 13 layouts against their RTL, and the top-level glue (86d88fe) | all equivalent | equivalent | `make eq`, `make eq-glue` |
-| Gate level from unknown state through reset, and the gate-level short set (dc1a80a) | every control output known through 1,214 cycles, on the synthesized whole design and on the routed units joined by the glue (1,091,304 cells, 58 macros); `gate_set` passes in 246,797 cycles on both netlists (RSA_PUB at 2,048 bits 14,019, RSA-1024 CRT 54,255, P-256 ECDSA_SIGN 107,535, X25519 69,220 compute cycles, and the malformed descriptor), the same cycles as the RTL | | `make gate-reset-x`, `make gate-reset-x-routed`, `make gate-top`, `make gate-top-routed` |
+| Gate level from unknown state through reset, and the gate-level short set (86d88fe) | every control output known through 1,214 cycles, on the synthesized whole design and on the routed units joined by the glue (1,091,312 cells, 58 macros); `gate_set` passes in 242,525 cycles on both netlists (RSA_PUB at 2,048 bits 9,749, RSA-1024 CRT 54,255, P-256 ECDSA_SIGN 107,535, X25519 69,220 compute cycles, and the malformed descriptor), the same cycles as the RTL | | `make gate-reset-x`, `make gate-reset-x-routed`, `make gate-top`, `make gate-top-routed` |
 | `.ci/run` on two cores (`taskset -c 0,1`, clean clone, empty HOME, every other process of the machine kept on other cores) | 1,693 s on b06127c (`make test` 1,517 s, `make formal` 145 s, lint 23 s, packages 4 s, coverage 3 s, elaboration 1 s); four earlier runs of the same RTL took 1,577 s to 1,716 s | 2,700 s | `.ci/run` |
 
 The stage account of RSA-2048 CRT and the point programs' cycle accounts
