@@ -2291,7 +2291,9 @@ gives the case, its severity, the fix and the test or run that covers it.
      - Section 7.4 takes b from the exponent scanned, N - 2, as for the
        other opcodes, and names the one N for which it differs from
        size_bits.
-     - Pending.
+     - ``width_mod_inv_edge`` in ``make test-top`` (N = 2^239 + 1 and a
+       240-bit prime), and the window width step of ``make
+       test-pri_compute``, which checks the table entries built.
    * - EW-03
      - b could be counted at byte or word granularity, so that 65537
        counts as 24 or 64 bits and takes w = 3. Both cycle figures would
@@ -2299,7 +2301,9 @@ gives the case, its severity, the fix and the test or run that covers it.
      - low
      - Section 7.4 defines b = floor(log2 E) + 1 of the exponent's value,
        with neither the input length nor leading zero bits counted.
-     - Pending.
+     - ``width_leading_zeros`` and ``width_limit`` in ``make test-top``
+       (e = 65537 in 3, 8 and 128 bytes, and each bound of the table),
+       ``perf_rsa2048`` and ``perf_rsa1024``.
    * - EW-04
      - The scope was implicit. Applied to u1 and u2 of ECDSA_VERIFY
        (b of about 256) the rule would give w = 5 and a worst P-256
@@ -2308,7 +2312,8 @@ gives the case, its severity, the fix and the test or run that covers it.
      - Section 7.4 limits RSA_PUB, MOD_EXP and MOD_INV only, and names
        section 9.4 for ECDSA_VERIFY and width 3 for the inversion
        service.
-     - Pending.
+     - ``make test-top-perf_ecdsa256``, whose worst verification is
+       unchanged, and ``make test-top-perf_ecdsa256_width``.
    * - EW-05
      - Section 7.4 said that the job takes its width in its load stage,
        and the limit acts in the compute stage. A WIDTH write between the
@@ -2318,7 +2323,7 @@ gives the case, its severity, the fix and the test or run that covers it.
      - Section 7.4 gives w as one formula, takes WIDTH once in the load
        stage and says that the compute stage never reads it. The section
        15 row on WIDTH writes covers a job waiting for its compute stage.
-     - Pending.
+     - ``width_stage_race`` in ``make test-top``.
    * - EW-06
      - Tests written for the width go stale: the size clamp of the
        ``widths`` test is no longer reached with its 160-bit exponents,
@@ -2327,4 +2332,5 @@ gives the case, its severity, the fix and the test or run that covers it.
      - low
      - No change to the specification. The tests reach each width with
        exponents whose length allows it.
-     - Pending.
+     - ``widths`` and ``width_limit_sweep`` in ``make
+       test-top-extended``.
