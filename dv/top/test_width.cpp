@@ -7,27 +7,12 @@
 #include <map>
 
 #include "bench.h"
+#include "width_rule.h"
 
 namespace tb {
 namespace {
 
 constexpr uint64_t kJobBound = 3000000;  // cycles without a completion
-
-// Largest width for an exponent of `bits` significant bits
-unsigned exponent_width_limit(unsigned bits) {
-  if (bits <= 23) return 2;
-  if (bits <= 79) return 3;
-  if (bits <= 239) return 4;
-  if (bits <= 671) return 5;
-  return 6;
-}
-
-// Width a job takes from WIDTH at a size of at most 1,536 bits, where the
-// size leaves 6
-unsigned expected_width(uint32_t width_reg, unsigned exponent_bits) {
-  unsigned width = std::min(std::max(width_reg, 2u), 6u);
-  return std::min(width, exponent_width_limit(exponent_bits));
-}
 
 // Table products plus about b / (w + 1) multiplies
 double estimated_products(unsigned width, unsigned exponent_bits) {
@@ -139,7 +124,7 @@ unsigned check_case(Bench& bench, unsigned ring, const WidthCase& c,
     cycles[width] = run_at_width(bench, ring, c, op, width);
     line += format(", WIDTH %u %u", width, cycles[width]);
   }
-  std::printf("%s, limit %u: compute cycles%s\n", label.c_str(), exponent_width_limit(b),
+  std::printf("%s, limit %u: compute cycles%s\n", label.c_str(), width_length_limit(b),
               line.c_str());
 
   // A job that failed is reported by its completion check
@@ -151,8 +136,8 @@ unsigned check_case(Bench& bench, unsigned ring, const WidthCase& c,
     }
     for (auto second = std::next(first); second != cycles.end(); ++second) {
       if (second->second == 0) continue;
-      unsigned w1 = expected_width(first->first, b);
-      unsigned w2 = expected_width(second->first, b);
+      unsigned w1 = window_width(first->first, c.size_bits, b);
+      unsigned w2 = window_width(second->first, c.size_bits, b);
       std::string key = format("%s WIDTH %u and %u", label.c_str(), first->first, second->first);
       if (w1 == w2 && first->second != second->second) {
         h.defer_failure(key, format("%s: WIDTH %u took %u compute cycles and WIDTH %u took %u, "
@@ -226,7 +211,7 @@ TOP_TEST(width_limit_sweep, 20000000) {
 
   unsigned broken = 0;
   for (const WidthCase& c : cases) {
-    unsigned limit = exponent_width_limit(exponent_bits_of(c));
+    unsigned limit = width_length_limit(exponent_bits_of(c));
     std::vector<uint32_t> widths = {0, 2, 6, 7, limit};
     if (limit > 2) widths.push_back(limit - 1);
     broken += check_case(bench, 0, c, widths);
