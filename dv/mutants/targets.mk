@@ -6,7 +6,7 @@
 # fragment's own rule, and runs the tests that kill the unit's rows
 
 .PHONY: test-pri_ring-mutant test-pri_ring-store-mutant test-pri_compute-mutant \
-  test-pri_mont-mutant
+  test-pri_compute-width-mutant test-pri_mont-mutant
 
 # Ring on the product package. The weights test kills every ring row of the
 # table, while several other tests run to their cycle bound on a broken ring.
@@ -42,6 +42,16 @@ COMPUTE_MUTANT_TIMEOUT ?= 240000
 test-pri_compute-mutant: $(COMPUTE_BUILD)/obj/Vtb_compute
 	cd $(COMPUTE_BUILD) && ./obj/Vtb_compute +verilator+rand+reset+2 \
 	  +verilator+seed+$(COMPUTE_SEED) +steps=$(COMPUTE_MUTANT_STEPS) \
+	  +job_timeout=$(COMPUTE_MUTANT_TIMEOUT)
+
+# Window width on the same build. A wrong width still gives the right result,
+# so only the table check of the window width step sees it, and the MOD_INV
+# step adds the modulus whose N - 2 is one bit shorter than N.
+COMPUTE_WIDTH_MUTANT_STEPS ?= MOD_INV,Window_width
+
+test-pri_compute-width-mutant: $(COMPUTE_BUILD)/obj/Vtb_compute
+	cd $(COMPUTE_BUILD) && ./obj/Vtb_compute +verilator+rand+reset+2 \
+	  +verilator+seed+$(COMPUTE_SEED) +steps=$(COMPUTE_WIDTH_MUTANT_STEPS) \
 	  +job_timeout=$(COMPUTE_MUTANT_TIMEOUT)
 
 # Montgomery array on the unit's own builds. A fragment with a single array
