@@ -214,6 +214,42 @@ module tb_pri_ring_sched;
   endtask
 
   // ===========================================================================
+  // Words enough for the job
+  // ===========================================================================
+
+  // Rings 2 and 5 need exactly the words in the pool, so neither lacks and the
+  // pool is not held. Ring 3's job, which takes no random words, leaves the
+  // pointer on ring 4, so ring 5 starts first. A hold would go to ring 2, the
+  // first in ring order after ring 0, and let it start first.
+  task automatic words_enough_case();
+    case_name = "rings 2 and 5 with words enough: ";
+    ring0_holds_and_starts();
+
+    ready[3] = 1'b1;
+    allow    = 1'b1;
+    wait_start(3, 4);
+    ready[3] = 1'b0;
+    allow    = 1'b0;
+
+    ready[2] = 1'b1;
+    need[2]  = 6'(SignWordsP256);
+    ready[5] = 1'b1;
+    need[5]  = 6'(SignWordsP256);
+    pool     = PoolLevelW'(SignWordsP256);
+    repeat (3) next_cycle();
+
+    allow = 1'b1;
+    wait_start(5, 4);
+    ready[5] = 1'b0;
+    wait_start(2, 4);
+    ready = '0;
+    need  = '0;
+    pool  = '0;
+    allow = 1'b0;
+    next_cycle();
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -241,6 +277,12 @@ module tb_pri_ring_sched;
       holder_halted_case(1'b0, delay);
       holder_halted_case(1'b1, delay);
     end
+    report(failed);
+
+    label = "ring_sched_words_enough";
+    starts.delete();
+    $display("tb_pri_ring_sched: test %s", label);
+    words_enough_case();
     report(failed);
 
     if (failed != 0) $fatal(1, "test failed");
