@@ -223,14 +223,14 @@ requirement or budget is also listed in the known issues.
 | ALU command at s = 4 (L_a): plain and fused forms from memory; chained after an ALU and after an array result (dc1a80a) | 6 and 7; 2 and 3 | 7 (budget, inside a chain) | `make test-pri_malu`, `make test-pri_malu-chain` |
 | Co-Z ladder bit (signing and ECDH) and X25519 step | 285 and 288; 167 (5a0f748; `make test-pri_ecc-schedule`, which fails on any other bit period, passes on dc1a80a) | 202 (budget for the co-Z bit) | `make test-pri_ecc`, `make test-pri_ecc-schedule` |
 | Line and branch coverage of the CI tests (b06127c) | 98.5% and 98.5%, every module at 90% or more (lowest `pri_mont_half_seq` 90.8% of lines, `pri_key` 91.4%); every test-plan case reached but the P-256 targets, 16 of them by `make test-top-long` | 90% per module | `make test coverage` (two jobs) |
-| Ring proof: no job lost or duplicated (dc1a80a) | unbounded, k-induction of length 3, passes; its cover run reaches a completion at step 20 of 24 | | `make formal-ring`, `make formal-ring_cover` |
-| Half engine at 4-bit digits, block size 2, three digits, context 1 idle: every product equals A B R^-1 mod N and is below N, with the lane multiply cut to a table of digit products, the lane multiply proved equal to x y and the reference identity proved | passes to depth 64, the product's end; lane multiply unbounded; identity passes (dc1a80a); cover reaches a done at step 61 (be9a2a8, whose array RTL and harness are those of the release) | proved | `make formal`, `make formal-mont_k2_table_cover` |
+| Ring proof: no job lost or duplicated (a7a7b85) | unbounded, k-induction of length 3, passes; its cover run reaches a completion at step 20 of 24 | | `make formal-ring`, `make formal-ring_cover` |
+| Half engine at 4-bit digits, block size 2, three digits, context 1 idle: every product equals A B R^-1 mod N and is below N, with the lane multiply cut to a table of digit products, the lane multiply proved equal to x y and the reference identity proved | passes to depth 64, the product's end; lane multiply unbounded; identity passes (a7a7b85); cover reaches a done at step 61 (be9a2a8, whose array RTL and harness are those of the release) | proved | `make formal`, `make formal-mont_k2_table_cover` |
 | The same product proof with context 1 free, every interleaving at a block boundary | not decided: steps 0 to 56 pass, step 57 open when stopped at 6,504 s | proved | `make formal-long` (`formal-mont_k2_table`) |
 | Table proof at block size 4, five digits; reference identity at block size 4 | table proof bounded, passes to depth 45 (block 0's low sum, quotient and M*N pass; step 45 open after 13.5 minutes in a run to depth 76); the identity passes with the first block's quotient assumed exact, which an exhaustive check of all 2^31 cases shows | bounded, depth stated | `make formal-long` (`formal-mont_k4_table`, `formal-mont_identity_k4`, `formal-mont_quotient_k4`) |
 | N' and the progress of two chained products | pass to depth 80 and 150 | | `make formal-mont_k2_nprime`, `make formal-mont_k2_chain` |
 | Multiply tile and 64-bit lane multiplier | each tree level keeps the sum of its rows, the tile rows pack at their weights and the last stages add modulo 2^128: 7 and 8 tasks pass | proved | `make formal-mul_tile`, `make formal-mul64` |
-| Deliberate test bugs planted in copies of the half engine and the multiplier (dc1a80a) | 7 of 7 caught by the table and multiplier proofs | caught | `make formal-faults` |
-| Deliberate test bugs (mutants), dc1a80a | 33 rows: 28 killed, 5 proved equivalent, none waived; no row lies on the ring manager's store-stage wipe or hold order | at most two waived | `make mutants`, `make mutants-ci`, `make mutants-prove` |
+| Deliberate test bugs planted in copies of the half engine and the multiplier (a7a7b85) | 7 of 7 caught by the table and multiplier proofs | caught | `make formal-faults` |
+| Deliberate test bugs (mutants), f8dc9f6 | 47 rows: 41 killed, 6 proved equivalent, none waived, with rows on the job control's store stage and wipe, the write unit's wipe mark, the scheduler's hold search and the window width limit | at most two waived | `make mutants`, `make mutants-ci`, `make mutants-prove` |
 | RTL changes after 5a0f748 against their release form | the ALU chain check (68 of 68 equivalences) and the guard with its halt copy compare, the new state pairs held consistent (340 of 340), proved equal; the point sequencer's new state copies proved equal to the complement of their states at full width; the point sequencer's function not proved equal (the induction step was not decided within 3,000 s) | equal | `make equiv-malu_check`, `make equiv-guard_halt`, `make equiv-ecc_pairs`, `make equiv-ecc_state` |
 | Whole design after synthesis (86d88fe) | 814,896 cells, 58 macros, +8 ps by the layout estimate; with ideal clocks worst -115.9 ps, TNS -6,517.7 ps, 139 endpoints below zero, so the target fails | 0 ps with ideal clocks | `make synth-design` |
 | Unit synthesis runs with ideal clocks (86d88fe) | every run passes by the layout estimate; below zero with ideal clocks, so these targets fail: `mont_half` -144.9 ps (731 endpoints), `mont` -36.2 ps (10), `key` -29.3 ps (1); worst of the others `recode` +35.0, `ecc` +35.7, `ring` +43.8, `mexp` +74.0 | 0 ps with ideal clocks | `make synth` |
@@ -393,10 +393,15 @@ Each line gives the issue and its reason.
   register, so the simulation-only flag of the assertion `MontHoldRefused`
   is one more flip target (137,876 bits), and its flips can only be
   harmless.
-- No mutant row lies on the ring manager's store-stage wipe or its hold
-  order, and the ring proof runs without the design's assertions, so the
-  new ring assertions (`failed_job_leaves_no_result`,
-  `hold_goes_to_next_lacking` and others) are checked in simulation only.
+- The ring proof runs without the design's assertions, so the ring
+  assertions (`failed_job_leaves_no_result`, `hold_goes_to_next_lacking`,
+  `no_hold_for_halted` and others) are checked in simulation only.
+- `make mutants-prove` accepts a pass of its first prover, which from any
+  matched state cannot tell a changed reset value and was seen to pass two
+  such rows without checking anything. Those rows (M37, M69) are proved by
+  the miter from reset as well, but M04 rests on the first prover alone,
+  because its miter did not finish in 1,200 s (`dv/mutants/`, results
+  section 4.3).
 - The ring proof assumes that ENABLE holds each value for two cycles. A
   one-cycle drop of ENABLE as a job starts would fetch its index again; the
   register port cannot make such a pulse.
