@@ -400,8 +400,8 @@ Each line gives the issue and its reason.
   matched state cannot tell a changed reset value and was seen to pass two
   such rows without checking anything. Those rows (M37, M69) are proved by
   the miter from reset as well, but M04 rests on the first prover alone,
-  because its miter did not finish in 1,200 s (`dv/mutants/`, results
-  section 4.3).
+  because its miter did not finish in 1,200 s (Primrose-PKA RTL Mutant
+  Results, section 4.3).
 - The ring proof assumes that ENABLE holds each value for two cycles. A
   one-cycle drop of ENABLE as a job starts would fetch its index again; the
   register port cannot make such a pulse.
