@@ -221,8 +221,12 @@ TOP_TEST(rsa_pub_sweep, 400000000) {
       Bytes e = kind == 0   ? from_u64(3)
                 : kind == 1 ? from_u64(65537)
                             : random_bits(h.rng, bits > 3072 ? 64 : bits - 1, true, true);
+      // Leading zeros are cut to the room under the 512-byte input limit, so
+      // that the 4,096-bit jobs compute rather than end with ST_OPERAND_LONG.
+      // The draw is kept, which leaves the other jobs' inputs unchanged.
+      size_t zeros = std::min<size_t>(h.rng.range(0, 3), 512 - n.size());
       submit_op(bench, 0, pri::OP_RSA_PUB, uint16_t(bits),
-                {with_leading_zeros(n, h.rng.range(0, 3)), random_below(h.rng, n), e},
+                {with_leading_zeros(n, zeros), random_below(h.rng, n), e},
                 format("rsa%u_%u", bits, kind), JobOptions().straddled(kind == 1));
     }
   }
