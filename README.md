@@ -214,7 +214,7 @@ requirement or budget is also listed in the known issues.
 | Fault injection, 300 P-256 signatures, flips drawn the same way | 41 detected, 259 harmless, none missed: 100% caught (dc1a80a); on 2f4fb55 the same counts, 31 operand parity and 10 curve recheck, with 44 flips on the write-back path | 95% caught | `make test-top-fault_ecc_300-shards` |
 | Directed flips in the result stores of the last products of RSA-1024 CRT; parity errors during Garner | 8 of 8 reach operand memory flipped and end in ST_OPMEM_PARITY with no result bytes; 14 of 14 halts leave operand memory zero (dc1a80a) | caught | `make test-top-fault_writeback`, `make test-top-fault_halt_garner` |
 | Fault injection, 60 DH-1024 jobs with one flipped bit each | 14 detected (8 operand parity, 6 release check), 46 harmless, none released wrong; 8 flips on the write-back path (dc1a80a) | all 60 run | `make test-top-fault_dh-shards SHARDS=3` |
-| Long curve and corpus runs | on dc1a80a: `ecc_points`, `corpus_curve` (600 cases, every aimed code), the slot clear and reload sweeps during the key copy `ecc_edge_clear_sign` and `ecc_edge_reload_sign`, `crt_spread_odd_20` (20 RSA-1152 CRT jobs, one count 79,822), `ecc_pool` (a P-521 signature waited 700,088 cycles for its words) and `ecc_curves` (every opcode, curve and width, with the counts of the earlier runs) pass; `corpus_1` (1,500 cases) returns all 14 aimed codes; `corpus_full` (12,000 malformed cases in 24 units, 35,676,888 cycles) passes on 07f512f with every one of its 15 aimed codes returned | pass | `make test-top-release`, `make test-top-ecc_curves-shards SHARDS=10`, `make test-top-long`, `make test-top-corpus_full-shards SHARDS=12` |
+| Long curve and corpus runs | on 30f6bb3, the release RTL: `corpus_1` (1,500 cases, all 14 aimed codes), `ecc_pool` (700,088 cycles of waiting), `store_watchdog_sign`, `ecc_edge_abort`, and the extended set `rsa_pub_sweep` (on 600065d), `raw_sweep`, `widths`, `width_limit_sweep`, `backpressure_long` and `corpus`, with `test-pri_compute-long`, pass; on dc1a80a: `ecc_points`, `corpus_curve` (600 cases, every aimed code), the slot clear and reload sweeps during the key copy `ecc_edge_clear_sign` and `ecc_edge_reload_sign`, `crt_spread_odd_20` (20 RSA-1152 CRT jobs, one count 79,822) and `ecc_curves` (every opcode, curve and width, with the counts of the earlier runs) pass; `corpus_full` (12,000 malformed cases in 24 units, 35,676,888 cycles) passes on 07f512f with every one of its 15 aimed codes returned | pass | `make test-top-release`, `make test-top-ecc_curves-shards SHARDS=10`, `make test-top-long`, `make test-top-corpus_full-shards SHARDS=12` |
 | RSA_CRT and DH at 1,024 to 4,096 bits, every result checked by OpenSSL | passes on dc1a80a, 20 jobs, one compute count a size: RSA_CRT 54,255, 202,316, 661,957 and 1,376,069 at 1,024, 2,048, 3,072 and 4,096 bits; DH 139,375, 647,584, 2,002,468 and 4,573,939 | pass | `make test-top-private_sizes_long-shards SHARDS=10` |
 | Chained product at s = 4 (L_m), from the producer's last selected word to its own (dc1a80a) | 46 | 40 (budget) | `make test-pri_mont` (chain-measure) |
 | Cycles a block, s = 8, 16 and 32 (dc1a80a) | 27, 27 and 37 | 21, 24, 24 (budgets) | `make test-pri_mont` (chain-measure) |
