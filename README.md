@@ -222,7 +222,7 @@ requirement or budget is also listed in the known issues.
 | MOD_LOAD at any s (dc1a80a) | 83 | 100 | `make test-pri_mont` |
 | ALU command at s = 4 (L_a): plain and fused forms from memory; chained after an ALU and after an array result (dc1a80a) | 6 and 7; 2 and 3 | 7 (budget, inside a chain) | `make test-pri_malu`, `make test-pri_malu-chain` |
 | Co-Z ladder bit (signing and ECDH) and X25519 step | 285 and 288; 167 (5a0f748; `make test-pri_ecc-schedule`, which fails on any other bit period, passes on dc1a80a) | 202 (budget for the co-Z bit) | `make test-pri_ecc`, `make test-pri_ecc-schedule` |
-| Line and branch coverage of the CI tests (b06127c) | 98.5% and 98.5%, every module at 90% or more (lowest `pri_mont_half_seq` 90.8% of lines, `pri_key` 91.4%); every test-plan case reached but the P-256 targets, 16 of them by `make test-top-long` | 90% per module | `make test coverage` (two jobs) |
+| Line and branch coverage of the CI tests (b405de1) | 98.5% and 98.5%, every module at 90% or more (lowest `pri_mont_half_seq` 90.8% of lines, `pri_key` 91.4%); every test-plan case reached but the P-256 targets, 17 of them by targets outside CI | 90% per module | `make test coverage` (two jobs) |
 | Ring proof: no job lost or duplicated (a7a7b85) | unbounded, k-induction of length 3, passes; its cover run reaches a completion at step 20 of 24 | | `make formal-ring`, `make formal-ring_cover` |
 | Half engine at 4-bit digits, block size 2, three digits, context 1 idle: every product equals A B R^-1 mod N and is below N, with the lane multiply cut to a table of digit products, the lane multiply proved equal to x y and the reference identity proved | passes to depth 64, the product's end; lane multiply unbounded; identity passes (a7a7b85); cover reaches a done at step 61 (be9a2a8, whose array RTL and harness are those of the release) | proved | `make formal`, `make formal-mont_k2_table_cover` |
 | The same product proof with context 1 free, every interleaving at a block boundary | not decided: steps 0 to 56 pass, step 57 open when stopped at 6,504 s | proved | `make formal-long` (`formal-mont_k2_table`) |
@@ -237,7 +237,7 @@ requirement or budget is also listed in the known issues.
 | Layout of every unit, the array as its two parts (the half engines placed beside the front end), one config and SDC, WC and BC corners (86d88fe; ten units laid out on 9c66e40 from netlists equal byte for byte to those of 86d88fe) | setup, hold, recovery and removal met in all 13 layouts: worst setup +10.4 ps (`mont_front`, WC), worst hold +3.2 ps (`malu`, BC), no routing violation or unrouted net; the array 780,212 cells, 312,272.4 um2, 80.59 mW at WC. Every layout is a full run from the unit's synthesized netlist; the project has no ECO or metal-change script | met | `make pnr` |
 | Routed netlists of the 13 layouts against their RTL, and the top-level glue (86d88fe) | all equivalent | equivalent | `make eq`, `make eq-glue` |
 | Gate level from unknown state through reset, and the gate-level short set (86d88fe) | every control output known through 1,214 cycles, on the synthesized whole design and on the routed units joined by the glue (1,091,312 cells, 58 macros); `gate_set` passes in 242,525 cycles on both netlists (RSA_PUB at 2,048 bits 9,749, RSA-1024 CRT 54,255, P-256 ECDSA_SIGN 107,535, X25519 69,220 compute cycles, and the malformed descriptor), the same cycles as the RTL | | `make gate-reset-x`, `make gate-reset-x-routed`, `make gate-top`, `make gate-top-routed` |
-| `.ci/run` on two cores (`taskset -c 0,1`, clean clone, empty HOME, every other process of the machine kept on other cores) | 1,693 s on b06127c (`make test` 1,517 s, `make formal` 145 s, lint 23 s, packages 4 s, coverage 3 s, elaboration 1 s); four earlier runs of the same RTL took 1,577 s to 1,716 s | 2,700 s | `.ci/run` |
+| `.ci/run` on two cores (`taskset -c 0,1`, clean clone, empty HOME, every other process of the machine kept on other cores) | 2,026 s on b405de1 (`make test` 1,831 s, `make formal` 161 s, lint 24 s, packages 5 s, coverage 4 s, elaboration 1 s); five runs of the RTL of 4c480a4 took 1,577 s to 1,716 s | 2,700 s | `.ci/run` |
 
 The stage account of RSA-2048 CRT and the point programs' cycle accounts
 are given in the interface specification (sections 7.6 and 9.7), and the
