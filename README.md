@@ -190,9 +190,11 @@ changed since. It differs from the RTL of 4c480a4 and dc1a80a in three
 places: the write unit never rewrites the job's own wipe, the scheduler
 leaves halted rings out of its pool hold search, and the exponent's length
 limits the window width of RSA_PUB, MOD_EXP and MOD_INV. Only the last
-changes a compute cycle count, and only for those three opcodes, so a row
-of another operation that names dc1a80a or 4c480a4 was not repeated on the
-release RTL. A row that names 2f4fb55 or 5a0f748 was not repeated either.
+changes a compute cycle count, and only for those three opcodes. A row of
+another operation that names dc1a80a or 4c480a4 gives the figure measured
+there. Of those rows, the tests in the CI share passed again on b405de1,
+the release RTL, and the others were not repeated on it. A row that names
+2f4fb55 or 5a0f748 was not repeated on it either.
 2f4fb55 also differs in the ring manager's store stage and pool hold, the
 reset value of WIDTH (4) and three assertions, and 5a0f748 also in the point
 sequencer's state copies and the guard's halt copy compare; none of these
@@ -323,7 +325,7 @@ Each line gives the issue and its reason.
   unknown values. The margins are narrow in two places: the
   front end's worst setup (+10.4 ps) is the combinational `alu_read_i` to
   `alu_row_o` feed-through, and the ALU's worst hold is +3.2 ps at BC
-  (`make pnr`, dc1a80a). The
+  (`make pnr`, 86d88fe). The
   half engine's result words are not registered at its port.
 - The array's result stores, tags and loaded moduli outlive a job when the
   next job keeps the same slot ownership map. Every issuer names only tags
@@ -416,8 +418,8 @@ Each line gives the issue and its reason.
   (mostly instance connections, and types and functions).
 - The second simulator runs the unit testbenches by hand only; no make target
   in CI uses it.
-- The CI command uses 1,693 s of its 2,700 s on two cores (b06127c,
-  `.ci/run`), and `make test` keeps both cores busy (about 3,000 CPU s), so
+- The CI command uses 2,026 s of its 2,700 s on two cores (b405de1,
+  `.ci/run`), and `make test` keeps both cores busy (about 3,650 CPU s), so
   a target added to the CI share costs about half its CPU time in wall
   time. The array's unit runs (`test-pri_mont`, about 340 CPU s) are the
   first to move to `make test-units-extended` if the share grows; every
