@@ -239,7 +239,7 @@ requirement or budget is also listed in the known issues.
 | Layout of every unit, the array as its two parts (the half engines placed beside the front end), one config and SDC, WC and BC corners (86d88fe; ten units laid out on 9c66e40 from netlists equal byte for byte to those of 86d88fe) | setup, hold, recovery and removal met in all 13 layouts: worst setup +10.4 ps (`mont_front`, WC), worst hold +3.2 ps (`malu`, BC), no routing violation or unrouted net; the array 780,212 cells, 312,272.4 um2, 80.59 mW at WC. Every layout is a full run from the unit's synthesized netlist; the project has no ECO or metal-change script | met | `make pnr` |
 | Routed netlists of the 13 layouts against their RTL, and the top-level glue (86d88fe) | all equivalent | equivalent | `make eq`, `make eq-glue` |
 | Gate level from unknown state through reset, and the gate-level short set (86d88fe) | every control output known through 1,214 cycles, on the synthesized whole design and on the routed units joined by the glue (1,091,312 cells, 58 macros); `gate_set` passes in 242,525 cycles on both netlists (RSA_PUB at 2,048 bits 9,749, RSA-1024 CRT 54,255, P-256 ECDSA_SIGN 107,535, X25519 69,220 compute cycles, and the malformed descriptor), the same cycles as the RTL | | `make gate-reset-x`, `make gate-reset-x-routed`, `make gate-top`, `make gate-top-routed` |
-| `.ci/run` on two cores (`taskset -c 0,1`, clean clone, empty HOME, every other process of the machine kept on other cores) | 2,026 s on b405de1 (`make test` 1,831 s, `make formal` 161 s, lint 24 s, packages 5 s, coverage 4 s, elaboration 1 s); five runs of the RTL of 4c480a4 took 1,577 s to 1,716 s | 2,700 s | `.ci/run` |
+| `.ci/run` on two cores (`taskset -c 0,1`, clean clone, empty HOME, every other process of the machine kept on other cores) | 1,724 s on f58ed3e (`make test` 1,572 s, `make formal` 127 s, lint 19 s, packages 2 s, coverage 3 s, elaboration 1 s); 2,026 s on b405de1, the same RTL, beside layout and mutant runs on the other cores | 2,700 s | `.ci/run` |
 
 The stage account of RSA-2048 CRT and the point programs' cycle accounts
 are given in the interface specification (sections 7.6 and 9.7), and the
@@ -418,8 +418,8 @@ Each line gives the issue and its reason.
   (mostly instance connections, and types and functions).
 - The second simulator runs the unit testbenches by hand only; no make target
   in CI uses it.
-- The CI command uses 2,026 s of its 2,700 s on two cores (b405de1,
-  `.ci/run`), and `make test` keeps both cores busy (about 3,650 CPU s), so
+- The CI command uses 1,724 s of its 2,700 s on two cores (f58ed3e,
+  `.ci/run`), and `make test` keeps both cores busy (about 3,100 CPU s), so
   a target added to the CI share costs about half its CPU time in wall
   time. The array's unit runs (`test-pri_mont`, about 340 CPU s) are the
   first to move to `make test-units-extended` if the share grows; every
