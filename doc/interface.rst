@@ -351,7 +351,9 @@ random words to start. One that fails only a slot check waits for the words
 of its opcode and curve.
 
 Apart from the pool hold of a descriptor that fails only a slot check, a
-failing or stopped ring does not delay the jobs of any other ring.
+failing or stopped ring does not delay the jobs of any other ring, except
+that an abort taking effect in the cycle in which the scheduler picks the
+ring's job cancels that pick, and no ring starts a job in that cycle.
 
 4.4 Enable, disable and abort
 -----------------------------
