@@ -270,7 +270,7 @@ module pri_key
   logic                               xfer_read;
   slot_id_t                           xfer_read_slot;
   slot_addr_t                         xfer_read_addr;
-  logic       [NumSlots-1:0]          read_gnt;
+  logic                               xfer_read_gnt;
   logic       [NumSlots-1:0][WordW:0] slot_rdata;
 
   for (genvar k = 0; k < NumSlots; k++) begin : g_slot
@@ -285,11 +285,13 @@ module pri_key
         .load_data_i (beat_data_q),
         .read_i      (xfer_read && (xfer_read_slot == slot_id_t'(k))),
         .read_addr_i (xfer_read_addr),
-        .read_gnt_o  (read_gnt[k]),
         .rdata_o     (slot_rdata[k]),
         .busy_o      (slot_busy[k])
     );
   end
+
+  // A load write takes the slot's port ahead of a transfer read
+  assign xfer_read_gnt = xfer_read && !(load_write && load_slot_q == xfer_read_slot);
 
   // Reset sweep
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -324,7 +326,7 @@ module pri_key
       .read_o        (xfer_read),
       .read_slot_o   (xfer_read_slot),
       .read_addr_o   (xfer_read_addr),
-      .read_gnt_i    (read_gnt[xfer_read_slot]),
+      .read_gnt_i    (xfer_read_gnt),
       .read_data_i   (slot_rdata[xfer_read_slot]),
       .parity_clear_o(parity_hit),
       .opmem_req_o   (opmem_req_o),

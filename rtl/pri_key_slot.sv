@@ -17,7 +17,6 @@ module pri_key_slot
     input  word_t                 load_data_i,
     input  logic                  read_i,
     input  logic  [SlotAddrW-1:0] read_addr_i,
-    output logic                  read_gnt_o,
     output logic  [      WordW:0] rdata_o,
     output logic                  busy_o
 );
@@ -82,11 +81,9 @@ module pri_key_slot
   logic [SlotAddrW-1:0] ram_addr;
   logic [      WordW:0] ram_wdata;
 
-  assign read_gnt_o = read_i && !load_write_i;
-
   always_comb begin
     ram_req   = load_write_i || read_i || busy_q;
-    ram_write = !read_gnt_o;
+    ram_write = load_write_i || !read_i;
     ram_addr  = zero_addr_q;
     ram_wdata = '0;
     if (load_write_i) begin
