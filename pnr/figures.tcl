@@ -3,7 +3,8 @@
 # =============================================================================
 
 # Writes 6_figures.rpt beside the flow's reports, one figure a line, for
-# pnr_report.py. Slacks and sums are in ps.
+# pnr_report.py. Slacks and sums are in ps, written unrounded so that the
+# report compares the exact values.
 set figures_file [file join $::env(REPORTS_DIR) 6_figures.rpt]
 set out [open $figures_file w]
 
@@ -31,7 +32,7 @@ foreach corner $::env(CORNERS) {
       foreach path $failing {
         set total [expr {$total + [get_property $path slack]}]
       }
-      puts $out [format "timing %s %s %s wns %.1f tns %.1f failing %d" $corner $group $delay \
+      puts $out [format "timing %s %s %s wns %.17g tns %.17g failing %d" $corner $group $delay \
                    [get_property [lindex $worst 0] slack] $total [llength $failing]]
     }
   }
@@ -46,7 +47,7 @@ foreach corner $::env(CORNERS) {
       set failing [find_timing_paths -path_group $group -path_delay $delay -corner $corner \
                      -slack_max 0 -group_path_count 10 -endpoint_path_count 1]
       foreach path $failing {
-        puts $out [format "path %s %s %s slack %.1f from %s to %s" $corner $group $delay \
+        puts $out [format "path %s %s %s slack %.17g from %s to %s" $corner $group $delay \
                      [get_property $path slack] [get_full_name [get_property $path startpoint]] \
                      [get_full_name [get_property $path endpoint]]]
       }

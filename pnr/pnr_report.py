@@ -23,15 +23,16 @@ CHECKS = {
     ("asynchronous", "min"): "removal",
 }
 
+NUMBER = r"-?\d+(?:\.\d*)?(?:[eE][-+]?\d+)?"
 TIMING_LINE = re.compile(
-    r"timing (\w+) (clk|asynchronous) (max|min) "
-    r"(?:none|wns (-?\d+\.\d) tns (-?\d+\.\d) failing (\d+))$")
+    rf"timing (\w+) (clk|asynchronous) (max|min) "
+    rf"(?:none|wns ({NUMBER}) tns ({NUMBER}) failing (\d+))$")
 AREA_LINE = re.compile(r"area core_um2 (\d+\.\d) cells_um2 (\d+\.\d) utilization_pct (\d+\.\d)$")
 CELLS_LINE = re.compile(r"cells logic (\d+) macros (\d+) physical (\d+)$")
 NETS_LINE = re.compile(r"nets routed (\d+) unrouted (\d+)$")
 RESET_LINE = re.compile(r"reset (port|none)$")
 PATH_LINE = re.compile(
-    r"path (\w+) (clk|asynchronous) (max|min) slack (-?\d+\.\d) from (\S+) to (\S+)$")
+    rf"path (\w+) (clk|asynchronous) (max|min) slack ({NUMBER}) from (\S+) to (\S+)$")
 DRC_COUNT = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
 POWER_TOTAL = re.compile(r"Total\s+(\S+)\s+(\S+)\s+(\S+)\s+(\S+)\s+100\.0%")
 
@@ -152,10 +153,12 @@ def slack_text(value):
 
 
 def misses(figures):
+    """Every pass condition missed. Slacks are compared unrounded, so any
+    negative slack misses."""
     found = []
     for (corner, check), value in sorted(figures["timing"].items()):
         if value is not None and value[0] < 0:
-            found.append(f"{check} {corner} {value[0]:.1f} ps")
+            found.append(f"{check} {corner} {value[0]:.4g} ps on {value[2]} endpoints")
     if figures["drc"]:
         found.append(f"{figures['drc']} routing violations")
     if int(figures["nets"][1]):
