@@ -7,8 +7,10 @@ PNR_BUILD   := $(BUILD)/pnr
 PNR_CONFIG  := $(ROOT)/pnr/config.mk
 PNR_CORES   ?= 2
 PNR_TIMEOUT ?= 5400
+PNR_WIRING  := $(ROOT)/tools/wiring_check.tcl
 PNR_SETTINGS := $(PNR_CONFIG) $(SYNTH_SDC) $(ROOT)/pnr/time_reset.tcl \
-                $(ROOT)/pnr/figures.tcl $(ROOT)/pnr/cts_hold.tcl $(ROOT)/pnr/front_macros.tcl
+                $(ROOT)/pnr/figures.tcl $(ROOT)/pnr/cts_hold.tcl $(ROOT)/pnr/front_macros.tcl \
+                $(PNR_WIRING)
 PNR_REPORT  := $(ROOT)/pnr/pnr_report.py
 
 # Every unit with a file list is laid out from its own synthesized netlist,
@@ -37,7 +39,7 @@ $(PNR_BUILD)/$(1)/stamp: $(SYNTH_BUILD)/$(1)/stamp $(PNR_SETTINGS) $(call pnr_ne
 	rm -rf $(PNR_BUILD)/$(1)
 	mkdir -p $(PNR_BUILD)/$(1)
 	cd $(PNR_BUILD)/$(1) && start=$$$$(date +%s) \
-	  && { env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL timeout $(PNR_TIMEOUT) \
+	  && { env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL WIRING_CHECK_TCL=$(PNR_WIRING) timeout $(PNR_TIMEOUT) \
 	         make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) PNR_UNIT=$(1) \
 	         PNR_TOP=$(call synth_top,$(1)) PNR_BLOCK_DIR=$(call pnr_block_dir,mont_half) \
 	         WORK_HOME=$(PNR_BUILD)/$(1) SYNTH_NETLIST_FILES=$(SYNTH_BUILD)/$(1)/$(call synth_top,$(1)).v \
