@@ -83,23 +83,34 @@ puts $out [format "area core_um2 %.1f cells_um2 %.1f utilization_pct %.1f" $core
 puts $out "cells logic $logic_cells macros $macros physical $physical"
 
 # Routing
-# A signal net with two or more pins and no wire is left unrouted.
-set routed 0
-set unrouted 0
+# Every net but the supply nets needs routing once it joins two or more
+# pins, clock nets included. A net counts as routed only if the router's
+# check of the wiring finds no open on it.
+set need_routing 0
 foreach net [$block getNets] {
-  if {[$net getSigType] ne "SIGNAL"} {
+  if {[$net getSigType] in {POWER GROUND}} {
     continue
   }
-  if {[$net getITermCount] + [$net getBTermCount] < 2} {
-    continue
-  }
-  if {[$net getWire] eq "NULL"} {
-    incr unrouted
-  } else {
-    incr routed
+  if {[$net getITermCount] + [$net getBTermCount] >= 2} {
+    incr need_routing
   }
 }
-puts $out "nets routed $routed unrouted $unrouted"
+
+# The check is the router's own, from the script that WIRING_CHECK_TCL names.
+# Without it the report reads the wiring as unchecked and fails.
+if {[info exists ::env(WIRING_CHECK_TCL)] && [file exists $::env(WIRING_CHECK_TCL)]} {
+  source $::env(WIRING_CHECK_TCL)
+  set wiring [wiring_check]
+  set open_nets [dict get $wiring open]
+  puts $out "nets need_routing $need_routing open [llength $open_nets]"
+  puts $out "wiring faults [dict get $wiring faults] listed [dict get $wiring listed]"
+} else {
+  set open_nets {}
+  puts $out "wiring unchecked"
+}
+foreach name [lrange $open_nets 0 9] {
+  puts $out "open $name"
+}
 
 close $out
 puts "figures.tcl: wrote $figures_file"

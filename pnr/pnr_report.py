@@ -29,7 +29,9 @@ TIMING_LINE = re.compile(
     rf"(?:none|wns ({NUMBER}) tns ({NUMBER}) failing (\d+))$")
 AREA_LINE = re.compile(r"area core_um2 (\d+\.\d) cells_um2 (\d+\.\d) utilization_pct (\d+\.\d)$")
 CELLS_LINE = re.compile(r"cells logic (\d+) macros (\d+) physical (\d+)$")
-NETS_LINE = re.compile(r"nets routed (\d+) unrouted (\d+)$")
+NETS_LINE = re.compile(r"nets need_routing (\d+) open (\d+)$")
+WIRING_LINE = re.compile(r"wiring faults (\d+) listed (\d+)$")
+OPEN_LINE = re.compile(r"open (\S+)$")
 RESET_LINE = re.compile(r"reset (port|none)$")
 PATH_LINE = re.compile(
     rf"path (\w+) (clk|asynchronous) (max|min) slack ({NUMBER}) from (\S+) to (\S+)$")
@@ -48,7 +50,7 @@ def read(path):
 
 
 def parse_figures(path, unit):
-    figures = {"timing": {}, "paths": []}
+    figures = {"timing": {}, "paths": [], "open": []}
     for number, line in enumerate(read(path).splitlines(), 1):
         line = line.strip()
         if not line:
@@ -64,8 +66,14 @@ def parse_figures(path, unit):
             key = (corner, CHECKS[(group, delay)])
             figures["timing"][key] = None if wns is None else (float(wns), float(tns), int(failing))
             continue
+        if line == "wiring unchecked":
+            raise ReportError(f"{path}: the router's check of the wiring did not run")
+        match = OPEN_LINE.match(line)
+        if match:
+            figures["open"].append(match[1])
+            continue
         for name, pattern in (("area", AREA_LINE), ("cells", CELLS_LINE), ("nets", NETS_LINE),
-                              ("reset", RESET_LINE)):
+                              ("wiring", WIRING_LINE), ("reset", RESET_LINE)):
             match = pattern.match(line)
             if match:
                 figures[name] = match.groups()
@@ -73,9 +81,14 @@ def parse_figures(path, unit):
         else:
             raise ReportError(f"{path}:{number}: line not understood: {line}")
 
-    for name in ("area", "cells", "nets", "reset"):
+    for name in ("area", "cells", "nets", "wiring", "reset"):
         if name not in figures:
             raise ReportError(f"{path}: no {name} line")
+    faults, listed = map(int, figures["wiring"])
+    if faults != listed:
+        raise ReportError(f"{path}: the wiring check counts {faults} faults and lists {listed}")
+    if int(figures["nets"][1]) and not figures["open"]:
+        raise ReportError(f"{path}: open nets counted but none named")
     for corner in CORNERS:
         for check in CHECKS.values():
             key = (corner, check)
@@ -162,7 +175,8 @@ def misses(figures):
     if figures["drc"]:
         found.append(f"{figures['drc']} routing violations")
     if int(figures["nets"][1]):
-        found.append(f"{figures['nets'][1]} nets unrouted")
+        found.append(f"{figures['nets'][1]} of {figures['nets'][0]} nets open "
+                     f"({', '.join(figures['open'])})")
     return found
 
 
@@ -205,7 +219,7 @@ def main():
     for corner in CORNERS:
         header += [f"setup_{corner}", f"tns_{corner}"]
     header += ["hold_WC", "hold_BC", "recovery", "removal", "core_um2", "util_pct",
-               "cells", "macros", "drc", "unrouted", "power_WC_mW", "power_BC_mW", "result"]
+               "cells", "macros", "drc", "nets", "open", "power_WC_mW", "power_BC_mW", "result"]
     table = [header]
     for figures in rows:
         timing = figures["timing"]
@@ -218,7 +232,7 @@ def main():
             values = [timing[(corner, check)] for corner in CORNERS if timing[(corner, check)]]
             row.append(slack_text(min(values)) if values else "-")
         row += [figures["area"][0], figures["area"][2], figures["cells"][0], figures["cells"][1],
-                str(figures["drc"]), figures["nets"][1],
+                str(figures["drc"]), figures["nets"][0], figures["nets"][1],
                 f"{figures['power']['WC'] * 1e3:.2f}", f"{figures['power']['BC'] * 1e3:.2f}"]
         found = misses(figures)
         row.append("miss" if found else "met")
