@@ -112,5 +112,17 @@ foreach name [lrange $open_nets 0 9] {
   puts $out "open $name"
 }
 
+# Constraints as timed
+# The report compares them with the constraints of synthesis.
+write_sdc -no_timestamp [file join $::env(REPORTS_DIR) 6_timed.sdc]
+set ports_file [open [file join $::env(REPORTS_DIR) 6_ports.rpt] w]
+foreach term [$block getBTerms] {
+  if {[[$term getNet] getSigType] in {POWER GROUND}} {
+    continue
+  }
+  puts $ports_file "[string tolower [$term getIoType]] [$term getName]"
+}
+close $ports_file
+
 close $out
 puts "figures.tcl: wrote $figures_file"
