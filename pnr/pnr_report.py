@@ -8,7 +8,7 @@
 Exit status 0 when every unit meets setup, hold, recovery and removal at
 both corners with every net routed, no routing violation and the constraints
 of synthesis, 1 when one misses, and 2 when a report, a section or a line
-cannot be read.
+cannot be read or a block of the whole layout has no run.
 """
 
 import argparse
@@ -432,6 +432,9 @@ def main():
     parser.add_argument("runs", nargs="+", help="layout run folders, one a unit")
     parser.add_argument("--sdc", type=Path, help="constraints that every layout must be timed with",
                         default=Path(__file__).resolve().parent.parent / "syn" / "primrose_pka.sdc")
+    parser.add_argument("--expect", action="append", default=[],
+                        help="a block of the whole layout, which must have a run")
+    parser.add_argument("--subset", action="store_true", help="the runs are a part of the layout")
     args = parser.parse_args()
 
     rows = []
@@ -450,6 +453,21 @@ def main():
         except ReportError as error:
             print(f"FAIL {run}: {error}")
             status = 2
+
+    # The whole layout needs a report of every block
+    if not args.subset:
+        if not args.expect:
+            print("FAIL pnr: the blocks of the whole layout are not named")
+            status = 2
+        named = {Path(run).name for run in args.runs}
+        for block in args.expect:
+            if block not in named:
+                print(f"FAIL pnr: block {block} has no layout run")
+                status = 2
+        for figures in rows:
+            if args.expect and figures["unit"] not in args.expect:
+                print(f"FAIL pnr: {figures['unit']} is no block of the layout")
+                status = 2
 
     header = ["unit"]
     for corner in CORNERS:
@@ -490,7 +508,13 @@ def main():
     array = array_figures(rows)
     if array:
         print(array)
-    print({0: "PASS pnr", 1: "FAIL pnr: sign-off missed", 2: "FAIL pnr: reports not read"}[status])
+    units = " ".join(figures["unit"] for figures in rows)
+    if args.subset:
+        print({0: f"PASS pnr subset ({units}), not the whole layout",
+               1: f"FAIL pnr subset ({units}): sign-off missed",
+               2: "FAIL pnr subset: reports not read"}[status])
+    else:
+        print({0: "PASS pnr", 1: "FAIL pnr: sign-off missed", 2: "FAIL pnr: reports not read"}[status])
     return status
 
 
