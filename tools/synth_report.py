@@ -15,8 +15,16 @@ FLOW_040 = re.compile(
     r"\[FLOW-040\] (?P<cells>\d+) cells, (?P<regs>\d+) of them registers, "
     r"area (?P<area>[\d.]+); the clock of (?P<clock>\d+) ps is "
     r"(?:met with (?P<spare>-?\d+) ps to spare|missed by (?P<miss>-?\d+) ps)")
+# A keep attribute, alone or among others, with or without a value, and the
+# declaration that it stands on: any data type, packed and unpacked ranges,
+# and one or more names
+ATTRIBUTE = re.compile(r"\(\*(?!\))(.*?)\*\)", re.S)
+ATTRIBUTE_ITEM = re.compile(r"^(\w+)(?:\s*=\s*(.+))?$", re.S)
 KEEP_DECL = re.compile(
-    r"\(\*\s*keep\s*\*\)\s*(?:logic|reg|bit)\b\s*(?:\[[^\]]*\]\s*)*(\w+)")
+    r"^\s*(?:var\s+)?(?:(?:\w+::)?\w+)(?:\s+(?:signed|unsigned))?\s*(?:\[[^\]]*\]\s*)*"
+    r"(\w+(?:\s*\[[^\]]*\])*(?:\s*,\s*\w+(?:\s*\[[^\]]*\])*)*)\s*$", re.S)
+KEEP_OFF = ("0", "1'b0", '"false"', "false")
+COMMENT = re.compile(r"//[^\n]*|/\*.*?\*/", re.S)
 MODULE_DECL = re.compile(r"^\s*module\s+(\w+)", re.M)
 STATE_CHECK_PORT = re.compile(r"\boutput\s+state_chk_t\b[^;,]*\bstate_chk_o\b")
 CHECK_HEAD = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+)")
@@ -218,27 +226,53 @@ def design_modules(bodies, top, boxes):
     return found
 
 
+def keep_names(body):
+    """Names that the keep attributes of a module's text stand on, and the
+    attributes that could not be read."""
+    names = []
+    unread = []
+    for attribute in ATTRIBUTE.finditer(body):
+        items = [ATTRIBUTE_ITEM.match(item.strip()) for item in attribute[1].split(",")]
+        if not any(item and item[1] == "keep" for item in items):
+            if re.search(r"\bkeep\b", attribute[1]):
+                unread.append(" ".join(attribute[0].split()))
+            continue
+        if any(item and item[1] == "keep" and item[2] and item[2].strip() in KEEP_OFF for item in items):
+            continue
+        end = body.find(";", attribute.end())
+        declaration = body[attribute.end():end] if end >= 0 else ""
+        found = KEEP_DECL.match(declaration)
+        if not found:
+            unread.append(" ".join((attribute[0] + declaration).split())[:120])
+            continue
+        names += [re.match(r"\w+", name.strip())[0] for name in found[1].split(",")]
+    return names, unread
+
+
 def keep_registers(root, run):
-    """(module, name) of every register that the run's sources mark keep, and
-    whether any of the sources drives a state check port. Only modules of the
-    run's design count."""
+    """(module, name) of every register that the run's sources mark keep,
+    whether any of the sources drives a state check port, and the keep
+    attributes that could not be read. Only modules of the run's design
+    count."""
     list_file = root / "rtl" / run.list_name
     sources = []
     for line in list_file.read_text().splitlines():
         line = line.strip()
         if not line or line.startswith("+"):
             continue
-        sources.append((root / line).read_text())
+        sources.append(COMMENT.sub(" ", (root / line).read_text()))
     bodies = module_bodies(sources)
     modules = design_modules(bodies, run.top, set(run.boxes))
     declared = []
+    unread = []
     has_state_check = False
     for name in sorted(modules):
         body = bodies[name]
         has_state_check |= bool(STATE_CHECK_PORT.search(body))
-        for match in KEEP_DECL.finditer(body):
-            declared.append((name, match[1]))
-    return declared, has_state_check
+        names, problems = keep_names(body)
+        declared += [(name, register) for register in names]
+        unread += [f"{name}: {problem}" for problem in problems]
+    return declared, has_state_check, unread
 
 
 def source_polarity(row):
@@ -274,7 +308,9 @@ def check_keep(root, run):
     run.figures["constant_bits"] = constants
 
     # Names shared by several modules are checked together, over all instances
-    declared, has_state_check = keep_registers(root, run)
+    declared, has_state_check, unread = keep_registers(root, run)
+    for problem in unread:
+        run.errors.append(f"keep attribute not understood: {problem}")
     if has_state_check and not declared:
         run.errors.append("a state check port is driven but no register is marked keep")
     modules_by_name = {}
