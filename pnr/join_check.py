@@ -69,7 +69,7 @@ def instances(text, module):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--glue", required=True, help="netlist of the top with the units as boxes")
+    parser.add_argument("--glue", required=True, help="netlist of the top, holding the blocks as boxes")
     parser.add_argument("--top", default="primrose_pka")
     parser.add_argument("netlists", nargs="+", help="routed netlists, one module each")
     args = parser.parse_args()
@@ -135,10 +135,11 @@ def main():
         print(f"{name}: {len(ports)} ports, {len(uses)} instance(s) "
               f"({', '.join(parent + '/' + instance for parent, instance, _, _ in uses)})")
 
-    # Boxes that the glue places must all be laid out
-    for instance_module in set(re.findall(r"^\s*(pri_\w+)\s+\w+\s*\(", top, re.M)):
+    # The top holds routed blocks only, no cells of its own
+    body = top[top.find(");") + 2:]
+    for instance_module, instance in sorted(set(re.findall(r"^\s*(\\\S+|\w+)\s+(\\\S+|\w+)\s*\(", body, re.M))):
         if instance_module not in defined:
-            errors.append(f"glue instance of {instance_module} has no routed netlist")
+            errors.append(f"{args.top}/{instance}: {instance_module} has no routed netlist")
 
     for error in errors:
         print(f"  error: {error}")
