@@ -45,27 +45,29 @@ gate-top: $(GATE_BUILD)/top/Vprimrose_pka
 	  || { echo "FAIL gate-top"; exit 1; }
 
 # =============================================================================
-# Routed units joined by the top's glue
+# Routed units joined by the routed glue
 # =============================================================================
 
-# The array enters as its front end's layout with the half engine's layout
-# under it. The multiplier's own layout is not part of the design.
-GATE_ROUTED_UNITS  := csr dma ecc guard key malu mexp mont_front mont_half opmem recode ring
+# The top is the one that the glue's cut writes (joined.v), holding the
+# routed glue and the unit instances, so the joined netlist is made only of
+# layouts. The array enters as its front end's layout with the half engine's
+# layout under it. The multiplier's own layout is not part of the design.
+GATE_ROUTED_UNITS  := csr dma ecc glue guard key malu mexp mont_front mont_half opmem recode ring
 GATE_ROUTED_STAMPS := $(foreach unit,$(GATE_ROUTED_UNITS),$(PNR_BUILD)/$(unit)/stamp)
 GATE_ROUTED_NETS   := $(foreach unit,$(GATE_ROUTED_UNITS),$(call pnr_block_dir,$(unit))/6_final.v)
-GATE_GLUE          := $(SYNTH_BUILD)/glue/primrose_pka.v
+GATE_ROUTED_TOP    := $(PNR_GLUE_CUT)/joined.v
 GATE_JOIN_CHECK    := $(ROOT)/pnr/join_check.py
 
-$(GATE_BUILD)/top_routed/join.txt: $(SYNTH_BUILD)/glue/stamp $(GATE_ROUTED_STAMPS) $(GATE_JOIN_CHECK)
+$(GATE_BUILD)/top_routed/join.txt: $(GATE_ROUTED_STAMPS) $(GATE_JOIN_CHECK)
 	mkdir -p $(GATE_BUILD)/top_routed
-	md5sum $(GATE_GLUE) $(GATE_ROUTED_NETS) > $(GATE_BUILD)/top_routed/netlists.txt
-	$(GATE_JOIN_CHECK) --glue $(GATE_GLUE) $(GATE_ROUTED_NETS) > $@.part
+	md5sum $(GATE_ROUTED_TOP) $(GATE_ROUTED_NETS) > $(GATE_BUILD)/top_routed/netlists.txt
+	$(GATE_JOIN_CHECK) --glue $(GATE_ROUTED_TOP) $(GATE_ROUTED_NETS) > $@.part
 	mv $@.part $@
 
 $(GATE_BUILD)/top_routed/Vprimrose_pka: $(GATE_BUILD)/top_routed/join.txt $(TOP_SOURCES) $(TOP_HEADERS) \
     $(TOP_MODEL) $(wildcard $(ROOT)/dv/model/*.h) | gate-check-cells
 	cd $(ROOT) && $(POPPY) verilate --cc --exe --build -j $(JOBS) --x-assign unique --x-initial unique \
-	  --timescale 1ps/1ps -Wno-fatal --top-module primrose_pka $(GATE_GLUE) $(GATE_ROUTED_NETS) \
+	  --timescale 1ps/1ps -Wno-fatal --top-module primrose_pka $(GATE_ROUTED_TOP) $(GATE_ROUTED_NETS) \
 	  $(GATE_CELLS) $(GATE_MODELS) \
 	  -Mdir $(GATE_BUILD)/top_routed -MAKEFLAGS OPT_FAST=-O1 \
 	  -CFLAGS "-std=c++17 -I$(TOP_DIR) -I$(ROOT)/dv/model" -LDFLAGS -lcrypto \
@@ -75,7 +77,7 @@ $(GATE_BUILD)/top_routed/Vprimrose_pka: $(GATE_BUILD)/top_routed/join.txt $(TOP_
 gate-reset-x-routed: $(GATE_BUILD)/top_routed/join.txt | gate-check-cells
 	mkdir -p $(GATE_BUILD)/reset_x_routed
 	cd $(GATE_BUILD)/reset_x_routed && { $(POPPY) sim -nospecify --top reset_x_tb \
-	    $(ROOT)/dv/gate/reset_x_tb.sv $(GATE_GLUE) $(GATE_ROUTED_NETS) $(GATE_CELLS) $(GATE_MODELS) \
+	    $(ROOT)/dv/gate/reset_x_tb.sv $(GATE_ROUTED_TOP) $(GATE_ROUTED_NETS) $(GATE_CELLS) $(GATE_MODELS) \
 	    > sim.log 2>&1; echo $$? > rc.txt; }
 	@tail -n 3 $(GATE_BUILD)/reset_x_routed/sim.log
 	@test "$$(cat $(GATE_BUILD)/reset_x_routed/rc.txt)" = 0 && grep -q '^PASS gate-reset-x' $(GATE_BUILD)/reset_x_routed/sim.log \
