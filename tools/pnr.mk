@@ -95,9 +95,9 @@ EQ_DEFINES     := $(addprefix -D ,$(SYNTH_DEFINES))
 eq_sources      = $(filter-out %.svh,$(call synth_srcs,$(call eq_base,$(1))))
 
 # The top's glue is proved twice, with the units as black boxes on both
-# sides: its synthesized netlist (glue-synth), which the gate-level run of
-# the routed units joins, and its layout (glue), joined again to the unit
-# instances that were cut out before the layout
+# sides: its synthesized netlist (glue-synth), from which the layout's glue
+# is cut, and its layout (glue), joined again to the unit instances that
+# were cut out before the layout. The routed gate-level runs join the same.
 EQ_GLUE_SYNTH := glue-synth
 EQ_ALL        := $(PNR_ALL) $(EQ_GLUE_SYNTH)
 eq_base     = $(if $(filter $(EQ_GLUE_SYNTH),$(1)),$(PNR_GLUE),$(1))
