@@ -155,7 +155,7 @@ split is given in the following table.
 | Mutants | `mutants-ci`, the rows of the units in `dv/mutants/ci_units.txt` | `make mutants`, every row, those of the array, the exponent sequencer, the key store and the ring manager included |
 | Coverage | `make coverage` on the data of `make test` | none (a test-plan case without a CI test is listed under its long target) |
 | Formal | `make formal`: the unbounded ring proof, the half engine's product proof at block size 2 with the lane multiply cut to a table and context 1 idle, the unbounded proof of the lane multiply, the reference identity at block size 2, and the half engine's N' and chained-progress proofs | `make formal-long` (the cover run of the table proof, the table proofs with context 1 free, at four digits and at block size 4, the split reference identity at block size 4 with its exhaustive first-block check `formal-mont_quotient_k4`, the multiply tile and 64-bit lane multiplier proofs `formal-mul_tile` and `formal-mul64`, the planted faults of `formal-faults`, and the earlier proofs that multiply in the lanes), `make formal-ring_cover` |
-| Sign-off | `make elab` | `make synth`, `make synth-design`, `make pnr` (the array as `pnr-mont_half` and `pnr-mont_front`, the top's own logic as `pnr-glue`), `make eq`, `make gate-reset-x`, `make gate-top` (the top-level test `gate_set`), `make synth-glue`, `make eq-glue-synth`, `make gate-reset-x-routed` and `make gate-top-routed` (the routed units joined by the synthesized top-level glue), `make equiv` (RTL changes against an earlier RTL, described in `dv/equiv/`); commands in `tools/`, layout settings in `pnr/` |
+| Sign-off | `make elab` | `make synth`, `make synth-design`, `make pnr` (the array as `pnr-mont_half` and `pnr-mont_front`, the top's own logic as `pnr-glue`), `make eq`, `make gate-reset-x`, `make gate-top` (the top-level test `gate_set`), `make synth-glue`, `make eq-glue-synth`, `make gate-reset-x-routed` and `make gate-top-routed` (the routed units joined by the routed top-level glue), `make equiv` (RTL changes against an earlier RTL, described in `dv/equiv/`); commands in `tools/`, layout settings in `pnr/` |
 
 `make test-long` runs every defined target named `test-*-sweep`,
 `test-*-long` or `test-*-extended`. The long curve runs are split into
@@ -236,10 +236,9 @@ requirement or budget is also listed in the known issues.
 | RTL changes after 5a0f748 against their release form | the ALU chain check (68 of 68 equivalences) and the guard with its halt copy compare, the new state pairs held consistent (340 of 340), proved equal; the point sequencer's new state copies proved equal to the complement of their states at full width; the point sequencer's function not proved equal (the induction step was not decided within 3,000 s) | equal | `make equiv-malu_check`, `make equiv-guard_halt`, `make equiv-ecc_pairs`, `make equiv-ecc_state` |
 | Whole design after synthesis (86d88fe) | 814,896 cells, 58 macros, +8 ps by the layout estimate; with ideal clocks worst -115.9 ps, TNS -6,517.7 ps, 139 endpoints below zero, so the target fails | 0 ps with ideal clocks | `make synth-design` |
 | Unit synthesis runs with ideal clocks (86d88fe) | every run passes by the layout estimate; below zero with ideal clocks, so these targets fail: `mont_half` -144.9 ps (731 endpoints), `mont` -36.2 ps (10), `key` -29.3 ps (1); worst of the others `recode` +35.0, `ecc` +35.7, `ring` +43.8, `mexp` +74.0 | 0 ps with ideal clocks | `make synth` |
-| Layout of every unit, the array as its two parts (the half engines placed beside the front end), one config and SDC, WC and BC corners (86d88fe; ten units laid out on 9c66e40 from netlists equal byte for byte to those of 86d88fe) | setup, hold, recovery and removal met in all 13 layouts: worst setup +10.4 ps (`mont_front`, WC), worst hold +3.2 ps (`malu`, BC), no routing violation or unrouted net; the array 780,212 cells, 312,272.4 um2, 80.59 mW at WC. Every layout is a full run from the unit's synthesized netlist; the project has no ECO or metal-change script | met | `make pnr` |
-| Layout of the top-level glue, its units cut out and their pins made its ports, the same config and SDC (936d09e, the RTL of 5e158ef), read by the current checks (unrounded slack, open nets by the router's wiring check with clock nets, the constraints as timed) | met: setup +286.5 ps (WC), hold +8.5 ps (BC), 5,499 cells, 6,414 nets routed, no routing violation; the 13 layouts above were read by the earlier checks and not again | met | `make pnr-glue` |
-| Routed netlists of the 13 layouts against their RTL, and the synthesized top-level glue (86d88fe); the routed glue joined to its unit instances (936d09e) | all equivalent | equivalent | `make eq`, `make eq-glue-synth`, `make eq-glue` |
-| Gate level from unknown state through reset, and the gate-level short set (86d88fe) | every control output known through 1,214 cycles, on the synthesized whole design and on the routed units joined by the glue (1,091,312 cells, 58 macros); `gate_set` passes in 242,525 cycles on both netlists (RSA_PUB at 2,048 bits 9,749, RSA-1024 CRT 54,255, P-256 ECDSA_SIGN 107,535, X25519 69,220 compute cycles, and the malformed descriptor), the same cycles as the RTL | | `make gate-reset-x`, `make gate-reset-x-routed`, `make gate-top`, `make gate-top-routed` |
+| Layout of every unit, the array as its two parts (the half engines placed beside the front end) and the top-level glue (its units cut out and their pins made its ports), one config and SDC, WC and BC corners, read by the checks of the layout document (unrounded slack, open nets by the router's wiring check with clock nets, the constraints as timed) (281ffaa, the RTL of 5e158ef, on which the synthesis runs still miss with ideal clocks) | `PASS pnr` on all 14 layouts: worst setup +10.4 ps (`mont_front`, WC), worst hold +3.2 ps (`malu`, BC), no routing violation or open net; the array 780,212 cells, 312,272.4 um2, 80.59 mW at WC. Every layout is a full run from the unit's synthesized netlist; the project has no ECO or metal-change script | met | `make pnr` |
+| Routed netlists of the 14 layouts against their RTL, the glue under the top that puts its unit instances back (452b6b9, layouts of 281ffaa); the synthesized top-level glue (86d88fe) | all equivalent (`PASS eq`) | equivalent | `make eq`, `make eq-glue-synth` |
+| Gate level from unknown state through reset, and the gate-level short set (synthesized design on 86d88fe; routed design on 452b6b9, layouts of 281ffaa) | every control output known through 1,214 cycles, on the synthesized whole design and on the routed units joined by the routed glue (1,094,581 cells, 58 macros, made only of layouts); `gate_set` passes in 242,525 cycles on both netlists (RSA_PUB at 2,048 bits 9,749, RSA-1024 CRT 54,255, P-256 ECDSA_SIGN 107,535, X25519 69,220 compute cycles, and the malformed descriptor), the same cycles as the RTL | | `make gate-reset-x`, `make gate-reset-x-routed`, `make gate-top`, `make gate-top-routed` |
 | `.ci/run` on two cores (`taskset -c 0,1`, clean clone, empty HOME, every other process of the machine kept on other cores) | 1,724 s on f58ed3e (`make test` 1,572 s, `make formal` 127 s, lint 19 s, packages 2 s, coverage 3 s, elaboration 1 s); 2,026 s on b405de1, the same RTL, beside layout and mutant runs on the other cores | 2,700 s | `.ci/run` |
 
 The stage account of RSA-2048 CRT and the point programs' cycle accounts
@@ -319,14 +318,14 @@ Each line gives the issue and its reason.
   flip-flops, which assumes a chip clock tree balanced to each unit's
   latency (about 230 ps for the ring to 638 ps for the array's front end);
   no whole-design layout checks it. The gate-level set runs on the routed
-  units joined by the synthesized glue in function only (zero delay), so
+  units joined by the routed glue in function only (zero delay), so
   the timing between units is not analysed, and the joined netlist is
   proved part by part (13 unit proofs and the glue), not as one design. It
   starts from random two-state values; only the reset check starts from
   unknown values. The margins are narrow in two places: the
   front end's worst setup (+10.4 ps) is the combinational `alu_read_i` to
   `alu_row_o` feed-through, and the ALU's worst hold is +3.2 ps at BC
-  (`make pnr`, 86d88fe). The
+  (`make pnr`, 86d88fe and 281ffaa). The
   half engine's result words are not registered at its port.
 - The array's result stores, tags and loaded moduli outlive a job when the
   next job keeps the same slot ownership map. Every issuer names only tags
