@@ -54,9 +54,9 @@ TOP_HALT_COPIES := $(shell sed -n 's/^ *localparam int unsigned NumHalt *= *\([0
 unit_parameters_guard := NumHalt=$(TOP_HALT_COPIES)
 unit_inputs_guard     := $(ROOT)/rtl/primrose_pka.sv
 
-# The top's own logic with every laid-out unit a black box, which the
-# gate-level run of the routed units joins to their layouts. It is not part
-# of make synth.
+# The top's own logic with every laid-out unit a black box. The glue's
+# layout is cut from this netlist, so make pnr runs it; make synth does not,
+# because the whole design holds the same logic.
 SYNTH_GLUE       := glue
 part_top_glue    := primrose_pka
 part_boxes_glue  := $(addprefix pri_,csr dma ecc guard key malu mexp mont opmem recode ring)
