@@ -334,7 +334,9 @@ module pri_malu_read
   // Requests of a running command
   // ===========================================================================
 
-  // Fields of the command that stay fixed while it reads, taken at its start
+  // Fields of the command that stay fixed while it reads. They load in every
+  // idle cycle, which takes them at the start as well, so that the enable
+  // does not wait for the acceptance of a command from the issuers.
   logic        [1:0] run_count_q;
   operand_t          run_order_q      [NumOperands];
   lane_t             run_base_q       [NumOperands];
@@ -345,7 +347,7 @@ module pri_malu_read
   logic              run_modulus_q;
 
   always_ff @(posedge clk_i) begin
-    if (r_active && !r_valid_q) begin
+    if (!r_valid_q) begin
       run_count_q      <= r_count;
       run_order_q      <= r_order;
       run_base_q[0]    <= r_cmd.src_a.addr[LaneW-1:0];
