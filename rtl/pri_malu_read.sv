@@ -22,6 +22,8 @@ module pri_malu_read
     input  logic                             launch_i,
     input  logic                             launch_entry_i,
     input  logic                             start_i,
+    // A CLEAR, which takes back a start of start_i
+    input  logic                             cancel_i,
     input  logic                             waiting_i,
     input  logic                             next_entry_i,
     input  logic                             alloc_i,
@@ -34,6 +36,7 @@ module pri_malu_read
     output credit_t                          claimed_o,
     // the command in the stage
     output logic                             busy_o,
+    // Busy in the next cycle, unless cancel_i takes back the start
     output logic                             busy_next_o,
     output logic                             finish_o,
     output logic                             entry_o,
@@ -67,6 +70,10 @@ module pri_malu_read
   logic              r_from_entry;
   logic              r_active_memory;
   logic              r_active;
+  logic              r_cancel;
+  logic              r_busy_go;
+  logic              r_claim;
+  logic              r_tag_valid;
   logic              r_entry;
   /* verilator lint_off UNUSEDSIGNAL */
   // The stage uses only some fields of the command and its decode
@@ -115,6 +122,11 @@ module pri_malu_read
   assign r_from_entry = r_valid_q || launch_i || waiting_i;
   assign r_active_memory = r_valid_q || launch_i || direct_i;
   assign r_active = r_active_memory || start_i;
+
+  // The next state is formed as if the start stood, and a CLEAR that takes
+  // it back selects the held state last. The CLEAR comes late in the cycle
+  // from the array's command checks.
+  assign r_cancel = cancel_i && !r_active_memory && !halt_i;
   assign r_entry = r_valid_q ? r_entry_q : (launch_i ? launch_entry_i : (waiting_i ? next_entry_i : alloc_i));
   assign r_cmd = r_from_entry ? entry_cmd_i[r_entry] : cmd_i;
   assign r_decode = r_from_entry ? entry_decode_i[r_entry] : decode(cmd_i.op);
@@ -232,9 +244,11 @@ module pri_malu_read
   assign r_lanes_now = r_lanes | r_granted | ~r_needed;
   assign r_operand_done = r_gate && ((r_operands == 2'd0) || (&r_lanes_now));
 
+  assign r_tag_valid = r_active && !halt_i && ((|r_granted) || ((r_operands == 2'd0) && r_gate));
+
   always_comb begin
     r_tag             = '0;
-    r_tag.valid       = r_active && !halt_i && ((|r_granted) || ((r_operands == 2'd0) && r_gate));
+    r_tag.valid       = r_tag_valid && !r_cancel;
     r_tag.entry       = r_entry;
     r_tag.operand     = r_slot;
     r_tag.rotate      = r_base;
@@ -299,34 +313,48 @@ module pri_malu_read
         end
       end
     end
+
+    // Start taken back
+    r_busy_go = r_valid_d;
+    if (r_cancel) begin
+      r_valid_d   = r_valid_q;
+      r_entry_d   = r_entry_q;
+      r_phase_d   = r_phase_q;
+      r_group_d   = r_group_q;
+      r_operand_d = r_operand_q;
+      r_lanes_d   = r_lanes_q;
+      r_finish    = 1'b0;
+    end
   end
 
   // Rows of the current group in each operand. They step together when a
   // group ends and restart from the sources for the second pass, so the
-  // grants only pick among values formed ahead of them.
+  // grants only pick among values formed ahead of them. They are read only
+  // while the stage is busy, so they step whether or not a command starts.
   always_comb begin
     for (int unsigned slot = 0; slot < NumOperands; slot++) begin
       row_t first_row;
       first_row      = row_t'(r_source[slot] >> LaneW);
       r_rows_d[slot] = r_rows[slot];
-      if (r_active && r_operand_done && r_last_operand) begin
+      if (r_operand_done && r_last_operand) begin
         r_rows_d[slot] = r_group_last ? first_row : (r_rows[slot] + row_t'(1));
       end
     end
   end
 
   // Queue entries held or claimed by groups in flight
+  credit_t claimed_kept;
+
+  assign r_claim      = r_tag.valid && r_tag.complete && r_tag.push;
+  assign claimed_kept = pop_i ? (claimed_q - credit_t'(1)) : claimed_q;
+
   always_comb begin
-    claimed_d = claimed_q;
     if (halt_i) begin
       claimed_d = '0;
+    end else if (r_claim) begin
+      claimed_d = claimed_kept + credit_t'(1);
     end else begin
-      if (r_tag.valid && r_tag.complete && r_tag.push) begin
-        claimed_d = claimed_d + credit_t'(1);
-      end
-      if (pop_i) begin
-        claimed_d = claimed_d - credit_t'(1);
-      end
+      claimed_d = claimed_kept;
     end
   end
 
@@ -426,7 +454,7 @@ module pri_malu_read
   assign tag_o = r_tag;
   assign claimed_o = claimed_q;
   assign busy_o = r_valid_q;
-  assign busy_next_o = r_valid_d;
+  assign busy_next_o = r_busy_go;
   assign finish_o = r_finish;
   assign entry_o = r_entry;
   assign state_o = {r_valid_q, r_entry_q, r_phase_q, r_group_q, r_operand_q, r_lanes_q, claimed_q};
