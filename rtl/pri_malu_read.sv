@@ -114,7 +114,6 @@ module pri_malu_read
   row_t              r_rows          [NumOperands];
   lane_t             r_base;
   row_t              r_row;
-  row_t              r_row_up;
   tag_t              r_tag;
   logic              r_valid_q;
   logic              r_valid_d;
@@ -156,7 +155,6 @@ module pri_malu_read
   end
 
   assign r_slot       = r_order[r_operand];
-  assign r_row_up     = r_row + row_t'(1);
 
   assign r_top_word   = r_cmd.words - word_count_t'(1);
   assign r_last_index = group_t'(r_top_word >> LaneW);
@@ -233,18 +231,20 @@ module pri_malu_read
   // Reads own their lanes ahead of the write queue, so a group takes one
   // cycle for each memory operand when no grant is refused. A running
   // command forms its request from the fields it registered at its start,
-  // so that the running flag only picks the result, because the request
-  // sets the grants of every lower requester of operand memory.
+  // and a starting one from the launched entry or cmd_i, so that the
+  // running flag only picks the result, because the request sets the
+  // grants of every lower requester of operand memory.
   lanes_t      run_request;
-  opmem_addr_t run_addr    [NumBanks];
+  opmem_addr_t run_addr      [NumBanks];
+  lanes_t      start_request;
+  opmem_addr_t start_addr    [NumBanks];
 
-  assign r_request = r_valid_q ? (halt_i ? '0 : run_request) :
-      ((r_active_memory && !halt_i && (r_operands != 2'd0) && r_gate) ? r_needed : '0);
-  assign r_granted = r_request & opmem_gnt_i;
-  assign r_lanes_now = r_lanes | r_granted | ~r_needed;
+  assign r_request      = r_valid_q ? (halt_i ? '0 : run_request) : start_request;
+  assign r_granted      = r_request & opmem_gnt_i;
+  assign r_lanes_now    = r_lanes | r_granted | ~r_needed;
   assign r_operand_done = r_gate && ((r_operands == 2'd0) || (&r_lanes_now));
 
-  assign r_tag_valid = r_active && !halt_i && ((|r_granted) || ((r_operands == 2'd0) && r_gate));
+  assign r_tag_valid    = r_active && !halt_i && ((|r_granted) || ((r_operands == 2'd0) && r_gate));
 
   always_comb begin
     r_tag             = '0;
@@ -440,13 +440,85 @@ module pri_malu_read
   assign run_request = ((run_operands != 2'd0) && run_gate) ? (run_needed & ~r_lanes_q) : '0;
 
   // ===========================================================================
+  // Requests of a starting command
+  // ===========================================================================
+
+  // Only a launched entry or a direct start from cmd_i reads memory in the
+  // cycle it starts, so the first request is formed from those two alone,
+  // not through the choice of the waiting entry and the allocation.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The request reads only the fields that size and address the operands
+  malu_cmd_t         start_cmd;
+  decode_t           start_decode;
+  /* verilator lint_on UNUSEDSIGNAL */
+  sources_t          start_chained;
+  sources_t          start_memory;
+  operand_t          start_order      [NumOperands];
+  logic        [1:0] start_count;
+  lane_t             start_base;
+  opmem_addr_t       start_source;
+  row_t              start_row;
+  group_t            start_last_index;
+  logic              start_push;
+  logic              start_gate;
+  lanes_t            start_needed;
+
+  assign start_cmd = launch_i ? entry_cmd_i[launch_entry_i] : cmd_i;
+  assign start_decode = launch_i ? entry_decode_i[launch_entry_i] : decode(cmd_i.op);
+  assign start_chained = chained_sources(
+      entry_cmd_i[launch_entry_i], entry_decode_i[launch_entry_i]
+  ) & {NumOperands{launch_i}};
+  assign start_memory = used_sources(start_decode) & ~start_chained;
+
+  always_comb begin
+    start_count = '0;
+    for (int unsigned slot = 0; slot < NumOperands; slot++) begin
+      start_order[slot] = operand_t'(slot);
+    end
+    for (int unsigned slot = 0; slot < NumOperands; slot++) begin
+      if (start_memory[slot]) begin
+        start_order[start_count] = operand_t'(slot);
+        start_count              = start_count + 2'd1;
+      end
+    end
+    case (start_order[0])
+      2'd1:    start_source = start_cmd.src_b.addr;
+      2'd2:    start_source = start_cmd.src_c.addr;
+      default: start_source = start_cmd.src_a.addr;
+    endcase
+  end
+
+  assign start_base = start_source[LaneW-1:0];
+  assign start_row = row_t'(start_source >> LaneW);
+  assign start_last_index = group_t'((start_cmd.words - word_count_t'(1)) >> LaneW);
+
+  // First group of the main pass, first operand
+  assign start_push = !start_decode.halve && (start_decode.stream || (start_last_index == '0));
+  assign start_gate = (start_count != 2'd1) ||
+      ((!start_push || (claimed_q != credit_t'(QueueDepth))) &&
+       (!start_decode.modulus || !r_load_ahead));
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < NumBanks; lane++) begin
+      lane_t position;
+      position = lane_t'(lane) - start_base;
+      start_needed[lane] = word_count_t'(position) < start_cmd.words;
+      start_addr[lane] = {
+        (lane_t'(lane) < start_base) ? (start_row + row_t'(1)) : start_row, lane_t'(lane)
+      };
+    end
+  end
+
+  assign start_request = (r_active_memory && !halt_i && (start_count != 2'd0) && start_gate) ?
+      start_needed : '0;
+
+  // ===========================================================================
   // Outputs
   // ===========================================================================
 
   always_comb begin
     for (int unsigned lane = 0; lane < NumBanks; lane++) begin
-      addr_o[lane] = r_valid_q ? run_addr[lane] :
-          {(lane_t'(lane) < r_base) ? r_row_up : r_row, lane_t'(lane)};
+      addr_o[lane] = r_valid_q ? run_addr[lane] : start_addr[lane];
     end
   end
 
@@ -503,18 +575,29 @@ module pri_malu_read
       MaluRunRequest,
       r_valid_q |-> (r_request == ({NumBanks{r_active_memory && !halt_i && (r_operands != 2'd0) && r_gate}} & r_needed & ~r_lanes)))
 
+  // The first request of a starting command and its addresses equal those
+  // formed through the choice of the waiting entry
+  `PRI_ASSERT(
+      MaluStartRequest,
+      !r_valid_q |-> (r_request == ({NumBanks{r_active_memory && !halt_i && (r_operands != 2'd0) && r_gate}} & r_needed)))
+
 `ifndef PRI_NO_ASSERT
   logic run_addr_moved;
+  logic start_addr_moved;
 
   always_comb begin
-    run_addr_moved = 1'b0;
+    run_addr_moved   = 1'b0;
+    start_addr_moved = 1'b0;
     for (int unsigned lane = 0; lane < NumBanks; lane++) begin
       run_addr_moved |= addr_o[lane] !=
           {row_t'(r_row + row_t'(lane_t'(lane) < r_base)), lane_t'(lane)};
+      start_addr_moved |= r_request[lane] && (addr_o[lane] !=
+          {row_t'(r_row + row_t'(lane_t'(lane) < r_base)), lane_t'(lane)});
     end
   end
 `endif
 
   `PRI_ASSERT(MaluRunAddress, r_valid_q |-> !run_addr_moved)
+  `PRI_ASSERT(MaluStartAddress, !r_valid_q |-> !start_addr_moved)
 
 endmodule
