@@ -6,8 +6,11 @@
 // and the release a start that the CLEAR has already removed, so the release
 // stage sees start_i && !cancel_i. Every output is compared from the first
 // cycle after a reset, the next busy flag only where no CLEAR comes, because
-// the launch reads it only then. The arrays of entries and addresses are
-// passed flat, in the same order to both.
+// the launch reads it only then, and the address of a lane only where the
+// lane is requested, because pri_malu drives it only then. The arrays of
+// entries and addresses are passed flat, in the same order to both, with
+// element 0 in the top slice. pri_malu starts a command from cmd_i only
+// when no command waits, which the proof assumes.
 module malu_read_miter
   import pri_pkg::*;
   import pri_malu_pkg::*;
@@ -31,7 +34,8 @@ module malu_read_miter
     input logic                                    pop_i
 );
 
-  localparam int unsigned AddrBits = NumBanks * $bits(opmem_addr_t);
+  localparam int unsigned AddrW = $bits(opmem_addr_t);
+  localparam int unsigned AddrBits = NumBanks * AddrW;
 
   lanes_t                  gold_request;
   lanes_t                  gate_request;
@@ -122,9 +126,15 @@ module malu_read_miter
   end
 
   always_comb begin
+    assume (!(direct_i && waiting_i));
     if (reset_seen && rst_ni) begin
       assert (gold_request == gate_request);
-      assert (gold_addr == gate_addr);
+      for (int unsigned lane = 0; lane < NumBanks; lane++) begin
+        if (gold_request[lane]) begin
+          assert (gold_addr[(NumBanks-1-lane)*AddrW+:AddrW] ==
+                  gate_addr[(NumBanks-1-lane)*AddrW+:AddrW]);
+        end
+      end
       assert (gold_tag == gate_tag);
       assert (gold_claimed == gate_claimed);
       assert (gold_busy == gate_busy);
