@@ -62,8 +62,10 @@ module pri_malu_read
   operand_t          r_operand_d;
   lanes_t            r_lanes_q;
   lanes_t            r_lanes_d;
-  row_t              r_rows_q        [NumOperands];
-  row_t              r_rows_d        [NumOperands];
+  row_t              r_rows_held_q   [NumOperands];
+  row_t              r_rows_next_q   [NumOperands];
+  logic              r_rows_step_q;
+  row_t              r_rows_now      [NumOperands];
   credit_t           claimed_q;
   credit_t           claimed_d;
 
@@ -173,7 +175,7 @@ module pri_malu_read
 
   always_comb begin
     for (int unsigned slot = 0; slot < NumOperands; slot++) begin
-      r_rows[slot] = r_valid_q ? r_rows_q[slot] : row_t'(r_source[slot] >> LaneW);
+      r_rows[slot] = r_valid_q ? r_rows_now[slot] : row_t'(r_source[slot] >> LaneW);
     end
     case (r_slot)
       2'd1: begin
@@ -328,16 +330,31 @@ module pri_malu_read
   end
 
   // Rows of the current group in each operand. They step together when a
-  // group ends and restart from the sources for the second pass, so the
-  // grants only pick among values formed ahead of them. They are read only
-  // while the stage is busy, so they step whether or not a command starts.
+  // group ends and restart from the sources for the second pass. Both the
+  // rows and the stepped rows are registered in every cycle, and a flag
+  // that the end of a group sets picks between them behind the registers,
+  // so the grants of this cycle reach one flag and not every row. The rows
+  // are read only while the stage is busy, so they step whether or not a
+  // command starts.
   always_comb begin
     for (int unsigned slot = 0; slot < NumOperands; slot++) begin
-      row_t first_row;
-      first_row      = row_t'(r_source[slot] >> LaneW);
-      r_rows_d[slot] = r_rows[slot];
-      if (r_operand_done && r_last_operand) begin
-        r_rows_d[slot] = r_group_last ? first_row : (r_rows[slot] + row_t'(1));
+      r_rows_now[slot] = r_rows_step_q ? r_rows_next_q[slot] : r_rows_held_q[slot];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_rows_step_q <= 1'b0;
+      for (int unsigned slot = 0; slot < NumOperands; slot++) begin
+        r_rows_held_q[slot] <= '0;
+        r_rows_next_q[slot] <= '0;
+      end
+    end else begin
+      r_rows_step_q <= r_operand_done && r_last_operand;
+      for (int unsigned slot = 0; slot < NumOperands; slot++) begin
+        r_rows_held_q[slot] <= r_rows[slot];
+        r_rows_next_q[slot] <= r_group_last ? row_t'(r_source[slot] >> LaneW) :
+            (r_rows[slot] + row_t'(1));
       end
     end
   end
@@ -408,15 +425,15 @@ module pri_malu_read
     case (run_slot)
       2'd1: begin
         run_base = run_base_q[1];
-        run_row  = r_rows_q[1];
+        run_row  = r_rows_now[1];
       end
       2'd2: begin
         run_base = run_base_q[2];
-        run_row  = r_rows_q[2];
+        run_row  = r_rows_now[2];
       end
       default: begin
         run_base = run_base_q[0];
-        run_row  = r_rows_q[0];
+        run_row  = r_rows_now[0];
       end
     endcase
   end
@@ -546,10 +563,7 @@ module pri_malu_read
       r_group_q   <= '0;
       r_operand_q <= '0;
       r_lanes_q   <= '0;
-      for (int unsigned slot = 0; slot < NumOperands; slot++) begin
-        r_rows_q[slot] <= '0;
-      end
-      claimed_q <= '0;
+      claimed_q   <= '0;
     end else begin
       r_valid_q   <= r_valid_d;
       r_entry_q   <= r_entry_d;
@@ -557,10 +571,7 @@ module pri_malu_read
       r_group_q   <= r_group_d;
       r_operand_q <= r_operand_d;
       r_lanes_q   <= r_lanes_d;
-      for (int unsigned slot = 0; slot < NumOperands; slot++) begin
-        r_rows_q[slot] <= r_rows_d[slot];
-      end
-      claimed_q <= claimed_d;
+      claimed_q   <= claimed_d;
     end
   end
 
