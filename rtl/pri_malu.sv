@@ -156,24 +156,18 @@ module pri_malu
   // in the cycle it is accepted.
   logic next_entry;
   logic next_valid;
-  logic start_ready;
-  logic launch_ready;
   logic r_valid_q;
-  logic r_busy_next;
+  logic r_valid_d;
 
   assign next_entry = waiting[oldest] ? oldest : !oldest;
   assign next_valid = waiting[next_entry];
   assign direct = accept && !(cmd_i.src_a.chain || cmd_i.src_b.chain || cmd_i.src_c.chain) &&
       !r_valid_q && !launch_q && !waiting_any;
 
-  // A CLEAR takes back the start or launch of its cycle. It is applied last,
-  // because it comes late in the cycle from the array's command checks.
-  assign start_ready = next_valid && held[next_entry] && !bad[next_entry] &&
-      chained_only[next_entry] && !r_valid_q && !launch_q && !halt_i;
-  assign launch_ready = next_valid && held[next_entry] && !bad[next_entry] && !r_busy_next &&
-      !start_ready && !halt_i;
-  assign start_now = start_ready && !clear_i;
-  assign launch_d = launch_ready && !clear_i;
+  assign start_now = next_valid && held[next_entry] && !bad[next_entry] && chained_only[next_entry] &&
+      !r_valid_q && !launch_q && !halt_i && !clear_i;
+  assign launch_d = next_valid && held[next_entry] && !bad[next_entry] && !r_valid_d && !start_now &&
+      !halt_i && !clear_i;
   assign launch_entry_d = launch_d ? next_entry : launch_entry_q;
 
   // ===========================================================================
@@ -203,8 +197,7 @@ module pri_malu
       .direct_i      (direct),
       .launch_i      (launch_q),
       .launch_entry_i(launch_entry_q),
-      .start_i       (start_ready),
-      .cancel_i      (clear_i),
+      .start_i       (start_now),
       .waiting_i     (waiting_any),
       .next_entry_i  (next_entry),
       .alloc_i       (alloc),
@@ -215,7 +208,7 @@ module pri_malu
       .tag_o         (r_tag),
       .claimed_o     (claimed_q),
       .busy_o        (r_valid_q),
-      .busy_next_o   (r_busy_next),
+      .busy_next_o   (r_valid_d),
       .finish_o      (r_finish),
       .entry_o       (r_entry),
       .state_o       (read_state),

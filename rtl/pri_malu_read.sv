@@ -22,8 +22,6 @@ module pri_malu_read
     input  logic                             launch_i,
     input  logic                             launch_entry_i,
     input  logic                             start_i,
-    // A CLEAR, which takes back a start of start_i
-    input  logic                             cancel_i,
     input  logic                             waiting_i,
     input  logic                             next_entry_i,
     input  logic                             alloc_i,
@@ -36,7 +34,6 @@ module pri_malu_read
     output credit_t                          claimed_o,
     // the command in the stage
     output logic                             busy_o,
-    // Busy in the next cycle, unless cancel_i takes back the start
     output logic                             busy_next_o,
     output logic                             finish_o,
     output logic                             entry_o,
@@ -62,20 +59,14 @@ module pri_malu_read
   operand_t          r_operand_d;
   lanes_t            r_lanes_q;
   lanes_t            r_lanes_d;
-  row_t              r_rows_held_q   [NumOperands];
-  row_t              r_rows_next_q   [NumOperands];
-  logic              r_rows_step_q;
-  row_t              r_rows_now      [NumOperands];
+  row_t              r_rows_q        [NumOperands];
+  row_t              r_rows_d        [NumOperands];
   credit_t           claimed_q;
   credit_t           claimed_d;
 
   logic              r_from_entry;
   logic              r_active_memory;
   logic              r_active;
-  logic              r_cancel;
-  logic              r_busy_go;
-  logic              r_claim;
-  logic              r_tag_valid;
   logic              r_entry;
   /* verilator lint_off UNUSEDSIGNAL */
   // The stage uses only some fields of the command and its decode
@@ -116,6 +107,7 @@ module pri_malu_read
   row_t              r_rows          [NumOperands];
   lane_t             r_base;
   row_t              r_row;
+  row_t              r_row_up;
   tag_t              r_tag;
   logic              r_valid_q;
   logic              r_valid_d;
@@ -123,11 +115,6 @@ module pri_malu_read
   assign r_from_entry = r_valid_q || launch_i || waiting_i;
   assign r_active_memory = r_valid_q || launch_i || direct_i;
   assign r_active = r_active_memory || start_i;
-
-  // The next state is formed as if the start stood, and a CLEAR that takes
-  // it back selects the held state last. The CLEAR comes late in the cycle
-  // from the array's command checks.
-  assign r_cancel = cancel_i && !r_active_memory && !halt_i;
   assign r_entry = r_valid_q ? r_entry_q : (launch_i ? launch_entry_i : (waiting_i ? next_entry_i : alloc_i));
   assign r_cmd = r_from_entry ? entry_cmd_i[r_entry] : cmd_i;
   assign r_decode = r_from_entry ? entry_decode_i[r_entry] : decode(cmd_i.op);
@@ -157,6 +144,7 @@ module pri_malu_read
   end
 
   assign r_slot       = r_order[r_operand];
+  assign r_row_up     = r_row + row_t'(1);
 
   assign r_top_word   = r_cmd.words - word_count_t'(1);
   assign r_last_index = group_t'(r_top_word >> LaneW);
@@ -175,7 +163,7 @@ module pri_malu_read
 
   always_comb begin
     for (int unsigned slot = 0; slot < NumOperands; slot++) begin
-      r_rows[slot] = r_valid_q ? r_rows_now[slot] : row_t'(r_source[slot] >> LaneW);
+      r_rows[slot] = r_valid_q ? r_rows_q[slot] : row_t'(r_source[slot] >> LaneW);
     end
     case (r_slot)
       2'd1: begin
@@ -233,24 +221,20 @@ module pri_malu_read
   // Reads own their lanes ahead of the write queue, so a group takes one
   // cycle for each memory operand when no grant is refused. A running
   // command forms its request from the fields it registered at its start,
-  // and a starting one from the launched entry or cmd_i, so that the
-  // running flag only picks the result, because the request sets the
-  // grants of every lower requester of operand memory.
+  // so that the running flag only picks the result, because the request
+  // sets the grants of every lower requester of operand memory.
   lanes_t      run_request;
-  opmem_addr_t run_addr      [NumBanks];
-  lanes_t      start_request;
-  opmem_addr_t start_addr    [NumBanks];
+  opmem_addr_t run_addr    [NumBanks];
 
-  assign r_request      = r_valid_q ? (halt_i ? '0 : run_request) : start_request;
-  assign r_granted      = r_request & opmem_gnt_i;
-  assign r_lanes_now    = r_lanes | r_granted | ~r_needed;
+  assign r_request = r_valid_q ? (halt_i ? '0 : run_request) :
+      ((r_active_memory && !halt_i && (r_operands != 2'd0) && r_gate) ? r_needed : '0);
+  assign r_granted = r_request & opmem_gnt_i;
+  assign r_lanes_now = r_lanes | r_granted | ~r_needed;
   assign r_operand_done = r_gate && ((r_operands == 2'd0) || (&r_lanes_now));
-
-  assign r_tag_valid    = r_active && !halt_i && ((|r_granted) || ((r_operands == 2'd0) && r_gate));
 
   always_comb begin
     r_tag             = '0;
-    r_tag.valid       = r_tag_valid && !r_cancel;
+    r_tag.valid       = r_active && !halt_i && ((|r_granted) || ((r_operands == 2'd0) && r_gate));
     r_tag.entry       = r_entry;
     r_tag.operand     = r_slot;
     r_tag.rotate      = r_base;
@@ -315,63 +299,34 @@ module pri_malu_read
         end
       end
     end
-
-    // Start taken back
-    r_busy_go = r_valid_d;
-    if (r_cancel) begin
-      r_valid_d   = r_valid_q;
-      r_entry_d   = r_entry_q;
-      r_phase_d   = r_phase_q;
-      r_group_d   = r_group_q;
-      r_operand_d = r_operand_q;
-      r_lanes_d   = r_lanes_q;
-      r_finish    = 1'b0;
-    end
   end
 
   // Rows of the current group in each operand. They step together when a
-  // group ends and restart from the sources for the second pass. Both the
-  // rows and the stepped rows are registered in every cycle, and a flag
-  // that the end of a group sets picks between them behind the registers,
-  // so the grants of this cycle reach one flag and not every row. The rows
-  // are read only while the stage is busy, so they step whether or not a
-  // command starts.
+  // group ends and restart from the sources for the second pass, so the
+  // grants only pick among values formed ahead of them.
   always_comb begin
     for (int unsigned slot = 0; slot < NumOperands; slot++) begin
-      r_rows_now[slot] = r_rows_step_q ? r_rows_next_q[slot] : r_rows_held_q[slot];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r_rows_step_q <= 1'b0;
-      for (int unsigned slot = 0; slot < NumOperands; slot++) begin
-        r_rows_held_q[slot] <= '0;
-        r_rows_next_q[slot] <= '0;
-      end
-    end else begin
-      r_rows_step_q <= r_operand_done && r_last_operand;
-      for (int unsigned slot = 0; slot < NumOperands; slot++) begin
-        r_rows_held_q[slot] <= r_rows[slot];
-        r_rows_next_q[slot] <= r_group_last ? row_t'(r_source[slot] >> LaneW) :
-            (r_rows[slot] + row_t'(1));
+      row_t first_row;
+      first_row      = row_t'(r_source[slot] >> LaneW);
+      r_rows_d[slot] = r_rows[slot];
+      if (r_active && r_operand_done && r_last_operand) begin
+        r_rows_d[slot] = r_group_last ? first_row : (r_rows[slot] + row_t'(1));
       end
     end
   end
 
   // Queue entries held or claimed by groups in flight
-  credit_t claimed_kept;
-
-  assign r_claim      = r_tag.valid && r_tag.complete && r_tag.push;
-  assign claimed_kept = pop_i ? (claimed_q - credit_t'(1)) : claimed_q;
-
   always_comb begin
+    claimed_d = claimed_q;
     if (halt_i) begin
       claimed_d = '0;
-    end else if (r_claim) begin
-      claimed_d = claimed_kept + credit_t'(1);
     end else begin
-      claimed_d = claimed_kept;
+      if (r_tag.valid && r_tag.complete && r_tag.push) begin
+        claimed_d = claimed_d + credit_t'(1);
+      end
+      if (pop_i) begin
+        claimed_d = claimed_d - credit_t'(1);
+      end
     end
   end
 
@@ -425,15 +380,15 @@ module pri_malu_read
     case (run_slot)
       2'd1: begin
         run_base = run_base_q[1];
-        run_row  = r_rows_now[1];
+        run_row  = r_rows_q[1];
       end
       2'd2: begin
         run_base = run_base_q[2];
-        run_row  = r_rows_now[2];
+        run_row  = r_rows_q[2];
       end
       default: begin
         run_base = run_base_q[0];
-        run_row  = r_rows_now[0];
+        run_row  = r_rows_q[0];
       end
     endcase
   end
@@ -457,85 +412,13 @@ module pri_malu_read
   assign run_request = ((run_operands != 2'd0) && run_gate) ? (run_needed & ~r_lanes_q) : '0;
 
   // ===========================================================================
-  // Requests of a starting command
-  // ===========================================================================
-
-  // Only a launched entry or a direct start from cmd_i reads memory in the
-  // cycle it starts, so the first request is formed from those two alone,
-  // not through the choice of the waiting entry and the allocation.
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The request reads only the fields that size and address the operands
-  malu_cmd_t         start_cmd;
-  decode_t           start_decode;
-  /* verilator lint_on UNUSEDSIGNAL */
-  sources_t          start_chained;
-  sources_t          start_memory;
-  operand_t          start_order      [NumOperands];
-  logic        [1:0] start_count;
-  lane_t             start_base;
-  opmem_addr_t       start_source;
-  row_t              start_row;
-  group_t            start_last_index;
-  logic              start_push;
-  logic              start_gate;
-  lanes_t            start_needed;
-
-  assign start_cmd = launch_i ? entry_cmd_i[launch_entry_i] : cmd_i;
-  assign start_decode = launch_i ? entry_decode_i[launch_entry_i] : decode(cmd_i.op);
-  assign start_chained = chained_sources(
-      entry_cmd_i[launch_entry_i], entry_decode_i[launch_entry_i]
-  ) & {NumOperands{launch_i}};
-  assign start_memory = used_sources(start_decode) & ~start_chained;
-
-  always_comb begin
-    start_count = '0;
-    for (int unsigned slot = 0; slot < NumOperands; slot++) begin
-      start_order[slot] = operand_t'(slot);
-    end
-    for (int unsigned slot = 0; slot < NumOperands; slot++) begin
-      if (start_memory[slot]) begin
-        start_order[start_count] = operand_t'(slot);
-        start_count              = start_count + 2'd1;
-      end
-    end
-    case (start_order[0])
-      2'd1:    start_source = start_cmd.src_b.addr;
-      2'd2:    start_source = start_cmd.src_c.addr;
-      default: start_source = start_cmd.src_a.addr;
-    endcase
-  end
-
-  assign start_base = start_source[LaneW-1:0];
-  assign start_row = row_t'(start_source >> LaneW);
-  assign start_last_index = group_t'((start_cmd.words - word_count_t'(1)) >> LaneW);
-
-  // First group of the main pass, first operand
-  assign start_push = !start_decode.halve && (start_decode.stream || (start_last_index == '0));
-  assign start_gate = (start_count != 2'd1) ||
-      ((!start_push || (claimed_q != credit_t'(QueueDepth))) &&
-       (!start_decode.modulus || !r_load_ahead));
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < NumBanks; lane++) begin
-      lane_t position;
-      position = lane_t'(lane) - start_base;
-      start_needed[lane] = word_count_t'(position) < start_cmd.words;
-      start_addr[lane] = {
-        (lane_t'(lane) < start_base) ? (start_row + row_t'(1)) : start_row, lane_t'(lane)
-      };
-    end
-  end
-
-  assign start_request = (r_active_memory && !halt_i && (start_count != 2'd0) && start_gate) ?
-      start_needed : '0;
-
-  // ===========================================================================
   // Outputs
   // ===========================================================================
 
   always_comb begin
     for (int unsigned lane = 0; lane < NumBanks; lane++) begin
-      addr_o[lane] = r_valid_q ? run_addr[lane] : start_addr[lane];
+      addr_o[lane] = r_valid_q ? run_addr[lane] :
+          {(lane_t'(lane) < r_base) ? r_row_up : r_row, lane_t'(lane)};
     end
   end
 
@@ -543,7 +426,7 @@ module pri_malu_read
   assign tag_o = r_tag;
   assign claimed_o = claimed_q;
   assign busy_o = r_valid_q;
-  assign busy_next_o = r_busy_go;
+  assign busy_next_o = r_valid_d;
   assign finish_o = r_finish;
   assign entry_o = r_entry;
   assign state_o = {r_valid_q, r_entry_q, r_phase_q, r_group_q, r_operand_q, r_lanes_q, claimed_q};
@@ -563,7 +446,10 @@ module pri_malu_read
       r_group_q   <= '0;
       r_operand_q <= '0;
       r_lanes_q   <= '0;
-      claimed_q   <= '0;
+      for (int unsigned slot = 0; slot < NumOperands; slot++) begin
+        r_rows_q[slot] <= '0;
+      end
+      claimed_q <= '0;
     end else begin
       r_valid_q   <= r_valid_d;
       r_entry_q   <= r_entry_d;
@@ -571,7 +457,10 @@ module pri_malu_read
       r_group_q   <= r_group_d;
       r_operand_q <= r_operand_d;
       r_lanes_q   <= r_lanes_d;
-      claimed_q   <= claimed_d;
+      for (int unsigned slot = 0; slot < NumOperands; slot++) begin
+        r_rows_q[slot] <= r_rows_d[slot];
+      end
+      claimed_q <= claimed_d;
     end
   end
 
@@ -586,29 +475,18 @@ module pri_malu_read
       MaluRunRequest,
       r_valid_q |-> (r_request == ({NumBanks{r_active_memory && !halt_i && (r_operands != 2'd0) && r_gate}} & r_needed & ~r_lanes)))
 
-  // The first request of a starting command and its addresses equal those
-  // formed through the choice of the waiting entry
-  `PRI_ASSERT(
-      MaluStartRequest,
-      !r_valid_q |-> (r_request == ({NumBanks{r_active_memory && !halt_i && (r_operands != 2'd0) && r_gate}} & r_needed)))
-
 `ifndef PRI_NO_ASSERT
   logic run_addr_moved;
-  logic start_addr_moved;
 
   always_comb begin
-    run_addr_moved   = 1'b0;
-    start_addr_moved = 1'b0;
+    run_addr_moved = 1'b0;
     for (int unsigned lane = 0; lane < NumBanks; lane++) begin
       run_addr_moved |= addr_o[lane] !=
           {row_t'(r_row + row_t'(lane_t'(lane) < r_base)), lane_t'(lane)};
-      start_addr_moved |= r_request[lane] && (addr_o[lane] !=
-          {row_t'(r_row + row_t'(lane_t'(lane) < r_base)), lane_t'(lane)});
     end
   end
 `endif
 
   `PRI_ASSERT(MaluRunAddress, r_valid_q |-> !run_addr_moved)
-  `PRI_ASSERT(MaluStartAddress, !r_valid_q |-> !start_addr_moved)
 
 endmodule
