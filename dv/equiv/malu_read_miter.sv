@@ -2,15 +2,9 @@
 // malu_read_miter.sv : release and revised ALU read stage side by side
 // =============================================================================
 
-// The revision takes a start together with the CLEAR that may take it back,
-// and the release a start that the CLEAR has already removed, so the release
-// stage sees start_i && !cancel_i. Every output is compared from the first
-// cycle after a reset, the next busy flag only where no CLEAR comes, because
-// the launch reads it only then, and the address of a lane only where the
-// lane is requested, because pri_malu drives it only then. The arrays of
-// entries and addresses are passed flat, in the same order to both, with
-// element 0 in the top slice. pri_malu starts a command from cmd_i only
-// when no command waits, which the proof assumes.
+// Both stages take the same inputs, and every output is compared from the
+// first cycle after a reset. The arrays of entries and addresses are passed
+// flat, in the same order to both.
 module malu_read_miter
   import pri_pkg::*;
   import pri_malu_pkg::*;
@@ -26,7 +20,6 @@ module malu_read_miter
     input logic                                    launch_i,
     input logic                                    launch_entry_i,
     input logic                                    start_i,
-    input logic                                    cancel_i,
     input logic                                    waiting_i,
     input logic                                    next_entry_i,
     input logic                                    alloc_i,
@@ -34,8 +27,7 @@ module malu_read_miter
     input logic                                    pop_i
 );
 
-  localparam int unsigned AddrW = $bits(opmem_addr_t);
-  localparam int unsigned AddrBits = NumBanks * AddrW;
+  localparam int unsigned AddrBits = NumBanks * $bits(opmem_addr_t);
 
   lanes_t                  gold_request;
   lanes_t                  gate_request;
@@ -69,7 +61,7 @@ module malu_read_miter
       .direct_i      (direct_i),
       .launch_i      (launch_i),
       .launch_entry_i(launch_entry_i),
-      .start_i       (start_i && !cancel_i),
+      .start_i       (start_i),
       .waiting_i     (waiting_i),
       .next_entry_i  (next_entry_i),
       .alloc_i       (alloc_i),
@@ -99,7 +91,6 @@ module malu_read_miter
       .launch_i      (launch_i),
       .launch_entry_i(launch_entry_i),
       .start_i       (start_i),
-      .cancel_i      (cancel_i),
       .waiting_i     (waiting_i),
       .next_entry_i  (next_entry_i),
       .alloc_i       (alloc_i),
@@ -126,19 +117,13 @@ module malu_read_miter
   end
 
   always_comb begin
-    assume (!(direct_i && waiting_i));
     if (reset_seen && rst_ni) begin
       assert (gold_request == gate_request);
-      for (int unsigned lane = 0; lane < NumBanks; lane++) begin
-        if (gold_request[lane]) begin
-          assert (gold_addr[(NumBanks-1-lane)*AddrW+:AddrW] ==
-                  gate_addr[(NumBanks-1-lane)*AddrW+:AddrW]);
-        end
-      end
+      assert (gold_addr == gate_addr);
       assert (gold_tag == gate_tag);
       assert (gold_claimed == gate_claimed);
       assert (gold_busy == gate_busy);
-      assert (cancel_i || (gold_busy_next == gate_busy_next));
+      assert (gold_busy_next == gate_busy_next);
       assert (gold_finish == gate_finish);
       assert (gold_entry == gate_entry);
       assert (gold_state == gate_state);
