@@ -10,6 +10,7 @@
 #include <cerrno>
 #include <cstdarg>
 #include <cstdio>
+#include <cstring>
 
 #include "Vprimrose_pka.h"
 #include "verilated.h"
@@ -52,6 +53,12 @@ Harness::Harness(int argc, char** argv, uint64_t seed)
   context_->assertOn(false);
 #endif
   dut_ = std::make_unique<Vprimrose_pka>(context_.get(), "primrose_pka");
+  // Port trace for the comparison of two RTL versions, +trace=FILE
+  for (int i = 1; i < argc; ++i) {
+    if (!std::strncmp(argv[i], "+trace=", 7)) {
+      trace_ = std::make_unique<PortTrace>(argv[i] + 7, *dut_);
+    }
+  }
   // Start with reset released so that the first assertion is a falling edge,
   // which the asynchronous reset of every register needs to act
   reset_n_ = true;
@@ -61,7 +68,10 @@ Harness::Harness(int argc, char** argv, uint64_t seed)
   reset_n_ = false;
 }
 
-Harness::~Harness() { dut_->final(); }
+Harness::~Harness() {
+  if (trace_) trace_->finish(cycle_);
+  dut_->final();
+}
 
 // =============================================================================
 // Ports
@@ -206,6 +216,7 @@ void Harness::step(uint64_t count) {
     dut_->clk_i = 0;
     dut_->eval();
     context_->timeInc(1);
+    if (trace_) trace_->sample(cycle_);
     sample_outputs();
     for (auto& monitor : monitors) monitor(cycle_);
 

@@ -13,6 +13,7 @@
 
 #include "host_memory.h"
 #include "port_drivers.h"
+#include "port_trace.h"
 #include "pri_model.h"
 #include "tb_util.h"
 
@@ -135,6 +136,7 @@ class Harness : public pri::HostView {
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vprimrose_pka> dut_;
+  std::unique_ptr<PortTrace> trace_;
   uint64_t cycle_ = 0;
   uint64_t cycle_limit_ = 20000000;
   bool reset_n_ = false;
