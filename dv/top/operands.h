@@ -24,6 +24,10 @@ Bytes with_leading_zeros(const Bytes& value, size_t zeros);
 Bytes random_prime(unsigned bits);
 unsigned bit_length(const Bytes& value);
 
+// Every random draw of OpenSSL from here on comes from the seed, so that
+// OpenSSL's keys, primes and nonces repeat from run to run
+void seed_openssl(uint64_t seed);
+
 // Independent results from OpenSSL
 Bytes openssl_rsa_public(const Bytes& n, const Bytes& e, const Bytes& m);
 Bytes openssl_mod_exp(const Bytes& a, const Bytes& e, const Bytes& n, size_t out_len);

@@ -164,6 +164,7 @@ int main(int argc, char** argv) {
 
   std::setvbuf(stdout, nullptr, _IOLBF, 0);
   std::printf("seed %llu\n", (unsigned long long)seed);
+  tb::seed_openssl(seed);
   uint64_t cycles = 0;
   std::string deferred;
   auto start = std::chrono::steady_clock::now();
