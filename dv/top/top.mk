@@ -201,3 +201,53 @@ test-top-ct_%: $(TOP_LONG_BIN)
 
 test-top-%: $(TOP_BIN)
 	cd $(TOP_BUILD) && $(TOP_BIN) +test=$* +seed=$(TOP_SEED) $(TOP_RUNARGS)
+
+# =============================================================================
+# Port trace comparison
+# =============================================================================
+
+# The harness is built twice with the same test code, once from the RTL of
+# commit TRACE_BASE, taken out with git archive, and once from the RTL of
+# TRACE_WORK (the work tree unless given). Every test of TRACE_TESTS runs on
+# both at one seed and writes every change of every port, and the traces
+# must be equal. Outside CI.
+TRACE_BASE     ?=
+TRACE_WORK     ?= $(ROOT)
+TRACE_SEED     ?= $(TOP_SEED)
+TRACE_PARALLEL ?= 2
+TRACE_LABELS   ?= base work
+TRACE_TESTS    ?= private_sizes raw_ops ecc_smoke ecc_checks rings rsa_pub perf_crt2048 watchdog \
+  reset_traffic backpressure abort axi_errors perf_x25519 key_port validation input_checks \
+  perf_rsa2048 perf_rsa1024 smoke
+TRACE_DIR      := $(BUILD)/trace
+TRACE_RUNARGS  := +verilator+rand+reset+2 +verilator+seed+$(TRACE_SEED)
+
+TRACE_BASE_SHA := $(if $(TRACE_BASE),$(shell git -C $(ROOT) rev-parse --verify --quiet '$(TRACE_BASE)^{commit}'))
+TRACE_BASE_DIR := $(TRACE_DIR)/base-$(TRACE_BASE_SHA)
+TRACE_WORK_DIR := $(TRACE_DIR)/work-$(notdir $(abspath $(TRACE_WORK)))
+
+# One harness build from the RTL under folder $(1) into $(2), with assertions
+# on, no coverage counters and the fast code at -O2
+define trace_build
+	mkdir -p $(2)/obj
+	cd $(1) && $(VERILATOR) --cc --exe --build -j $(JOBS) $(VFLAGS_PLAIN) -Wno-fatal \
+	  --top-module primrose_pka -f rtl/primrose_pka.f -Mdir $(2)/obj -MAKEFLAGS OPT_FAST=-O2 \
+	  -CFLAGS "-std=c++17 -I$(TOP_DIR) -I$(ROOT)/dv/model" -LDFLAGS -lcrypto \
+	  $(TOP_SOURCES) $(TOP_MODEL) -o Vprimrose_pka
+endef
+
+.PHONY: trace-compare
+
+trace-compare:
+	@test -n "$(TRACE_BASE)" || { echo "FAIL trace-compare: TRACE_BASE is not set"; exit 1; }
+	@test -n "$(TRACE_BASE_SHA)" || { echo "FAIL trace-compare: $(TRACE_BASE) is not a commit"; exit 1; }
+	@test -f $(TRACE_WORK)/rtl/primrose_pka.f || { echo "FAIL trace-compare: no RTL in $(TRACE_WORK)"; exit 1; }
+	test -d $(TRACE_BASE_DIR)/rtl || { rm -rf $(TRACE_BASE_DIR)/part && mkdir -p $(TRACE_BASE_DIR)/part && \
+	  git -C $(ROOT) archive $(TRACE_BASE_SHA) rtl | tar -x -C $(TRACE_BASE_DIR)/part && \
+	  mv $(TRACE_BASE_DIR)/part/rtl $(TRACE_BASE_DIR)/rtl && rmdir $(TRACE_BASE_DIR)/part; }
+	$(call trace_build,$(TRACE_BASE_DIR),$(TRACE_BASE_DIR))
+	$(call trace_build,$(abspath $(TRACE_WORK)),$(TRACE_WORK_DIR))
+	TRACE_PARALLEL=$(TRACE_PARALLEL) TRACE_BASE_LABEL=$(word 1,$(TRACE_LABELS)) \
+	  TRACE_WORK_LABEL=$(word 2,$(TRACE_LABELS)) \
+	  $(TOP_DIR)/trace_compare.sh $(TRACE_SEED) "$(TRACE_RUNARGS)" $(TRACE_BASE_DIR) $(TRACE_WORK_DIR) \
+	  $(TRACE_TESTS)
