@@ -6,6 +6,9 @@ GATESYN       ?= gatesyn
 SYNTH_THREADS ?= 2
 SYNTH_TIMEOUT ?= 5400
 SYNTH_BUILD   := $(BUILD)/synth
+# Share of the clock period that synthesis builds for (section 2 of the
+# synthesis document)
+SYNTH_AIM     := 0.95
 
 # =============================================================================
 # Platform files
@@ -74,7 +77,8 @@ SYNTH_ENV := SYNTH_ROOT='$(ROOT)' \
              SYNTH_SDC='$(SYNTH_SDC)' \
              SYNTH_DEFINES='$(SYNTH_DEFINES)' \
              SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
-             SYNTH_THREADS='$(SYNTH_THREADS)'
+             SYNTH_THREADS='$(SYNTH_THREADS)' \
+             SYNTH_AIM='$(SYNTH_AIM)'
 
 .PHONY: synth synth-design synth-glue synth-check-platform $(addprefix synth-,$(SYNTH_UNITS) $(SYNTH_PARTS))
 

@@ -20,6 +20,7 @@ set sdc      [setting SYNTH_SDC]
 set defines  [setting SYNTH_DEFINES]
 set dont_use [setting SYNTH_DONT_USE]
 set threads  [setting SYNTH_THREADS]
+set aim      [setting SYNTH_AIM]
 
 # Modules left as black boxes, for a part of a unit
 set boxes {}
@@ -95,6 +96,13 @@ foreach parameter $top_parameters {
 read_rtl {*}$read_args $sources
 
 read_sdc $sdc
+
+# Build for a share of the period and keep the rest as margin. Left at the
+# whole period, the build spends every spare picosecond on area up to its own
+# layout estimate, and an endpoint behind a wide net, which the ideal-clock
+# check times unbuffered, then lands below zero in one netlist and not in the
+# next. Every report still times the full period of the SDC.
+set_layout_estimate -figures [list aim $aim]
 
 # =============================================================================
 # Synthesis
