@@ -103,6 +103,7 @@ module pri_ring
   // Scheduler
   logic        [  NumRings-1:0]      ring_ready;
   logic        [  NumRings-1:0]      ring_halted;
+  logic        [  NumRings-1:0]      ring_abort;
   logic        [  NumRings-1:0]      enable_q;
   logic        [  NumRings-1:0][5:0] need;
   logic        [  NumRings-1:0][7:0] weight;
@@ -111,6 +112,9 @@ module pri_ring
   logic                              sched_start;
   logic                              start;
   ring_id_t                          start_ring;
+  logic        [  NumRings-1:0]      start_pick;
+  logic                              pick_live;
+  ring_entry_t                       start_entry;
   logic        [           6:0]      sched_chk;
   logic        [           6:0]      sched_chk_d;
 
@@ -176,7 +180,7 @@ module pri_ring
     assign rsp_valid    = dma_rsp_i.valid && (dma_rsp_i.kind == DK_DESC) &&
                           (dma_rsp_i.ring == ring_id_t'(r));
     assign beat_mine = desc_beat_i.valid && (desc_beat_i.ring == ring_id_t'(r));
-    assign pop[r] = start && (start_ring == ring_id_t'(r));
+    assign pop[r] = allow && start_pick[r] && !ring_abort[r];
 
     pri_ring_fetch #(
         .Ring(ring_id_t'(r))
@@ -214,6 +218,7 @@ module pri_ring
   always_comb begin
     for (int unsigned r = 0; r < NumRings; r++) begin
       ring_halted[r] = !enable_q[r] || stopped_q[r] || ring_ctrl_i[r].abort_ring;
+      ring_abort[r]  = ring_ctrl_i[r].abort_ring;
       ring_ready[r]  = enable_q[r] && !stopped_q[r] && head_valid[r] && cq_free_q[r];
       need[r]        = head[r].need;
       weight[r]      = ring_cfg_i[r].weight;
@@ -259,11 +264,21 @@ module pri_ring
       .allow_i     (allow),
       .start_o     (sched_start),
       .start_ring_o(start_ring),
+      .pick_o      (start_pick),
       .chk_o       (sched_chk),
       .chk_d_o     (sched_chk_d)
   );
 
-  assign start = sched_start && !ring_ctrl_i[start_ring].abort_ring;
+  // An abort cancels the pick of its ring
+  assign pick_live = |(start_pick & ~ring_abort);
+  assign start     = allow && pick_live;
+
+  always_comb begin
+    start_entry = '0;
+    for (int unsigned r = 0; r < NumRings; r++) begin
+      if (start_pick[r]) start_entry = start_entry | head[r];
+    end
+  end
 
   // ===========================================================================
   // Job controllers
@@ -300,7 +315,7 @@ module pri_ring
         .rst_ni           (rst_ni),
         .start_i          (job_start[w]),
         .start_ring_i     (start_ring),
-        .start_entry_i    (head[start_ring]),
+        .start_entry_i    (start_entry),
         .width_i          (global_cfg_i.width),
         .watchdog_limit_i (global_cfg_i.watchdog_limit),
         .grant_i          (global_cfg_i.grant),
@@ -674,6 +689,8 @@ module pri_ring
                 |-> job_state[w] inside {JS_LOAD, JS_DRAIN})
   end
 
+  `PRI_ASSERT(pick_only_with_start, (allow && (|start_pick)) == sched_start)
+  `PRI_ASSERT(pick_is_start_ring, sched_start |-> (start_pick == (NumRings'(1) << start_ring)))
   `PRI_ASSERT(start_with_pool_words,
               (start && (need[start_ring] != '0)) |-> (need[start_ring] <= pool_level_i))
   `PRI_ASSERT(fill_with_pool_words, $rose(fill_valid_o) |-> (fill_o.count <= pool_level_i))

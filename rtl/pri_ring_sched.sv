@@ -20,10 +20,11 @@ module pri_ring_sched
     input logic [PoolLevelW-1:0]      pool_level_i,
     input logic                       allow_i,
 
-    output logic           start_o,
-    output ring_id_t       start_ring_o,
-    output logic     [6:0] chk_o,
-    output logic     [6:0] chk_d_o
+    output logic                    start_o,
+    output ring_id_t                start_ring_o,
+    output logic     [NumRings-1:0] pick_o,
+    output logic     [         6:0] chk_o,
+    output logic     [         6:0] chk_d_o
 );
 
   ring_id_t ptr_d, ptr_q;
@@ -34,9 +35,11 @@ module pri_ring_sched
   logic     [NumRings-1:0] pool_ok;
   logic     [NumRings-1:0] eligible;
   logic     [NumRings-1:0] lacks_words;
-  logic     [NumRings-1:0] rotated;
-  logic                    found;
-  ring_id_t                offset;
+  logic     [NumRings-1:0] at_or_after;
+  logic     [NumRings-1:0] candidates;
+  logic     [NumRings-1:0] pick;
+  logic                    below;
+  logic                    any_eligible;
   ring_id_t                next_ring;
   logic     [         7:0] next_weight;
   ring_id_t                hold_base;
@@ -63,19 +66,31 @@ module pri_ring_sched
     end
   end
 
-  // First eligible ring after the pointer
+  // First eligible ring at or after the pointer, one-hot
+  // The pick is formed without the encoded ring or an add, so the pops and
+  // the head select follow the eligible rings by a few gates.
   always_comb begin
-    rotated = (eligible >> ptr_q) | (eligible << (NumRings - 32'(ptr_q)));
-    found   = 1'b0;
-    offset  = '0;
-    for (int r = NumRings - 1; r >= 1; r--) begin
-      if (rotated[r]) begin
-        found  = 1'b1;
-        offset = ring_id_t'(r);
+    for (int unsigned r = 0; r < NumRings; r++) begin
+      at_or_after[r] = (ring_id_t'(r) >= ptr_q);
+    end
+    any_eligible = |eligible;
+    candidates   = (|(eligible & at_or_after)) ? (eligible & at_or_after) : eligible;
+    below        = 1'b0;
+    for (int unsigned r = 0; r < NumRings; r++) begin
+      pick[r] = candidates[r] && !below;
+      below   = below || candidates[r];
+    end
+    next_ring   = '0;
+    next_weight = '0;
+    for (int unsigned r = 0; r < NumRings; r++) begin
+      if (pick[r]) begin
+        next_ring   = ring_id_t'(r);
+        next_weight = weight_i[r];
       end
     end
-    next_ring = ptr_q + offset;
   end
+
+  assign pick_o = pick;
 
   // First lacking ring after the last holder
   // reserve_ring_q keeps the last holder after a release, so the search
@@ -101,27 +116,23 @@ module pri_ring_sched
     reserve_ring_d  = reserve_ring_q;
     start_o         = 1'b0;
     start_ring_o    = ptr_q;
-    next_weight     = weight_i[next_ring];
 
-    if (allow_i) begin
+    if (allow_i && any_eligible) begin
+      start_o      = 1'b1;
+      start_ring_o = next_ring;
       if (eligible[ptr_q]) begin
-        start_o = 1'b1;
         if ((credit_q + 1'b1) >= ((weight_i[ptr_q] == '0) ? 8'd1 : weight_i[ptr_q])) begin
           ptr_d    = ptr_q + 1'b1;
           credit_d = '0;
         end else begin
           credit_d = credit_q + 1'b1;
         end
-      end else if (found) begin
-        start_o      = 1'b1;
-        start_ring_o = next_ring;
-        if (next_weight <= 8'd1) begin
-          ptr_d    = next_ring + 1'b1;
-          credit_d = '0;
-        end else begin
-          ptr_d    = next_ring;
-          credit_d = 8'd1;
-        end
+      end else if (next_weight <= 8'd1) begin
+        ptr_d    = next_ring + 1'b1;
+        credit_d = '0;
+      end else begin
+        ptr_d    = next_ring;
+        credit_d = 8'd1;
       end
     end
 
