@@ -422,27 +422,38 @@ module pri_ring
   dma_cmd_t                out_q;
   logic                    out_load;
   ring_id_t                fetch_ptr_q;
-  logic     [NumRings-1:0] fetch_rotated;
+  logic     [NumRings-1:0] fetch_at_or_after;
+  logic     [NumRings-1:0] fetch_candidates;
+  logic     [NumRings-1:0] fetch_pick;
+  logic                    fetch_below;
   logic                    fetch_found;
-  ring_id_t                fetch_offset;
-  ring_id_t                fetch_pick;
+  ring_id_t                fetch_ring;
+  dma_cmd_t                fetch_cmd;
   logic                    first_job;
 
   assign out_load  = !out_valid_q || dma_cmd_ready_i;
   assign first_job = store_turn_q;
 
+  // First requesting ring at or after the pointer, one-hot, so the grant
+  // and the command select need no encoded ring
   always_comb begin
-    fetch_rotated = (fetch_req_valid >> fetch_ptr_q) |
-                    (fetch_req_valid << (NumRings - 32'(fetch_ptr_q)));
-    fetch_found = 1'b0;
-    fetch_offset = '0;
-    for (int r = NumRings - 1; r >= 0; r--) begin
-      if (fetch_rotated[r]) begin
-        fetch_found  = 1'b1;
-        fetch_offset = ring_id_t'(r);
+    for (int unsigned r = 0; r < NumRings; r++) begin
+      fetch_at_or_after[r] = (ring_id_t'(r) >= fetch_ptr_q);
+    end
+    fetch_found = |fetch_req_valid;
+    fetch_candidates = (|(fetch_req_valid & fetch_at_or_after)) ?
+        (fetch_req_valid & fetch_at_or_after) : fetch_req_valid;
+    fetch_below = 1'b0;
+    fetch_ring = '0;
+    fetch_cmd = '0;
+    for (int unsigned r = 0; r < NumRings; r++) begin
+      fetch_pick[r] = fetch_candidates[r] && !fetch_below;
+      fetch_below   = fetch_below || fetch_candidates[r];
+      if (fetch_pick[r]) begin
+        fetch_ring = ring_id_t'(r);
+        fetch_cmd  = fetch_cmd | fetch_req[r];
       end
     end
-    fetch_pick = fetch_ptr_q + fetch_offset;
   end
 
   always_comb begin
@@ -451,7 +462,7 @@ module pri_ring
     if (out_load) begin
       if (job_cmd_valid[first_job]) job_cmd_grant[first_job] = 1'b1;
       else if (job_cmd_valid[!first_job]) job_cmd_grant[!first_job] = 1'b1;
-      else if (fetch_found) fetch_grant[fetch_pick] = 1'b1;
+      else fetch_grant = fetch_pick;
     end
   end
 
@@ -465,8 +476,8 @@ module pri_ring
       if (job_cmd_grant[first_job]) out_q <= job_cmd[first_job];
       else if (job_cmd_grant[!first_job]) out_q <= job_cmd[!first_job];
       else if (fetch_found) begin
-        out_q       <= fetch_req[fetch_pick];
-        fetch_ptr_q <= fetch_pick + 1'b1;
+        out_q       <= fetch_cmd;
+        fetch_ptr_q <= fetch_ring + 1'b1;
       end
     end
   end
