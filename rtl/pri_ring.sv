@@ -288,7 +288,19 @@ module pri_ring
     localparam logic ThisWindow = (w == 1);
 
     assign job_start[w] = start && (load_turn_q == ThisWindow);
-    assign job_abort[w] = ring_ctrl_i[job_ring[w]].abort_ring;
+
+    // One-hot copy of the job's ring, so an abort reaches the job through
+    // one AND-OR and not a select by the encoded ring
+    logic [NumRings-1:0] ring_pick_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) ring_pick_q <= NumRings'(1);
+      else if (job_start[w]) ring_pick_q <= start_pick;
+    end
+
+    assign job_abort[w] = |(ring_abort & ring_pick_q);
+
+    `PRI_ASSERT(ring_pick_matches, ring_pick_q == (NumRings'(1) << job_ring[w]))
 
     always_comb begin
       job_rsp[w] = dma_rsp_i;
