@@ -253,6 +253,15 @@ module pri_ring_load
   // Key, fill and constant requests
   // ===========================================================================
 
+  // The key's window address depends only on the descriptor, so it is
+  // registered during validation, off the request to the key store
+  opmem_addr_t key_dest_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) key_dest_q <= '0;
+    else if (prepare_i) key_dest_q <= {Window, key_offset(entry_i.opcode, bits_i)};
+  end
+
   // Each request is raised in the load stage. One that is still waiting for
   // ready when the job drains is kept up, accepted and then cancelled.
   logic    key_need;
@@ -283,7 +292,7 @@ module pri_ring_load
 
   assign key_valid_o = (load_i && key_need && !key_accepted_q) || (drain_i && key_raised_q);
   assign key_o.slot = entry_i.slot;
-  assign key_o.dest = {Window, key_offset(entry_i.opcode, bits_i)};
+  assign key_o.dest = key_dest_q;
   assign key_cancel_o = drain_i && key_outstanding;
 
   // The pool has a single consumer, so the level cannot drop while valid
