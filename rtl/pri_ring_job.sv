@@ -105,6 +105,7 @@ module pri_ring_job
   // Only the fields the load and store stages need are read
   /* verilator lint_off UNUSEDSIGNAL */
   op_info_t                      info;
+  op_info_t                      info_q;
   /* verilator lint_on UNUSEDSIGNAL */
   size_bits_t                    bits;
   word_count_t                   words_q;
@@ -132,7 +133,14 @@ module pri_ring_job
   logic                record_carry_high_q;
   logic                record_phase_q;
 
-  assign info = op_info(entry_q.opcode);
+  // The opcode's table entry is registered with the entry, to keep its
+  // decode off the command and stage paths
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) info_q <= '0;
+    else if ((state_q == JS_IDLE) && start_i) info_q <= op_info(start_entry_i.opcode);
+  end
+
+  assign info = info_q;
   assign bits = job_bits(info.uses_curve, entry_q.curve, entry_q.size_bits);
 
   // ===========================================================================
@@ -701,6 +709,7 @@ module pri_ring_job
       (state_q == JS_RESULT_HIGH) |-> (result_high_q == entry_q.result_addr + 64'(pair_octets(
       curve_e'(entry_q.curve)))))
   `PRI_ASSERT(start_only_when_idle, start_i |-> state_q == JS_IDLE)
+  `PRI_ASSERT(info_matches_entry, info_q == op_info(entry_q.opcode))
   `PRI_ASSERT(result_rsp_expected, result_rsp |-> (result_state || wipe_state) && sent_q)
   `PRI_ASSERT(record_rsp_expected, record_rsp |-> (state_q == JS_RECORD) && sent_q)
   `PRI_ASSERT(done_only_in_compute, compute_done_i.valid |-> state_q == JS_COMPUTE)
