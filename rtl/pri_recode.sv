@@ -119,6 +119,7 @@ module pri_recode
   logic            [ScanStateW-1:0] scan_state_d;
 
   opmem_port_req_t                  scan_req;
+  logic            [  NumBanks-1:0] scan_claim;
   logic                             scan_idle;
 
   pri_recode_scan u_scan (
@@ -131,6 +132,7 @@ module pri_recode
       .token_ready_i(token_ready_i),
       .token_o      (token_o),
       .opmem_req_o  (scan_req),
+      .opmem_claim_o(scan_claim),
       .opmem_gnt_i  (scan_opmem_gnt_i),
       .opmem_rsp_i  (scan_opmem_rsp_i),
       .halt_i       (halt_i),
@@ -165,10 +167,12 @@ module pri_recode
   );
 
   // The sequencer runs the scanner and the blinding one at a time, so their
-  // requests merge onto one port
+  // requests merge onto one port. The fields follow the scanner's claim of a
+  // bank, taken before halt, so that halt reaches only the valid bits.
   always_comb begin
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      scan_opmem_req_o[bank] = scan_req[bank].valid ? scan_req[bank] : blind_req[bank];
+      scan_opmem_req_o[bank]       = scan_claim[bank] ? scan_req[bank] : blind_req[bank];
+      scan_opmem_req_o[bank].valid = scan_req[bank].valid || blind_req[bank].valid;
     end
   end
 

@@ -19,9 +19,10 @@ module pri_recode_scan
     input  logic        token_ready_i,
     output scan_token_t token_o,
 
-    output opmem_port_req_t opmem_req_o,
-    input  opmem_port_gnt_t opmem_gnt_i,
-    input  opmem_port_rsp_t opmem_rsp_i,
+    output opmem_port_req_t                opmem_req_o,
+    output logic            [NumBanks-1:0] opmem_claim_o,
+    input  opmem_port_gnt_t                opmem_gnt_i,
+    input  opmem_port_rsp_t                opmem_rsp_i,
 
     input  logic halt_i,
     output logic idle_o,
@@ -132,6 +133,7 @@ module pri_recode_scan
 
   opmem_addr_t                   fetch_addr;
   logic        [            1:0] fetch_lane;
+  logic                          fetch_claim;
   logic                          fetch_read;
   logic                          fetch_zero;
   logic                          fetch_granted;
@@ -145,8 +147,9 @@ module pri_recode_scan
 
   assign fetch_addr = base_q + OpmemAddrW'(fetch_index_q);
   assign fetch_lane = fetch_addr[1:0];
-  assign fetch_read = fetch_pending_q && !fetch_wait_q && (fetch_index_q < words_q) &&
-      (state_q != SC_DRAIN) && !halt_i;
+  assign fetch_claim = fetch_pending_q && !fetch_wait_q && (fetch_index_q < words_q) &&
+      (state_q != SC_DRAIN);
+  assign fetch_read = fetch_claim && !halt_i;
   assign fetch_zero = fetch_pending_q && !fetch_wait_q && (fetch_index_q >= words_q);
   assign fetch_granted = fetch_read && opmem_gnt_i[fetch_lane];
   assign fetch_return = fetch_wait_q && opmem_rsp_i[fetch_lane_q].rvalid;
@@ -163,6 +166,7 @@ module pri_recode_scan
     localparam int unsigned Lane = bank;
 
     assign opmem_req_o[bank].valid   = fetch_read && (fetch_lane == 2'(Lane));
+    assign opmem_claim_o[bank]       = fetch_claim && (fetch_lane == 2'(Lane));
     assign opmem_req_o[bank].write   = 1'b0;
     assign opmem_req_o[bank].addr    = fetch_addr;
     assign opmem_req_o[bank].wdata   = '0;
