@@ -111,8 +111,10 @@ module pri_mexp
   // ===========================================================================
 
   logic                     private_mont_valid;
+  logic                     private_mont_claim;
   mont_cmd_t                private_mont_cmd;
   logic                     private_malu_valid;
+  logic                     private_malu_claim;
   malu_cmd_t                private_malu_cmd;
   logic                     private_blind_valid;
   blind_req_t               private_blind_req;
@@ -121,6 +123,8 @@ module pri_mexp
   ladder_cfg_t [       1:0] ladder_cfg;
   logic                     ladder_done;
   logic                     ladder_mont_valid;
+  logic                     ladder_mont_claim;
+  logic                     ladder_read_claim;
   mont_cmd_t                ladder_mont_cmd;
   logic                     ladder_read_valid;
   blind_req_t               ladder_read_req;
@@ -138,12 +142,14 @@ module pri_mexp
       .halt_i           (halt_i),
       .idle_o           (private_idle),
       .mont_cmd_valid_o (private_mont_valid),
+      .mont_cmd_claim_o (private_mont_claim),
       .mont_cmd_ready_i (mont_cmd_ready_i),
       .mont_cmd_o       (private_mont_cmd),
       .mont_done_i      (mont_done_i),
       .mont_place_busy_i(mont_place_busy_i[0]),
       .mont_seq_i       (seq_q),
       .malu_cmd_valid_o (private_malu_valid),
+      .malu_cmd_claim_o (private_malu_claim),
       .malu_cmd_ready_i (malu_cmd_ready_i),
       .malu_cmd_o       (private_malu_cmd),
       .malu_done_i      (malu_done_i),
@@ -169,12 +175,14 @@ module pri_mexp
       .halt_i           (halt_i),
       .idle_o           (ladder_idle),
       .mont_cmd_valid_o (ladder_mont_valid),
+      .mont_cmd_claim_o (ladder_mont_claim),
       .mont_cmd_ready_i (mont_cmd_ready_i),
       .mont_cmd_o       (ladder_mont_cmd),
       .mont_done_i      (mont_done_i),
       .mont_place_busy_i(mont_place_busy_i),
       .mont_seq_i       (seq_q),
       .read_valid_o     (ladder_read_valid),
+      .read_claim_o     (ladder_read_claim),
       .read_ready_i     (blind_ready_i),
       .read_req_o       (ladder_read_req),
       .read_done_i      (blind_done_i),
@@ -182,21 +190,22 @@ module pri_mexp
       .state_n_o        (ladder_state_n)
   );
 
-  // Issuers take turns, so their commands merge by valid. Every product
-  // gets the next number of the owner's sequence, which the ladder keeps to
-  // name it.
+  // Issuers take turns, so their commands merge by valid. The fields are
+  // selected by the issuers' valids before halt, so that halt reaches only
+  // the valid bits. Every product gets the next number of the owner's
+  // sequence, which the ladder keeps to name it.
   always_comb begin
     mont_cmd_valid_o = pub_mont_valid || private_mont_valid || ladder_mont_valid;
     mont_cmd_o       = pub_mont_cmd;
-    if (private_mont_valid) mont_cmd_o = private_mont_cmd;
-    if (ladder_mont_valid) mont_cmd_o = ladder_mont_cmd;
+    if (private_mont_claim) mont_cmd_o = private_mont_cmd;
+    if (ladder_mont_claim) mont_cmd_o = ladder_mont_cmd;
     mont_cmd_o.seq   = seq_q;
 
     malu_cmd_valid_o = pub_malu_valid || private_malu_valid;
-    malu_cmd_o       = private_malu_valid ? private_malu_cmd : pub_malu_cmd;
+    malu_cmd_o       = private_malu_claim ? private_malu_cmd : pub_malu_cmd;
 
     blind_valid_o    = private_blind_valid || ladder_read_valid;
-    blind_req_o      = ladder_read_valid ? ladder_read_req : private_blind_req;
+    blind_req_o      = ladder_read_claim ? ladder_read_req : private_blind_req;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

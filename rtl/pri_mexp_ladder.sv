@@ -22,6 +22,7 @@ module pri_mexp_ladder
     output logic              idle_o,
 
     output logic             mont_cmd_valid_o,
+    output logic             mont_cmd_claim_o,
     input  logic             mont_cmd_ready_i,
     output mont_cmd_t        mont_cmd_o,
     input  logic       [3:0] mont_done_i,
@@ -29,6 +30,7 @@ module pri_mexp_ladder
     input  chain_seq_t       mont_seq_i,
 
     output logic        read_valid_o,
+    output logic        read_claim_o,
     input  logic        read_ready_i,
     output blind_req_t  read_req_o,
     input  blind_done_t read_done_i,
@@ -379,8 +381,10 @@ module pri_mexp_ladder
   // ===========================================================================
 
   assign mont_cmd_valid_o = cmd_valid_q && !halt_i;
+  assign mont_cmd_claim_o = cmd_valid_q;
   assign mont_cmd_o = cmd_q;
   assign read_valid_o = read_valid_q && !halt_i;
+  assign read_claim_o = read_valid_q;
   assign read_req_o = '{
           op: BL_READ,
           scalar: 1'b0,

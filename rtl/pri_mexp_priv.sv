@@ -22,6 +22,7 @@ module pri_mexp_priv
     output logic          idle_o,
 
     output logic             mont_cmd_valid_o,
+    output logic             mont_cmd_claim_o,
     input  logic             mont_cmd_ready_i,
     output mont_cmd_t        mont_cmd_o,
     input  logic       [3:0] mont_done_i,
@@ -29,6 +30,7 @@ module pri_mexp_priv
     input  chain_seq_t       mont_seq_i,
 
     output logic       malu_cmd_valid_o,
+    output logic       malu_cmd_claim_o,
     input  logic       malu_cmd_ready_i,
     output malu_cmd_t  malu_cmd_o,
     input  malu_done_t malu_done_i,
@@ -511,8 +513,10 @@ module pri_mexp_priv
   // ===========================================================================
 
   assign malu_cmd_valid_o = malu_valid_q && !halt_i;
+  assign malu_cmd_claim_o = malu_valid_q;
   assign malu_cmd_o = malu_cmd_q;
   assign mont_cmd_valid_o = mont_valid_q && !halt_i;
+  assign mont_cmd_claim_o = mont_valid_q;
   assign mont_cmd_o = mont_cmd_q;
   assign blind_valid_o = blind_valid_q && !halt_i;
   assign blind_req_o = blind_req_q;
