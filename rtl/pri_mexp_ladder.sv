@@ -197,9 +197,7 @@ module pri_mexp_ladder
     set_d           = set_q;
     steps_d         = steps_q;
     position_d      = position_q;
-    current_d       = current_q;
     current_valid_d = current_valid_q;
-    next_d          = next_q;
     next_valid_d    = next_valid_q;
     fetch_index_d   = fetch_index_q;
     fetch_more_d    = fetch_more_q;
@@ -248,10 +246,8 @@ module pri_mexp_ladder
     if (read_wait_q && read_done_i.valid) begin
       read_wait_d = 1'b0;
       if (!current_valid_q[read_owner_q]) begin
-        current_d[read_owner_q]       = read_done_i.data;
         current_valid_d[read_owner_q] = 1'b1;
       end else begin
-        next_d[read_owner_q]       = read_done_i.data;
         next_valid_d[read_owner_q] = 1'b1;
       end
       fetch_index_d[read_owner_q] = fetch_index_q[read_owner_q] - word_count_t'(1);
@@ -281,10 +277,9 @@ module pri_mexp_ladder
       last_seq_d[cmd_owner_q] = mont_seq_i;
       set_d[cmd_owner_q]      = !set_q[cmd_owner_q];
       steps_d[cmd_owner_q]    = steps_q[cmd_owner_q] - size_bits_t'(1);
-      // A word returning in this cycle has already gone to next_d
+      // A word returning in this cycle has already gone to next_valid_d
       if (position_q[cmd_owner_q] == '0) begin
         position_d[cmd_owner_q]      = BitPosW'(WordW - 1);
-        current_d[cmd_owner_q]       = next_d[cmd_owner_q];
         current_valid_d[cmd_owner_q] = next_valid_d[cmd_owner_q];
         next_valid_d[cmd_owner_q]    = 1'b0;
       end else begin
@@ -319,6 +314,34 @@ module pri_mexp_ladder
       done_d       = 1'b0;
       lag_wait_d   = 1'b0;
       lag_d        = '0;
+    end
+  end
+
+  // Word registers
+  // A returned word goes to the current word when that is empty and to the
+  // next word otherwise, and a step at bit 0 moves the next word up, the
+  // word returned in its cycle included. The selects are formed flat from
+  // the returning read and the step, so each reaches its 64 bits through
+  // one select. The step is taken before halt, because a halt stops the
+  // ladders and no word is read again before a start clears the valid flags.
+  logic [NumLadders-1:0] word_returned;
+  logic [NumLadders-1:0] word_shift;
+  logic [NumLadders-1:0] current_from_data;
+  logic [NumLadders-1:0] current_from_next;
+  logic [NumLadders-1:0] next_from_data;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumLadders; k++) begin
+      word_returned[k] = read_wait_q && read_done_i.valid && (read_owner_q == 1'(k));
+      word_shift[k] = cmd_valid_q && mont_cmd_ready_i && (cmd_owner_q == 1'(k)) &&
+          (position_q[k] == '0);
+      next_from_data[k] = word_returned[k] && current_valid_q[k];
+      current_from_data[k] = word_returned[k] && (word_shift[k] == current_valid_q[k]);
+      current_from_next[k] = word_shift[k] && !next_from_data[k];
+
+      current_d[k] = current_from_data[k] ? read_done_i.data :
+                     current_from_next[k] ? next_q[k] : current_q[k];
+      next_d[k] = next_from_data[k] ? read_done_i.data : next_q[k];
     end
   end
 
