@@ -93,10 +93,18 @@ module pri_mexp_seq
   assign svc_take = svc_valid_i && svc_ready_o;
 
   // The address registers may load in a halted cycle, since a halt leaves
-  // the sequencer idle, so their enable skips the halt
+  // the sequencer idle, so their enable skips the halt. Their enables take
+  // a registered copy of the idle decode, which keeps the fan-out of the
+  // phase decode off them.
+  logic addr_idle_q;
   logic svc_load;
 
-  assign svc_load = svc_valid_i && (phase_q == PH_IDLE) && others_idle_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) addr_idle_q <= 1'b1;
+    else addr_idle_q <= (phase_d == PH_IDLE);
+  end
+
+  assign svc_load = svc_valid_i && addr_idle_q && others_idle_i;
 
   // Two operand-memory ranges that do not overlap
   function automatic logic apart(opmem_addr_t first, opmem_addr_t second, opmem_addr_t first_words,
@@ -127,7 +135,7 @@ module pri_mexp_seq
   pri_mexp_addr u_addr (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .track_job_i  (phase_q == PH_IDLE),
+      .track_job_i  (addr_idle_q),
       .job_i        (job_i),
       .load_svc_i   (svc_load),
       .svc_req_i    (svc_req_i),
@@ -654,13 +662,14 @@ module pri_mexp_seq
   // The state is wider than the copy port, so its top bits are folded onto
   // the low ones, the complement side with the top bits inverted back,
   // which keeps the pair complementary
-  localparam int unsigned SeqStateW = StateW + 4;
+  localparam int unsigned SeqStateW = StateW + 5;
 
   logic [SeqStateW-1:0] state_full_q;
   logic [SeqStateW-1:0] state_full_d;
   (* keep *)logic [SeqStateW-1:0] state_copy_n_q;
 
   assign state_full_q = {
+    !addr_idle_q,
     owed_q,
     taken_q,
     acc_chained_q,
@@ -679,6 +688,7 @@ module pri_mexp_seq
     status_q[0] ^ svc_q
   };
   assign state_full_d = {
+    phase_d != PH_IDLE,
     owed_d,
     mont_take && !halt_i,
     acc_chained_d,
@@ -725,6 +735,7 @@ module pri_mexp_seq
                         (rst_ni && !halt_i))
   `PRI_ASSERT(one_unit_at_a_time, !(pub_malu_valid && pub_mont_valid))
   `PRI_ASSERT(start_when_idle_seq, start_i |-> idle)
+  `PRI_ASSERT(addr_idle_matches, addr_idle_q == idle)
   `PRI_ASSERT(token_binary, token_take |-> !token_i.negative)
   `PRI_ASSERT(token_digit_odd, token_take && (token_i.digit != '0) |-> token_i.digit[0])
   `PRI_ASSERT(first_token_digit,
