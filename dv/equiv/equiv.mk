@@ -15,5 +15,8 @@ EQUIV_TARGETS := $(addprefix equiv-,$(EQUIV_PROOFS))
 equiv:
 	TEST_PARALLEL=$(TEST_PARALLEL) $(ROOT)/dv/run_tests.sh $(EQUIV_TARGETS)
 
+# A proof of a module that changed after the release names its own reference
+EQUIV_BASE_ring_sched := 5e158ef
+
 $(EQUIV_TARGETS): equiv-%:
-	EQUIV_BASE=$(EQUIV_BASE) $(EQUIV_DIR)/run_equiv.sh $* $(EQUIV_BUILD)/$*
+	EQUIV_BASE=$(or $(EQUIV_BASE_$*),$(EQUIV_BASE)) $(EQUIV_DIR)/run_equiv.sh $* $(EQUIV_BUILD)/$*
