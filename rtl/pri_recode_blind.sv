@@ -37,8 +37,10 @@ module pri_recode_blind
   // Column accumulator: three products, a digit and the carry of the column
   // below fit in two words and two bits. Its adds are split into chunks
   // whose sums with and without a carry in are registered and then selected.
+  // The chunks are short, because the addend select in front of them has a
+  // wide fan-out.
   localparam int unsigned AccW = 2 * WordW + 2;
-  localparam int unsigned ChunkW = 13;
+  localparam int unsigned ChunkW = 5;
   localparam int unsigned Chunks = AccW / ChunkW;
   localparam logic [1:0] LastTerm = 2'd2;
 
