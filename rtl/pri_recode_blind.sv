@@ -28,17 +28,18 @@ module pri_recode_blind
     output logic [BlindStateW-1:0] state_d_o
 );
 
-  // The multiplier inputs are held for the whole wait, so the product is
-  // read once this many cycles have passed. The operand register and the
-  // five multiplier stages fit within it.
+  // The multiplier inputs are held for the whole wait and through the add.
+  // The operand register and the five multiplier stages take this many
+  // cycles, so the product is valid in the last cycle of the wait.
   localparam int unsigned MulWait = 6;
   localparam int unsigned WaitW = 3;
 
   // Column accumulator: three products, a digit and the carry of the column
   // below fit in two words and two bits. Its adds are split into chunks
-  // whose sums with and without a carry in are registered and then selected.
-  // The chunks are short, because the addend select in front of them has a
-  // wide fan-out.
+  // whose sums with and without a carry in are registered. The carry into
+  // each chunk is registered in the next cycle and selects the sum in the
+  // cycle after. The chunks are short, because the addend select in front
+  // of them has a wide fan-out.
   localparam int unsigned AccW = 2 * WordW + 2;
   localparam int unsigned ChunkW = 5;
   localparam int unsigned Chunks = AccW / ChunkW;
@@ -344,11 +345,14 @@ module pri_recode_blind
   // out of the top bit is always zero.
   logic [AccW-1:0] majority;
 
-  assign majority   = (add_x & add_y) | (add_x & add_z) | (add_y & add_z);
-  assign save_sum   = add_x ^ add_y ^ add_z;
+  assign majority = (add_x & add_y) | (add_x & add_z) | (add_y & add_z);
+  assign save_sum = add_x ^ add_y ^ add_z;
   assign save_carry = {majority[AccW-2:0], 1'b0};
 
-  assign sum_load   = (state_q == BD_ADD_LOW) || ((state_q == BD_CONSTANT_SUM) && (wait_q == '0));
+  // A column loads in the last cycle of the multiply wait, its carries in
+  // the add cycle after
+  assign sum_load   = ((state_q == BD_MULTIPLY) && (wait_q == WaitW'(MulWait)))
+                      || ((state_q == BD_CONSTANT_SUM) && (wait_q == '0));
 
   logic [Chunks-1:0][ChunkW:0] sum0_q;
   logic [Chunks-1:0][ChunkW:0] sum1_q;
@@ -368,13 +372,12 @@ module pri_recode_blind
     end
   end
 
-  // Carry into each chunk by a Kogge-Stone prefix over the chunk carries,
-  // which keeps the select nets off the carry path. The carry out with a
-  // carry in covers the one without, so the OR form is exact.
+  // Carry into each chunk by a Kogge-Stone prefix over the chunk carries.
+  // The carry out with a carry in covers the one without, so the OR form is
+  // exact.
   logic [Chunks-1:0] group_gen;
   logic [Chunks-1:0] group_prop;
-  logic [  AccW-1:0] sum_total;
-  logic              top_carry;
+  logic [Chunks-1:0] column_carry;
 
   always_comb begin
     for (int unsigned chunk = 0; chunk < Chunks; chunk++) begin
@@ -387,12 +390,59 @@ module pri_recode_blind
         group_prop[chunk] = group_prop[chunk] & group_prop[chunk-span];
       end
     end
-    sum_total[ChunkW-1:0] = sum0_q[0][ChunkW-1:0];
-    for (int unsigned chunk = 1; chunk < Chunks; chunk++) begin
-      sum_total[chunk*ChunkW+:ChunkW] = group_gen[chunk-1] ? sum1_q[chunk][ChunkW-1:0]
-                                                           : sum0_q[chunk][ChunkW-1:0];
+    column_carry = {group_gen[Chunks-2:0], 1'b0};
+  end
+
+  // The sum c + r has no cycle between its chunk sums and their select, so
+  // its chunk carries are formed from c and r in the cycle the sums load.
+  // The carry into a bit of the chunk add is its sum bit against both of
+  // its reduced addend bits. The low word of c and r are held from the read
+  // of the high word on, so their sum is registered ahead and the high word
+  // adds only its carry.
+  logic [WordW:0] constant_low_sum_q;
+
+  always_ff @(posedge clk_i) begin
+    constant_low_sum_q <= {1'b0, constant_low_q} + {1'b0, random_odd};
+  end
+
+  logic [   WordW:0] constant_high_sum;
+  logic [  AccW-1:0] constant_x;
+  logic [  AccW-1:0] constant_y;
+  logic [  AccW-1:0] constant_sum;
+  logic [  AccW-1:0] constant_half;
+  logic [  AccW-1:0] constant_shift;
+  logic [Chunks-1:0] constant_carry;
+
+  assign constant_high_sum = {1'b0, constant_high_q} + (WordW + 1)'(constant_low_sum_q[WordW]);
+  assign constant_sum      = AccW'({constant_high_sum, constant_low_sum_q[WordW-1:0]});
+  assign constant_x        = AccW'({constant_high_q, constant_low_q});
+  assign constant_y        = AccW'(random_odd);
+  assign constant_half     = constant_x ^ constant_y;
+  assign constant_shift    = {constant_x[AccW-2:0] & constant_y[AccW-2:0], 1'b0};
+
+  always_comb begin
+    for (int unsigned chunk = 0; chunk < Chunks; chunk++) begin
+      constant_carry[chunk] = constant_sum[chunk*ChunkW] ^ constant_half[chunk*ChunkW]
+                              ^ constant_shift[chunk*ChunkW];
     end
-    top_carry = group_gen[Chunks-1];
+  end
+
+  logic [Chunks-1:0] carry_q;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == BD_ADD_LOW) carry_q <= column_carry;
+    else if ((state_q == BD_CONSTANT_SUM) && (wait_q == '0)) carry_q <= constant_carry;
+  end
+
+  logic [AccW-1:0] sum_total;
+  logic            top_carry;
+
+  always_comb begin
+    for (int unsigned chunk = 0; chunk < Chunks; chunk++) begin
+      sum_total[chunk*ChunkW+:ChunkW] = carry_q[chunk] ? sum1_q[chunk][ChunkW-1:0]
+                                                       : sum0_q[chunk][ChunkW-1:0];
+    end
+    top_carry = carry_q[Chunks-1] ? sum1_q[Chunks-1][ChunkW] : sum0_q[Chunks-1][ChunkW];
   end
 
   // ===========================================================================
@@ -604,6 +654,9 @@ module pri_recode_blind
   `PRI_ASSERT_KNOWN(blind_done_known, blind_done_o.valid)
   `PRI_ASSERT(scalar_term_range, term_q <= LastTerm)
   `PRI_ASSERT(addend_top_carry_zero, !majority[AccW-1])
+  `PRI_ASSERT(
+      constant_low_sum_ready,
+      (state_q == BD_CONSTANT_SUM) |-> (constant_low_sum_q == {1'b0, constant_low_q} + {1'b0, random_odd}))
   `PRI_ASSERT(
       accumulator_no_overflow,
       ((state_q == BD_ADD_HIGH) || ((state_q == BD_CONSTANT_SUM) && (wait_q != '0))) |-> !top_carry)
