@@ -94,11 +94,30 @@ module pri_dma_write
   logic    [      PageOffsetW:0] offset_sum;
   logic                          gen_halt;
   logic                          gen_stop;
+  logic                          slot_open;
   logic                          aw_slot;
   logic                          aw_load;
+  logic                          aw_valid_d;
   logic                          aw_hs;
   logic                          b_hs;
   logic                          live_q;
+
+  // The address ready input would otherwise reach some 150 enables through
+  // one slot net. Each group of registers below takes its slot from its own
+  // copy of the address valid, and the keep attribute stops synthesis from
+  // joining the copies again.
+  localparam int unsigned SlotPageLow = 0;
+  localparam int unsigned SlotPageHigh = 1;
+  localparam int unsigned SlotAddrLow = 2;
+  localparam int unsigned SlotAddrMid = 3;
+  localparam int unsigned SlotAddrHigh = 4;
+  localparam int unsigned SlotCount = 5;
+  localparam int unsigned SlotCopies = 6;
+  localparam int unsigned AddrMidLsb = 24;
+  localparam int unsigned AddrHighLsb = 44;
+
+  (* keep *)logic [SlotCopies-1:0] aw_valid_copy_q;
+  logic [SlotCopies-1:0] slot;
 
   assign next_beats = burst_beats(offset_q[PageOffsetW-1:4], remaining_q);
   assign offset_sum = {1'b0, offset_q} + {(PageOffsetW - 3)'(next_beats), 4'b0000};
@@ -110,11 +129,17 @@ module pri_dma_write
   // bursts after it.
   assign gen_halt = (state_q == WR_SEND) && !wipe_q && (cancelled || status_q != ST_OK);
   assign gen_stop = (remaining_q == '0) || gen_halt;
-  assign aw_slot = gen_active_q && !gen_setup_q && (remaining_q != '0) && (!aw_valid_q || aw_ready_i)
-                   && (writes_reserved_q < WritesOutW'(AxiWritesOut));
+  assign slot_open = gen_active_q && !gen_setup_q && (remaining_q != '0)
+                     && (writes_reserved_q < WritesOutW'(AxiWritesOut));
+  assign aw_slot = slot_open && (!aw_valid_q || aw_ready_i);
   assign aw_load = aw_slot && !gen_halt;
+  assign aw_valid_d = aw_load || (aw_valid_q && !aw_ready_i);
+
+  for (genvar copy = 0; copy < SlotCopies; copy++) begin : g_slot
+    assign slot[copy] = slot_open && (!aw_valid_copy_q[copy] || aw_ready_i);
+  end
   assign aw_hs = aw_valid_q && aw_ready_i;
-  assign b_hs = b_valid_i && b_ready_o;
+  assign b_hs  = b_valid_i && b_ready_o;
 
   // Ready stays low in reset and for the first cycle after it
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -146,6 +171,7 @@ module pri_dma_write
       offset_q          <= '0;
       remaining_q       <= '0;
       aw_valid_q        <= 1'b0;
+      aw_valid_copy_q   <= '0;
       aw_q              <= '0;
       writes_reserved_q <= '0;
       issued_beats_q    <= '0;
@@ -164,29 +190,36 @@ module pri_dma_write
           remaining_q    <= (kind_q == DK_RECORD) ? BeatCountW'(1) : beats_of(byte_len_q);
           issued_beats_q <= '0;
         end
-      end else if (aw_slot) begin
-        offset_q    <= offset_sum[PageOffsetW-1:0];
-        remaining_q <= remaining_q - BeatCountW'(next_beats);
-        if (offset_sum[PageOffsetW]) page_q <= page_next;
-        if (aw_load && state_q == WR_SEND)
-          issued_beats_q <= issued_beats_q + BeatCountW'(next_beats);
+      end else begin
+        if (slot[SlotCount]) begin
+          offset_q    <= offset_sum[PageOffsetW-1:0];
+          remaining_q <= remaining_q - BeatCountW'(next_beats);
+          if (!gen_halt && state_q == WR_SEND)
+            issued_beats_q <= issued_beats_q + BeatCountW'(next_beats);
+        end
+        if (slot[SlotPageLow] && offset_sum[PageOffsetW])
+          page_q[PageHalfW-1:0] <= page_next[PageHalfW-1:0];
+        if (slot[SlotPageHigh] && offset_sum[PageOffsetW])
+          page_q[PageW-1:PageHalfW] <= page_next[PageW-1:PageHalfW];
       end
 
-      if (aw_load) begin
-        aw_valid_q <= 1'b1;
-      end else if (aw_ready_i) begin
-        aw_valid_q <= 1'b0;
+      aw_valid_q      <= aw_valid_d;
+      aw_valid_copy_q <= {SlotCopies{aw_valid_d}};
+
+      if (slot[SlotAddrLow]) begin
+        aw_q.id                   <= '0;
+        aw_q.addr[AddrMidLsb-1:0] <= {page_q[AddrMidLsb-PageOffsetW-1:0], offset_q};
+        aw_q.len                  <= 8'(next_beats - 1'b1);
+        aw_q.size                 <= AxiSize16;
+        aw_q.burst                <= AxiBurstIncr;
+        aw_q.cache                <= AxiCacheBufferable;
+        aw_q.prot                 <= 3'b000;
       end
-      if (aw_slot) begin
-        aw_q <= '{
-            id: '0,
-            addr: {page_q, offset_q},
-            len: 8'(next_beats - 1'b1),
-            size: AxiSize16,
-            burst: AxiBurstIncr,
-            cache: AxiCacheBufferable,
-            prot: 3'b000
-        };
+      if (slot[SlotAddrMid]) begin
+        aw_q.addr[AddrHighLsb-1:AddrMidLsb] <= page_q[AddrHighLsb-PageOffsetW-1:AddrMidLsb-PageOffsetW];
+      end
+      if (slot[SlotAddrHigh]) begin
+        aw_q.addr[AxiAddrW-1:AddrHighLsb] <= page_q[PageW-1:AddrHighLsb-PageOffsetW];
       end
 
       unique case ({
@@ -411,6 +444,7 @@ module pri_dma_write
   `PRI_ASSERT(rewrite_answers_failure, (state_q == WR_ZERO) |-> status_q != ST_OK)
   `PRI_ASSERT(no_write_before_scan, aw_load |-> state_q inside {WR_SEND, WR_ZERO})
   `PRI_ASSERT(b_only_when_expected, b_valid_i |-> writes_reserved_q != '0)
+  `PRI_ASSERT(slot_copies_equal, aw_valid_copy_q == {SlotCopies{aw_valid_q}})
 
   `PRI_COVER(writes_at_limit, writes_reserved_q == WritesOutW'(AxiWritesOut))
   `PRI_COVER(write_burst_to_page_end, aw_load && offset_sum[PageOffsetW])
