@@ -397,12 +397,32 @@ module pri_recode_blind
   // its chunk carries are formed from c and r in the cycle the sums load.
   // The carry into a bit of the chunk add is its sum bit against both of
   // its reduced addend bits. The low word of c and r are held from the read
-  // of the high word on, so their sum is registered ahead and the high word
+  // of the high word on, which takes at least three cycles, so their sum is
+  // formed ahead in two registered steps of short adds, and the high word
   // adds only its carry.
-  logic [WordW:0] constant_low_sum_q;
+  localparam int unsigned PartW = 16;
+  localparam int unsigned Parts = WordW / PartW;
+
+  logic [Parts-1:0][PartW:0] constant_part_q;
+  logic [  WordW:0]          constant_low_sum;
+  logic [  WordW:0]          constant_low_sum_q;
+
+  always_comb begin
+    logic carry;
+    carry = 1'b0;
+    for (int unsigned part = 0; part < Parts; part++) begin
+      constant_low_sum[part*PartW+:PartW] = constant_part_q[part][PartW-1:0] + PartW'(carry);
+      carry = constant_part_q[part][PartW] || (carry && (&constant_part_q[part][PartW-1:0]));
+    end
+    constant_low_sum[WordW] = carry;
+  end
 
   always_ff @(posedge clk_i) begin
-    constant_low_sum_q <= {1'b0, constant_low_q} + {1'b0, random_odd};
+    for (int unsigned part = 0; part < Parts; part++) begin
+      constant_part_q[part] <= {1'b0, constant_low_q[part*PartW+:PartW]}
+                               + {1'b0, random_odd[part*PartW+:PartW]};
+    end
+    constant_low_sum_q <= constant_low_sum;
   end
 
   logic [   WordW:0] constant_high_sum;
