@@ -256,6 +256,16 @@ module pri_recode_blind
     assign opmem_req_o[bank].wparity = 1'b0;
   end
 
+  // A granted write shifts the accumulator and the modulus words in the
+  // cycle after, which keeps the grant off their enables. The cycle after a
+  // write reads neither, and the modulus word is cleared only at its end.
+  logic written_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) written_q <= 1'b0;
+    else written_q <= writing && granted;
+  end
+
   // Response of the one read in flight, on the bank of its address
   logic  [1:0] rsp_bank_q;
   word_t       rsp_data;
@@ -510,7 +520,7 @@ module pri_recode_blind
     if (state_q == BD_ADD_HIGH) begin
       acc_q <= sum_total;
     end
-    if ((state_q == BD_WRITE) && granted) begin
+    if (written_q) begin
       acc_q <= AccW'(acc_q[AccW-1:WordW]);
       if (scalar_q) begin
         modulus_prev_q  <= modulus_q;
