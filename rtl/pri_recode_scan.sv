@@ -301,7 +301,10 @@ module pri_recode_scan
     launch_index      = '0;
 
     case (state_q)
+      // The word above is cleared in every idle cycle rather than on the
+      // accept, which keeps the halt input off its enables
       SC_IDLE: begin
+        upper_d = '0;
         if (accept) begin
           base_d            = scan_req_i.addr;
           bits_d            = scan_req_i.bits;
@@ -314,7 +317,6 @@ module pri_recode_scan
           remain_d          = '0;
           carry_d           = 1'b0;
           current_valid_d   = 1'b0;
-          upper_d           = '0;
           upper_valid_d     = (request_top_word == '0);
           window_plus_d     = '0;
           window_minus_d    = '0;
