@@ -512,8 +512,18 @@ module pri_mexp_priv
   // Outputs
   // ===========================================================================
 
+  // The claim selects every command field in the merge with the public
+  // sequencer, so it comes from a copy of the valid, which keeps those loads
+  // off the valid's path into the ALU
+  (* keep *) logic malu_claim_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) malu_claim_q <= 1'b0;
+    else malu_claim_q <= malu_valid_d;
+  end
+
   assign malu_cmd_valid_o = malu_valid_q && !halt_i;
-  assign malu_cmd_claim_o = malu_valid_q;
+  assign malu_cmd_claim_o = malu_claim_q;
   assign malu_cmd_o = malu_cmd_q;
   assign mont_cmd_valid_o = mont_valid_q && !halt_i;
   assign mont_cmd_claim_o = mont_valid_q;
@@ -581,13 +591,14 @@ module pri_mexp_priv
 
   // The state is wider than the copy port, so its top bits are folded onto
   // the low ones, the complement side with the top bits inverted back
-  localparam int unsigned PrivStateW = 34;
+  localparam int unsigned PrivStateW = 35;
 
   logic [PrivStateW-1:0] state_value_q;
   logic [PrivStateW-1:0] state_value_d;
   (* keep *)logic [PrivStateW-1:0] state_copy_n_q;
 
   assign state_value_q = {
+    malu_claim_q,
     state_q,
     pc_q,
     pending_q[3:1],
@@ -610,6 +621,7 @@ module pri_mexp_priv
     status_q[3:0]
   };
   assign state_value_d = {
+    malu_valid_d,
     state_d,
     pc_d,
     pending_d[3:1],
@@ -667,6 +679,7 @@ module pri_mexp_priv
       mont_cmd_valid_o |-> (mont_cmd_o.src_a.addr[1:0] == '0) && (mont_cmd_o.src_b.addr[1:0] == '0) && (mont_cmd_o.dest_a[1:0] == '0))
   `PRI_ASSERT(priv_window, mont_cmd_valid_o |-> (mont_cmd_o.src_a.addr[OpmemAddrW-1] == window_q))
   `PRI_ASSERT(priv_state_copy, state_copy_n_q == ~state_value_q)
+  `PRI_ASSERT(priv_claim_copy, malu_claim_q == malu_valid_q)
   `PRI_ASSERT(priv_owed_fits, mont_take && pending_load_q[0] |-> (owed0_q != 2'd3))
   `PRI_ASSERT(
       priv_chain_slot_zero,
