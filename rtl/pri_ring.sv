@@ -103,6 +103,7 @@ module pri_ring
   // Scheduler
   logic        [  NumRings-1:0]      ring_ready;
   logic        [  NumRings-1:0]      ring_halted;
+  logic        [  NumRings-1:0]      ring_abort;
   logic        [  NumRings-1:0]      enable_q;
   logic        [  NumRings-1:0][5:0] need;
   logic        [  NumRings-1:0][7:0] weight;
@@ -111,6 +112,9 @@ module pri_ring
   logic                              sched_start;
   logic                              start;
   ring_id_t                          start_ring;
+  logic        [  NumRings-1:0]      start_pick;
+  logic                              pick_live;
+  ring_entry_t                       start_entry;
   logic        [           6:0]      sched_chk;
   logic        [           6:0]      sched_chk_d;
 
@@ -176,7 +180,7 @@ module pri_ring
     assign rsp_valid    = dma_rsp_i.valid && (dma_rsp_i.kind == DK_DESC) &&
                           (dma_rsp_i.ring == ring_id_t'(r));
     assign beat_mine = desc_beat_i.valid && (desc_beat_i.ring == ring_id_t'(r));
-    assign pop[r] = start && (start_ring == ring_id_t'(r));
+    assign pop[r] = allow && start_pick[r] && !ring_abort[r];
 
     pri_ring_fetch #(
         .Ring(ring_id_t'(r))
@@ -214,6 +218,7 @@ module pri_ring
   always_comb begin
     for (int unsigned r = 0; r < NumRings; r++) begin
       ring_halted[r] = !enable_q[r] || stopped_q[r] || ring_ctrl_i[r].abort_ring;
+      ring_abort[r]  = ring_ctrl_i[r].abort_ring;
       ring_ready[r]  = enable_q[r] && !stopped_q[r] && head_valid[r] && cq_free_q[r];
       need[r]        = head[r].need;
       weight[r]      = ring_cfg_i[r].weight;
@@ -259,11 +264,21 @@ module pri_ring
       .allow_i     (allow),
       .start_o     (sched_start),
       .start_ring_o(start_ring),
+      .pick_o      (start_pick),
       .chk_o       (sched_chk),
       .chk_d_o     (sched_chk_d)
   );
 
-  assign start = sched_start && !ring_ctrl_i[start_ring].abort_ring;
+  // An abort cancels the pick of its ring
+  assign pick_live = |(start_pick & ~ring_abort);
+  assign start     = allow && pick_live;
+
+  always_comb begin
+    start_entry = '0;
+    for (int unsigned r = 0; r < NumRings; r++) begin
+      if (start_pick[r]) start_entry = start_entry | head[r];
+    end
+  end
 
   // ===========================================================================
   // Job controllers
@@ -273,7 +288,19 @@ module pri_ring
     localparam logic ThisWindow = (w == 1);
 
     assign job_start[w] = start && (load_turn_q == ThisWindow);
-    assign job_abort[w] = ring_ctrl_i[job_ring[w]].abort_ring;
+
+    // One-hot copy of the job's ring, so an abort reaches the job through
+    // one AND-OR and not a select by the encoded ring
+    logic [NumRings-1:0] ring_pick_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) ring_pick_q <= NumRings'(1);
+      else if (job_start[w]) ring_pick_q <= start_pick;
+    end
+
+    assign job_abort[w] = |(ring_abort & ring_pick_q);
+
+    `PRI_ASSERT(ring_pick_matches, ring_pick_q == (NumRings'(1) << job_ring[w]))
 
     always_comb begin
       job_rsp[w] = dma_rsp_i;
@@ -300,7 +327,7 @@ module pri_ring
         .rst_ni           (rst_ni),
         .start_i          (job_start[w]),
         .start_ring_i     (start_ring),
-        .start_entry_i    (head[start_ring]),
+        .start_entry_i    (start_entry),
         .width_i          (global_cfg_i.width),
         .watchdog_limit_i (global_cfg_i.watchdog_limit),
         .grant_i          (global_cfg_i.grant),
@@ -407,27 +434,38 @@ module pri_ring
   dma_cmd_t                out_q;
   logic                    out_load;
   ring_id_t                fetch_ptr_q;
-  logic     [NumRings-1:0] fetch_rotated;
+  logic     [NumRings-1:0] fetch_at_or_after;
+  logic     [NumRings-1:0] fetch_candidates;
+  logic     [NumRings-1:0] fetch_pick;
+  logic                    fetch_below;
   logic                    fetch_found;
-  ring_id_t                fetch_offset;
-  ring_id_t                fetch_pick;
+  ring_id_t                fetch_ring;
+  dma_cmd_t                fetch_cmd;
   logic                    first_job;
 
   assign out_load  = !out_valid_q || dma_cmd_ready_i;
   assign first_job = store_turn_q;
 
+  // First requesting ring at or after the pointer, one-hot, so the grant
+  // and the command select need no encoded ring
   always_comb begin
-    fetch_rotated = (fetch_req_valid >> fetch_ptr_q) |
-                    (fetch_req_valid << (NumRings - 32'(fetch_ptr_q)));
-    fetch_found = 1'b0;
-    fetch_offset = '0;
-    for (int r = NumRings - 1; r >= 0; r--) begin
-      if (fetch_rotated[r]) begin
-        fetch_found  = 1'b1;
-        fetch_offset = ring_id_t'(r);
+    for (int unsigned r = 0; r < NumRings; r++) begin
+      fetch_at_or_after[r] = (ring_id_t'(r) >= fetch_ptr_q);
+    end
+    fetch_found = |fetch_req_valid;
+    fetch_candidates = (|(fetch_req_valid & fetch_at_or_after)) ?
+        (fetch_req_valid & fetch_at_or_after) : fetch_req_valid;
+    fetch_below = 1'b0;
+    fetch_ring = '0;
+    fetch_cmd = '0;
+    for (int unsigned r = 0; r < NumRings; r++) begin
+      fetch_pick[r] = fetch_candidates[r] && !fetch_below;
+      fetch_below   = fetch_below || fetch_candidates[r];
+      if (fetch_pick[r]) begin
+        fetch_ring = ring_id_t'(r);
+        fetch_cmd  = fetch_cmd | fetch_req[r];
       end
     end
-    fetch_pick = fetch_ptr_q + fetch_offset;
   end
 
   always_comb begin
@@ -436,7 +474,7 @@ module pri_ring
     if (out_load) begin
       if (job_cmd_valid[first_job]) job_cmd_grant[first_job] = 1'b1;
       else if (job_cmd_valid[!first_job]) job_cmd_grant[!first_job] = 1'b1;
-      else if (fetch_found) fetch_grant[fetch_pick] = 1'b1;
+      else fetch_grant = fetch_pick;
     end
   end
 
@@ -450,8 +488,8 @@ module pri_ring
       if (job_cmd_grant[first_job]) out_q <= job_cmd[first_job];
       else if (job_cmd_grant[!first_job]) out_q <= job_cmd[!first_job];
       else if (fetch_found) begin
-        out_q       <= fetch_req[fetch_pick];
-        fetch_ptr_q <= fetch_pick + 1'b1;
+        out_q       <= fetch_cmd;
+        fetch_ptr_q <= fetch_ring + 1'b1;
       end
     end
   end
@@ -674,6 +712,8 @@ module pri_ring
                 |-> job_state[w] inside {JS_LOAD, JS_DRAIN})
   end
 
+  `PRI_ASSERT(pick_only_with_start, (allow && (|start_pick)) == sched_start)
+  `PRI_ASSERT(pick_is_start_ring, sched_start |-> (start_pick == (NumRings'(1) << start_ring)))
   `PRI_ASSERT(start_with_pool_words,
               (start && (need[start_ring] != '0)) |-> (need[start_ring] <= pool_level_i))
   `PRI_ASSERT(fill_with_pool_words, $rose(fill_valid_o) |-> (fill_o.count <= pool_level_i))
