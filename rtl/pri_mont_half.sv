@@ -136,13 +136,14 @@ module pri_mont_half
   logic [DigitW-1:0] final_sum        [Groups];
   logic [DigitW-1:0] final_difference [Groups];
   logic [EntryW-1:0] a_entry          [     2];
+  logic [EntryW-1:0] a_ahead_entry    [     2];
   logic [EntryW-1:0] n_entry          [     2];
-  logic              read_context;
   logic [EntryW-1:0] b_entry          [     2];
   logic [EntryW-1:0] final_n_entry    [Groups];
   logic [EntryW-1:0] pair_entry;
-  logic [DigitW-1:0] a_data           [Groups];
-  logic [DigitW-1:0] n_data           [Groups];
+  logic [DigitW-1:0] a_data           [     2] [Groups];
+  logic [DigitW-1:0] a_ahead_data     [     2] [Groups];
+  logic [DigitW-1:0] n_data           [     2] [Groups];
   logic [DigitW-1:0] final_n          [Groups];
   logic [DigitW-1:0] b_data           [     2] [Groups];
   logic [DigitW-1:0] a_pair_data      [Groups] [     2];
@@ -166,11 +167,12 @@ module pri_mont_half
       .final_sum_i       (final_sum),
       .final_difference_i(final_difference),
       .a_entry_i         (a_entry),
+      .a_ahead_entry_i   (a_ahead_entry),
       .n_entry_i         (n_entry),
-      .read_context_i    (read_context),
       .b_entry_i         (b_entry),
       .final_n_entry_i   (final_n_entry),
       .a_data_o          (a_data),
+      .a_ahead_data_o    (a_ahead_data),
       .n_data_o          (n_data),
       .b_data_o          (b_data),
       .final_n_o         (final_n),
@@ -192,6 +194,9 @@ module pri_mont_half
   logic       [  BlockW-1:0] factor_x           [2];
   logic       [  BlockW-1:0] factor_y           [2];
   logic                      grant              [2];
+  logic       [         6:0] row_cycle          [2];
+  logic       [         6:0] ahead_cycle        [2];
+  logic                      ahead              [2];
   logic       [  WordsW-1:0] words              [2];
   logic                      final_ctx          [2];
   logic       [         3:0] seq_state          [2];
@@ -255,6 +260,9 @@ module pri_mont_half
         .factor_x_o    (factor_x[c]),
         .factor_y_o    (factor_y[c]),
         .m_digits_o    (m_digits[c]),
+        .cycle_o       (row_cycle[c]),
+        .ahead_cycle_o (ahead_cycle[c]),
+        .ahead_o       (ahead[c]),
         .grant_i       (grant[c]),
         .b_entry_o     (b_entry[c]),
         .b_data_i      (b_data[c]),
@@ -309,11 +317,15 @@ module pri_mont_half
       .factor_y_i      (factor_y),
       .m_digits_i      (m_digits),
       .words_i         (words),
+      .cycle_i         (row_cycle),
+      .ahead_cycle_i   (ahead_cycle),
+      .ahead_i         (ahead),
       .grant_o         (grant),
       .a_entry_o       (a_entry),
+      .a_ahead_entry_o (a_ahead_entry),
       .n_entry_o       (n_entry),
-      .read_context_o  (read_context),
       .a_data_i        (a_data),
+      .a_ahead_data_i  (a_ahead_data),
       .n_data_i        (n_data),
       .read_tag_o      (read_tag),
       .arrive_o        (arrive),

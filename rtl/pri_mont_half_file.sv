@@ -18,9 +18,6 @@ module pri_mont_half_file #(
     input  logic [EntryW-1:0] write_entry_i[WritePorts],
     input  logic [ Width-1:0] write_data_i [WritePorts],
     input  logic [EntryW-1:0] read_entry_i [ ReadPorts],
-    // a second entry per port, taken when its select is high
-    input  logic [EntryW-1:0] read_other_i [ ReadPorts],
-    input  logic              read_select_i[ ReadPorts],
     output logic [ Width-1:0] read_data_o  [ ReadPorts],
     // two neighbouring entries, the first one even
     input  logic [EntryW-1:0] pair_entry_i,
@@ -53,14 +50,8 @@ module pri_mont_half_file #(
       read_q <= '{default: '0};
       pair_q <= '{default: '0};
     end else begin
-      // Both entries are read and the select, which may come late, picks
-      // between the two words just ahead of the register
       for (int unsigned port = 0; port < ReadPorts; port++) begin
-        logic [Width-1:0] first;
-        logic [Width-1:0] other;
-        first = (32'(read_entry_i[port]) < Entries) ? entry_q[read_entry_i[port]] : '0;
-        other = (32'(read_other_i[port]) < Entries) ? entry_q[read_other_i[port]] : '0;
-        read_q[port] <= read_select_i[port] ? other : first;
+        read_q[port] <= (32'(read_entry_i[port]) < Entries) ? entry_q[read_entry_i[port]] : '0;
       end
       for (int unsigned k = 0; k < 2; k++) begin
         pair_q[k] <= (32'(pair_entry_i) + k < Entries) ? entry_q[EntryW'(32'(pair_entry_i)+k)] : '0;

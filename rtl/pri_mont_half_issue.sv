@@ -33,13 +33,17 @@ module pri_mont_half_issue
     input  logic       [  BlockW-1:0] factor_y_i      [            2],
     input  logic       [  DigitW-1:0] m_digits_i      [            2][BlockDigits],
     input  logic       [  WordsW-1:0] words_i         [            2],
+    input  logic       [         6:0] cycle_i         [            2],
+    input  logic       [         6:0] ahead_cycle_i   [            2],
+    input  logic                      ahead_i         [            2],
     output logic                      grant_o         [            2],
     // operand files, read data one cycle after the entry
     output logic       [  EntryW-1:0] a_entry_o       [            2],
+    output logic       [  EntryW-1:0] a_ahead_entry_o [            2],
     output logic       [  EntryW-1:0] n_entry_o       [            2],
-    output logic                      read_context_o,
-    input  logic       [  DigitW-1:0] a_data_i        [       Groups],
-    input  logic       [  DigitW-1:0] n_data_i        [       Groups],
+    input  logic       [  DigitW-1:0] a_data_i        [            2][     Groups],
+    input  logic       [  DigitW-1:0] a_ahead_data_i  [            2][     Groups],
+    input  logic       [  DigitW-1:0] n_data_i        [            2][     Groups],
     // lane results
     output issue_tag_t                read_tag_o,
     output issue_tag_t                arrive_o,
@@ -60,6 +64,9 @@ module pri_mont_half_issue
   localparam int unsigned K = BlockDigits;
   localparam int unsigned IssueLat = 2 + MulStages;
   localparam issue_tag_t IdleTag = '0;
+  // The A cycles of the next block that issue during an M*N pass read only
+  // the first rows of their context
+  localparam int unsigned AheadRows = (K - 1) / Groups + 1;
 
   function automatic logic [EntryW-1:0] issue_entry(logic context_id, logic [6:0] cycle);
     return EntryW'((context_id ? Entries / 2 : 0) + 32'(cycle));
@@ -108,67 +115,83 @@ module pri_mont_half_issue
     end
   end
 
-  // ===========================================================================
-  // Operand select, registered beside the file reads
-  // ===========================================================================
-
-  issue_tag_t              issue;
-  logic       [DigitW-1:0] lane_x_d    [ Lanes];
-  logic       [DigitW-1:0] lane_y_d    [ Lanes];
-  logic                    word_valid_d[Groups];
+  issue_tag_t issue;
 
   always_comb begin
-    logic        [DigitW-1:0] x_digits[K];
-    logic        [DigitW-1:0] y_digits[K];
-    int unsigned              first;
     issue            = tag_i[chosen];
     issue.valid      = any_request;
     issue.context_id = chosen;
-    // Each context's entry is read, and the arbiter picks the word
-    a_entry_o[0]     = issue_entry(1'b0, tag_i[0].cycle);
-    a_entry_o[1]     = issue_entry(1'b1, tag_i[1].cycle);
-    n_entry_o        = a_entry_o;
-    read_context_o   = chosen;
-    lane_x_d         = '{default: '0};
-    lane_y_d         = '{default: '0};
-    for (int unsigned k = 0; k < K; k++) begin
-      x_digits[k] = factor_x_i[chosen][DigitW*k+:DigitW];
-      y_digits[k] = factor_y_i[chosen][DigitW*k+:DigitW];
-    end
-    for (int unsigned g = 0; g < Groups; g++) begin
-      word_valid_d[g] = Groups * 32'(issue.cycle) + g < 32'(words_i[chosen]);
-    end
-    first = (issue.kind == IK_Q2) ? Lanes : 0;
-    unique case (issue.kind)
-      IK_A, IK_MN: begin
-        for (int unsigned l = 0; l < Lanes; l++) begin
-          lane_y_d[l] = digits_i[chosen][l%K];
-        end
-      end
-      IK_Q1, IK_Q2: begin
-        for (int unsigned l = 0; l < Lanes; l++) begin
-          if (first + l < Products) begin
-            lane_x_d[l] = x_digits[pair_a(K, first+l)];
-            lane_y_d[l] = y_digits[pair_b(K, first+l)];
-          end
-        end
-      end
-      IK_SHORT: begin
-        lane_x_d[0] = x_digits[0];
-        lane_y_d[0] = y_digits[0];
-      end
-      default: ;
-    endcase
     if (!any_request) begin
       issue = '0;
     end
   end
 
+  // ===========================================================================
+  // Lane operands of each context, registered before the choice
+  // ===========================================================================
+
+  // Each context forms its own lane operands and reads its own rows, and the
+  // arbiter's choice picks between the registers in the next cycle. This keeps
+  // the choice, which waits on both contexts' counts, off the wide selects.
+  logic [DigitW-1:0] lane_x_d    [2][ Lanes];
+  logic [DigitW-1:0] lane_y_d    [2][ Lanes];
+  logic              word_valid_d[2][Groups];
+
+  for (genvar c = 0; c < 2; c++) begin : g_operands
+    always_comb begin
+      logic        [DigitW-1:0] x_digits[K];
+      logic        [DigitW-1:0] y_digits[K];
+      int unsigned              first;
+      a_entry_o[c]       = issue_entry(1'(c), cycle_i[c]);
+      a_ahead_entry_o[c] = issue_entry(1'(c), 7'(32'(ahead_cycle_i[c]) % AheadRows));
+      n_entry_o[c]       = a_entry_o[c];
+      lane_x_d[c]        = '{default: '0};
+      lane_y_d[c]        = '{default: '0};
+      for (int unsigned k = 0; k < K; k++) begin
+        x_digits[k] = factor_x_i[c][DigitW*k+:DigitW];
+        y_digits[k] = factor_y_i[c][DigitW*k+:DigitW];
+      end
+      for (int unsigned g = 0; g < Groups; g++) begin
+        word_valid_d[c][g] = Groups * 32'(tag_i[c].cycle) + g < 32'(words_i[c]);
+      end
+      first = (tag_i[c].kind == IK_Q2) ? Lanes : 0;
+      unique case (tag_i[c].kind)
+        IK_A, IK_MN: begin
+          for (int unsigned l = 0; l < Lanes; l++) begin
+            lane_y_d[c][l] = digits_i[c][l%K];
+          end
+        end
+        IK_Q1, IK_Q2: begin
+          for (int unsigned l = 0; l < Lanes; l++) begin
+            if (first + l < Products) begin
+              lane_x_d[c][l] = x_digits[pair_a(K, first+l)];
+              lane_y_d[c][l] = y_digits[pair_b(K, first+l)];
+            end
+          end
+        end
+        IK_SHORT: begin
+          lane_x_d[c][0] = x_digits[0];
+          lane_y_d[c][0] = y_digits[0];
+        end
+        default: ;
+      endcase
+    end
+  end
+
   issue_tag_t              tag_q       [IssueLat];
-  logic       [DigitW-1:0] lane_x_q    [   Lanes];
-  logic       [DigitW-1:0] lane_y_q    [   Lanes];
-  logic                    word_valid_q[  Groups];
+  logic       [DigitW-1:0] lane_x_q    [       2] [ Lanes];
+  logic       [DigitW-1:0] lane_y_q    [       2] [ Lanes];
+  logic                    word_valid_q[       2] [Groups];
   logic                    late_q;
+
+  // Copies of the choice, one for each lane operand and each group's reads,
+  // so that no one register drives every select. The keep attribute stops
+  // synthesis from joining them.
+  (* keep *)logic       [ Lanes-1:0] x_choice_q;
+  (* keep *)logic       [ Lanes-1:0] y_choice_q;
+  (* keep *)logic       [Groups-1:0] a_choice_q;
+  (* keep *)logic       [Groups-1:0] n_choice_q;
+  (* keep *)logic       [Groups-1:0] ahead_row_q;
 
   always_ff @(posedge clk_i) begin
     if (wipe_i) begin
@@ -181,6 +204,22 @@ module pri_mont_half_issue
       lane_y_q     <= lane_y_d;
       word_valid_q <= word_valid_d;
       late_q       <= any_request && late_i[chosen];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      x_choice_q  <= '0;
+      y_choice_q  <= '0;
+      a_choice_q  <= '0;
+      n_choice_q  <= '0;
+      ahead_row_q <= '0;
+    end else begin
+      x_choice_q  <= {Lanes{chosen}};
+      y_choice_q  <= {Lanes{chosen}};
+      a_choice_q  <= {Groups{chosen}};
+      n_choice_q  <= {Groups{chosen}};
+      ahead_row_q <= {Groups{ahead_i[chosen]}};
     end
   end
 
@@ -205,13 +244,21 @@ module pri_mont_half_issue
   // A row granted a cycle ahead of its late factor (the low sum of a first Q
   // cycle, or M of a first M*N row) takes the factor as it arrives
   always_comb begin
-    logic [DigitW-1:0] late_x[K];
+    logic [DigitW-1:0] late_x    [     K];
+    logic [DigitW-1:0] a_word    [Groups];
+    logic [DigitW-1:0] n_word    [Groups];
+    logic              word_valid[Groups];
     for (int unsigned k = 0; k < K; k++) begin
       late_x[k] = factor_x_i[tag_q[0].context_id][DigitW*k+:DigitW];
     end
+    for (int unsigned g = 0; g < Groups; g++) begin
+      a_word[g] = ahead_row_q[g] ? a_ahead_data_i[a_choice_q[g]][g] : a_data_i[a_choice_q[g]][g];
+      n_word[g] = n_data_i[n_choice_q[g]][g];
+      word_valid[g] = word_valid_q[a_choice_q[g]][g];
+    end
     for (int unsigned l = 0; l < Lanes; l++) begin
-      lane_x[l] = lane_x_q[l];
-      lane_y[l] = lane_y_q[l];
+      lane_x[l] = lane_x_q[x_choice_q[l]][l];
+      lane_y[l] = lane_y_q[y_choice_q[l]][l];
       if (late_q && tag_q[0].kind == IK_Q1 && l < Products) begin
         lane_x[l] = late_x[pair_a(K, l)];
       end
@@ -220,8 +267,8 @@ module pri_mont_half_issue
       end
       if (tag_q[0].kind == IK_A || tag_q[0].kind == IK_MN) begin
         lane_x[l] = '0;
-        if (word_valid_q[l/K]) begin
-          lane_x[l] = (tag_q[0].kind == IK_A) ? a_data_i[l/K] : n_data_i[l/K];
+        if (word_valid[l/K]) begin
+          lane_x[l] = (tag_q[0].kind == IK_A) ? a_word[l/K] : n_word[l/K];
         end
       end
     end
@@ -295,6 +342,8 @@ module pri_mont_half_issue
   `PRI_ASSERT(IssueGrantOne, !(grant_o[0] && grant_o[1]))
   `PRI_ASSERT(IssueGrantRequested, (!grant_o[0] || request_i[0]) && (!grant_o[1] || request_i[1]))
   `PRI_ASSERT(IssueLockOne, !(lock_i[0] && lock_i[1]))
+  `PRI_ASSERT(IssueAheadRow, !ahead_i[0] || 32'(ahead_cycle_i[0]) < AheadRows)
+  `PRI_ASSERT(IssueAheadRowOther, !ahead_i[1] || 32'(ahead_cycle_i[1]) < AheadRows)
   `PRI_ASSERT(IssueLockRequests, (!lock_i[0] || request_i[0]) && (!lock_i[1] || request_i[1]))
   `PRI_ASSERT(IssueSecondQ,
               !(arrive_o.valid && arrive_o.kind == IK_Q2) || (arrive_o.context_id == $past

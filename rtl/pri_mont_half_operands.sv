@@ -29,15 +29,15 @@ module pri_mont_half_operands
     input  logic         [EntryW-1:0] final_entry_i     [Groups],
     input  logic         [DigitW-1:0] final_sum_i       [Groups],
     input  logic         [DigitW-1:0] final_difference_i[Groups],
-    // reads
-    // entries of A and N for each context, and the context that reads
+    // reads, one of each for each context
     input  logic         [EntryW-1:0] a_entry_i         [     2],
+    input  logic         [EntryW-1:0] a_ahead_entry_i   [     2],
     input  logic         [EntryW-1:0] n_entry_i         [     2],
-    input  logic                      read_context_i,
     input  logic         [EntryW-1:0] b_entry_i         [     2],
     input  logic         [EntryW-1:0] final_n_entry_i   [Groups],
-    output logic         [DigitW-1:0] a_data_o          [Groups],
-    output logic         [DigitW-1:0] n_data_o          [Groups],
+    output logic         [DigitW-1:0] a_data_o          [     2][Groups],
+    output logic         [DigitW-1:0] a_ahead_data_o    [     2][Groups],
+    output logic         [DigitW-1:0] n_data_o          [     2][Groups],
     output logic         [DigitW-1:0] b_data_o          [     2][Groups],
     output logic         [DigitW-1:0] final_n_o         [Groups],
     // result pairs
@@ -94,38 +94,30 @@ module pri_mont_half_operands
     end
   end
 
-  logic [EntryW-1:0] a_read_entry [Groups][1];
-  logic [EntryW-1:0] a_read_other [Groups][1];
-  logic              a_read_select[Groups][1];
-  logic [DigitW-1:0] a_read_data  [Groups][1];
+  logic [EntryW-1:0] a_read_entry [Groups][4];
+  logic [DigitW-1:0] a_read_data  [Groups][4];
   logic [EntryW-1:0] b_read_entry [Groups][2];
-  logic              b_read_select[Groups][2];
   logic [DigitW-1:0] b_read_data  [Groups][2];
-  logic [EntryW-1:0] n_read_entry [Groups][2];
-  logic [EntryW-1:0] n_read_other [Groups][2];
-  logic              n_read_select[Groups][2];
-  logic [DigitW-1:0] n_read_data  [Groups][2];
+  logic [EntryW-1:0] n_read_entry [Groups][3];
+  logic [DigitW-1:0] n_read_data  [Groups][3];
   logic [DigitW-1:0] n_pair_unused[Groups][2];
 
   for (genvar g = 0; g < Groups; g++) begin : g_group
-    assign a_read_entry[g][0]  = a_entry_i[0];
-    assign a_read_other[g][0]  = a_entry_i[1];
-    assign a_read_select[g][0] = read_context_i;
-    assign b_read_entry[g][0]  = b_entry_i[0];
-    assign b_read_entry[g][1]  = b_entry_i[1];
-    assign b_read_select[g]    = '{default: 1'b0};
-    assign n_read_entry[g][0]  = n_entry_i[0];
-    assign n_read_other[g][0]  = n_entry_i[1];
-    assign n_read_select[g][0] = read_context_i;
-    assign n_read_entry[g][1]  = final_n_entry_i[g];
-    assign n_read_other[g][1]  = final_n_entry_i[g];
-    assign n_read_select[g][1] = 1'b0;
+    assign a_read_entry[g][0] = a_entry_i[0];
+    assign a_read_entry[g][1] = a_entry_i[1];
+    assign a_read_entry[g][2] = a_ahead_entry_i[0];
+    assign a_read_entry[g][3] = a_ahead_entry_i[1];
+    assign b_read_entry[g][0] = b_entry_i[0];
+    assign b_read_entry[g][1] = b_entry_i[1];
+    assign n_read_entry[g][0] = n_entry_i[0];
+    assign n_read_entry[g][1] = n_entry_i[1];
+    assign n_read_entry[g][2] = final_n_entry_i[g];
 
     pri_mont_half_file #(
         .Width     (DigitW),
         .Entries   (Entries),
         .WritePorts(AWrites),
-        .ReadPorts (1)
+        .ReadPorts (4)
     ) u_a_file (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
@@ -134,8 +126,6 @@ module pri_mont_half_operands
         .write_entry_i(a_write_entry[g]),
         .write_data_i (a_write_data[g]),
         .read_entry_i (a_read_entry[g]),
-        .read_other_i (a_read_other[g]),
-        .read_select_i(a_read_select[g]),
         .read_data_o  (a_read_data[g]),
         .pair_entry_i (pair_entry_i),
         .pair_data_o  (a_pair_data_o[g])
@@ -154,8 +144,6 @@ module pri_mont_half_operands
         .write_entry_i(b_write_entry[g]),
         .write_data_i (b_write_data[g]),
         .read_entry_i (b_read_entry[g]),
-        .read_other_i (b_read_entry[g]),
-        .read_select_i(b_read_select[g]),
         .read_data_o  (b_read_data[g]),
         .pair_entry_i (pair_entry_i),
         .pair_data_o  (b_pair_data_o[g])
@@ -165,7 +153,7 @@ module pri_mont_half_operands
         .Width     (DigitW),
         .Entries   (Entries),
         .WritePorts(LoadPorts),
-        .ReadPorts (2)
+        .ReadPorts (3)
     ) u_n_file (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
@@ -174,8 +162,6 @@ module pri_mont_half_operands
         .write_entry_i(n_write_entry[g]),
         .write_data_i (n_write_data[g]),
         .read_entry_i (n_read_entry[g]),
-        .read_other_i (n_read_other[g]),
-        .read_select_i(n_read_select[g]),
         .read_data_o  (n_read_data[g]),
         .pair_entry_i (pair_entry_i),
         .pair_data_o  (n_pair_unused[g])
@@ -184,11 +170,13 @@ module pri_mont_half_operands
 
   always_comb begin
     for (int unsigned g = 0; g < Groups; g++) begin
-      a_data_o[g]    = a_read_data[g][0];
-      n_data_o[g]    = n_read_data[g][0];
-      final_n_o[g]   = n_read_data[g][1];
-      b_data_o[0][g] = b_read_data[g][0];
-      b_data_o[1][g] = b_read_data[g][1];
+      for (int unsigned c = 0; c < 2; c++) begin
+        a_data_o[c][g]       = a_read_data[g][c];
+        a_ahead_data_o[c][g] = a_read_data[g][2+c];
+        n_data_o[c][g]       = n_read_data[g][c];
+        b_data_o[c][g]       = b_read_data[g][c];
+      end
+      final_n_o[g] = n_read_data[g][2];
     end
   end
 

@@ -41,6 +41,9 @@ module pri_mont_half_seq
     output logic         [BlockW-1:0] factor_x_o,
     output logic         [BlockW-1:0] factor_y_o,
     output logic         [DigitW-1:0] m_digits_o    [BlockDigits],
+    output logic         [       6:0] cycle_o,
+    output logic         [       6:0] ahead_cycle_o,
+    output logic                      ahead_o,
     input  logic                      grant_i,
     // digits of B, read one cycle after the entry
     output logic         [EntryW-1:0] b_entry_o,
@@ -574,12 +577,17 @@ module pri_mont_half_seq
     endcase
   end
 
-  assign words_o   = words_q;
-  assign final_o   = (state_q == HS_OUT);
-  assign busy_o    = (state_q != HS_IDLE);
-  assign done_o    = (state_q == HS_DONE);
-  assign state_o   = state_q;
-  assign state_n_o = state_n_q;
+  // Both A rows that a request may name, for the issue's reads
+  assign cycle_o       = cycle_q;
+  assign ahead_cycle_o = ahead_q;
+  assign ahead_o       = ahead_ok;
+
+  assign words_o       = words_q;
+  assign final_o       = (state_q == HS_OUT);
+  assign busy_o        = (state_q != HS_IDLE);
+  assign done_o        = (state_q == HS_DONE);
+  assign state_o       = state_q;
+  assign state_n_o     = state_n_q;
 
   // ===========================================================================
   // Assertions

@@ -47,8 +47,6 @@ module pri_mont_half_sums #(
         .write_entry_i(write_entry_i[g]),
         .write_data_i (write_data_i[g]),
         .read_entry_i (read_entry_i[g]),
-        .read_other_i (read_entry_i[g]),
-        .read_select_i('{default: 1'b0}),
         .read_data_o  (read_data[g]),
         .pair_entry_i (pair_entry_unused),
         .pair_data_o  (pair_data_unused)

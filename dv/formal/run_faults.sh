@@ -17,7 +17,7 @@ faults=(
   "no_dropped_one|pri_mont_half_retire.sv|s/carry_o\[j\] = carry_in + CarryW'(nonzero_in);/carry_o[j] = carry_in;/|mont_k2_idle_table"
   "no_final_one|pri_mont_half_retire.sv|s/carry_bump_o\[j\] = place_q\[j\].first \&\& nonzero_in;/carry_bump_o[j] = 1'b0;/|mont_k2_s4_table"
   "select_inverted|pri_mont_half_final.sv|s/final_select_q  <= no_borrow_out;/final_select_q  <= !no_borrow_out;/|mont_k2_idle_table"
-  "digit_rotated|pri_mont_half_issue.sv|s/lane_y_d\[l\] = digits_i\[chosen\]\[l%K\];/lane_y_d[l] = digits_i[chosen][(l+1)%K];/|mont_k2_idle_table"
+  "digit_rotated|pri_mont_half_issue.sv|s/lane_y_d\[c\]\[l\] = digits_i\[c\]\[l%K\];/lane_y_d[c][l] = digits_i[c][(l+1)%K];/|mont_k2_idle_table"
   "tile_majority|pri_mul_tile.sv|s/((x \& y) . (x \& z) . (y \& z)) << 1/((x \& y \& z)) << 1/|mul_tile:level1"
   "pack_shifted|pri_mul64.sv|s/packed_rows\[4\*i+2\]\[OddLow+:4\*TileW\]/packed_rows[4*i+2][EvenLow+:4*TileW]/|mul64:pack"
   "chunk_carry_dropped|pri_mul64.sv|s/chunk_carry = gen_q\[k\] . (prop_q\[k\] \& chunk_carry);/chunk_carry = gen_q[k];/|mul64:registers"
