@@ -323,11 +323,16 @@ module pri_mont_half_issue
     end
   end
 
+  // The addend picks after the add, to keep the tag off the carry chain
+  logic [DigitW-1:0] short_sum;
+
+  assign short_sum = products_o[0][DigitW-1:0] + DigitW'(2);
+
   always_ff @(posedge clk_i) begin
     if (wipe_i) begin
       short_q <= '0;
     end else if (arrive_o.valid && arrive_o.kind == IK_SHORT) begin
-      short_q <= products_o[0][DigitW-1:0] + (arrive_o.addend ? DigitW'(2) : '0);
+      short_q <= arrive_o.addend ? short_sum : products_o[0][DigitW-1:0];
     end
   end
 
