@@ -105,16 +105,21 @@ module pri_mont_half_written
   // ===========================================================================
 
   // The next A pass reads words Groups*c up, which the M*N pass wrote from
-  // its column K more, in cycle c + K/Groups.
+  // its column K more, in cycle c + K/Groups, or in the last cycle of the
+  // pass if that comes first. The two compares stand side by side rather
+  // than behind the lesser of the two counts, to keep the requests shallow.
+  logic mn_written_all;
+
+  assign mn_written_all = mn_written_q >= pass_cycles_i;
+
   always_comb begin
-    logic [CycleW:0] need;
-    need = (CycleW + 1)'(32'(cycle_i) + ReadsPerBlock + 1);
-    if (need > (CycleW + 1)'(pass_cycles_i)) need = (CycleW + 1)'(pass_cycles_i);
+    logic mn_written_row;
+    mn_written_row = (CycleW + 1)'(mn_written_q) >= (CycleW + 1)'(32'(cycle_i) + ReadsPerBlock + 1);
     // Once the next A pass has begun, every A cycle of this block is written
     if (mn_phase_i) begin
       columns_ready_o = a_written_q > cycle_i || ahead_i != '0;
     end else begin
-      columns_ready_o = first_block_i || (CycleW + 1)'(mn_written_q) >= need;
+      columns_ready_o = first_block_i || mn_written_all || mn_written_row;
     end
   end
 
@@ -123,12 +128,11 @@ module pri_mont_half_written
   // starts before the M*N pass ends. They go ahead of the M*N cycles of their
   // own context, and the rest of the A pass follows the M*N pass.
   always_comb begin
-    logic [CycleW:0] need;
-    need = (CycleW + 1)'(32'(ahead_i) + ReadsPerBlock + 1);
-    if (need > (CycleW + 1)'(pass_cycles_i)) need = (CycleW + 1)'(pass_cycles_i);
+    logic mn_written_row;
+    mn_written_row = (CycleW + 1)'(mn_written_q) >= (CycleW + 1)'(32'(ahead_i) + ReadsPerBlock + 1);
     ahead_ok_o = mn_pass_i && !last_block_i && b_ready_i && ahead_a_ready_i &&
         32'(ahead_i) <= (K - 1) / Groups && ahead_i < operand_cycles_i &&
-        (CycleW + 1)'(mn_written_q) >= need;
+        (mn_written_all || mn_written_row);
   end
 
   // ===========================================================================
