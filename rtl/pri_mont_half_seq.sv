@@ -474,6 +474,34 @@ module pri_mont_half_seq
     end
   end
 
+  // Copies of the two counts for the operand-file reads, so that the read
+  // multiplexers load neither count that the requests compare
+  (* keep *)logic [CycleW-1:0] row_q;
+  (* keep *)logic [CycleW-1:0] ahead_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_q       <= '0;
+      ahead_row_q <= '0;
+    end else if (wipe_i) begin
+      row_q       <= '0;
+      ahead_row_q <= '0;
+    end else begin
+      if (state_q == HS_IDLE && start_i) begin
+        row_q       <= '0;
+        ahead_row_q <= '0;
+      end
+      if (ahead_grant) ahead_row_q <= ahead_row_q + 1'b1;
+      if (a_row_grant || mn_grant) begin
+        row_q <= pass_last_grant ? '0 : row_q + 1'b1;
+        if (state_q == HS_MN && pass_last_grant) begin
+          row_q       <= ahead_row_q;
+          ahead_row_q <= '0;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (wipe_i) begin
       low_q      <= '0;
@@ -578,8 +606,8 @@ module pri_mont_half_seq
   end
 
   // Both A rows that a request may name, for the issue's reads
-  assign cycle_o       = cycle_q;
-  assign ahead_cycle_o = ahead_q;
+  assign cycle_o       = row_q;
+  assign ahead_cycle_o = ahead_row_q;
   assign ahead_o       = ahead_ok;
 
   assign words_o       = words_q;
@@ -602,6 +630,7 @@ module pri_mont_half_seq
   `PRI_ASSERT(SeqLateLow, !$past(grant_i && late_o && tag_o.kind == IK_Q1) || low_valid_i)
   `PRI_ASSERT(SeqLateM, !$past(grant_i && late_o && tag_o.kind == IK_MN) || block_valid_i)
   `PRI_ASSERT(SeqLateKind, !late_o || tag_o.kind == IK_Q1 || tag_o.kind == IK_MN)
+  `PRI_ASSERT(SeqRowCopy, row_q == cycle_q && ahead_row_q == ahead_q)
   `PRI_ASSERT(SeqAheadNotLast, !ahead_grant || ahead_q != operand_cycles - 1'b1)
   // Words of a running operation only for the product just started
   `PRI_ASSERT(
