@@ -178,20 +178,18 @@ module pri_mont_half_issue
     end
   end
 
-  issue_tag_t              tag_q       [IssueLat];
-  logic       [DigitW-1:0] lane_x_q    [       2] [ Lanes];
-  logic       [DigitW-1:0] lane_y_q    [       2] [ Lanes];
-  logic                    word_valid_q[       2] [Groups];
+  issue_tag_t              tag_q         [IssueLat];
+  logic       [DigitW-1:0] lane_x_q      [       2] [ Lanes];
+  logic       [DigitW-1:0] lane_y_q      [       2] [ Lanes];
+  logic                    word_valid_q  [       2] [Groups];
   logic                    late_q;
 
-  // Copies of the choice, one for each lane operand and each group's reads,
-  // so that no one register drives every select. The keep attribute stops
-  // synthesis from joining them.
-  (* keep *)logic       [ Lanes-1:0] x_choice_q;
-  (* keep *)logic       [ Lanes-1:0] y_choice_q;
-  (* keep *)logic       [Groups-1:0] a_choice_q;
-  (* keep *)logic       [Groups-1:0] n_choice_q;
-  (* keep *)logic       [Groups-1:0] ahead_row_q;
+  // Copies of the choice, one for each lane and each group's reads, so that
+  // no one register drives every select. The keep attribute stops synthesis
+  // from joining them.
+  (* keep *)logic       [ Lanes-1:0] lane_choice_q;
+  (* keep *)logic       [Groups-1:0] read_choice_q;
+  (* keep *)logic       [Groups-1:0] ahead_read_q;
 
   always_ff @(posedge clk_i) begin
     if (wipe_i) begin
@@ -209,17 +207,13 @@ module pri_mont_half_issue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      x_choice_q  <= '0;
-      y_choice_q  <= '0;
-      a_choice_q  <= '0;
-      n_choice_q  <= '0;
-      ahead_row_q <= '0;
+      lane_choice_q <= '0;
+      read_choice_q <= '0;
+      ahead_read_q  <= '0;
     end else begin
-      x_choice_q  <= {Lanes{chosen}};
-      y_choice_q  <= {Lanes{chosen}};
-      a_choice_q  <= {Groups{chosen}};
-      n_choice_q  <= {Groups{chosen}};
-      ahead_row_q <= {Groups{ahead_i[chosen]}};
+      lane_choice_q <= {Lanes{chosen}};
+      read_choice_q <= {Groups{chosen}};
+      ahead_read_q  <= {Groups{ahead_i[chosen]}};
     end
   end
 
@@ -252,13 +246,13 @@ module pri_mont_half_issue
       late_x[k] = factor_x_i[tag_q[0].context_id][DigitW*k+:DigitW];
     end
     for (int unsigned g = 0; g < Groups; g++) begin
-      a_word[g] = ahead_row_q[g] ? a_ahead_data_i[a_choice_q[g]][g] : a_data_i[a_choice_q[g]][g];
-      n_word[g] = n_data_i[n_choice_q[g]][g];
-      word_valid[g] = word_valid_q[a_choice_q[g]][g];
+      a_word[g] = ahead_read_q[g] ? a_ahead_data_i[read_choice_q[g]][g] : a_data_i[read_choice_q[g]][g];
+      n_word[g] = n_data_i[read_choice_q[g]][g];
+      word_valid[g] = word_valid_q[read_choice_q[g]][g];
     end
     for (int unsigned l = 0; l < Lanes; l++) begin
-      lane_x[l] = lane_x_q[x_choice_q[l]][l];
-      lane_y[l] = lane_y_q[y_choice_q[l]][l];
+      lane_x[l] = lane_x_q[lane_choice_q[l]][l];
+      lane_y[l] = lane_y_q[lane_choice_q[l]][l];
       if (late_q && tag_q[0].kind == IK_Q1 && l < Products) begin
         lane_x[l] = late_x[pair_a(K, l)];
       end
