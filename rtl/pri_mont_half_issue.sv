@@ -184,9 +184,10 @@ module pri_mont_half_issue
   logic                    word_valid_q  [       2] [Groups];
   logic                    late_q;
 
-  // Copies of the choice, one for each lane and each group's reads, so that
-  // no one register drives every select. The keep attribute stops synthesis
-  // from joining them.
+  // Copies of the choice, one for each lane and one for each group's reads,
+  // and of the chosen context's ahead flag for each group, so that no one
+  // register drives every select. The keep attribute stops synthesis from
+  // joining them.
   (* keep *)logic       [ Lanes-1:0] lane_choice_q;
   (* keep *)logic       [Groups-1:0] read_choice_q;
   (* keep *)logic       [Groups-1:0] ahead_read_q;
@@ -246,7 +247,8 @@ module pri_mont_half_issue
       late_x[k] = factor_x_i[tag_q[0].context_id][DigitW*k+:DigitW];
     end
     for (int unsigned g = 0; g < Groups; g++) begin
-      a_word[g] = ahead_read_q[g] ? a_ahead_data_i[read_choice_q[g]][g] : a_data_i[read_choice_q[g]][g];
+      a_word[g] = ahead_read_q[g] ? a_ahead_data_i[read_choice_q[g]][g] :
+          a_data_i[read_choice_q[g]][g];
       n_word[g] = n_data_i[read_choice_q[g]][g];
       word_valid[g] = word_valid_q[read_choice_q[g]][g];
     end
