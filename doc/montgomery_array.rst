@@ -329,11 +329,13 @@ of M) enters the operand register directly, so products whose late factor is
 a register reach their sums six cycles after the register is loaded.
 
 Word i of an operand belongs to group i mod 2. Each group has its own files
-of 32 entries for A, B and N, so a group reads one entry of each with a
-multiplexer whose output is registered before the lanes. Context 0 uses
-entries from 0 and context 1 entries from 16 for s of 16 or less. Nothing
-reads a 64-word array through one multiplexer. The A and B files of a
-context also take the D and T words of its final step (section 4.7),
+of 32 entries for A, B and N. Every context reads one entry of each file
+through a read port of its own, with a multiplexer whose output is
+registered, and the A file has one more port per context for the rows that
+the next block's A cycles read ahead of their pass (section 4.4). Context 0
+uses entries from 0 and context 1 entries from 16 for s of 16 or less.
+Nothing reads a 64-word array through one multiplexer. The A and B files of
+a context also take the D and T words of its final step (section 4.7),
 because the product has read both operands by then.
 
 4.2 Running sum by absolute column
@@ -450,6 +452,16 @@ cycles on a quotient loop first (Q, the M*N rows of the new low columns and
 a Newton step), then M*N rows, then A rows issued ahead, alternating between
 the contexts within each class. A context that issued its first Q cycle keeps
 the lanes for the second.
+
+Each context forms the lane operands of the row it requests, and both sets
+are registered beside the file reads of both contexts. The arbiter's choice
+is registered as well, in one copy for each lane and one for each group's
+read words, and picks the chosen context's registers in the next cycle. The
+lanes' operand registers therefore take the same values in the same cycle
+as a pick ahead of the registers would give, and the choice, which settles
+late because it waits on the counts of both contexts, drives no wide select.
+The A cycles issued ahead read only the first rows of their context (rows 0
+and 1), so their read port is a small multiplexer.
 
 4.5 Low sum and quotient
 ------------------------
@@ -965,25 +977,31 @@ a waiting command through its checks, the oldest-first choice and the launch
 into ``run_valid_q``. In the whole array the same loop holds eight of the ten
 endpoints below zero (``place_cmd_q`` to ``run_load_q`` at -36.2 ps and to
 ``place_valid_q`` at -20.7 ps, 32 to 34 cells), and the other two lie in
-the half engines (-9.9 ps and -7.8 ps). The half engine's endpoints below zero run from the
-sequencer's cycle count to the read registers of the operand files and the
-lane operand registers, through select nets of 43 to 86 loads that the ideal
-timing leaves unbuffered.
+the half engines (-9.9 ps and -7.8 ps). The half engine's endpoints below
+zero on that commit ran from the sequencer's cycle count to the read
+registers of the operand files and the lane operand registers, through
+select nets of 43 to 86 loads that the ideal timing leaves unbuffered, and
+every one of them was selected by the issue arbiter's choice of context.
 
-Every one of those endpoints is selected by the issue arbiter's choice of
-context, which settles late in the cycle and fans out to every lane operand
-bit and every operand-file word. An alternative issue unit registers the
-lane operands of both contexts and picks between them behind the registers,
-with a kept copy of the choice per lane (commit 289aa76). It is proved
-equivalent to the release issue unit at its ports (``equiv-mont_half_issue``
-of that commit). With it ``synth-mont_half`` measures a slack of 26 ps, an
-ideal slack of 8.1 ps and no endpoint below zero, with 293,947 cells and
-53,804 registers, but ``synth-mont`` measures a slack of 21 ps and an ideal
-slack of -114.0 ps on 293 endpoints (TNS -12,252.3 ps), 261 of them read
-registers of the operand files, whose words it still selects ahead of the
-registers. It therefore does not meet the requirement alone, and it is not
-part of the release RTL, also because it changes the fault targets and the
-layout of the half engine.
+The half engine now picks the chosen context's lane operands and read words
+behind their registers (section 4.4). Its operand files read from copies of
+the cycle counts, and a request compares the written M*N count with the
+row's need and with the pass length side by side. The runs that contain
+the half engine gave the figures below on commit 5faa516, with the columns
+of the table above.
+
+==============  =====================  ========  ========  =========  ====  =======  =========  ======
+Part            Target                 Slack ps  Ideal ps  TNS ps     Ends  Cells    Registers  Result
+==============  =====================  ========  ========  =========  ====  =======  =========  ======
+Half engine     ``synth-mont_half``    3         53.5      0.0        0     299,664  54,350     pass
+Whole array     ``synth-mont``         70        -12.6     -24.5      2     644,156  118,812    miss
+==============  =====================  ========  ========  =========  ====  =======  =========  ======
+
+Both endpoints below zero in the whole array lie in the front end's command
+unit (``place_cmd_q`` to ``place_valid_q``), and the worst endpoint of the
+half engines in that run has an ideal slack of 79.8 ps. In the whole design
+(``synth-design``) on the same commit, the worst endpoint of the array has
+an ideal slack of 72.3 ps, in the quotient sum's adder.
 
 10 Chained Issue
 ================
