@@ -229,6 +229,31 @@ module pri_mont_half_issue
     end
   end
 
+  // Product gates of the quotient sum, decoded from the tag a cycle before it
+  // arrives. One copy per product digit keeps the tag off the wide gate nets,
+  // and the keep attribute stops synthesis from joining the copies.
+  localparam int unsigned FirstGates = 2 * FirstProducts;
+  localparam int unsigned LateGates = 2 * LateW;
+
+  logic first_gate_d;
+  logic late_gate_d;
+
+  assign first_gate_d = !wipe_i && read_tag_o.valid && read_tag_o.kind == IK_Q1;
+  assign late_gate_d  = !wipe_i && read_tag_o.valid && read_tag_o.kind == IK_Q2 && Products > Lanes;
+
+  (* keep *)logic [FirstGates-1:0] first_gate_q;
+  (* keep *)logic [ LateGates-1:0] late_gate_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_gate_q <= '0;
+      late_gate_q  <= '0;
+    end else begin
+      first_gate_q <= {FirstGates{first_gate_d}};
+      late_gate_q  <= {LateGates{late_gate_d}};
+    end
+  end
+
   // ===========================================================================
   // Lanes
   // ===========================================================================
@@ -293,11 +318,16 @@ module pri_mont_half_issue
   always_comb begin
     block_valid_o = arrive_o.valid && arrive_o.kind == IK_Q1;
     for (int unsigned l = 0; l < FirstProducts; l++) begin
-      block_products_o[l] = block_valid_o ? products_o[l] : '0;
+      for (int unsigned h = 0; h < 2; h++) begin
+        block_products_o[l][DigitW*h+:DigitW] = first_gate_q[2*l+h] ?
+            products_o[l][DigitW*h+:DigitW] : '0;
+      end
     end
     for (int unsigned l = 0; l < LateW; l++) begin
-      late_products_o[l] = (Products > Lanes && arrive_o.valid && arrive_o.kind == IK_Q2) ?
-          products_o[l%Lanes] : '0;
+      for (int unsigned h = 0; h < 2; h++) begin
+        late_products_o[l][DigitW*h+:DigitW] = late_gate_q[2*l+h] ?
+            products_o[l%Lanes][DigitW*h+:DigitW] : '0;
+      end
     end
   end
 
@@ -346,6 +376,10 @@ module pri_mont_half_issue
   `PRI_ASSERT(IssueAheadRow, !ahead_i[0] || 32'(ahead_cycle_i[0]) < AheadRows)
   `PRI_ASSERT(IssueAheadRowOther, !ahead_i[1] || 32'(ahead_cycle_i[1]) < AheadRows)
   `PRI_ASSERT(IssueLockRequests, (!lock_i[0] || request_i[0]) && (!lock_i[1] || request_i[1]))
+  `PRI_ASSERT(IssueFirstGates, first_gate_q == {FirstGates{block_valid_o}})
+  `PRI_ASSERT(
+      IssueLateGates,
+      late_gate_q == {LateGates{Products > Lanes && arrive_o.valid && arrive_o.kind == IK_Q2}})
   `PRI_ASSERT(IssueSecondQ,
               !(arrive_o.valid && arrive_o.kind == IK_Q2) || (arrive_o.context_id == $past
               (arrive_o.context_id) && $past(arrive_o.kind) == IK_Q1))
