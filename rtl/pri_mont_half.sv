@@ -395,7 +395,7 @@ module pri_mont_half
       .DigitW       (DigitW),
       .BlockDigits  (K),
       .FirstProducts(FirstProducts),
-      .StageLevels  (3)
+      .StageLevels  (4)
   ) u_quotient (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
