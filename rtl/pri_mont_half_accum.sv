@@ -88,19 +88,22 @@ module pri_mont_half_accum
         row.cycle == operand_cycles(size) - 1'b1;
   endfunction
 
+  // Whether the old word and carry of column j of a row count. After an M*N
+  // pass nothing above word s is set, and older entries there are stale.
+  function automatic logic old_in(issue_tag_t row, logic [WordsW-1:0] size, int unsigned j);
+    logic [7:0] index;
+    index = 8'(Groups * 32'(row.cycle) + j);
+    return (row.kind == IK_MN) || (!row.first && 32'(index) <= 32'(size));
+  endfunction
+
   // Old word and carry of column j of a row, then the product halves of the
   // row and of the rows before it that fall on the column
-  function automatic column_terms_t row_terms(issue_tag_t row, logic [WordsW-1:0] size,
-                                              int unsigned j, logic [VecW-1:0] old, row_t current,
+  function automatic column_terms_t row_terms(issue_tag_t row, logic old_valid, int unsigned j,
+                                              logic [VecW-1:0] old, row_t current,
                                               row_t [History-1:0] past);
-    column_terms_t       terms;
-    logic          [7:0] index;
-    logic                old_valid;
-    index     = 8'(Groups * 32'(row.cycle) + j);
-    // After an M*N pass nothing above word s is set, and older entries there are stale.
-    old_valid = (row.kind == IK_MN) || (!row.first && 32'(index) <= 32'(size));
-    terms[0]  = old_valid ? VecW'(old[DigitW-1:0]) : '0;
-    terms[1]  = old_valid ? VecW'(old[VecW-1:DigitW]) : '0;
+    column_terms_t terms;
+    terms[0] = old_valid ? VecW'(old[DigitW-1:0]) : '0;
+    terms[1] = old_valid ? VecW'(old[VecW-1:DigitW]) : '0;
     for (int unsigned t = 0; t < K; t++) begin
       for (int unsigned half = 0; half < 2; half++) begin
         int signed                  offset;
@@ -185,12 +188,26 @@ module pri_mont_half_accum
     end
   end
 
+  // Old words of the next row to arrive, decided as its tag is read, so the
+  // size compare stays off the column trees
+  logic old_in_q[Groups];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      old_in_q <= '{default: 1'b0};
+    end else begin
+      for (int unsigned j = 0; j < Groups; j++) begin
+        old_in_q[j] <= old_in(read_tag_i, words_i[read_tag_i.context_id], j);
+      end
+    end
+  end
+
   always_comb begin
     for (int unsigned j = 0; j < Groups; j++) begin
       column_terms_t column;
       column = row_terms(
         arrive_i,
-        words_i[arrive_i.context_id],
+        old_in_q[j],
         j,
         sum_old[j][0],
         products,
@@ -404,6 +421,17 @@ module pri_mont_half_accum
       end
     end
 
+    // Old words of the next tail row, decided a cycle ahead like an issued row
+    logic tail_old_q[Groups];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tail_old_q <= '{default: 1'b0};
+      end else begin
+        for (int unsigned j = 0; j < Groups; j++) tail_old_q[j] <= old_in(read_q, words_i[c], j);
+      end
+    end
+
     // Products of the last operand cycle and the one before, then zero rows
     always_ff @(posedge clk_i) begin
       if (wipe_i) begin
@@ -422,7 +450,7 @@ module pri_mont_half_accum
     always_comb begin
       for (int unsigned j = 0; j < Groups; j++) begin
         column_terms_t column;
-        column = row_terms(arrive_q, words_i[c], j, sum_old[j][1+c], '0, past_q);
+        column = row_terms(arrive_q, tail_old_q[j], j, sum_old[j][1+c], '0, past_q);
         for (int unsigned i = 0; i < Terms; i++) tail_terms[j][i] = arrive_q.valid ? column[i] : '0;
       end
     end
@@ -508,6 +536,10 @@ module pri_mont_half_accum
     end
 
     `PRI_ASSERT(AccumTailIdle, !start || !read_q.valid)
+    for (genvar j = 0; j < Groups; j++) begin : g_tail_old
+      `PRI_ASSERT(AccumTailOldAhead, !arrive_q.valid || tail_old_q[j] == old_in(
+                  arrive_q, words_i[c], j))
+    end
     `PRI_ASSERT(AccumTailAbove,
                 !tail_retire[c].valid || tail_retire[c].kind == IK_MN || 32'(tail_index[0]) >= K)
   end
@@ -655,6 +687,10 @@ module pri_mont_half_accum
       AccumLowRowsInOrder,
       !low_row || low_seen_q[vector_tag.context_id] == (LowRows'(1) << vector_tag.cycle) - 1'b1)
   `PRI_ASSERT(AccumCarryAhead, carry_next_q == carry_read && nonzero_next_q == nonzero_read)
+  for (genvar j = 0; j < Groups; j++) begin : g_old
+    `PRI_ASSERT(AccumOldAhead, !pass_valid || old_in_q[j] == old_in(
+                arrive_i, words_i[arrive_i.context_id], j))
+  end
   `PRI_ASSERT(AccumPassOnly, !retire.valid || retire.kind == IK_A || retire.kind == IK_MN)
   `PRI_ASSERT(AccumShiftOnReduce, !retire.valid || retire.kind == IK_MN || retire.shift == '0)
 
