@@ -365,6 +365,11 @@ the same cycle (a lane row and a tail row, section 4.3) adds both in one
 write. Its carry field has five bits, room for the old carry, two rows of
 product halves and two chain carries.
 
+Whether a row adds the old word and carry of a column depends on the size
+and on the row's pass and cycle. It is decided from the row's tag in the
+cycle before its products arrive, when the old word is read, and held in a
+register for each group.
+
 4.3 Passes, rows and tails
 --------------------------
 
@@ -470,6 +475,13 @@ The low sum and the quotient sum each resolve a 256-bit sum in two stages
 of carry-select adders over 64-bit chunks. M is the low 256 bits of the
 low sum times N', masked to the digits of the block. The digits are those of
 the digit-serial CIOS loop.
+
+The quotient sum reduces the products of the first Q cycle and the
+addend to two vectors in four carry-save levels before its register. The
+two late products of the second Q cycle join those vectors in two more
+levels ahead of the result adder. Each product digit enters through a gate
+whose enable is decoded from the lane tag a cycle before the products
+arrive and registered once per digit.
 
 4.6 Two contexts
 ----------------
