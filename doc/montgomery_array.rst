@@ -998,22 +998,24 @@ every one of them was selected by the issue arbiter's choice of context.
 The half engine now picks the chosen context's lane operands and read words
 behind their registers (section 4.4). Its operand files read from copies of
 the cycle counts, and a request compares the written M*N count with the
-row's need and with the pass length side by side. The runs that contain
-the half engine gave the figures below on commit 5faa516, with the columns
-of the table above.
+row's need and with the pass length side by side. The product gates of the
+quotient sum and the old-word terms of the column sums are decided a cycle
+ahead of the products (sections 4.2 and 4.5). The half engine gave the
+figures below on commit 6bd6b15, with the columns of the table above. The
+whole array was not run on that commit.
 
 ==============  =====================  ========  ========  =========  ====  =======  =========  ======
 Part            Target                 Slack ps  Ideal ps  TNS ps     Ends  Cells    Registers  Result
 ==============  =====================  ========  ========  =========  ====  =======  =========  ======
-Half engine     ``synth-mont_half``    3         53.5      0.0        0     299,664  54,350     pass
-Whole array     ``synth-mont``         70        -12.6     -24.5      2     644,156  118,812    miss
+Half engine     ``synth-mont_half``    30        76.2      0.0        0     300,727  54,246     pass
 ==============  =====================  ========  ========  =========  ====  =======  =========  ======
 
-Both endpoints below zero in the whole array lie in the front end's command
-unit (``place_cmd_q`` to ``place_valid_q``), and the worst endpoint of the
-half engines in that run has an ideal slack of 79.8 ps. In the whole design
-(``synth-design``) on the same commit, the worst endpoint of the array has
-an ideal slack of 72.3 ps, in the quotient sum's adder.
+The worst endpoint of the half engine runs from the sequencer's seed
+registers to its Newton operand (76.2 ps), and the next lie in the low
+sum's adder (81.1 ps). In the whole design (``synth-design``) on the same
+commit, no endpoint of the array's half engines lies below 95.8 ps. The
+endpoints below zero in that run lie in the elliptic-curve engine and in
+the front end's command unit.
 
 10 Chained Issue
 ================
