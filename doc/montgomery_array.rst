@@ -1001,21 +1001,25 @@ the cycle counts, and a request compares the written M*N count with the
 row's need and with the pass length side by side. The product gates of the
 quotient sum and the old-word terms of the column sums are decided a cycle
 ahead of the products (sections 4.2 and 4.5). The half engine gave the
-figures below on commit 6bd6b15, with the columns of the table above. The
-whole array was not run on that commit.
+figures below on commit 6bd6b15, with the columns of the table above.
 
 ==============  =====================  ========  ========  =========  ====  =======  =========  ======
 Part            Target                 Slack ps  Ideal ps  TNS ps     Ends  Cells    Registers  Result
 ==============  =====================  ========  ========  =========  ====  =======  =========  ======
 Half engine     ``synth-mont_half``    30        76.2      0.0        0     300,727  54,246     pass
+Whole array     ``synth-mont``         21        -162.8    -2,204.9   31    644,421  118,604    miss
 ==============  =====================  ========  ========  =========  ====  =======  =========  ======
 
 The worst endpoint of the half engine runs from the sequencer's seed
 registers to its Newton operand (76.2 ps), and the next lie in the low
-sum's adder (81.1 ps). In the whole design (``synth-design``) on the same
-commit, no endpoint of the array's half engines lies below 95.8 ps. The
-endpoints below zero in that run lie in the elliptic-curve engine and in
-the front end's command unit.
+sum's adder (81.1 ps). Every endpoint below zero in the whole array lies in
+the front end's command unit (``place_cmd_q`` to ``run_tag_q``,
+``run_valid_q``, ``run_load_q``, ``stored_valid_q`` and ``place_valid_q``),
+and the worst endpoint of the half engines there has an ideal slack of
+70.7 ps, in the low sum's adder. In the whole design (``synth-design``)
+on the same commit, no endpoint of the array's half engines lies below
+95.8 ps. The endpoints below zero in that run lie in the elliptic-curve
+engine and in the front end's command unit.
 
 10 Chained Issue
 ================
