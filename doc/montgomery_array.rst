@@ -329,11 +329,13 @@ of M) enters the operand register directly, so products whose late factor is
 a register reach their sums six cycles after the register is loaded.
 
 Word i of an operand belongs to group i mod 2. Each group has its own files
-of 32 entries for A, B and N, so a group reads one entry of each with a
-multiplexer whose output is registered before the lanes. Context 0 uses
-entries from 0 and context 1 entries from 16 for s of 16 or less. Nothing
-reads a 64-word array through one multiplexer. The A and B files of a
-context also take the D and T words of its final step (section 4.7),
+of 32 entries for A, B and N. Every context reads one entry of each file
+through a read port of its own, with a multiplexer whose output is
+registered, and the A file has one more port per context for the rows that
+the next block's A cycles read ahead of their pass (section 4.4). Context 0
+uses entries from 0 and context 1 entries from 16 for s of 16 or less.
+Nothing reads a 64-word array through one multiplexer. The A and B files of
+a context also take the D and T words of its final step (section 4.7),
 because the product has read both operands by then.
 
 4.2 Running sum by absolute column
@@ -362,6 +364,11 @@ chain longer than 64 bits. A column that takes an A row and an M*N row in
 the same cycle (a lane row and a tail row, section 4.3) adds both in one
 write. Its carry field has five bits, room for the old carry, two rows of
 product halves and two chain carries.
+
+Whether a row adds the old word and carry of a column depends on the size
+and on the row's pass and cycle. It is decided from the row's tag in the
+cycle before its products arrive, when the old word is read, and held in a
+register for each group.
 
 4.3 Passes, rows and tails
 --------------------------
@@ -451,6 +458,16 @@ a Newton step), then M*N rows, then A rows issued ahead, alternating between
 the contexts within each class. A context that issued its first Q cycle keeps
 the lanes for the second.
 
+Each context forms the lane operands of the row it requests, and both sets
+are registered beside the file reads of both contexts. The arbiter's choice
+is registered as well, in one copy for each lane and one for each group's
+read words, and picks the chosen context's registers in the next cycle. The
+lanes' operand registers therefore take the same values in the same cycle
+as a pick ahead of the registers would give, and the choice, which settles
+late because it waits on the counts of both contexts, drives no wide select.
+The A cycles issued ahead read only the first rows of their context (rows 0
+and 1), so their read port is a small multiplexer.
+
 4.5 Low sum and quotient
 ------------------------
 
@@ -458,6 +475,13 @@ The low sum and the quotient sum each resolve a 256-bit sum in two stages
 of carry-select adders over 64-bit chunks. M is the low 256 bits of the
 low sum times N', masked to the digits of the block. The digits are those of
 the digit-serial CIOS loop.
+
+The quotient sum reduces the products of the first Q cycle and the
+addend to two vectors in four carry-save levels before its register. The
+two late products of the second Q cycle join those vectors in two more
+levels ahead of the result adder. Each product digit enters through a gate
+whose enable is decoded from the lane tag a cycle before the products
+arrive and registered once per digit.
 
 4.6 Two contexts
 ----------------
@@ -965,25 +989,37 @@ a waiting command through its checks, the oldest-first choice and the launch
 into ``run_valid_q``. In the whole array the same loop holds eight of the ten
 endpoints below zero (``place_cmd_q`` to ``run_load_q`` at -36.2 ps and to
 ``place_valid_q`` at -20.7 ps, 32 to 34 cells), and the other two lie in
-the half engines (-9.9 ps and -7.8 ps). The half engine's endpoints below zero run from the
-sequencer's cycle count to the read registers of the operand files and the
-lane operand registers, through select nets of 43 to 86 loads that the ideal
-timing leaves unbuffered.
+the half engines (-9.9 ps and -7.8 ps). The half engine's endpoints below
+zero on that commit ran from the sequencer's cycle count to the read
+registers of the operand files and the lane operand registers, through
+select nets of 43 to 86 loads that the ideal timing leaves unbuffered, and
+every one of them was selected by the issue arbiter's choice of context.
 
-Every one of those endpoints is selected by the issue arbiter's choice of
-context, which settles late in the cycle and fans out to every lane operand
-bit and every operand-file word. An alternative issue unit registers the
-lane operands of both contexts and picks between them behind the registers,
-with a kept copy of the choice per lane (commit 289aa76). It is proved
-equivalent to the release issue unit at its ports (``equiv-mont_half_issue``
-of that commit). With it ``synth-mont_half`` measures a slack of 26 ps, an
-ideal slack of 8.1 ps and no endpoint below zero, with 293,947 cells and
-53,804 registers, but ``synth-mont`` measures a slack of 21 ps and an ideal
-slack of -114.0 ps on 293 endpoints (TNS -12,252.3 ps), 261 of them read
-registers of the operand files, whose words it still selects ahead of the
-registers. It therefore does not meet the requirement alone, and it is not
-part of the release RTL, also because it changes the fault targets and the
-layout of the half engine.
+The half engine now picks the chosen context's lane operands and read words
+behind their registers (section 4.4). Its operand files read from copies of
+the cycle counts, and a request compares the written M*N count with the
+row's need and with the pass length side by side. The product gates of the
+quotient sum and the old-word terms of the column sums are decided a cycle
+ahead of the products (sections 4.2 and 4.5). The half engine gave the
+figures below on commit 6bd6b15, with the columns of the table above.
+
+==============  =====================  ========  ========  =========  ====  =======  =========  ======
+Part            Target                 Slack ps  Ideal ps  TNS ps     Ends  Cells    Registers  Result
+==============  =====================  ========  ========  =========  ====  =======  =========  ======
+Half engine     ``synth-mont_half``    30        76.2      0.0        0     300,727  54,246     pass
+Whole array     ``synth-mont``         21        -162.8    -2,204.9   31    644,421  118,604    miss
+==============  =====================  ========  ========  =========  ====  =======  =========  ======
+
+The worst endpoint of the half engine runs from the sequencer's seed
+registers to its Newton operand (76.2 ps), and the next lie in the low
+sum's adder (81.1 ps). Every endpoint below zero in the whole array lies in
+the front end's command unit (``place_cmd_q`` to ``run_tag_q``,
+``run_valid_q``, ``run_load_q``, ``stored_valid_q`` and ``place_valid_q``),
+and the worst endpoint of the half engines there has an ideal slack of
+70.7 ps, in the low sum's adder. In the whole design (``synth-design``)
+on the same commit, no endpoint of the array's half engines lies below
+95.8 ps. The endpoints below zero in that run lie in the elliptic-curve
+engine and in the front end's command unit.
 
 10 Chained Issue
 ================

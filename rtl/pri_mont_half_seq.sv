@@ -41,6 +41,9 @@ module pri_mont_half_seq
     output logic         [BlockW-1:0] factor_x_o,
     output logic         [BlockW-1:0] factor_y_o,
     output logic         [DigitW-1:0] m_digits_o    [BlockDigits],
+    output logic         [       6:0] cycle_o,
+    output logic         [       6:0] ahead_cycle_o,
+    output logic                      ahead_o,
     input  logic                      grant_i,
     // digits of B, read one cycle after the entry
     output logic         [EntryW-1:0] b_entry_o,
@@ -471,6 +474,34 @@ module pri_mont_half_seq
     end
   end
 
+  // Copies of the two counts for the operand-file reads, so that the read
+  // multiplexers load neither count that the requests compare
+  (* keep *)logic [CycleW-1:0] row_q;
+  (* keep *)logic [CycleW-1:0] ahead_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_q       <= '0;
+      ahead_row_q <= '0;
+    end else if (wipe_i) begin
+      row_q       <= '0;
+      ahead_row_q <= '0;
+    end else begin
+      if (state_q == HS_IDLE && start_i) begin
+        row_q       <= '0;
+        ahead_row_q <= '0;
+      end
+      if (ahead_grant) ahead_row_q <= ahead_row_q + 1'b1;
+      if (a_row_grant || mn_grant) begin
+        row_q <= pass_last_grant ? '0 : row_q + 1'b1;
+        if (state_q == HS_MN && pass_last_grant) begin
+          row_q       <= ahead_row_q;
+          ahead_row_q <= '0;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (wipe_i) begin
       low_q      <= '0;
@@ -574,12 +605,17 @@ module pri_mont_half_seq
     endcase
   end
 
-  assign words_o   = words_q;
-  assign final_o   = (state_q == HS_OUT);
-  assign busy_o    = (state_q != HS_IDLE);
-  assign done_o    = (state_q == HS_DONE);
-  assign state_o   = state_q;
-  assign state_n_o = state_n_q;
+  // Both A rows that a request may name, for the issue's reads
+  assign cycle_o       = row_q;
+  assign ahead_cycle_o = ahead_row_q;
+  assign ahead_o       = ahead_ok;
+
+  assign words_o       = words_q;
+  assign final_o       = (state_q == HS_OUT);
+  assign busy_o        = (state_q != HS_IDLE);
+  assign done_o        = (state_q == HS_DONE);
+  assign state_o       = state_q;
+  assign state_n_o     = state_n_q;
 
   // ===========================================================================
   // Assertions
@@ -594,6 +630,7 @@ module pri_mont_half_seq
   `PRI_ASSERT(SeqLateLow, !$past(grant_i && late_o && tag_o.kind == IK_Q1) || low_valid_i)
   `PRI_ASSERT(SeqLateM, !$past(grant_i && late_o && tag_o.kind == IK_MN) || block_valid_i)
   `PRI_ASSERT(SeqLateKind, !late_o || tag_o.kind == IK_Q1 || tag_o.kind == IK_MN)
+  `PRI_ASSERT(SeqRowCopy, row_q == cycle_q && ahead_row_q == ahead_q)
   `PRI_ASSERT(SeqAheadNotLast, !ahead_grant || ahead_q != operand_cycles - 1'b1)
   // Words of a running operation only for the product just started
   `PRI_ASSERT(
