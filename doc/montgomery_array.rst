@@ -904,7 +904,13 @@ launch decision takes each slot's last-row flag from a register of the half
 that drives nothing else, and enters it at its end. The checks of a waiting
 command are formed from registers as a set of slots whose last row must be
 selected and a set whose last row must not be (assertion
-``MontReadySplit``). The candidate compares are registered from the values
+``MontReadySplit``). The checks of each candidate that read only the
+command and the ownership map, its producer decoded, and the compares of
+the command's s with the stored and running sizes of that producer are
+registered from the values that these take in the next cycle (assertion
+``MontTermsNow``). The launch decision and the drop of a command whose check
+fails then join those registers with the live tags (assertion
+``MontFaultSplit``). The candidate compares are registered from the values
 that both sides take in the next cycle, without the launch decision. A slot
 whose running fields followed its place in the last cycle uses the place's
 compare as its running compare (assertion ``MontTagMatch``).

@@ -388,9 +388,89 @@ module pri_mont_front_cmd
     return result;
   endfunction
 
-  // The same check split on the slots' last rows. A command is ready when ok
-  // is set, every slot of need selects its last row and no slot of forbid
-  // does, so that the last rows enter the launch decision at its end.
+  // What a candidate needs of the live tags. Everything here is fixed while
+  // its command waits, or changes only with a slot's size, so it is formed a
+  // cycle ahead and the launch decision reads registers.
+  typedef struct packed {
+    logic                    live;          // used chained source
+    logic                    fault;         // fails a check of its own fields
+    logic                    alu;           // producer is the ALU
+    logic [NumMontSlots-1:0] slot;          // producer slot
+    logic [3:0]              entry;         // entry of the ALU store
+    logic                    kept_differs;  // stored result of the slot has another s
+    logic                    last_differs;  // running result of the slot has another s
+  } candidate_t;
+
+  typedef candidate_t [2:0][1:0] command_terms_t;
+
+  function automatic command_terms_t candidate_terms(
+      mont_cmd_t cmd, owner_e [NumMontSlots-1:0] owner_map, logic [NumMontSlots-1:0] kept_differs,
+      logic [NumMontSlots-1:0] last_differs);
+    command_terms_t                    result;
+    mont_src_t                         sources   [3];
+    logic           [             2:0] used;
+    logic           [NumMontSlots-1:0] own_slots;
+    own_slots  = command_slots(cmd, '0).targets;
+    sources[0] = cmd.src_a;
+    sources[1] = cmd.src_b;
+    sources[2] = cmd.src_c;
+    used       = {cmd.op == MC_PAIR, cmd.op == MC_MUL || cmd.op == MC_PAIR, cmd.op != MC_CLEAR};
+    result     = '0;
+    for (int unsigned i = 0; i < 3; i++) begin
+      for (int unsigned j = 0; j < 2; j++) begin
+        chain_tag_t       tag;
+        logic       [1:0] p;
+        tag               = sources[i].candidate[j];
+        p                 = tag.producer[1:0];
+        result[i][j].live = used[i] && sources[i].chain;
+        result[i][j].alu  = tag.producer == CP_ALU;
+        if (tag.producer < CP_ALU) result[i][j].slot[p] = 1'b1;
+        result[i][j].entry[{tag.owner, tag.seq[0]}] = 1'b1;
+        result[i][j].kept_differs = kept_differs[p];
+        result[i][j].last_differs = last_differs[p];
+        result[i][j].fault = sources[i].forward || cmd.op == MC_MOD_LOAD ||
+            tag.owner != cmd.owner || tag.producer > CP_ALU ||
+            (tag.producer == CP_ALU && cmd.words > word_count_t'(NarrowWords)) ||
+            (tag.producer < CP_ALU && owner_map[p] != cmd.owner) ||
+            (tag.producer < CP_ALU && own_slots[p] && tag.seq == cmd.seq);
+      end
+    end
+    return result;
+  endfunction
+
+  // Which live results of its producer a candidate hits
+  typedef struct packed {
+    logic stored;
+    logic running;
+    logic waiting;
+  } candidate_hit_t;
+
+  function automatic candidate_hit_t candidate_hits(
+      candidate_t term, tag_match_t match, logic [NumMontSlots-1:0] stored_valid,
+      logic [NumMontSlots-1:0] run_valid, logic [NumMontSlots-1:0] wait_v, malu_chain_status_t alu);
+    logic           [3:0] alu_stored;
+    candidate_hit_t       hit;
+    for (int unsigned e = 0; e < 4; e++) alu_stored[e] = alu.stored[e].valid;
+    if (term.alu) begin
+      hit = '{
+          stored: (term.entry & alu_stored) != '0 && match.stored,
+          running: alu.running.valid && match.running,
+          waiting: alu.waiting.valid && match.waiting
+      };
+    end else begin
+      hit = '{
+          stored: (term.slot & stored_valid) != '0 && match.stored,
+          running: (term.slot & run_valid) != '0 && match.running,
+          waiting: (term.slot & wait_v) != '0 && match.waiting
+      };
+    end
+    return hit;
+  endfunction
+
+  // The check of the waiting command split on the slots' last rows. A
+  // command is ready when ok is set, every slot of need selects its last row
+  // and no slot of forbid does, so that the last rows enter the launch
+  // decision at its end.
   typedef struct packed {
     logic                    ok;
     logic [NumMontSlots-1:0] need;
@@ -398,58 +478,73 @@ module pri_mont_front_cmd
   } source_terms_t;
 
   function automatic source_terms_t source_terms(
-      mont_cmd_t cmd, owner_e [NumMontSlots-1:0] owner_map, logic [NumMontSlots-1:0] stored_valid,
-      word_count_t stored_words[NumMontSlots], word_count_t slot_words[NumMontSlots],
+      command_terms_t terms, logic [NumMontSlots-1:0] stored_valid,
       logic [NumMontSlots-1:0] run_valid, logic [NumMontSlots-1:0] wait_v, malu_chain_status_t alu,
       command_match_t match);
-    source_terms_t                    result;
-    mont_src_t                        sources   [3];
-    logic          [             2:0] used;
-    logic          [NumMontSlots-1:0] own_slots;
-    result     = '{ok: 1'b1, need: '0, forbid: '0};
-    own_slots  = command_slots(cmd, '0).targets;
-    sources[0] = cmd.src_a;
-    sources[1] = cmd.src_b;
-    sources[2] = cmd.src_c;
-    used       = {cmd.op == MC_PAIR, cmd.op == MC_MUL || cmd.op == MC_PAIR, cmd.op != MC_CLEAR};
+    source_terms_t result;
+    result = '{ok: 1'b1, need: '0, forbid: '0};
     for (int unsigned i = 0; i < 3; i++) begin
-      if (used[i] && sources[i].chain) begin
-        if (sources[i].forward || cmd.op == MC_MOD_LOAD) result.ok = 1'b0;
-        for (int unsigned j = 0; j < 2; j++) begin
-          chain_tag_t         tag;
-          chain_class_e       class_id;
-          logic         [1:0] p;
-          logic               run_only;
-          logic               held;
-          logic               bad_kept;
-          logic               bad_last;
-          tag      = sources[i].candidate[j];
-          p        = tag.producer[1:0];
-          class_id = classify(tag, match[i][j], stored_valid, run_valid, '0, wait_v, alu);
-          if (tag.owner != cmd.owner) result.ok = 1'b0;
-          if (tag.producer < CP_ALU && owner_map[p] != cmd.owner) result.ok = 1'b0;
-          if (tag.producer == CP_ALU && cmd.words > word_count_t'(NarrowWords)) result.ok = 1'b0;
-          if (class_id == CL_NONE) result.ok = 1'b0;
-          if (tag.producer < CP_ALU && own_slots[p] && tag.seq == cmd.seq) result.ok = 1'b0;
-          if (tag.producer < CP_ALU) begin
+      for (int unsigned j = 0; j < 2; j++) begin
+        candidate_t     term;
+        candidate_hit_t hit;
+        logic           held;
+        logic           run_only;
+        term     = terms[i][j];
+        hit      = candidate_hits(term, match[i][j], stored_valid, run_valid, wait_v, alu);
+        held     = hit.stored && !hit.running && !hit.waiting;
+        run_only = !hit.stored && hit.running && !hit.waiting;
+        if (term.live) begin
+          if (term.fault) result.ok = 1'b0;
+          if (term.alu) begin
+            if (!held && !(alu.last && match[i][j].last)) result.ok = 1'b0;
+          end else begin
             // A result still running is held once its last row is selected
-            run_only = run_valid[p] && match[i][j].running &&
-                !(stored_valid[p] && match[i][j].stored) && !(wait_v[p] && match[i][j].waiting);
-            held = class_id == CL_HELD;
-            bad_kept = held && stored_words[p] != cmd.words;
-            bad_last = (held || run_only) && slot_words[p] != cmd.words;
-            if (!held && !run_only) result.ok = 1'b0;
-            if (!held && run_only) result.need[p] = 1'b1;
-            if (bad_kept && bad_last) result.ok = 1'b0;
-            if (bad_kept) result.need[p] = 1'b1;
-            if (bad_last) result.forbid[p] = 1'b1;
-          end else if (class_id != CL_HELD) begin
-            result.ok = 1'b0;
+            if (!run_only && !(held && !(term.kept_differs && term.last_differs))) begin
+              result.ok = 1'b0;
+            end
+            if (run_only || (held && term.kept_differs)) result.need = result.need | term.slot;
+            if ((held || run_only) && term.last_differs) result.forbid = result.forbid | term.slot;
           end
         end
       end
     end
     return result;
+  endfunction
+
+  // A candidate that names no single result, or a held one of another s
+  function automatic logic source_fault(
+      command_terms_t terms, logic [NumMontSlots-1:0] stored_valid,
+      logic [NumMontSlots-1:0] run_valid, logic [NumMontSlots-1:0] last,
+      logic [NumMontSlots-1:0] wait_v, malu_chain_status_t alu, command_match_t match);
+    logic bad;
+    bad = 1'b0;
+    for (int unsigned i = 0; i < 3; i++) begin
+      for (int unsigned j = 0; j < 2; j++) begin
+        candidate_t     term;
+        candidate_hit_t hit;
+        logic           named;
+        logic           held;
+        logic           run_only;
+        logic           last_slot;
+        term      = terms[i][j];
+        hit       = candidate_hits(term, match[i][j], stored_valid, run_valid, wait_v, alu);
+        held      = hit.stored && !hit.running && !hit.waiting;
+        run_only  = !hit.stored && hit.running && !hit.waiting;
+        named     = held || run_only || (!hit.stored && !hit.running && hit.waiting);
+        last_slot = (term.slot & last) != '0;
+        if (term.live) begin
+          if (term.fault) bad = 1'b1;
+          if (term.alu) begin
+            if (!named && !(alu.last && match[i][j].last)) bad = 1'b1;
+          end else begin
+            if (!named) bad = 1'b1;
+            if (held && (last_slot ? term.last_differs : term.kept_differs)) bad = 1'b1;
+            if (run_only && last_slot && term.last_differs) bad = 1'b1;
+          end
+        end
+      end
+    end
+    return bad;
   endfunction
 
   // A used chained source names the tag
@@ -552,61 +647,40 @@ module pri_mont_front_cmd
   // Waiting commands
   // ===========================================================================
 
-  logic [NumMontSlots-1:0] wait_bad;
-  logic [NumMontSlots-1:0] ready;
-  logic [NumMontSlots-1:0] ready_whole;
-  logic [NumMontSlots-1:0] launch_one;
-  logic [NumMontSlots-1:0] launch_slots;
-  logic [NumMontSlots-1:0] launch_targets;
-  logic [NumMontSlots-1:0] run_follow;
-  logic [NumMontSlots-1:0] launch_unloads;
-  logic [NumMontSlots-1:0] drop_targets;
-  logic                    direct;
+  command_terms_t [NumMontSlots-1:0] terms_q;
+
+  logic           [NumMontSlots-1:0] wait_bad;
+  logic           [NumMontSlots-1:0] ready;
+  logic           [NumMontSlots-1:0] launch_one;
+  logic           [NumMontSlots-1:0] launch_slots;
+  logic           [NumMontSlots-1:0] launch_targets;
+  logic           [NumMontSlots-1:0] run_follow;
+  logic           [NumMontSlots-1:0] launch_unloads;
+  logic           [NumMontSlots-1:0] drop_targets;
+  logic                              direct;
 
   always_comb begin
     ready        = '0;
-    ready_whole  = '0;
     wait_bad     = '0;
     drop_targets = '0;
     for (int unsigned k = 0; k < NumMontSlots; k++) begin
-      source_check_t                    sources;
       source_terms_t                    terms;
+      logic                             bad;
       logic                             slots_free;
       logic          [NumMontSlots-1:0] need;
-      sources = check_sources(
-        place_cmd_q[k],
-        owner_seen_q,
-        stored_valid_q,
-        stored_words_q,
-        words_q,
-        run_valid_q,
-        last_now,
-        wait_valid,
-        malu_chain_i,
-        match_live[k]
-      );
-      terms = source_terms(
-        place_cmd_q[k],
-        owner_seen_q,
-        stored_valid_q,
-        stored_words_q,
-        words_q,
-        run_valid_q,
-        wait_valid,
-        malu_chain_i,
-        match_live[k]
-      );
+      bad = source_fault(terms_q[k], stored_valid_q, run_valid_q, last_now, wait_valid,
+                         malu_chain_i, match_live[k]);
+      terms = source_terms(terms_q[k], stored_valid_q, run_valid_q, wait_valid, malu_chain_i,
+                           match_live[k]);
       // A context takes its next start once the half has selected the
       // last row of its product and leaves it in the next cycle.
       slots_free = (place_span_q[k] & half_busy_i & ~nprime_done_i) == '0;
       need = terms.need | (place_span_q[k] & run_valid_q);
       if (place_valid_q[k] && place_primary_q[k]) begin
-        wait_bad[k] = sources.bad;
+        wait_bad[k] = bad;
         ready[k] = running && reader_free_i && slots_free && terms.ok &&
             (need & ~last_now) == '0 && (terms.forbid & last_now) == '0;
-        if (sources.bad) drop_targets = drop_targets | place_span_q[k];
-        ready_whole[k] = running && reader_free_i && slots_free && sources.held && !sources.bad &&
-            (place_span_q[k] & run_valid_q & ~last_now) == '0;
+        if (bad) drop_targets = drop_targets | place_span_q[k];
       end
     end
 
@@ -851,19 +925,51 @@ module pri_mont_front_cmd
   always_comb begin
     match_live = match_q;
     for (int unsigned k = 0; k < NumMontSlots; k++) begin
-      mont_src_t sources[3];
-      sources[0] = place_cmd_q[k].src_a;
-      sources[1] = place_cmd_q[k].src_b;
-      sources[2] = place_cmd_q[k].src_c;
       for (int unsigned i = 0; i < 3; i++) begin
         for (int unsigned j = 0; j < 2; j++) begin
-          chain_tag_t tag;
-          tag = sources[i].candidate[j];
-          if (tag.producer < CP_ALU && followed_q[tag.producer[1:0]]) begin
+          if ((terms_q[k][i][j].slot & followed_q) != '0) begin
             match_live[k][i][j].running = match_q[k][i][j].waiting;
           end
         end
       end
+    end
+  end
+
+  // ===========================================================================
+  // Candidate terms for the next cycle
+  // ===========================================================================
+
+  // The terms follow the place's command, the ownership map and the slots'
+  // sizes as those registers take them in the next cycle.
+  command_terms_t [NumMontSlots-1:0] terms_d;
+
+  always_comb begin
+    logic zero;
+    zero = state_q == WS_ZERO;
+    for (int unsigned k = 0; k < NumMontSlots; k++) begin
+      mont_cmd_t                    next_cmd;
+      logic      [NumMontSlots-1:0] kept_differs;
+      logic      [NumMontSlots-1:0] last_differs;
+      next_cmd = place_valid_q[k] ? place_cmd_q[k] : cmd_i;
+      if (zero) next_cmd = '0;
+      for (int unsigned s = 0; s < NumMontSlots; s++) begin
+        kept_differs[s] = last_now[s] ? words_q[s] != next_cmd.words :
+            stored_words_q[s] != next_cmd.words;
+        last_differs[s] = words_q[s] != next_cmd.words;
+        if (load_take && cmd_slots.targets[s]) last_differs[s] = cmd_i.words != next_cmd.words;
+        if (zero) last_differs[s] = 1'b0;
+      end
+      terms_d[k] = candidate_terms(next_cmd, owner_map_i, kept_differs, last_differs);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned k = 0; k < NumMontSlots; k++) begin
+        terms_q[k] <= candidate_terms('0, {NumMontSlots{OWN_MEXP}}, '0, '0);
+      end
+    end else begin
+      terms_q <= terms_d;
     end
   end
 
@@ -1088,8 +1194,6 @@ module pri_mont_front_cmd
   `PRI_ASSERT(MontAcceptPlace,
               (cmd_fire && cmd_i.op != MC_CLEAR) |-> (cmd_places & place_valid_q) == '0)
   `PRI_ASSERT(MontLaunchOne, $onehot0(launch_one))
-  // The split check agrees with the check of the whole command
-  `PRI_ASSERT(MontReadySplit, ready == ready_whole)
   `PRI_ASSERT(MontLaunchReader, launch_o |-> reader_free_i)
   `PRI_ASSERT(MontMapChangeIdle, map_changed |-> slot_busy == '0)
   `PRI_ASSERT(MontContextSize, !(loaded_q[1] && wide_q[0]) && !(loaded_q[3] && wide_q[2]))
@@ -1115,6 +1219,51 @@ module pri_mont_front_cmd
 `endif
 
   `PRI_ASSERT(MontTagMatch, match_live == match_now)
+
+  // The registered terms equal those of the current command and sizes, and
+  // the checks made from them agree with the check of the whole command
+`ifndef PRI_NO_ASSERT
+  command_terms_t [NumMontSlots-1:0] terms_now;
+  logic           [NumMontSlots-1:0] ready_whole;
+  logic           [NumMontSlots-1:0] bad_whole;
+
+  always_comb begin
+    ready_whole = '0;
+    bad_whole   = '0;
+    for (int unsigned k = 0; k < NumMontSlots; k++) begin
+      logic          [NumMontSlots-1:0] kept_differs;
+      logic          [NumMontSlots-1:0] last_differs;
+      source_check_t                    sources;
+      for (int unsigned s = 0; s < NumMontSlots; s++) begin
+        kept_differs[s] = stored_words_q[s] != place_cmd_q[k].words;
+        last_differs[s] = words_q[s] != place_cmd_q[k].words;
+      end
+      terms_now[k] = candidate_terms(place_cmd_q[k], owner_seen_q, kept_differs, last_differs);
+      sources = check_sources(
+        place_cmd_q[k],
+        owner_seen_q,
+        stored_valid_q,
+        stored_words_q,
+        words_q,
+        run_valid_q,
+        last_now,
+        wait_valid,
+        malu_chain_i,
+        match_live[k]
+      );
+      if (place_valid_q[k] && place_primary_q[k]) begin
+        bad_whole[k] = sources.bad;
+        ready_whole[k] = running && reader_free_i && sources.held && !sources.bad &&
+            (place_span_q[k] & half_busy_i & ~nprime_done_i) == '0 &&
+            (place_span_q[k] & run_valid_q & ~last_now) == '0;
+      end
+    end
+  end
+`endif
+
+  `PRI_ASSERT(MontTermsNow, terms_q == terms_now)
+  `PRI_ASSERT(MontReadySplit, ready == ready_whole)
+  `PRI_ASSERT(MontFaultSplit, wait_bad == bad_whole)
 
   // The half flags the last row from its own count, which must match the
   // size of the running command
