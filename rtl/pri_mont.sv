@@ -106,6 +106,7 @@ module pri_mont
   logic                                  wipe;
   logic                                  half_wipe;
   logic                                  drop;
+  logic                                  port_drop;
   logic                                  cmd_active;
   fault_t                                cmd_fault;
   fault_t                                read_fault;
@@ -163,6 +164,7 @@ module pri_mont
       .wipe_o           (wipe),
       .half_wipe_o      (half_wipe),
       .drop_o           (drop),
+      .port_drop_o      (port_drop),
       .store_lost_o     (store_lost),
       .active_o         (cmd_active),
       .state_o          (cmd_state),
@@ -239,6 +241,7 @@ module pri_mont
       .launch_i       (launch_q),
       .launch_cmd_i   (launch_cmd_q),
       .drop_i         (drop),
+      .port_drop_i    (port_drop),
       .free_o         (reader_free),
       .busy_o         (reader_busy),
       .memory_o       (reader_memory),
@@ -278,6 +281,7 @@ module pri_mont
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .drop_i           (drop),
+      .port_drop_i      (port_drop),
       .clear_i          (clear),
       .push_i           (push),
       .row_i            (row_now),

@@ -64,6 +64,7 @@ module pri_mont_front_cmd
     output logic                                  wipe_o,
     output logic                                  half_wipe_o,
     output logic                                  drop_o,
+    output logic                                  port_drop_o,
     output logic                                  store_lost_o,
     output logic                                  active_o,
     output logic               [             1:0] state_o,
@@ -91,6 +92,7 @@ module pri_mont_front_cmd
 
   wipe_state_e                    state_q;
   (* keep *)logic        [             1:0] state_n_q;
+  logic                           zero_q;
   logic        [        RowW-1:0] wipe_row_q;
   logic                           wipe_clear_q;
   logic                           halted_q;
@@ -808,12 +810,14 @@ module pri_mont_front_cmd
     if (!rst_ni) begin
       state_q      <= WS_IDLE;
       state_n_q    <= ~WS_IDLE;
+      zero_q       <= 1'b0;
       wipe_row_q   <= '0;
       wipe_clear_q <= 1'b0;
       halted_q     <= 1'b0;
     end else begin
       state_q   <= state_d;
       state_n_q <= ~state_d;
+      zero_q    <= state_d == WS_ZERO;
       if (state_q == WS_ZERO) begin
         wipe_row_q <= wipe_row_q + 1'b1;
       end else begin
@@ -838,6 +842,11 @@ module pri_mont_front_cmd
   assign wipe_o      = state_q == WS_ZERO;
   assign half_wipe_o = state_q == WS_ZERO && wipe_row_q == '0;
   assign drop_o      = state_q == WS_ZERO || halt_i;
+
+  // The operand-memory requests and the load ports take the drop from a
+  // copy of the wipe state of their own, so that a halt reaches those ports
+  // without the load of every register that the drop clears.
+  assign port_drop_o = zero_q || halt_i;
 
   // ===========================================================================
   // Candidate compares for the next cycle
@@ -1198,6 +1207,7 @@ module pri_mont_front_cmd
   `PRI_ASSERT(MontMapChangeIdle, map_changed |-> slot_busy == '0)
   `PRI_ASSERT(MontContextSize, !(loaded_q[1] && wide_q[0]) && !(loaded_q[3] && wide_q[2]))
   `PRI_ASSERT(MontDrainOnlyClear, state_q == WS_DRAIN |-> wipe_clear_q || halt_i)
+  `PRI_ASSERT(MontPortDrop, port_drop_o == drop_o)
   // The registered compares equal the compares of the current tags
 `ifndef PRI_NO_ASSERT
   command_match_t [NumMontSlots-1:0] match_now;

@@ -17,6 +17,7 @@ module pri_mont_front_read
     input  logic                              launch_i,
     input  front_launch_t                     launch_cmd_i,
     input  logic                              drop_i,
+    input  logic                              port_drop_i,
     output logic                              free_o,
     output logic                              busy_o,
     output logic                              memory_o,
@@ -356,7 +357,7 @@ module pri_mont_front_read
   logic [NumBanks-1:0] granted;
   logic                request_done;
 
-  assign request_now = !drop_i && next.phase != SP_NONE && next_info.memory;
+  assign request_now = !port_drop_i && next.phase != SP_NONE && next_info.memory;
 
   always_comb begin
     request_addr = next_info.source.addr[OpmemAddrW-1:2] + RowAddrW'(next.row);
@@ -470,7 +471,7 @@ module pri_mont_front_read
 
   always_comb begin
     for (int unsigned h = 0; h < 2; h++) begin
-      chain_land[h]     = path_q[h].valid && !drop_i;
+      chain_land[h]     = path_q[h].valid && !port_drop_i;
       load_valid_o[h]   = chain_land[h] ? path_q[h].need : '0;
       load_operand_o[h] = path_q[h].operand;
       for (int unsigned b = 0; b < NumBanks; b++) begin
@@ -478,7 +479,7 @@ module pri_mont_front_read
         tag                = tag_q[b][ReadLat-1];
         load_index_o[h][b] = {path_q[h].row, 2'(b)};
         load_data_o[h][b]  = path_row_q[h][b].data;
-        if (!chain_land[h] && tag.valid && tag.halves[h] && !drop_i) begin
+        if (!chain_land[h] && tag.valid && tag.halves[h] && !port_drop_i) begin
           load_valid_o[h][b] = 1'b1;
           load_operand_o[h]  = tag.operand;
           load_index_o[h][b] = {tag.row, 2'(b)};

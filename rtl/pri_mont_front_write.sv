@@ -13,6 +13,7 @@ module pri_mont_front_write
     input  logic                               clk_i,
     input  logic                               rst_ni,
     input  logic                               drop_i,
+    input  logic                               port_drop_i,
     // results whose first row is selected, and every row after it
     input  logic                               clear_i,
     input  logic            [NumMontSlots-1:0] push_i,
@@ -89,7 +90,7 @@ module pri_mont_front_write
   logic                row_done;
   logic                result_done;
 
-  assign write_go  = head != '0 && !reader_memory_i && !drop_i &&
+  assign write_go  = head != '0 && !reader_memory_i && !port_drop_i &&
       (complete_q[head_slot] || {1'b0, row_q} < selected_q[head_slot]);
   assign head_last = row_q == last_row_q[head_slot];
 
