@@ -913,7 +913,13 @@ fails then join those registers with the live tags (assertion
 ``MontFaultSplit``). The candidate compares are registered from the values
 that both sides take in the next cycle, without the launch decision. A slot
 whose running fields followed its place in the last cycle uses the place's
-compare as its running compare (assertion ``MontTagMatch``).
+compare as its running compare (assertion ``MontTagMatch``). The operand
+reader's view of each waiting command and of the command on the port is
+registered beside the launch decision, and the launched command is picked
+from those registers in the next cycle, so the decision drives no wide
+select. The memory requests and the load ports take the drop of a halt or
+wipe from a copy of the wipe state of their own (assertion
+``MontPortDrop``).
 
 9 Budgets
 =========

@@ -82,7 +82,9 @@ module pri_mont
   // ===========================================================================
 
   logic                                  launch_q;
-  front_launch_t                         launch_cmd_q;
+  front_launch_t                         launch_view_q   [    NumViews];
+  logic               [    NumViews-1:0] launch_pick_q;
+  front_launch_t                         launch_cmd;
   malu_chain_status_t                    malu_chain_q;
 
   logic               [NumMontSlots-1:0] nprime_done;
@@ -102,7 +104,8 @@ module pri_mont
   logic                                  reader_memory;
   logic               [NumMontSlots-1:0] reader_pending;
   logic                                  launch;
-  front_launch_t                         launch_cmd;
+  front_launch_t                         launch_view     [    NumViews];
+  logic               [    NumViews-1:0] launch_pick;
   logic                                  wipe;
   logic                                  half_wipe;
   logic                                  drop;
@@ -160,7 +163,8 @@ module pri_mont
       .forward_dest_i   (forward_dest),
       .reader_free_i    (reader_free),
       .launch_o         (launch),
-      .launch_cmd_o     (launch_cmd),
+      .launch_view_o    (launch_view),
+      .launch_pick_o    (launch_pick),
       .wipe_o           (wipe),
       .half_wipe_o      (half_wipe),
       .drop_o           (drop),
@@ -178,16 +182,27 @@ module pri_mont
   // The launch decision and the ALU's tags are registered here, so neither
   // the candidate compares nor the other unit's wires reach a store
   // multiplexer, an operand-memory request or an output in the same cycle.
+  // The launched command is picked from the registered views of every
+  // command that could launch.
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      launch_q     <= 1'b0;
-      launch_cmd_q <= '0;
-      malu_chain_q <= '0;
+      launch_q      <= 1'b0;
+      launch_view_q <= '{default: front_launch_t'('0)};
+      launch_pick_q <= '0;
+      malu_chain_q  <= '0;
     end else begin
-      launch_q     <= launch && !drop;
-      launch_cmd_q <= launch_cmd;
-      malu_chain_q <= malu_chain_i;
+      launch_q      <= launch && !drop;
+      launch_view_q <= launch_view;
+      launch_pick_q <= launch_pick;
+      malu_chain_q  <= malu_chain_i;
+    end
+  end
+
+  always_comb begin
+    launch_cmd = '0;
+    for (int unsigned v = 0; v < NumViews; v++) begin
+      if (launch_pick_q[v]) launch_cmd = launch_cmd | launch_view_q[v];
     end
   end
 
@@ -239,7 +254,7 @@ module pri_mont
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .launch_i       (launch_q),
-      .launch_cmd_i   (launch_cmd_q),
+      .launch_cmd_i   (launch_cmd),
       .drop_i         (drop),
       .port_drop_i    (port_drop),
       .free_o         (reader_free),
@@ -357,6 +372,8 @@ module pri_mont
 
     `PRI_ASSERT(MontStartFree, start[h] |-> !half_busy[h][start_context])
   end
+
+  `PRI_ASSERT(MontLaunchPick, $onehot(launch_pick))
 
   assign read_pending_o = place_busy_o | reader_pending;
   assign idle_o         = !cmd_active && !reader_busy && write_empty;

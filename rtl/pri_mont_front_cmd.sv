@@ -59,7 +59,10 @@ module pri_mont_front_cmd
     // operand reader
     input  logic                                  reader_free_i,
     output logic                                  launch_o,
-    output front_launch_t                         launch_cmd_o,
+    // the reader's view of each place's command and of the port's, and
+    // which of them launches
+    output front_launch_t                         launch_view_o    [    NumViews],
+    output logic               [    NumViews-1:0] launch_pick_o,
     // wipe
     output logic                                  wipe_o,
     output logic                                  half_wipe_o,
@@ -747,7 +750,9 @@ module pri_mont_front_cmd
   assign forward_slot[1] = forward_slot_i[1] ? 2'd3 : 2'd2;
 
   // The reader's view of every command that may launch is formed beside
-  // the launch decision, which then only selects one of them.
+  // the launch decision. The views and the decision are registered apart,
+  // and the view is picked behind the registers, so that the decision
+  // drives no wide select.
   function automatic front_launch_t launch_view(
       mont_cmd_t cmd, logic [1:0] forward_valid, logic [1:0] half_slot[2],
       opmem_addr_t forward_dest[2], logic [NumMontSlots-1:0] run_valid);
@@ -767,18 +772,16 @@ module pri_mont_front_cmd
   endfunction
 
   always_comb begin
-    launch_cmd_o = '0;
     for (int unsigned k = 0; k < NumMontSlots; k++) begin
-      if (launch_one[k]) begin
-        launch_cmd_o = launch_cmd_o |
-            launch_view(place_cmd_q[k], forward_valid_i, forward_slot, forward_dest_i, run_valid_q);
-      end
+      launch_view_o[k] =
+          launch_view(place_cmd_q[k], forward_valid_i, forward_slot, forward_dest_i, run_valid_q);
     end
-    // A launch at acceptance finds no place launching
-    if (launch_one == '0) begin
-      launch_cmd_o = launch_view(cmd_i, forward_valid_i, forward_slot, forward_dest_i, run_valid_q);
-    end
+    launch_view_o[NumMontSlots] =
+        launch_view(cmd_i, forward_valid_i, forward_slot, forward_dest_i, run_valid_q);
   end
+
+  // A launch at acceptance finds no place launching
+  assign launch_pick_o = {launch_one == '0, launch_one};
 
   // ===========================================================================
   // Wipe sequence

@@ -7,6 +7,7 @@ package pri_mont_front_pkg;
   import pri_mont_pkg::*;
 
   localparam int unsigned NumMontSlots = 4;
+  localparam int unsigned NumViews = NumMontSlots + 1;  // launch views, the places and the port
   localparam int unsigned StoreRows = MaxWords / NumBanks;
   localparam int unsigned ContextRows = StoreRows / 2;
   localparam int unsigned NarrowWords = 16;
