@@ -900,11 +900,13 @@ The command unit is built so that neither the raw command port nor the
 halves' result ports drive the enables of its wide registers. An empty
 waiting place, and the running fields of an idle slot, follow the command
 port in every cycle, so an acceptance only sets the places' valid bits. The
-launch decision takes each slot's last-row flag from a register of the half
-that drives nothing else, and enters it at its end. The checks of a waiting
-command are formed from registers as a set of slots whose last row must be
-selected and a set whose last row must not be (assertion
-``MontReadySplit``). The checks of each candidate that read only the
+next valid bits of the places and slots are formed apart for a launch from a
+place and for a launch at acceptance, and the acceptance decision picks one
+of them at the end. The launch decision takes each slot's last-row flag
+from a register of the half that drives nothing else, and enters it at its
+end. The checks of a waiting command are formed from registers as a set of
+slots whose last row must be selected and a set whose last row must not be
+(assertion ``MontReadySplit``). The checks of each candidate that read only the
 command and the ownership map, its producer decoded, and the compares of
 the command's s with the stored and running sizes of that producer are
 registered from the values that these take in the next cycle (assertion

@@ -658,9 +658,7 @@ module pri_mont_front_cmd
   logic           [NumMontSlots-1:0] ready;
   logic           [NumMontSlots-1:0] launch_one;
   logic           [NumMontSlots-1:0] launch_slots;
-  logic           [NumMontSlots-1:0] launch_targets;
   logic           [NumMontSlots-1:0] run_follow;
-  logic           [NumMontSlots-1:0] launch_unloads;
   logic           [NumMontSlots-1:0] drop_targets;
   logic                              direct;
 
@@ -700,12 +698,6 @@ module pri_mont_front_cmd
     launch_slots = '0;
     for (int unsigned k = 0; k < NumMontSlots; k++) begin
       if (launch_one[k]) launch_slots = launch_slots | place_span_q[k];
-    end
-    launch_targets = launch_slots & place_target_q;
-    launch_unloads = launch_slots & ~place_target_q;
-    if (direct) begin
-      launch_targets = cmd_slots.targets;
-      launch_unloads = cmd_slots.unloads;
     end
     run_follow = (launch_slots & place_target_q) | ~(run_valid_q | run_load_q);
   end
@@ -865,8 +857,7 @@ module pri_mont_front_cmd
     for (int unsigned k = 0; k < NumMontSlots; k++) begin
       mont_cmd_t next_cmd;
       mont_src_t sources  [3];
-      next_cmd = place_valid_q[k] ? place_cmd_q[k] : cmd_i;
-      if (zero) next_cmd = '0;
+      next_cmd   = place_valid_q[k] ? place_cmd_q[k] : cmd_i;
       sources[0] = next_cmd.src_a;
       sources[1] = next_cmd.src_b;
       sources[2] = next_cmd.src_c;
@@ -897,10 +888,11 @@ module pri_mont_front_cmd
               waiting: place_next,
               last: 1'b0
           };
-          // The wipe clears the places and the tags together
+          // The wipe clears the places and the tags together, and the
+          // emptied places name slot 0
           if (zero)
             match_d[k][i][j] = '{stored: 1'b1, running: 1'b1, waiting: 1'b1, last: 1'b0};
-          if (tag.producer == CP_ALU) begin
+          if (tag.producer == CP_ALU && !zero) begin
             match_d[k][i][j] = '{
                 stored: malu_chain_next_i.stored[entry].tag == tag,
                 running: malu_chain_next_i.running.tag == tag,
@@ -1007,6 +999,75 @@ module pri_mont_front_cmd
     end
   end
 
+  // The slot state after a launch from a place and after a launch at
+  // acceptance is formed apart, and the acceptance decision picks at the end.
+  typedef struct packed {
+    logic [NumMontSlots-1:0] place_valid;
+    logic [NumMontSlots-1:0] run_valid;
+    logic [NumMontSlots-1:0] run_load;
+    logic [NumMontSlots-1:0] stored_valid;
+  } slot_state_t;
+
+  function automatic slot_state_t launch_state(
+      slot_state_t state, logic [NumMontSlots-1:0] places, logic [NumMontSlots-1:0] targets,
+      logic [NumMontSlots-1:0] unloads, logic [NumMontSlots-1:0] product);
+    slot_state_t result;
+    result             = state;
+    result.place_valid = places & ~targets & ~unloads;
+    for (int unsigned k = 0; k < NumMontSlots; k++) begin
+      if (targets[k]) begin
+        result.run_valid[k] = product[k];
+        result.run_load[k]  = !product[k];
+      end
+      if (!product[k] && (targets[k] || unloads[k])) result.stored_valid[k] = 1'b0;
+    end
+    return result;
+  endfunction
+
+  slot_state_t slot_kept;
+  slot_state_t slot_placed;
+  slot_state_t slot_direct;
+  slot_state_t slot_d;
+
+  always_comb begin
+    logic [NumMontSlots-1:0] product;
+    for (int unsigned k = 0; k < NumMontSlots; k++) begin
+      product[k] = place_valid_q[k] ? place_product_q[k] : cmd_i.op != MC_MOD_LOAD;
+    end
+
+    // results, and faulted commands leave their places
+    slot_kept = '{
+        place_valid: place_valid_q & ~drop_targets,
+        run_valid: run_valid_q & ~last_now,
+        run_load: run_load_q & ~nprime_done_i,
+        stored_valid: (stored_valid_q & ~first_now) | last_now
+    };
+
+    // A new map or a stop empties everything, and a command accepted in the
+    // cycle of a new map is kept
+    if (empty_all) begin
+      slot_kept.place_valid  = '0;
+      slot_kept.run_valid    = '0;
+      slot_kept.stored_valid = '0;
+      if (!running) slot_kept.run_load = '0;
+    end
+
+    slot_placed = launch_state(
+      slot_kept,
+      place_valid_q & ~drop_targets,
+      launch_slots & place_target_q,
+      launch_slots & ~place_target_q,
+      product
+    );
+    slot_direct = launch_state(slot_kept, place_valid_q & ~drop_targets, cmd_slots.targets,
+                               cmd_slots.unloads, product);
+
+    slot_d = (launch_one != '0) ? slot_placed : slot_kept;
+    if (cmd_take) slot_d.place_valid = slot_d.place_valid | cmd_places;
+    if (direct) slot_d = slot_direct;
+    if (state_q == WS_ZERO) slot_d.run_load = '0;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       loaded_q         <= '0;
@@ -1047,41 +1108,16 @@ module pri_mont_front_cmd
         fault_q.status <= ST_SLOT_OWNER;
       end
 
+      place_valid_q  <= slot_d.place_valid;
+      run_valid_q    <= slot_d.run_valid;
+      run_load_q     <= slot_d.run_load;
+      stored_valid_q <= slot_d.stored_valid;
+
       // results
       for (int unsigned k = 0; k < NumMontSlots; k++) begin
-        if (first_now[k]) stored_valid_q[k] <= 1'b0;
         if (last_now[k]) begin
-          run_valid_q[k]    <= 1'b0;
-          stored_valid_q[k] <= 1'b1;
           stored_tag_q[k]   <= run_tag_q[k];
           stored_words_q[k] <= words_q[k];
-        end
-        if (run_load_q[k] && nprime_done_i[k]) run_load_q[k] <= 1'b0;
-      end
-
-      // faulted commands leave their places
-      place_valid_q <= place_valid_q & ~drop_targets;
-
-      // A new map or a stop empties everything, and a command accepted in
-      // the cycle of a new map is kept
-      if (empty_all) begin
-        place_valid_q  <= '0;
-        run_valid_q    <= '0;
-        stored_valid_q <= '0;
-        if (!running) run_load_q <= '0;
-      end
-
-      // launch
-      if (launch_o) begin
-        place_valid_q <= place_valid_q & ~drop_targets & ~launch_targets & ~launch_unloads;
-        for (int unsigned k = 0; k < NumMontSlots; k++) begin
-          logic product;
-          product = place_valid_q[k] ? place_product_q[k] : cmd_i.op != MC_MOD_LOAD;
-          if (launch_targets[k]) begin
-            run_valid_q[k] <= product;
-            run_load_q[k]  <= !product;
-          end
-          if (!product && (launch_targets[k] || launch_unloads[k])) stored_valid_q[k] <= 1'b0;
         end
       end
 
@@ -1127,11 +1163,6 @@ module pri_mont_front_cmd
           end
         end
       end
-      if (cmd_take && !direct) begin
-        for (int unsigned k = 0; k < NumMontSlots; k++) begin
-          if (cmd_places[k]) place_valid_q[k] <= 1'b1;
-        end
-      end
       if (load_take) begin
         for (int unsigned k = 0; k < NumMontSlots; k++) begin
           if (cmd_slots.targets[k]) begin
@@ -1152,7 +1183,6 @@ module pri_mont_front_cmd
         wide_q       <= '0;
         mod_id_q     <= '{default: '0};
         words_q      <= '{default: '0};
-        run_load_q   <= '0;
         run_tag_q    <= '{default: chain_tag_t'('0)};
         stored_tag_q <= '{default: chain_tag_t'('0)};
         place_cmd_q  <= '{default: mont_cmd_t'('0)};
