@@ -999,6 +999,20 @@ registers. It therefore does not meet the requirement alone, and it is not
 part of the release RTL, also because it changes the fault targets and the
 layout of the half engine.
 
+The front end's launch loop, which held eight of the ten endpoints below
+zero of the ``synth-mont`` run above, now starts from the registered
+candidate terms, and the launched command is picked behind its registers
+(section 8). On commit ae96a60 ``synth-mont`` measured a slack of 40 ps
+and an ideal slack of 28.8 ps with no endpoint below zero, 629,881 cells
+and 116,802 registers. Its worst endpoint is the front end's store read
+from ``alu_read_i`` to ``alu_row_o``, which the ALU's row port needs within
+the cycle, under the port budgets of a unit run. No other front-end
+endpoint comes within 100 ps of the clock there. ``synth-mont_front`` on the
+same commit measured 17 ps and 83.6 ps on the same port path, with 66,201
+cells and 10,771 registers. In ``synth-design`` on that commit the front
+end's nearest endpoint keeps 63.9 ps, from the launch pick to the reader's
+chained row register (``path_row_q``).
+
 10 Chained Issue
 ================
 
