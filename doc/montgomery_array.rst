@@ -1007,7 +1007,11 @@ and an ideal slack of 28.8 ps with no endpoint below zero, 629,881 cells
 and 116,802 registers. Its worst endpoint is the front end's store read
 from ``alu_read_i`` to ``alu_row_o``, which the ALU's row port needs within
 the cycle, under the port budgets of a unit run. No other front-end
-endpoint comes within 100 ps of the clock there. ``synth-mont_front`` on the
+endpoint comes within 100 ps of the clock there with ideal clocks. By the
+estimate of the layout, which counts the clock tree at the launching
+register, the path from the launch pick through the reader's first request
+address to ``opmem_req_o`` keeps 49 ps, against 54 to 60 ps from the launch
+register of commit b10e11b. ``synth-mont_front`` on the
 same commit measured 17 ps and 83.6 ps on the same port path, with 66,201
 cells and 10,771 registers. In ``synth-design`` on that commit the front
 end's nearest endpoint keeps 63.9 ps, from the launch pick to the reader's
