@@ -81,10 +81,6 @@ module pri_mont
   // Command check, waiting places and launch
   // ===========================================================================
 
-  logic                                  launch_q;
-  front_launch_t                         launch_view_q   [    NumViews];
-  logic               [    NumViews-1:0] launch_pick_q;
-  front_launch_t                         launch_cmd;
   malu_chain_status_t                    malu_chain_q;
 
   logic               [NumMontSlots-1:0] nprime_done;
@@ -176,33 +172,19 @@ module pri_mont
   );
 
   // ===========================================================================
-  // Launch and ALU status registers
+  // ALU status register
   // ===========================================================================
 
-  // The launch decision and the ALU's tags are registered here, so neither
-  // the candidate compares nor the other unit's wires reach a store
-  // multiplexer, an operand-memory request or an output in the same cycle.
-  // The launched command is picked from the registered views of every
-  // command that could launch.
+  // The ALU's tags are registered here, and the launch decision in the
+  // operand reader, so neither the candidate compares nor the other unit's
+  // wires reach a store multiplexer, an operand-memory request or an output
+  // in the same cycle.
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      launch_q      <= 1'b0;
-      launch_view_q <= '{default: front_launch_t'('0)};
-      launch_pick_q <= '0;
-      malu_chain_q  <= '0;
+      malu_chain_q <= '0;
     end else begin
-      launch_q      <= launch && !drop;
-      launch_view_q <= launch_view;
-      launch_pick_q <= launch_pick;
-      malu_chain_q  <= malu_chain_i;
-    end
-  end
-
-  always_comb begin
-    launch_cmd = '0;
-    for (int unsigned v = 0; v < NumViews; v++) begin
-      if (launch_pick_q[v]) launch_cmd = launch_cmd | launch_view_q[v];
+      malu_chain_q <= malu_chain_i;
     end
   end
 
@@ -253,8 +235,9 @@ module pri_mont
   pri_mont_front_read u_read (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .launch_i       (launch_q),
-      .launch_cmd_i   (launch_cmd),
+      .launch_i       (launch && !drop),
+      .launch_view_i  (launch_view),
+      .launch_pick_i  (launch_pick),
       .drop_i         (drop),
       .port_drop_i    (port_drop),
       .free_o         (reader_free),
@@ -372,8 +355,6 @@ module pri_mont
 
     `PRI_ASSERT(MontStartFree, start[h] |-> !half_busy[h][start_context])
   end
-
-  `PRI_ASSERT(MontLaunchPick, $onehot(launch_pick))
 
   assign read_pending_o = place_busy_o | reader_pending;
   assign idle_o         = !cmd_active && !reader_busy && write_empty;

@@ -14,8 +14,10 @@ module pri_mont_front_read
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
+    // launch decision, the view of every command that could launch and the pick
     input  logic                              launch_i,
-    input  front_launch_t                     launch_cmd_i,
+    input  front_launch_t                     launch_view_i  [NumViews],
+    input  logic               [NumViews-1:0] launch_pick_i,
     input  logic                              drop_i,
     input  logic                              port_drop_i,
     output logic                              free_o,
@@ -38,11 +40,11 @@ module pri_mont_front_read
     input  malu_chain_status_t                malu_chain_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // half loads, one port per half
-    output logic               [NumBanks-1:0] load_valid_o   [2],
+    output logic               [NumBanks-1:0] load_valid_o   [       2],
     output logic               [         1:0] load_context_o,
-    output operand_sel_e                      load_operand_o [2],
-    output logic               [  IndexW-1:0] load_index_o   [2][NumBanks],
-    output word_t                             load_data_o    [2][NumBanks],
+    output operand_sel_e                      load_operand_o [       2],
+    output logic               [  IndexW-1:0] load_index_o   [       2][NumBanks],
+    output word_t                             load_data_o    [       2][NumBanks],
     output logic               [         1:0] start_o,
     output logic                              start_context_o,
     output core_op_e                          start_op_o,
@@ -205,6 +207,97 @@ module pri_mont_front_read
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
+  // Launch
+  // ===========================================================================
+
+  // The first steps and the first memory request of every view are formed
+  // ahead of the launch register, so the launch cycle only picks them and no
+  // step or address logic lies between the pick and the memory port.
+  typedef struct packed {
+    logic                memory;
+    logic [RowAddrW-1:0] addr;
+    logic [NumBanks-1:0] need;
+  } request_t;
+
+  typedef struct packed {
+    step_t    cur;
+    step_t    next;
+    request_t request;
+  } launch_step_t;
+
+  function automatic request_t request_at(front_launch_t cmd, step_t step);
+    request_t   request;
+    /* verilator lint_off UNUSEDSIGNAL */
+    step_info_t info;
+    /* verilator lint_on UNUSEDSIGNAL */
+    info           = step_info(cmd, step);
+    request.memory = step.phase != SP_NONE && info.memory;
+    request.addr   = info.source.addr[OpmemAddrW-1:2] + RowAddrW'(step.row);
+    request.need   = '1;
+    if (step.row == last_row(cmd)) request.need = 4'b1111 >> (2'd3 - 2'(cmd.words - 1'b1));
+    return request;
+  endfunction
+
+  function automatic launch_step_t launch_step(front_launch_t cmd);
+    launch_step_t  launch;
+    step_t         first;
+    front_launch_t following;
+    first = first_step(cmd);
+    if (step_info(cmd, first).memory) begin
+      launch.cur  = '0;
+      launch.next = first;
+    end else begin
+      launch.cur  = first;
+      launch.next = next_step(cmd, first);
+    end
+    // The first steps reach row 1 at most, so every source's row address and
+    // the one after it are added ahead of the step choice.
+    following                        = cmd;
+    following.a.addr[OpmemAddrW-1:2] = cmd.a.addr[OpmemAddrW-1:2] + 1'b1;
+    following.b.addr[OpmemAddrW-1:2] = cmd.b.addr[OpmemAddrW-1:2] + 1'b1;
+    following.c.addr[OpmemAddrW-1:2] = cmd.c.addr[OpmemAddrW-1:2] + 1'b1;
+    launch.request                   = request_at(cmd, '{phase: launch.next.phase, row: '0});
+    launch.request.need              = request_at(cmd, launch.next).need;
+    if (launch.next.row != '0) begin
+      launch.request.addr = request_at(following, '{phase: launch.next.phase, row: '0}).addr;
+    end
+    return launch;
+  endfunction
+
+  logic                         launch_q;
+  front_launch_t                launch_view_q [NumViews];
+  launch_step_t                 launch_step_q [NumViews];
+  logic          [NumViews-1:0] launch_pick_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      launch_q      <= 1'b0;
+      launch_view_q <= '{default: front_launch_t'('0)};
+      launch_step_q <= '{default: launch_step_t'('0)};
+      launch_pick_q <= '0;
+    end else begin
+      launch_q      <= launch_i;
+      launch_view_q <= launch_view_i;
+      launch_pick_q <= launch_pick_i;
+      for (int unsigned v = 0; v < NumViews; v++) launch_step_q[v] <= launch_step(launch_view_i[v]);
+    end
+  end
+
+  front_launch_t launch_cmd;
+  launch_step_t  launch_first;
+
+  always_comb begin
+    launch_cmd   = '0;
+    launch_first = '0;
+    for (int unsigned v = 0; v < NumViews; v++) begin
+      if (launch_pick_q[v]) begin
+        launch_cmd   = launch_cmd | launch_view_q[v];
+        launch_first = launch_first | launch_step_q[v];
+      end
+    end
+  end
+
+  // ===========================================================================
   // Registers
   // ===========================================================================
 
@@ -223,22 +316,13 @@ module pri_mont_front_read
   step_t                        next;
   logic          [NumBanks-1:0] issued;
 
-  step_t                        first;
-
-  assign first = first_step(launch_cmd_i);
-
   always_comb begin
-    if (launch_i) begin
-      cmd      = launch_cmd_i;
+    if (launch_q) begin
+      cmd      = launch_cmd;
+      cur      = launch_first.cur;
       cur_read = 1'b0;
+      next     = launch_first.next;
       issued   = '0;
-      if (step_info(launch_cmd_i, first).memory) begin
-        cur  = '0;
-        next = first;
-      end else begin
-        cur  = first;
-        next = next_step(launch_cmd_i, first);
-      end
     end else begin
       cmd      = cmd_q;
       cur      = cur_q;
@@ -357,12 +441,18 @@ module pri_mont_front_read
   logic [NumBanks-1:0] granted;
   logic                request_done;
 
-  assign request_now = !port_drop_i && next.phase != SP_NONE && next_info.memory;
+  assign request_now = !port_drop_i && memory_o;
+
+  // The request of the next step is registered with it, and at a launch it
+  // comes from the pick, so no step or address logic lies ahead of the port.
+  request_t request_q;
+  request_t request;
+
+  assign request      = launch_q ? launch_first.request : request_q;
+  assign request_addr = request.addr;
+  assign request_need = request.need;
 
   always_comb begin
-    request_addr = next_info.source.addr[OpmemAddrW-1:2] + RowAddrW'(next.row);
-    request_need = '1;
-    if (next.row == last_row(cmd)) request_need = 4'b1111 >> (2'd3 - 2'(cmd.words - 1'b1));
     opmem_req_o = '0;
     for (int unsigned b = 0; b < NumBanks; b++) begin
       opmem_req_o[b].valid = request_now && request_need[b] && !issued[b];
@@ -407,16 +497,27 @@ module pri_mont_front_read
   assign advance    = request_done;
   assign after_next = next_step(cmd, next);
 
+  request_t request_d;
+
+  always_comb begin
+    if (drop_i) request_d = request_at(cmd_q, '0);
+    else if (!active || (advance && next.phase == SP_NONE)) request_d = request_at(cmd, '0);
+    else if (advance) request_d = request_at(cmd, after_next);
+    else request_d = request;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmd_q      <= '0;
       cur_q      <= '0;
       cur_read_q <= 1'b0;
       next_q     <= '0;
+      request_q  <= '{memory: 1'b0, addr: '0, need: '1};
       issued_q   <= '0;
       memory_q   <= 1'b0;
       phase_n_q  <= ~3'(SP_NONE);
     end else if (drop_i) begin
+      request_q  <= request_d;
       cur_q      <= '0;
       cur_read_q <= 1'b0;
       next_q     <= '0;
@@ -424,8 +525,9 @@ module pri_mont_front_read
       memory_q   <= 1'b0;
       phase_n_q  <= ~3'(SP_NONE);
     end else begin
-      cmd_q    <= cmd;
-      memory_q <= request_now;
+      cmd_q     <= cmd;
+      request_q <= request_d;
+      memory_q  <= request_now;
       if (!active) begin
         cur_q     <= '0;
         next_q    <= '0;
@@ -449,10 +551,10 @@ module pri_mont_front_read
   // A new command lands its first chained row a cycle after its launch, so
   // the last memory row of the previous one must be requested two cycles
   // before.
-  assign free_o   = cur_q.phase == SP_NONE && next_q.phase == SP_NONE && !memory_q && !launch_i;
+  assign free_o   = cur_q.phase == SP_NONE && next_q.phase == SP_NONE && !memory_q && !launch_q;
   // The port's owner is chosen without the halt, which reaches only the
   // valid bits, so that it stays off the multiplexer of the request fields
-  assign memory_o = next.phase != SP_NONE && next_info.memory;
+  assign memory_o = request.memory;
 
   // The launched command keeps its own slots pending until its last step has
   // been requested and granted
@@ -510,12 +612,12 @@ module pri_mont_front_read
       context_q       <= 1'b0;
     end else begin
       start_q <= '0;
-      if (launch_i && !drop_i) begin
-        start_q         <= launch_cmd_i.halves;
-        start_context_q <= launch_cmd_i.context_id;
-        start_op_q      <= launch_cmd_i.op;
-        start_words_q   <= launch_cmd_i.words;
-        context_q       <= launch_cmd_i.context_id;
+      if (launch_q && !drop_i) begin
+        start_q         <= launch_cmd.halves;
+        start_context_q <= launch_cmd.context_id;
+        start_op_q      <= launch_cmd.op;
+        start_words_q   <= launch_cmd.words;
+        context_q       <= launch_cmd.context_id;
       end
     end
   end
@@ -590,7 +692,10 @@ module pri_mont_front_read
                 !(tag_q[2][ReadLat-1].valid && tag_q[2][ReadLat-1].halves[h]) &&
                 !(tag_q[3][ReadLat-1].valid && tag_q[3][ReadLat-1].halves[h]))
   end
+  `PRI_ASSERT(MontLaunchPick, $onehot(launch_pick_i))
+  `PRI_ASSERT(MontLaunchAhead, launch_q |-> launch_first == launch_step(launch_cmd))
+  `PRI_ASSERT(MontRequestAhead, request_q == request_at(cmd_q, next_q))
   `PRI_ASSERT(MontLaunchFree,
-              launch_i |-> cur_q.phase == SP_NONE && next_q.phase == SP_NONE && !memory_q)
+              launch_q |-> cur_q.phase == SP_NONE && next_q.phase == SP_NONE && !memory_q)
 
 endmodule
