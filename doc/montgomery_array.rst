@@ -902,12 +902,12 @@ waiting place, and the running fields of an idle slot, follow the command
 port in every cycle, so an acceptance only sets the places' valid bits. The
 next valid bits of the places and slots are formed apart for a launch from a
 place and for a launch at acceptance, and the acceptance decision picks one
-of them at the end. The launch decision takes each slot's last-row flag
-from a register of the half that drives nothing else, and enters it at its
-end. The checks of a waiting command are formed from registers as a set of
-slots whose last row must be selected and a set whose last row must not be
-(assertion ``MontReadySplit``). The checks of each candidate that read only the
-command and the ownership map, its producer decoded, and the compares of
+of them at the end. The launch decision takes each slot's last-row flag from
+a register of the half that drives nothing else, and enters it at its end.
+The checks of a waiting command are formed from registers as a set of slots
+whose last row must be selected and a set whose last row must not be
+(assertion ``MontReadySplit``). The checks of each candidate that read only
+the command and the ownership map, its producer decoded, and the compares of
 the command's s with the stored and running sizes of that producer are
 registered from the values that these take in the next cycle (assertion
 ``MontTermsNow``). The launch decision and the drop of a command whose check
@@ -919,9 +919,14 @@ compare as its running compare (assertion ``MontTagMatch``). The operand
 reader's view of each waiting command and of the command on the port is
 registered beside the launch decision, and the launched command is picked
 from those registers in the next cycle, so the decision drives no wide
-select. The memory requests and the load ports take the drop of a halt or
-wipe from a copy of the wipe state of their own (assertion
-``MontPortDrop``).
+select. The reader's first two steps of each view, and the row address and
+bank mask of its first memory request, are formed ahead of those registers
+and picked with the view (assertion ``MontLaunchAhead``). After the launch
+cycle the request of the reader's next step is registered with that step
+(assertion ``MontRequestAhead``), so no step or address logic lies between
+the reader's registers and ``opmem_req_o``. The memory requests and the load
+ports take the drop of a halt or wipe from a copy of the wipe state of their
+own (assertion ``MontPortDrop``).
 
 9 Budgets
 =========
@@ -1001,21 +1006,23 @@ layout of the half engine.
 
 The front end's launch loop, which held eight of the ten endpoints below
 zero of the ``synth-mont`` run above, now starts from the registered
-candidate terms, and the launched command is picked behind its registers
-(section 8). On commit ae96a60 ``synth-mont`` measured a slack of 40 ps
-and an ideal slack of 28.8 ps with no endpoint below zero, 629,881 cells
-and 116,802 registers. Its worst endpoint is the front end's store read
-from ``alu_read_i`` to ``alu_row_o``, which the ALU's row port needs within
-the cycle, under the port budgets of a unit run. No other front-end
-endpoint comes within 100 ps of the clock there with ideal clocks. By the
-estimate of the layout, which counts the clock tree at the launching
-register, the path from the launch pick through the reader's first request
-address to ``opmem_req_o`` keeps 49 ps, against 54 to 60 ps from the launch
-register of commit b10e11b. ``synth-mont_front`` on the
-same commit measured 17 ps and 83.6 ps on the same port path, with 66,201
-cells and 10,771 registers. In ``synth-design`` on that commit the front
-end's nearest endpoint keeps 63.9 ps, from the launch pick to the reader's
-chained row register (``path_row_q``).
+candidate terms, the launched command is picked behind its registers, and
+the reader's first memory request is formed ahead of them (section 8). On
+commit b241b66 ``synth-mont`` measured a slack of 43 ps and an ideal slack
+of 7.4 ps with no endpoint below zero, 629,374 cells and 116,917 registers.
+Its worst endpoint with ideal clocks is in a half engine. By the estimate of
+the layout, the path from the launch pick to ``opmem_req_o`` keeps 56 ps,
+and most of its delay is the select of the memory port's owner, which drives
+every field of the four banks. The nearest front-end endpoints are the store
+read from ``alu_read_i`` to ``alu_row_o``, which the ALU's row port needs
+within the cycle, at 42.6 ps by the estimate. ``synth-mont_front`` on the
+same commit measured a slack of 7 ps and an ideal slack of 19.9 ps, both on
+that store read, with 66,465 cells and 10,886 registers. Its worst path to
+``opmem_req_o`` starts at the write-back's pending set and keeps 17.3 ps by
+the estimate. The store read moved by more than 100 ps with ideal clocks
+between ``synth-mont`` runs of nearly the same RTL. In ``synth-design`` on
+the same commit no front-end endpoint comes within 100 ps of the clock with
+ideal clocks.
 
 10 Chained Issue
 ================
