@@ -81,8 +81,6 @@ module pri_mont
   // Command check, waiting places and launch
   // ===========================================================================
 
-  logic                                  launch_q;
-  front_launch_t                         launch_cmd_q;
   malu_chain_status_t                    malu_chain_q;
 
   logic               [NumMontSlots-1:0] nprime_done;
@@ -102,10 +100,12 @@ module pri_mont
   logic                                  reader_memory;
   logic               [NumMontSlots-1:0] reader_pending;
   logic                                  launch;
-  front_launch_t                         launch_cmd;
+  front_launch_t                         launch_view     [    NumViews];
+  logic               [    NumViews-1:0] launch_pick;
   logic                                  wipe;
   logic                                  half_wipe;
   logic                                  drop;
+  logic                                  port_drop;
   logic                                  cmd_active;
   fault_t                                cmd_fault;
   fault_t                                read_fault;
@@ -159,10 +159,12 @@ module pri_mont
       .forward_dest_i   (forward_dest),
       .reader_free_i    (reader_free),
       .launch_o         (launch),
-      .launch_cmd_o     (launch_cmd),
+      .launch_view_o    (launch_view),
+      .launch_pick_o    (launch_pick),
       .wipe_o           (wipe),
       .half_wipe_o      (half_wipe),
       .drop_o           (drop),
+      .port_drop_o      (port_drop),
       .store_lost_o     (store_lost),
       .active_o         (cmd_active),
       .state_o          (cmd_state),
@@ -170,21 +172,18 @@ module pri_mont
   );
 
   // ===========================================================================
-  // Launch and ALU status registers
+  // ALU status register
   // ===========================================================================
 
-  // The launch decision and the ALU's tags are registered here, so neither
-  // the candidate compares nor the other unit's wires reach a store
-  // multiplexer, an operand-memory request or an output in the same cycle.
+  // The ALU's tags are registered here, and the launch decision in the
+  // operand reader, so neither the candidate compares nor the other unit's
+  // wires reach a store multiplexer, an operand-memory request or an output
+  // in the same cycle.
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      launch_q     <= 1'b0;
-      launch_cmd_q <= '0;
       malu_chain_q <= '0;
     end else begin
-      launch_q     <= launch && !drop;
-      launch_cmd_q <= launch_cmd;
       malu_chain_q <= malu_chain_i;
     end
   end
@@ -236,9 +235,11 @@ module pri_mont
   pri_mont_front_read u_read (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .launch_i       (launch_q),
-      .launch_cmd_i   (launch_cmd_q),
+      .launch_i       (launch && !drop),
+      .launch_view_i  (launch_view),
+      .launch_pick_i  (launch_pick),
       .drop_i         (drop),
+      .port_drop_i    (port_drop),
       .free_o         (reader_free),
       .busy_o         (reader_busy),
       .memory_o       (reader_memory),
@@ -278,6 +279,7 @@ module pri_mont
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .drop_i           (drop),
+      .port_drop_i      (port_drop),
       .clear_i          (clear),
       .push_i           (push),
       .row_i            (row_now),
