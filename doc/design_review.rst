@@ -2334,3 +2334,254 @@ gives the case, its severity, the fix and the test or run that covers it.
        exponents whose length allows it.
      - ``widths`` and ``width_limit_sweep`` in ``make
        test-top-extended``.
+
+15. Timing Restructuring Review
+===============================
+
+This review covers the timing restructurings merged on main between commits
+5e158ef and 5f16885 (merges 71e6760, 90d0075, 875bdf4 and 5f16885) and the
+point sequencer's changes on its branch up to cd3c93f, which is not yet
+merged. It covers the change of the Primrose-PKA Montgomery Array
+specification (sections 4.1, 4.2, 4.4, 4.5, 8 and 9), the state pair table
+of section 8.4 of the interface specification, and the RTL of pri_mont,
+pri_mont_half, pri_mont_half_issue, pri_mont_half_operands,
+pri_mont_half_seq, pri_mont_half_written, pri_mont_half_accum,
+pri_mont_front_cmd, pri_mont_front_read, pri_mont_front_write, pri_cmd_arb,
+pri_malu_read, pri_ring, pri_ring_sched, pri_ring_job, pri_ring_load,
+pri_dma_write, pri_recode, pri_recode_scan, pri_recode_blind, pri_mexp,
+pri_mexp_seq, pri_mexp_priv, pri_mexp_ladder, pri_ecc_engine, pri_ecc_rom,
+pri_ecc_slots, pri_ecc_board and pri_ecc_writer. Cases were worked by reading
+the text and the RTL against their form on 5e158ef. No test, proof or
+synthesis was run for this review, and a test, assertion or proof named
+below was read, not run. A port trace named below is the result that ``make
+trace-compare TRACE_BASE=5e158ef`` recorded for that branch head. The rows of
+the mutant tables in changed files were located with the mutant runner's own
+line following on the heads of main and of the point sequencer's branch,
+which builds and runs nothing, and every row was found on its line.
+
+The findings are listed in the following table. None of them is a
+functional fault of the RTL.
+
+.. list-table:: Timing restructuring review findings
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TR-01
+     - The check named for the reader's first request cannot fail.
+       ``launch_step_q`` and ``launch_view_q`` load from the same view in
+       every cycle, so with a one-hot pick (``MontLaunchPick``)
+       ``launch_first`` equals ``launch_step(launch_cmd)`` by construction,
+       and ``MontLaunchAhead`` holds for any body of ``launch_step``.
+       ``MontRequestAhead`` checks ``request_q`` only, which the launch
+       cycle does not use. The row address, bank mask and memory flag of
+       the launch cycle are therefore checked only when a bank refuses them
+       and they pass into ``request_q``. At the top level the array is not
+       refused after the reset sweep, so there they are checked by no
+       assertion. By reading the request is right. The first step after a
+       launch is row 0 in every case but an N step whose source is not
+       memory, so the row 1 address formed from ``following`` never
+       reaches a valid request.
+     - low
+     - Open. Assert ``request == request_at(cmd, next)`` in every cycle in
+       pri_mont_front_read, which covers the launch cycle and every later
+       one, and drop ``MontLaunchAhead`` or keep it beside that check.
+     - Reading only. The top-level tests would see a wrong first row as a
+       wrong product.
+   * - TR-02
+     - ``zero_q`` in pri_mont_front_cmd is a registered decode of the wipe
+       state that drives ``port_drop_o`` alone, and no state pair holds
+       it. A single flip of ``zero_q`` to 1 outside the wipe clears
+       ``request_now`` in the reader while ``drop_i`` stays low, so
+       ``request_done`` is set and the reader advances past a memory step
+       that was never requested. That row never reaches the half, and a
+       chained row landing in the same cycle is dropped from the load
+       port. The job then ends by the watchdog or with a wrong product for
+       the release checks to find, and ``front_state_chk_o`` never
+       differs. The copies added in pri_mexp_seq (``addr_idle_q``) and
+       pri_mexp_priv (``malu_claim_q``) were put into their state pairs,
+       and section 6 of the array specification and section 8.4 of the
+       interface specification say that the front end's control state is
+       held twice.
+     - low
+     - Open. Put ``zero_q`` into the front end's pair with a complement
+       register that loads ``state_d != WS_ZERO``, as the exponent
+       sequencer does for its copies.
+     - ``MontPortDrop`` in simulation only. No fault is injected into the
+       front end.
+   * - TR-03
+     - The figures of section 9 of the array specification do not describe
+       the RTL or the flow on main. The half engine table was measured on
+       6bd6b15 and the whole array figures on b241b66. Neither commit holds
+       the other's changes, and both lack aa4ccb7, which makes synthesis
+       build for 95 % of the period. The text says that ``synth-mont`` met
+       the clock on b241b66 with its worst endpoint in a half engine, which
+       there is the half engine before its restructuring, while the table
+       gives -162.8 ps for ``synth-mont`` on 6bd6b15. No figure of
+       ``synth-mont_half``, ``synth-mont_front``, ``synth-mont`` or
+       ``synth-design`` on the merged RTL is given, so the specification
+       does not tell whether the array closes on main.
+     - low
+     - Open. Replace the figures with those of the four targets on the
+       merged head, or say for each that it predates the merge and the
+       95 % target.
+     - Reading only.
+   * - TR-04
+     - Some RTL commits of this round have no port trace result. The array
+       front end's b241b66, which forms the reader's first request ahead of
+       the launch register, came after the last front-end trace (04ec8a2).
+       The point sequencer's 237ef79, 05c94fb and 10cc91c, which register
+       the next-address decode and add the flow table, came after its only
+       trace (7652d42). The merged head 5f16885, where the half engine's
+       and the front end's changes first meet in pri_mont, has no trace
+       either. Each change was shown cycle-identical at its own branch
+       head only.
+     - low
+     - Run ``make trace-compare TRACE_BASE=5e158ef`` on the head of main,
+       and on the point sequencer's head before it is merged.
+     - The traces of the other branch heads named in this table.
+   * - TR-05
+     - The half engine's copies of the cycle counts after a wipe, a start
+       and the end of an M*N pass with A rows issued ahead. ``row_q`` and
+       ``ahead_row_q`` take every assignment of ``cycle_q`` and
+       ``ahead_q`` under the same conditions, including the hand-over of
+       the ahead count at the pass end, and reset to the same values. The
+       A rows issued ahead are requested only in HS_MN, where
+       ``ahead_ok`` also selects the request's tag, and the written unit
+       bounds ``ahead_q`` to (K - 1) / Groups, so the ahead port reads
+       rows 0 and 1 of the context as section 4.4 says. The written
+       count is compared with both limits side by side, which equals the
+       compare with the lesser of them. The case holds.
+     - none
+     - None.
+     - ``SeqRowCopy``, ``IssueAheadRow`` and ``IssueAheadRowOther``, and
+       the half engine's trace at 62214ea.
+   * - TR-06
+     - The choice picked behind the lane registers after a wipe and in idle
+       cycles. Both contexts' lane and word-valid registers clear on the
+       wipe, so the choice copies, which the wipe does not clear, select
+       between zeros. In a cycle with no request the copies take the same
+       ``chosen`` that the select ahead of the registers used before, and
+       the tag pipe carries an invalid tag. The wipe clears the whole tag
+       pipe at once and ``first_gate_d`` is low in the wipe cycle, so the
+       quotient sum's gates fall with ``arrive_o``. The case holds.
+     - none
+     - None.
+     - ``IssueFirstGates`` and ``IssueLateGates`` (equality in every
+       cycle), and the half engine's trace at 62214ea.
+   * - TR-07
+     - The old-word terms of a column decided from the tag a cycle ahead.
+       A context's size changes only at its start, which needs the context
+       idle, or at a wipe, which clears the tag pipe and the tail rows, so
+       the size read with ``read_tag_i`` is the size when the row arrives.
+       The tail rows take ``read_q`` one cycle before ``arrive_q`` in the
+       same way. The case holds.
+     - none
+     - None.
+     - ``AccumOldAhead`` and ``AccumTailOldAhead``.
+   * - TR-08
+     - The front end's registered candidate terms across a wipe, a MOD_LOAD
+       accepted in the cycle of a last row, a launch and a map change. The
+       next terms use the place or the port as the place will hold it, the
+       map as ``owner_seen_q`` will, the running size for a slot whose last
+       row is selected (which is what ``stored_words_q`` loads), and the
+       accepted MOD_LOAD size for its targets. A wipe clears the places and
+       sizes, and the terms then describe the zero command with no size
+       difference. A command is checked from the cycle after its
+       acceptance, as section 3.4 says. The case holds.
+     - none
+     - None.
+     - ``MontTermsNow``, ``MontTagMatch``, and ``MontReadySplit`` and
+       ``MontFaultSplit``, which compare with the whole check of 5e158ef,
+       and the front end's trace at 04ec8a2.
+   * - TR-09
+     - The slot valid bits formed apart for a launch from a place and a
+       launch at acceptance. A launch keeps the places of
+       ``place_valid_q`` less the dropped and launched ones even when
+       ``empty_all`` is set, a launch at acceptance adds no place, and the
+       wipe clears ``run_load_q`` last, all as in the ordered assignments
+       of 5e158ef. The case holds.
+     - none
+     - None.
+     - The front end's trace at 04ec8a2.
+   * - TR-10
+     - The command arbiter's two-entry queue. With one entry, a pop with a
+       push loads the head from the port, and a pop alone leaves a head
+       that is never read. A full queue refuses both issuers and pops into
+       the head from the tail. A flush empties the count, and the head and
+       tail, which have no reset, are read only with a count above zero.
+       The case holds.
+     - none
+     - None.
+     - ``copies_agree`` and ``count_in_range``, and ``equiv-cmd_arb``
+       recorded as passed on 3170108, whose arbiter is the one on main.
+   * - TR-11
+     - The merges by claim in pri_mexp and pri_recode. A claim differs from
+       its valid only in a halted cycle. The merged fields then follow the
+       claim, and they differ from the former merge only if another unit
+       raises a valid in that cycle. Every command issuer's valid is low
+       in a halted cycle, but the blinding unit's request valid does not
+       wait for the halt. The scanner and the blinding unit are never run
+       at once, which their shared grant already needs, so the case holds.
+       No assertion in pri_recode says that they are exclusive. The ALU
+       read stage's run fields now load in every idle cycle and are read
+       only while ``r_valid_q`` is set.
+     - low
+     - Open. Assert in pri_recode that ``scan_claim`` and the blinding
+       unit's request valids are never high together.
+     - ``one_mont_issuer``, ``one_malu_issuer``, ``priv_claim_copy``,
+       ``addr_idle_matches``, ``MaluRunRequest`` and ``equiv-malu_read``.
+       The exclusion in pri_recode is not covered.
+   * - TR-12
+     - The blinding unit's column sums now load in the last cycle of the
+       multiply wait. The operand register and the five register stages of
+       pri_mul64 (the tile, two reduction stages, the chunk sums and the
+       result) put the product of the first wait cycle's operands on
+       ``product`` in exactly that cycle, with no cycle to spare. The
+       accumulator shift in the cycle after a granted write reads
+       ``scalar_q`` and ``modulus_q`` before a new request or the next
+       BD_MODULUS changes them. The case holds.
+     - none
+     - None.
+     - ``constant_low_sum_ready``, ``accumulator_no_overflow`` and the
+       blinding results of ``make test-pri_recode``.
+   * - TR-13
+     - The DMA write unit's copies of the address valid. Every copy loads
+       the next value of ``aw_valid_q``, so in a slot with the address
+       refused every register group holds, and in a burst that ends a page
+       both halves of the page move in the same cycle. The address fields
+       load in three groups under one condition. The case holds.
+     - none
+     - None.
+     - ``slot_copies_equal``, and the ring branch's trace at f35f416.
+   * - TR-14
+     - The ring manager's one-hot picks. The scheduler's pick is the first
+       eligible ring at or after the pointer, and the ring at the pointer
+       when it is eligible, as the rotated search gave. An abort cancels
+       only the pick of its own ring. The opcode's table entry and the key
+       window address are registered from the descriptor, which is fixed
+       from the start, and are read only after the start and the
+       validation. The case holds.
+     - none
+     - None.
+     - ``pick_only_with_start``, ``pick_is_start_ring``,
+       ``ring_pick_matches``, ``info_matches_entry``, ``equiv-ring_sched``
+       (which leaves the pick out) and the ring branch's trace at f35f416.
+   * - TR-15
+     - The point sequencer's next address. ES_FETCH is entered only from
+       ES_IDLE with a start, whose cycle clears the flow decode, so the
+       entry address is fetched. A CALL followed at once by a RET finds the
+       pushed address in ``top_q``, two RETs in a row find the entry
+       below, and a halt clears the stack pointer and with it the top copy.
+       The renamed pair sources are compared as ``swapped`` gave them,
+       because the exchanged index and mask swap 6 with 7 and 8 with 9, and
+       the pair and scratch masks take the exchanged index only when the
+       base register is a pair register. The case holds.
+     - none
+     - None.
+     - ``seq_addr_copy``, ``flow_copy``, ``top_copy`` and
+       ``flow_cleared``. The later commits have no trace (TR-04).
