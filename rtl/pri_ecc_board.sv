@@ -94,6 +94,9 @@ module pri_ecc_board
 
   reg_mask_t read_mask;
   reg_mask_t write_mask;
+  reg_mask_t other_reads;
+  reg_mask_t product_read_a;
+  reg_mask_t product_read_b;
   logic      alu_flags;
   logic      chained_a;
   logic      chained_b;
@@ -111,68 +114,76 @@ module pri_ecc_board
   endfunction
 
 
+  // A product's sources are kept apart from the other reads, because the
+  // chain decision that drops them comes late
   always_comb begin
-    read_mask  = '0;
-    write_mask = '0;
-    alu_flags  = 1'b0;
+    other_reads    = '0;
+    write_mask     = '0;
+    product_read_a = '0;
+    product_read_b = '0;
+    alu_flags      = 1'b0;
     unique case (instr_i.op)
-      // A chained source is copied from its producer's store, so later
-      // writers of its register need not wait for this product
       UO_MUL: begin
-        read_mask  = (chained_a ? '0 : onehot(src_a_i)) | (chained_b ? '0 : onehot(src_b_i));
-        write_mask = onehot(dest_i);
+        product_read_a = onehot(src_a_i);
+        product_read_b = onehot(src_b_i);
+        write_mask     = onehot(dest_i);
       end
       UO_MODL: begin
-        read_mask = onehot(src_a_i);
+        other_reads = onehot(src_a_i);
       end
       UO_ALU: begin
         unique case (instr_i.alu_op)
-          MA_LOAD_MOD, MA_ZERO: read_mask = onehot(src_a_i);
-          MA_CMP:               read_mask = onehot(src_a_i) | onehot(src_b_i);
+          MA_LOAD_MOD, MA_ZERO: other_reads = onehot(src_a_i);
+          MA_CMP:               other_reads = onehot(src_a_i) | onehot(src_b_i);
           MA_ADD, MA_SUB, MA_SELECT: begin
-            read_mask  = onehot(src_a_i) | onehot(src_b_i);
-            write_mask = onehot(dest_i);
+            other_reads = onehot(src_a_i) | onehot(src_b_i);
+            write_mask  = onehot(dest_i);
           end
           MA_ADD_SUB, MA_SUB_SUB: begin
-            read_mask  = onehot(src_a_i) | onehot(src_b_i) | onehot(src_c_i);
-            write_mask = onehot(dest_i);
+            other_reads = onehot(src_a_i) | onehot(src_b_i) | onehot(src_c_i);
+            write_mask  = onehot(dest_i);
           end
           MA_HALVE, MA_COPY: begin
-            read_mask  = onehot(src_a_i);
-            write_mask = onehot(dest_i);
+            other_reads = onehot(src_a_i);
+            write_mask  = onehot(dest_i);
           end
           MA_IMM:               write_mask = onehot(dest_i);
           default: begin
-            read_mask  = '0;
-            write_mask = '0;
+            other_reads = '0;
+            write_mask  = '0;
           end
         endcase
         alu_flags = (instr_i.alu_op == MA_CMP) || (instr_i.alu_op == MA_ZERO);
       end
       UO_BLIND: begin
-        read_mask  = onehot(src_a_i) | onehot(src_b_i) | onehot(src_c_i) | onehot(RegC);
-        write_mask = onehot(dest_i) | onehot(dest_i + 7'd1);
+        other_reads = onehot(src_a_i) | onehot(src_b_i) | onehot(src_c_i) | onehot(RegC);
+        write_mask  = onehot(dest_i) | onehot(dest_i + 7'd1);
       end
       UO_READ, UO_BIT: begin
-        read_mask = onehot(src_a_i);
+        other_reads = onehot(src_a_i);
       end
       UO_VERIFY: begin
         if (verify_func_e'(instr_i.imm_index[2:0]) == VF_SCAN) begin
-          read_mask = onehot(src_a_i) | onehot(src_b_i);
+          other_reads = onehot(src_a_i) | onehot(src_b_i);
         end
       end
       UO_SVC: begin
-        read_mask = onehot(src_a_i) |
+        other_reads = onehot(src_a_i) |
             (instr_i.modn ? (onehot(RegN) | onehot(RegOneN) | onehot(RegNm2)) :
              (onehot(RegP) | onehot(RegOne) | onehot(RegPm2)));
         write_mask = onehot(dest_i) | four(src_b_i);
       end
       default: begin
-        read_mask  = '0;
-        write_mask = '0;
+        other_reads = '0;
+        write_mask  = '0;
       end
     endcase
   end
+
+  // A chained source is copied from its producer's store, so later writers
+  // of its register need not wait for this product
+  assign read_mask = other_reads | (chained_a ? '0 : product_read_a) |
+      (chained_b ? '0 : product_read_b);
 
   // ===========================================================================
   // Busy registers
@@ -203,7 +214,6 @@ module pri_ecc_board
   logic                          svc_renamed_q;
   logic                          svc_tag_q;
   pair_entry_t                   pair_entry    [PairEntries];
-  logic                          pair_hazard;
   slot_entry_t [SlotEntries-1:0] slot_entry;
   logic        [ SlotTableW-1:0] slot_table;
   logic        [ SlotTableW-1:0] slot_table_d;
@@ -309,28 +319,51 @@ module pri_ecc_board
     };
   end
 
+  // Read hazards are found for the other reads and for each product source
+  // on its own, and a chained source drops its own at the end. A mask
+  // enters the hazard only through AND and OR, so this equals the hazard of
+  // the full read mask.
+  localparam int unsigned ReadParts = 3;
+
+  reg_mask_t                 read_part    [ReadParts];
+  logic      [ReadParts-1:0] read_hazard;
+  logic                      write_hazard;
+
+  assign read_part = '{other_reads, product_read_a, product_read_b};
+
   always_comb begin
     pair_mask_t new_reads;
     pair_mask_t new_writes;
     pair_mask_t old_reads;
     pair_mask_t old_writes;
-    pair_hazard  = 1'b0;
+    logic       merge;
+    for (int unsigned part = 0; part < ReadParts; part++) begin
+      read_hazard[part] = |(read_part[part] & busy_writes & ~PairMask);
+    end
+    write_hazard = |(write_mask & (busy_writes | busy_reads) & ~PairMask);
     stale_busy_o = 1'b0;
     for (int unsigned entry = 0; entry < PairEntries; entry++) begin
-      new_reads  = read_mask[RegSwapLow+:PairRegs];
+      merge = (pair_entry[entry].renamed != renamed_i) ||
+          (renamed_i && (pair_entry[entry].tag != instr_tag_i));
       new_writes = write_mask[RegSwapLow+:PairRegs];
-      old_reads  = pair_entry[entry].reads;
+      old_reads = pair_entry[entry].reads;
       old_writes = pair_entry[entry].writes;
-      if ((pair_entry[entry].renamed != renamed_i) ||
-          (renamed_i && (pair_entry[entry].tag != instr_tag_i))) begin
-        new_reads  = merged(new_reads);
+      if (merge) begin
         new_writes = merged(new_writes);
         old_reads  = merged(old_reads);
         old_writes = merged(old_writes);
       end
-      if (pair_entry[entry].live &&
-          (|(new_reads & old_writes) || |(new_writes & (old_writes | old_reads)))) begin
-        pair_hazard = 1'b1;
+      if (pair_entry[entry].live && |(new_writes & (old_writes | old_reads))) begin
+        write_hazard = 1'b1;
+      end
+      for (int unsigned part = 0; part < ReadParts; part++) begin
+        new_reads = read_part[part][RegSwapLow+:PairRegs];
+        if (merge) begin
+          new_reads = merged(new_reads);
+        end
+        if (pair_entry[entry].live && |(new_reads & old_writes)) begin
+          read_hazard[part] = 1'b1;
+        end
       end
       if (pair_entry[entry].live && pair_entry[entry].renamed &&
           (pair_entry[entry].tag != step_tag_i)) begin
@@ -339,8 +372,8 @@ module pri_ecc_board
     end
   end
 
-  assign hazard_o = |(read_mask & busy_writes & ~PairMask) ||
-      |(write_mask & (busy_writes | busy_reads) & ~PairMask) || pair_hazard;
+  assign hazard_o = read_hazard[0] || (read_hazard[1] && !chained_a) ||
+      (read_hazard[2] && !chained_b) || write_hazard;
 
   logic    zero_q;
   logic    less_q;

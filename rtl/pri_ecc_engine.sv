@@ -300,6 +300,31 @@ module pri_ecc_engine
     endcase
   end
 
+  // The next address is decoded from the instruction and registered flags
+  // only. It is used when the instruction advances and ignored otherwise,
+  // which keeps the issue decision off the microcode read.
+  logic [StackPtrW-1:0] sp_return;
+
+  assign sp_return = sp_q - StackPtrW'(1);
+
+  always_comb begin
+    next_addr = ir_addr_q + rom_addr_t'(1);
+    unique case (ir_q.op)
+      UO_JUMP, UO_CALL: next_addr = ir_q.target;
+      UO_RET:           next_addr = stack_q[sp_return[$clog2(StackDepth)-1:0]];
+      UO_BRANCH: begin
+        if (condition) begin
+          next_addr = ir_q.target;
+        end
+      end
+      UO_LOOP: begin
+        if (counter_nonzero_q) begin
+          next_addr = ir_q.target;
+        end
+      end
+      default:          ;
+    endcase
+  end
 
   always_comb begin
     state_d      = state_q;
@@ -308,7 +333,6 @@ module pri_ecc_engine
     sp_d         = sp_q;
     push         = 1'b0;
     advance      = 1'b0;
-    next_addr    = ir_addr_q + rom_addr_t'(1);
     issue_mont   = 1'b0;
     issue_alu    = 1'b0;
     issue_svc    = 1'b0;
@@ -356,19 +380,16 @@ module pri_ecc_engine
             end
           end
           UO_JUMP: begin
-            advance   = 1'b1;
-            next_addr = ir_q.target;
+            advance = 1'b1;
           end
           UO_CALL: begin
-            advance   = 1'b1;
-            push      = 1'b1;
-            sp_d      = sp_q + StackPtrW'(1);
-            next_addr = ir_q.target;
+            advance = 1'b1;
+            push    = 1'b1;
+            sp_d    = sp_q + StackPtrW'(1);
           end
           UO_RET: begin
-            advance   = 1'b1;
-            sp_d      = sp_q - StackPtrW'(1);
-            next_addr = stack_q[sp_d[$clog2(StackDepth)-1:0]];
+            advance = 1'b1;
+            sp_d    = sp_return;
           end
           // Flag conditions wait until the last flag command has finished.
           // With from_checks set they wait for the ALU queue alone, because
@@ -379,9 +400,6 @@ module pri_ecc_engine
             if (drained || (ir_q.from_checks && alu_drained) || (ir_q.cond == CD_A_MINUS3) ||
                 (ir_q.cond >= CD_VERIFY_G)) begin
               advance = 1'b1;
-              if (condition) begin
-                next_addr = ir_q.target;
-              end
             end
           end
           UO_SETC: begin
@@ -392,7 +410,6 @@ module pri_ecc_engine
             advance = 1'b1;
             if (counter_nonzero_q) begin
               counter_d = counter_q - bit_index_t'(1);
-              next_addr = ir_q.target;
             end
           end
           UO_END: begin

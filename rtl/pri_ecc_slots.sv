@@ -131,36 +131,44 @@ module pri_ecc_slots
     end
   end
 
+  // The issued command and the kept entries are formed apart and chosen
+  // last, because the issue decision comes late
+  slot_entry_t                   issued_entry;
+  slot_entry_t [SlotEntries-1:0] kept_entry;
+  logic        [SlotEntries-1:0] write_entry;
+
   always_comb begin
     int unsigned issue_entry;
     issue_entry = entry_index(issue_slot_i, head_q[issue_slot_i] ^ count_q[issue_slot_i][0]);
-    entry_d     = entry_q;
+    kept_entry  = entry_q;
     for (int unsigned entry = 0; entry < SlotEntries; entry++) begin
       if (sources_read[entry]) begin
-        entry_d[entry].reads = '0;
+        kept_entry[entry].reads = '0;
       end
     end
     for (int unsigned slot = 0; slot < NumMontSlots; slot++) begin
       if (done_i[slot] && (count_q[slot] != 2'd0)) begin
-        entry_d[entry_index(2'(slot), head_q[slot])].live = 1'b0;
+        kept_entry[entry_index(2'(slot), head_q[slot])].live = 1'b0;
       end
-    end
-    if (issue_i) begin
-      entry_d[issue_entry] = '{
-          live: 1'b1,
-          product: issue_product,
-          renamed: renamed_i,
-          step_tag: instr_tag_i,
-          reads: read_mask_i,
-          writes: write_mask_i,
-          dest: dest_i,
-          seq: seq_q
-      };
     end
     if (clear_i) begin
       for (int unsigned entry = 0; entry < SlotEntries; entry++) begin
-        entry_d[entry].live = 1'b0;
+        kept_entry[entry].live = 1'b0;
       end
+    end
+    issued_entry = '{
+        live: !clear_i,
+        product: issue_product,
+        renamed: renamed_i,
+        step_tag: instr_tag_i,
+        reads: read_mask_i,
+        writes: write_mask_i,
+        dest: dest_i,
+        seq: seq_q
+    };
+    for (int unsigned entry = 0; entry < SlotEntries; entry++) begin
+      write_entry[entry] = issue_i && (issue_entry == entry);
+      entry_d[entry]     = write_entry[entry] ? issued_entry : kept_entry[entry];
     end
   end
 
@@ -258,20 +266,29 @@ module pri_ecc_slots
   logic       [NumMontSlots-1:0] producer_b;
   logic       [             1:0] slot_a;
   logic       [             1:0] slot_b;
-  logic       [NumMontSlots-1:0] newest_product;
-  ecc_reg_t   [NumMontSlots-1:0] newest_dest;
   chain_seq_t [NumMontSlots-1:0] newest_seq;
+
+  // Both entries of a slot are compared with the sources, and the newest
+  // one is picked behind the compare. This keeps the slot count off the
+  // compare, whose result gates the issue.
+  logic       [ SlotEntries-1:0] match_a;
+  logic       [ SlotEntries-1:0] match_b;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < SlotEntries; entry++) begin
+      match_a[entry] = entry_q[entry].product && (entry_q[entry].dest == src_a_i);
+      match_b[entry] = entry_q[entry].product && (entry_q[entry].dest == src_b_i);
+    end
+  end
 
   always_comb begin
     for (int unsigned slot = 0; slot < NumMontSlots; slot++) begin
       int unsigned newest;
       newest_position[slot] = head_q[slot] ^ (count_q[slot] == 2'd2);
       newest                = entry_index(2'(slot), newest_position[slot]);
-      newest_product[slot]  = (count_q[slot] != 2'd0) && entry_q[newest].product;
-      newest_dest[slot]     = entry_q[newest].dest;
       newest_seq[slot]      = entry_q[newest].seq;
-      producer_a[slot]      = newest_product[slot] && (newest_dest[slot] == src_a_i);
-      producer_b[slot]      = newest_product[slot] && (newest_dest[slot] == src_b_i);
+      producer_a[slot]      = (count_q[slot] != 2'd0) && match_a[newest];
+      producer_b[slot]      = (count_q[slot] != 2'd0) && match_b[newest];
     end
   end
 
@@ -437,10 +454,12 @@ module pri_ecc_slots
   logic [SlotEntries*SlotEntryW-1:0] entry_bits_q;
   logic [SlotEntries*SlotEntryW-1:0] entry_bits_d;
 
+  // Masks are folded before the issue select
   always_comb begin
     for (int unsigned entry = 0; entry < SlotEntries; entry++) begin
       entry_bits_q[entry*SlotEntryW+:SlotEntryW] = slot_entry_bits(entry_q[entry]);
-      entry_bits_d[entry*SlotEntryW+:SlotEntryW] = slot_entry_bits(entry_d[entry]);
+      entry_bits_d[entry*SlotEntryW+:SlotEntryW] = write_entry[entry] ?
+          slot_entry_bits(issued_entry) : slot_entry_bits(kept_entry[entry]);
     end
   end
 
