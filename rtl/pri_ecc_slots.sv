@@ -217,11 +217,11 @@ module pri_ecc_slots
   end
 
   // The nearest free step ahead is found by a prefix OR over the free steps
-  // and not by a priority chain, which was the counter's longest path. With
-  // no step free the counter moves on by one.
-  logic       [NumSeq-1:0] free_step;
-  logic       [NumSeq-1:0] first_free;
-  chain_seq_t              step_ahead;
+  // and not by a priority chain, which was the counter's longest path. Its
+  // flag picks the counter plus that step, added from the register alone.
+  // With no step free the counter moves on by one.
+  logic [NumSeq-1:0] free_step;
+  logic [NumSeq-1:0] first_free;
 
   always_comb begin
     for (int unsigned step = 0; step < NumSeq; step++) begin
@@ -232,15 +232,13 @@ module pri_ecc_slots
       below            = NumSeq'((1 << step) - 1);
       first_free[step] = free_step[step] && ((free_step & below) == '0);
     end
-    step_ahead = (free_step == '0) ? chain_seq_t'(1) : '0;
+    seq_next = (free_step == '0) ? seq_q + chain_seq_t'(1) : '0;
     for (int unsigned step = 1; step < NumSeq; step++) begin
-      if (first_free[step]) step_ahead = step_ahead | chain_seq_t'(step);
+      if (first_free[step]) seq_next = seq_next | (seq_q + chain_seq_t'(step));
     end
   end
 
-  assign seq_next = seq_q + step_ahead;
-
-  assign seq_d    = issue_product ? seq_next : seq_q;
+  assign seq_d = issue_product ? seq_next : seq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
