@@ -438,8 +438,17 @@ module pri_ecc_board
   logic                      svc_renamed_d;
   logic                      svc_tag_d;
   alu_entry_t                alu_entry_d   [AluSlots];
+  alu_entry_t                alu_issued;
   logic       [AluSlots-1:0] alu_renamed_d;
   logic       [AluSlots-1:0] alu_tag_d;
+
+  assign alu_issued = '{
+          reads: read_mask,
+          writes: write_mask,
+          flags: alu_flags,
+          zero_op: (instr_i.alu_op == MA_ZERO),
+          check: instr_i.check
+      };
 
   always_comb begin
     svc_reads_d   = svc_reads_q;
@@ -457,14 +466,8 @@ module pri_ecc_board
     end
     if (issue_alu_i) begin
       alu_renamed_d[alu_tail_q] = renamed_i;
-      alu_tag_d[alu_tail_q] = instr_tag_i;
-      alu_entry_d[alu_tail_q] = '{
-          reads: read_mask,
-          writes: write_mask,
-          flags: alu_flags,
-          zero_op: (instr_i.alu_op == MA_ZERO),
-          check: instr_i.check
-      };
+      alu_tag_d[alu_tail_q]     = instr_tag_i;
+      alu_entry_d[alu_tail_q]   = alu_issued;
     end
   end
 
@@ -658,6 +661,15 @@ module pri_ecc_board
 
   logic [AluTableW-1:0] alu_table;
   logic [AluTableW-1:0] alu_table_d;
+  logic [AluEntryW-1:0] alu_bits_d  [AluSlots];
+
+  // Masks are folded before the issue select
+  always_comb begin
+    for (int unsigned entry = 0; entry < AluSlots; entry++) begin
+      alu_bits_d[entry] = (issue_alu_i && (alu_tail_q == alu_ptr_t'(entry))) ?
+          alu_entry_bits(alu_issued) : alu_entry_bits(alu_entry_q[entry]);
+    end
+  end
 
   assign alu_table = {
     alu_head_q,
@@ -680,12 +692,12 @@ module pri_ecc_board
     alu_live_d,
     alu_renamed_d,
     alu_tag_d,
-    alu_entry_bits(alu_entry_d[3]),
-    alu_entry_bits(alu_entry_d[2]),
-    alu_entry_bits(alu_entry_d[1]),
-    alu_entry_bits(alu_entry_d[0]),
-    mask_fold(svc_reads_d),
-    mask_fold(svc_writes_d),
+    alu_bits_d[3],
+    alu_bits_d[2],
+    alu_bits_d[1],
+    alu_bits_d[0],
+    (issue_svc_i ? mask_fold(read_mask) : mask_fold(svc_reads_q)),
+    (issue_svc_i ? mask_fold(write_mask) : mask_fold(svc_writes_q)),
     svc_renamed_d,
     svc_tag_d
   };
