@@ -72,15 +72,33 @@ module pri_ecc_writer
   assign next_row      = (row_q == last_row_q) ? '0 : row_q + RowW'(1);
   assign next_const    = (row_q == last_row_q) ? const_e'(const_q + ConstW'(1)) : const_q;
 
-  assign table_curve_o = (state_q == WS_IDLE) ? req_i.curve : curve_q;
-  assign table_const_o = (state_q == WS_IDLE) ? K_P : next_const;
-  assign table_row_o   = (state_q == WS_IDLE) ? '0 : next_row;
+  assign table_curve_o = curve_q;
+  assign table_const_o = next_const;
+  assign table_row_o   = next_row;
+
+  // An idle writer takes the request's curve information and the first row
+  // of its K_P from a table of its own, which synthesis reduces to one
+  // constant per curve. The late curve field of the request then stays off
+  // the full decode of the shared table, which reads the registered curve.
+  word_t       [NumBanks-1:0] first_row;
+  curve_info_t                request_info;
+  curve_info_t                first_row_info;
+
+  pri_ecc_curves u_first (
+      .info_curve_i(req_i.curve),
+      .info_o      (request_info),
+      .row_curve_i (req_i.curve),
+      .row_info_o  (first_row_info),
+      .row_const_i (K_P),
+      .row_index_i ('0),
+      .row_o       (first_row)
+  );
 
   // ===========================================================================
   // Sequence
   // ===========================================================================
 
-  assign pending_d     = pending_q & ~opmem_gnt_i;
+  assign pending_d = pending_q & ~opmem_gnt_i;
 
   always_comb begin
     state_d  = state_q;
@@ -88,7 +106,7 @@ module pri_ecc_writer
     unique case (state_q)
       WS_IDLE: begin
         if (accept) begin
-          if (table_info_i.known) begin
+          if (request_info.known) begin
             status_d = ST_OK;
             state_d  = WS_WRITE;
           end else begin
@@ -111,7 +129,7 @@ module pri_ecc_writer
   end
 
   always_comb begin
-    if (accept && table_info_i.known) begin
+    if (accept && request_info.known) begin
       pending_next = '1;
     end else if ((state_q == WS_WRITE) && (cancel_i || (row_done && last_row))) begin
       pending_next = '0;
@@ -148,7 +166,7 @@ module pri_ecc_writer
     addr_d     = addr_q;
     if (accept) begin
       curve_d    = req_i.curve;
-      last_row_d = RowW'((table_info_i.words - word_count_t'(1)) >> 2);
+      last_row_d = RowW'((request_info.words - word_count_t'(1)) >> 2);
       const_d    = K_P;
       row_d      = '0;
       addr_d     = req_i.dest;
@@ -170,8 +188,8 @@ module pri_ecc_writer
   // Row buffers
   always_ff @(posedge clk_i) begin
     if (state_q == WS_IDLE) begin
-      rows_q[0] <= table_data_i;
-      rows_q[1] <= table_data_i;
+      rows_q[0] <= first_row;
+      rows_q[1] <= first_row;
     end else begin
       rows_q[!front_q] <= table_data_i;
     end
@@ -251,7 +269,8 @@ module pri_ecc_writer
   );
 
   logic unused_info;
-  assign unused_info = ^{table_info_i.weierstrass, table_info_i.a_minus3, table_info_i.ladder_top};
+  assign unused_info = ^{table_info_i, request_info.weierstrass, request_info.a_minus3,
+                         request_info.ladder_top, first_row_info};
 
   // ===========================================================================
   // Assertions
