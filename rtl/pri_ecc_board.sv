@@ -18,7 +18,7 @@ module pri_ecc_board
     input  ecc_reg_t                           dest_i,
     input  ecc_reg_t                           src_a_i,
     input  ecc_reg_t                           src_b_i,
-    input  ecc_reg_t                           src_c_i,
+    input  logic                               exchange_i,
     input  logic                               renamed_i,
     input  logic                               instr_tag_i,
     input  logic                               step_tag_i,
@@ -113,6 +113,46 @@ module pri_ecc_board
     return onehot(index) | onehot(index + 7'd1) | onehot(index + 7'd2) | onehot(index + 7'd3);
   endfunction
 
+  // The masks are decoded from the raw operand fields. A renamed operand
+  // exchanges X with X1 and Y with Y1, which only moves the pair bits of a
+  // one-hot mask, so the decode does not wait for the ladder bit. A mask of
+  // a register after the operand picks between the raw and the exchanged
+  // index instead. exchange_i is high when the ladder bit renames the
+  // instruction's pair operands.
+  function automatic reg_mask_t exchanged(reg_mask_t mask);
+    reg_mask_t result;
+    result = mask;
+    result[RegSwapLow+:PairRegs] = {
+      mask[RegSwapLow+2], mask[RegSwapLow+3], mask[RegSwapLow], mask[RegSwapLow+1]
+    };
+    return result;
+  endfunction
+
+  reg_mask_t dest_mask;
+  reg_mask_t src_a_mask;
+  reg_mask_t src_b_mask;
+  reg_mask_t src_c_mask;
+  reg_mask_t dest_pair_mask;
+  reg_mask_t svc_scratch_mask;
+
+  always_comb begin
+    dest_mask  = onehot(instr_i.dest);
+    src_a_mask = onehot(instr_i.src_a);
+    src_b_mask = onehot(instr_i.src_b);
+    src_c_mask = onehot(instr_i.src_c);
+    if (exchange_i) begin
+      dest_mask  = exchanged(dest_mask);
+      src_a_mask = exchanged(src_a_mask);
+      src_b_mask = exchanged(src_b_mask);
+      src_c_mask = exchanged(src_c_mask);
+    end
+    dest_pair_mask = dest_mask |
+        ((exchange_i && pair_reg(instr_i.dest)) ? onehot((instr_i.dest ^ 7'd1) + 7'd1) :
+         onehot(instr_i.dest + 7'd1));
+    svc_scratch_mask = (exchange_i && pair_reg(instr_i.src_b)) ? four(instr_i.src_b ^ 7'd1) :
+        four(instr_i.src_b);
+  end
+
 
   // A product's sources are kept apart from the other reads, because the
   // chain decision that drops them comes late
@@ -124,30 +164,30 @@ module pri_ecc_board
     alu_flags      = 1'b0;
     unique case (instr_i.op)
       UO_MUL: begin
-        product_read_a = onehot(src_a_i);
-        product_read_b = onehot(src_b_i);
-        write_mask     = onehot(dest_i);
+        product_read_a = src_a_mask;
+        product_read_b = src_b_mask;
+        write_mask     = dest_mask;
       end
       UO_MODL: begin
-        other_reads = onehot(src_a_i);
+        other_reads = src_a_mask;
       end
       UO_ALU: begin
         unique case (instr_i.alu_op)
-          MA_LOAD_MOD, MA_ZERO: other_reads = onehot(src_a_i);
-          MA_CMP:               other_reads = onehot(src_a_i) | onehot(src_b_i);
+          MA_LOAD_MOD, MA_ZERO: other_reads = src_a_mask;
+          MA_CMP:               other_reads = src_a_mask | src_b_mask;
           MA_ADD, MA_SUB, MA_SELECT: begin
-            other_reads = onehot(src_a_i) | onehot(src_b_i);
-            write_mask  = onehot(dest_i);
+            other_reads = src_a_mask | src_b_mask;
+            write_mask  = dest_mask;
           end
           MA_ADD_SUB, MA_SUB_SUB: begin
-            other_reads = onehot(src_a_i) | onehot(src_b_i) | onehot(src_c_i);
-            write_mask  = onehot(dest_i);
+            other_reads = src_a_mask | src_b_mask | src_c_mask;
+            write_mask  = dest_mask;
           end
           MA_HALVE, MA_COPY: begin
-            other_reads = onehot(src_a_i);
-            write_mask  = onehot(dest_i);
+            other_reads = src_a_mask;
+            write_mask  = dest_mask;
           end
-          MA_IMM:               write_mask = onehot(dest_i);
+          MA_IMM:               write_mask = dest_mask;
           default: begin
             other_reads = '0;
             write_mask  = '0;
@@ -156,22 +196,21 @@ module pri_ecc_board
         alu_flags = (instr_i.alu_op == MA_CMP) || (instr_i.alu_op == MA_ZERO);
       end
       UO_BLIND: begin
-        other_reads = onehot(src_a_i) | onehot(src_b_i) | onehot(src_c_i) | onehot(RegC);
-        write_mask  = onehot(dest_i) | onehot(dest_i + 7'd1);
+        other_reads = src_a_mask | src_b_mask | src_c_mask | onehot(RegC);
+        write_mask  = dest_pair_mask;
       end
       UO_READ, UO_BIT: begin
-        other_reads = onehot(src_a_i);
+        other_reads = src_a_mask;
       end
       UO_VERIFY: begin
         if (verify_func_e'(instr_i.imm_index[2:0]) == VF_SCAN) begin
-          other_reads = onehot(src_a_i) | onehot(src_b_i);
+          other_reads = src_a_mask | src_b_mask;
         end
       end
       UO_SVC: begin
-        other_reads = onehot(src_a_i) |
-            (instr_i.modn ? (onehot(RegN) | onehot(RegOneN) | onehot(RegNm2)) :
-             (onehot(RegP) | onehot(RegOne) | onehot(RegPm2)));
-        write_mask = onehot(dest_i) | four(src_b_i);
+        other_reads = src_a_mask | (instr_i.modn ? (onehot(RegN) | onehot(RegOneN) | onehot(RegNm2))
+                                    : (onehot(RegP) | onehot(RegOne) | onehot(RegPm2)));
+        write_mask = dest_mask | svc_scratch_mask;
       end
       default: begin
         other_reads = '0;
@@ -227,6 +266,7 @@ module pri_ecc_board
       .dest_i        (dest_i),
       .src_a_i       (src_a_i),
       .src_b_i       (src_b_i),
+      .exchange_i    (exchange_i),
       .read_mask_i   (read_mask),
       .write_mask_i  (write_mask),
       .renamed_i     (renamed_i),

@@ -639,7 +639,7 @@ module pri_ecc_engine
       .dest_i             (dest),
       .src_a_i            (src_a),
       .src_b_i            (src_b),
-      .src_c_i            (src_c),
+      .exchange_i         (renamed && rename_bit),
       .renamed_i          (renamed),
       .instr_tag_i        (instr_tag),
       .step_tag_i         (step_tag_q),

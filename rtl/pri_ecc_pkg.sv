@@ -67,6 +67,10 @@ package pri_ecc_pkg;
   localparam ecc_reg_t RegSwapLow = 7'd6;
   localparam ecc_reg_t RegSwapHigh = 7'd9;
 
+  function automatic logic pair_reg(ecc_reg_t index);
+    return (index >= RegSwapLow) && (index <= RegSwapHigh);
+  endfunction
+
   // Scratch
   localparam ecc_reg_t RegW0 = 7'd11;
   localparam ecc_reg_t RegW1 = 7'd12;

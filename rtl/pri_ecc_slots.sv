@@ -17,6 +17,7 @@ module pri_ecc_slots
     input  ecc_reg_t                              dest_i,
     input  ecc_reg_t                              src_a_i,
     input  ecc_reg_t                              src_b_i,
+    input  logic                                  exchange_i,
     input  reg_mask_t                             read_mask_i,
     input  reg_mask_t                             write_mask_i,
     input  logic                                  renamed_i,
@@ -268,14 +269,22 @@ module pri_ecc_slots
 
   // Both entries of a slot are compared with the sources, and the newest
   // one is picked behind the compare. This keeps the slot count off the
-  // compare, whose result gates the issue.
+  // compare, whose result gates the issue. A renamed pair source is
+  // compared in both forms and picked behind the compare as well.
   logic       [ SlotEntries-1:0] match_a;
   logic       [ SlotEntries-1:0] match_b;
+  logic                          exchange_a;
+  logic                          exchange_b;
+
+  assign exchange_a = exchange_i && pair_reg(instr_i.src_a);
+  assign exchange_b = exchange_i && pair_reg(instr_i.src_b);
 
   always_comb begin
     for (int unsigned entry = 0; entry < SlotEntries; entry++) begin
-      match_a[entry] = entry_q[entry].product && (entry_q[entry].dest == src_a_i);
-      match_b[entry] = entry_q[entry].product && (entry_q[entry].dest == src_b_i);
+      match_a[entry] = entry_q[entry].product && (exchange_a ?
+          (entry_q[entry].dest == (instr_i.src_a ^ 7'd1)) : (entry_q[entry].dest == instr_i.src_a));
+      match_b[entry] = entry_q[entry].product && (exchange_b ?
+          (entry_q[entry].dest == (instr_i.src_b ^ 7'd1)) : (entry_q[entry].dest == instr_i.src_b));
     end
   end
 
