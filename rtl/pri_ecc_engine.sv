@@ -138,43 +138,13 @@ module pri_ecc_engine
   uinstr_t       rom_instr;
   rom_addr_t     entry_addr;
   logic          advance;
-  rom_addr_t     step_addr;
-  rom_addr_t     target_addr;
-  rom_addr_t     return_addr;
-  uinstr_t       step_instr;
-  uinstr_t       target_instr;
-  uinstr_t       return_instr;
-  rom_addr_t     target_entry_addr;
-  rom_addr_t     return_entry_addr;
-  logic          take_target;
-  logic          take_return;
+  rom_addr_t     next_addr;
 
-  // The microcode is read at once at the next address, at the target or
-  // entry address and at the return address, each formed from registers,
-  // and the branch decision picks one of the three words behind the reads.
-  // The first ROM returns the word after its address, so the instruction
-  // address itself drives it and no adder stands ahead of the table.
-  pri_ecc_rom #(
-      .Ahead(1'b1)
-  ) u_rom (
-      .addr_i      (ir_addr_q),
-      .instr_o     (step_instr),
+  pri_ecc_rom u_rom (
+      .addr_i      (fetch_addr),
+      .instr_o     (rom_instr),
       .entry_i     (entry_i),
       .entry_addr_o(entry_addr)
-  );
-
-  pri_ecc_rom u_rom_target (
-      .addr_i      (target_addr),
-      .instr_o     (target_instr),
-      .entry_i     (entry_i),
-      .entry_addr_o(target_entry_addr)
-  );
-
-  pri_ecc_rom u_rom_return (
-      .addr_i      (return_addr),
-      .instr_o     (return_instr),
-      .entry_i     (entry_i),
-      .entry_addr_o(return_entry_addr)
   );
 
   // The entry address is registered at the start and fetched in ES_FETCH,
@@ -191,9 +161,7 @@ module pri_ecc_engine
     end
   end
 
-  assign step_addr  = ir_addr_q + rom_addr_t'(1);
-  assign fetch_addr = take_return ? return_addr : (take_target ? target_addr : step_addr);
-  assign rom_instr  = take_return ? return_instr : (take_target ? target_instr : step_instr);
+  assign fetch_addr = (state_q == ES_FETCH) ? entry_addr_q : next_addr;
   assign load_ir    = (state_q == ES_FETCH) || advance;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -332,29 +300,30 @@ module pri_ecc_engine
     endcase
   end
 
-  // The next address is chosen from the instruction and registered flags
+  // The next address is decoded from the instruction and registered flags
   // only. It is used when the instruction advances and ignored otherwise,
   // which keeps the issue decision off the microcode read.
   logic [StackPtrW-1:0] sp_return;
 
-  assign sp_return   = sp_q - StackPtrW'(1);
-  assign target_addr = (state_q == ES_FETCH) ? entry_addr_q : ir_q.target;
-  assign return_addr = stack_q[sp_return[$clog2(StackDepth)-1:0]];
+  assign sp_return = sp_q - StackPtrW'(1);
 
   always_comb begin
-    take_target = 1'b0;
-    take_return = 1'b0;
-    if (state_q == ES_FETCH) begin
-      take_target = 1'b1;
-    end else begin
-      unique case (ir_q.op)
-        UO_JUMP, UO_CALL: take_target = 1'b1;
-        UO_RET:           take_return = 1'b1;
-        UO_BRANCH:        take_target = condition;
-        UO_LOOP:          take_target = counter_nonzero_q;
-        default:          ;
-      endcase
-    end
+    next_addr = ir_addr_q + rom_addr_t'(1);
+    unique case (ir_q.op)
+      UO_JUMP, UO_CALL: next_addr = ir_q.target;
+      UO_RET:           next_addr = stack_q[sp_return[$clog2(StackDepth)-1:0]];
+      UO_BRANCH: begin
+        if (condition) begin
+          next_addr = ir_q.target;
+        end
+      end
+      UO_LOOP: begin
+        if (counter_nonzero_q) begin
+          next_addr = ir_q.target;
+        end
+      end
+      default:          ;
+    endcase
   end
 
   always_comb begin
@@ -761,8 +730,7 @@ module pri_ecc_engine
   logic unused_inputs;
   assign unused_inputs = ^{job_i.ring, job_i.index, job_i.tag, job_i.opcode, job_i.slot,
                            job_i.size_bits, job_i.in0_bits, job_i.in1_bits, job_i.in2_bits,
-                           info_q.known, info_q.words, curve_q, target_entry_addr,
-                           return_entry_addr};
+                           info_q.known, info_q.words, curve_q};
 
   // ===========================================================================
   // Complement state copy
