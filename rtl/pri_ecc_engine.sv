@@ -161,7 +161,7 @@ module pri_ecc_engine
     end
   end
 
-  assign fetch_addr = (state_q == ES_FETCH) ? entry_addr_q : next_addr;
+  assign fetch_addr = next_addr;
   assign load_ir    = (state_q == ES_FETCH) || advance;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -171,6 +171,44 @@ module pri_ecc_engine
     end else if (load_ir) begin
       ir_q      <= rom_instr;
       ir_addr_q <= fetch_addr;
+    end
+  end
+
+  // Next-address decode
+  // The address after the instruction and the decode of its flow op are
+  // registered with it, so that only the branch flags stand ahead of the ROM
+  // decode. Both are copies of the instruction register and its address,
+  // checked by assertions. The decode is cleared at the start of a job, so
+  // that ES_FETCH reads the entry address.
+  typedef struct packed {
+    logic        jump;
+    logic        ret;
+    logic        loop;
+    logic [15:0] branch;
+  } flow_t;
+
+  function automatic flow_t flow_decode(uop_e op, cond_e cond);
+    flow_t flow;
+    flow.jump   = (op == UO_JUMP) || (op == UO_CALL);
+    flow.ret    = (op == UO_RET);
+    flow.loop   = (op == UO_LOOP);
+    flow.branch = (op == UO_BRANCH) ? (16'd1 << cond) : '0;
+    return flow;
+  endfunction
+
+  rom_addr_t seq_addr_q;
+  rom_addr_t top_q;
+  flow_t     flow_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_addr_q <= rom_addr_t'(1);
+      flow_q     <= '0;
+    end else if (load_ir) begin
+      seq_addr_q <= fetch_addr + rom_addr_t'(1);
+      flow_q     <= flow_decode(rom_instr.op, rom_instr.cond);
+    end else if (start_i && (state_q == ES_IDLE)) begin
+      flow_q <= '0;
     end
   end
 
@@ -279,52 +317,48 @@ module pri_ecc_engine
   logic                       issue_verify;
   logic                       take_bit;
   logic       [          1:0] issue_slot;
-  logic                       condition;
-
-  always_comb begin
-    unique case (ir_q.cond)
-      CD_ZERO:        condition = zero_q;
-      CD_NONZERO:     condition = !zero_q;
-      CD_LESS:        condition = less_q;
-      CD_NOT_LESS:    condition = !less_q;
-      CD_EQUAL:       condition = equal_q;
-      CD_NOT_EQUAL:   condition = !equal_q;
-      CD_A_MINUS3:    condition = info_q.a_minus3;
-      CD_VERIFY_G:    condition = verify_flags.add_g;
-      CD_VERIFY_Q:    condition = verify_flags.add_q;
-      CD_VERIFY_NEG:  condition = verify_flags.negative;
-      CD_VERIFY_LAST: condition = verify_flags.last;
-      CD_VERIFY_FULL: condition = verify_flags.full;
-      CD_SIGN:        condition = sign_job_q;
-      default:        condition = 1'b0;
-    endcase
-  end
 
   // The next address is decoded from the instruction and registered flags
   // only. It is used when the instruction advances and ignored otherwise,
   // which keeps the issue decision off the microcode read.
-  logic [StackPtrW-1:0] sp_return;
+  logic       [StackPtrW-1:0] sp_return;
 
   assign sp_return = sp_q - StackPtrW'(1);
 
+  logic      [15:0] branch_flags;
+  logic             take_target;
+  rom_addr_t        base_addr;
+
   always_comb begin
-    next_addr = ir_addr_q + rom_addr_t'(1);
-    unique case (ir_q.op)
-      UO_JUMP, UO_CALL: next_addr = ir_q.target;
-      UO_RET:           next_addr = stack_q[sp_return[$clog2(StackDepth)-1:0]];
-      UO_BRANCH: begin
-        if (condition) begin
-          next_addr = ir_q.target;
-        end
-      end
-      UO_LOOP: begin
-        if (counter_nonzero_q) begin
-          next_addr = ir_q.target;
-        end
-      end
-      default:          ;
-    endcase
+    branch_flags                 = '0;
+    branch_flags[CD_ZERO]        = zero_q;
+    branch_flags[CD_NONZERO]     = !zero_q;
+    branch_flags[CD_LESS]        = less_q;
+    branch_flags[CD_NOT_LESS]    = !less_q;
+    branch_flags[CD_EQUAL]       = equal_q;
+    branch_flags[CD_NOT_EQUAL]   = !equal_q;
+    branch_flags[CD_A_MINUS3]    = info_q.a_minus3;
+    branch_flags[CD_VERIFY_G]    = verify_flags.add_g;
+    branch_flags[CD_VERIFY_Q]    = verify_flags.add_q;
+    branch_flags[CD_VERIFY_NEG]  = verify_flags.negative;
+    branch_flags[CD_VERIFY_LAST] = verify_flags.last;
+    branch_flags[CD_VERIFY_FULL] = verify_flags.full;
+    branch_flags[CD_SIGN]        = sign_job_q;
   end
+
+  assign take_target = flow_q.jump || (flow_q.loop && counter_nonzero_q) ||
+      ((flow_q.branch & branch_flags) != '0);
+
+  always_comb begin
+    base_addr = seq_addr_q;
+    if (state_q == ES_FETCH) begin
+      base_addr = entry_addr_q;
+    end else if (flow_q.ret) begin
+      base_addr = top_q;
+    end
+  end
+
+  assign next_addr = take_target ? ir_q.target : base_addr;
 
   always_comb begin
     state_d      = state_q;
@@ -502,6 +536,15 @@ module pri_ecc_engine
     if (push) begin
       stack_q[sp_q[$clog2(StackDepth)-1:0]] <= ir_addr_q + rom_addr_t'(1);
     end
+  end
+
+  // Return address, a copy of the top of the stack
+  logic [StackIndexW-1:0] sp_top;
+
+  assign sp_top = sp_d[StackIndexW-1:0] - StackIndexW'(1);
+
+  always_ff @(posedge clk_i) begin
+    top_q <= push ? seq_addr_q : stack_q[sp_top];
   end
 
   // The loop reads a registered nonzero flag to keep the counter compare off
@@ -890,5 +933,9 @@ module pri_ecc_engine
   `PRI_ASSERT(mont_done_expected,
               (state_q != ES_IDLE) |-> (mont_done_i & slot_owned & ~slot_busy_q) == '0)
   `PRI_ASSERT(owns_a_slot, (state_q == ES_RUN) |-> slot_owned != '0)
+  `PRI_ASSERT(seq_addr_copy, seq_addr_q == ir_addr_q + rom_addr_t'(1))
+  `PRI_ASSERT(flow_copy, (state_q == ES_RUN) |-> flow_q == flow_decode(ir_q.op, ir_q.cond))
+  `PRI_ASSERT(top_copy, (sp_q != '0) |-> top_q == stack_q[sp_return[$clog2(StackDepth)-1:0]])
+  `PRI_ASSERT(flow_cleared, (state_q == ES_FETCH) |-> flow_q == '0)
 
 endmodule
