@@ -57,9 +57,19 @@ module pri_ecc_engine
   // Local types
   // ===========================================================================
 
+  // Flow op of the instruction register, with a branch's condition one-hot
+  typedef struct packed {
+    logic        jump;
+    logic        ret;
+    logic        loop;
+    logic [15:0] branch;
+  } flow_t;
+
   localparam int unsigned StateBits = 114 + $bits(uop_e) + $bits(blind_req_t);
   localparam int unsigned ProgramBits = $bits(
       uinstr_t
+  ) + 2 * RomAddrW + $bits(
+      flow_t
   ) + StackDepth * RomAddrW + $bits(
       curve_e
   ) + $bits(
@@ -177,16 +187,9 @@ module pri_ecc_engine
   // Next-address decode
   // The address after the instruction and the decode of its flow op are
   // registered with it, so that only the branch flags stand ahead of the ROM
-  // decode. Both are copies of the instruction register and its address,
-  // checked by assertions. The decode is cleared at the start of a job, so
-  // that ES_FETCH reads the entry address.
-  typedef struct packed {
-    logic        jump;
-    logic        ret;
-    logic        loop;
-    logic [15:0] branch;
-  } flow_t;
-
+  // decode. Assertions check both, and the copy of the stack top, against
+  // the registers they are taken from. The decode is cleared at the start of
+  // a job, so that ES_FETCH reads the entry address.
   function automatic flow_t flow_decode(uop_e op, cond_e cond);
     flow_t flow;
     flow.jump   = (op == UO_JUMP) || (op == UO_CALL);
@@ -197,18 +200,32 @@ module pri_ecc_engine
   endfunction
 
   rom_addr_t seq_addr_q;
+  rom_addr_t seq_addr_d;
   rom_addr_t top_q;
+  rom_addr_t top_d;
   flow_t     flow_q;
+  flow_t     flow_d;
+
+  always_comb begin
+    seq_addr_d = seq_addr_q;
+    flow_d     = flow_q;
+    if (load_ir) begin
+      seq_addr_d = fetch_addr + rom_addr_t'(1);
+      flow_d     = flow_decode(rom_instr.op, rom_instr.cond);
+    end else if (start_i && (state_q == ES_IDLE)) begin
+      flow_d = '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seq_addr_q <= rom_addr_t'(1);
+      top_q      <= '0;
       flow_q     <= '0;
-    end else if (load_ir) begin
-      seq_addr_q <= fetch_addr + rom_addr_t'(1);
-      flow_q     <= flow_decode(rom_instr.op, rom_instr.cond);
-    end else if (start_i && (state_q == ES_IDLE)) begin
-      flow_q <= '0;
+    end else begin
+      seq_addr_q <= seq_addr_d;
+      top_q      <= top_d;
+      flow_q     <= flow_d;
     end
   end
 
@@ -538,13 +555,18 @@ module pri_ecc_engine
     end
   end
 
-  // Return address, a copy of the top of the stack
+  // Return address, the top of the stack or zero when it is empty
   logic [StackIndexW-1:0] sp_top;
 
   assign sp_top = sp_d[StackIndexW-1:0] - StackIndexW'(1);
 
-  always_ff @(posedge clk_i) begin
-    top_q <= push ? seq_addr_q : stack_q[sp_top];
+  always_comb begin
+    top_d = '0;
+    if (push) begin
+      top_d = seq_addr_q;
+    end else if (sp_d != '0) begin
+      top_d = stack_q[sp_top];
+    end
   end
 
   // The loop reads a registered nonzero flag to keep the counter compare off
@@ -845,7 +867,7 @@ module pri_ecc_engine
       .chk_o  (state_chk_o)
   );
 
-  // Program, return stack and job registers
+  // Program, next-address decode, return stack and job registers
   // Stack entries above the pointer are masked, because the stack has no
   // reset and a dead entry is never read.
   logic                        job_load;
@@ -869,6 +891,9 @@ module pri_ecc_engine
 
   assign program_bits_q = {
     ir_q,
+    seq_addr_q,
+    top_q,
+    flow_q,
     stack_live[3],
     stack_live[2],
     stack_live[1],
@@ -880,6 +905,9 @@ module pri_ecc_engine
   };
   assign program_bits_d = {
     (load_ir ? rom_instr : ir_q),
+    seq_addr_d,
+    top_d,
+    flow_d,
     stack_live_d[3],
     stack_live_d[2],
     stack_live_d[1],
@@ -893,6 +921,9 @@ module pri_ecc_engine
   // The instruction register and the word count leave reset nonzero
   localparam logic [ProgramBits-1:0] ProgramReset = {
     u_nop(),
+    rom_addr_t'(1),
+    rom_addr_t'('0),
+    flow_t'('0),
     {(StackDepth * RomAddrW) {1'b0}},
     CURVE_P256,
     word_count_t'(MinWords),
@@ -935,7 +966,7 @@ module pri_ecc_engine
   `PRI_ASSERT(owns_a_slot, (state_q == ES_RUN) |-> slot_owned != '0)
   `PRI_ASSERT(seq_addr_copy, seq_addr_q == ir_addr_q + rom_addr_t'(1))
   `PRI_ASSERT(flow_copy, (state_q == ES_RUN) |-> flow_q == flow_decode(ir_q.op, ir_q.cond))
-  `PRI_ASSERT(top_copy, (sp_q != '0) |-> top_q == stack_q[sp_return[$clog2(StackDepth)-1:0]])
+  `PRI_ASSERT(top_copy, top_q == stack_live[sp_return[StackIndexW-1:0]])
   `PRI_ASSERT(flow_cleared, (state_q == ES_FETCH) |-> flow_q == '0)
 
 endmodule
