@@ -57,14 +57,6 @@ module pri_ecc_engine
   // Local types
   // ===========================================================================
 
-  // Flow op of the instruction register, with a branch's condition one-hot
-  typedef struct packed {
-    logic        jump;
-    logic        ret;
-    logic        loop;
-    logic [15:0] branch;
-  } flow_t;
-
   localparam int unsigned StateBits = 114 + $bits(uop_e) + $bits(blind_req_t);
   localparam int unsigned ProgramBits = $bits(
       uinstr_t
@@ -146,6 +138,7 @@ module pri_ecc_engine
   rom_addr_t     ir_addr_q;
   rom_addr_t     fetch_addr;
   uinstr_t       rom_instr;
+  flow_t         rom_flow;
   rom_addr_t     entry_addr;
   logic          advance;
   rom_addr_t     next_addr;
@@ -153,6 +146,7 @@ module pri_ecc_engine
   pri_ecc_rom u_rom (
       .addr_i      (fetch_addr),
       .instr_o     (rom_instr),
+      .flow_o      (rom_flow),
       .entry_i     (entry_i),
       .entry_addr_o(entry_addr)
   );
@@ -185,20 +179,12 @@ module pri_ecc_engine
   end
 
   // Next-address decode
-  // The address after the instruction and the decode of its flow op are
-  // registered with it, so that only the branch flags stand ahead of the ROM
+  // The address after the instruction and the flow decode of the word,
+  // which the ROM holds as a table of its own, are registered with the
+  // instruction, so that only the branch flags stand ahead of the ROM
   // decode. Assertions check both, and the copy of the stack top, against
   // the registers they are taken from. The decode is cleared at the start of
   // a job, so that ES_FETCH reads the entry address.
-  function automatic flow_t flow_decode(uop_e op, cond_e cond);
-    flow_t flow;
-    flow.jump   = (op == UO_JUMP) || (op == UO_CALL);
-    flow.ret    = (op == UO_RET);
-    flow.loop   = (op == UO_LOOP);
-    flow.branch = (op == UO_BRANCH) ? (16'd1 << cond) : '0;
-    return flow;
-  endfunction
-
   rom_addr_t seq_addr_q;
   rom_addr_t seq_addr_d;
   rom_addr_t top_q;
@@ -211,7 +197,7 @@ module pri_ecc_engine
     flow_d     = flow_q;
     if (load_ir) begin
       seq_addr_d = fetch_addr + rom_addr_t'(1);
-      flow_d     = flow_decode(rom_instr.op, rom_instr.cond);
+      flow_d     = rom_flow;
     end else if (start_i && (state_q == ES_IDLE)) begin
       flow_d = '0;
     end

@@ -660,4 +660,25 @@ package pri_ecc_pkg;
     return instr;
   endfunction
 
+  // ===========================================================================
+  // Flow decode of a word
+  // ===========================================================================
+
+  // Flow op of an instruction, with a branch's condition one-hot
+  typedef struct packed {
+    logic        jump;
+    logic        ret;
+    logic        loop;
+    logic [15:0] branch;
+  } flow_t;
+
+  function automatic flow_t flow_decode(uop_e op, cond_e cond);
+    flow_t flow;
+    flow.jump   = (op == UO_JUMP) || (op == UO_CALL);
+    flow.ret    = (op == UO_RET);
+    flow.loop   = (op == UO_LOOP);
+    flow.branch = (op == UO_BRANCH) ? (16'd1 << cond) : '0;
+    return flow;
+  endfunction
+
 endpackage

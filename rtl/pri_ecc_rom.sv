@@ -8,6 +8,7 @@ module pri_ecc_rom
 (
     input  rom_addr_t  addr_i,
     output uinstr_t    instr_o,
+    output flow_t      flow_o,
     input  ecc_entry_e entry_i,
     output rom_addr_t  entry_addr_o
 );
@@ -18,21 +19,26 @@ module pri_ecc_rom
 
   uinstr_t   point_instr;
   uinstr_t   verify_instr;
+  flow_t     point_flow;
+  flow_t     verify_flow;
   rom_addr_t point_entry;
 
   pri_ecc_rom_point u_point (
       .addr_i      (addr_i[RomBankW-1:0]),
       .instr_o     (point_instr),
+      .flow_o      (point_flow),
       .entry_i     (entry_i),
       .entry_addr_o(point_entry)
   );
 
   pri_ecc_rom_verify u_verify (
       .addr_i (addr_i[RomBankW-1:0]),
-      .instr_o(verify_instr)
+      .instr_o(verify_instr),
+      .flow_o (verify_flow)
   );
 
   assign instr_o      = addr_i[RomBankW] ? verify_instr : point_instr;
+  assign flow_o       = addr_i[RomBankW] ? verify_flow : point_flow;
   assign entry_addr_o = (entry_i == EP_ECDSA_VERIFY) ? VerifyEntry : point_entry;
 
 endmodule
