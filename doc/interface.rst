@@ -1035,8 +1035,9 @@ SC_MEXP_LADDER  exponent sequencer, ladder                     direct
 SC_MONT_FRONT   array front end                                direct
 SC_ECC_SLOTS    point sequencer slot table, ALU and service    registered
                 entries, check flags and release checks
-SC_ECC_PROGRAM  point sequencer instruction register, return   registered
-                stack, job registers
+SC_ECC_PROGRAM  point sequencer instruction register and its   registered
+                next-address decode, return stack, job
+                registers
 SC_ECC_SHAMIR   point sequencer double-scalar unit             direct
 SC_ECC_WRITER   curve-constant writer: state, status, row      registered
                 pointers and addresses
