@@ -18,7 +18,7 @@ module pri_ecc_board
     input  ecc_reg_t                           dest_i,
     input  ecc_reg_t                           src_a_i,
     input  ecc_reg_t                           src_b_i,
-    input  ecc_reg_t                           src_c_i,
+    input  logic                               exchange_i,
     input  logic                               renamed_i,
     input  logic                               instr_tag_i,
     input  logic                               step_tag_i,
@@ -94,6 +94,9 @@ module pri_ecc_board
 
   reg_mask_t read_mask;
   reg_mask_t write_mask;
+  reg_mask_t other_reads;
+  reg_mask_t product_read_a;
+  reg_mask_t product_read_b;
   logic      alu_flags;
   logic      chained_a;
   logic      chained_b;
@@ -110,69 +113,116 @@ module pri_ecc_board
     return onehot(index) | onehot(index + 7'd1) | onehot(index + 7'd2) | onehot(index + 7'd3);
   endfunction
 
+  // The masks are decoded from the raw operand fields. A renamed operand
+  // exchanges X with X1 and Y with Y1, which only moves the pair bits of a
+  // one-hot mask, so the decode does not wait for the ladder bit. A mask of
+  // a register after the operand picks between the raw and the exchanged
+  // index instead. exchange_i is high when the ladder bit renames the
+  // instruction's pair operands.
+  function automatic reg_mask_t exchanged(reg_mask_t mask);
+    reg_mask_t result;
+    result = mask;
+    result[RegSwapLow+:PairRegs] = {
+      mask[RegSwapLow+2], mask[RegSwapLow+3], mask[RegSwapLow], mask[RegSwapLow+1]
+    };
+    return result;
+  endfunction
+
+  reg_mask_t dest_mask;
+  reg_mask_t src_a_mask;
+  reg_mask_t src_b_mask;
+  reg_mask_t src_c_mask;
+  reg_mask_t dest_pair_mask;
+  reg_mask_t svc_scratch_mask;
 
   always_comb begin
-    read_mask  = '0;
-    write_mask = '0;
-    alu_flags  = 1'b0;
+    dest_mask  = onehot(instr_i.dest);
+    src_a_mask = onehot(instr_i.src_a);
+    src_b_mask = onehot(instr_i.src_b);
+    src_c_mask = onehot(instr_i.src_c);
+    if (exchange_i) begin
+      dest_mask  = exchanged(dest_mask);
+      src_a_mask = exchanged(src_a_mask);
+      src_b_mask = exchanged(src_b_mask);
+      src_c_mask = exchanged(src_c_mask);
+    end
+    dest_pair_mask = dest_mask |
+        ((exchange_i && pair_reg(instr_i.dest)) ? onehot((instr_i.dest ^ 7'd1) + 7'd1) :
+         onehot(instr_i.dest + 7'd1));
+    svc_scratch_mask = (exchange_i && pair_reg(instr_i.src_b)) ? four(instr_i.src_b ^ 7'd1) :
+        four(instr_i.src_b);
+  end
+
+
+  // A product's sources are kept apart from the other reads, because the
+  // chain decision that drops them comes late
+  always_comb begin
+    other_reads    = '0;
+    write_mask     = '0;
+    product_read_a = '0;
+    product_read_b = '0;
+    alu_flags      = 1'b0;
     unique case (instr_i.op)
-      // A chained source is copied from its producer's store, so later
-      // writers of its register need not wait for this product
       UO_MUL: begin
-        read_mask  = (chained_a ? '0 : onehot(src_a_i)) | (chained_b ? '0 : onehot(src_b_i));
-        write_mask = onehot(dest_i);
+        product_read_a = src_a_mask;
+        product_read_b = src_b_mask;
+        write_mask     = dest_mask;
       end
       UO_MODL: begin
-        read_mask = onehot(src_a_i);
+        other_reads = src_a_mask;
       end
       UO_ALU: begin
         unique case (instr_i.alu_op)
-          MA_LOAD_MOD, MA_ZERO: read_mask = onehot(src_a_i);
-          MA_CMP:               read_mask = onehot(src_a_i) | onehot(src_b_i);
+          MA_LOAD_MOD, MA_ZERO: other_reads = src_a_mask;
+          MA_CMP:               other_reads = src_a_mask | src_b_mask;
           MA_ADD, MA_SUB, MA_SELECT: begin
-            read_mask  = onehot(src_a_i) | onehot(src_b_i);
-            write_mask = onehot(dest_i);
+            other_reads = src_a_mask | src_b_mask;
+            write_mask  = dest_mask;
           end
           MA_ADD_SUB, MA_SUB_SUB: begin
-            read_mask  = onehot(src_a_i) | onehot(src_b_i) | onehot(src_c_i);
-            write_mask = onehot(dest_i);
+            other_reads = src_a_mask | src_b_mask | src_c_mask;
+            write_mask  = dest_mask;
           end
           MA_HALVE, MA_COPY: begin
-            read_mask  = onehot(src_a_i);
-            write_mask = onehot(dest_i);
+            other_reads = src_a_mask;
+            write_mask  = dest_mask;
           end
-          MA_IMM:               write_mask = onehot(dest_i);
+          MA_IMM:               write_mask = dest_mask;
           default: begin
-            read_mask  = '0;
-            write_mask = '0;
+            other_reads = '0;
+            write_mask  = '0;
           end
         endcase
         alu_flags = (instr_i.alu_op == MA_CMP) || (instr_i.alu_op == MA_ZERO);
       end
       UO_BLIND: begin
-        read_mask  = onehot(src_a_i) | onehot(src_b_i) | onehot(src_c_i) | onehot(RegC);
-        write_mask = onehot(dest_i) | onehot(dest_i + 7'd1);
+        other_reads = src_a_mask | src_b_mask | src_c_mask | onehot(RegC);
+        write_mask  = dest_pair_mask;
       end
       UO_READ, UO_BIT: begin
-        read_mask = onehot(src_a_i);
+        other_reads = src_a_mask;
       end
       UO_VERIFY: begin
         if (verify_func_e'(instr_i.imm_index[2:0]) == VF_SCAN) begin
-          read_mask = onehot(src_a_i) | onehot(src_b_i);
+          other_reads = src_a_mask | src_b_mask;
         end
       end
       UO_SVC: begin
-        read_mask = onehot(src_a_i) |
-            (instr_i.modn ? (onehot(RegN) | onehot(RegOneN) | onehot(RegNm2)) :
-             (onehot(RegP) | onehot(RegOne) | onehot(RegPm2)));
-        write_mask = onehot(dest_i) | four(src_b_i);
+        other_reads = src_a_mask | (instr_i.modn ? (onehot(RegN) | onehot(RegOneN) | onehot(RegNm2))
+                                    : (onehot(RegP) | onehot(RegOne) | onehot(RegPm2)));
+        write_mask = dest_mask | svc_scratch_mask;
       end
       default: begin
-        read_mask  = '0;
-        write_mask = '0;
+        other_reads = '0;
+        write_mask  = '0;
       end
     endcase
   end
+
+  // A chained source is copied from its producer's store, so later writers
+  // of its register need not wait for this product
+  assign read_mask = other_reads | (chained_a ? '0 : product_read_a) |
+      (chained_b ? '0 : product_read_b);
 
   // ===========================================================================
   // Busy registers
@@ -203,7 +253,6 @@ module pri_ecc_board
   logic                          svc_renamed_q;
   logic                          svc_tag_q;
   pair_entry_t                   pair_entry    [PairEntries];
-  logic                          pair_hazard;
   slot_entry_t [SlotEntries-1:0] slot_entry;
   logic        [ SlotTableW-1:0] slot_table;
   logic        [ SlotTableW-1:0] slot_table_d;
@@ -217,6 +266,7 @@ module pri_ecc_board
       .dest_i        (dest_i),
       .src_a_i       (src_a_i),
       .src_b_i       (src_b_i),
+      .exchange_i    (exchange_i),
       .read_mask_i   (read_mask),
       .write_mask_i  (write_mask),
       .renamed_i     (renamed_i),
@@ -309,28 +359,51 @@ module pri_ecc_board
     };
   end
 
+  // Read hazards are found for the other reads and for each product source
+  // on its own, and a chained source drops its own at the end. A mask
+  // enters the hazard only through AND and OR, so this equals the hazard of
+  // the full read mask.
+  localparam int unsigned ReadParts = 3;
+
+  reg_mask_t                 read_part    [ReadParts];
+  logic      [ReadParts-1:0] read_hazard;
+  logic                      write_hazard;
+
+  assign read_part = '{other_reads, product_read_a, product_read_b};
+
   always_comb begin
     pair_mask_t new_reads;
     pair_mask_t new_writes;
     pair_mask_t old_reads;
     pair_mask_t old_writes;
-    pair_hazard  = 1'b0;
+    logic       merge;
+    for (int unsigned part = 0; part < ReadParts; part++) begin
+      read_hazard[part] = |(read_part[part] & busy_writes & ~PairMask);
+    end
+    write_hazard = |(write_mask & (busy_writes | busy_reads) & ~PairMask);
     stale_busy_o = 1'b0;
     for (int unsigned entry = 0; entry < PairEntries; entry++) begin
-      new_reads  = read_mask[RegSwapLow+:PairRegs];
+      merge = (pair_entry[entry].renamed != renamed_i) ||
+          (renamed_i && (pair_entry[entry].tag != instr_tag_i));
       new_writes = write_mask[RegSwapLow+:PairRegs];
-      old_reads  = pair_entry[entry].reads;
+      old_reads = pair_entry[entry].reads;
       old_writes = pair_entry[entry].writes;
-      if ((pair_entry[entry].renamed != renamed_i) ||
-          (renamed_i && (pair_entry[entry].tag != instr_tag_i))) begin
-        new_reads  = merged(new_reads);
+      if (merge) begin
         new_writes = merged(new_writes);
         old_reads  = merged(old_reads);
         old_writes = merged(old_writes);
       end
-      if (pair_entry[entry].live &&
-          (|(new_reads & old_writes) || |(new_writes & (old_writes | old_reads)))) begin
-        pair_hazard = 1'b1;
+      if (pair_entry[entry].live && |(new_writes & (old_writes | old_reads))) begin
+        write_hazard = 1'b1;
+      end
+      for (int unsigned part = 0; part < ReadParts; part++) begin
+        new_reads = read_part[part][RegSwapLow+:PairRegs];
+        if (merge) begin
+          new_reads = merged(new_reads);
+        end
+        if (pair_entry[entry].live && |(new_reads & old_writes)) begin
+          read_hazard[part] = 1'b1;
+        end
       end
       if (pair_entry[entry].live && pair_entry[entry].renamed &&
           (pair_entry[entry].tag != step_tag_i)) begin
@@ -339,8 +412,8 @@ module pri_ecc_board
     end
   end
 
-  assign hazard_o = |(read_mask & busy_writes & ~PairMask) ||
-      |(write_mask & (busy_writes | busy_reads) & ~PairMask) || pair_hazard;
+  assign hazard_o = read_hazard[0] || (read_hazard[1] && !chained_a) ||
+      (read_hazard[2] && !chained_b) || write_hazard;
 
   logic    zero_q;
   logic    less_q;
@@ -405,8 +478,17 @@ module pri_ecc_board
   logic                      svc_renamed_d;
   logic                      svc_tag_d;
   alu_entry_t                alu_entry_d   [AluSlots];
+  alu_entry_t                alu_issued;
   logic       [AluSlots-1:0] alu_renamed_d;
   logic       [AluSlots-1:0] alu_tag_d;
+
+  assign alu_issued = '{
+          reads: read_mask,
+          writes: write_mask,
+          flags: alu_flags,
+          zero_op: (instr_i.alu_op == MA_ZERO),
+          check: instr_i.check
+      };
 
   always_comb begin
     svc_reads_d   = svc_reads_q;
@@ -424,14 +506,8 @@ module pri_ecc_board
     end
     if (issue_alu_i) begin
       alu_renamed_d[alu_tail_q] = renamed_i;
-      alu_tag_d[alu_tail_q] = instr_tag_i;
-      alu_entry_d[alu_tail_q] = '{
-          reads: read_mask,
-          writes: write_mask,
-          flags: alu_flags,
-          zero_op: (instr_i.alu_op == MA_ZERO),
-          check: instr_i.check
-      };
+      alu_tag_d[alu_tail_q]     = instr_tag_i;
+      alu_entry_d[alu_tail_q]   = alu_issued;
     end
   end
 
@@ -625,6 +701,15 @@ module pri_ecc_board
 
   logic [AluTableW-1:0] alu_table;
   logic [AluTableW-1:0] alu_table_d;
+  logic [AluEntryW-1:0] alu_bits_d  [AluSlots];
+
+  // Masks are folded before the issue select
+  always_comb begin
+    for (int unsigned entry = 0; entry < AluSlots; entry++) begin
+      alu_bits_d[entry] = (issue_alu_i && (alu_tail_q == alu_ptr_t'(entry))) ?
+          alu_entry_bits(alu_issued) : alu_entry_bits(alu_entry_q[entry]);
+    end
+  end
 
   assign alu_table = {
     alu_head_q,
@@ -647,12 +732,12 @@ module pri_ecc_board
     alu_live_d,
     alu_renamed_d,
     alu_tag_d,
-    alu_entry_bits(alu_entry_d[3]),
-    alu_entry_bits(alu_entry_d[2]),
-    alu_entry_bits(alu_entry_d[1]),
-    alu_entry_bits(alu_entry_d[0]),
-    mask_fold(svc_reads_d),
-    mask_fold(svc_writes_d),
+    alu_bits_d[3],
+    alu_bits_d[2],
+    alu_bits_d[1],
+    alu_bits_d[0],
+    (issue_svc_i ? mask_fold(read_mask) : mask_fold(svc_reads_q)),
+    (issue_svc_i ? mask_fold(write_mask) : mask_fold(svc_writes_q)),
     svc_renamed_d,
     svc_tag_d
   };

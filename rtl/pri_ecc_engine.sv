@@ -60,6 +60,8 @@ module pri_ecc_engine
   localparam int unsigned StateBits = 114 + $bits(uop_e) + $bits(blind_req_t);
   localparam int unsigned ProgramBits = $bits(
       uinstr_t
+  ) + 2 * RomAddrW + $bits(
+      flow_t
   ) + StackDepth * RomAddrW + $bits(
       curve_e
   ) + $bits(
@@ -136,6 +138,7 @@ module pri_ecc_engine
   rom_addr_t     ir_addr_q;
   rom_addr_t     fetch_addr;
   uinstr_t       rom_instr;
+  flow_t         rom_flow;
   rom_addr_t     entry_addr;
   logic          advance;
   rom_addr_t     next_addr;
@@ -143,6 +146,7 @@ module pri_ecc_engine
   pri_ecc_rom u_rom (
       .addr_i      (fetch_addr),
       .instr_o     (rom_instr),
+      .flow_o      (rom_flow),
       .entry_i     (entry_i),
       .entry_addr_o(entry_addr)
   );
@@ -161,7 +165,7 @@ module pri_ecc_engine
     end
   end
 
-  assign fetch_addr = (state_q == ES_FETCH) ? entry_addr_q : next_addr;
+  assign fetch_addr = next_addr;
   assign load_ir    = (state_q == ES_FETCH) || advance;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -171,6 +175,43 @@ module pri_ecc_engine
     end else if (load_ir) begin
       ir_q      <= rom_instr;
       ir_addr_q <= fetch_addr;
+    end
+  end
+
+  // Next-address decode
+  // The address after the instruction and the flow decode of the word,
+  // which the ROM holds as a table of its own, are registered with the
+  // instruction, so that only the branch flags stand ahead of the ROM
+  // decode. Assertions check both, and the copy of the stack top, against
+  // the registers they are taken from. The decode is cleared at the start of
+  // a job, so that ES_FETCH reads the entry address.
+  rom_addr_t seq_addr_q;
+  rom_addr_t seq_addr_d;
+  rom_addr_t top_q;
+  rom_addr_t top_d;
+  flow_t     flow_q;
+  flow_t     flow_d;
+
+  always_comb begin
+    seq_addr_d = seq_addr_q;
+    flow_d     = flow_q;
+    if (load_ir) begin
+      seq_addr_d = fetch_addr + rom_addr_t'(1);
+      flow_d     = rom_flow;
+    end else if (start_i && (state_q == ES_IDLE)) begin
+      flow_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_addr_q <= rom_addr_t'(1);
+      top_q      <= '0;
+      flow_q     <= '0;
+    end else begin
+      seq_addr_q <= seq_addr_d;
+      top_q      <= top_d;
+      flow_q     <= flow_d;
     end
   end
 
@@ -279,27 +320,48 @@ module pri_ecc_engine
   logic                       issue_verify;
   logic                       take_bit;
   logic       [          1:0] issue_slot;
-  logic                       condition;
+
+  // The next address is decoded from the instruction and registered flags
+  // only. It is used when the instruction advances and ignored otherwise,
+  // which keeps the issue decision off the microcode read.
+  logic       [StackPtrW-1:0] sp_return;
+
+  assign sp_return = sp_q - StackPtrW'(1);
+
+  logic      [15:0] branch_flags;
+  logic             take_target;
+  rom_addr_t        base_addr;
 
   always_comb begin
-    unique case (ir_q.cond)
-      CD_ZERO:        condition = zero_q;
-      CD_NONZERO:     condition = !zero_q;
-      CD_LESS:        condition = less_q;
-      CD_NOT_LESS:    condition = !less_q;
-      CD_EQUAL:       condition = equal_q;
-      CD_NOT_EQUAL:   condition = !equal_q;
-      CD_A_MINUS3:    condition = info_q.a_minus3;
-      CD_VERIFY_G:    condition = verify_flags.add_g;
-      CD_VERIFY_Q:    condition = verify_flags.add_q;
-      CD_VERIFY_NEG:  condition = verify_flags.negative;
-      CD_VERIFY_LAST: condition = verify_flags.last;
-      CD_VERIFY_FULL: condition = verify_flags.full;
-      CD_SIGN:        condition = sign_job_q;
-      default:        condition = 1'b0;
-    endcase
+    branch_flags                 = '0;
+    branch_flags[CD_ZERO]        = zero_q;
+    branch_flags[CD_NONZERO]     = !zero_q;
+    branch_flags[CD_LESS]        = less_q;
+    branch_flags[CD_NOT_LESS]    = !less_q;
+    branch_flags[CD_EQUAL]       = equal_q;
+    branch_flags[CD_NOT_EQUAL]   = !equal_q;
+    branch_flags[CD_A_MINUS3]    = info_q.a_minus3;
+    branch_flags[CD_VERIFY_G]    = verify_flags.add_g;
+    branch_flags[CD_VERIFY_Q]    = verify_flags.add_q;
+    branch_flags[CD_VERIFY_NEG]  = verify_flags.negative;
+    branch_flags[CD_VERIFY_LAST] = verify_flags.last;
+    branch_flags[CD_VERIFY_FULL] = verify_flags.full;
+    branch_flags[CD_SIGN]        = sign_job_q;
   end
 
+  assign take_target = flow_q.jump || (flow_q.loop && counter_nonzero_q) ||
+      ((flow_q.branch & branch_flags) != '0);
+
+  always_comb begin
+    base_addr = seq_addr_q;
+    if (state_q == ES_FETCH) begin
+      base_addr = entry_addr_q;
+    end else if (flow_q.ret) begin
+      base_addr = top_q;
+    end
+  end
+
+  assign next_addr = take_target ? ir_q.target : base_addr;
 
   always_comb begin
     state_d      = state_q;
@@ -308,7 +370,6 @@ module pri_ecc_engine
     sp_d         = sp_q;
     push         = 1'b0;
     advance      = 1'b0;
-    next_addr    = ir_addr_q + rom_addr_t'(1);
     issue_mont   = 1'b0;
     issue_alu    = 1'b0;
     issue_svc    = 1'b0;
@@ -356,19 +417,16 @@ module pri_ecc_engine
             end
           end
           UO_JUMP: begin
-            advance   = 1'b1;
-            next_addr = ir_q.target;
+            advance = 1'b1;
           end
           UO_CALL: begin
-            advance   = 1'b1;
-            push      = 1'b1;
-            sp_d      = sp_q + StackPtrW'(1);
-            next_addr = ir_q.target;
+            advance = 1'b1;
+            push    = 1'b1;
+            sp_d    = sp_q + StackPtrW'(1);
           end
           UO_RET: begin
-            advance   = 1'b1;
-            sp_d      = sp_q - StackPtrW'(1);
-            next_addr = stack_q[sp_d[$clog2(StackDepth)-1:0]];
+            advance = 1'b1;
+            sp_d    = sp_return;
           end
           // Flag conditions wait until the last flag command has finished.
           // With from_checks set they wait for the ALU queue alone, because
@@ -379,9 +437,6 @@ module pri_ecc_engine
             if (drained || (ir_q.from_checks && alu_drained) || (ir_q.cond == CD_A_MINUS3) ||
                 (ir_q.cond >= CD_VERIFY_G)) begin
               advance = 1'b1;
-              if (condition) begin
-                next_addr = ir_q.target;
-              end
             end
           end
           UO_SETC: begin
@@ -392,7 +447,6 @@ module pri_ecc_engine
             advance = 1'b1;
             if (counter_nonzero_q) begin
               counter_d = counter_q - bit_index_t'(1);
-              next_addr = ir_q.target;
             end
           end
           UO_END: begin
@@ -484,6 +538,20 @@ module pri_ecc_engine
   always_ff @(posedge clk_i) begin
     if (push) begin
       stack_q[sp_q[$clog2(StackDepth)-1:0]] <= ir_addr_q + rom_addr_t'(1);
+    end
+  end
+
+  // Return address, the top of the stack or zero when it is empty
+  logic [StackIndexW-1:0] sp_top;
+
+  assign sp_top = sp_d[StackIndexW-1:0] - StackIndexW'(1);
+
+  always_comb begin
+    top_d = '0;
+    if (push) begin
+      top_d = seq_addr_q;
+    end else if (sp_d != '0) begin
+      top_d = stack_q[sp_top];
     end
   end
 
@@ -622,7 +690,7 @@ module pri_ecc_engine
       .dest_i             (dest),
       .src_a_i            (src_a),
       .src_b_i            (src_b),
-      .src_c_i            (src_c),
+      .exchange_i         (renamed && rename_bit),
       .renamed_i          (renamed),
       .instr_tag_i        (instr_tag),
       .step_tag_i         (step_tag_q),
@@ -785,7 +853,7 @@ module pri_ecc_engine
       .chk_o  (state_chk_o)
   );
 
-  // Program, return stack and job registers
+  // Program, next-address decode, return stack and job registers
   // Stack entries above the pointer are masked, because the stack has no
   // reset and a dead entry is never read.
   logic                        job_load;
@@ -809,6 +877,9 @@ module pri_ecc_engine
 
   assign program_bits_q = {
     ir_q,
+    seq_addr_q,
+    top_q,
+    flow_q,
     stack_live[3],
     stack_live[2],
     stack_live[1],
@@ -820,6 +891,9 @@ module pri_ecc_engine
   };
   assign program_bits_d = {
     (load_ir ? rom_instr : ir_q),
+    seq_addr_d,
+    top_d,
+    flow_d,
     stack_live_d[3],
     stack_live_d[2],
     stack_live_d[1],
@@ -833,6 +907,9 @@ module pri_ecc_engine
   // The instruction register and the word count leave reset nonzero
   localparam logic [ProgramBits-1:0] ProgramReset = {
     u_nop(),
+    rom_addr_t'(1),
+    rom_addr_t'('0),
+    flow_t'('0),
     {(StackDepth * RomAddrW) {1'b0}},
     CURVE_P256,
     word_count_t'(MinWords),
@@ -873,5 +950,9 @@ module pri_ecc_engine
   `PRI_ASSERT(mont_done_expected,
               (state_q != ES_IDLE) |-> (mont_done_i & slot_owned & ~slot_busy_q) == '0)
   `PRI_ASSERT(owns_a_slot, (state_q == ES_RUN) |-> slot_owned != '0)
+  `PRI_ASSERT(seq_addr_copy, seq_addr_q == ir_addr_q + rom_addr_t'(1))
+  `PRI_ASSERT(flow_copy, (state_q == ES_RUN) |-> flow_q == flow_decode(ir_q.op, ir_q.cond))
+  `PRI_ASSERT(top_copy, top_q == stack_live[sp_return[StackIndexW-1:0]])
+  `PRI_ASSERT(flow_cleared, (state_q == ES_FETCH) |-> flow_q == '0)
 
 endmodule

@@ -67,6 +67,10 @@ package pri_ecc_pkg;
   localparam ecc_reg_t RegSwapLow = 7'd6;
   localparam ecc_reg_t RegSwapHigh = 7'd9;
 
+  function automatic logic pair_reg(ecc_reg_t index);
+    return (index >= RegSwapLow) && (index <= RegSwapHigh);
+  endfunction
+
   // Scratch
   localparam ecc_reg_t RegW0 = 7'd11;
   localparam ecc_reg_t RegW1 = 7'd12;
@@ -654,6 +658,27 @@ package pri_ecc_pkg;
     instr.src_b     = src_b;
     instr.imm_index = ImmIndexW'(func);
     return instr;
+  endfunction
+
+  // ===========================================================================
+  // Flow decode of a word
+  // ===========================================================================
+
+  // Flow op of an instruction, with a branch's condition one-hot
+  typedef struct packed {
+    logic        jump;
+    logic        ret;
+    logic        loop;
+    logic [15:0] branch;
+  } flow_t;
+
+  function automatic flow_t flow_decode(uop_e op, cond_e cond);
+    flow_t flow;
+    flow.jump   = (op == UO_JUMP) || (op == UO_CALL);
+    flow.ret    = (op == UO_RET);
+    flow.loop   = (op == UO_LOOP);
+    flow.branch = (op == UO_BRANCH) ? (16'd1 << cond) : '0;
+    return flow;
   endfunction
 
 endpackage
