@@ -2387,11 +2387,10 @@ functional fault of the RTL.
        memory, so the row 1 address formed from ``following`` never
        reaches a valid request.
      - low
-     - Open. Assert ``request == request_at(cmd, next)`` in every cycle in
-       pri_mont_front_read, which covers the launch cycle and every later
-       one, and drop ``MontLaunchAhead`` or keep it beside that check.
-     - Reading only. The top-level tests would see a wrong first row as a
-       wrong product.
+     - ``MontRequestAhead`` in pri_mont_front_read now asserts
+       ``request == request_at(cmd, next)`` in every cycle, the launch
+       cycle included, and ``MontLaunchAhead`` is removed.
+     - ``make test-pri_mont``, whose runs carry the assertion.
    * - TR-02
      - ``zero_q`` in pri_mont_front_cmd is a registered decode of the wipe
        state that drives ``port_drop_o`` alone, and no state pair holds

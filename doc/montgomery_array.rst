@@ -945,10 +945,11 @@ registered beside the launch decision, and the launched command is picked
 from those registers in the next cycle, so the decision drives no wide
 select. The reader's first two steps of each view, and the row address and
 bank mask of its first memory request, are formed ahead of those registers
-and picked with the view (assertion ``MontLaunchAhead``). After the launch
-cycle the request of the reader's next step is registered with that step
-(assertion ``MontRequestAhead``), so no step or address logic lies between
-the reader's registers and ``opmem_req_o``. The memory requests and the load
+and picked with the view. After the launch cycle the request of the
+reader's next step is registered with that step, so no step or address
+logic lies between the reader's registers and ``opmem_req_o``. In every
+cycle, the launch cycle included, the request at the port equals the one
+formed from the command and its next step (assertion ``MontRequestAhead``). The memory requests and the load
 ports take the drop of a halt or wipe from a copy of the wipe state of their
 own (assertion ``MontPortDrop``).
 

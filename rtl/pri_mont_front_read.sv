@@ -693,8 +693,9 @@ module pri_mont_front_read
                 !(tag_q[3][ReadLat-1].valid && tag_q[3][ReadLat-1].halves[h]))
   end
   `PRI_ASSERT(MontLaunchPick, $onehot(launch_pick_i))
-  `PRI_ASSERT(MontLaunchAhead, launch_q |-> launch_first == launch_step(launch_cmd))
-  `PRI_ASSERT(MontRequestAhead, request_q == request_at(cmd_q, next_q))
+  // The request at the port, picked at a launch or registered after it, is
+  // the one that the command's next step names
+  `PRI_ASSERT(MontRequestAhead, request == request_at(cmd, next))
   `PRI_ASSERT(MontLaunchFree,
               launch_q |-> cur_q.phase == SP_NONE && next_q.phase == SP_NONE && !memory_q)
 
