@@ -222,9 +222,10 @@ module pri_recode_scan
   logic [WidthMax-1:0] window_magnitude;
   logic                at_bottom;
 
-  assign emit_nonzero  = nonzero_q[LastBit];
-  assign emit_negative = negative_q[LastBit];
-  assign emit_start    = start_q[LastBit];
+  // The digit registers hold still while the word is emitted
+  assign emit_nonzero  = nonzero_q[digit_q];
+  assign emit_negative = negative_q[digit_q];
+  assign emit_start    = start_q[digit_q];
   assign at_bottom     = (word_q == '0) && (digit_q == '0);
   assign width_mask    = ~({WidthMax{1'b1}} << width_q);
 
@@ -242,7 +243,8 @@ module pri_recode_scan
   // Control
   // ===========================================================================
 
-  logic                          token_free;
+  logic                          blocked;
+  logic                          hold;
   logic                          accept;
   logic        [CheckpointW-1:0] restore;
   logic        [  BitIndexW-1:0] restore_index;
@@ -251,7 +253,10 @@ module pri_recode_scan
   digit_word_t                   request_words;
   digit_word_t                   request_top_word;
 
-  assign token_free = !token_valid_q || token_ready_i;
+  // An emit in this cycle needs the token slot. The token port only picks
+  // between the held state and the fully formed next state, to keep it late.
+  assign blocked = token_valid_q && (((state_q == SC_EMIT) && emit_start) || (state_q == SC_TAIL));
+  assign hold = blocked && !token_ready_i;
   assign scan_ready_o = (state_q == SC_IDLE) && !token_valid_q && !halt_i;
   assign accept = scan_valid_i && scan_ready_o;
   assign last_index = scan_req_i.bits - size_bits_t'(1'b1) + size_bits_t'(scan_req_i.signed_digits);
@@ -378,47 +383,40 @@ module pri_recode_scan
 
       // Pass 2: windows of the word, top digit first
       SC_EMIT: begin
-        if (!emit_start || token_free) begin
-          nonzero_d      = {nonzero_q[WordW-2:0], 1'b0};
-          negative_d     = {negative_q[WordW-2:0], 1'b0};
-          start_d        = {start_q[WordW-2:0], 1'b0};
-          window_plus_d  = {window_plus_q[WidthMax-2:0], emit_nonzero && !emit_negative};
-          window_minus_d = {window_minus_q[WidthMax-2:0], emit_nonzero && emit_negative};
-          gap_d          = gap_q + size_bits_t'(1'b1);
-          digit_d        = digit_q - BitIndexW'(1'b1);
-          if (emit_start) begin
-            token_valid_d    = 1'b1;
-            token_d.shift    = first_q ? '0 : gap_q + size_bits_t'(1'b1);
-            token_d.digit    = window_magnitude;
-            token_d.negative = window_value[WidthMax];
-            token_d.last     = at_bottom;
-            gap_d            = '0;
-            first_d          = 1'b0;
-          end
-          if (digit_q == '0) begin
-            if (word_q == '0) begin
-              state_d = emit_start ? SC_IDLE : SC_TAIL;
-            end else begin
-              state_d  = SC_REPLAY;
-              word_d   = word_q - DigitWordW'(1'b1);
-              digit_d  = '0;
-              remain_d = restore[CheckpointW-1:1];
-              carry_d  = restore[0];
-            end
+        window_plus_d  = {window_plus_q[WidthMax-2:0], emit_nonzero && !emit_negative};
+        window_minus_d = {window_minus_q[WidthMax-2:0], emit_nonzero && emit_negative};
+        gap_d          = gap_q + size_bits_t'(1'b1);
+        digit_d        = digit_q - BitIndexW'(1'b1);
+        if (emit_start) begin
+          token_valid_d    = 1'b1;
+          token_d.shift    = first_q ? '0 : gap_q + size_bits_t'(1'b1);
+          token_d.digit    = window_magnitude;
+          token_d.negative = window_value[WidthMax];
+          token_d.last     = at_bottom;
+          gap_d            = '0;
+          first_d          = 1'b0;
+        end
+        if (digit_q == '0) begin
+          if (word_q == '0) begin
+            state_d = emit_start ? SC_IDLE : SC_TAIL;
+          end else begin
+            state_d  = SC_REPLAY;
+            word_d   = word_q - DigitWordW'(1'b1);
+            digit_d  = '0;
+            remain_d = restore[CheckpointW-1:1];
+            carry_d  = restore[0];
           end
         end
       end
 
       // Squarings below the lowest window
       SC_TAIL: begin
-        if (token_free) begin
-          token_valid_d    = 1'b1;
-          token_d.shift    = gap_q;
-          token_d.digit    = '0;
-          token_d.negative = 1'b0;
-          token_d.last     = 1'b1;
-          state_d          = SC_IDLE;
-        end
+        token_valid_d    = 1'b1;
+        token_d.shift    = gap_q;
+        token_d.digit    = '0;
+        token_d.negative = 1'b0;
+        token_d.last     = 1'b1;
+        state_d          = SC_IDLE;
       end
 
       // Halted: let an issued read return, then clear the datapath
@@ -437,6 +435,20 @@ module pri_recode_scan
 
       default: state_d = SC_IDLE;
     endcase
+
+    // Token slot still full
+    if (hold) begin
+      state_d        = state_q;
+      word_d         = word_q;
+      digit_d        = digit_q;
+      remain_d       = remain_q;
+      carry_d        = carry_q;
+      window_plus_d  = window_plus_q;
+      window_minus_d = window_minus_q;
+      gap_d          = gap_q;
+      first_d        = first_q;
+      token_d        = token_q;
+    end
 
     if (halt_i && (state_q != SC_IDLE) && (state_q != SC_DRAIN)) begin
       state_d = SC_DRAIN;
