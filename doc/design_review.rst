@@ -2530,11 +2530,12 @@ functional fault of the RTL.
        read stage's run fields now load in every idle cycle and are read
        only while ``r_valid_q`` is set.
      - low
-     - Open. Assert in pri_recode that ``scan_claim`` and the blinding
-       unit's request valids are never high together.
+     - The assertion ``claim_blind_exclusive`` in pri_recode says that
+       ``scan_claim`` and the blinding unit's request valids are never high
+       together.
      - ``one_mont_issuer``, ``one_malu_issuer``, ``priv_claim_copy``,
-       ``addr_idle_matches``, ``MaluRunRequest`` and ``equiv-malu_read``.
-       The exclusion in pri_recode is not covered.
+       ``addr_idle_matches``, ``MaluRunRequest`` and ``equiv-malu_read``;
+       ``claim_blind_exclusive`` in ``make test-pri_recode``.
    * - TR-12
      - The blinding unit's column sums now load in the last cycle of the
        multiply wait. The operand register and the five register stages of

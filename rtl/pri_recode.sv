@@ -211,6 +211,11 @@ module pri_recode
   `PRI_ASSERT(
       scan_blind_exclusive,
       !(|{scan_req[0].valid, scan_req[1].valid, scan_req[2].valid, scan_req[3].valid} && |{blind_req[0].valid, blind_req[1].valid, blind_req[2].valid, blind_req[3].valid}))
+  // The merged fields follow the claim even in a halted cycle, when the
+  // scanner's valid is low, so the blinding unit must not request then
+  `PRI_ASSERT(
+      claim_blind_exclusive,
+      !(|scan_claim && |{blind_req[0].valid, blind_req[1].valid, blind_req[2].valid, blind_req[3].valid}))
   `PRI_ASSERT(ent_ready_low_in_reset, !engine_ready_i |=> !ent_ready_o)
 
 endmodule
