@@ -479,6 +479,25 @@ module pri_mont_half_seq
   (* keep *)logic [CycleW-1:0] row_q;
   (* keep *)logic [CycleW-1:0] ahead_row_q;
 
+  // The next values are formed from registers, and the grant, which comes
+  // late from the issue choice, selects them at the registers' inputs
+  logic              row_request;
+  logic              row_last;
+  logic [CycleW-1:0] row_next;
+  logic [CycleW-1:0] ahead_row_next;
+  logic              ahead_row_move;
+
+  assign row_request = (state_q == HS_A && !early_q1 && !early_q2) ||
+      ((state_q == HS_MN || state_q == HS_M_WAIT) && !ahead_ok);
+  assign row_last = cycle_q == issue_cycles - 1'b1;
+  assign ahead_row_move = ahead_ok || (state_q == HS_MN && row_last);
+
+  always_comb begin
+    row_next = row_q + 1'b1;
+    if (row_last) row_next = (state_q == HS_MN) ? ahead_row_q : '0;
+    ahead_row_next = ahead_ok ? ahead_row_q + 1'b1 : '0;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       row_q       <= '0;
@@ -491,14 +510,8 @@ module pri_mont_half_seq
         row_q       <= '0;
         ahead_row_q <= '0;
       end
-      if (ahead_grant) ahead_row_q <= ahead_row_q + 1'b1;
-      if (a_row_grant || mn_grant) begin
-        row_q <= pass_last_grant ? '0 : row_q + 1'b1;
-        if (state_q == HS_MN && pass_last_grant) begin
-          row_q       <= ahead_row_q;
-          ahead_row_q <= '0;
-        end
-      end
+      if (grant_i && ahead_row_move) ahead_row_q <= ahead_row_next;
+      if (grant_i && row_request) row_q <= row_next;
     end
   end
 
