@@ -45,6 +45,7 @@ export DIE_AREA            = 0 0 822 386
 export CORE_AREA           = 2 2 820 384
 export MACRO_PLACEMENT_TCL = $(PNR_DIR)front_macros.tcl
 export PLACE_DENSITY       = 0.50
+export IO_CONSTRAINTS      = $(PNR_DIR)front_pins.tcl
 endif
 
 # =============================================================================
@@ -78,7 +79,15 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # between the estimated and the extracted wires. The core leaves room for the
 # hold buffers.
 export HOLD_SLACK_MARGIN  = 10
+
+# Setup is repaired to a margin of 40 ps in the array's front end, whose
+# store read runs from alu_read_i to alu_row_o within the cycle and came out
+# of repair with no margin left for the extracted wires
+ifeq ($(PNR_UNIT),mont_front)
+export SETUP_SLACK_MARGIN = 40
+else
 export SETUP_SLACK_MARGIN = 0
+endif
 
 # =============================================================================
 # Hooks
