@@ -10,6 +10,7 @@ PNR_TIMEOUT ?= 5400
 PNR_WIRING  := $(ROOT)/tools/wiring_check.tcl
 PNR_SETTINGS := $(PNR_CONFIG) $(SYNTH_SDC) $(ROOT)/pnr/time_reset.tcl \
                 $(ROOT)/pnr/figures.tcl $(ROOT)/pnr/cts_hold.tcl $(ROOT)/pnr/front_macros.tcl \
+                $(ROOT)/pnr/front_pins.tcl \
                 $(PNR_WIRING)
 PNR_REPORT  := $(ROOT)/pnr/pnr_report.py
 
