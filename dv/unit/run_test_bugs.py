@@ -38,6 +38,9 @@ def plant(root, copy, unit, row):
         shutil.rmtree(copy)
     shutil.copytree(os.path.join(root, "rtl"), os.path.join(copy, "rtl"))
     shutil.copytree(os.path.join(root, "dv", "unit", unit), os.path.join(copy, "dv", "unit", unit))
+    # Run scripts of the unit benches read the known failures
+    for name in ("known_failures.txt", "known_failures.sh"):
+        shutil.copy(os.path.join(root, "dv", name), os.path.join(copy, "dv", name))
     if row is None:
         return None
     target = os.path.join(copy, row["file"])
