@@ -225,15 +225,15 @@ requirement or budget is also listed in the known issues.
 | ALU command at s = 4 (L_a): plain and fused forms from memory; chained after an ALU and after an array result (dc1a80a) | 6 and 7; 2 and 3 | 7 (budget, inside a chain) | `make test-pri_malu`, `make test-pri_malu-chain` |
 | Co-Z ladder bit (signing and ECDH) and X25519 step | 285 and 288; 167 (5a0f748; `make test-pri_ecc-schedule`, which fails on any other bit period, passes on dc1a80a) | 202 (budget for the co-Z bit) | `make test-pri_ecc`, `make test-pri_ecc-schedule` |
 | Line and branch coverage of the CI tests (b405de1) | 98.5% and 98.5%, every module at 90% or more (lowest `pri_mont_half_seq` 90.8% of lines, `pri_key` 91.4%); every test-plan case reached but the P-256 targets, 17 of them by targets outside CI | 90% per module | `make test coverage` (two jobs) |
-| Ring proof: no job lost or duplicated (a7a7b85) | unbounded, k-induction of length 3, passes; its cover run reaches a completion at step 20 of 24 | | `make formal-ring`, `make formal-ring_cover` |
-| Half engine at 4-bit digits, block size 2, three digits, context 1 idle: every product equals A B R^-1 mod N and is below N, with the lane multiply cut to a table of digit products, the lane multiply proved equal to x y and the reference identity proved | passes to depth 64, the product's end; lane multiply unbounded; identity passes (a7a7b85); cover reaches a done at step 61 (be9a2a8, whose array RTL and harness are those of the release) | proved | `make formal`, `make formal-mont_k2_table_cover` |
+| Ring proof: no job lost or duplicated (f8b5c39) | unbounded, k-induction of length 3, passes; its cover run reaches a completion at step 20 of 24 (a7a7b85, not repeated on f8b5c39) | | `make formal-ring`, `make formal-ring_cover` |
+| Half engine at 4-bit digits, block size 2, three digits, context 1 idle: every product equals A B R^-1 mod N and is below N, with the lane multiply cut to a table of digit products, the lane multiply proved equal to x y and the reference identity proved | passes to depth 64, the product's end; lane multiply unbounded; identity passes (f8b5c39); cover reaches a done at step 61 (be9a2a8, with the half engine of the release, not repeated on f8b5c39) | proved | `make formal`, `make formal-mont_k2_table_cover` |
 | The same product proof with context 1 free, every interleaving at a block boundary | not decided: steps 0 to 56 pass, step 57 open when stopped at 6,504 s | proved | `make formal-long` (`formal-mont_k2_table`) |
 | Table proof at block size 4, five digits; reference identity at block size 4 | table proof bounded, passes to depth 45 (block 0's low sum, quotient and M*N pass; step 45 open after 13.5 minutes in a run to depth 76); the identity passes with the first block's quotient assumed exact, which an exhaustive check of all 2^31 cases shows | bounded, depth stated | `make formal-long` (`formal-mont_k4_table`, `formal-mont_identity_k4`, `formal-mont_quotient_k4`) |
-| N' and the progress of two chained products | pass to depth 80 and 150 | | `make formal-mont_k2_nprime`, `make formal-mont_k2_chain` |
+| N' and the progress of two chained products | pass to depth 80 and 150 (f8b5c39) | | `make formal-mont_k2_nprime`, `make formal-mont_k2_chain` |
 | Multiply tile and 64-bit lane multiplier | each tree level keeps the sum of its rows, the tile rows pack at their weights and the last stages add modulo 2^128: 7 and 8 tasks pass | proved | `make formal-mul_tile`, `make formal-mul64` |
-| Deliberate test bugs planted in copies of the half engine and the multiplier (a7a7b85) | 7 of 7 caught by the table and multiplier proofs | caught | `make formal-faults` |
-| Deliberate test bugs (mutants), f8dc9f6 | 47 rows: 41 killed, 6 proved equivalent, none waived, with rows on the job control's store stage and wipe, the write unit's wipe mark, the scheduler's hold search and the window width limit | at most two waived | `make mutants`, `make mutants-ci`, `make mutants-prove` |
-| RTL changes after 5a0f748 against their release form | the ALU chain check (68 of 68 equivalences) and the guard with its halt copy compare, the new state pairs held consistent (340 of 340), proved equal; the point sequencer's new state copies proved equal to the complement of their states at full width; the point sequencer's function not proved equal (the induction step was not decided within 3,000 s) | equal | `make equiv-malu_check`, `make equiv-guard_halt`, `make equiv-ecc_pairs`, `make equiv-ecc_state` |
+| Deliberate test bugs planted in copies of the half engine and the multiplier (f8b5c39) | 7 of 7 caught by the table and multiplier proofs | caught | `make formal-faults` |
+| Deliberate test bugs (mutants), f8b5c39, the rows of the recoding unit again on 4028643 | 47 rows: 41 killed, 6 equivalent, none waived (M19 and M69 proved again on 4028643, the other four proved on f8dc9f6); the units' own test bugs: guard 14 of 14 and array 8 of 9 on f8b5c39 (M1 survives, Primrose-PKA RTL mutant results, section 3.8), recoding unit 20 of 20 on 4028643 | at most two waived | `make mutants`, `make mutants-prove`, `make mutants-pri_guard`, `make test-pri_mont-mutants`, `make mutants-pri_recode` |
+| RTL changes after 5a0f748 against their release form | the ALU chain check (68 of 68 equivalences) and the guard with its halt copy compare, the new state pairs held consistent (340 of 340), proved equal; the point sequencer's new state copies proved equal to the complement of their states at full width; the point sequencer's function not proved equal (the induction step was not decided within 3,000 s); the command arbiter and the ALU read stage of 4028643 proved equal to their release form, and its ring scheduler to that of 5e158ef (86 of 86) | equal | `make equiv-malu_check`, `make equiv-guard_halt`, `make equiv-ecc_pairs`, `make equiv-ecc_state`, `make equiv-cmd_arb`, `make equiv-malu_read`, `make equiv-ring_sched` |
 | Whole design after synthesis (86d88fe) | 814,896 cells, 58 macros, +8 ps by the layout estimate; with ideal clocks worst -115.9 ps, TNS -6,517.7 ps, 139 endpoints below zero, so the target fails | 0 ps with ideal clocks | `make synth-design` |
 | Unit synthesis runs with ideal clocks (86d88fe) | every run passes by the layout estimate; below zero with ideal clocks, so these targets fail: `mont_half` -144.9 ps (731 endpoints), `mont` -36.2 ps (10), `key` -29.3 ps (1); worst of the others `recode` +35.0, `ecc` +35.7, `ring` +43.8, `mexp` +74.0 | 0 ps with ideal clocks | `make synth` |
 | Layout of every unit, the array as its two parts (the half engines placed beside the front end) and the top-level glue (its units cut out and their pins made its ports), one config and SDC, WC and BC corners, read by the checks of the layout document (unrounded slack, open nets by the router's wiring check with clock nets, the constraints as timed) (281ffaa, the RTL of 5e158ef, on which the synthesis runs still miss with ideal clocks) | `PASS pnr` on all 14 layouts: worst setup +10.4 ps (`mont_front`, WC), worst hold +3.2 ps (`malu`, BC), no routing violation or open net; the array 780,212 cells, 312,272.4 um2, 80.59 mW at WC. Every layout is a full run from the unit's synthesized netlist; the project has no ECO or metal-change script | met | `make pnr` |
