@@ -2425,10 +2425,11 @@ functional fault of the RTL.
        ``synth-design`` on the merged RTL is given, so the specification
        does not tell whether the array closes on main.
      - low
-     - Open. Replace the figures with those of the four targets on the
-       merged head, or say for each that it predates the merge and the
-       95 % target.
-     - Reading only.
+     - Section 9 of the specification gives the figures of
+       ``synth-mont_front``, ``synth-mont_half`` and ``synth-mont`` on the
+       RTL of 57e830f, and Primrose-PKA Synthesis, section 4, those of every
+       run.
+     - ``make synth`` on the RTL of 57e830f.
    * - TR-04
      - Some RTL commits of this round have no port trace result. The array
        front end's b241b66, which forms the reader's first request ahead of
@@ -2446,9 +2447,12 @@ functional fault of the RTL.
    * - TR-05
      - The half engine's copies of the cycle counts after a wipe, a start
        and the end of an M*N pass with A rows issued ahead. ``row_q`` and
-       ``ahead_row_q`` take every assignment of ``cycle_q`` and
-       ``ahead_q`` under the same conditions, including the hand-over of
-       the ahead count at the pass end, and reset to the same values. The
+       ``ahead_row_q`` take every value of ``cycle_q`` and ``ahead_q``
+       under the same conditions, including the hand-over of the ahead
+       count at the pass end, and reset to the same values. Since 57e830f
+       their next values are formed from registers and selected by the
+       grant last; the grant conditions split the same way, because
+       ``ahead_grant`` and ``mn_grant`` are never set together. The
        A rows issued ahead are requested only in HS_MN, where
        ``ahead_ok`` also selects the request's tag, and the written unit
        bounds ``ahead_q`` to (K - 1) / Groups, so the ahead port reads
@@ -2457,8 +2461,9 @@ functional fault of the RTL.
        compare with the lesser of them. The case holds.
      - none
      - None.
-     - ``SeqRowCopy``, ``IssueAheadRow`` and ``IssueAheadRowOther``, and
-       the half engine's trace at 62214ea.
+     - ``SeqRowCopy``, ``IssueAheadRow`` and ``IssueAheadRowOther``, the
+       half engine's trace at 62214ea and the trace of main at 57e830f's
+       RTL.
    * - TR-06
      - The choice picked behind the lane registers after a wipe and in idle
        cycles. Both contexts' lane and word-valid registers clear on the

@@ -986,80 +986,39 @@ the whole of the block figures, are the half engine's. Every figure above
 the budget is a miss and is listed with its figure in Primrose-PKA, section
 Known issues.
 
-The array's synthesis figures on commit 5a0f748 follow, at the ASAP7 slow
-corner with the constraints of Primrose-PKA Synthesis, section 2. Slack is
-the estimate of the layout, and the ideal slack is the worst endpoint with
+The array's synthesis figures on the RTL of commit 57e830f follow, at the
+ASAP7 slow corner with the constraints and the synthesis setting of
+Primrose-PKA Synthesis, section 2, measured by ``make synth``. Slack is the
+estimate of the layout, and the ideal slack is the worst endpoint with
 ideal clocks and unbuffered wide nets. The requirement is the clock period
-on every endpoint with ideal clocks, so a run with an ideal slack below zero
-is a miss even where the estimate is met. Ends counts the endpoints below
-zero by the ideal timing. The half engine and the whole array gave the same
-figures on commit 2f4fb55, whose array is that of the release RTL.
+on every endpoint with ideal clocks. Ends counts the endpoints below zero
+by the ideal timing.
 
-==============  =====================  ========  ========  =========  ====  =======  =========  ======
-Part            Target                 Slack ps  Ideal ps  TNS ps     Ends  Cells    Registers  Result
-==============  =====================  ========  ========  =========  ====  =======  =========  ======
-Front end       ``synth-mont_front``   8         71.9      0.0        0     65,540   10,145     pass
-Half engine     ``synth-mont_half``    0         -144.9    -50,446.4  731   290,468  53,028     miss
-Whole array     ``synth-mont``         36        -36.2     -231.3     10    628,710  116,176    miss
-==============  =====================  ========  ========  =========  ====  =======  =========  ======
+==============  =====================  ========  ========  ======  ====  =======  =========  ======
+Part            Target                 Slack ps  Ideal ps  TNS ps  Ends  Cells    Registers  Result
+==============  =====================  ========  ========  ======  ====  =======  =========  ======
+Front end       ``synth-mont_front``   114       73.8      0.0     0     67,155   10,886     pass
+Half engine     ``synth-mont_half``    124       97.2      0.0     0     297,554  54,246     pass
+Whole array     ``synth-mont``         93        109.9     0.0     0     644,009  119,345    pass
+==============  =====================  ========  ========  ======  ====  =======  =========  ======
 
-The front end's worst endpoint ends at a port (``owner_map_i`` to
-``clear_o``). Its command unit comes no closer than 84.9 ps, on the loop from
-a waiting command through its checks, the oldest-first choice and the launch
-into ``run_valid_q``. In the whole array the same loop holds eight of the ten
-endpoints below zero (``place_cmd_q`` to ``run_load_q`` at -36.2 ps and to
-``place_valid_q`` at -20.7 ps, 32 to 34 cells), and the other two lie in
-the half engines (-9.9 ps and -7.8 ps). The half engine's endpoints below
-zero on that commit ran from the sequencer's cycle count to the read
-registers of the operand files and the lane operand registers, through
-select nets of 43 to 86 loads that the ideal timing leaves unbuffered, and
-every one of them was selected by the issue arbiter's choice of context.
+The front end's worst endpoint is the store read from ``alu_read_i`` to
+``alu_row_o``, which the ALU's chained sources need within the cycle
+(section 10.4), and which its run times between two port budgets. The half
+engine's worst endpoint runs inside a context's sequencer, from the low
+word of the modulus to the seed of N' (97.2 ps). In the whole array no
+endpoint comes within 100 ps of the clock.
 
-The half engine now picks the chosen context's lane operands and read words
-behind their registers (section 4.4). Its operand files read from copies of
-the cycle counts, and a request compares the written M*N count with the
-row's need and with the pass length side by side. The product gates of the
-quotient sum and the old-word terms of the column sums are decided a cycle
-ahead of the products (sections 4.2 and 4.5). The half engine gave the
-figures below on commit 6bd6b15, with the columns of the table above.
-
-==============  =====================  ========  ========  =========  ====  =======  =========  ======
-Part            Target                 Slack ps  Ideal ps  TNS ps     Ends  Cells    Registers  Result
-==============  =====================  ========  ========  =========  ====  =======  =========  ======
-Half engine     ``synth-mont_half``    30        76.2      0.0        0     300,727  54,246     pass
-Whole array     ``synth-mont``         21        -162.8    -2,204.9   31    644,421  118,604    miss
-==============  =====================  ========  ========  =========  ====  =======  =========  ======
-
-The worst endpoint of the half engine runs from the sequencer's seed
-registers to its Newton operand (76.2 ps), and the next lie in the low
-sum's adder (81.1 ps). Every endpoint below zero in the whole array lies in
-the front end's command unit (``place_cmd_q`` to ``run_tag_q``,
-``run_valid_q``, ``run_load_q``, ``stored_valid_q`` and ``place_valid_q``),
-and the worst endpoint of the half engines there has an ideal slack of
-70.7 ps, in the low sum's adder. In the whole design (``synth-design``)
-on the same commit, no endpoint of the array's half engines lies below
-95.8 ps. The endpoints below zero in that run lie in the elliptic-curve
-engine and in the front end's command unit.
-
-The front end's launch loop, which held eight of the ten endpoints below
-zero of the ``synth-mont`` run above, now starts from the registered
-candidate terms, the launched command is picked behind its registers, and
-the reader's first memory request is formed ahead of them (section 8). On
-commit b241b66 ``synth-mont`` measured a slack of 43 ps and an ideal slack
-of 7.4 ps with no endpoint below zero, 629,374 cells and 116,917 registers.
-Its worst endpoint with ideal clocks is in a half engine. By the estimate of
-the layout, the path from the launch pick to ``opmem_req_o`` keeps 56 ps,
-and most of its delay is the select of the memory port's owner, which drives
-every field of the four banks. The nearest front-end endpoints are the store
-read from ``alu_read_i`` to ``alu_row_o``, which the ALU's row port needs
-within the cycle, at 42.6 ps by the estimate. ``synth-mont_front`` on the
-same commit measured a slack of 7 ps and an ideal slack of 19.9 ps, both on
-that store read, with 66,465 cells and 10,886 registers. Its worst path to
-``opmem_req_o`` starts at the write-back's pending set and keeps 17.3 ps by
-the estimate. The store read moved by more than 100 ps with ideal clocks
-between ``synth-mont`` runs of nearly the same RTL. In ``synth-design`` on
-the same commit no front-end endpoint comes within 100 ps of the clock with
-ideal clocks.
+The half engine picks the chosen context's lane operands and read words
+behind their registers, and its operand files read from kept copies of the
+cycle counts, whose next values the grant selects last (section 4.4). A
+request compares the written M*N count with the row's need and with the
+pass length side by side, and the product gates of the quotient sum and the
+old-word terms of the column sums are decided a cycle ahead of the products
+(sections 4.2 and 4.5). The front end's launch loop starts from the
+registered candidate terms, the launched command is picked behind its
+registers, and the reader's first memory request is formed ahead of them
+(section 8).
 
 10 Chained Issue
 ================
