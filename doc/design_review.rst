@@ -2441,9 +2441,10 @@ functional fault of the RTL.
        either. Each change was shown cycle-identical at its own branch
        head only.
      - low
-     - Run ``make trace-compare TRACE_BASE=5e158ef`` on the head of main,
-       and on the point sequencer's head before it is merged.
-     - The traces of the other branch heads named in this table.
+     - The port trace of main on the RTL of 57e830f, which holds every
+       change of the round, against 5e158ef passes in all 19 tests.
+     - ``make trace-compare TRACE_BASE=5e158ef`` on commit e01fa0c, whose
+       RTL is that of 57e830f.
    * - TR-05
      - The half engine's copies of the cycle counts after a wipe, a start
        and the end of an M*N pass with A rows issued ahead. ``row_q`` and
