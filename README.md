@@ -151,7 +151,7 @@ split is given in the following table.
 | Step | In CI | Outside CI |
 |---|---|---|
 | Unit tests | every unit target of `make test` at its fixed seed (the point sequencer through `test-pri_ecc-schedule` and `test-pri_ecc_verify`) | `test-units-extended` (`test-pri_ecc`, `test-pri_mont_half` and the array proof harness's simulation `test-fv_mont`, listed in `UNIT_EXTENDED` of the Makefile), `test-pri_compute-long` (which also runs the RSA_PUB step with full-length random exponents that `test-pri_compute` leaves out), `test-pri_ecc-long`, `test-pri_ecc_verify-long`, `test-pri_mont-sweep`, `test-pri_mont_half-sweep` |
-| Top level | `test-top`, the tests of `TOP_REGRESSION` in `dv/top/top.mk` | `test-top-long` (`TOP_LONG` with `corpus_1`, and the fault-injection runs), `test-top-extended`, `test-top-ecc-long` |
+| Top level | `test-top`, the tests of `TOP_REGRESSION` in `dv/top/top.mk` | `test-top-long` (`TOP_LONG` with `corpus_1`, and the fault-injection runs), `test-top-extended`, `test-top-ecc-long`, `make trace-compare TRACE_BASE=<commit>` (every top-level port event, cycle by cycle, against the RTL of another commit, over 19 top-level tests) |
 | Mutants | `mutants-ci`, the rows of the units in `dv/mutants/ci_units.txt` | `make mutants`, every row, those of the array, the exponent sequencer, the key store and the ring manager included |
 | Coverage | `make coverage` on the data of `make test` | none (a test-plan case without a CI test is listed under its long target) |
 | Formal | `make formal`: the unbounded ring proof, the half engine's product proof at block size 2 with the lane multiply cut to a table and context 1 idle, the unbounded proof of the lane multiply, the reference identity at block size 2, and the half engine's N' and chained-progress proofs | `make formal-long` (the cover run of the table proof, the table proofs with context 1 free, at four digits and at block size 4, the split reference identity at block size 4 with its exhaustive first-block check `formal-mont_quotient_k4`, the multiply tile and 64-bit lane multiplier proofs `formal-mul_tile` and `formal-mul64`, the planted faults of `formal-faults`, and the earlier proofs that multiply in the lanes), `make formal-ring_cover` |
@@ -185,9 +185,17 @@ Debian's `libssl-dev`, which `.ci/run` installs.
 ## Measured results
 
 Each figure names the target that measured it and the commit it was
-measured on. The release RTL is that of main d963494, and `rtl/` has not
-changed since. It differs from the RTL of 4c480a4 and dc1a80a in three
-places: the write unit never rewrites the job's own wipe, the scheduler
+measured on. The release RTL was that of main d963494. The RTL of 57e830f
+changes it for timing and adds assertions: the key store's transfer grant (5e158ef), and
+restructured paths in the array, the command arbiters, the ALU's read
+stage, the point sequencer, the ring manager, the recoding unit, the DMA
+write unit and the exponent sequencer (Primrose-PKA Synthesis, section 5).
+Over the 19 tests of `make trace-compare`, every top-level port of the
+RTL of 57e830f changes in the same cycles to the same values as on 5e158ef, and
+the CI share passes on 57e830f with the same compute cycle counts. The long
+runs were not repeated on it, so a row that names an earlier commit gives
+the figure measured there. The release RTL differs from the RTL of 4c480a4
+and dc1a80a in three places: the write unit never rewrites the job's own wipe, the scheduler
 leaves halted rings out of its pool hold search, and the exponent's length
 limits the window width of RSA_PUB, MOD_EXP and MOD_INV. Only the last
 changes a compute cycle count, and only for those three opcodes. A row of
@@ -231,15 +239,15 @@ requirement or budget is also listed in the known issues.
 | Table proof at block size 4, five digits; reference identity at block size 4 | table proof bounded, passes to depth 45 (block 0's low sum, quotient and M*N pass; step 45 open after 13.5 minutes in a run to depth 76); the identity passes with the first block's quotient assumed exact, which an exhaustive check of all 2^31 cases shows | bounded, depth stated | `make formal-long` (`formal-mont_k4_table`, `formal-mont_identity_k4`, `formal-mont_quotient_k4`) |
 | N' and the progress of two chained products | pass to depth 80 and 150 (f8b5c39) | | `make formal-mont_k2_nprime`, `make formal-mont_k2_chain` |
 | Multiply tile and 64-bit lane multiplier | each tree level keeps the sum of its rows, the tile rows pack at their weights and the last stages add modulo 2^128: 7 and 8 tasks pass | proved | `make formal-mul_tile`, `make formal-mul64` |
-| Deliberate test bugs planted in copies of the half engine and the multiplier (f8b5c39) | 7 of 7 caught by the table and multiplier proofs | caught | `make formal-faults` |
+| Deliberate test bugs planted in copies of the half engine and the multiplier (f8b5c39, and again on the RTL of 57e830f) | 7 of 7 caught by the table and multiplier proofs | caught | `make formal-faults` |
 | Deliberate test bugs (mutants), f8b5c39, the rows of the recoding unit again on 4028643 | 47 rows: 41 killed, 6 equivalent, none waived (M19 and M69 proved again on 4028643, the other four proved on f8dc9f6); the units' own test bugs: guard 14 of 14 and array 8 of 9 on f8b5c39 (M1 survives, Primrose-PKA RTL mutant results, section 3.8), recoding unit 20 of 20 on 4028643 | at most two waived | `make mutants`, `make mutants-prove`, `make mutants-pri_guard`, `make test-pri_mont-mutants`, `make mutants-pri_recode` |
 | RTL changes after 5a0f748 against their release form | the ALU chain check (68 of 68 equivalences) and the guard with its halt copy compare, the new state pairs held consistent (340 of 340), proved equal; the point sequencer's new state copies proved equal to the complement of their states at full width; the point sequencer's function not proved equal (the induction step was not decided within 3,000 s); the command arbiter and the ALU read stage of 4028643 proved equal to their release form, and its ring scheduler to that of 5e158ef (86 of 86) | equal | `make equiv-malu_check`, `make equiv-guard_halt`, `make equiv-ecc_pairs`, `make equiv-ecc_state`, `make equiv-cmd_arb`, `make equiv-malu_read`, `make equiv-ring_sched` |
-| Whole design after synthesis (86d88fe) | 814,896 cells, 58 macros, +8 ps by the layout estimate; with ideal clocks worst -115.9 ps, TNS -6,517.7 ps, 139 endpoints below zero, so the target fails | 0 ps with ideal clocks | `make synth-design` |
-| Unit synthesis runs with ideal clocks (86d88fe) | every run passes by the layout estimate; below zero with ideal clocks, so these targets fail: `mont_half` -144.9 ps (731 endpoints), `mont` -36.2 ps (10), `key` -29.3 ps (1); worst of the others `recode` +35.0, `ecc` +35.7, `ring` +43.8, `mexp` +74.0 | 0 ps with ideal clocks | `make synth` |
-| Layout of every unit, the array as its two parts (the half engines placed beside the front end) and the top-level glue (its units cut out and their pins made its ports), one config and SDC, WC and BC corners, read by the checks of the layout document (unrounded slack, open nets by the router's wiring check with clock nets, the constraints as timed) (281ffaa, the RTL of 5e158ef, on which the synthesis runs still miss with ideal clocks) | `PASS pnr` on all 14 layouts: worst setup +10.4 ps (`mont_front`, WC), worst hold +3.2 ps (`malu`, BC), no routing violation or open net; the array 780,212 cells, 312,272.4 um2, 80.59 mW at WC. Every layout is a full run from the unit's synthesized netlist; the project has no ECO or metal-change script | met | `make pnr` |
-| Routed netlists of the 14 layouts against their RTL, the glue under the top that puts its unit instances back (452b6b9, layouts of 281ffaa); the synthesized top-level glue (86d88fe) | all equivalent (`PASS eq`) | equivalent | `make eq`, `make eq-glue-synth` |
-| Gate level from unknown state through reset, and the gate-level short set (synthesized design on 86d88fe; routed design on 452b6b9, layouts of 281ffaa) | every control output known through 1,214 cycles, on the synthesized whole design and on the routed units joined by the routed glue (1,094,581 cells, 58 macros, made only of layouts); `gate_set` passes in 242,525 cycles on both netlists (RSA_PUB at 2,048 bits 9,749, RSA-1024 CRT 54,255, P-256 ECDSA_SIGN 107,535, X25519 69,220 compute cycles, and the malformed descriptor), the same cycles as the RTL | | `make gate-reset-x`, `make gate-reset-x-routed`, `make gate-top`, `make gate-top-routed` |
-| `.ci/run` on two cores (`taskset -c 0,1`, clean clone, empty HOME, every other process of the machine kept on other cores) | 1,724 s on f58ed3e (`make test` 1,572 s, `make formal` 127 s, lint 19 s, packages 2 s, coverage 3 s, elaboration 1 s); 2,026 s on b405de1, the same RTL, beside layout and mutant runs on the other cores | 2,700 s | `.ci/run` |
+| Whole design after synthesis (57e830f) | 822,687 cells, 58 macros, +169 ps by the layout estimate; with ideal clocks worst +55.1 ps, no endpoint below zero | 0 ps with ideal clocks | `make synth-design` |
+| Unit synthesis runs with ideal clocks (57e830f) | all 14 pass with ideal clocks and by the layout estimate; worst `dma` +55.1 ps, `mont_front` +73.8 ps (the store read from port to port), `ring` +84.6 ps, `mont_half` +97.2 ps, every other run +100 ps or more; `PASS synth` | 0 ps with ideal clocks | `make synth` |
+| Layout of every unit, the array as its two parts (the half engines placed beside the front end) and the top-level glue (its units cut out and their pins made its ports), one config and SDC, WC and BC corners, read by the checks of the layout document (unrounded slack, open nets by the router's wiring check with clock nets, the constraints as timed) (RTL of 57e830f, settings of 3361217) | 13 of 14 layouts met; the array's front end misses setup at WC by 0.9 ps on two endpoints of its store read (`alu_read_i` to `alu_row_o`), so the target fails; worst hold +7.1 ps (`malu`, BC); no routing violation or open net; the array 802,139 cells, 312,272.4 um2, 87.80 mW at WC. Every layout is a full run from the unit's synthesized netlist; the project has no ECO or metal-change script | met | `make pnr` |
+| Routed netlists of the 14 layouts against their RTL, the glue under the top that puts its unit instances back, and the synthesized top-level glue (RTL of 57e830f, layouts above) | all equivalent (every `eq-<block>` prints `PASS`) | equivalent | `make eq`, `make eq-glue-synth` |
+| Gate level from unknown state through reset, and the gate-level short set (RTL of 57e830f) | every control output known through 1,214 cycles, on the synthesized whole design and on the routed units joined by the routed glue (made only of layouts, the front end's among them); `gate_set` passes in 242,525 cycles on both netlists (RSA_PUB at 2,048 bits 9,749, RSA-1024 CRT 54,255, P-256 ECDSA_SIGN 107,535, X25519 69,220 compute cycles, and the malformed descriptor), the same cycles as the RTL | | `make gate-reset-x`, `make gate-reset-x-routed`, `make gate-top`, `make gate-top-routed` |
+| `.ci/run` on two cores (`taskset -c 0,1`, clean clone, empty HOME) | passes in 3,215 s on 57e830f (`make test` 2,935 s, `make formal` 228 s, lint 39 s, packages 6 s, coverage 6 s, elaboration 1 s), beside layout, trace and gate-level runs on the other six cores; 1,724 s on f58ed3e with the machine otherwise idle | 2,700 s | `.ci/run` |
 
 The stage account of RSA-2048 CRT and the point programs' cycle accounts
 are given in the interface specification (sections 7.6 and 9.7), and the
@@ -290,30 +298,51 @@ Each line gives the issue and its reason.
   addressed by absolute column with the next block's A pass issued ahead,
   and the last M*N pass on the tail adders (array specification, section
   4), are not built.
-- Timing is not closed with ideal clocks, so `make synth-design` and the
-  unit runs named here fail (86d88fe). The whole design misses by 115.9 ps
-  on 139 endpoints, while the layout estimate passes at +8 ps. 59 endpoints
-  run from the registered empty flag of the array arbiter's queue, which
-  selects over the whole command width, to the ALU's read-stage registers
-  (-115.9 ps, 20 cells), 21 from the point sequencer's slot board to its instruction
-  register and the complement copies of its slot table and program state
-  (-58.9 ps), and 59 from the half engines' cycle counts to their operand
-  A files (-107.6 ps), which the array's own run keeps at +12.4 ps.
-  Whole-design figures move by up to 200 ps between netlists of nearly the
-  same RTL. In the unit runs
-  (`make synth`) the half engine misses by 144.9 ps on 731 endpoints from
-  each context's cycle count through the issue selects into the lane
-  operand and operand-file registers, the array by 36.2 ps in the front
-  end's launch loop, and the key store by 29.3 ps on one endpoint of the
-  transfer's component base. The half engine's paths keep at most one
-  endpoint below zero in the whole array's run, against the 59 of the
-  whole design above. An issue unit that registers both contexts' lane operands and
-  selects behind them, proved equal to the built one (`equiv_induct`),
-  gives the half engine's run +8.1 ps but the whole array's run -114.0 ps
-  on 293 endpoints, because the operand-file reads keep their select ahead
-  of the registers. A key transfer without the end-status load gives
-  +16.0 ps but differs at its ports after a failed copy. Neither is built.
-  The paths are given in the results of Primrose-PKA Synthesis (`syn/`).
+- Timing closes with ideal clocks in every run of `make synth`
+  (57e830f), but with 55 ps to spare at worst: the DMA's read address
+  register and, in the whole design, the path from the exponent
+  sequencer's command valid through the ALU's command arbiter into the
+  ALU's launch state. Whole-design figures move by more than 100 ps between
+  netlists of nearly the same RTL (the RTL one commit before 57e830f gave
+  -20.5 ps on two endpoints), so a later change anywhere in the design can
+  bring an endpoint below zero again. Synthesis builds for 95% of the period
+  to keep a margin for this (Primrose-PKA Synthesis, sections 2 and 5).
+- Of this round's timing changes, the command arbiter, the ALU's read stage
+  and the ring scheduler are proved equal to their earlier form (`make
+  equiv-cmd_arb`, `make equiv-malu_read`, `make equiv-ring_sched`). The
+  half engine, the front end, the point sequencer, the recoding unit, the
+  DMA write unit, the exponent sequencer and the rest of the ring manager
+  rest on their unit tests, the top-level tests and the port trace
+  comparison; attempts to prove the half engine and the point sequencer
+  equal did not finish.
+- Registers added for timing that are in no complement state pair: the
+  front end's copy of its wipe state, which drops the memory requests (a
+  flip can make the reader skip a memory step, which ends in a wrong
+  product or the watchdog; design review, row TR-02), and the ring
+  manager's one-hot copy of each job's ring, its registered key
+  destination and opcode table entry, whose sources are in no pair either.
+  Assertions check each against its source in simulation only.
+- The array's unit test bug M1 (a MOD_LOAD beside a running context not
+  dropped) survives `make test-pri_mont-mutants`: since chained issue the
+  command port waits for busy slots before it takes any command without a
+  chained source, so the check matters only for a MOD_LOAD that carries a
+  chain flag on its second or third source, which no test sends (mutant
+  results, section 3.8).
+- The CI command's run on the final RTL took 3,215 s on two cores, above
+  its limit of 2,700 s, while layout, trace and gate-level runs used the
+  machine's other six cores; it was not timed on an otherwise idle machine
+  (`.ci/run`, 57e830f).
+- `make pnr` fails on one layout: the array's front end misses setup at WC
+  by 0.9 ps on two endpoints (RTL of 57e830f, settings of 3361217). The
+  path is the store read from `alu_read_i` to `alu_row_o`, which the
+  ALU's chained sources need within the cycle and which runs from one port
+  budget to the other, leaving 659 ps for the read. The read inputs were
+  placed beside the row outputs and setup repair was given a margin of
+  40 ps, which took the path from -14.9 ps to -0.9 ps; a margin of 80 ps
+  gave -25.2 ps with the pins placed and -30.2 ps without. Registering the
+  read would move `alu_row_o` a cycle and change the chained ALU's cycle
+  counts, so it is not built. Every other layout meets its checks
+  (Primrose-PKA Layout, section 5).
 - The layout counts each unit's port delays from the clock at one of its
   flip-flops, which assumes a chip clock tree balanced to each unit's
   latency (about 230 ps for the ring to 638 ps for the array's front end);
@@ -322,10 +351,8 @@ Each line gives the issue and its reason.
   the timing between units is not analysed, and the joined netlist is
   proved part by part (13 unit proofs and the glue), not as one design. It
   starts from random two-state values; only the reset check starts from
-  unknown values. The margins are narrow in two places: the
-  front end's worst setup (+10.4 ps) is the combinational `alu_read_i` to
-  `alu_row_o` feed-through, and the ALU's worst hold is +3.2 ps at BC
-  (`make pnr`, 86d88fe and 281ffaa). The
+  unknown values. The ALU's worst hold slack is +7.1 ps at BC (`make
+  pnr`, RTL of 57e830f). The
   half engine's result words are not registered at its port.
 - The array's result stores, tags and loaded moduli outlive a job when the
   next job keeps the same slot ownership map. Every issuer names only tags
