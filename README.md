@@ -247,7 +247,7 @@ requirement or budget is also listed in the known issues.
 | Layout of every unit, the array as its two parts (the half engines placed beside the front end) and the top-level glue (its units cut out and their pins made its ports), one config and SDC, WC and BC corners, read by the checks of the layout document (unrounded slack, open nets by the router's wiring check with clock nets, the constraints as timed) (RTL of 57e830f, settings of 3361217) | 13 of 14 layouts met; the array's front end misses setup at WC by 0.9 ps on two endpoints of its store read (`alu_read_i` to `alu_row_o`), so the target fails; worst hold +7.1 ps (`malu`, BC); no routing violation or open net; the array 802,139 cells, 312,272.4 um2, 87.80 mW at WC. Every layout is a full run from the unit's synthesized netlist; the project has no ECO or metal-change script | met | `make pnr` |
 | Routed netlists of the 14 layouts against their RTL, the glue under the top that puts its unit instances back, and the synthesized top-level glue (RTL of 57e830f, layouts above) | all equivalent (every `eq-<block>` prints `PASS`) | equivalent | `make eq`, `make eq-glue-synth` |
 | Gate level from unknown state through reset, and the gate-level short set (RTL of 57e830f) | every control output known through 1,214 cycles, on the synthesized whole design and on the routed units joined by the routed glue (made only of layouts, the front end's among them); `gate_set` passes in 242,525 cycles on both netlists (RSA_PUB at 2,048 bits 9,749, RSA-1024 CRT 54,255, P-256 ECDSA_SIGN 107,535, X25519 69,220 compute cycles, and the malformed descriptor), the same cycles as the RTL | | `make gate-reset-x`, `make gate-reset-x-routed`, `make gate-top`, `make gate-top-routed` |
-| `.ci/run` on two cores (`taskset -c 0,1`, clean clone, empty HOME) | passes in 3,215 s on 57e830f (`make test` 2,935 s, `make formal` 228 s, lint 39 s, packages 6 s, coverage 6 s, elaboration 1 s), beside layout, trace and gate-level runs on the other six cores; 1,724 s on f58ed3e with the machine otherwise idle | 2,700 s | `.ci/run` |
+| `.ci/run` on two cores (`taskset -c 0,1`, clean clone, empty HOME) | passes in 2,491 s on 11450e2, the RTL of 57e830f (`make test` 2,255 s, `make formal` 197 s, lint 29 s, packages 4 s, coverage 4 s, elaboration 2 s), with two layouts on the other cores for its first ten minutes; 3,215 s on 57e830f beside layout, trace and gate-level runs | 2,700 s | `.ci/run` |
 
 The stage account of RSA-2048 CRT and the point programs' cycle accounts
 are given in the interface specification (sections 7.6 and 9.7), and the
@@ -328,18 +328,15 @@ Each line gives the issue and its reason.
   chained source, so the check matters only for a MOD_LOAD that carries a
   chain flag on its second or third source, which no test sends (mutant
   results, section 3.8).
-- The CI command's run on the final RTL took 3,215 s on two cores, above
-  its limit of 2,700 s, while layout, trace and gate-level runs used the
-  machine's other six cores; it was not timed on an otherwise idle machine
-  (`.ci/run`, 57e830f).
 - `make pnr` fails on one layout: the array's front end misses setup at WC
   by 0.9 ps on two endpoints (RTL of 57e830f, settings of 3361217). The
   path is the store read from `alu_read_i` to `alu_row_o`, which the
   ALU's chained sources need within the cycle and which runs from one port
   budget to the other, leaving 659 ps for the read. The read inputs were
   placed beside the row outputs and setup repair was given a margin of
-  40 ps, which took the path from -14.9 ps to -0.9 ps; a margin of 80 ps
-  gave -25.2 ps with the pins placed and -30.2 ps without. Registering the
+  40 ps, which took the path from -14.9 ps to -0.9 ps; the margin alone
+  gave -5.6 ps, and margins of 20 and 80 ps gave -30.7 and -25.2 ps with the
+  pins placed (Primrose-PKA Layout, section 6). Registering the
   read would move `alu_row_o` a cycle and change the chained ALU's cycle
   counts, so it is not built. Every other layout meets its checks
   (Primrose-PKA Layout, section 5).
